@@ -1,0 +1,29 @@
+// Reset synchronizer, asynchronous assert and synchronous release
+module agt_reset_sync #(
+    parameter int unsigned STAGES = 2
+) (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
+);
+
+  logic [STAGES-1:0] sync_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sync_q <= '0;
+    end else begin
+      sync_q <= {sync_q[STAGES-2:0], 1'b1};
+    end
+  end
+
+  assign rst_no = sync_q[STAGES-1];
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (STAGES >= 2)
+    else $fatal(1, "agt_reset_sync needs at least two stages");
+  end
+`endif
+
+endmodule

@@ -1,0 +1,58 @@
+// Round-robin arbiter
+//
+// The grant is combinational from the requests. The priority pointer moves past
+// the granted requester only when the caller reports that the grant was used,
+// so a requester that is held off by the consumer keeps its turn.
+module agt_rr_arb #(
+    parameter int unsigned N = 4,
+    localparam int unsigned IDX_W = (N > 1) ? $clog2(N) : 1
+) (
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic [N-1:0]     req_i,
+    input  logic             advance_i,
+    output logic [N-1:0]     gnt_o,
+    output logic [IDX_W-1:0] gnt_idx_o,
+    output logic             valid_o
+);
+
+  logic [IDX_W-1:0] prio_q;
+
+  // Pick the first request at or after the pointer
+  always_comb begin
+    gnt_o = '0;
+    gnt_idx_o = '0;
+    for (int unsigned offset = 0; offset < N; offset++) begin
+      logic [IDX_W-1:0] candidate;
+      candidate = IDX_W'((32'(prio_q) + offset) % N);
+      if (req_i[candidate] && gnt_o == '0) begin
+        gnt_o[candidate] = 1'b1;
+        gnt_idx_o = IDX_W'(candidate);
+      end
+    end
+  end
+
+  assign valid_o = |req_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prio_q <= '0;
+    end else if (advance_i && valid_o) begin
+      prio_q <= (gnt_idx_o == IDX_W'(N - 1)) ? '0 : gnt_idx_o + 1'b1;
+    end
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(gnt_o))
+  else $error("agt_rr_arb grant not one-hot");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (gnt_o & ~req_i) == '0)
+  else $error("agt_rr_arb grant without request");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (|req_i) == (|gnt_o))
+  else $error("agt_rr_arb request left ungranted");
+  if (N != (1 << IDX_W)) begin : g_prio_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(prio_q) < N)
+    else $error("agt_rr_arb pointer out of range");
+  end
+`endif
+
+endmodule

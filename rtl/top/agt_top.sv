@@ -1,0 +1,298 @@
+// Angetenar-FHE top level
+//
+// Jobs arrive as descriptors in per-context rings, agt_cmd runs each one as a
+// sequence of limb tasks on agt_strm and the transform units, and every unit
+// meets the others only through task, vector and stream handshakes.
+module agt_top
+  import agt_pkg::*;
+#(
+    parameter type axi_req_t = agt_axi_req_t,
+    parameter type axi_rsp_t = agt_axi_rsp_t,
+    parameter type apb_req_t = agt_apb_req_t,
+    parameter type apb_rsp_t = agt_apb_rsp_t
+) (
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  apb_req_t                            apb_req_i,
+    output apb_rsp_t                            apb_rsp_o,
+    output axi_req_t [AGT_CFG.axi_ports-1:0]    axi_req_o,
+    input  axi_rsp_t [AGT_CFG.axi_ports-1:0]    axi_rsp_i,
+    output logic     [ AGT_CFG.contexts-1:0]    ctx_irq_o,
+    output logic                                global_irq_o
+);
+
+  localparam int unsigned CONTEXTS = AGT_CFG.contexts;
+  localparam int unsigned JOBS = AGT_CFG.job_slots;
+  localparam int unsigned PARAM_SLOTS = AGT_CFG.param_slots;
+
+  // Scratchpad clients
+  localparam int unsigned SPAD_RD_NTT = 0;
+  localparam int unsigned SPAD_RD_STRM = 1;
+  localparam int unsigned SPAD_RD_CLIENTS = 2;
+  localparam int unsigned SPAD_WR_NTT = 0;
+  localparam int unsigned SPAD_WR_STRM = 1;
+  localparam int unsigned SPAD_WR_CLIENTS = 2;
+
+  logic rst_n;
+
+  agt_reset_sync u_reset_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  // Context registers and events
+  agt_ctx_cfg_t [CONTEXTS-1:0] ctx_cfg;
+  agt_ctx_state_t [CONTEXTS-1:0] ctx_state;
+  logic doorbell_valid;
+  agt_doorbell_t doorbell;
+  logic kill_valid;
+  agt_ctx_t kill_ctx;
+  logic clear_valid;
+  agt_ctx_t clear_ctx;
+  logic ctx_event_valid;
+  agt_ctx_event_t ctx_event;
+  agt_pf_mode_e pf_mode;
+
+  // Parameter slots
+  logic param_req_valid;
+  logic param_req_ready;
+  agt_param_req_t param_req;
+  logic param_rsp_valid;
+  agt_param_rsp_t param_rsp;
+  logic commit_done_valid;
+  agt_slot_t commit_done_slot;
+  agt_slot_info_t [PARAM_SLOTS-1:0] slot_info;
+  logic acquire_valid;
+  agt_slot_t acquire_slot;
+  logic release_valid;
+  agt_slot_t release_slot;
+  logic const_req_valid;
+  logic const_req_ready;
+  agt_slot_t const_req_slot;
+  agt_limb_t const_req_limb;
+  logic const_rsp_valid;
+  agt_limb_const_t const_rsp;
+
+  // Descriptor fetch and status write-back
+  logic dfetch_req_valid;
+  logic dfetch_req_ready;
+  agt_dfetch_req_t dfetch_req;
+  logic dfetch_rsp_valid;
+  logic dfetch_rsp_ready;
+  agt_dfetch_rsp_t dfetch_rsp;
+  logic swb_req_valid;
+  logic swb_req_ready;
+  agt_swb_req_t swb_req;
+  logic swb_rsp_valid;
+  logic swb_rsp_ready;
+  agt_swb_rsp_t swb_rsp;
+
+  // Tasks and completions
+  logic [SEQS-1:0] strm_task_valid;
+  logic [SEQS-1:0] strm_task_ready;
+  agt_task_t [SEQS-1:0] strm_task;
+  logic strm_done_valid;
+  logic strm_done_ready;
+  agt_done_t strm_done;
+  logic [SEQS-1:0] ntt_task_valid;
+  logic [SEQS-1:0] ntt_task_ready;
+  agt_task_t [SEQS-1:0] ntt_task;
+  logic ntt_done_valid;
+  logic ntt_done_ready;
+  agt_done_t ntt_done;
+
+  // Job lifecycle towards agt_strm and agt_spad
+  logic [JOBS-1:0] job_abort;
+  logic job_end_valid;
+  agt_job_t job_end;
+  agt_part_t [JOBS-1:0] part;
+  logic spad_fault_valid;
+  agt_spad_fault_t spad_fault;
+  logic ecc_corrected;
+  logic ecc_uncorrected;
+
+  // Scratchpad vector ports
+  logic [SPAD_RD_CLIENTS-1:0] spad_rd_req_valid;
+  logic [SPAD_RD_CLIENTS-1:0] spad_rd_req_ready;
+  agt_vrd_req_t [SPAD_RD_CLIENTS-1:0] spad_rd_req;
+  logic [SPAD_RD_CLIENTS-1:0] spad_rd_rsp_valid;
+  agt_vrd_rsp_t spad_rd_rsp;
+  logic [SPAD_WR_CLIENTS-1:0] spad_wr_req_valid;
+  logic [SPAD_WR_CLIENTS-1:0] spad_wr_req_ready;
+  agt_vwr_req_t [SPAD_WR_CLIENTS-1:0] spad_wr_req;
+
+  agt_csr #(
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t)
+  ) u_csr (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .apb_req_i          (apb_req_i),
+      .apb_rsp_o          (apb_rsp_o),
+      .ctx_cfg_o          (ctx_cfg),
+      .doorbell_valid_o   (doorbell_valid),
+      .doorbell_o         (doorbell),
+      .kill_valid_o       (kill_valid),
+      .kill_ctx_o         (kill_ctx),
+      .clear_valid_o      (clear_valid),
+      .clear_ctx_o        (clear_ctx),
+      .ctx_state_i        (ctx_state),
+      .ctx_event_valid_i  (ctx_event_valid),
+      .ctx_event_i        (ctx_event),
+      .param_req_valid_o  (param_req_valid),
+      .param_req_ready_i  (param_req_ready),
+      .param_req_o        (param_req),
+      .param_rsp_valid_i  (param_rsp_valid),
+      .param_rsp_i        (param_rsp),
+      .commit_done_valid_i(commit_done_valid),
+      .commit_done_slot_i (commit_done_slot),
+      .ecc_corrected_i    (ecc_corrected),
+      .ecc_uncorrected_i  (ecc_uncorrected),
+      .pf_mode_o          (pf_mode),
+      .ctx_irq_o          (ctx_irq_o),
+      .global_irq_o       (global_irq_o)
+  );
+
+  agt_param u_param (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .req_valid_i        (param_req_valid),
+      .req_ready_o        (param_req_ready),
+      .req_i              (param_req),
+      .rsp_valid_o        (param_rsp_valid),
+      .rsp_o              (param_rsp),
+      .commit_done_valid_o(commit_done_valid),
+      .commit_done_slot_o (commit_done_slot),
+      .slot_info_o        (slot_info),
+      .acquire_valid_i    (acquire_valid),
+      .acquire_slot_i     (acquire_slot),
+      .release_valid_i    (release_valid),
+      .release_slot_i     (release_slot),
+      .const_req_valid_i  (const_req_valid),
+      .const_req_ready_o  (const_req_ready),
+      .const_req_slot_i   (const_req_slot),
+      .const_req_limb_i   (const_req_limb),
+      .const_rsp_valid_o  (const_rsp_valid),
+      .const_rsp_o        (const_rsp)
+  );
+
+  agt_cmd u_cmd (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .ctx_cfg_i         (ctx_cfg),
+      .doorbell_valid_i  (doorbell_valid),
+      .doorbell_i        (doorbell),
+      .kill_valid_i      (kill_valid),
+      .kill_ctx_i        (kill_ctx),
+      .clear_valid_i     (clear_valid),
+      .clear_ctx_i       (clear_ctx),
+      .ctx_state_o       (ctx_state),
+      .ctx_event_valid_o (ctx_event_valid),
+      .ctx_event_o       (ctx_event),
+      .slot_info_i       (slot_info),
+      .acquire_valid_o   (acquire_valid),
+      .acquire_slot_o    (acquire_slot),
+      .release_valid_o   (release_valid),
+      .release_slot_o    (release_slot),
+      .const_req_valid_o (const_req_valid),
+      .const_req_ready_i (const_req_ready),
+      .const_req_slot_o  (const_req_slot),
+      .const_req_limb_o  (const_req_limb),
+      .const_rsp_valid_i (const_rsp_valid),
+      .const_rsp_i       (const_rsp),
+      .dfetch_req_valid_o(dfetch_req_valid),
+      .dfetch_req_ready_i(dfetch_req_ready),
+      .dfetch_req_o      (dfetch_req),
+      .dfetch_rsp_valid_i(dfetch_rsp_valid),
+      .dfetch_rsp_ready_o(dfetch_rsp_ready),
+      .dfetch_rsp_i      (dfetch_rsp),
+      .swb_req_valid_o   (swb_req_valid),
+      .swb_req_ready_i   (swb_req_ready),
+      .swb_req_o         (swb_req),
+      .swb_rsp_valid_i   (swb_rsp_valid),
+      .swb_rsp_ready_o   (swb_rsp_ready),
+      .swb_rsp_i         (swb_rsp),
+      .strm_task_valid_o (strm_task_valid),
+      .strm_task_ready_i (strm_task_ready),
+      .strm_task_o       (strm_task),
+      .strm_done_valid_i (strm_done_valid),
+      .strm_done_ready_o (strm_done_ready),
+      .strm_done_i       (strm_done),
+      .ntt_task_valid_o  (ntt_task_valid),
+      .ntt_task_ready_i  (ntt_task_ready),
+      .ntt_task_o        (ntt_task),
+      .ntt_done_valid_i  (ntt_done_valid),
+      .ntt_done_ready_o  (ntt_done_ready),
+      .ntt_done_i        (ntt_done),
+      .job_abort_o       (job_abort),
+      .job_end_valid_o   (job_end_valid),
+      .job_end_o         (job_end),
+      .part_o            (part),
+      .spad_fault_valid_i(spad_fault_valid),
+      .spad_fault_i      (spad_fault)
+  );
+
+  agt_strm u_strm (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .axi_req_o         (axi_req_o),
+      .axi_rsp_i         (axi_rsp_i),
+      .pf_mode_i         (pf_mode),
+      .task_valid_i      (strm_task_valid),
+      .task_ready_o      (strm_task_ready),
+      .task_i            (strm_task),
+      .done_valid_o      (strm_done_valid),
+      .done_ready_i      (strm_done_ready),
+      .done_o            (strm_done),
+      .dfetch_req_valid_i(dfetch_req_valid),
+      .dfetch_req_ready_o(dfetch_req_ready),
+      .dfetch_req_i      (dfetch_req),
+      .dfetch_rsp_valid_o(dfetch_rsp_valid),
+      .dfetch_rsp_ready_i(dfetch_rsp_ready),
+      .dfetch_rsp_o      (dfetch_rsp),
+      .swb_req_valid_i   (swb_req_valid),
+      .swb_req_ready_o   (swb_req_ready),
+      .swb_req_i         (swb_req),
+      .swb_rsp_valid_o   (swb_rsp_valid),
+      .swb_rsp_ready_i   (swb_rsp_ready),
+      .swb_rsp_o         (swb_rsp),
+      .job_abort_i       (job_abort),
+      .job_end_valid_i   (job_end_valid),
+      .job_end_i         (job_end),
+      .rd_req_valid_o    (spad_rd_req_valid[SPAD_RD_STRM]),
+      .rd_req_ready_i    (spad_rd_req_ready[SPAD_RD_STRM]),
+      .rd_req_o          (spad_rd_req[SPAD_RD_STRM]),
+      .rd_rsp_valid_i    (spad_rd_rsp_valid[SPAD_RD_STRM]),
+      .rd_rsp_i          (spad_rd_rsp),
+      .wr_req_valid_o    (spad_wr_req_valid[SPAD_WR_STRM]),
+      .wr_req_ready_i    (spad_wr_req_ready[SPAD_WR_STRM]),
+      .wr_req_o          (spad_wr_req[SPAD_WR_STRM])
+  );
+
+  agt_spad #(
+      .RD_CLIENTS(SPAD_RD_CLIENTS),
+      .WR_CLIENTS(SPAD_WR_CLIENTS)
+  ) u_spad (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .rd_req_valid_i   (spad_rd_req_valid),
+      .rd_req_ready_o   (spad_rd_req_ready),
+      .rd_req_i         (spad_rd_req),
+      .rd_rsp_valid_o   (spad_rd_rsp_valid),
+      .rd_rsp_o         (spad_rd_rsp),
+      .wr_req_valid_i   (spad_wr_req_valid),
+      .wr_req_ready_o   (spad_wr_req_ready),
+      .wr_req_i         (spad_wr_req),
+      .part_i           (part),
+      .fault_valid_o    (spad_fault_valid),
+      .fault_o          (spad_fault),
+      .ecc_corrected_o  (ecc_corrected),
+      .ecc_uncorrected_o(ecc_uncorrected)
+  );
+
+  // Transform datapath
+  // NTT_DATAPATH_BEGIN
+  // NTT_DATAPATH_END
+
+endmodule
