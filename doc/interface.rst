@@ -1,0 +1,747 @@
+Interface specification
+=======================
+
+Angetenar-FHE is a memory-to-memory job engine. Software places 64-byte
+descriptors in a ring in host memory, one ring per context, and writes the
+ring's tail index through the APB port. The block fetches each descriptor over
+AXI, runs the job against the parameter slot the context is bound to, writes
+the result limbs to memory, and writes a status word back into the descriptor.
+This document gives everything that can be seen at the ports and registers, so
+that the block can be verified from it alone.
+
+Ports
+-----
+
+There is one clock and one reset. Every port is synchronous to ``clk_i``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 22 50
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``clk_i``
+     - in
+     - logic
+     - Clock, 400 MHz target. Datapath, AXI and APB share it.
+   * - ``rst_ni``
+     - in
+     - logic
+     - Active-low reset. Assertion is asynchronous, release is synchronized
+       inside the block over two clock edges.
+   * - ``apb_req_i``
+     - in
+     - ``agt_apb_req_t``
+     - APB4 requester signals: ``paddr`` (16 bits), ``pprot``, ``psel``,
+       ``penable``, ``pwrite``, ``pwdata`` (32 bits), ``pstrb``.
+   * - ``apb_rsp_o``
+     - out
+     - ``agt_apb_rsp_t``
+     - APB4 completer signals: ``prdata``, ``pready``, ``pslverr``.
+   * - ``axi_req_o[P]``
+     - out
+     - ``agt_axi_req_t``
+     - AXI4 manager request channels AW, W, AR and the B and R ready signals,
+       one per port.
+   * - ``axi_rsp_i[P]``
+     - in
+     - ``agt_axi_rsp_t``
+     - AXI4 manager response channels B and R and the AW, W and AR ready
+       signals, one per port.
+   * - ``ctx_irq_o[C]``
+     - out
+     - logic
+     - Level interrupt of each context.
+   * - ``global_irq_o``
+     - out
+     - logic
+     - Level interrupt for block-wide events.
+
+The two builds differ in the following figures. Everything else in this
+document holds for both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Full build
+     - Small build
+   * - AXI ports P
+     - 4
+     - 1
+   * - Contexts C
+     - 64
+     - 16
+   * - Job slots (jobs in flight)
+     - 4
+     - 2
+   * - Butterflies B, row width W = 2B
+     - 128, 256
+     - 32, 64
+   * - Ring degree N
+     - 2^12 to 2^16
+     - 2^12 to 2^14
+   * - Ciphertext limbs, special limbs per slot
+     - 48, 48
+     - 24, 24
+   * - Parameter slots
+     - 16
+     - 16
+
+The structs are defined in ``agt_pkg``. Fields are listed there from most to
+least significant bit. The AXI ports have 48-bit addresses, 512-bit data and
+6-bit IDs, and carry no region or user signals.
+
+AXI behaviour
+-------------
+
+Every data transfer is one 1 KiB block, an INCR burst of 16 beats of 64 bytes
+(``len`` 15, ``size`` 6), at a 1 KiB aligned address. In the full build,
+address bits [11:10] select the port, so consecutive blocks of one operand go
+to ports 0, 1, 2, 3, 0 and so on. The small build uses its one port for
+everything. Descriptor fetches are single-beat reads (``len`` 0, ``size`` 6) of
+the 64-byte descriptor, and status write-backs are single-beat writes of the
+descriptor's 64-byte line with only bytes 56 to 63 enabled in ``wstrb``. Both
+use the port selected by their address bits [11:10]. ``lock``, ``cache``,
+``prot`` and ``qos`` are driven to zero.
+
+The block never has two reads with the same ID outstanding on one port. Read
+responses may therefore come back in any order and beats of different bursts
+may interleave. Write data is sent in AW order. At most 32 read bursts and 32
+write bursts are outstanding per port.
+
+Ordering rules the block keeps:
+
+* A job ends only after the B response of its last write has arrived. Any
+  job dispatched later, of any context, observes its results.
+* A read of a block is never issued while a write of the block by the block
+  itself is still waiting for its B response. The read waits for the B.
+* Data prefetched before a write of the same block is never delivered after
+  that write was issued.
+* Descriptor fetches and status write-backs never use prefetched data.
+
+The memory system must respond to every request with the OKAY, SLVERR or
+DECERR code. EXOKAY is not expected. The block does not interpret read data of
+an erroneous beat.
+
+Reset
+-----
+
+While ``rst_ni`` is low and until its release has passed the two-stage
+synchronizer, the APB port holds ``pready`` low and no AXI channel asserts
+valid. An APB transfer started in that window completes once the block is out
+of reset. Every control register returns to the value given in the register
+tables. Scratchpad contents are not reset and are never read before they are
+written.
+
+The AXI interconnect and memory are reset together with the block, as AXI
+requires. No response to a request issued before a reset may arrive after it.
+
+Memory formats
+--------------
+
+A coefficient is a residue in [0, q), 36 bits wide. A limb of N coefficients
+is stored packed and little-endian: coefficient k occupies bits 36k to
+36k + 35 of the limb's byte string, counting bit 0 as the least significant
+bit of the byte at the limb's address. A limb therefore takes 4.5N bytes, a
+whole number of 1 KiB blocks for every supported N (18 blocks at N = 2^12).
+
+A polynomial of l limbs is l consecutive limbs. Limb i starts at the
+polynomial's address plus 4.5N·i bytes and uses modulus q_i of the slot.
+
+Limbs in the coefficient domain are in natural order. Limbs in the evaluation
+domain are in bit-reversed order, so slot j holds the value of the polynomial
+at ψ^(2·brv(j)+1), where brv is the bit reversal of log2 N bits and ψ is the
+slot's primitive 2N-th root of unity modulo q_i. For example, at N = 2^12 slot
+1 holds a(ψ^(2·2048+1)) = a(ψ^4097).
+
+Every operand address in a descriptor is 1 KiB aligned and below 2^48.
+
+Descriptor ring
+---------------
+
+Each context has a ring of 2^k descriptors (k = 1 to 12) at a 64-byte aligned
+base address. Entry e of the ring is at ``base + 64·e``. Software produces
+descriptors and writes the TAIL register, and the block consumes them and
+advances HEAD. Both are free-running 16-bit indices, and the entry of index i
+is ``i mod 2^k``. The descriptors from HEAD up to but not including TAIL are
+pending. Software must not change a pending descriptor.
+
+The block fetches pending descriptors of each context in order, at most two
+ahead of the one it runs, and runs one job of a context at a time. Jobs of
+different contexts run concurrently, up to the number of job slots. A context
+is scheduled only while its ENABLE bit is set.
+
+A TAIL write that makes (TAIL - HEAD) mod 2^16 larger than 2^k faults the
+context with cause DOORBELL.
+
+Descriptor layout
+~~~~~~~~~~~~~~~~~
+
+The descriptor is eight little-endian 64-bit words.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 7:0
+     - OPCODE
+   * - 0
+     - 15:8
+     - LIMBS, the limb count l of the operands
+   * - 0
+     - 23:16
+     - ALPHA, the digit size of the key (KEYSWITCH only)
+   * - 0
+     - 31:24
+     - FLAGS. Bit 0 selects the evaluation domain for AUTOMORPHISM.
+       Other bits are reserved and must be zero.
+   * - 0
+     - 63:32
+     - GALOIS, the Galois element g (AUTOMORPHISM only)
+   * - 1
+     - 63:0
+     - ADDR0
+   * - 2
+     - 63:0
+     - ADDR1
+   * - 3
+     - 63:0
+     - ADDR2
+   * - 4
+     - 63:0
+     - ADDR3
+   * - 5
+     - 63:0
+     - ADDR4
+   * - 6
+     - 63:0
+     - ADDR5
+   * - 7
+     - 63:0
+     - STATUS, written by the block when the job ends
+
+Software writes STATUS as zero. The block writes it once per consumed
+descriptor.
+
+.. list-table:: Status word
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Bits
+     - Field
+   * - 7:0
+     - CODE: 1 done, 2 fault, 3 killed
+   * - 15:8
+     - CAUSE, the fault cause, zero when done
+   * - 31:16
+     - EPOCH of the parameter slot the job ran under
+   * - 63:32
+     - Zero
+
+.. list-table:: Fault causes
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Cause
+     - Name
+     - Meaning
+   * - 0x01
+     - OPCODE
+     - Opcode unknown or not supported by this build
+   * - 0x02
+     - FIELD
+     - LIMBS, ALPHA, FLAGS or GALOIS out of range for the opcode and slot
+   * - 0x03
+     - ALIGN
+     - An address the opcode uses is not 1 KiB aligned or not below 2^48
+   * - 0x04
+     - SLOT
+     - The bound parameter slot has never been committed
+   * - 0x05
+     - CAPACITY
+     - The job's scratchpad working set exceeds the scratchpad
+   * - 0x06
+     - READ
+     - SLVERR or DECERR on a data read
+   * - 0x07
+     - WRITE
+     - SLVERR or DECERR on a data write
+   * - 0x08
+     - ECC
+     - Uncorrectable scratchpad word read by the job
+   * - 0x09
+     - BOUNDS
+     - Scratchpad access outside the job's partition
+   * - 0x0A
+     - FETCH
+     - SLVERR or DECERR on a descriptor fetch (context fault)
+   * - 0x0B
+     - STATUS
+     - SLVERR or DECERR on a status write-back (context fault)
+   * - 0x0C
+     - KILL
+     - The context was killed while the job ran
+   * - 0x0D
+     - DOORBELL
+     - TAIL write past the ring size (context fault)
+
+Opcodes
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 76
+
+   * - Code
+     - Name
+     - Operands
+   * - 0x01
+     - NTT
+     - ADDR0 source, ADDR2 destination
+   * - 0x02
+     - INTT
+     - ADDR0 source, ADDR2 destination
+   * - 0x03
+     - ADD
+     - ADDR0, ADDR1 sources, ADDR2 destination
+   * - 0x04
+     - SUB
+     - ADDR0, ADDR1 sources, ADDR2 destination
+   * - 0x05
+     - MUL
+     - ADDR0, ADDR1 sources, ADDR2 destination
+   * - 0x06
+     - MAC
+     - ADDR0, ADDR1 sources, ADDR2 accumulator and destination
+   * - 0x07
+     - AUTOMORPHISM
+     - ADDR0 source, ADDR2 destination, GALOIS, FLAGS bit 0
+   * - 0x08
+     - RESCALE
+     - ADDR0 source, ADDR1 constant table, ADDR2 destination
+   * - 0x09
+     - MODSWITCH
+     - ADDR0 source, ADDR1 constant table, ADDR2 destination
+   * - 0x0A
+     - BCONV
+     - ADDR0 source, ADDR1 constant table, ADDR2 destination
+   * - 0x0B
+     - KEYSWITCH
+     - ADDR0 source, ADDR1 constant table, ADDR2 and ADDR3 destinations,
+       ADDR4 key, ADDR5 workspace
+
+Addresses an opcode does not use are ignored and may hold any value. This
+build runs NTT and INTT. Every other opcode ends with a fault of cause
+OPCODE, as described under known issues in the README.
+
+Job checks
+~~~~~~~~~~
+
+A job is checked when it is dispatched. A job that fails a check ends with a
+fault before any of its data is read, in this order of precedence: OPCODE,
+SLOT, FIELD, ALIGN, CAPACITY. For NTT and INTT the checks are:
+
+* LIMBS is between 1 and the slot's total limb count (Q limbs plus P limbs).
+* FLAGS, ALPHA and GALOIS are zero.
+* ADDR0 and ADDR2 are 1 KiB aligned and below 2^48.
+
+Job semantics
+-------------
+
+A job runs with the active copy of the parameter slot that its context was
+bound to when the job was dispatched, and reports that slot's epoch in its
+status word. Limb i of every operand uses q_i and the other constants of limb
+i of that slot. The limbs of a slot are numbered with the Q limbs first
+(0 to Q-1) and the P limbs after them.
+
+NTT
+~~~
+
+For each limb i < LIMBS, the source limb a in natural order is transformed
+into the destination limb A in bit-reversed order, with
+
+   A[j] = Σ_{k=0}^{N-1} a[k] · ψ_i^(k·(2·brv(j)+1)) mod q_i,
+
+where ψ_i is the slot's PSI of limb i. The destination may equal the source,
+in which case the job transforms in place. Partly overlapping source and
+destination give undefined destination contents.
+
+INTT
+~~~~
+
+For each limb i < LIMBS, the inverse of NTT: the source limb A in
+bit-reversed order is turned into the limb a in natural order such that NTT
+of a gives A. The slot's PSI_INV of limb i must be ψ_i^-1 mod q_i. The same
+rule on overlap applies.
+
+Parameter constants
+~~~~~~~~~~~~~~~~~~~
+
+For each limb the slot holds the following constants, each written by
+software. The block does not check them, and a wrong constant gives wrong
+results without a fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Field
+     - Value
+   * - Q
+     - The modulus q, an odd prime with 2^17 < q < 2^36 and q ≡ 1 mod 2N
+   * - MU
+     - The Barrett constant floor(2^(2s) / q), where s is the bit length of q
+   * - PSI
+     - ψ, a primitive 2N-th root of unity modulo q
+   * - PSI_INV
+     - ψ^-1 mod q
+   * - N_INV
+     - N^-1 mod q
+
+Job completion
+~~~~~~~~~~~~~~
+
+When a job ends, the block writes the status word, waits for its B
+response, increments HEAD, increments COMPLETIONS if the code is done, and
+sets the matching bit of IRQ_STATUS. Software may reuse the entry as soon as
+HEAD has passed it.
+
+Faults and kill
+---------------
+
+A job fault writes a status word with code fault and the cause. The context
+then records the cause and the address involved in FAULT_CAUSE and FAULT_ADDR,
+sets STATUS.FAULTED and IRQ_STATUS.FAULT, and stops fetching. Descriptors it
+had fetched ahead are discarded and fetched again after software writes
+CTRL.CLEAR_FAULT. The faulted descriptor counts as consumed.
+
+A context fault (causes FETCH, STATUS and DOORBELL) sets the same record but
+writes no status word for the failed fetch. For cause STATUS the job's
+descriptor still counts as consumed. For cause FETCH it does not.
+
+Writing CTRL.KILL aborts the context's job, if any. The job's reads and
+writes in flight are completed and their data discarded, no new request of
+the job is issued, and its status word is written with code killed and cause
+KILL. The B response of that write ends the kill whatever its code. HEAD and
+TAIL are then reset to zero, the fault record is cleared, ENABLE is cleared,
+STATUS.KILLING falls and IRQ_STATUS.KILLED is set. A kill of an idle context
+does the same without writing a status word. A TAIL write to a context that
+is being killed is ignored and answered with PSLVERR.
+
+Other contexts are not affected by a fault or a kill.
+
+Parameter slots
+---------------
+
+A parameter slot holds N, the Q and P limb counts, the plaintext modulus t
+and the per-limb constants. It has an active copy, which jobs use, and a
+shadow copy, which software writes. A slot is invalid until its first commit.
+
+Software writes the whole parameter set into the shadow copy and writes
+COMMIT. The slot is then pending. While it is pending, no job of a context
+bound to it is dispatched, jobs already dispatched finish on the active
+copy, and every write to the slot's shadow registers is refused with PSLVERR
+and has no effect. When the last job holding the slot ends, the two copies
+swap, EPOCH increments, the slot becomes valid and the pending bit clears.
+This takes at most N/32 + 200 cycles after the last holding job ends.
+COMMIT_DONE and GLOBAL_IRQ_STATUS.COMMIT are then set.
+
+After the swap, the shadow copy holds the previous active set. A later commit
+therefore needs a complete new set to be written first. A COMMIT write to a
+pending slot is ignored.
+
+A context's binding may be changed at any time. The change applies from the
+context's next dispatch. A job in flight keeps the slot it was dispatched
+under.
+
+Concurrency
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests that meet
+     - Outcome
+   * - Kill in the cycle a commit of the context's slot completes
+     - Both take effect. The killed job, if any, had already released the
+       slot, so the commit is not delayed by it.
+   * - Kill while a commit of the slot is pending
+     - The kill releases the slot when its status write ends, which may let
+       the commit complete.
+   * - TAIL write and the block's fetch of the same context
+     - Order is free. A fetch sees either the old or the new TAIL.
+   * - Two contexts bound to one slot, commit pending
+     - Both wait for the commit. Neither is dispatched until it completes.
+   * - BIND write while the context's job is in flight
+     - The job keeps its slot. The next dispatch uses the new binding.
+   * - Two jobs write the same block
+     - Order is that of their completion. Software must not rely on it.
+   * - A job reads a block another running job writes
+     - Undefined data. Software must order such jobs through completions.
+
+Interrupts
+----------
+
+``ctx_irq_o[c]`` is high while any bit of context c's IRQ_STATUS is set
+together with the same bit of its IRQ_ENABLE. ``global_irq_o`` is high while
+any bit of GLOBAL_IRQ_STATUS is set together with the same bit of
+GLOBAL_IRQ_ENABLE. Status bits are cleared by writing one.
+
+Registers
+---------
+
+All registers are 32 bits wide at word-aligned addresses. A write to an
+unmapped address, to a read-only register, or refused as stated below,
+completes with PSLVERR and has no effect. A read of an unmapped address
+completes with PSLVERR and returns zero. ``pstrb`` must be all ones, and a
+write with any other strobe is refused with PSLVERR. The block may insert
+wait states on any access.
+
+.. list-table:: Address map
+   :header-rows: 1
+
+   * - Range
+     - Contents
+   * - 0x0000 to 0x00FF
+     - Global registers
+   * - 0x1000 + 0x40·c
+     - Context c registers (c below the context count)
+   * - 0x4000 + 0x40·s
+     - Parameter slot s registers (s below 16)
+
+.. list-table:: Global registers
+   :header-rows: 1
+   :widths: 10 22 10 12 46
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ID
+     - RO
+     - 0x41475446
+     - Block identifier
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     - Register map version
+   * - 0x008
+     - BUILD0
+     - RO
+     - build
+     - [7:0] contexts, [15:8] job slots, [23:16] AXI ports, [31:24] log2 of
+       the largest N
+   * - 0x00C
+     - BUILD1
+     - RO
+     - build
+     - [15:0] butterflies, [23:16] Q limbs, [31:24] P limbs
+   * - 0x010
+     - PF_MODE
+     - RW
+     - 2
+     - [1:0] prefetch mode: 0 off, 1 degree one, 2 adaptive. Value 3 is
+       refused.
+   * - 0x014
+     - GLOBAL_IRQ_STATUS
+     - W1C
+     - 0
+     - [0] COMMIT, a slot commit completed. [1] ECC_CORRECTED. [2]
+       ECC_UNCORRECTABLE.
+   * - 0x018
+     - GLOBAL_IRQ_ENABLE
+     - RW
+     - 0
+     - Same bits as GLOBAL_IRQ_STATUS
+   * - 0x01C
+     - COMMIT_DONE
+     - W1C
+     - 0
+     - [15:0] one bit per slot, set when that slot's commit completes
+   * - 0x020
+     - ECC_CORRECTED
+     - RW
+     - 0
+     - Count of corrected scratchpad words, saturating. Any write clears it.
+   * - 0x024
+     - ECC_UNCORRECTABLE
+     - RW
+     - 0
+     - Count of uncorrectable scratchpad words, saturating. Any write clears
+       it.
+
+.. list-table:: Context registers, at 0x1000 + 0x40·c
+   :header-rows: 1
+   :widths: 10 18 10 10 52
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x00
+     - RING_BASE_LO
+     - RW
+     - 0
+     - [31:6] ring base address bits 31:6. Bits 5:0 read as zero.
+   * - 0x04
+     - RING_BASE_HI
+     - RW
+     - 0
+     - [15:0] ring base address bits 47:32
+   * - 0x08
+     - RING_LOG2
+     - RW
+     - 1
+     - [3:0] k, the ring holds 2^k entries. Values outside 1 to 12 are
+       refused.
+   * - 0x0C
+     - TAIL
+     - RW
+     - 0
+     - [15:0] producer index. A write is the doorbell.
+   * - 0x10
+     - HEAD
+     - RO
+     - 0
+     - [15:0] consumer index
+   * - 0x14
+     - BIND
+     - RW
+     - 0
+     - [3:0] parameter slot of the context
+   * - 0x18
+     - CTRL
+     - RW
+     - 0
+     - [0] ENABLE. [1] KILL, write one to kill, reads zero. [2]
+       CLEAR_FAULT, write one to clear the fault record and resume
+       fetching, reads zero.
+   * - 0x1C
+     - STATUS
+     - RO
+     - 0
+     - [0] BUSY, a job of the context is in flight. [1] FAULTED. [2]
+       KILLING. [15:8] FAULT_CAUSE.
+   * - 0x20
+     - FAULT_ADDR_LO
+     - RO
+     - 0
+     - Address bits 31:0 of the last fault, zero where the cause has no
+       address
+   * - 0x24
+     - FAULT_ADDR_HI
+     - RO
+     - 0
+     - [15:0] address bits 47:32 of the last fault
+   * - 0x28
+     - COMPLETIONS
+     - RO
+     - 0
+     - Count of jobs ended with code done, wrapping at 2^32
+   * - 0x2C
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - [0] DONE, [1] FAULT, [2] KILLED
+   * - 0x30
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - [0] DONE, a job ended with code done. [1] FAULT. [2] KILLED.
+
+RING_BASE_LO, RING_BASE_HI and RING_LOG2 writes are refused while ENABLE is
+set or a job of the context is in flight.
+
+.. list-table:: Parameter slot registers, at 0x4000 + 0x40·s
+   :header-rows: 1
+   :widths: 10 18 10 10 52
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x00
+     - LOG_N
+     - RW
+     - 0
+     - [4:0] log2 N of the shadow copy, 12 to the build's largest. Other
+       values are refused.
+   * - 0x04
+     - LIMBS
+     - RW
+     - 0
+     - [7:0] Q limb count, [15:8] P limb count of the shadow copy. Each
+       must be at most the build's figure and Q at least 1, or the write is
+       refused.
+   * - 0x08
+     - PLAIN_T_LO
+     - RW
+     - 0
+     - Plaintext modulus t bits 31:0, shadow copy
+   * - 0x0C
+     - PLAIN_T_HI
+     - RW
+     - 0
+     - Plaintext modulus t bits 63:32, shadow copy
+   * - 0x10
+     - WIN_INDEX
+     - RW
+     - 0
+     - [6:0] limb index, [10:8] field: 0 Q, 1 MU, 2 PSI, 3 PSI_INV, 4 N_INV.
+       Selects the shadow constant that WIN_DATA accesses. Not refused
+       while pending. A limb index past the build's Q plus P or a field
+       above 4 is refused.
+   * - 0x14
+     - WIN_DATA_LO
+     - RW
+     - 0
+     - A write stages bits 31:0. A read returns bits 31:0 of the selected
+       shadow constant.
+   * - 0x18
+     - WIN_DATA_HI
+     - RW
+     - 0
+     - A write stores the staged low half and this high half into the
+       selected shadow constant. A read returns bits 63:32 of it.
+   * - 0x1C
+     - COMMIT
+     - RW
+     - 0
+     - Write [0] = 1 to request a commit. Reads [0] PENDING, [1] VALID.
+   * - 0x20
+     - EPOCH
+     - RO
+     - 0
+     - [15:0] number of commits since reset, wrapping
+   * - 0x24
+     - REFCOUNT
+     - RO
+     - 0
+     - Number of jobs in flight holding the active copy
+   * - 0x28
+     - ACTIVE_LOG_N
+     - RO
+     - 0
+     - [4:0] log2 N of the active copy
+   * - 0x2C
+     - ACTIVE_LIMBS
+     - RO
+     - 0
+     - [7:0] Q and [15:8] P limb counts of the active copy
+
+The shadow registers are LOG_N, LIMBS, PLAIN_T_LO, PLAIN_T_HI, WIN_DATA_LO
+and WIN_DATA_HI. Writes to them are refused while the slot's commit is
+pending. Reads are never refused.
