@@ -381,6 +381,40 @@ bit-reversed order is turned into the limb a in natural order such that NTT
 of a gives A. The slot's PSI_INV of limb i must be ψ_i^-1 mod q_i. The same
 rule on overlap applies.
 
+KEYSWITCH
+~~~~~~~~~
+
+KEYSWITCH is specified here so that descriptors stay stable, but this build
+does not run it yet. The source at ADDR0 is one polynomial of LIMBS = l limbs
+in the evaluation domain. The key was generated for the slot's full Q limb
+count with digits of ALPHA = α limbs, so it has dnum = ceil(Q/α) digits,
+which must be between 1 and 4, and α must not exceed the slot's P limb count
+K. The job cuts the source into ceil(l/α) digits of α limbs, the last one
+possibly shorter. Digit j always covers source limbs jα to min((j+1)α, l) - 1,
+whatever l is, so the digits of a rescaled ciphertext still line up with the
+key's digits. For example, with Q = 48, α = 16 and l = 40, the digits are
+limbs 0-15, 16-31 and 32-39.
+
+The key at ADDR4 holds, for each digit j and each component c (0 for b, 1 for
+a), one polynomial of Q + K limbs in the evaluation domain. Polynomial (j, c)
+starts at ADDR4 + (2j + c)·(Q + K)·4.5N, and its limb m uses slot limb m.
+Key limbs are addressed by the slot's Q, never by l.
+
+ADDR5 is a workspace of 2(l + K) + max(α, K) limbs that belongs to the job.
+The two accumulator polynomials live in its first 2(l + K) limbs, each over
+the l ciphertext limbs followed by the K special limbs, and the rest holds
+spilled limbs. The destinations ADDR2 and ADDR3 (l limbs each) are
+written only during ModDown, after every source limb has been read, so a
+destination may equal the source. The workspace must not overlap the source,
+the key or a destination.
+
+When the working set of a digit or of the special limbs does not fit the
+scratchpad, the inverse-transformed limbs are spilled to the end of the
+workspace and
+streamed back for each group of base-conversion outputs, so every shape with
+dnum from 1 to 4 and up to the build's limb counts runs. The constant table
+layout is specified together with the base-conversion unit.
+
 Parameter constants
 ~~~~~~~~~~~~~~~~~~~
 
