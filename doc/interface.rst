@@ -516,6 +516,16 @@ Concurrency
      - Both wait for the commit. Neither is dispatched until it completes.
    * - BIND write while the context's job is in flight
      - The job keeps its slot. The next dispatch uses the new binding.
+   * - An event that sets an IRQ_STATUS bit and a write of one that clears it
+     - The bit stays set.
+   * - A fault and CTRL.CLEAR_FAULT in one cycle
+     - The fault is recorded and the context stays faulted.
+   * - The end of a kill and a CTRL write setting ENABLE in one cycle
+     - ENABLE is cleared.
+   * - A COMPLETIONS read in the cycle a job ends
+     - The read may return the count before or after that job.
+   * - Several slots become ready to commit together
+     - They commit one per cycle in round-robin order.
    * - Two jobs write the same block
      - Order is that of their completion. Software must not rely on it.
    * - A job reads a block another running job writes
@@ -535,9 +545,16 @@ Registers
 All registers are 32 bits wide at word-aligned addresses. A write to an
 unmapped address, to a read-only register, or refused as stated below,
 completes with PSLVERR and has no effect. A read of an unmapped address
-completes with PSLVERR and returns zero. ``pstrb`` must be all ones, and a
-write with any other strobe is refused with PSLVERR. The block may insert
-wait states on any access.
+completes with PSLVERR and returns zero. An address that is not word aligned
+counts as unmapped. ``pstrb`` must be all ones on a write, and a write with
+any other strobe is refused with PSLVERR. ``pstrb`` is ignored on reads and
+``pprot`` is ignored. Reserved bits are ignored on write and read as zero, and
+range checks look at the field bits only. Every access takes at least two wait
+states.
+
+Limb constants are not reset and read as undefined until written. They are
+stored at their field width (36 bits, MU 38 bits), and higher written bits
+are dropped. PLAIN_T_LO and PLAIN_T_HI behave as two independent halves.
 
 .. list-table:: Address map
    :header-rows: 1
@@ -741,13 +758,13 @@ set or a job of the context is in flight.
    * - 0x14
      - WIN_DATA_LO
      - RW
-     - 0
+     - none
      - A write stages bits 31:0. A read returns bits 31:0 of the selected
        shadow constant.
    * - 0x18
      - WIN_DATA_HI
      - RW
-     - 0
+     - none
      - A write stores the staged low half and this high half into the
        selected shadow constant. A read returns bits 63:32 of it.
    * - 0x1C

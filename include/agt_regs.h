@@ -1,0 +1,266 @@
+/* Angetenar-FHE registers and descriptor layout */
+#ifndef AGT_REGS_H
+#define AGT_REGS_H
+
+#include <stdint.h>
+
+/* Build figures */
+#define AGT_FULL_AXI_PORTS 4u
+#define AGT_FULL_CONTEXTS 64u
+#define AGT_FULL_JOB_SLOTS 4u
+#define AGT_FULL_BUTTERFLIES 128u
+#define AGT_FULL_LOG_N_MIN 12u
+#define AGT_FULL_LOG_N_MAX 16u
+#define AGT_FULL_Q_LIMBS 48u
+#define AGT_FULL_P_LIMBS 48u
+
+#define AGT_SMALL_AXI_PORTS 1u
+#define AGT_SMALL_CONTEXTS 16u
+#define AGT_SMALL_JOB_SLOTS 2u
+#define AGT_SMALL_BUTTERFLIES 32u
+#define AGT_SMALL_LOG_N_MIN 12u
+#define AGT_SMALL_LOG_N_MAX 14u
+#define AGT_SMALL_Q_LIMBS 24u
+#define AGT_SMALL_P_LIMBS 24u
+
+#define AGT_PARAM_SLOTS 16u
+
+#ifdef AGT_BUILD_SMALL
+#define AGT_AXI_PORTS AGT_SMALL_AXI_PORTS
+#define AGT_CONTEXTS AGT_SMALL_CONTEXTS
+#define AGT_JOB_SLOTS AGT_SMALL_JOB_SLOTS
+#define AGT_BUTTERFLIES AGT_SMALL_BUTTERFLIES
+#define AGT_LOG_N_MIN AGT_SMALL_LOG_N_MIN
+#define AGT_LOG_N_MAX AGT_SMALL_LOG_N_MAX
+#define AGT_Q_LIMBS AGT_SMALL_Q_LIMBS
+#define AGT_P_LIMBS AGT_SMALL_P_LIMBS
+#else
+#define AGT_AXI_PORTS AGT_FULL_AXI_PORTS
+#define AGT_CONTEXTS AGT_FULL_CONTEXTS
+#define AGT_JOB_SLOTS AGT_FULL_JOB_SLOTS
+#define AGT_BUTTERFLIES AGT_FULL_BUTTERFLIES
+#define AGT_LOG_N_MIN AGT_FULL_LOG_N_MIN
+#define AGT_LOG_N_MAX AGT_FULL_LOG_N_MAX
+#define AGT_Q_LIMBS AGT_FULL_Q_LIMBS
+#define AGT_P_LIMBS AGT_FULL_P_LIMBS
+#endif
+
+#define AGT_LIMBS_MAX (AGT_Q_LIMBS + AGT_P_LIMBS)
+
+/* Address map */
+#define AGT_GLOBAL_BASE 0x0000u
+#define AGT_CTX_REGION 0x1000u
+#define AGT_CTX_STRIDE 0x40u
+#define AGT_SLOT_REGION 0x4000u
+#define AGT_SLOT_STRIDE 0x40u
+#define AGT_CTX_BASE(c) (AGT_CTX_REGION + AGT_CTX_STRIDE * (uint32_t)(c))
+#define AGT_SLOT_BASE(s) (AGT_SLOT_REGION + AGT_SLOT_STRIDE * (uint32_t)(s))
+
+/* Global registers */
+#define AGT_ID 0x000u
+#define AGT_VERSION 0x004u
+#define AGT_BUILD0 0x008u
+#define AGT_BUILD1 0x00Cu
+#define AGT_PF_MODE 0x010u
+#define AGT_GLOBAL_IRQ_STATUS 0x014u
+#define AGT_GLOBAL_IRQ_ENABLE 0x018u
+#define AGT_COMMIT_DONE 0x01Cu
+#define AGT_ECC_CORRECTED 0x020u
+#define AGT_ECC_UNCORRECTABLE 0x024u
+
+#define AGT_ID_VALUE 0x41475446u
+#define AGT_VERSION_VALUE 0x00010000u
+
+#define AGT_BUILD0_CONTEXTS_SHIFT 0u
+#define AGT_BUILD0_CONTEXTS_MASK 0x000000FFu
+#define AGT_BUILD0_JOB_SLOTS_SHIFT 8u
+#define AGT_BUILD0_JOB_SLOTS_MASK 0x0000FF00u
+#define AGT_BUILD0_AXI_PORTS_SHIFT 16u
+#define AGT_BUILD0_AXI_PORTS_MASK 0x00FF0000u
+#define AGT_BUILD0_LOG_N_MAX_SHIFT 24u
+#define AGT_BUILD0_LOG_N_MAX_MASK 0xFF000000u
+
+#define AGT_BUILD1_BUTTERFLIES_SHIFT 0u
+#define AGT_BUILD1_BUTTERFLIES_MASK 0x0000FFFFu
+#define AGT_BUILD1_Q_LIMBS_SHIFT 16u
+#define AGT_BUILD1_Q_LIMBS_MASK 0x00FF0000u
+#define AGT_BUILD1_P_LIMBS_SHIFT 24u
+#define AGT_BUILD1_P_LIMBS_MASK 0xFF000000u
+
+#define AGT_PF_MODE_SHIFT 0u
+#define AGT_PF_MODE_MASK 0x00000003u
+#define AGT_PF_MODE_OFF 0u
+#define AGT_PF_MODE_DEGREE_ONE 1u
+#define AGT_PF_MODE_ADAPTIVE 2u
+
+#define AGT_GLOBAL_IRQ_COMMIT (1u << 0)
+#define AGT_GLOBAL_IRQ_ECC_CORRECTED (1u << 1)
+#define AGT_GLOBAL_IRQ_ECC_UNCORRECTABLE (1u << 2)
+
+#define AGT_COMMIT_DONE_MASK 0x0000FFFFu
+
+/* Context registers, offsets from AGT_CTX_BASE(c) */
+#define AGT_CTX_RING_BASE_LO 0x00u
+#define AGT_CTX_RING_BASE_HI 0x04u
+#define AGT_CTX_RING_LOG2 0x08u
+#define AGT_CTX_TAIL 0x0Cu
+#define AGT_CTX_HEAD 0x10u
+#define AGT_CTX_BIND 0x14u
+#define AGT_CTX_CTRL 0x18u
+#define AGT_CTX_STATUS 0x1Cu
+#define AGT_CTX_FAULT_ADDR_LO 0x20u
+#define AGT_CTX_FAULT_ADDR_HI 0x24u
+#define AGT_CTX_COMPLETIONS 0x28u
+#define AGT_CTX_IRQ_ENABLE 0x2Cu
+#define AGT_CTX_IRQ_STATUS 0x30u
+
+#define AGT_RING_BASE_LO_MASK 0xFFFFFFC0u
+#define AGT_RING_BASE_HI_MASK 0x0000FFFFu
+#define AGT_RING_LOG2_MASK 0x0000000Fu
+#define AGT_RING_LOG2_MIN 1u
+#define AGT_RING_LOG2_MAX 12u
+#define AGT_TAIL_MASK 0x0000FFFFu
+#define AGT_HEAD_MASK 0x0000FFFFu
+#define AGT_BIND_MASK 0x0000000Fu
+
+#define AGT_CTRL_ENABLE (1u << 0)
+#define AGT_CTRL_KILL (1u << 1)
+#define AGT_CTRL_CLEAR_FAULT (1u << 2)
+
+#define AGT_STATUS_BUSY (1u << 0)
+#define AGT_STATUS_FAULTED (1u << 1)
+#define AGT_STATUS_KILLING (1u << 2)
+#define AGT_STATUS_FAULT_CAUSE_SHIFT 8u
+#define AGT_STATUS_FAULT_CAUSE_MASK 0x0000FF00u
+
+#define AGT_FAULT_ADDR_HI_MASK 0x0000FFFFu
+
+#define AGT_IRQ_DONE (1u << 0)
+#define AGT_IRQ_FAULT (1u << 1)
+#define AGT_IRQ_KILLED (1u << 2)
+
+/* Parameter slot registers, offsets from AGT_SLOT_BASE(s) */
+#define AGT_SLOT_LOG_N 0x00u
+#define AGT_SLOT_LIMBS 0x04u
+#define AGT_SLOT_PLAIN_T_LO 0x08u
+#define AGT_SLOT_PLAIN_T_HI 0x0Cu
+#define AGT_SLOT_WIN_INDEX 0x10u
+#define AGT_SLOT_WIN_DATA_LO 0x14u
+#define AGT_SLOT_WIN_DATA_HI 0x18u
+#define AGT_SLOT_COMMIT 0x1Cu
+#define AGT_SLOT_EPOCH 0x20u
+#define AGT_SLOT_REFCOUNT 0x24u
+#define AGT_SLOT_ACTIVE_LOG_N 0x28u
+#define AGT_SLOT_ACTIVE_LIMBS 0x2Cu
+
+#define AGT_LOG_N_MASK 0x0000001Fu
+#define AGT_LIMBS_Q_SHIFT 0u
+#define AGT_LIMBS_Q_MASK 0x000000FFu
+#define AGT_LIMBS_P_SHIFT 8u
+#define AGT_LIMBS_P_MASK 0x0000FF00u
+
+#define AGT_WIN_INDEX_LIMB_SHIFT 0u
+#define AGT_WIN_INDEX_LIMB_MASK 0x0000007Fu
+#define AGT_WIN_INDEX_FIELD_SHIFT 8u
+#define AGT_WIN_INDEX_FIELD_MASK 0x00000700u
+#define AGT_WIN_FIELD_Q 0u
+#define AGT_WIN_FIELD_MU 1u
+#define AGT_WIN_FIELD_PSI 2u
+#define AGT_WIN_FIELD_PSI_INV 3u
+#define AGT_WIN_FIELD_N_INV 4u
+#define AGT_WIN_INDEX(limb, field) \
+  ((((uint32_t)(field) << AGT_WIN_INDEX_FIELD_SHIFT) & AGT_WIN_INDEX_FIELD_MASK) | \
+   ((uint32_t)(limb) & AGT_WIN_INDEX_LIMB_MASK))
+
+#define AGT_COMMIT_REQUEST (1u << 0)
+#define AGT_COMMIT_PENDING (1u << 0)
+#define AGT_COMMIT_VALID (1u << 1)
+#define AGT_EPOCH_MASK 0x0000FFFFu
+
+/* Descriptor, eight little-endian 64-bit words */
+#define AGT_DESC_BYTES 64u
+#define AGT_DESC_WORDS 8u
+#define AGT_DESC_WORD_CTRL 0u
+#define AGT_DESC_WORD_ADDR0 1u
+#define AGT_DESC_WORD_ADDR1 2u
+#define AGT_DESC_WORD_ADDR2 3u
+#define AGT_DESC_WORD_ADDR3 4u
+#define AGT_DESC_WORD_ADDR4 5u
+#define AGT_DESC_WORD_ADDR5 6u
+#define AGT_DESC_WORD_STATUS 7u
+
+#define AGT_DESC_OPCODE_SHIFT 0u
+#define AGT_DESC_OPCODE_MASK 0x00000000000000FFull
+#define AGT_DESC_LIMBS_SHIFT 8u
+#define AGT_DESC_LIMBS_MASK 0x000000000000FF00ull
+#define AGT_DESC_ALPHA_SHIFT 16u
+#define AGT_DESC_ALPHA_MASK 0x0000000000FF0000ull
+#define AGT_DESC_FLAGS_SHIFT 24u
+#define AGT_DESC_FLAGS_MASK 0x00000000FF000000ull
+#define AGT_DESC_GALOIS_SHIFT 32u
+#define AGT_DESC_GALOIS_MASK 0xFFFFFFFF00000000ull
+#define AGT_DESC_FLAG_EVAL_DOMAIN (1u << 0)
+
+#define AGT_DESC_STATUS_CODE_SHIFT 0u
+#define AGT_DESC_STATUS_CODE_MASK 0x00000000000000FFull
+#define AGT_DESC_STATUS_CAUSE_SHIFT 8u
+#define AGT_DESC_STATUS_CAUSE_MASK 0x000000000000FF00ull
+#define AGT_DESC_STATUS_EPOCH_SHIFT 16u
+#define AGT_DESC_STATUS_EPOCH_MASK 0x00000000FFFF0000ull
+
+#define AGT_BLOCK_BYTES 1024u
+#define AGT_ADDR_BITS 48u
+
+/* Opcodes */
+#define AGT_OP_NOP 0x00u
+#define AGT_OP_NTT 0x01u
+#define AGT_OP_INTT 0x02u
+#define AGT_OP_ADD 0x03u
+#define AGT_OP_SUB 0x04u
+#define AGT_OP_MUL 0x05u
+#define AGT_OP_MAC 0x06u
+#define AGT_OP_AUTOMORPH 0x07u
+#define AGT_OP_RESCALE 0x08u
+#define AGT_OP_MODSWITCH 0x09u
+#define AGT_OP_BCONV 0x0Au
+#define AGT_OP_KEYSWITCH 0x0Bu
+
+/* Completion codes */
+#define AGT_CODE_PENDING 0x00u
+#define AGT_CODE_DONE 0x01u
+#define AGT_CODE_FAULT 0x02u
+#define AGT_CODE_KILLED 0x03u
+
+/* Fault causes */
+#define AGT_CAUSE_NONE 0x00u
+#define AGT_CAUSE_OPCODE 0x01u
+#define AGT_CAUSE_FIELD 0x02u
+#define AGT_CAUSE_ALIGN 0x03u
+#define AGT_CAUSE_SLOT 0x04u
+#define AGT_CAUSE_CAPACITY 0x05u
+#define AGT_CAUSE_READ 0x06u
+#define AGT_CAUSE_WRITE 0x07u
+#define AGT_CAUSE_ECC 0x08u
+#define AGT_CAUSE_BOUNDS 0x09u
+#define AGT_CAUSE_FETCH 0x0Au
+#define AGT_CAUSE_STATUS 0x0Bu
+#define AGT_CAUSE_KILL 0x0Cu
+#define AGT_CAUSE_DOORBELL 0x0Du
+
+/* Register addresses */
+static inline uint32_t agt_ctx_reg(uint32_t ctx, uint32_t offset)
+{
+  return AGT_CTX_BASE(ctx) + offset;
+}
+
+static inline uint32_t agt_slot_reg(uint32_t slot, uint32_t offset)
+{
+  return AGT_SLOT_BASE(slot) + offset;
+}
+
+static inline uint64_t agt_ring_entry(uint64_t ring_base, uint32_t ring_log2, uint32_t index)
+{
+  return ring_base + (uint64_t)AGT_DESC_BYTES * (index & ((1u << ring_log2) - 1u));
+}
+
+#endif
