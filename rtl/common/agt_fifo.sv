@@ -68,8 +68,10 @@ module agt_fifo #(
   end
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CNT_W'(DEPTH))
-  else $error("agt_fifo count past depth");
+  if ((1 << CNT_W) != DEPTH + 1) begin : g_count_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CNT_W'(DEPTH))
+    else $error("agt_fifo count past depth");
+  end
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
                    out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_o))
   else $error("agt_fifo head changed while stalled");

@@ -1,0 +1,61 @@
+"""Verilator builds and cocotb runs shared by the unit tests."""
+
+import sys
+from pathlib import Path
+
+from cocotb_tools.runner import get_runner
+
+ROOT = Path(__file__).resolve().parents[3]
+RTL = ROOT / "rtl"
+
+# Random initial state, assertions on, default C++ optimisation. Large
+# combinational functions are split, because the compiler takes minutes on a
+# single function of a full-build datapath.
+BUILD_ARGS = [
+    "--assert",
+    "--x-assign",
+    "unique",
+    "--x-initial",
+    "unique",
+    "-j",
+    "0",
+    "--output-split-cfuncs",
+    "2000",
+]
+PLUSARGS = ["+verilator+rand+reset+2", "+verilator+seed+11"]
+
+
+def rtl(*names):
+    return [RTL / name for name in names]
+
+
+def build(name, sources, toplevel, defines=None):
+    """Build one configuration into build/<name> and return its runner."""
+    runner = get_runner("verilator")
+    runner.build(
+        sources=sources,
+        hdl_toplevel=toplevel,
+        build_dir=ROOT / "build" / name,
+        build_args=BUILD_ARGS,
+        defines=defines or {},
+        timescale=("1ns", "1ps"),
+    )
+    return runner
+
+
+def run(runner, name, toplevel, test_module, seed, testcase=None, test_dirs=()):
+    """Run cocotb tests against a build; failures raise under pytest."""
+    for folder in test_dirs:
+        if str(folder) not in sys.path:
+            sys.path.insert(0, str(folder))
+    build_dir = ROOT / "build" / name
+    return runner.test(
+        test_module=test_module,
+        hdl_toplevel=toplevel,
+        build_dir=build_dir,
+        test_dir=build_dir,
+        testcase=testcase,
+        seed=seed,
+        plusargs=PLUSARGS,
+        results_xml=str(build_dir / f"{test_module}.xml"),
+    )
