@@ -1,0 +1,276 @@
+// Test harness for agt_strm with the structs split into plain signals
+module agt_strm_tb
+  import agt_pkg::*;
+  import agt_strm_pkg::*;
+(
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  logic [                  1:0]                 pf_mode_i,
+    // AXI ports
+    output logic [            PORTS-1:0]                 ar_valid,
+    input  logic [            PORTS-1:0]                 ar_ready,
+    output logic [            PORTS-1:0][  AXI_ID_W-1:0] ar_id,
+    output logic [            PORTS-1:0][AXI_ADDR_W-1:0] ar_addr,
+    output logic [            PORTS-1:0][           7:0] ar_len,
+    output logic [            PORTS-1:0][           2:0] ar_size,
+    output logic [            PORTS-1:0][           1:0] ar_burst,
+    input  logic [            PORTS-1:0]                 r_valid,
+    output logic [            PORTS-1:0]                 r_ready,
+    input  logic [            PORTS-1:0][  AXI_ID_W-1:0] r_id,
+    input  logic [            PORTS-1:0][AXI_DATA_W-1:0] r_data,
+    input  logic [            PORTS-1:0][           1:0] r_resp,
+    input  logic [            PORTS-1:0]                 r_last,
+    output logic [            PORTS-1:0]                 aw_valid,
+    input  logic [            PORTS-1:0]                 aw_ready,
+    output logic [            PORTS-1:0][  AXI_ID_W-1:0] aw_id,
+    output logic [            PORTS-1:0][AXI_ADDR_W-1:0] aw_addr,
+    output logic [            PORTS-1:0][           7:0] aw_len,
+    output logic [            PORTS-1:0][           2:0] aw_size,
+    output logic [            PORTS-1:0][           1:0] aw_burst,
+    output logic [            PORTS-1:0]                 w_valid,
+    input  logic [            PORTS-1:0]                 w_ready,
+    output logic [            PORTS-1:0][AXI_DATA_W-1:0] w_data,
+    output logic [            PORTS-1:0][AXI_STRB_W-1:0] w_strb,
+    output logic [            PORTS-1:0]                 w_last,
+    input  logic [            PORTS-1:0]                 b_valid,
+    output logic [            PORTS-1:0]                 b_ready,
+    input  logic [            PORTS-1:0][  AXI_ID_W-1:0] b_id,
+    input  logic [            PORTS-1:0][           1:0] b_resp,
+    // Tasks
+    input  logic [             SEQS-1:0]                 task_valid,
+    output logic [             SEQS-1:0]                 task_ready,
+    input  logic [             SEQS-1:0][           3:0] task_op,
+    input  logic [             SEQS-1:0][     JOB_W-1:0] task_job,
+    input  logic [             SEQS-1:0][     CTX_W-1:0] task_ctx,
+    input  logic [             SEQS-1:0][   EPOCH_W-1:0] task_epoch,
+    input  logic [             SEQS-1:0][     TAG_W-1:0] task_tag,
+    input  logic [             SEQS-1:0][    LOGN_W-1:0] task_log_n,
+    input  logic [             SEQS-1:0][     ROW_W-1:0] task_src_row,
+    input  logic [             SEQS-1:0][     ROW_W-1:0] task_dst_row,
+    input  logic [             SEQS-1:0][AXI_ADDR_W-1:0] task_mem_addr,
+    input  logic [             SEQS-1:0][AXI_ADDR_W-1:0] task_oper_end,
+    output logic                                         done_valid,
+    input  logic                                         done_ready,
+    output logic [            JOB_W-1:0]                 done_job,
+    output logic [            TAG_W-1:0]                 done_tag,
+    output logic                                         done_err,
+    output logic [                  7:0]                 done_cause,
+    output logic [       AXI_ADDR_W-1:0]                 done_err_addr,
+    // Descriptor fetch and status write-back
+    input  logic                                         dfetch_req_valid,
+    output logic                                         dfetch_req_ready,
+    input  logic [            CTX_W-1:0]                 dfetch_req_ctx,
+    input  logic [       AXI_ADDR_W-1:0]                 dfetch_req_addr,
+    output logic                                         dfetch_rsp_valid,
+    input  logic                                         dfetch_rsp_ready,
+    output logic [            CTX_W-1:0]                 dfetch_rsp_ctx,
+    output logic [                511:0]                 dfetch_rsp_desc,
+    output logic                                         dfetch_rsp_err,
+    input  logic                                         swb_req_valid,
+    output logic                                         swb_req_ready,
+    input  logic [            CTX_W-1:0]                 swb_req_ctx,
+    input  logic [       AXI_ADDR_W-1:0]                 swb_req_addr,
+    input  logic [                 63:0]                 swb_req_status,
+    output logic                                         swb_rsp_valid,
+    input  logic                                         swb_rsp_ready,
+    output logic [            CTX_W-1:0]                 swb_rsp_ctx,
+    output logic                                         swb_rsp_err,
+    // Job lifecycle
+    input  logic [AGT_CFG.job_slots-1:0]                 job_abort,
+    input  logic                                         job_end_valid,
+    input  logic [            JOB_W-1:0]                 job_end,
+    // Scratchpad
+    output logic                                         rd_req_valid,
+    input  logic                                         rd_req_ready,
+    output logic [            JOB_W-1:0]                 rd_req_job,
+    output logic [            ROW_W-1:0]                 rd_req_row,
+    output logic                                         rd_req_uniform,
+    output logic [       BANK_IDX_W-1:0]                 rd_req_rot,
+    input  logic                                         rd_rsp_valid,
+    input  logic [         ROW_BITS-1:0]                 rd_rsp_data,
+    output logic                                         wr_req_valid,
+    input  logic                                         wr_req_ready,
+    output logic [            JOB_W-1:0]                 wr_req_job,
+    output logic [            ROW_W-1:0]                 wr_req_row,
+    output logic                                         wr_req_uniform,
+    output logic [       BANK_IDX_W-1:0]                 wr_req_rot,
+    output logic [         ROW_BITS-1:0]                 wr_req_data,
+    // Slots and write entries in use, summed over the ports
+    output logic [                 15:0]                 slots_busy,
+    output logic [                 15:0]                 writes_busy,
+    // Prefetch bursts issued and prefetched slots claimed this cycle, per port
+    output logic [            PORTS-1:0]                 pf_issue,
+    output logic [            PORTS-1:0]                 pf_claim,
+    output logic [            PORTS-1:0]                 evict
+);
+
+  // Hold the unit in reset until the test has driven rst_ni low once, so the
+  // random state of time zero never meets the assertions. The harness has no
+  // reset of its own, so this one flop relies on its initial value.
+  /* verilator lint_off PROCASSINIT */
+  logic armed = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic dut_rst_n;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      armed <= 1'b1;
+    end
+  end
+  assign dut_rst_n = rst_ni && armed;
+
+  agt_axi_req_t [PORTS-1:0] axi_req;
+  agt_axi_rsp_t [PORTS-1:0] axi_rsp;
+  agt_task_t [SEQS-1:0] tasks;
+  agt_done_t done;
+  agt_dfetch_req_t dfetch_req;
+  agt_dfetch_rsp_t dfetch_rsp;
+  agt_swb_req_t swb_req;
+  agt_swb_rsp_t swb_rsp;
+  agt_vrd_req_t rd_req;
+  agt_vrd_rsp_t rd_rsp;
+  agt_vwr_req_t wr_req;
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    assign ar_valid[p] = axi_req[p].ar_valid;
+    assign ar_id[p] = axi_req[p].ar.id;
+    assign ar_addr[p] = axi_req[p].ar.addr;
+    assign ar_len[p] = axi_req[p].ar.len;
+    assign ar_size[p] = axi_req[p].ar.size;
+    assign ar_burst[p] = axi_req[p].ar.burst;
+    assign r_ready[p] = axi_req[p].r_ready;
+    assign aw_valid[p] = axi_req[p].aw_valid;
+    assign aw_id[p] = axi_req[p].aw.id;
+    assign aw_addr[p] = axi_req[p].aw.addr;
+    assign aw_len[p] = axi_req[p].aw.len;
+    assign aw_size[p] = axi_req[p].aw.size;
+    assign aw_burst[p] = axi_req[p].aw.burst;
+    assign w_valid[p] = axi_req[p].w_valid;
+    assign w_data[p] = axi_req[p].w.data;
+    assign w_strb[p] = axi_req[p].w.strb;
+    assign w_last[p] = axi_req[p].w.last;
+    assign b_ready[p] = axi_req[p].b_ready;
+
+    always_comb begin
+      axi_rsp[p] = '0;
+      axi_rsp[p].ar_ready = ar_ready[p];
+      axi_rsp[p].r_valid = r_valid[p];
+      axi_rsp[p].r.id = r_id[p];
+      axi_rsp[p].r.data = r_data[p];
+      axi_rsp[p].r.resp = r_resp[p];
+      axi_rsp[p].r.last = r_last[p];
+      axi_rsp[p].aw_ready = aw_ready[p];
+      axi_rsp[p].w_ready = w_ready[p];
+      axi_rsp[p].b_valid = b_valid[p];
+      axi_rsp[p].b.id = b_id[p];
+      axi_rsp[p].b.resp = b_resp[p];
+    end
+  end
+
+  for (genvar s = 0; s < SEQS; s++) begin : g_task
+    always_comb begin
+      tasks[s] = '0;
+      tasks[s].op = agt_task_op_e'(task_op[s]);
+      tasks[s].job = task_job[s];
+      tasks[s].ctx = task_ctx[s];
+      tasks[s].epoch = task_epoch[s];
+      tasks[s].tag = task_tag[s];
+      tasks[s].log_n = task_log_n[s];
+      tasks[s].src_row = task_src_row[s];
+      tasks[s].dst_row = task_dst_row[s];
+      tasks[s].mem_addr = task_mem_addr[s];
+      tasks[s].oper_end = task_oper_end[s];
+    end
+  end
+
+  assign done_job = done.job;
+  assign done_tag = done.tag;
+  assign done_err = done.err;
+  assign done_cause = done.cause;
+  assign done_err_addr = done.err_addr;
+
+  assign dfetch_req = '{ctx: dfetch_req_ctx, addr: dfetch_req_addr};
+  assign dfetch_rsp_ctx = dfetch_rsp.ctx;
+  assign dfetch_rsp_desc = dfetch_rsp.desc;
+  assign dfetch_rsp_err = dfetch_rsp.err;
+  assign swb_req = '{ctx: swb_req_ctx, addr: swb_req_addr, status: swb_req_status};
+  assign swb_rsp_ctx = swb_rsp.ctx;
+  assign swb_rsp_err = swb_rsp.err;
+
+  // Scratchpad requests carry one address per bank, the tests expect one row
+  always_comb begin
+    rd_req_uniform = 1'b1;
+    wr_req_uniform = 1'b1;
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      rd_req_uniform &= (rd_req.addr[b] == rd_req.addr[0]);
+      wr_req_uniform &= (wr_req.addr[b] == wr_req.addr[0]);
+    end
+  end
+  assign rd_req_job = rd_req.job;
+  assign rd_req_row = rd_req.addr[0];
+  assign rd_req_rot = rd_req.rot;
+  assign rd_rsp = '{data: rd_rsp_data, err: 1'b0};
+  assign wr_req_job = wr_req.job;
+  assign wr_req_row = wr_req.addr[0];
+  assign wr_req_rot = wr_req.rot;
+  assign wr_req_data = wr_req.data;
+
+  agt_strm u_dut (
+      .clk_i             (clk_i),
+      .rst_ni            (dut_rst_n),
+      .axi_req_o         (axi_req),
+      .axi_rsp_i         (axi_rsp),
+      .pf_mode_i         (agt_pf_mode_e'(pf_mode_i)),
+      .task_valid_i      (task_valid),
+      .task_ready_o      (task_ready),
+      .task_i            (tasks),
+      .done_valid_o      (done_valid),
+      .done_ready_i      (done_ready),
+      .done_o            (done),
+      .dfetch_req_valid_i(dfetch_req_valid),
+      .dfetch_req_ready_o(dfetch_req_ready),
+      .dfetch_req_i      (dfetch_req),
+      .dfetch_rsp_valid_o(dfetch_rsp_valid),
+      .dfetch_rsp_ready_i(dfetch_rsp_ready),
+      .dfetch_rsp_o      (dfetch_rsp),
+      .swb_req_valid_i   (swb_req_valid),
+      .swb_req_ready_o   (swb_req_ready),
+      .swb_req_i         (swb_req),
+      .swb_rsp_valid_o   (swb_rsp_valid),
+      .swb_rsp_ready_i   (swb_rsp_ready),
+      .swb_rsp_o         (swb_rsp),
+      .job_abort_i       (job_abort),
+      .job_end_valid_i   (job_end_valid),
+      .job_end_i         (job_end),
+      .rd_req_valid_o    (rd_req_valid),
+      .rd_req_ready_i    (rd_req_ready),
+      .rd_req_o          (rd_req),
+      .rd_rsp_valid_i    (rd_rsp_valid),
+      .rd_rsp_i          (rd_rsp),
+      .wr_req_valid_o    (wr_req_valid),
+      .wr_req_ready_i    (wr_req_ready),
+      .wr_req_o          (wr_req)
+  );
+
+  // Occupancy seen from outside, for the leak checks
+  logic [PORTS-1:0][15:0] port_slots;
+  logic [PORTS-1:0][15:0] port_writes;
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_count
+    assign port_slots[p] = 16'($countones(u_dut.g_port[p].u_rd.alloc_q));
+    assign port_writes[p] = 16'($countones(u_dut.g_port[p].u_wr.wt_valid_q));
+    assign pf_issue[p] = u_dut.g_port[p].u_rd.do_alloc && u_dut.g_port[p].u_rd.alloc_pf;
+    assign pf_claim[p] = u_dut.g_port[p].u_rd.do_claim;
+    assign evict[p] = u_dut.g_port[p].u_rd.do_alloc && !u_dut.g_port[p].u_rd.have_free;
+  end
+
+  always_comb begin
+    slots_busy  = '0;
+    writes_busy = '0;
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      slots_busy += port_slots[p];
+      writes_busy += port_writes[p];
+    end
+  end
+
+endmodule

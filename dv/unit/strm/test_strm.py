@@ -1,0 +1,43 @@
+"""pytest entry for the streaming unit tests, both builds."""
+
+import sys
+from pathlib import Path
+
+import pytest
+
+HERE = Path(__file__).resolve().parent
+COMMON = HERE.parent / "common"
+sys.path.insert(0, str(COMMON))
+sys.path.insert(0, str(HERE))
+
+import agt_runner  # noqa: E402
+
+SOURCES = agt_runner.rtl(
+    "pkg/agt_pkg.sv",
+    "common/agt_fifo.sv",
+    "common/agt_ram_1r1w.sv",
+    "common/agt_rr_arb.sv",
+    "strm/agt_strm_pkg.sv",
+    "strm/agt_strm_gearbox.sv",
+    "strm/agt_strm_row_buf.sv",
+    "strm/agt_strm_rd_port.sv",
+    "strm/agt_strm_wr_port.sv",
+    "strm/agt_strm_load.sv",
+    "strm/agt_strm_store.sv",
+    "strm/agt_strm_unpack.sv",
+    "strm/agt_strm_pack.sv",
+    "strm/agt_strm_pf.sv",
+    "strm/agt_strm_dfetch.sv",
+    "strm/agt_strm_swb.sv",
+    "strm/agt_strm_ctrl.sv",
+    "strm/agt_strm.sv",
+) + [HERE / "agt_strm_tb.sv"]
+
+BUILDS = {"full": {}, "small": {"AGT_BUILD_SMALL": 1}}
+
+
+@pytest.mark.parametrize("build", sorted(BUILDS))
+def test_strm(build):
+    name = f"strm_{build}"
+    runner = agt_runner.build(name, SOURCES, "agt_strm_tb", defines=BUILDS[build])
+    agt_runner.run(runner, name, "agt_strm_tb", "strm_tests", seed=5, test_dirs=[HERE, COMMON])

@@ -1,0 +1,435 @@
+// Memory streaming unit
+//
+// Every sequencer has a load stream and a store stream. Load streams request
+// their blocks from the read engines of the ports, which land them in tagged
+// slots, and the unpacker turns landed blocks into scratchpad rows. Store
+// streams go through the packer into the write engines. Descriptor fetches and
+// status write-backs use the same ports without touching the landing slots.
+module agt_strm
+  import agt_pkg::*;
+  import agt_strm_pkg::*;
+#(
+    parameter type axi_req_t = agt_axi_req_t,
+    parameter type axi_rsp_t = agt_axi_rsp_t,
+    parameter type task_t = agt_task_t,
+    parameter type done_t = agt_done_t,
+    parameter type dfetch_req_t = agt_dfetch_req_t,
+    parameter type dfetch_rsp_t = agt_dfetch_rsp_t,
+    parameter type swb_req_t = agt_swb_req_t,
+    parameter type swb_rsp_t = agt_swb_rsp_t,
+    parameter type vrd_req_t = agt_vrd_req_t,
+    parameter type vrd_rsp_t = agt_vrd_rsp_t,
+    parameter type vwr_req_t = agt_vwr_req_t
+) (
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    // Memory
+    output axi_req_t     [AGT_CFG.axi_ports-1:0] axi_req_o,
+    input  axi_rsp_t     [AGT_CFG.axi_ports-1:0] axi_rsp_i,
+    input  agt_pf_mode_e                         pf_mode_i,
+    // Tasks
+    input  logic         [             SEQS-1:0] task_valid_i,
+    output logic         [             SEQS-1:0] task_ready_o,
+    input  task_t        [             SEQS-1:0] task_i,
+    output logic                                 done_valid_o,
+    input  logic                                 done_ready_i,
+    output done_t                                done_o,
+    // Descriptor fetch and status write-back
+    input  logic                                 dfetch_req_valid_i,
+    output logic                                 dfetch_req_ready_o,
+    input  dfetch_req_t                          dfetch_req_i,
+    output logic                                 dfetch_rsp_valid_o,
+    input  logic                                 dfetch_rsp_ready_i,
+    output dfetch_rsp_t                          dfetch_rsp_o,
+    input  logic                                 swb_req_valid_i,
+    output logic                                 swb_req_ready_o,
+    input  swb_req_t                             swb_req_i,
+    output logic                                 swb_rsp_valid_o,
+    input  logic                                 swb_rsp_ready_i,
+    output swb_rsp_t                             swb_rsp_o,
+    // Job lifecycle
+    input  logic         [AGT_CFG.job_slots-1:0] job_abort_i,
+    input  logic                                 job_end_valid_i,
+    input  agt_job_t                             job_end_i,
+    // Scratchpad
+    output logic                                 rd_req_valid_o,
+    input  logic                                 rd_req_ready_i,
+    output vrd_req_t                             rd_req_o,
+    input  logic                                 rd_rsp_valid_i,
+    input  vrd_rsp_t                             rd_rsp_i,
+    output logic                                 wr_req_valid_o,
+    input  logic                                 wr_req_ready_i,
+    output vwr_req_t                             wr_req_o
+);
+
+  // AXI channels per port
+  logic [PORTS-1:0] ar_valid;
+  logic [PORTS-1:0] ar_ready;
+  agt_axi_ax_t [PORTS-1:0] ar;
+  logic [PORTS-1:0] r_slot_valid;
+  logic [PORTS-1:0] r_df_valid;
+  agt_axi_r_t [PORTS-1:0] r;
+  logic [PORTS-1:0] aw_valid;
+  logic [PORTS-1:0] aw_ready;
+  agt_axi_ax_t [PORTS-1:0] aw;
+  logic [PORTS-1:0] w_valid;
+  logic [PORTS-1:0] w_ready;
+  agt_axi_w_t [PORTS-1:0] w;
+  logic [PORTS-1:0] b_valid;
+  agt_axi_b_t [PORTS-1:0] b;
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_axi
+    always_comb begin
+      axi_req_o[p] = '0;
+      axi_req_o[p].ar = ar[p];
+      axi_req_o[p].ar_valid = ar_valid[p];
+      axi_req_o[p].r_ready = 1'b1;
+      axi_req_o[p].aw = aw[p];
+      axi_req_o[p].aw_valid = aw_valid[p];
+      axi_req_o[p].w = w[p];
+      axi_req_o[p].w_valid = w_valid[p];
+      axi_req_o[p].b_ready = 1'b1;
+    end
+    assign ar_ready[p] = axi_rsp_i[p].ar_ready;
+    assign r[p] = axi_rsp_i[p].r;
+    assign r_slot_valid[p] = axi_rsp_i[p].r_valid && (32'(axi_rsp_i[p].r.id) < RSLOTS);
+    assign r_df_valid[p] = axi_rsp_i[p].r_valid && (32'(axi_rsp_i[p].r.id) >= RSLOTS);
+    assign aw_ready[p] = axi_rsp_i[p].aw_ready;
+    assign w_ready[p] = axi_rsp_i[p].w_ready;
+    assign b_valid[p] = axi_rsp_i[p].b_valid;
+    assign b[p] = axi_rsp_i[p].b;
+  end
+
+  // Load streams
+  logic [STREAMS-1:0] load_idle;
+  logic [STREAMS-1:0] load_start;
+  logic [STREAMS-1:0] load_done_valid;
+  logic [STREAMS-1:0] load_done_ready;
+  agt_done_t [STREAMS-1:0] load_done;
+  logic [STREAMS-1:0][PORTS-1:0] dm_valid;
+  logic [PORTS-1:0][STREAMS-1:0] dm_valid_port;
+  logic [PORTS-1:0][STREAMS-1:0] dm_ready_port;
+  logic [STREAMS-1:0][PORTS-1:0] dm_ready;
+  rd_req_t [STREAMS-1:0] dm_req;
+  rslot_t [PORTS-1:0] dm_slot;
+  logic [PORTS-1:0][RSLOTS-1:0] landed;
+  logic [PORTS-1:0][RSLOTS-1:0] slot_err;
+  logic [PORTS-1:0][STREAMS-1:0] busy_port;
+  logic [STREAMS-1:0][PORTS-1:0] busy;
+  logic [STREAMS-1:0] sweep;
+  logic [STREAMS-1:0] win_valid;
+  win_t [STREAMS-1:0] win;
+  logic [STREAMS-1:0] win_accept;
+  logic [STREAMS-1:0] consumed;
+  logic [STREAMS-1:0] written;
+
+  // Store streams
+  logic [STREAMS-1:0] store_idle;
+  logic [STREAMS-1:0] store_start;
+  logic [STREAMS-1:0] store_done_valid;
+  logic [STREAMS-1:0] store_done_ready;
+  agt_done_t [STREAMS-1:0] store_done;
+  logic [STREAMS-1:0] pack_valid;
+  pack_req_t [STREAMS-1:0] pack_task;
+  logic [STREAMS-1:0] pack_start;
+  logic [STREAMS-1:0] pack_commit;
+  logic [STREAMS-1:0] pack_finish;
+  logic [STREAMS-1:0][PORTS-1:0] store_b_valid;
+  logic [STREAMS-1:0][PORTS-1:0] store_skip_valid;
+
+  // Port side of the read engines
+  logic [PORTS-1:0] miss_valid;
+  miss_t [PORTS-1:0] miss;
+  logic [PORTS-1:0] pf_valid;
+  logic [PORTS-1:0] pf_ready;
+  pf_req_t [PORTS-1:0] pf;
+  blk_t [PORTS-1:0][1:0] raw_blk;
+  logic [PORTS-1:0][1:0] raw_hit;
+  logic [PORTS-1:0] df_ar_valid;
+  logic [PORTS-1:0] df_ar_ready;
+  agt_axi_ax_t df_ar;
+  logic [PORTS-1:0] wdrop_valid;
+  blk_t [PORTS-1:0] wdrop_blk;
+  logic [PORTS-1:0] ur_en;
+  rslot_t ur_slot;
+  logic [CIB_W-1:0] ur_cib;
+  chunk_t [PORTS-1:0] ur_data;
+  logic [PORTS-1:0] free_valid;
+  rslot_t free_slot;
+
+  // Port side of the write engines
+  logic [PORTS-1:0] pk_space;
+  logic [PORTS-1:0] pk_wr_valid;
+  logic [CIB_W-1:0] pk_wr_cib;
+  chunk_t pk_wr_data;
+  logic [PORTS-1:0] pk_commit_valid;
+  wr_block_t pk_commit;
+  logic [PORTS-1:0] swb_beat_valid;
+  logic [PORTS-1:0] swb_beat_ready;
+  swb_beat_t swb_beat;
+  logic [PORTS-1:0] wb_valid;
+  stream_t [PORTS-1:0] wb_stream;
+  logic [PORTS-1:0] wb_err;
+  blk_t [PORTS-1:0] wb_blk;
+  logic [PORTS-1:0] skip_valid;
+  stream_t [PORTS-1:0] skip_stream;
+  logic [PORTS-1:0] swb_done_valid;
+  logic [PORTS-1:0] swb_done_err;
+
+  agt_ctx_t [AGT_CFG.job_slots-1:0] job_ctx;
+
+  // Transposes between stream-major and port-major signals
+  for (genvar s = 0; s < STREAMS; s++) begin : g_transpose_stream
+    for (genvar p = 0; p < PORTS; p++) begin : g_transpose_port
+      assign dm_valid_port[p][s] = dm_valid[s][p];
+      assign dm_ready[s][p] = dm_ready_port[p][s];
+      assign busy[s][p] = busy_port[p][s];
+      assign store_b_valid[s][p] = wb_valid[p] && wb_stream[p] == stream_t'(s);
+      assign store_skip_valid[s][p] = skip_valid[p] && skip_stream[p] == stream_t'(s);
+    end
+  end
+
+  agt_strm_ctrl #(
+      .task_t(task_t),
+      .done_t(done_t)
+  ) u_ctrl (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .task_valid_i      (task_valid_i),
+      .task_ready_o      (task_ready_o),
+      .task_i            (task_i),
+      .done_valid_o      (done_valid_o),
+      .done_ready_i      (done_ready_i),
+      .done_o            (done_o),
+      .load_idle_i       (load_idle),
+      .load_start_o      (load_start),
+      .load_done_valid_i (load_done_valid),
+      .load_done_ready_o (load_done_ready),
+      .load_done_i       (load_done),
+      .store_idle_i      (store_idle),
+      .store_start_o     (store_start),
+      .store_done_valid_i(store_done_valid),
+      .store_done_ready_o(store_done_ready),
+      .store_done_i      (store_done),
+      .job_ctx_o         (job_ctx)
+  );
+
+  for (genvar s = 0; s < STREAMS; s++) begin : g_stream
+    agt_strm_load u_load (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .start_i     (load_start[s]),
+        .task_i      (task_i[s]),
+        .idle_o      (load_idle[s]),
+        .job_abort_i (job_abort_i),
+        .done_valid_o(load_done_valid[s]),
+        .done_ready_i(load_done_ready[s]),
+        .done_o      (load_done[s]),
+        .dm_valid_o  (dm_valid[s]),
+        .dm_ready_i  (dm_ready[s]),
+        .dm_req_o    (dm_req[s]),
+        .dm_slot_i   (dm_slot),
+        .landed_i    (landed),
+        .err_i       (slot_err),
+        .busy_i      (busy[s]),
+        .sweep_o     (sweep[s]),
+        .win_valid_o (win_valid[s]),
+        .win_o       (win[s]),
+        .accept_i    (win_accept[s]),
+        .consumed_i  (consumed[s]),
+        .written_i   (written[s])
+    );
+
+    agt_strm_store u_store (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .start_i      (store_start[s]),
+        .task_i       (task_i[s]),
+        .idle_o       (store_idle[s]),
+        .job_abort_i  (job_abort_i),
+        .done_valid_o (store_done_valid[s]),
+        .done_ready_i (store_done_ready[s]),
+        .done_o       (store_done[s]),
+        .pack_valid_o (pack_valid[s]),
+        .pack_req_o   (pack_task[s]),
+        .pack_start_i (pack_start[s]),
+        .pack_commit_i(pack_commit[s]),
+        .pack_finish_i(pack_finish[s]),
+        .b_valid_i    (store_b_valid[s]),
+        .b_err_i      (wb_err),
+        .b_blk_i      (wb_blk),
+        .skip_valid_i (store_skip_valid[s])
+    );
+  end
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    agt_strm_rd_port u_rd (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .dm_valid_i     (dm_valid_port[p]),
+        .dm_ready_o     (dm_ready_port[p]),
+        .dm_req_i       (dm_req),
+        .dm_slot_o      (dm_slot[p]),
+        .pf_valid_i     (pf_valid[p]),
+        .pf_ready_o     (pf_ready[p]),
+        .pf_req_i       (pf[p]),
+        .miss_valid_o   (miss_valid[p]),
+        .miss_o         (miss[p]),
+        .raw_blk_o      (raw_blk[p][0]),
+        .raw_hit_i      (raw_hit[p][0]),
+        .df_raw_blk_o   (raw_blk[p][1]),
+        .df_raw_hit_i   (raw_hit[p][1]),
+        .df_ar_valid_i  (df_ar_valid[p]),
+        .df_ar_ready_o  (df_ar_ready[p]),
+        .df_ar_i        (df_ar),
+        .df_r_valid_i   (r_df_valid[p]),
+        .wdrop_valid_i  (wdrop_valid[p]),
+        .wdrop_blk_i    (wdrop_blk[p]),
+        .job_end_valid_i(job_end_valid_i),
+        .job_end_i      (job_end_i),
+        .sweep_i        (sweep),
+        .ur_en_i        (ur_en[p]),
+        .ur_slot_i      (ur_slot),
+        .ur_cib_i       (ur_cib),
+        .ur_data_o      (ur_data[p]),
+        .free_valid_i   (free_valid[p]),
+        .free_slot_i    (free_slot),
+        .landed_o       (landed[p]),
+        .err_o          (slot_err[p]),
+        .stream_busy_o  (busy_port[p]),
+        .ar_valid_o     (ar_valid[p]),
+        .ar_ready_i     (ar_ready[p]),
+        .ar_o           (ar[p]),
+        .r_valid_i      (r_slot_valid[p]),
+        .r_i            (r[p])
+    );
+
+    agt_strm_wr_port u_wr (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .pk_space_o       (pk_space[p]),
+        .pk_wr_valid_i    (pk_wr_valid[p]),
+        .pk_wr_cib_i      (pk_wr_cib),
+        .pk_wr_data_i     (pk_wr_data),
+        .pk_commit_valid_i(pk_commit_valid[p]),
+        .pk_commit_i      (pk_commit),
+        .swb_valid_i      (swb_beat_valid[p]),
+        .swb_ready_o      (swb_beat_ready[p]),
+        .swb_i            (swb_beat),
+        .job_abort_i      (job_abort_i),
+        .q_blk_i          (raw_blk[p]),
+        .q_hit_o          (raw_hit[p]),
+        .wdrop_valid_o    (wdrop_valid[p]),
+        .wdrop_blk_o      (wdrop_blk[p]),
+        .b_valid_o        (wb_valid[p]),
+        .b_stream_o       (wb_stream[p]),
+        .b_err_o          (wb_err[p]),
+        .b_blk_o          (wb_blk[p]),
+        .skip_valid_o     (skip_valid[p]),
+        .skip_stream_o    (skip_stream[p]),
+        .swb_done_valid_o (swb_done_valid[p]),
+        .swb_done_err_o   (swb_done_err[p]),
+        .aw_valid_o       (aw_valid[p]),
+        .aw_ready_i       (aw_ready[p]),
+        .aw_o             (aw[p]),
+        .w_valid_o        (w_valid[p]),
+        .w_ready_i        (w_ready[p]),
+        .w_o              (w[p]),
+        .b_valid_i        (b_valid[p]),
+        .b_i              (b[p])
+    );
+  end
+
+  agt_strm_unpack u_unpack (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .win_valid_i   (win_valid),
+      .win_i         (win),
+      .accept_o      (win_accept),
+      .consumed_o    (consumed),
+      .written_o     (written),
+      .ur_en_o       (ur_en),
+      .ur_slot_o     (ur_slot),
+      .ur_cib_o      (ur_cib),
+      .ur_data_i     (ur_data),
+      .free_valid_o  (free_valid),
+      .free_slot_o   (free_slot),
+      .wr_req_valid_o(wr_req_valid_o),
+      .wr_req_ready_i(wr_req_ready_i),
+      .wr_req_o      (wr_req_o)
+  );
+
+  agt_strm_pack u_pack (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .req_valid_i      (pack_valid),
+      .req_i            (pack_task),
+      .start_o          (pack_start),
+      .commit_o         (pack_commit),
+      .finish_o         (pack_finish),
+      .job_abort_i      (job_abort_i),
+      .rd_req_valid_o   (rd_req_valid_o),
+      .rd_req_ready_i   (rd_req_ready_i),
+      .rd_req_o         (rd_req_o),
+      .rd_rsp_valid_i   (rd_rsp_valid_i),
+      .rd_rsp_i         (rd_rsp_i),
+      .pk_space_i       (pk_space),
+      .pk_wr_valid_o    (pk_wr_valid),
+      .pk_wr_cib_o      (pk_wr_cib),
+      .pk_wr_data_o     (pk_wr_data),
+      .pk_commit_valid_o(pk_commit_valid),
+      .pk_commit_o      (pk_commit)
+  );
+
+  agt_strm_pf u_pf (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .mode_i      (pf_mode_i),
+      .miss_valid_i(miss_valid),
+      .miss_i      (miss),
+      .job_abort_i (job_abort_i),
+      .job_ctx_i   (job_ctx),
+      .pf_valid_o  (pf_valid),
+      .pf_ready_i  (pf_ready),
+      .pf_o        (pf)
+  );
+
+  agt_strm_dfetch #(
+      .req_t(dfetch_req_t),
+      .rsp_t(dfetch_rsp_t)
+  ) u_dfetch (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_valid_i(dfetch_req_valid_i),
+      .req_ready_o(dfetch_req_ready_o),
+      .req_i      (dfetch_req_i),
+      .rsp_valid_o(dfetch_rsp_valid_o),
+      .rsp_ready_i(dfetch_rsp_ready_i),
+      .rsp_o      (dfetch_rsp_o),
+      .ar_valid_o (df_ar_valid),
+      .ar_ready_i (df_ar_ready),
+      .ar_o       (df_ar),
+      .r_valid_i  (r_df_valid),
+      .r_i        (r)
+  );
+
+  agt_strm_swb #(
+      .req_t(swb_req_t),
+      .rsp_t(swb_rsp_t)
+  ) u_swb (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_valid_i (swb_req_valid_i),
+      .req_ready_o (swb_req_ready_o),
+      .req_i       (swb_req_i),
+      .rsp_valid_o (swb_rsp_valid_o),
+      .rsp_ready_i (swb_rsp_ready_i),
+      .rsp_o       (swb_rsp_o),
+      .beat_valid_o(swb_beat_valid),
+      .beat_ready_i(swb_beat_ready),
+      .beat_o      (swb_beat),
+      .b_valid_i   (swb_done_valid),
+      .b_err_i     (swb_done_err)
+  );
+
+endmodule

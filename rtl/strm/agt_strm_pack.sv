@@ -1,0 +1,269 @@
+// Packer for store streams
+//
+// Serves one store stream at a time. Rows are read from the scratchpad into a
+// row FIFO, with reads issued only against free FIFO space because responses
+// cannot be held off. The gearbox cuts the limb into chunks of CHUNK_BEATS
+// beats, which go to the write buffer of their block's port, and the last
+// chunk of a block commits it. On abort the packer stops reading, waits for
+// its reads to return and drops the partly filled block.
+module agt_strm_pack
+  import agt_pkg::*;
+  import agt_strm_pkg::*;
+(
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    // Store streams
+    input  logic         [          STREAMS-1:0] req_valid_i,
+    input  pack_req_t    [          STREAMS-1:0] req_i,
+    output logic         [          STREAMS-1:0] start_o,
+    output logic         [          STREAMS-1:0] commit_o,
+    output logic         [          STREAMS-1:0] finish_o,
+    input  logic         [AGT_CFG.job_slots-1:0] job_abort_i,
+    // Scratchpad reads
+    output logic                                 rd_req_valid_o,
+    input  logic                                 rd_req_ready_i,
+    output agt_vrd_req_t                         rd_req_o,
+    input  logic                                 rd_rsp_valid_i,
+    input  agt_vrd_rsp_t                         rd_rsp_i,
+    // Write ports
+    input  logic         [            PORTS-1:0] pk_space_i,
+    output logic         [            PORTS-1:0] pk_wr_valid_o,
+    output logic         [            CIB_W-1:0] pk_wr_cib_o,
+    output chunk_t                               pk_wr_data_o,
+    output logic         [            PORTS-1:0] pk_commit_valid_o,
+    output wr_block_t                            pk_commit_o
+);
+
+  localparam int unsigned RB_DEPTH = 4;
+  localparam int unsigned RB_CNT_W = $clog2(RB_DEPTH + 2);
+  localparam int unsigned ROW_CNT_W = $clog2(ROWS_MAX + 1);
+  localparam int unsigned OUT_W = $clog2(RB_DEPTH + 2);
+
+  typedef enum logic [1:0] {
+    PK_IDLE,
+    PK_RUN,
+    PK_FLUSH
+  } pk_state_e;
+
+  pk_state_e state_q;
+  stream_t stream_q;
+  agt_job_t job_q;
+  agt_row_t src_row_q;
+  logic [ROW_CNT_W-1:0] rows_q;
+  logic [ROW_CNT_W-1:0] rd_row_q;
+  logic [CHUNK_CNT_W-1:0] chunks_q;
+  logic [CHUNK_CNT_W-1:0] chunk_q;
+  blk_t blk_q;
+  logic [OUT_W-1:0] outstanding_q;
+  logic abort;
+
+  assign abort = job_abort_i[job_q];
+
+  // Stream selection
+  logic [STREAMS-1:0] sel_gnt;
+  logic [STREAM_W-1:0] sel_idx;
+  logic sel_valid;
+  logic take;
+  pack_req_t sel_task;
+  logic [LOGN_W-1:0] row_shift;
+  logic [ROW_CNT_W-1:0] sel_rows;
+  logic [CHUNK_CNT_W-1:0] sel_chunks;
+
+  agt_rr_arb #(
+      .N(STREAMS)
+  ) u_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (req_valid_i),
+      .advance_i(take),
+      .gnt_o    (sel_gnt),
+      .gnt_idx_o(sel_idx),
+      .valid_o  (sel_valid)
+  );
+
+  assign take = (state_q == PK_IDLE) && sel_valid;
+  assign sel_task = req_i[sel_idx];
+  assign row_shift = sel_task.log_n - LOGN_W'(LOG_ROW_COEFS);
+  assign sel_rows = ROW_CNT_W'(1) << row_shift;
+  assign sel_chunks = CHUNK_CNT_W'(sel_rows >> 1) * CHUNK_CNT_W'(PAIR_CHUNKS);
+  assign start_o = take ? sel_gnt : '0;
+
+  // Scratchpad read requests, held in a register until accepted
+  logic [RB_CNT_W-1:0] rb_count;
+  logic rd_load;
+  logic rd_issue;
+
+  assign rd_load = !rd_req_valid_o || rd_req_ready_i;
+  assign rd_issue = rd_load && (state_q == PK_RUN) && !abort && (rd_row_q != rows_q) &&
+      (32'(outstanding_q) + 32'(rb_count) < RB_DEPTH + 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_req_valid_o <= 1'b0;
+      rd_req_o <= '0;
+    end else if (rd_load) begin
+      rd_req_valid_o <= rd_issue;
+      rd_req_o.job   <= job_q;
+      rd_req_o.addr  <= {BANKS{src_row_q + agt_row_t'(rd_row_q)}};
+      rd_req_o.rot   <= agt_row_skew(agt_row_t'(rd_row_q));
+    end
+  end
+
+  // Uncorrectable words fault the job in the scratchpad itself
+  logic unused_rsp_err;
+  assign unused_rsp_err = rd_rsp_i.err;
+
+  // Row FIFO
+  logic rb_valid;
+  logic rb_ready;
+  row_t rb_row;
+  logic flush;
+
+  assign flush = (state_q == PK_FLUSH);
+
+  agt_strm_row_buf #(
+      .WIDTH(ROW_BITS),
+      .DEPTH(RB_DEPTH)
+  ) u_row_buf (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush),
+      .in_valid_i (rd_rsp_valid_i && !flush),
+      .in_i       (rd_rsp_i.data),
+      .out_valid_o(rb_valid),
+      .out_ready_i(rb_ready),
+      .out_o      (rb_row),
+      .count_o    (rb_count)
+  );
+
+  // Rows to chunks
+  logic   gb_valid;
+  logic   gb_ready;
+  chunk_t gb_chunk;
+  logic   gb_empty;
+
+  agt_strm_gearbox #(
+      .UNIT_W   (UNIT_BITS),
+      .IN_UNITS (ROW_UNITS),
+      .OUT_UNITS(CHUNK_UNITS)
+  ) u_gearbox (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush),
+      .in_valid_i (rb_valid && !flush),
+      .in_ready_o (rb_ready),
+      .in_i       (rb_row),
+      .out_valid_o(gb_valid),
+      .out_ready_i(gb_ready),
+      .out_o      (gb_chunk),
+      .empty_o    (gb_empty)
+  );
+
+  // Chunks to write ports
+  logic [CIB_W-1:0] cib;
+  port_t port;
+  logic chunk_fire;
+  logic block_end;
+  logic limb_end;
+
+  assign cib = chunk_q[CIB_W-1:0];
+  assign port = blk_port(blk_q);
+  assign gb_ready = (state_q == PK_RUN) && !abort && pk_space_i[port];
+  assign chunk_fire = gb_valid && gb_ready;
+  assign block_end = (cib == CIB_W'(CHUNKS_PER_BLOCK - 1));
+  assign limb_end = (chunk_q == chunks_q - 1'b1);
+  assign pk_wr_cib_o = cib;
+  assign pk_wr_data_o = gb_chunk;
+  assign pk_commit_o = '{blk: blk_q, stream: stream_q, job: job_q};
+
+  always_comb begin
+    pk_wr_valid_o = '0;
+    pk_commit_valid_o = '0;
+    commit_o = '0;
+    finish_o = '0;
+    if (chunk_fire) begin
+      pk_wr_valid_o[port] = 1'b1;
+      if (block_end) begin
+        pk_commit_valid_o[port] = 1'b1;
+        commit_o[stream_q] = 1'b1;
+      end
+      if (limb_end) begin
+        finish_o[stream_q] = 1'b1;
+      end
+    end
+    if (flush && outstanding_q == '0 && !rd_req_valid_o) begin
+      finish_o[stream_q] = 1'b1;
+    end
+  end
+
+  // Control
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= PK_IDLE;
+      stream_q <= '0;
+      job_q <= '0;
+      src_row_q <= '0;
+      rows_q <= '0;
+      rd_row_q <= '0;
+      chunks_q <= '0;
+      chunk_q <= '0;
+      blk_q <= '0;
+      outstanding_q <= '0;
+    end else begin
+      outstanding_q <= outstanding_q + OUT_W'(rd_issue) - OUT_W'(rd_rsp_valid_i);
+      if (rd_issue) begin
+        rd_row_q <= rd_row_q + 1'b1;
+      end
+      if (chunk_fire) begin
+        chunk_q <= chunk_q + 1'b1;
+        if (block_end) begin
+          blk_q <= blk_q + 1'b1;
+        end
+      end
+      unique case (state_q)
+        PK_IDLE: begin
+          if (take) begin
+            state_q <= PK_RUN;
+            stream_q <= stream_t'(sel_idx);
+            job_q <= sel_task.job;
+            src_row_q <= sel_task.src_row;
+            rows_q <= sel_rows;
+            chunks_q <= sel_chunks;
+            rd_row_q <= '0;
+            chunk_q <= '0;
+            blk_q <= sel_task.blk;
+          end
+        end
+        PK_RUN: begin
+          if (abort) begin
+            state_q <= PK_FLUSH;
+          end else if (chunk_fire && limb_end) begin
+            state_q <= PK_IDLE;
+          end
+        end
+        PK_FLUSH: begin
+          if (outstanding_q == '0 && !rd_req_valid_o) begin
+            state_q <= PK_IDLE;
+          end
+        end
+        default: state_q <= PK_IDLE;
+      endcase
+    end
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(
+      rd_req_o
+  ))
+  else $error("agt_strm_pack scratchpad read changed while stalled");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_rsp_valid_i |-> outstanding_q != '0)
+  else $error("agt_strm_pack scratchpad response with no read outstanding");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == PK_IDLE) |-> gb_empty)
+  else $error("agt_strm_pack limb ended with data left in the gearbox");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (state_q == PK_IDLE) |-> outstanding_q == '0)
+  else $error("agt_strm_pack idle with scratchpad reads outstanding");
+`endif
+
+endmodule

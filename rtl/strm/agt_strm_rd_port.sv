@@ -1,0 +1,506 @@
+// Read engine of one AXI port with its landing slots
+//
+// Each cycle one demand or prefetch request is looked up against the slot tags
+// in parallel. A demand claims an unclaimed prefetched slot of its context,
+// epoch and block, or else takes a free slot (or evicts the oldest landed
+// unclaimed one) and issues a burst with the slot as ARID. Write bursts, job
+// ends and stream sweeps drop slots, and a slot still in flight is freed by
+// its last beat. Read data lands in CHUNK_BEATS interleaved RAMs, so the
+// unpacker reads one chunk per cycle.
+module agt_strm_rd_port
+  import agt_pkg::*;
+  import agt_strm_pkg::*;
+(
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    // Demand requests of the load streams
+    input  logic        [STREAMS-1:0] dm_valid_i,
+    output logic        [STREAMS-1:0] dm_ready_o,
+    input  rd_req_t     [STREAMS-1:0] dm_req_i,
+    output rslot_t                    dm_slot_o,
+    // Prefetch requests
+    input  logic                      pf_valid_i,
+    output logic                      pf_ready_o,
+    input  pf_req_t                   pf_req_i,
+    // Misses towards the prefetcher, dropped when it is full
+    output logic                      miss_valid_o,
+    output miss_t                     miss_o,
+    // Outstanding write check
+    output blk_t                      raw_blk_o,
+    input  logic                      raw_hit_i,
+    output blk_t                      df_raw_blk_o,
+    input  logic                      df_raw_hit_i,
+    // Descriptor fetch reads
+    input  logic                      df_ar_valid_i,
+    output logic                      df_ar_ready_o,
+    input  agt_axi_ax_t               df_ar_i,
+    input  logic                      df_r_valid_i,
+    // Slot drops
+    input  logic                      wdrop_valid_i,
+    input  blk_t                      wdrop_blk_i,
+    input  logic                      job_end_valid_i,
+    input  agt_job_t                  job_end_i,
+    input  logic        [STREAMS-1:0] sweep_i,
+    // Unpacker reads and frees
+    input  logic                      ur_en_i,
+    input  rslot_t                    ur_slot_i,
+    input  logic        [  CIB_W-1:0] ur_cib_i,
+    output chunk_t                    ur_data_o,
+    input  logic                      free_valid_i,
+    input  rslot_t                    free_slot_i,
+    // Slot status
+    output logic        [ RSLOTS-1:0] landed_o,
+    output logic        [ RSLOTS-1:0] err_o,
+    output logic        [STREAMS-1:0] stream_busy_o,
+    // AXI read channels
+    output logic                      ar_valid_o,
+    input  logic                      ar_ready_i,
+    output agt_axi_ax_t               ar_o,
+    input  logic                      r_valid_i,
+    input  agt_axi_r_t                r_i
+);
+
+  localparam int unsigned RAM_DEPTH = RSLOTS * CHUNKS_PER_BLOCK;
+  localparam int unsigned RAM_ADDR_W = RSLOT_W + CIB_W;
+  localparam int unsigned SEL_W = $clog2(STREAMS + 1);
+
+  // Slot tags and state
+  logic [RSLOTS-1:0] alloc_q;
+  logic [RSLOTS-1:0] claimed_q;
+  logic [RSLOTS-1:0] landed_q;
+  logic [RSLOTS-1:0] dropping_q;
+  logic [RSLOTS-1:0] err_q;
+  logic [RSLOTS-1:0][BEAT_IDX_W-1:0] beats_q;
+  agt_ctx_t [RSLOTS-1:0] ctx_q;
+  agt_epoch_t [RSLOTS-1:0] epoch_q;
+  agt_job_t [RSLOTS-1:0] job_q;
+  blk_t [RSLOTS-1:0] blk_q;
+  stream_t [RSLOTS-1:0] owner_q;
+  logic [RSLOTS-1:0][RSLOTS-1:0] older_q;
+
+  logic [RSLOTS-1:0] alloc_d;
+  logic [RSLOTS-1:0] claimed_d;
+  logic [RSLOTS-1:0] landed_d;
+  logic [RSLOTS-1:0] dropping_d;
+  logic [RSLOTS-1:0] err_d;
+  logic [RSLOTS-1:0][BEAT_IDX_W-1:0] beats_d;
+  logic [RSLOTS-1:0][RSLOTS-1:0] older_d;
+
+  function automatic rslot_t first_one(input logic [RSLOTS-1:0] vec);
+    rslot_t idx;
+    idx = '0;
+    for (int i = RSLOTS - 1; i >= 0; i--) begin
+      if (vec[i]) begin
+        idx = rslot_t'(i);
+      end
+    end
+    return idx;
+  endfunction
+
+  // Request selection
+  logic [STREAMS:0] arb_req;
+  logic [STREAMS:0] arb_gnt;
+  logic [SEL_W-1:0] arb_idx;
+  logic sel_valid;
+  logic sel_pf;
+  stream_t sel_stream;
+  rd_req_t sel_req;
+  logic lookup_done;
+
+  assign arb_req = {pf_valid_i, dm_valid_i};
+
+  agt_rr_arb #(
+      .N(STREAMS + 1)
+  ) u_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (arb_req),
+      .advance_i(lookup_done),
+      .gnt_o    (arb_gnt),
+      .gnt_idx_o(arb_idx),
+      .valid_o  (sel_valid)
+  );
+
+  assign sel_pf = arb_gnt[STREAMS];
+  assign sel_stream = stream_t'(arb_idx);
+
+  // The prefetch input is told apart by its grant bit
+  logic unused_arb_idx;
+  assign unused_arb_idx = ^arb_idx;
+
+  always_comb begin
+    if (sel_pf) begin
+      sel_req = '{
+          ctx: pf_req_i.ctx,
+          epoch: pf_req_i.epoch,
+          job: pf_req_i.job,
+          blk: pf_req_i.blk,
+          oper_end: pf_req_i.blk
+      };
+    end else begin
+      sel_req = dm_req_i[sel_stream];
+    end
+  end
+
+  assign raw_blk_o = sel_req.blk;
+
+  // Tag compare
+  logic [RSLOTS-1:0] tag_match;
+  logic [RSLOTS-1:0] claimable;
+  logic [RSLOTS-1:0] evict_cand;
+  logic [RSLOTS-1:0] oldest;
+
+  always_comb begin
+    for (int unsigned i = 0; i < RSLOTS; i++) begin
+      tag_match[i] = alloc_q[i] && !dropping_q[i] && (blk_q[i] == sel_req.blk) &&
+          (ctx_q[i] == sel_req.ctx) && (epoch_q[i] == sel_req.epoch);
+      claimable[i] = tag_match[i] && !claimed_q[i];
+      evict_cand[i] = alloc_q[i] && !claimed_q[i] && landed_q[i] && !dropping_q[i];
+    end
+    for (int unsigned i = 0; i < RSLOTS; i++) begin
+      oldest[i] = evict_cand[i] && (&(older_q[i] | ~evict_cand | (RSLOTS'(1) << i)));
+    end
+  end
+
+  // Lookup outcome
+  logic   ar_fifo_ready;
+  logic   have_free;
+  logic   have_evict;
+  logic   do_claim;
+  logic   do_alloc;
+  logic   alloc_pf;
+  rslot_t claim_slot;
+  rslot_t alloc_slot;
+
+  // Landing bursts and descriptor reads share the port's limit of RSLOTS reads
+  localparam int unsigned READS_W = $clog2(RSLOTS + DF_ENTRIES + 1);
+  logic [READS_W-1:0] df_reads_q;
+  logic [READS_W-1:0] reads_out;
+  logic read_room;
+
+  assign reads_out  = READS_W'($countones(alloc_q & ~landed_q)) + df_reads_q;
+  assign read_room  = (32'(reads_out) < RSLOTS);
+
+  assign have_free  = ~&alloc_q;
+  assign have_evict = |oldest;
+  assign claim_slot = first_one(claimable);
+  assign alloc_slot = have_free ? first_one(~alloc_q) : first_one(oldest);
+
+  always_comb begin
+    do_claim = 1'b0;
+    do_alloc = 1'b0;
+    alloc_pf = 1'b0;
+    lookup_done = 1'b0;
+    miss_valid_o = 1'b0;
+    if (sel_valid && sel_pf) begin
+      lookup_done = 1'b1;
+      if (!raw_hit_i && !(|tag_match) && have_free && ar_fifo_ready && read_room) begin
+        do_alloc = 1'b1;
+        alloc_pf = 1'b1;
+      end
+    end else if (sel_valid && !raw_hit_i) begin
+      if (|claimable) begin
+        do_claim = 1'b1;
+        lookup_done = 1'b1;
+      end else if ((have_free || have_evict) && ar_fifo_ready && read_room) begin
+        do_alloc = 1'b1;
+        lookup_done = 1'b1;
+        miss_valid_o = !(|tag_match);
+      end
+    end
+  end
+
+  assign miss_o = '{
+          ctx: sel_req.ctx,
+          epoch: sel_req.epoch,
+          job: sel_req.job,
+          blk: sel_req.blk,
+          oper_end: sel_req.oper_end
+      };
+
+  assign pf_ready_o = sel_pf;
+  assign dm_slot_o = do_claim ? claim_slot : alloc_slot;
+
+  always_comb begin
+    dm_ready_o = '0;
+    if (!sel_pf && lookup_done) begin
+      dm_ready_o[sel_stream] = 1'b1;
+    end
+  end
+
+  // Read data beats
+  logic   r_fire;
+  rslot_t r_slot;
+  logic   r_last;
+
+  assign r_fire = r_valid_i;
+  assign r_slot = rslot_t'(r_i.id);
+  assign r_last = (beats_q[r_slot] == BEAT_IDX_W'(AXI_BURST_BEATS - 1));
+
+  // Slot next state
+  logic [RSLOTS-1:0] drop_now;
+
+  always_comb begin
+    alloc_d = alloc_q;
+    claimed_d = claimed_q;
+    landed_d = landed_q;
+    dropping_d = dropping_q;
+    err_d = err_q;
+    beats_d = beats_q;
+    older_d = older_q;
+
+    for (int unsigned i = 0; i < RSLOTS; i++) begin
+      logic beat_here;
+      logic last_here;
+      beat_here = r_fire && (r_slot == rslot_t'(i));
+      last_here = beat_here && r_last;
+
+      drop_now[i] = alloc_q[i] && !(do_claim && claim_slot == rslot_t'(i)) && (
+          (wdrop_valid_i && !claimed_q[i] && blk_q[i] == wdrop_blk_i) ||
+          (job_end_valid_i && !claimed_q[i] && job_q[i] == job_end_i) ||
+          (sweep_i[owner_q[i]] && claimed_q[i]));
+
+      // Landing
+      if (beat_here) begin
+        beats_d[i] = beats_q[i] + 1'b1;
+        err_d[i]   = err_q[i] || r_i.resp[1];
+      end
+      if (last_here) begin
+        if (dropping_q[i] || drop_now[i]) begin
+          alloc_d[i] = 1'b0;
+        end else begin
+          landed_d[i] = 1'b1;
+        end
+      end else if (drop_now[i]) begin
+        if (landed_q[i]) begin
+          alloc_d[i] = 1'b0;
+        end else begin
+          dropping_d[i] = 1'b1;
+        end
+      end
+
+      // Consumed by the unpacker
+      if (free_valid_i && free_slot_i == rslot_t'(i)) begin
+        alloc_d[i] = 1'b0;
+      end
+
+      // Claim of a prefetched slot
+      if (do_claim && claim_slot == rslot_t'(i)) begin
+        claimed_d[i] = 1'b1;
+      end
+
+      // New burst, youngest in age order
+      if (do_alloc && alloc_slot == rslot_t'(i)) begin
+        alloc_d[i] = 1'b1;
+        claimed_d[i] = !alloc_pf;
+        landed_d[i] = 1'b0;
+        dropping_d[i] = 1'b0;
+        err_d[i] = 1'b0;
+        beats_d[i] = '0;
+        older_d[i] = '0;
+      end
+      if (do_alloc && alloc_slot != rslot_t'(i)) begin
+        older_d[i][alloc_slot] = 1'b1;
+      end
+      if (!alloc_d[i]) begin
+        dropping_d[i] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_q <= '0;
+      claimed_q <= '0;
+      landed_q <= '0;
+      dropping_q <= '0;
+      err_q <= '0;
+      beats_q <= '0;
+      older_q <= '0;
+    end else begin
+      alloc_q <= alloc_d;
+      claimed_q <= claimed_d;
+      landed_q <= landed_d;
+      dropping_q <= dropping_d;
+      err_q <= err_d;
+      beats_q <= beats_d;
+      older_q <= older_d;
+    end
+  end
+
+  // Tags, written on allocation and claim
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < RSLOTS; i++) begin
+      if (do_alloc && alloc_slot == rslot_t'(i)) begin
+        ctx_q[i]   <= sel_req.ctx;
+        epoch_q[i] <= sel_req.epoch;
+        job_q[i]   <= sel_req.job;
+        blk_q[i]   <= sel_req.blk;
+        owner_q[i] <= sel_stream;
+      end else if (do_claim && claim_slot == rslot_t'(i)) begin
+        job_q[i]   <= sel_req.job;
+        owner_q[i] <= sel_stream;
+      end
+    end
+  end
+
+  // Slot status
+  always_comb begin
+    stream_busy_o = '0;
+    for (int unsigned i = 0; i < RSLOTS; i++) begin
+      landed_o[i] = alloc_q[i] && landed_q[i];
+      err_o[i] = err_q[i];
+      if (alloc_q[i] && claimed_q[i]) begin
+        stream_busy_o[owner_q[i]] = 1'b1;
+      end
+    end
+  end
+
+  // Landing RAMs, beat b of a slot in lane b mod CHUNK_BEATS
+  logic [LANE_W-1:0] r_lane;
+  logic [RAM_ADDR_W-1:0] r_addr;
+  logic [RAM_ADDR_W-1:0] ur_addr;
+  logic [CHUNK_BEATS-1:0][BEAT_W-1:0] ur_lanes;
+
+  if (CHUNK_BEATS > 1) begin : g_lane_multi
+    assign r_lane = beats_q[r_slot][LOG_CB-1:0];
+  end else begin : g_lane_single
+    assign r_lane = '0;
+  end
+  assign r_addr  = {r_slot, beats_q[r_slot][BEAT_IDX_W-1:LOG_CB]};
+  assign ur_addr = {ur_slot_i, ur_cib_i};
+
+  for (genvar lane = 0; lane < CHUNK_BEATS; lane++) begin : g_lane
+    agt_ram_1r1w #(
+        .WIDTH(BEAT_W),
+        .DEPTH(RAM_DEPTH)
+    ) u_ram (
+        .clk_i    (clk_i),
+        .rd_en_i  (ur_en_i),
+        .rd_addr_i(ur_addr),
+        .rd_data_o(ur_lanes[lane]),
+        .wr_en_i  (r_fire && r_lane == LANE_W'(lane)),
+        .wr_addr_i(r_addr),
+        .wr_data_i(r_i.data)
+    );
+  end
+  assign ur_data_o = ur_lanes;
+
+  // Read addresses of new bursts
+  agt_axi_ax_t ar_new;
+  logic ar_fifo_valid;
+  agt_axi_ax_t ar_fifo_out;
+  logic ar_fifo_pop;
+  logic [1:0] unused_ar_count;
+
+  assign ar_new = '{
+          id: AXI_ID_W'(alloc_slot),
+          addr: blk_addr(sel_req.blk),
+          len: 8'(AXI_BURST_BEATS - 1),
+          size: 3'd6,
+          burst: AXI_BURST_INCR,
+          default: '0
+      };
+
+  agt_fifo #(
+      .T    (agt_axi_ax_t),
+      .DEPTH(2)
+  ) u_ar_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (do_alloc),
+      .in_ready_o (ar_fifo_ready),
+      .in_i       (ar_new),
+      .out_valid_o(ar_fifo_valid),
+      .out_ready_i(ar_fifo_pop),
+      .out_o      (ar_fifo_out),
+      .count_o    (unused_ar_count)
+  );
+
+  // AR register, shared with descriptor fetches
+  logic ar_load;
+  logic df_ok;
+  logic [1:0] ar_src_req;
+  logic [1:0] ar_src_gnt;
+  logic unused_ar_idx;
+  logic unused_ar_any;
+
+  assign df_raw_blk_o = blk_t'(df_ar_i.addr >> BLOCK_SHIFT);
+  assign df_ok = df_ar_valid_i && !df_raw_hit_i && read_room && !do_alloc;
+  assign ar_load = !ar_valid_o || ar_ready_i;
+  assign ar_src_req = {df_ok, ar_fifo_valid};
+  assign ar_fifo_pop = ar_load && ar_src_gnt[0];
+  assign df_ar_ready_o = ar_load && ar_src_gnt[1];
+
+  agt_rr_arb #(
+      .N(2)
+  ) u_ar_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (ar_src_req),
+      .advance_i(ar_load),
+      .gnt_o    (ar_src_gnt),
+      .gnt_idx_o(unused_ar_idx),
+      .valid_o  (unused_ar_any)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      df_reads_q <= '0;
+    end else begin
+      df_reads_q <= df_reads_q + READS_W'(df_ar_valid_i && df_ar_ready_o) - READS_W'(df_r_valid_i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_o <= 1'b0;
+      ar_o <= '0;
+    end else if (ar_load) begin
+      ar_valid_o <= |ar_src_req;
+      ar_o <= ar_src_gnt[1] ? df_ar_i : ar_fifo_out;
+    end
+  end
+
+`ifndef SYNTHESIS
+  for (genvar s = 0; s < STREAMS; s++) begin : g_dm_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     dm_valid_i[s] && !dm_ready_o[s] |=> dm_valid_i[s] && $stable(
+        dm_req_i[s]
+    ))
+    else $error("agt_strm_rd_port demand request dropped or changed while stalled");
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   df_ar_valid_i && !df_ar_ready_o |=> df_ar_valid_i && $stable(
+      df_ar_i
+  ))
+  else $error("agt_strm_rd_port descriptor read dropped or changed while stalled");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(
+      ar_o
+  ))
+  else $error("agt_strm_rd_port AR changed while stalled");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   r_valid_i |-> alloc_q[r_slot] && !landed_q[r_slot])
+  else $error("agt_strm_rd_port read data for a slot with no burst in flight");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> (r_i.last == r_last))
+  else $error("agt_strm_rd_port RLAST does not match the beat count");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   free_valid_i |-> alloc_q[free_slot_i] && claimed_q[free_slot_i] &&
+                   landed_q[free_slot_i])
+  else $error("agt_strm_rd_port freed a slot that was not landed and claimed");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ur_en_i |-> alloc_q[ur_slot_i] && landed_q[ur_slot_i])
+  else $error("agt_strm_rd_port unpacker read of a slot that has not landed");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(reads_out) <= RSLOTS)
+  else $error("agt_strm_rd_port more reads outstanding than the port allows");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(oldest))
+  else $error("agt_strm_rd_port age order not unique");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (dropping_q & ~alloc_q) == '0)
+  else $error("agt_strm_rd_port dropping flag on a free slot");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(claimable))
+  else $error("agt_strm_rd_port two prefetched slots of one block");
+`endif
+
+endmodule
