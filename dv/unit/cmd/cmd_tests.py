@@ -1,0 +1,506 @@
+"""cocotb tests of agt_cmd against the models in cmd_env."""
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import Timer
+
+from cmd_env import (CAUSE, CODE_DONE, CODE_FAULT, CODE_KILLED, EVENT_DONE, EVENT_FAULT,
+                     EVENT_KILLED, NBUF, OP_ADD, OP_INTT, OP_NTT, CmdEnv, desc_word)
+
+TIMEOUT = dict(timeout_time=20, timeout_unit="ms")
+SRC = 0x0010_0000
+DST = 0x0080_0000
+
+
+async def setup(dut, seed):
+    # Reset is low before the first clock edge, so no assertion sees the random initial state
+    dut.rst_ni.value = 0
+    dut.clk_i.value = 0
+    await Timer(2, unit="ns")
+    cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start(start_high=False))
+    env = CmdEnv(dut, seed)
+    await env.reset()
+    return env
+
+
+async def commit(env, slot, log_n, q_limbs, p_limbs=0):
+    epoch = env.slots[slot].epoch
+    env.commit(slot, log_n, q_limbs, p_limbs)
+    await env.wait_for(lambda: env.slots[slot].epoch != epoch, 2000, f"commit of slot {slot}")
+
+
+def ntt(limbs, src=SRC, dst=DST, opcode=OP_NTT, **fields):
+    return desc_word(opcode, limbs, addr0=src, addr2=dst, **fields)
+
+
+async def run_one(env, c, desc, count):
+    env.put(c, desc)
+    await env.wait_for(lambda: len(env.statuses(c)) >= count, 20000, f"status {count} of context {c}")
+    return env.statuses(c)[count - 1]
+
+
+@cocotb.test(**TIMEOUT)
+async def single_ntt_job(dut):
+    """One NTT job of several limbs: exact tasks, status, event and HEAD."""
+    env = await setup(dut, 1)
+    g = env.geo
+    await commit(env, 0, 12, 6, 2)
+    env.set_ring(3, 0x4_0000, 3, 0)
+    limbs = 7
+    status = await run_one(env, 3, ntt(limbs), 1)
+    await env.wait_for(lambda: env.ctx_events(3), 100, "done event")
+    await env.cycles(4)
+
+    assert (status["code"], status["cause"], status["epoch"]) == (CODE_DONE, 0, 1), status
+    assert env.ctx_events(3) == [(EVENT_DONE, 0, 0)], env.ctx_events(3)
+    state = env.state(3)
+    assert (state["head"], state["busy"], state["faulted"]) == (1, 0, 0), state
+    job = env.job_log[0]
+    assert sorted(job.store_done) == list(range(limbs))
+
+    # Buffers taken round robin, NBUF of them, each N/W rows
+    rows = [job.load[i] for i in range(limbs)]
+    assert len(set(rows)) == NBUF and all(rows[i] == rows[i % NBUF] for i in range(limbs)), rows
+    assert sorted(set(rows)) == [rows[0] + k * g.rows(12) for k in range(NBUF)], rows
+
+    # Task kinds per limb in dependency order
+    for limb in range(limbs):
+        assert job.load_done[limb] <= job.ntt[limb] <= job.ntt_done[limb] <= job.store[limb]
+    assert len(env.acquires) == 1 and len(env.releases) == 1 and len(env.job_ends) == 1
+    assert env.slots[0].refcount == 0
+    env.check()
+
+
+@cocotb.test(**TIMEOUT)
+async def many_contexts(dut):
+    """Several contexts at once over every job slot, NTT and INTT, three parameter slots."""
+    env = await setup(dut, 2)
+    g = env.geo
+    await commit(env, 0, 12, 4, 2)
+    await commit(env, 1, 13, 3, 1)
+    await commit(env, 2, min(14, g.log_n_max), 3, 1)
+    contexts = list(range(0, g.contexts, g.contexts // 8))[:8]
+    for n, c in enumerate(contexts):
+        env.set_ring(c, 0x10_0000 + 0x1000 * c, 2 + n % 3, n % 3)
+    for round_ in range(3):
+        for n, c in enumerate(contexts):
+            limbs = 1 + (n + round_) % 4
+            opcode = OP_NTT if (n + round_) % 2 == 0 else OP_INTT
+            env.put(c, ntt(limbs, src=SRC + 0x10_0000 * n, dst=DST + 0x10_0000 * n, opcode=opcode))
+    total = 3 * len(contexts)
+    await env.wait_for(lambda: len(env.status_writes) == total and env.idle(), 60000, "all jobs")
+    await env.cycles(5)
+
+    for c in contexts:
+        assert [s["code"] for s in env.statuses(c)] == [CODE_DONE] * 3, env.statuses(c)
+        assert env.ctx_events(c) == [(EVENT_DONE, 0, 0)] * 3
+        assert env.state(c)["head"] == 3
+    assert env.max_live_jobs == g.jobs, env.max_live_jobs
+    assert all(s.refcount == 0 for s in env.slots)
+    assert len(env.acquires) == total == len(env.releases) == len(env.job_ends)
+    env.check()
+
+
+@cocotb.test(**TIMEOUT)
+async def doorbell_overflow(dut):
+    """A TAIL past the ring size faults the context with cause DOORBELL and fetches nothing."""
+    env = await setup(dut, 3)
+    await commit(env, 0, 12, 2)
+    env.set_ring(1, 0x2_0000, 2, 0)
+    env.set_ring(2, 0x3_0000, 2, 0)
+    env.doorbell(1, 5)
+    for _ in range(4):
+        env.put(2, ntt(1), ring=False)
+    env.doorbell(2, 4)
+    await env.wait_for(lambda: len(env.statuses(2)) == 4, 20000, "full ring of context 2")
+    await env.cycles(5)
+
+    assert env.ctx_events(1) == [(EVENT_FAULT, CAUSE["DOORBELL"], 0)], env.ctx_events(1)
+    assert env.state(1)["faulted"] == 1
+    assert not [f for f in env.fetches if f[1] == 1]
+    assert [s["code"] for s in env.statuses(2)] == [CODE_DONE] * 4
+
+    # After CLEAR_FAULT the ring runs from the old tail
+    env.clear(1)
+    await env.cycles(3)
+    assert env.state(1)["faulted"] == 0
+    status = await run_one(env, 1, ntt(2), 1)
+    assert status["code"] == CODE_DONE and status["index"] == 0
+    env.check()
+
+
+@cocotb.test(**TIMEOUT)
+async def job_check_faults(dut):
+    """OPCODE, SLOT, FIELD and ALIGN faults in their order of precedence, then a good job."""
+    env = await setup(dut, 4)
+    g = env.geo
+    await commit(env, 0, 12, 3, 2)
+    c = 5
+    env.set_ring(c, 0x8_0000, 4, 0)
+    cases = [
+        (0, desc_word(OP_ADD, 2, addr0=SRC, addr2=DST), "OPCODE", 0),
+        (0, desc_word(0x7F, 2, addr0=SRC, addr2=DST), "OPCODE", 0),
+        (0, ntt(0), "FIELD", 0),
+        (0, ntt(6), "FIELD", 0),
+        (0, ntt(2, flags=1), "FIELD", 0),
+        (0, ntt(2, alpha=3), "FIELD", 0),
+        (0, ntt(2, galois=5), "FIELD", 0),
+        (0, ntt(2, src=SRC + 0x200), "ALIGN", SRC + 0x200),
+        (0, ntt(2, dst=DST + 0x40), "ALIGN", DST + 0x40),
+        (0, ntt(2, dst=1 << 48), "ALIGN", 0),
+        (9, ntt(2), "SLOT", 0),
+        (9, desc_word(OP_ADD, 0, addr0=1), "OPCODE", 0),
+        (9, ntt(0, src=1), "SLOT", 0),
+        (0, ntt(0, src=1), "FIELD", 0),
+    ]
+    for count, (slot, desc, cause, addr) in enumerate(cases, start=1):
+        env.bind(c, slot)
+        status = await run_one(env, c, desc, count)
+        await env.wait_for(lambda: len(env.ctx_events(c)) == count, 200, "fault event")
+        assert (status["code"], status["cause"]) == (CODE_FAULT, CAUSE[cause]), (count, status)
+        assert not status["ran"], "a job that failed its checks issued tasks"
+        assert env.ctx_events(c)[-1] == (EVENT_FAULT, CAUSE[cause], addr), env.ctx_events(c)[-1]
+        assert env.state(c)["faulted"] == 1
+        env.clear(c)
+        await env.cycles(3)
+
+    env.bind(c, 0)
+    status = await run_one(env, c, ntt(5), len(cases) + 1)
+    await env.wait_for(lambda: len(env.ctx_events(c)) == len(cases) + 1, 200, "done event")
+    assert status["code"] == CODE_DONE
+    assert env.state(c)["head"] == len(cases) + 1
+    assert len(env.acquires) == len(env.releases) == len(cases) + 1
+    assert env.slots[0].refcount == 0 and env.slots[9].refcount == 0
+    assert g.part.unpack(0)["base"] == 0
+    env.check()
+
+
+@cocotb.test(**TIMEOUT)
+async def read_error_mid_job(dut):
+    """A LOAD error aborts the job, faults the context and drops what was fetched ahead."""
+    env = await setup(dut, 5)
+    await commit(env, 0, 12, 8)
+    c = 7
+    env.set_ring(c, 0xA_0000, 3, 0)
+    bad = SRC + 2 * 18 * 1024 + 3 * 1024
+
+    def read_error(job, task):
+        if task["op"] == 0 and task["limb"] == 2 and task["mem_addr"] == SRC + 2 * 18 * 1024:
+            return (CAUSE["READ"], bad)
+        return None
+
+    env.task_err = read_error
+    env.put(c, ntt(8))
+    env.put(c, ntt(3, src=SRC + 0x40_0000))
+    env.put(c, ntt(2, src=SRC + 0x80_0000))
+    await env.wait_for(lambda: len(env.ctx_events(c)) == 1, 20000, "fault event")
+    await env.cycles(200)
+
+    status = env.statuses(c)
+    assert len(status) == 1 and (status[0]["code"], status[0]["cause"]) == (CODE_FAULT, CAUSE["READ"])
+    assert env.ctx_events(c) == [(EVENT_FAULT, CAUSE["READ"], bad)]
+    job = env.job_log[0]
+    assert job.abort_seen is not None
+    assert len(job.store) < 8
+    state = env.state(c)
+    assert (state["head"], state["faulted"], state["busy"]) == (1, 1, 0), state
+    fetched_before = [f for f in env.fetches if f[2] == env.desc_addr(c, 1)]
+    assert env.slots[0].refcount == 0
+
+    # After CLEAR_FAULT the next two descriptors are fetched again and run
+    env.task_err = None
+    env.clear(c)
+    await env.wait_for(lambda: len(env.statuses(c)) == 3, 20000, "jobs after the clear")
+    assert [s["code"] for s in env.statuses(c)] == [CODE_FAULT, CODE_DONE, CODE_DONE]
+    refetched = [f for f in env.fetches if f[2] == env.desc_addr(c, 1)]
+    assert len(refetched) == len(fetched_before) + 1, (fetched_before, refetched)
+    env.check()
+
+
+@cocotb.test(**TIMEOUT)
+async def spad_fault_mid_job(dut):
+    """An uncorrectable scratchpad word ends the job with cause ECC and no address."""
+    env = await setup(dut, 6)
+    await commit(env, 0, 12, 8)
+    c = 2
+    env.set_ring(c, 0xC_0000, 2, 0)
+    env.put(c, ntt(8))
+    await env.wait_for(lambda: env.job_log and len(env.job_log[0].ntt) >= 2, 20000, "second transform")
+    job = [j for j in range(env.geo.jobs) if env.jobs[j] is not None][0]
+    env.spad_fault(job, CAUSE["ECC"])
+    await env.wait_for(lambda: env.ctx_events(c), 20000, "fault event")
+    assert env.statuses(c)[0]["code"] == CODE_FAULT and env.statuses(c)[0]["cause"] == CAUSE["ECC"]
+    assert env.ctx_events(c) == [(EVENT_FAULT, CAUSE["ECC"], 0)]
+    env.check()
+
+
+@cocotb.test(**TIMEOUT)
+async def write_and_status_errors(dut):
+    """A STORE error faults the job, and a status write error faults the context with cause STATUS."""
+    env = await setup(dut, 7)
+    await commit(env, 0, 12, 4)
+    c = 4
+    env.set_ring(c, 0xE_0000, 2, 0)
+    env.task_err = lambda job, task: ((CAUSE["WRITE"], task["mem_addr"] + 1024)
+                                      if task["op"] == 1 and task["limb"] == 1 else None)
+    env.put(c, ntt(4))
+    await env.wait_for(lambda: env.ctx_events(c), 20000, "write fault")
+    assert env.ctx_events(c) == [(EVENT_FAULT, CAUSE["WRITE"], DST + 18 * 1024 + 1024)]
+    env.task_err = None
+    env.swb_err.add(env.desc_addr(c, 1))
+    env.clear(c)
+    env.put(c, ntt(2))
+    await env.wait_for(lambda: len(env.ctx_events(c)) == 2, 20000, "status fault")
+    assert env.statuses(c)[1]["code"] == CODE_DONE
+    assert env.ctx_events(c)[1] == (EVENT_FAULT, CAUSE["STATUS"], env.desc_addr(c, 1))
+    state = env.state(c)
+    assert (state["head"], state["faulted"]) == (2, 1), state
+    env.check()
+
+
+@cocotb.test(**TIMEOUT)
+async def kill_running_job(dut):
+    """Kill aborts the running job, writes KILLED and returns the context to idle at index zero."""
+    env = await setup(dut, 8)
+    await commit(env, 0, 13, 8)
+    c = 6
+    env.set_ring(c, 0x20_0000, 3, 0)
+    env.task_delay = (40, 120)
+    env.put(c, ntt(8))
+    env.put(c, ntt(2))
+    await env.wait_for(lambda: env.job_log and len(env.job_log[0].load) >= 3, 20000, "loads")
+    env.kill(c)
+    await env.wait_for(lambda: env.ctx_events(c), 20000, "kill done")
+    await env.cycles(50)
+
+    assert [(s["code"], s["cause"]) for s in env.statuses(c)] == [(CODE_KILLED, CAUSE["KILL"])]
+    assert env.ctx_events(c) == [(EVENT_KILLED, 0, 0)]
+    assert env.job_log[0].abort_seen is not None
+    state = env.state(c)
+    assert (state["head"], state["busy"], state["faulted"], state["killing"]) == (0, 0, 0, 0), state
+    assert env.slots[0].refcount == 0 and len(env.job_ends) == 1
+
+    # The context starts again from index zero
+    env.set_ring(c, 0x20_0000, 3, 0)
+    status = await run_one(env, c, ntt(2), 2)
+    assert status["code"] == CODE_DONE and status["index"] == 0
+    env.check()
+
+
+@cocotb.test(**TIMEOUT)
+async def kill_idle_context(dut):
+    """Kill of an idle context completes at once, and after a fetch in flight when there is one."""
+    env = await setup(dut, 9)
+    await commit(env, 0, 12, 2)
+    env.set_ring(8, 0x30_0000, 2, 0)
+    await env.cycles(5)
+    start = env.cycle
+    env.kill(8)
+    await env.wait_for(lambda: env.ctx_events(8), 50, "kill of an idle context")
+    assert env.ctx_events(8) == [(EVENT_KILLED, 0, 0)] and env.cycle - start < 12
+
+    # A fetch in flight is awaited and its data dropped
+    env.set_ring(9, 0x31_0000, 2, 0)
+    env.fetch_delay = (150, 150)
+    env.put(9, ntt(1))
+    await env.wait_for(lambda: [f for f in env.fetches if f[1] == 9], 100, "fetch")
+    fetched = env.cycle
+    env.kill(9)
+    await env.wait_for(lambda: env.ctx_events(9), 400, "kill after the fetch")
+    assert env.cycle - fetched >= 140
+    assert env.ctx_events(9) == [(EVENT_KILLED, 0, 0)]
+    assert not env.statuses(9) and not env.acquires[1:]
+    env.fetch_delay = (3, 30)
+    env.set_ring(9, 0x31_0000, 2, 0)
+    status = await run_one(env, 9, ntt(1), 1)
+    assert status["code"] == CODE_DONE and status["index"] == 0
+    env.check()
+
+
+@cocotb.test(**TIMEOUT)
+async def commit_pending_holds_dispatch(dut):
+    """Contexts on a pending slot wait for the commit, others run, and the next job takes the new epoch."""
+    env = await setup(dut, 10)
+    await commit(env, 0, 12, 4)
+    await commit(env, 1, 12, 8)
+    env.set_ring(1, 0x40_0000, 2, 1)
+    env.set_ring(2, 0x41_0000, 2, 1)
+    env.set_ring(3, 0x42_0000, 2, 0)
+    env.task_delay = (60, 100)
+    env.put(1, ntt(8))
+    await env.wait_for(lambda: env.slots[1].refcount == 1, 2000, "job on slot 1")
+    env.commit(1, 13, 2)
+    await env.cycles(3)
+    assert env.slots[1].pending
+    env.put(1, ntt(2))
+    env.put(2, ntt(2))
+    env.put(3, ntt(2))
+    await env.wait_for(lambda: env.statuses(3), 20000, "job on slot 0")
+    assert env.slots[1].pending, "the other slot's job should finish while the commit waits"
+    assert len(env.acquires) == 2
+    await env.wait_for(lambda: len(env.statuses(1)) == 2 and env.statuses(2), 40000, "jobs after commit")
+    s1, s2 = env.statuses(1), env.statuses(2)
+    assert [s["epoch"] for s in s1] == [1, 2] and s2[0]["epoch"] == 2
+    assert all(s["code"] == CODE_DONE for s in s1 + s2)
+    assert env.job_log[-1].log_n == 13
+    env.check()
+
+
+@cocotb.test(**TIMEOUT)
+async def reset_mid_traffic(dut):
+    """Reset under traffic, with a doorbell in the first cycle after it, then normal jobs."""
+    env = await setup(dut, 13)
+    await commit(env, 0, 12, 6)
+    for c in range(4):
+        env.set_ring(c, 0x70_0000 + 0x1000 * c, 2, 0)
+        env.put(c, ntt(6))
+        env.put(c, ntt(6))
+    await env.wait_for(lambda: len(env.job_log) >= 2 and len(env.job_log[1].load) >= 2, 20000, "traffic")
+
+    def first_cycle():
+        env.set_ring(5, 0x78_0000, 2, 0)
+        env.put(5, ntt(2))
+
+    await env.reset_in_traffic(4, first_cycle)
+    tasks_before = len(env.tasks)
+    await env.cycles(2)
+    assert all(env.state(c)["head"] == 0 and not env.state(c)["busy"] for c in range(4))
+
+    # The slot is invalid after reset, so the first job faults with SLOT
+    await env.wait_for(lambda: env.ctx_events(5), 2000, "first job after reset")
+    assert env.statuses(5)[-1]["cause"] == CAUSE["SLOT"] and len(env.tasks) == tasks_before
+    await commit(env, 0, 12, 6)
+    env.clear(5)
+    env.put(5, ntt(3))
+    env.set_ring(1, 0x71_0000, 2, 0)
+    env.put(1, ntt(4))
+    await env.wait_for(lambda: len(env.ctx_events(5)) == 2 and env.ctx_events(1), 20000, "jobs after reset")
+    assert env.ctx_events(5)[1] == (EVENT_DONE, 0, 0) and env.ctx_events(1) == [(EVENT_DONE, 0, 0)]
+    assert env.state(1)["head"] == 1 and env.state(5)["head"] == 2
+    env.check()
+
+
+@cocotb.test(**TIMEOUT)
+async def random_mix(dut):
+    """Random jobs, bad descriptors, task and scratchpad faults, kills and clears on several contexts."""
+    env = await setup(dut, 14)
+    g = env.geo
+    rng = env.rng
+    await commit(env, 0, 12, 4)
+    await commit(env, 1, 13, 3, 1)
+    contexts = [1, 3, g.contexts - 1, g.contexts // 2, 5, 6]
+    for n, c in enumerate(contexts):
+        env.set_ring(c, 0x90_0000 + 0x1000 * c, 3, n % 2)
+
+    def maybe_error(job, task):
+        if rng.random() < 0.03:
+            return (CAUSE["READ"] if task["op"] == 0 else CAUSE["WRITE"], task["mem_addr"])
+        return None
+
+    env.task_err = maybe_error
+    for _ in range(60):
+        c = rng.choice(contexts)
+        state = env.state(c)
+        roll = rng.random()
+        if state["killing"]:
+            pass
+        elif not env.ctx[c].enable:
+            env.set_ring(c, 0x90_0000 + 0x1000 * c, 3, contexts.index(c) % 2)
+        elif state["faulted"]:
+            env.clear(c)
+        elif roll < 0.06:
+            env.kill(c)
+        elif roll < 0.1 and any(env.jobs):
+            env.spad_fault(rng.choice([j for j in range(g.jobs) if env.jobs[j]]), CAUSE["BOUNDS"])
+        elif (env.ctx[c].tail - state["head"]) % 65536 < 6:
+            limbs = rng.randint(1, 4) if rng.random() > 0.1 else 0
+            env.put(c, ntt(limbs, opcode=rng.choice([OP_NTT, OP_INTT])))
+        await env.cycles(rng.randint(5, 150))
+
+    # Let everything settle, then clear what faulted
+    env.task_err = None
+
+    def settled():
+        if not env.idle():
+            return False
+        word = int(dut.ctx_state_o.value)
+        states = [g.ctx_state.element(word, c) for c in contexts]
+        return all(not state["busy"] and not state["killing"] for state in states)
+
+    for _ in range(4):
+        await env.wait_for(settled, 60000, "contexts to settle")
+        for c in contexts:
+            if env.state(c)["faulted"]:
+                env.clear(c)
+        await env.cycles(300)
+    await env.wait_for(settled, 60000, "contexts to settle")
+    for c in contexts:
+        state = env.state(c)
+        assert state["faulted"] or not env.ctx[c].enable or state["head"] == env.ctx[c].tail, (c, state)
+    assert all(s.refcount == 0 for s in env.slots)
+    parts = int(dut.part_o.value)
+    assert all(g.part.element(parts, j)["base"] == g.part.element(parts, j)["limit"] for j in range(g.jobs))
+    assert len(env.acquires) == len(env.releases) == len(env.job_ends) == len(env.status_writes)
+    kinds = [e[2] for e in env.events]
+    dut._log.info(f"random mix: {len(env.status_writes)} jobs, {kinds.count(EVENT_DONE)} done, "
+                  f"{kinds.count(EVENT_FAULT)} faults, {kinds.count(EVENT_KILLED)} kills")
+    env.check()
+
+
+@cocotb.test(**TIMEOUT)
+async def sequencer_feeds_transform(dut):
+    """Back-to-back limbs keep the transform unit busy at 200-cycle memory latency."""
+    env = await setup(dut, 11)
+    g = env.geo
+    env.rate_model = True
+    env.ready_prob = 1.0
+    results = []
+    for n, (log_n, limbs) in enumerate([(12, 8), (g.log_n_max, 4)]):
+        await commit(env, n, log_n, limbs)
+        env.set_ring(n, 0x50_0000 + 0x1000 * n, 2, n)
+        env.ntt_busy, env.ntt_first = 0, None
+        await run_one(env, n, ntt(limbs), 1)
+        utilization = env.ntt_busy / (env.ntt_last - env.ntt_first)
+        results.append(utilization)
+        dut._log.info(f"CMD_NTT_FEED build={g.build} N={1 << log_n} limbs={limbs} "
+                      f"utilization={100 * utilization:.1f}%")
+    assert all(u >= 0.9 for u in results), results
+    env.check()
+
+
+@cocotb.test(**TIMEOUT)
+async def partition_wait_and_capacity(dut):
+    """A job whose partition does not fit waits, holds later contexts, and never overlaps."""
+    env = await setup(dut, 12)
+    g = env.geo
+    assert g.spad_rows < NBUF * g.rows(g.log_n_max), "needs the build with a reduced scratchpad"
+    big = g.log_n_max - 1
+    await commit(env, 0, big, 8)
+    await commit(env, 1, 12, 8)
+    await commit(env, 2, g.log_n_max, 2)
+    assert 2 * NBUF * g.rows(big) > g.spad_rows >= NBUF * (g.rows(big) + g.rows(12))
+
+    # Over the capacity
+    env.set_ring(0, 0x60_0000, 2, 2)
+    status = await run_one(env, 0, ntt(1), 1)
+    assert (status["code"], status["cause"]) == (CODE_FAULT, CAUSE["CAPACITY"]) and not status["ran"]
+
+    env.task_delay = (60, 120)
+    env.set_ring(1, 0x61_0000, 2, 0)
+    env.set_ring(2, 0x62_0000, 2, 0)
+    env.set_ring(3, 0x63_0000, 2, 1)
+    env.put(1, ntt(8))
+    await env.wait_for(lambda: env.job_log, 2000, "first large job")
+    env.put(2, ntt(2))
+    # The second large job is picked and then waits for space, so it takes no reference yet
+    await env.wait_for(lambda: [f for f in env.fetches if f[1] == 2], 500, "fetch of the second large job")
+    await env.cycles(80)
+    assert len(env.acquires) == 2 and env.statuses(1) == []
+    env.put(3, ntt(2))
+    await env.wait_for(lambda: len(env.statuses(3)) == 1, 40000, "small job")
+    start = {c: min(t[0] for t in env.tasks if t[3]["ctx"] == c) for c in (1, 2, 3)}
+    end_of_first = min(cycle for cycle, _ in env.job_ends if cycle > start[1])
+    assert end_of_first < start[2] < start[3], (end_of_first, start)
+    await env.wait_for(lambda: len(env.statuses(2)) == 1, 40000, "second large job")
+    assert all(s["code"] == CODE_DONE for c in (1, 2, 3) for s in env.statuses(c))
+    env.check()

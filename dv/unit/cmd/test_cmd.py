@@ -1,0 +1,89 @@
+"""Builds agt_cmd per configuration and runs the cocotb tests against each build."""
+
+import sys
+from pathlib import Path
+
+import pytest
+from cocotb_tools.runner import get_runner
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[2]
+sys.path.insert(0, str(HERE.parent / "common"))
+
+import agt_runner  # noqa: E402
+
+SOURCES = [ROOT / "rtl" / name for name in (
+    "pkg/agt_pkg.sv",
+    "common/agt_fifo.sv",
+    "common/agt_ram_1r1w.sv",
+    "common/agt_rr_arb.sv",
+    "cmd/agt_cmd_pkg.sv",
+    "cmd/agt_cmd_ring.sv",
+    "cmd/agt_cmd_disp.sv",
+    "cmd/agt_cmd_alloc.sv",
+    "cmd/agt_cmd_seq.sv",
+    "cmd/agt_cmd_const.sv",
+    "cmd/agt_cmd_end.sv",
+    "cmd/agt_cmd.sv",
+)] + [HERE / "tb_cmd.sv"]
+
+UNIT_TESTS = [
+    "single_ntt_job",
+    "many_contexts",
+    "doorbell_overflow",
+    "job_check_faults",
+    "read_error_mid_job",
+    "spad_fault_mid_job",
+    "write_and_status_errors",
+    "kill_running_job",
+    "kill_idle_context",
+    "commit_pending_holds_dispatch",
+    "reset_mid_traffic",
+    "random_mix",
+    "sequencer_feeds_transform",
+]
+
+# A scratchpad of 768 rows makes partitions contend and the largest N exceed it
+NARROW_SPAD_ROWS = 768
+
+CONFIGS = {
+    "full": dict(build="full", spad_rows=None, tests=UNIT_TESTS, seed=21),
+    "small": dict(build="small", spad_rows=None, tests=UNIT_TESTS, seed=22),
+    "full_narrow": dict(build="full", spad_rows=NARROW_SPAD_ROWS,
+                        tests=["partition_wait_and_capacity"], seed=23),
+    "small_narrow": dict(build="small", spad_rows=NARROW_SPAD_ROWS,
+                         tests=["partition_wait_and_capacity"], seed=24),
+}
+
+
+@pytest.mark.parametrize("config", list(CONFIGS))
+def test_cmd(config):
+    cfg = CONFIGS[config]
+    name = f"cmd_{config}"
+    build_dir = ROOT / "build" / name
+    defines = {"AGT_BUILD_SMALL": 1} if cfg["build"] == "small" else {}
+    parameters = {"SPAD_ROWS": cfg["spad_rows"]} if cfg["spad_rows"] else {}
+    runner = get_runner("verilator")
+    runner.build(
+        sources=SOURCES,
+        hdl_toplevel="tb_cmd",
+        build_dir=build_dir,
+        build_args=agt_runner.BUILD_ARGS,
+        defines=defines,
+        parameters=parameters,
+        timescale=("1ns", "1ps"),
+    )
+    env = {"AGT_BUILD": cfg["build"], "PYTHONPATH": str(HERE)}
+    if cfg["spad_rows"]:
+        env["CMD_SPAD_ROWS"] = str(cfg["spad_rows"])
+    runner.test(
+        test_module="cmd_tests",
+        hdl_toplevel="tb_cmd",
+        build_dir=build_dir,
+        test_dir=build_dir,
+        testcase=cfg["tests"],
+        seed=cfg["seed"],
+        plusargs=agt_runner.PLUSARGS,
+        extra_env=env,
+        results_xml=str(build_dir / "results.xml"),
+    )

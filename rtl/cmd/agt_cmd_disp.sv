@@ -1,0 +1,296 @@
+// Job dispatch
+//
+// We pick a context round robin among those whose next descriptor is fetched,
+// read the descriptor, run the job checks and then issue the job to a free job
+// slot. Issue takes the slot reference, the slot epoch and a scratchpad
+// partition in one cycle, after checking again that nothing changed. A job
+// whose partition does not fit holds the dispatcher, so contexts behind it
+// wait and the large job cannot starve.
+module agt_cmd_disp
+  import agt_pkg::*;
+  import agt_cmd_pkg::*;
+#(
+    parameter int unsigned SPAD_PAGES = PAGES,
+    localparam int unsigned CONTEXTS = AGT_CFG.contexts,
+    localparam int unsigned JOBS = AGT_CFG.job_slots,
+    localparam int unsigned PARAM_SLOTS = AGT_CFG.param_slots
+) (
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  agt_ctx_cfg_t   [   CONTEXTS-1:0] ctx_cfg_i,
+    input  agt_ctx_state_t [   CONTEXTS-1:0] ctx_state_i,
+    input  logic           [   CONTEXTS-1:0] ctx_ready_i,
+    input  agt_slot_info_t [PARAM_SLOTS-1:0] slot_info_i,
+    input  logic                             kill_valid_i,
+    input  agt_ctx_t                         kill_ctx_i,
+    output logic                             desc_rd_en_o,
+    output agt_ctx_t                         desc_rd_ctx_o,
+    input  logic           [     DESC_W-1:0] desc_rd_data_i,
+    input  logic           [       JOBS-1:0] job_free_i,
+    output logic           [       JOBS-1:0] start_o,
+    output agt_cmd_job_t                     job_o,
+    output logic           [            7:0] job_cause_o,
+    output agt_addr_t                        job_fault_addr_o,
+    output logic                             dispatch_valid_o,
+    output agt_ctx_t                         dispatch_ctx_o,
+    output logic                             acquire_valid_o,
+    output agt_slot_t                        acquire_slot_o,
+    output logic           [     PAGE_W-1:0] alloc_pages_o,
+    output logic           [            1:0] alloc_align_o,
+    input  logic                             alloc_fit_i,
+    input  agt_row_t                         alloc_base_i,
+    output logic                             alloc_valid_o,
+    output agt_job_t                         alloc_job_o
+);
+
+  localparam int unsigned CTX_BASE_W = AXI_ADDR_W - 6;
+  localparam int unsigned ENTRY_W = 12;
+  localparam int unsigned ROWS_W = 36;
+  localparam int unsigned TOTAL_W = 9;
+
+  typedef enum logic [1:0] {
+    D_PICK,
+    D_READ,
+    D_CHECK,
+    D_ISSUE
+  } disp_state_e;
+
+  disp_state_e state_q;
+  agt_ctx_t ctx_q;
+  agt_slot_t slot_q;
+  logic info_valid_q;
+  agt_epoch_t info_epoch_q;
+  agt_logn_t log_n_q;
+  agt_addr_t desc_addr_q;
+  logic [7:0] cause_q;
+  agt_addr_t fault_addr_q;
+  agt_task_op_e op_q;
+  logic [COUNT_W-1:0] limbs_q;
+  agt_addr_t src_q;
+  agt_addr_t dst_q;
+  logic [PAGE_W-1:0] pages_q;
+  logic [1:0] align_q;
+
+  // Eligible contexts
+  logic [CONTEXTS-1:0] ctx_elig;
+  logic [CONTEXTS-1:0] unused_pick_gnt;
+  agt_ctx_t pick_ctx;
+  logic pick_any;
+  logic pick_fire;
+
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_elig
+    assign ctx_elig[c] = ctx_ready_i[c] && !slot_info_i[ctx_cfg_i[c].slot].pending;
+  end
+
+  assign pick_fire = (state_q == D_PICK) && pick_any && (job_free_i != '0);
+
+  agt_rr_arb #(
+      .N(CONTEXTS)
+  ) u_pick_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (ctx_elig),
+      .advance_i(pick_fire),
+      .gnt_o    (unused_pick_gnt),
+      .gnt_idx_o(pick_ctx),
+      .valid_o  (pick_any)
+  );
+
+  // Descriptor read and its ring address
+  logic [ENTRY_W-1:0] head_entry;
+
+  assign desc_rd_en_o = (state_q == D_READ);
+  assign desc_rd_ctx_o = ctx_q;
+  assign head_entry = ENTRY_W'(ctx_state_i[ctx_q].head) &
+      ~({ENTRY_W{1'b1}} << ctx_cfg_i[ctx_q].ring_log2);
+
+  // Job checks
+  agt_desc_t desc;
+  logic info_valid;
+  agt_logn_t info_log_n;
+  agt_epoch_t info_epoch;
+  logic [TOTAL_W-1:0] total_limbs;
+  logic opcode_ok;
+  logic field_ok;
+  logic src_ok;
+  logic dst_ok;
+  logic [LOGN_W-1:0] log_rows;
+  logic [ROWS_W-1:0] rows;
+  logic [ROWS_W-1:0] pages;
+  logic [1:0] align;
+  logic capacity_ok;
+  logic [7:0] cause;
+  agt_addr_t fault_addr;
+
+  assign desc = agt_desc_t'({64'b0, desc_rd_data_i});
+
+  // Operands of the opcodes this build does not run
+  logic unused_desc;
+  assign unused_desc = ^{desc.status, desc.addr5, desc.addr4, desc.addr3, desc.addr1};
+  assign info_valid = slot_info_i[slot_q].valid;
+  assign info_log_n = slot_info_i[slot_q].log_n;
+  assign info_epoch = slot_info_i[slot_q].epoch;
+  assign total_limbs = TOTAL_W'(slot_info_i[slot_q].q_limbs) +
+      TOTAL_W'(slot_info_i[slot_q].p_limbs);
+  assign opcode_ok = (desc.opcode == OP_NTT) || (desc.opcode == OP_INTT);
+  assign field_ok = (desc.limbs != '0) && (TOTAL_W'(desc.limbs) <= total_limbs) &&
+      (desc.flags == '0) && (desc.alpha == '0) && (desc.galois == '0);
+  assign src_ok = (desc.addr0[BLOCK_SHIFT-1:0] == '0) && (desc.addr0[63:AXI_ADDR_W] == '0);
+  assign dst_ok = (desc.addr2[BLOCK_SHIFT-1:0] == '0) && (desc.addr2[63:AXI_ADDR_W] == '0);
+
+  // Partition of NBUF limb buffers of N/W rows, in pages, aligned to min(N/W, 64) rows
+  always_comb begin
+    log_rows = (info_log_n > LOGN_W'(LOG_ROW_COEFS)) ? info_log_n - LOGN_W'(LOG_ROW_COEFS) : '0;
+    rows = ROWS_W'(NBUF) << log_rows;
+    pages = (rows + ROWS_W'(PAGE_ROWS - 1)) >> PAGE_SHIFT;
+    if (log_rows >= LOGN_W'(PAGE_SHIFT + ALIGN_LOG2_MAX)) begin
+      align = 2'(ALIGN_LOG2_MAX);
+    end else if (log_rows > LOGN_W'(PAGE_SHIFT)) begin
+      align = 2'(log_rows - LOGN_W'(PAGE_SHIFT));
+    end else begin
+      align = '0;
+    end
+  end
+
+  assign capacity_ok = (pages <= ROWS_W'(SPAD_PAGES));
+
+  always_comb begin
+    fault_addr = '0;
+    if (!opcode_ok) begin
+      cause = CAUSE_OPCODE;
+    end else if (!info_valid) begin
+      cause = CAUSE_SLOT;
+    end else if (!field_ok) begin
+      cause = CAUSE_FIELD;
+    end else if (!src_ok) begin
+      cause = CAUSE_ALIGN;
+      fault_addr = desc.addr0[AXI_ADDR_W-1:0];
+    end else if (!dst_ok) begin
+      cause = CAUSE_ALIGN;
+      fault_addr = desc.addr2[AXI_ADDR_W-1:0];
+    end else if (!capacity_ok) begin
+      cause = CAUSE_CAPACITY;
+    end else begin
+      cause = CAUSE_NONE;
+    end
+  end
+
+  // Issue, after checking that the context, its slot and its binding still hold
+  logic still_valid;
+  logic runs;
+  logic issue;
+  logic [JOBS-1:0] job_pick;
+
+  assign still_valid = ctx_ready_i[ctx_q] && !(kill_valid_i && (kill_ctx_i == ctx_q)) &&
+      (ctx_cfg_i[ctx_q].slot == slot_q) && !slot_info_i[slot_q].pending &&
+      (slot_info_i[slot_q].valid == info_valid_q) && (slot_info_i[slot_q].epoch == info_epoch_q);
+  assign runs = (cause_q == CAUSE_NONE);
+  assign issue = (state_q == D_ISSUE) && still_valid && (!runs || alloc_fit_i);
+
+  // Lowest free job slot
+  always_comb begin
+    job_pick = '0;
+    for (int unsigned j = 0; j < JOBS; j++) begin
+      if (job_free_i[j] && (job_pick == '0)) begin
+        job_pick[j] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    alloc_job_o = '0;
+    for (int unsigned j = 0; j < JOBS; j++) begin
+      if (job_pick[j]) begin
+        alloc_job_o = agt_job_t'(j);
+      end
+    end
+  end
+
+  assign start_o = issue ? job_pick : '0;
+  assign dispatch_valid_o = issue;
+  assign dispatch_ctx_o = ctx_q;
+  assign acquire_valid_o = issue;
+  assign acquire_slot_o = slot_q;
+  assign alloc_valid_o = issue && runs;
+  assign alloc_pages_o = pages_q;
+  assign alloc_align_o = align_q;
+
+  assign job_o = '{
+          ctx: ctx_q,
+          slot: slot_q,
+          epoch: slot_info_i[slot_q].epoch,
+          op: op_q,
+          limbs: limbs_q,
+          log_n: log_n_q,
+          src_addr: src_q,
+          dst_addr: dst_q,
+          desc_addr: desc_addr_q,
+          part_base: runs ? alloc_base_i : '0
+      };
+  assign job_cause_o = cause_q;
+  assign job_fault_addr_o = fault_addr_q;
+
+  // Sequence
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= D_PICK;
+    end else begin
+      unique case (state_q)
+        D_PICK: begin
+          if (pick_fire) begin
+            state_q <= D_READ;
+          end
+        end
+        D_READ: begin
+          state_q <= D_CHECK;
+        end
+        D_CHECK: begin
+          state_q <= D_ISSUE;
+        end
+        D_ISSUE: begin
+          if (issue || !still_valid) begin
+            state_q <= D_PICK;
+          end
+        end
+        default: begin
+          state_q <= D_PICK;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pick_fire) begin
+      ctx_q <= pick_ctx;
+    end
+    if (state_q == D_READ) begin
+      slot_q <= ctx_cfg_i[ctx_q].slot;
+      desc_addr_q <= {ctx_cfg_i[ctx_q].ring_base + CTX_BASE_W'(head_entry), 6'b0};
+    end
+    if (state_q == D_CHECK) begin
+      info_valid_q <= info_valid;
+      info_epoch_q <= info_epoch;
+      log_n_q <= info_log_n;
+      cause_q <= cause;
+      fault_addr_q <= fault_addr;
+      op_q <= (desc.opcode == OP_INTT) ? TASK_INTT : TASK_NTT;
+      limbs_q <= desc.limbs;
+      src_q <= desc.addr0[AXI_ADDR_W-1:0];
+      dst_q <= desc.addr2[AXI_ADDR_W-1:0];
+      pages_q <= PAGE_W'(pages);
+      align_q <= align;
+    end
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   acquire_valid_o |-> !slot_info_i[acquire_slot_o].pending)
+  else $error("agt_cmd_disp acquire on a pending slot");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> (job_free_i != '0))
+  else $error("agt_cmd_disp issue without a free job slot");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (state_q == D_ISSUE) && runs |-> 32'(pages_q) <= SPAD_PAGES)
+  else $error("agt_cmd_disp partition larger than the scratchpad passed the checks");
+`endif
+
+endmodule
