@@ -170,12 +170,13 @@ is ``i mod 2^k``. The descriptors from HEAD up to but not including TAIL are
 pending. Software must not change a pending descriptor.
 
 The block fetches pending descriptors of each context in order, at most two
-ahead of the one it runs, and runs one job of a context at a time. Jobs of
+ahead of the one it runs and one fetch at a time per context, and runs one
+job of a context at a time. Jobs of
 different contexts run concurrently, up to the number of job slots. A context
 is scheduled only while its ENABLE bit is set.
 
 A TAIL write that makes (TAIL - HEAD) mod 2^16 larger than 2^k faults the
-context with cause DOORBELL.
+context with cause DOORBELL, and the block keeps the previous TAIL.
 
 Descriptor layout
 ~~~~~~~~~~~~~~~~~
@@ -458,7 +459,19 @@ CTRL.CLEAR_FAULT. The faulted descriptor counts as consumed.
 
 A context fault (causes FETCH, STATUS and DOORBELL) sets the same record but
 writes no status word for the failed fetch. For cause STATUS the job's
-descriptor still counts as consumed. For cause FETCH it does not.
+descriptor still counts as consumed. For cause FETCH it does not. A job
+already running when a FETCH or DOORBELL fault hits its context still
+finishes and reports its own outcome.
+
+FAULT_ADDR holds the offending operand address for ALIGN, the block address
+for READ and WRITE, and the descriptor address for FETCH and STATUS. It is
+zero for the other causes.
+
+Every dispatched job holds its slot until it ends, including a job that
+fails its checks. A kill that arrives before the job has ended replaces a
+fault, so the status word says killed. A kill that arrives after the job has
+ended but before its status write has completed leaves that status word as it
+is, and the kill completes after it.
 
 Writing CTRL.KILL aborts the context's job, if any. The job's reads and
 writes in flight are completed and their data discarded, no new request of
