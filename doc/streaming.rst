@@ -1,0 +1,233 @@
+Memory streaming
+================
+
+Read slot protocol
+------------------
+
+Each port has 32 read landing slots. A slot holds one 1 KiB block and is
+tagged with the context, the epoch, the block address, whether it was
+prefetched, and, once a stream claims it, its owner. The ARID of a burst is
+the slot number, so the R channel needs no other lookup. The protocol below
+was model-checked in Murphi (``dv/murphi/``) before the slot logic was
+written, and every rule in this section is one the models rely on.
+
+Slot states
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 46
+
+   * - State
+     - Meaning
+     - Leaves on
+   * - Free
+     - No tags, no burst on its ARID
+     - A demand miss or a prefetch allocates it and issues the burst (Fetching)
+   * - Fetching
+     - Tags valid, burst in flight, claimed or not
+     - Last beat (Valid). Retire (Dropping)
+   * - Valid
+     - Tags valid, data landed
+     - Consumption by the owner (Free). Retire (Free)
+   * - Dropping
+     - Tags cleared, burst still in flight
+     - Last beat (Free)
+
+A slot is retired when its block is written, when its job ends unclaimed, when
+it is evicted, when its context is killed or faults, or when its epoch is
+retired by a commit. Retiring a Valid slot frees it at once. Retiring a
+Fetching slot clears its tags and leaves it Dropping until its last beat
+arrives, so an ARID is never reused while a burst on it is in flight, and a
+Dropping slot is never claimed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Event
+     - Effect on the slots of the port
+   * - Demand request of block X
+     - Held while a write of X is outstanding. Otherwise it claims an
+       unclaimed prefetched slot of the same context, epoch and block,
+       Fetching or Valid, or it misses.
+   * - Demand miss
+     - Takes a free slot and issues its own burst, already claimed. A match
+       on a slot another stream claimed is a miss and leaves the prefetch
+       table alone. With no free slot it evicts the oldest unclaimed
+       prefetched slot and waits until a slot is free.
+   * - Prefetch of block X
+     - Held while a write of X is outstanding. Skipped when the context
+       already has a Fetching or Valid slot of X, or when no slot is free. A
+       prefetch never evicts.
+   * - Write of block X
+     - Retires every unclaimed slot of X on the port, whatever its context,
+       and holds reads of X until its B response.
+   * - Job end
+     - Allowed after the job's streams are consumed and its last B response
+       has returned. Retires the job's unclaimed slots and cancels the
+       prefetches the job still has queued.
+   * - Kill or fault
+     - Closes the context's streams, retires all its slots, claimed ones
+       included, and cancels its queued prefetches. Done when its bursts
+       have drained and its writes have their B responses.
+   * - Commit
+     - Retires the unclaimed slots of the old epoch.
+   * - Read error
+     - Kept with the slot. It faults the job only when the claiming stream
+       consumes the block. An unclaimed slot with an error is retired
+       silently.
+
+Two more rules keep the port free of deadlock and of lost updates. The slot
+limits of all streams that can hold slots of one port at the same time add up
+to at most 32, so every stream below its limit finds a free or evictable slot
+once other streams consume. At most one write of a block is outstanding, so
+two writes of one block cannot land out of order.
+
+Lookup pipeline
+~~~~~~~~~~~~~~~
+
+A request is looked up in one cycle and allocated in the next. Lookup reads
+the tags, the free vector, the newest-allocated pointer and the outstanding
+writes, and decides to claim, miss into the lowest free slot, evict, hold,
+wait or skip. Allocate writes that decision one cycle later without looking
+again. Writes and job ends pass both stages too and act in allocate. R
+responses, consumption and B responses change the tags in any cycle, field by
+field, so an allocate in the same cycle never overwrites a landing. A held or
+waiting request stays in lookup and blocks the requests behind it.
+
+Three bypasses are needed. Lookup compares against the tags as allocate leaves
+them in the same cycle, so the slot that allocate claims, fills or evicts is
+neither claimable, free nor evictable to the request behind it. Lookup also
+sees a write that allocate issues in that cycle, so a read of the same block
+is held. No prefetch of a job enters lookup behind that job's end.
+
+Models
+~~~~~~
+
+``agt_slots.m`` models the messages at the smallest size where requests
+collide: two contexts, two streams, two blocks, two slots and one port. Each
+stream reads a range of blocks. Two streams of one job can be consumed in
+lockstep, as the ALU takes both operands of a MUL, including the squaring case
+where both read the same blocks. Bursts have two beats, the memory serves each
+beat at a time of its choosing and returns beats in order per burst and in any
+order across bursts, with the data current when the beat is served.
+``agt_slot_pipe.m`` models the lookup pipeline cycle by cycle with one
+context, two streams, two blocks, two slots and one-beat bursts. Both flag an
+error on any message a state does not expect, such as a beat for a Free or
+Valid slot or a burst on an ARID that is in flight.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 28 28
+
+   * - Property
+     - ``agt_slots.m``
+     - ``agt_slot_pipe.m``
+   * - A block's data reaches only the stream that claimed it, never another
+       context
+     - assertion at consumption
+     - assertion at consumption
+   * - A claimed slot has exactly one owner and is never taken over
+     - invariant
+     - invariant
+   * - No claim sees data older than a write whose B response returned before
+       the request
+     - assertion at claim
+     - assertion at claim
+   * - No demand read passes an outstanding write of its block
+     - assertion at consumption
+     - assertion at claim
+   * - No unclaimed slot outlives its job or epoch, and every slot is free
+       when all contexts are idle
+     - invariants
+     - invariant
+   * - The all-idle state stays reachable from every state
+     - liveness, also after the one kill the model allows is spent
+     - liveness
+
+The models leave out the prefetch table itself (a miss that finds no slot of
+its block may or may not queue one prefetch of the next block), descriptor
+fetches and status write-backs, write errors, more than one outstanding write
+per port, beats torn by a write landing between two beats of one burst in the
+pipeline model, and starvation, because the liveness check only asks that idle
+stays reachable. The pipeline model has no kill, no epochs and no read
+errors. Read errors are injected on prefetched bursts only, since a demand
+burst's error takes the same path once its slot is claimed.
+
+Decisions
+~~~~~~~~~
+
+The plan left these open, and the models take them as stated above. A read
+error faults the job when the claimer consumes the block, not at the claim.
+Eviction takes the oldest unclaimed prefetched slot even when it is still
+Fetching, and the miss waits for the drain. A prefetch is skipped rather than
+evicting or duplicating a live slot. The slot limits on one port add up to at
+most 32. One write per block is outstanding. A job end cancels its queued
+prefetches. Kill done waits for the context's bursts to drain, although the
+Dropping state alone already keeps them from being claimed. The epoch tag is
+kept, but with the job-end drop in place no slot of an old epoch is ever left
+to retire, so removing the commit retire is not caught by the model.
+
+Counterexamples
+~~~~~~~~~~~~~~~
+
+Each was found by the model with the rule removed, and the rule is in both the
+models and the list above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 60 34
+
+   * - Case
+     - Trace
+     - Rule that fixes it
+   * - C1
+     - A MUL of a block range with itself, with a slot limit of two per stream
+       on two slots. Stream 0 misses on both blocks and holds both slots.
+       Stream 1 finds no slot, the ALU waits for both operands, and the port
+       hangs.
+     - Slot limits on one port add up to at most the slot count
+   * - C2
+     - Stream 0 claims a prefetched slot of X, and stream 1 then claims the
+       same slot. Stream 0 loses its block.
+     - Only unclaimed prefetched slots are claimed
+   * - C3
+     - A write of X is outstanding, and a prefetch of X is issued. Memory
+       serves the prefetch before the write lands, the B response returns, and
+       a demand of X claims the old data.
+     - Prefetches of X are held while a write of X is outstanding
+   * - C4
+     - A prefetched slot of X stays after a write of X, and a demand after the
+       B response claims the old data.
+     - A write retires unclaimed slots of its block
+   * - C5
+     - A demand of X is issued while a write of X is outstanding, is served
+       before the write lands, and returns old data.
+     - Demands of X are held as well
+   * - C6
+     - A job ends with a prefetch still queued. The prefetch is issued after
+       the job-end drop, and its slot stays unclaimed with no job.
+     - A job end cancels its queued prefetches
+   * - C7
+     - A miss evicts a prefetched slot that is still Fetching and reuses it at
+       once. The old burst's beats arrive for the new owner's ARID.
+     - Eviction of a Fetching slot goes through Dropping
+   * - C8
+     - Pipeline. A prefetch of X lands in slot 0. Stream 0's demand of X
+       claims slot 0 in lookup, and stream 1's demand of X, one cycle behind,
+       reads slot 0 as unclaimed and claims it in the next allocate.
+     - Tag forwarding from allocate to lookup
+   * - C9
+     - Pipeline. Streams 1 and 0 demand block X in adjacent cycles, as a
+       squaring MUL does. Both miss, both pick slot 0, and the second burst
+       is issued on an ARID that is in flight.
+     - Tag forwarding from allocate to lookup
+   * - C10
+     - Pipeline. A write of X is in allocate while a demand of X is in
+       lookup. The demand is not held and passes the write.
+     - Write forwarding from allocate to lookup
+   * - C11
+     - Pipeline. A prefetch enters lookup one cycle after the job end and
+       fills a slot after the job-end drop.
+     - No prefetch enters lookup behind its job's end
