@@ -9,9 +9,9 @@ module agt_rr_arb #(
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
-    input  logic [N-1:0]     req_i,
+    input  logic [    N-1:0] req_i,
     input  logic             advance_i,
-    output logic [N-1:0]     gnt_o,
+    output logic [    N-1:0] gnt_o,
     output logic [IDX_W-1:0] gnt_idx_o,
     output logic             valid_o
 );
@@ -23,11 +23,13 @@ module agt_rr_arb #(
     gnt_o = '0;
     gnt_idx_o = '0;
     for (int unsigned offset = 0; offset < N; offset++) begin
+      logic [  IDX_W:0] sum;
       logic [IDX_W-1:0] candidate;
-      candidate = IDX_W'((32'(prio_q) + offset) % N);
+      sum = (IDX_W + 1)'(prio_q) + (IDX_W + 1)'(offset);
+      candidate = (sum >= (IDX_W + 1)'(N)) ? IDX_W'(sum - (IDX_W + 1)'(N)) : IDX_W'(sum);
       if (req_i[candidate] && gnt_o == '0) begin
         gnt_o[candidate] = 1'b1;
-        gnt_idx_o = IDX_W'(candidate);
+        gnt_idx_o = candidate;
       end
     end
   end
