@@ -231,3 +231,63 @@ models and the list above.
      - Pipeline. A prefetch enters lookup one cycle after the job end and
        fills a slot after the job-end drop.
      - No prefetch enters lookup behind its job's end
+
+Tests
+~~~~~
+
+Each counterexample has a directed test in the unit testbench
+(``dv/unit/strm/strm_slot_tests.py``), run on both builds. The tests drive
+only the task, abort and job-end inputs and the AXI slave model, so cases that
+need two events in one cycle are started as close together as those ports
+allow, which is noted in each test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 76
+
+   * - Test
+     - Cases
+     - Stimulus and expected outcome
+   * - T1
+     - C1
+     - Two streams of one job read one 36-block operand, and the second read
+       of each block is delayed 150 cycles. Both complete with exact data, and
+       no stream holds more claimed slots than its limit.
+   * - T2
+     - C2, C8
+     - A prefetch of X lands or is held in flight, and two streams demand X in
+       one cycle or one cycle apart. X is claimed once, one more read of X is
+       issued, no miss on X reaches the prefetcher, and both streams get exact
+       data.
+   * - T3
+     - C9
+     - Two streams miss one cycle apart, on one block and on two blocks. The
+       bursts have distinct ARIDs, and the AXI monitor never sees an ARID
+       reused while outstanding.
+   * - T4
+     - C3, C5, C10
+     - A write of X waits 200 cycles for its B. Loads at X and at X-1 start in
+       the first cycle after its AW, and the miss on X-1 queues a prefetch of
+       X. No read of X is issued before the B, and both loads see the new data.
+   * - T5
+     - C4
+     - A landed prefetch of X, a write of X, then a load of X after the B. A
+       new read of X follows the B, and the load sees the new data.
+   * - T6
+     - C6, C11
+     - Adaptive mode. Another job's load held behind its own write stalls the
+       lookup while the job's prefetches are queued, and the job ends. No read
+       of the job's operand follows the job end, all slots are free, and the
+       context's next job reads the data the host wrote after the job end.
+   * - T7
+     - C7
+     - Every slot of a port holds an unclaimed prefetch whose data is held
+       back, and a demand misses. No read is issued on that port until a held
+       burst has returned its last beat, and all data is exact. This test is
+       an expected failure for now, because its fill does not reach a full
+       port (almost every prefetch of its short streams is skipped).
+   * - T8
+     - Kill
+     - An abort with claimed and prefetched bursts in flight. The kill
+       completion follows the last beat of every burst of the job, and no
+       scratchpad write of the job follows it.

@@ -117,6 +117,8 @@ module agt_strm
   logic [PORTS-1:0][STREAMS-1:0] busy_port;
   logic [STREAMS-1:0][PORTS-1:0] busy;
   logic [STREAMS-1:0] sweep;
+  logic [PORTS-1:0][AGT_CFG.job_slots-1:0] job_busy_port;
+  logic [AGT_CFG.job_slots-1:0] job_busy;
   logic [STREAMS-1:0] win_valid;
   win_t [STREAMS-1:0] win;
   logic [STREAMS-1:0] win_accept;
@@ -214,6 +216,13 @@ module agt_strm
       .job_ctx_o         (job_ctx)
   );
 
+  always_comb begin
+    job_busy = '0;
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      job_busy |= job_busy_port[p];
+    end
+  end
+
   for (genvar s = 0; s < STREAMS; s++) begin : g_stream
     agt_strm_load u_load (
         .clk_i       (clk_i),
@@ -232,6 +241,7 @@ module agt_strm
         .landed_i    (landed),
         .err_i       (slot_err),
         .busy_i      (busy[s]),
+        .job_busy_i  (job_busy),
         .sweep_o     (sweep[s]),
         .win_valid_o (win_valid[s]),
         .win_o       (win[s]),
@@ -287,6 +297,7 @@ module agt_strm
         .wdrop_blk_i    (wdrop_blk[p]),
         .job_end_valid_i(job_end_valid_i),
         .job_end_i      (job_end_i),
+        .job_abort_i    (job_abort_i),
         .sweep_i        (sweep),
         .ur_en_i        (ur_en[p]),
         .ur_slot_i      (ur_slot),
@@ -297,6 +308,7 @@ module agt_strm
         .landed_o       (landed[p]),
         .err_o          (slot_err[p]),
         .stream_busy_o  (busy_port[p]),
+        .job_busy_o     (job_busy_port[p]),
         .ar_valid_o     (ar_valid[p]),
         .ar_ready_i     (ar_ready[p]),
         .ar_o           (ar[p]),
@@ -382,16 +394,17 @@ module agt_strm
   );
 
   agt_strm_pf u_pf (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .mode_i      (pf_mode_i),
-      .miss_valid_i(miss_valid),
-      .miss_i      (miss),
-      .job_abort_i (job_abort_i),
-      .job_ctx_i   (job_ctx),
-      .pf_valid_o  (pf_valid),
-      .pf_ready_i  (pf_ready),
-      .pf_o        (pf)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .mode_i         (pf_mode_i),
+      .miss_valid_i   (miss_valid),
+      .miss_i         (miss),
+      .job_end_valid_i(job_end_valid_i),
+      .job_abort_i    (job_abort_i),
+      .job_ctx_i      (job_ctx),
+      .pf_valid_o     (pf_valid),
+      .pf_ready_i     (pf_ready),
+      .pf_o           (pf)
   );
 
   agt_strm_dfetch #(

@@ -29,6 +29,7 @@ module agt_strm_load
     input  logic      [            PORTS-1:0][RSLOTS-1:0] landed_i,
     input  logic      [            PORTS-1:0][RSLOTS-1:0] err_i,
     input  logic      [            PORTS-1:0]             busy_i,
+    input  logic      [AGT_CFG.job_slots-1:0]             job_busy_i,
     output logic                                          sweep_o,
     // Unpacker
     output logic                                          win_valid_o,
@@ -255,7 +256,8 @@ module agt_strm_load
           state_q <= LD_WAIT;
         end
         LD_WAIT: begin
-          if (busy_i == '0) begin
+          // A kill also waits for the job's prefetched bursts, which the abort retires
+          if (busy_i == '0 && !(killed_q && job_busy_i[job_q])) begin
             state_q <= LD_DONE;
           end
         end

@@ -16,7 +16,8 @@ module agt_strm_pf
     // Misses of every port
     input  logic         [            PORTS-1:0] miss_valid_i,
     input  miss_t        [            PORTS-1:0] miss_i,
-    // Table retirement on abort
+    // Job ends and aborts cancel every queued prefetch
+    input  logic                                 job_end_valid_i,
     input  logic         [AGT_CFG.job_slots-1:0] job_abort_i,
     input  agt_ctx_t     [AGT_CFG.job_slots-1:0] job_ctx_i,
     // Prefetch requests to every port
@@ -42,6 +43,20 @@ module agt_strm_pf
 
   typedef entry_t [ENTRIES-1:0] word_t;
 
+  // Cancel on a job end or the first cycle of an abort. Queued prefetches are
+  // only hints, so we drop those of every job rather than track each job's.
+  logic [AGT_CFG.job_slots-1:0] abort_q;
+  logic cancel;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_q <= '0;
+    end else begin
+      abort_q <= job_abort_i;
+    end
+  end
+  assign cancel = job_end_valid_i || (|(job_abort_i & ~abort_q));
+
   // Per-port miss queues
   logic [PORTS-1:0] mq_valid;
   miss_t [PORTS-1:0] mq_head;
@@ -56,7 +71,7 @@ module agt_strm_pf
     ) u_queue (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .flush_i    (1'b0),
+        .flush_i    (cancel),
         .in_valid_i (miss_valid_i[p] && mode_i != PF_OFF),
         .in_ready_o (unused_mq_ready[p]),
         .in_i       (miss_i[p]),
@@ -134,6 +149,8 @@ module agt_strm_pf
       s1_adaptive_q <= 1'b0;
       s1_miss_q <= '0;
       s1_room_q <= '0;
+    end else if (cancel) begin
+      s1_valid_q <= 1'b0;
     end else if (s0_go || s1_go) begin
       s1_valid_q <= s0_go;
       s1_adaptive_q <= (mode_i == PF_ADAPTIVE);
@@ -176,6 +193,8 @@ module agt_strm_pf
       s2_word_q <= '0;
       s2_hit_q <= 1'b0;
       s2_entry_q <= '0;
+    end else if (cancel) begin
+      s2_valid_q <= 1'b0;
     end else if (!s2_stall) begin
       s2_valid_q <= s1_valid_q;
       s2_adaptive_q <= s1_adaptive_q;
@@ -279,7 +298,7 @@ module agt_strm_pf
           count: count
       };
   assign s2_stall = s2_valid_q && (count != '0) && !range_ready;
-  assign wr_en = s2_valid_q && s2_adaptive_q && !s2_stall;
+  assign wr_en = s2_valid_q && s2_adaptive_q && !s2_stall && !cancel;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -308,7 +327,7 @@ module agt_strm_pf
   ) u_range_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
+      .flush_i    (cancel),
       .in_valid_i (s2_valid_q && count != '0),
       .in_ready_o (range_ready),
       .in_i       (range),
@@ -350,6 +369,8 @@ module agt_strm_pf
     if (!rst_ni) begin
       gen_active_q <= 1'b0;
       gen_q <= '0;
+    end else if (cancel) begin
+      gen_active_q <= 1'b0;
     end else if (rq_pop) begin
       gen_active_q <= 1'b1;
       gen_q <= rq_head;
@@ -382,7 +403,7 @@ module agt_strm_pf
     ) u_queue (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .flush_i    (1'b0),
+        .flush_i    (cancel),
         .in_valid_i (emit[p]),
         .in_ready_o (port_ready[p]),
         .in_i       (pf_in),

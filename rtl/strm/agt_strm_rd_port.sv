@@ -11,53 +11,55 @@ module agt_strm_rd_port
   import agt_pkg::*;
   import agt_strm_pkg::*;
 (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
     // Demand requests of the load streams
-    input  logic        [STREAMS-1:0] dm_valid_i,
-    output logic        [STREAMS-1:0] dm_ready_o,
-    input  rd_req_t     [STREAMS-1:0] dm_req_i,
-    output rslot_t                    dm_slot_o,
+    input  logic        [          STREAMS-1:0] dm_valid_i,
+    output logic        [          STREAMS-1:0] dm_ready_o,
+    input  rd_req_t     [          STREAMS-1:0] dm_req_i,
+    output rslot_t                              dm_slot_o,
     // Prefetch requests
-    input  logic                      pf_valid_i,
-    output logic                      pf_ready_o,
-    input  pf_req_t                   pf_req_i,
+    input  logic                                pf_valid_i,
+    output logic                                pf_ready_o,
+    input  pf_req_t                             pf_req_i,
     // Misses towards the prefetcher, dropped when it is full
-    output logic                      miss_valid_o,
-    output miss_t                     miss_o,
+    output logic                                miss_valid_o,
+    output miss_t                               miss_o,
     // Outstanding write check
-    output blk_t                      raw_blk_o,
-    input  logic                      raw_hit_i,
-    output blk_t                      df_raw_blk_o,
-    input  logic                      df_raw_hit_i,
+    output blk_t                                raw_blk_o,
+    input  logic                                raw_hit_i,
+    output blk_t                                df_raw_blk_o,
+    input  logic                                df_raw_hit_i,
     // Descriptor fetch reads
-    input  logic                      df_ar_valid_i,
-    output logic                      df_ar_ready_o,
-    input  agt_axi_ax_t               df_ar_i,
-    input  logic                      df_r_valid_i,
+    input  logic                                df_ar_valid_i,
+    output logic                                df_ar_ready_o,
+    input  agt_axi_ax_t                         df_ar_i,
+    input  logic                                df_r_valid_i,
     // Slot drops
-    input  logic                      wdrop_valid_i,
-    input  blk_t                      wdrop_blk_i,
-    input  logic                      job_end_valid_i,
-    input  agt_job_t                  job_end_i,
-    input  logic        [STREAMS-1:0] sweep_i,
+    input  logic                                wdrop_valid_i,
+    input  blk_t                                wdrop_blk_i,
+    input  logic                                job_end_valid_i,
+    input  agt_job_t                            job_end_i,
+    input  logic        [AGT_CFG.job_slots-1:0] job_abort_i,
+    input  logic        [          STREAMS-1:0] sweep_i,
     // Unpacker reads and frees
-    input  logic                      ur_en_i,
-    input  rslot_t                    ur_slot_i,
-    input  logic        [  CIB_W-1:0] ur_cib_i,
-    output chunk_t                    ur_data_o,
-    input  logic                      free_valid_i,
-    input  rslot_t                    free_slot_i,
+    input  logic                                ur_en_i,
+    input  rslot_t                              ur_slot_i,
+    input  logic        [            CIB_W-1:0] ur_cib_i,
+    output chunk_t                              ur_data_o,
+    input  logic                                free_valid_i,
+    input  rslot_t                              free_slot_i,
     // Slot status
-    output logic        [ RSLOTS-1:0] landed_o,
-    output logic        [ RSLOTS-1:0] err_o,
-    output logic        [STREAMS-1:0] stream_busy_o,
+    output logic        [           RSLOTS-1:0] landed_o,
+    output logic        [           RSLOTS-1:0] err_o,
+    output logic        [          STREAMS-1:0] stream_busy_o,
+    output logic        [AGT_CFG.job_slots-1:0] job_busy_o,
     // AXI read channels
-    output logic                      ar_valid_o,
-    input  logic                      ar_ready_i,
-    output agt_axi_ax_t               ar_o,
-    input  logic                      r_valid_i,
-    input  agt_axi_r_t                r_i
+    output logic                                ar_valid_o,
+    input  logic                                ar_ready_i,
+    output agt_axi_ax_t                         ar_o,
+    input  logic                                r_valid_i,
+    input  agt_axi_r_t                          r_i
 );
 
   localparam int unsigned RAM_DEPTH = RSLOTS * CHUNKS_PER_BLOCK;
@@ -162,6 +164,12 @@ module agt_strm_rd_port
     end
   end
 
+  // A prefetch that meets its job's end or abort here is dropped, because the
+  // cancel of the prefetcher's queues only takes effect in the next cycle.
+  logic pf_cancel;
+
+  assign pf_cancel = job_end_valid_i || job_abort_i[pf_req_i.job];
+
   // Lookup outcome
   logic   ar_fifo_ready;
   logic   have_free;
@@ -194,7 +202,7 @@ module agt_strm_rd_port
     miss_valid_o = 1'b0;
     if (sel_valid && sel_pf) begin
       lookup_done = 1'b1;
-      if (!raw_hit_i && !(|tag_match) && have_free && ar_fifo_ready && read_room) begin
+      if (!raw_hit_i && !(|tag_match) && have_free && ar_fifo_ready && read_room && !pf_cancel) begin
         do_alloc = 1'b1;
         alloc_pf = 1'b1;
       end
@@ -205,7 +213,7 @@ module agt_strm_rd_port
       end else if ((have_free || have_evict) && ar_fifo_ready && read_room) begin
         do_alloc = 1'b1;
         lookup_done = 1'b1;
-        miss_valid_o = !(|tag_match);
+        miss_valid_o = !(|tag_match) && !job_abort_i[sel_req.job];
       end
     end
   end
@@ -258,6 +266,7 @@ module agt_strm_rd_port
       drop_now[i] = alloc_q[i] && !(do_claim && claim_slot == rslot_t'(i)) && (
           (wdrop_valid_i && !claimed_q[i] && blk_q[i] == wdrop_blk_i) ||
           (job_end_valid_i && !claimed_q[i] && job_q[i] == job_end_i) ||
+          (job_abort_i[job_q[i]] && !claimed_q[i]) ||
           (sweep_i[owner_q[i]] && claimed_q[i]));
 
       // Landing
@@ -347,11 +356,15 @@ module agt_strm_rd_port
   // Slot status
   always_comb begin
     stream_busy_o = '0;
+    job_busy_o = '0;
     for (int unsigned i = 0; i < RSLOTS; i++) begin
       landed_o[i] = alloc_q[i] && landed_q[i];
       err_o[i] = err_q[i];
       if (alloc_q[i] && claimed_q[i]) begin
         stream_busy_o[owner_q[i]] = 1'b1;
+      end
+      if (alloc_q[i]) begin
+        job_busy_o[job_q[i]] = 1'b1;
       end
     end
   end

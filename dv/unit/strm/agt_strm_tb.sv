@@ -101,7 +101,16 @@ module agt_strm_tb
     // Prefetch bursts issued and prefetched slots claimed this cycle, per port
     output logic [            PORTS-1:0]                 pf_issue,
     output logic [            PORTS-1:0]                 pf_claim,
-    output logic [            PORTS-1:0]                 evict
+    output logic [            PORTS-1:0]                 evict,
+    // Claimed slots, the most on one port and per stream over all ports
+    output logic [                 15:0]                 claimed_max,
+    output logic [          STREAMS-1:0][          15:0] stream_claimed,
+    // Misses reported to the prefetcher, and unclaimed prefetches in flight
+    output logic [            PORTS-1:0]                 miss_valid,
+    output logic [            PORTS-1:0][     BLK_W-1:0] miss_blk,
+    output logic [            PORTS-1:0][          15:0] pf_in_flight,
+    // Streams that have sent every block request of their task
+    output logic [          STREAMS-1:0]                 requests_sent
 );
 
   // Hold the unit in reset until the test has driven rst_ni low once, so the
@@ -255,6 +264,8 @@ module agt_strm_tb
   // Occupancy seen from outside, for the leak checks
   logic [PORTS-1:0][15:0] port_slots;
   logic [PORTS-1:0][15:0] port_writes;
+  logic [PORTS-1:0][15:0] port_claimed;
+  logic [PORTS-1:0][STREAMS-1:0][15:0] port_stream_claimed;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_count
     assign port_slots[p] = 16'($countones(u_dut.g_port[p].u_rd.alloc_q));
@@ -262,6 +273,42 @@ module agt_strm_tb
     assign pf_issue[p] = u_dut.g_port[p].u_rd.do_alloc && u_dut.g_port[p].u_rd.alloc_pf;
     assign pf_claim[p] = u_dut.g_port[p].u_rd.do_claim;
     assign evict[p] = u_dut.g_port[p].u_rd.do_alloc && !u_dut.g_port[p].u_rd.have_free;
+    assign miss_valid[p] = u_dut.g_port[p].u_rd.miss_valid_o;
+    assign miss_blk[p] = u_dut.g_port[p].u_rd.miss_o.blk;
+    assign port_claimed[p] = 16'($countones(
+        u_dut.g_port[p].u_rd.alloc_q & u_dut.g_port[p].u_rd.claimed_q
+    ));
+    assign pf_in_flight[p] = 16'($countones(
+        u_dut.g_port[p].u_rd.alloc_q & ~u_dut.g_port[p].u_rd.claimed_q &
+        ~u_dut.g_port[p].u_rd.landed_q & ~u_dut.g_port[p].u_rd.dropping_q
+    ));
+
+    always_comb begin
+      port_stream_claimed[p] = '0;
+      for (int unsigned i = 0; i < RSLOTS; i++) begin
+        if (u_dut.g_port[p].u_rd.alloc_q[i] && u_dut.g_port[p].u_rd.claimed_q[i]) begin
+          port_stream_claimed[p][u_dut.g_port[p].u_rd.owner_q[i]] += 16'd1;
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < STREAMS; s++) begin : g_stream_probe
+    assign requests_sent[s] = u_dut.g_stream[s].u_load.state_q == 3'd1 &&
+        u_dut.g_stream[s].u_load.req_q == u_dut.g_stream[s].u_load.nblk_q;
+  end
+
+  always_comb begin
+    claimed_max = '0;
+    stream_claimed = '0;
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      if (port_claimed[p] > claimed_max) begin
+        claimed_max = port_claimed[p];
+      end
+      for (int unsigned s = 0; s < STREAMS; s++) begin
+        stream_claimed[s] += port_stream_claimed[p][s];
+      end
+    end
   end
 
   always_comb begin

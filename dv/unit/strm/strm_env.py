@@ -177,8 +177,11 @@ class AxiPort:
                 assert pending.addr >> 10 != block, f"read of {addr:#x} before its write's B"
         self.read_ids.add(rid)
         lat = random.randint(*env.knobs.read_latency)
+        if env.read_delay is not None:
+            lat += env.read_delay(self.port, addr, length + 1)
         self.reads.append(ReadBurst(rid, addr, length + 1, cycle + lat))
         env.mem.reads.append((cycle, self.port, addr, length + 1))
+        env.ar_log.append((cycle, self.port, rid, addr, length + 1))
 
     def sample_r(self):
         burst = self.r_burst
@@ -188,6 +191,7 @@ class AxiPort:
         if burst.beat == burst.beats:
             self.reads.remove(burst)
             self.read_ids.discard(burst.rid)
+            self.env.r_done_log.append((self.env.cycle, self.port, burst.rid, burst.addr))
 
     def sample_aw(self, cycle, valid, wid, addr, length, size, burst):
         if not valid:
@@ -247,6 +251,7 @@ class AxiPort:
         for beat, (data, strb) in enumerate(pending.beats):
             self.env.mem.write_beat(pending.addr + 64 * beat, data, strb)
         self.env.mem.writes.append((cycle, self.port, pending.addr, len(pending.beats)))
+        self.env.b_log.append((cycle, self.port, pending.addr))
         self.b_pending.remove(pending)
         self.write_ids.discard(pending.wid)
 
@@ -365,6 +370,10 @@ class Env:
         self.evictions = 0
         self.pf_claimed = 0
         self.aw_log = []
+        self.ar_log = []
+        self.r_done_log = []
+        self.read_delay = None
+        self.b_log = []
         self.dfetch_driven = False
         self.swb_driven = False
         self.busy_trace = None

@@ -40,4 +40,10 @@ BUILDS = {"full": {}, "small": {"AGT_BUILD_SMALL": 1}}
 def test_strm(build):
     name = f"strm_{build}"
     runner = agt_runner.build(name, SOURCES, "agt_strm_tb", defines=BUILDS[build])
-    agt_runner.run(runner, name, "agt_strm_tb", "strm_tests", seed=5, test_dirs=[HERE, COMMON])
+    failures = []
+    for module in ("strm_tests", "strm_slot_tests"):
+        try:
+            agt_runner.run(runner, name, "agt_strm_tb", module, seed=5, test_dirs=[HERE, COMMON])
+        except Exception as error:  # noqa: BLE001  the second module still runs
+            failures.append(f"{module}: {error}")
+    assert not failures, "; ".join(failures)
