@@ -73,7 +73,9 @@ module agt_fifo #(
     else $error("agt_fifo count past depth");
   end
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-                   out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_o))
+                   out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      out_o
+  ))
   else $error("agt_fifo head changed while stalled");
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
                    (count_q == CNT_W'(DEPTH)) |-> !in_ready_o)

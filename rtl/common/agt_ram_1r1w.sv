@@ -4,8 +4,8 @@
 // array, which the flow maps onto the platform's register-file and RAM macros.
 // A read and a write of one address in the same cycle return the old word.
 module agt_ram_1r1w #(
-    parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 64,
+    parameter  int unsigned WIDTH  = 32,
+    parameter  int unsigned DEPTH  = 64,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,

@@ -23,43 +23,43 @@ package agt_pkg;
   } agt_cfg_t;
 
   localparam agt_cfg_t AGT_CFG_FULL = '{
-    butterflies: 128,
-    bank_depth: 7296,
-    log_n_min: 12,
-    log_n_max: 16,
-    q_limbs: 48,
-    p_limbs: 48,
-    axi_ports: 4,
-    contexts: 64,
-    param_slots: 16,
-    job_slots: 4,
-    alu_lanes: 32,
-    bconv_lanes: 256,
-    twid_lanes: 36,
-    read_slots: 32,
-    write_slots: 32,
-    prefetch_entries: 8,
-    prefetch_degree_max: 16
+      butterflies: 128,
+      bank_depth: 7296,
+      log_n_min: 12,
+      log_n_max: 16,
+      q_limbs: 48,
+      p_limbs: 48,
+      axi_ports: 4,
+      contexts: 64,
+      param_slots: 16,
+      job_slots: 4,
+      alu_lanes: 32,
+      bconv_lanes: 256,
+      twid_lanes: 36,
+      read_slots: 32,
+      write_slots: 32,
+      prefetch_entries: 8,
+      prefetch_degree_max: 16
   };
 
   localparam agt_cfg_t AGT_CFG_SMALL = '{
-    butterflies: 32,
-    bank_depth: 7296,
-    log_n_min: 12,
-    log_n_max: 14,
-    q_limbs: 24,
-    p_limbs: 24,
-    axi_ports: 1,
-    contexts: 16,
-    param_slots: 16,
-    job_slots: 2,
-    alu_lanes: 8,
-    bconv_lanes: 64,
-    twid_lanes: 12,
-    read_slots: 32,
-    write_slots: 32,
-    prefetch_entries: 8,
-    prefetch_degree_max: 16
+      butterflies: 32,
+      bank_depth: 7296,
+      log_n_min: 12,
+      log_n_max: 14,
+      q_limbs: 24,
+      p_limbs: 24,
+      axi_ports: 1,
+      contexts: 16,
+      param_slots: 16,
+      job_slots: 2,
+      alu_lanes: 8,
+      bconv_lanes: 64,
+      twid_lanes: 12,
+      read_slots: 32,
+      write_slots: 32,
+      prefetch_entries: 8,
+      prefetch_degree_max: 16
   };
 
 `ifdef AGT_BUILD_SMALL
@@ -182,18 +182,18 @@ package agt_pkg;
     logic [63:0] addr1;
     logic [63:0] addr0;
     logic [31:0] galois;
-    logic [7:0] flags;
-    logic [7:0] alpha;
-    logic [7:0] limbs;
-    logic [7:0] opcode;
+    logic [7:0]  flags;
+    logic [7:0]  alpha;
+    logic [7:0]  limbs;
+    logic [7:0]  opcode;
   } agt_desc_t;
 
   // Status word written back into word 7
   typedef struct packed {
     logic [31:0] reserved;
-    agt_epoch_t epoch;
-    logic [7:0] cause;
-    logic [7:0] code;
+    agt_epoch_t  epoch;
+    logic [7:0]  cause;
+    logic [7:0]  code;
   } agt_status_t;
 
   // Per-limb constants of a parameter slot
@@ -207,7 +207,7 @@ package agt_pkg;
 
   typedef struct packed {
     agt_coef_t q;
-    agt_mu_t mu;
+    agt_mu_t   mu;
     agt_coef_t psi;
     agt_coef_t psi_inv;
     agt_coef_t n_inv;
@@ -225,12 +225,12 @@ package agt_pkg;
 
   // Task interface
   typedef enum logic [3:0] {
-    TASK_LOAD = 4'd0,
+    TASK_LOAD  = 4'd0,
     TASK_STORE = 4'd1,
-    TASK_NTT = 4'd2,
-    TASK_INTT = 4'd3,
-    TASK_ALU = 4'd4,
-    TASK_PERM = 4'd5,
+    TASK_NTT   = 4'd2,
+    TASK_INTT  = 4'd3,
+    TASK_ALU   = 4'd4,
+    TASK_PERM  = 4'd5,
     TASK_BCONV = 4'd6
   } agt_task_op_e;
 
@@ -279,7 +279,7 @@ package agt_pkg;
   } agt_vwr_req_t;
 
   typedef struct packed {
-    agt_job_t job;
+    agt_job_t   job;
     logic [7:0] cause;
   } agt_spad_fault_t;
 
@@ -297,7 +297,7 @@ package agt_pkg;
 
   // Descriptor fetch and status write-back between agt_cmd and agt_strm
   typedef struct packed {
-    agt_ctx_t ctx;
+    agt_ctx_t  ctx;
     agt_addr_t addr;
   } agt_dfetch_req_t;
 
@@ -339,10 +339,10 @@ package agt_pkg;
   } agt_doorbell_t;
 
   typedef struct packed {
-    agt_ctx_t ctx;
+    agt_ctx_t   ctx;
     logic [1:0] kind;
     logic [7:0] cause;
-    agt_addr_t addr;
+    agt_addr_t  addr;
   } agt_ctx_event_t;
 
   localparam logic [1:0] EVENT_DONE = 2'd0;

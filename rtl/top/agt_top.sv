@@ -11,14 +11,14 @@ module agt_top
     parameter type apb_req_t = agt_apb_req_t,
     parameter type apb_rsp_t = agt_apb_rsp_t
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  apb_req_t                            apb_req_i,
-    output apb_rsp_t                            apb_rsp_o,
-    output axi_req_t [AGT_CFG.axi_ports-1:0]    axi_req_o,
-    input  axi_rsp_t [AGT_CFG.axi_ports-1:0]    axi_rsp_i,
-    output logic     [ AGT_CFG.contexts-1:0]    ctx_irq_o,
-    output logic                                global_irq_o
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  apb_req_t                         apb_req_i,
+    output apb_rsp_t                         apb_rsp_o,
+    output axi_req_t [AGT_CFG.axi_ports-1:0] axi_req_o,
+    input  axi_rsp_t [AGT_CFG.axi_ports-1:0] axi_rsp_i,
+    output logic     [ AGT_CFG.contexts-1:0] ctx_irq_o,
+    output logic                             global_irq_o
 );
 
   localparam int unsigned CONTEXTS = AGT_CFG.contexts;

@@ -1,0 +1,104 @@
+# Angetenar-FHE checks, tests and flows
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := all
+MAKEFLAGS += --no-builtin-rules
+
+TOP ?= agt_top
+BUILDS := full small
+BUILD := build
+PYTEST_WORKERS ?= auto
+SYNTH_UNITS ?= agt_ntt_bfly agt_mulred
+
+FLIST_full := rtl/agt_full.f
+FLIST_small := rtl/agt_small.f
+RTL_SOURCES := $(shell find rtl -name '*.sv' | sort)
+MURPHI_MODELS := $(wildcard dv/murphi/*.m)
+
+VERILATOR_LINT := verilator --lint-only -Wall --quiet rtl/lint/verilator.vlt
+SLANG_LINT := slang -q -Werror -Wunassigned-variable -Winferred-latch
+PYTEST := python3 -m pytest -ra
+
+# Fail at once, with the tool's name, when a tool is not on PATH
+need = command -v $(1) >/dev/null || { echo "error: $(1) is not installed or not on PATH" >&2; exit 1; }
+need_python = python3 -c 'import $(1)' 2>/dev/null || { echo "error: python3 lacks $(1); install dv/requirements.txt" >&2; exit 1; }
+
+.PHONY: all lint elab test model synth-unit ntt-rate format format-check clean \
+	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+all: lint elab test
+
+# Lint
+
+lint: $(addprefix lint-,$(BUILDS)) format-check
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@$(call need,verilator)
+	@$(call need,slang)
+	$(VERILATOR_LINT) -F $(FLIST_$*) --top-module $(TOP)
+	$(SLANG_LINT) -F $(FLIST_$*) --top $(TOP)
+	@echo "lint $*: clean"
+
+format-check:
+	@$(call need,verible-verilog-format)
+	verible-verilog-format --verify --inplace $(RTL_SOURCES)
+	@echo "format: stable"
+
+format:
+	@$(call need,verible-verilog-format)
+	verible-verilog-format --inplace $(RTL_SOURCES)
+
+# Elaboration
+
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	@$(call need,yosys)
+	@mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/$*.log \
+		-p 'read_slang -D SYNTHESIS -F $(FLIST_$*) --top $(TOP); script syn/elab.ys'
+	@echo "elab $*: no latch, loop, undriven or multiply driven net"
+
+# Tests. A collection without tests exits with code 5, which fails the target.
+
+test:
+	@$(call need_python,pytest)
+	@$(call need_python,xdist)
+	@$(call need_python,cocotb)
+	@$(call need,verilator)
+	@mkdir -p $(BUILD)/test
+	$(PYTEST) -n $(PYTEST_WORKERS) --dist loadfile --junitxml=$(BUILD)/test/results.xml dv
+
+ntt-rate:
+	@$(call need_python,pytest)
+	@$(call need,verilator)
+	@mkdir -p $(BUILD)/ntt_rate
+	$(PYTEST) -s -k rate dv/unit/ntt | tee $(BUILD)/ntt_rate/pytest.log
+	@grep -ho 'NTT_RATE[A-Z_]* .*' $(BUILD)/ntt_rate/pytest.log || { echo "error: no NTT_RATE line" >&2; exit 1; }
+
+# Model checking, outside CI
+
+model:
+	@$(call need,rumur)
+	@$(call need,gcc)
+	@test -n "$(MURPHI_MODELS)" || { echo "error: no model in dv/murphi" >&2; exit 1; }
+	@mkdir -p $(BUILD)/model
+	for model in $(MURPHI_MODELS); do \
+		name=$$(basename $$model .m); \
+		rumur --output $(BUILD)/model/$$name.c $$model; \
+		gcc -std=c11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
+		$(BUILD)/model/$$name; \
+	done
+
+# Unit synthesis and timing on ASAP7, one lane at a time, outside CI
+
+synth-unit:
+	@test -n "$${FLOW_HOME:-}" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
+	@$(call need,yosys)
+	@$(call need,openroad)
+	@test -x syn/unit/run.sh || { echo "error: syn/unit/run.sh is missing" >&2; exit 1; }
+	for unit in $(SYNTH_UNITS); do syn/unit/run.sh $$unit; done
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,59 @@
+// Full build, paths relative to this file
+pkg/agt_pkg.sv
+
+// Common blocks
+common/agt_secded_pkg.sv
+common/agt_fifo.sv
+common/agt_ram_1r1w.sv
+common/agt_reset_sync.sv
+common/agt_rr_arb.sv
+common/agt_secded_enc.sv
+common/agt_secded_dec.sv
+
+// Scratchpad
+spad/agt_spad_bank.sv
+spad/agt_spad.sv
+
+// Transform datapath
+ntt/agt_ntt_pkg.sv
+ntt/agt_mulred.sv
+ntt/agt_ntt_bfly.sv
+ntt/agt_ntt_ring.sv
+ntt/agt_ntt_addr.sv
+ntt/agt_ntt.sv
+ntt/agt_twid.sv
+perm/agt_perm_lanes.sv
+perm/agt_perm_turn.sv
+perm/agt_perm.sv
+
+// Memory streaming
+strm/agt_strm_pkg.sv
+strm/agt_strm_gearbox.sv
+strm/agt_strm_pack.sv
+strm/agt_strm_unpack.sv
+strm/agt_strm_row_buf.sv
+strm/agt_strm_rd_port.sv
+strm/agt_strm_wr_port.sv
+strm/agt_strm_pf.sv
+strm/agt_strm_ctrl.sv
+strm/agt_strm_load.sv
+strm/agt_strm_store.sv
+strm/agt_strm_dfetch.sv
+strm/agt_strm_swb.sv
+strm/agt_strm.sv
+
+// Command, parameter slots and registers
+cmd/agt_cmd_pkg.sv
+cmd/agt_cmd_ring.sv
+cmd/agt_cmd_disp.sv
+cmd/agt_cmd_alloc.sv
+cmd/agt_cmd_const.sv
+cmd/agt_cmd_seq.sv
+cmd/agt_cmd_end.sv
+cmd/agt_cmd.sv
+param/agt_param.sv
+csr/agt_csr_ctx.sv
+csr/agt_csr.sv
+
+// Top level
+top/agt_top.sv
