@@ -292,7 +292,98 @@ module agt_top
   );
 
   // Transform datapath
-  // NTT_DATAPATH_BEGIN
-  // NTT_DATAPATH_END
+  logic ntt_twid_valid;
+  logic ntt_twid_ready;
+  agt_ntt_pkg::twid_job_t ntt_twid_job;
+  logic ntt_set_valid;
+  logic ntt_set_ready;
+  agt_ntt_pkg::set_t ntt_set;
+  logic ntt_cmd_valid;
+  logic ntt_cmd_ready;
+  agt_ntt_pkg::rd_cmd_t ntt_cmd;
+  logic ntt_blk_valid;
+  logic ntt_blk_ready;
+  agt_ntt_pkg::blk_t ntt_blk;
+  agt_ntt_pkg::blk_info_t ntt_blk_info;
+  logic ntt_exit_valid;
+  agt_ntt_pkg::blk_t ntt_exit;
+  logic [agt_ntt_pkg::MAP_W-1:0] ntt_exit_wmap;
+  logic [agt_ntt_pkg::LOG_G_W-1:0] ntt_exit_log_g;
+  logic ntt_slot_free;
+  logic ntt_whdr_valid;
+  logic ntt_whdr_ready;
+  agt_vrd_req_t ntt_whdr;
+
+  agt_ntt u_ntt (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .task_valid_i(ntt_task_valid),
+      .task_ready_o(ntt_task_ready),
+      .task_i      (ntt_task),
+      .done_valid_o(ntt_done_valid),
+      .done_ready_i(ntt_done_ready),
+      .done_o      (ntt_done),
+      .twid_valid_o(ntt_twid_valid),
+      .twid_ready_i(ntt_twid_ready),
+      .twid_o      (ntt_twid_job),
+      .set_valid_i (ntt_set_valid),
+      .set_ready_o (ntt_set_ready),
+      .set_i       (ntt_set),
+      .cmd_valid_o (ntt_cmd_valid),
+      .cmd_ready_i (ntt_cmd_ready),
+      .cmd_o       (ntt_cmd),
+      .blk_valid_i (ntt_blk_valid),
+      .blk_ready_o (ntt_blk_ready),
+      .blk_i       (ntt_blk),
+      .blk_info_i  (ntt_blk_info),
+      .exit_valid_o(ntt_exit_valid),
+      .exit_o      (ntt_exit),
+      .exit_wmap_o (ntt_exit_wmap),
+      .exit_log_g_o(ntt_exit_log_g),
+      .slot_free_i (ntt_slot_free),
+      .whdr_valid_o(ntt_whdr_valid),
+      .whdr_ready_i(ntt_whdr_ready),
+      .whdr_o      (ntt_whdr)
+  );
+
+  agt_twid u_twid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .job_valid_i(ntt_twid_valid),
+      .job_ready_o(ntt_twid_ready),
+      .job_i      (ntt_twid_job),
+      .set_valid_o(ntt_set_valid),
+      .set_ready_i(ntt_set_ready),
+      .set_o      (ntt_set)
+  );
+
+  agt_perm u_perm (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .rd_req_valid_o(spad_rd_req_valid[SPAD_RD_NTT]),
+      .rd_req_ready_i(spad_rd_req_ready[SPAD_RD_NTT]),
+      .rd_req_o      (spad_rd_req[SPAD_RD_NTT]),
+      .rd_rsp_valid_i(spad_rd_rsp_valid[SPAD_RD_NTT]),
+      .rd_rsp_i      (spad_rd_rsp),
+      .wr_req_valid_o(spad_wr_req_valid[SPAD_WR_NTT]),
+      .wr_req_ready_i(spad_wr_req_ready[SPAD_WR_NTT]),
+      .wr_req_o      (spad_wr_req[SPAD_WR_NTT]),
+      .cmd_valid_i   (ntt_cmd_valid),
+      .cmd_ready_o   (ntt_cmd_ready),
+      .cmd_i         (ntt_cmd),
+      .blk_valid_o   (ntt_blk_valid),
+      .blk_ready_i   (ntt_blk_ready),
+      .blk_o         (ntt_blk),
+      .blk_info_o    (ntt_blk_info),
+      .exit_valid_i  (ntt_exit_valid),
+      .exit_i        (ntt_exit),
+      .exit_wmap_i   (ntt_exit_wmap),
+      .exit_log_g_i  (ntt_exit_log_g),
+      .slot_free_o   (ntt_slot_free),
+      .whdr_valid_i  (ntt_whdr_valid),
+      .whdr_ready_o  (ntt_whdr_ready),
+      .whdr_i        (ntt_whdr)
+  );
+
 
 endmodule

@@ -1,0 +1,398 @@
+"""cocotb tests of agt_ntt, agt_twid and agt_perm on agt_spad."""
+
+import os
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
+
+import ntt_ref
+
+SMALL = os.environ.get("AGT_NTT_BUILD") == "small"
+BUTTERFLIES = 32 if SMALL else 128
+ROW = 2 * BUTTERFLIES
+BANKS = BUTTERFLIES // 2
+LOG_BANKS = BANKS.bit_length() - 1
+LOG_N = range(12, 15) if SMALL else range(12, 17)
+LOG_N_MAX = LOG_N[-1]
+BUILD = "small" if SMALL else "full"
+COEF_MASK = (1 << 36) - 1
+
+
+def skew(row):
+    return (row + (row >> LOG_BANKS) + (row >> (LOG_BANKS + 2))) % BANKS
+
+
+def pack(coefs):
+    value = 0
+    for i, c in enumerate(coefs):
+        value |= int(c) << (36 * i)
+    return value
+
+
+def unpack(value):
+    return [(value >> (36 * i)) & COEF_MASK for i in range(ROW)]
+
+
+class Limb:
+    """One transform task and its expected result."""
+
+    def __init__(self, rng, log_n, inverse, base, dst=None, q=None, values=None, expected=None):
+        self.log_n = log_n
+        self.n = 1 << log_n
+        self.rows = self.n // ROW
+        self.inverse = inverse
+        self.base = base
+        self.dst = base if dst is None else dst
+        self.q = q if q is not None else ntt_ref.ntt_prime(log_n)
+        self.psi = ntt_ref.psi_for(self.q, log_n)
+        self.mu = ntt_ref.barrett_mu(self.q)
+        if values is None:
+            values = [rng.randrange(self.q) for _ in range(self.n)]
+        self.data = list(values)
+        self.tag = rng.randrange(256)
+        self._expected = expected
+
+    def expected(self, definition=False):
+        if definition:
+            return ntt_ref.forward_definition(self.data, self.q, self.psi)
+        if self._expected is None:
+            if self.inverse:
+                self._expected = ntt_ref.inverse_galois(self.data, self.q, self.psi)
+            else:
+                self._expected = ntt_ref.forward_galois(self.data, self.q, self.psi)
+        return self._expected
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.dones = deque()
+
+    async def start(self, watchdog_cycles):
+        dut = self.dut
+        dut.task_valid_i.value = 0
+        dut.done_ready_i.value = 1
+        dut.tb_wr_valid_i.value = 0
+        dut.tb_rd_valid_i.value = 0
+        dut.task_seq_i.value = 1
+        dut.rst_ni.value = 0
+        await Timer(1, unit="ns")
+        Clock(dut.clk_i, 2.5, unit="ns").start()
+        cocotb.start_soon(self._count())
+        cocotb.start_soon(self._watchdog(watchdog_cycles))
+        cocotb.start_soon(self._collect())
+        await ClockCycles(dut.clk_i, 3)
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        await ClockCycles(dut.clk_i, 2)
+
+    async def _count(self):
+        while True:
+            await RisingEdge(self.dut.clk_i)
+            self.cycle += 1
+            await ReadOnly()
+            assert self.dut.spad_fault_o.value == 0, "scratchpad fault"
+
+    async def _watchdog(self, cycles):
+        await ClockCycles(self.dut.clk_i, cycles)
+        raise AssertionError(f"watchdog expired after {cycles} cycles")
+
+    async def _collect(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk_i)
+            await ReadOnly()
+            if dut.done_valid_o.value == 1 and dut.done_ready_i.value == 1:
+                assert dut.done_err_o.value == 0
+                self.dones.append((int(dut.done_tag_o.value), self.cycle))
+
+    async def _handshake(self, ready):
+        """Wait for ready in the low phase; the transfer happens at the next rising edge."""
+        while True:
+            await ReadOnly()
+            taken = ready.value == 1
+            await RisingEdge(self.dut.clk_i)
+            cycle = self.cycle
+            await FallingEdge(self.dut.clk_i)
+            if taken:
+                return cycle
+
+    async def write_rows(self, base, coefs):
+        dut = self.dut
+        rows = len(coefs) // ROW
+        await FallingEdge(dut.clk_i)
+        for r in range(rows):
+            dut.tb_wr_valid_i.value = 1
+            dut.tb_wr_row_i.value = base + r
+            dut.tb_wr_rot_i.value = skew(r)
+            dut.tb_wr_data_i.value = pack(coefs[r * ROW:(r + 1) * ROW])
+            await self._handshake(dut.tb_wr_ready_o)
+        dut.tb_wr_valid_i.value = 0
+
+    async def read_rows(self, base, rows):
+        dut = self.dut
+        result = []
+        pending = 0
+        r = 0
+        await FallingEdge(dut.clk_i)
+        while r < rows or pending:
+            dut.tb_rd_valid_i.value = int(r < rows)
+            dut.tb_rd_row_i.value = base + min(r, rows - 1)
+            dut.tb_rd_rot_i.value = skew(min(r, rows - 1))
+            await ReadOnly()
+            taken = r < rows and dut.tb_rd_ready_o.value == 1
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            if taken:
+                r += 1
+                pending += 1
+            if dut.tb_rd_rsp_valid_o.value == 1:
+                result.extend(unpack(int(dut.tb_rd_rsp_data_o.value)))
+                pending -= 1
+            await FallingEdge(dut.clk_i)
+        dut.tb_rd_valid_i.value = 0
+        return result
+
+    async def submit(self, limb, seq=0, at_falling_edge=False):
+        dut = self.dut
+        if not at_falling_edge:
+            await FallingEdge(dut.clk_i)
+        dut.task_valid_i.value = 1
+        dut.task_seq_i.value = 1 << seq
+        dut.task_inverse_i.value = int(limb.inverse)
+        dut.task_log_n_i.value = limb.log_n
+        dut.task_q_i.value = limb.q
+        dut.task_mu_i.value = limb.mu
+        dut.task_psi_i.value = limb.psi
+        dut.task_psi_inv_i.value = pow(limb.psi, -1, limb.q)
+        dut.task_src_i.value = limb.base
+        dut.task_dst_i.value = limb.dst
+        dut.task_tag_i.value = limb.tag
+        cycle = await self._handshake(dut.task_ready_o)
+        dut.task_valid_i.value = 0
+        return cycle
+
+    async def throttle_done(self, rng, stop):
+        """Hold done_ready low on random cycles until stop is set."""
+        dut = self.dut
+        while not stop[0]:
+            await FallingEdge(dut.clk_i)
+            dut.done_ready_i.value = int(rng.random() < 0.4)
+        await FallingEdge(dut.clk_i)
+        dut.done_ready_i.value = 1
+
+    async def contend(self, rng, stop, base, rows):
+        """Random reads and writes of spare rows on the testbench's own port.
+
+        A request keeps its payload until the scratchpad takes it.
+        """
+        dut = self.dut
+        wr_busy = rd_busy = False
+        while not stop[0] or wr_busy or rd_busy:
+            await FallingEdge(dut.clk_i)
+            if not wr_busy and not stop[0] and rng.random() < 0.5:
+                wr_busy = True
+                dut.tb_wr_row_i.value = base + rng.randrange(rows)
+                dut.tb_wr_rot_i.value = 0
+                dut.tb_wr_data_i.value = rng.getrandbits(35 * ROW)
+            if not rd_busy and not stop[0] and rng.random() < 0.5:
+                rd_busy = True
+                dut.tb_rd_row_i.value = base + rng.randrange(rows)
+                dut.tb_rd_rot_i.value = 0
+            dut.tb_wr_valid_i.value = int(wr_busy)
+            dut.tb_rd_valid_i.value = int(rd_busy)
+            await ReadOnly()
+            wr_busy = wr_busy and dut.tb_wr_ready_o.value != 1
+            rd_busy = rd_busy and dut.tb_rd_ready_o.value != 1
+        await FallingEdge(dut.clk_i)
+        dut.tb_wr_valid_i.value = 0
+        dut.tb_rd_valid_i.value = 0
+
+    async def wait_dones(self, count):
+        while len(self.dones) < count:
+            await RisingEdge(self.dut.clk_i)
+        return [self.dones.popleft() for _ in range(count)]
+
+
+def buffer_rows(log_n):
+    return max((1 << log_n) // ROW, 64)
+
+
+async def run_limbs(bench, limbs, back_to_back=True, definition_upto=12):
+    """Load, transform and check a list of limbs in distinct buffers."""
+    for limb in limbs:
+        await bench.write_rows(limb.base, limb.data)
+    first = None
+    if back_to_back:
+        for limb in limbs:
+            cycle = await bench.submit(limb)
+            first = cycle if first is None else first
+        dones = await bench.wait_dones(len(limbs))
+    else:
+        dones = []
+        for limb in limbs:
+            cycle = await bench.submit(limb)
+            first = cycle if first is None else first
+            dones += await bench.wait_dones(1)
+    assert [tag for tag, _ in dones] == [limb.tag for limb in limbs], "completion order or tags"
+    # Limbs with the same input share one reference computation
+    references = {}
+    for limb in limbs:
+        got = await bench.read_rows(limb.dst, limb.rows)
+        key = (limb.inverse, limb.q, tuple(limb.data))
+        if key not in references:
+            references[key] = limb.expected()
+            if not limb.inverse and limb.log_n <= definition_upto:
+                assert limb.expected(definition=True) == references[key], "references disagree"
+        expected = references[key]
+        bad = [i for i in range(limb.n) if got[i] != expected[i]]
+        assert not bad, (
+            f"N=2^{limb.log_n} {'inverse' if limb.inverse else 'forward'}: "
+            f"{len(bad)} wrong, first at {bad[0]}: {got[bad[0]]} != {expected[bad[0]]}"
+        )
+    return first, dones[-1][1]
+
+
+@cocotb.test()
+async def forward_inverse_each_n(dut):
+    """Forward then inverse in place at every N, random data."""
+    rng = random.Random(1)
+    bench = Bench(dut)
+    await bench.start(400000)
+    for log_n in LOG_N:
+        limb = Limb(rng, log_n, False, base=0)
+        await run_limbs(bench, [limb], back_to_back=False)
+        # The inverse must return exactly the forward's input
+        back = Limb(rng, log_n, True, base=0, q=limb.q, values=limb.expected(), expected=limb.data)
+        await run_limbs(bench, [back], back_to_back=False)
+
+
+@cocotb.test()
+async def largest_operands(dut):
+    """Every coefficient q - 1 at the largest NTT-friendly prime, both directions."""
+    rng = random.Random(2)
+    bench = Bench(dut)
+    await bench.start(400000)
+    for log_n in LOG_N:
+        q = ntt_ref.ntt_prime(log_n)
+        fwd = Limb(rng, log_n, False, base=0, q=q, values=[q - 1] * (1 << log_n))
+        inv = Limb(rng, log_n, True, base=buffer_rows(log_n), q=q, values=[q - 1] * (1 << log_n))
+        await run_limbs(bench, [fwd, inv])
+
+
+@cocotb.test()
+async def mixed_degrees_back_to_back(dut):
+    """Limbs of different N, directions and moduli back to back, one out of place."""
+    rng = random.Random(3)
+    bench = Bench(dut)
+    await bench.start(400000)
+    plan = [LOG_N_MAX, 12, 13, LOG_N_MAX, 12, 12, 13]
+    limbs = []
+    base = 0
+    for i, log_n in enumerate(plan):
+        q = ntt_ref.ntt_prime_random(log_n, rng)
+        rows = buffer_rows(log_n)
+        dst = base + rows if i == 2 else None
+        limbs.append(Limb(rng, log_n, bool(i % 2), base=base, dst=dst, q=q))
+        base += rows * (2 if dst is not None else 1)
+    await run_limbs(bench, limbs)
+
+
+async def rate(dut, inverse):
+    rng = random.Random(4 + int(inverse))
+    bench = Bench(dut)
+    await bench.start(200000)
+    log_n = LOG_N_MAX
+    count = 4
+    # Every limb gets the same input, so one reference result checks all of them
+    data = Limb(rng, log_n, inverse, base=0).data
+    limbs = [
+        Limb(rng, log_n, inverse, base=i * buffer_rows(log_n), values=data) for i in range(count)
+    ]
+    first, last = await run_limbs(bench, limbs)
+    cycles = last - first
+    butterflies = count * (1 << (log_n - 1)) * log_n
+    utilization = 100.0 * butterflies / (BUTTERFLIES * cycles)
+    direction = "inv" if inverse else "fwd"
+    dut._log.info(
+        f"NTT_RATE build={BUILD} dir={direction} N={1 << log_n} utilization={utilization:.2f}%"
+    )
+    print(f"NTT_RATE build={BUILD} dir={direction} N={1 << log_n} utilization={utilization:.2f}%")
+    assert utilization >= 90.0, f"utilization {utilization:.2f}% below 90%"
+
+
+@cocotb.test()
+async def rate_forward(dut):
+    """Butterfly utilization on back-to-back forward limbs at the largest N."""
+    await rate(dut, False)
+
+
+@cocotb.test()
+async def rate_inverse(dut):
+    """Butterfly utilization on back-to-back inverse limbs at the largest N."""
+    await rate(dut, True)
+
+
+@cocotb.test()
+async def backpressure_and_contention(dut):
+    """Scratchpad ports shared with random traffic and a slow completion consumer."""
+    rng = random.Random(6)
+    bench = Bench(dut)
+    await bench.start(400000)
+    limbs = []
+    base = 0
+    for i, log_n in enumerate([12, 13, 12, 13]):
+        limbs.append(Limb(rng, log_n, bool(i % 2), base=base))
+        base += buffer_rows(log_n)
+    for limb in limbs:
+        await bench.write_rows(limb.base, limb.data)
+    # Spare rows are written before the random reads, which must not meet stale ECC
+    await bench.write_rows(base, [0] * (64 * ROW))
+    stop = [False]
+    cocotb.start_soon(bench.throttle_done(rng, stop))
+    cocotb.start_soon(bench.contend(rng, stop, base, 64))
+    for limb in limbs:
+        await bench.submit(limb)
+    dones = await bench.wait_dones(len(limbs))
+    stop[0] = True
+    await ClockCycles(dut.clk_i, 8)
+    assert [tag for tag, _ in dones] == [limb.tag for limb in limbs]
+    for limb in limbs:
+        got = await bench.read_rows(limb.dst, limb.rows)
+        assert got == limb.expected(), f"N=2^{limb.log_n} wrong under contention"
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """Reset in the middle of two transforms, then a task in the first cycle after it."""
+    rng = random.Random(7)
+    bench = Bench(dut)
+    await bench.start(400000)
+    first = Limb(rng, 13, False, base=0)
+    second = Limb(rng, 12, True, base=buffer_rows(13))
+    again = Limb(rng, 12, False, base=buffer_rows(13) + buffer_rows(12))
+    for limb in (first, second, again):
+        await bench.write_rows(limb.base, limb.data)
+    await bench.submit(first)
+    await bench.submit(second)
+    await ClockCycles(dut.clk_i, rng.randrange(200, 600))
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 0
+    await ClockCycles(dut.clk_i, 3)
+    await FallingEdge(dut.clk_i)
+    await ReadOnly()
+    assert dut.task_ready_o.value == 0, "task taken in reset"
+    await FallingEdge(dut.clk_i)
+    bench.dones.clear()
+    dut.rst_ni.value = 1
+    await bench.submit(again, at_falling_edge=True)
+    dones = await bench.wait_dones(1)
+    assert [tag for tag, _ in dones] == [again.tag]
+    await ClockCycles(dut.clk_i, 200)
+    assert not bench.dones, "completion of a task from before the reset"
+    got = await bench.read_rows(again.dst, again.rows)
+    assert got == again.expected(), "transform after reset"
