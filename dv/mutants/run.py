@@ -1,0 +1,93 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the tree and run its test.
+
+A mutant is killed when its test fails, including on the testbench's cycle
+watchdog. A build error or a wall-clock time-out is reported as such and is
+never counted as a kill.
+"""
+import argparse
+import concurrent.futures
+import csv
+import pathlib
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+WORK = ROOT / "build" / "mutants"
+
+
+def run_one(row, timeout):
+    copy = WORK / row["id"]
+    if copy.exists():
+        shutil.rmtree(copy)
+    # The committed tree, so work in progress never leaks into a run
+    copy.mkdir(parents=True)
+    archive = subprocess.run(["git", "archive", "HEAD", "rtl", "dv"], cwd=ROOT,
+                             capture_output=True, check=True).stdout
+    subprocess.run(["tar", "-x", "-C", str(copy)], input=archive, check=True)
+
+    source = copy / row["file"]
+    lines = source.read_text().splitlines(keepends=True)
+    # The drawn line, or the one line of the file with its text if edits moved it
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return row["id"], "line-gone"
+        index = matches[0]
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    source.write_text("".join(lines))
+
+    try:
+        result = subprocess.run([sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider",
+                                 row["test"]], cwd=copy, capture_output=True, text=True,
+                                timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return row["id"], "timeout"
+    (copy / "pytest.log").write_text(result.stdout + result.stderr)
+    output = result.stdout + result.stderr
+    if result.returncode == 0:
+        return row["id"], "survived"
+    if "BUILD FAILED" in output or "%Error" in output:
+        return row["id"], "build-error"
+    return row["id"], "killed"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--units", nargs="*")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+
+    with TABLE.open() as handle:
+        rows = list(csv.DictReader(handle, delimiter="\t"))
+    if args.units:
+        rows = [row for row in rows if row["unit"] in args.units]
+    if not rows:
+        print("no mutants selected")
+        return 1
+
+    WORK.mkdir(parents=True, exist_ok=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = dict(pool.map(lambda row: run_one(row, args.timeout), rows))
+
+    waived = {line.split("\t")[0] for line in (ROOT / "dv" / "mutants" / "waivers.tsv")
+              .read_text().splitlines()[1:] if line.strip()}
+    failures = 0
+    for row in rows:
+        outcome = results[row["id"]]
+        note = " (waived)" if outcome == "survived" and row["id"] in waived else ""
+        print(f"{row['id']}\t{row['unit']}\t{outcome}{note}")
+        if outcome != "killed" and not note:
+            failures += 1
+    killed = sum(1 for outcome in results.values() if outcome == "killed")
+    print(f"{killed} killed, {failures} not killed or not run")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
