@@ -87,11 +87,19 @@ two writes of one block cannot land out of order.
 Lookup pipeline
 ~~~~~~~~~~~~~~~
 
-A request is looked up in one cycle and allocated in the next. Lookup reads
-the tags, the free vector, the newest-allocated pointer and the outstanding
-writes, and decides to claim, miss into the lowest free slot, evict, hold,
-wait or skip. Allocate writes that decision one cycle later without looking
-again. Writes and job ends pass both stages too and act in allocate. R
+A request is arbitrated in one cycle, looked up in the next and allocated in
+the one after. Arbitration picks one demand or prefetch and registers it for
+lookup, and a demand is accepted there, so a stream can issue a block every
+cycle while its earlier block is still in lookup. Lookup returns the slot to
+the stream with the entry of the stream's slot table that the request
+carries, because the ports answer a stream's requests out of order. A stream
+that stops on an abort or a read error waits until every accepted request has
+its slot before it sweeps its slots.
+
+Lookup reads the tags, the free vector, the newest-allocated pointer and the
+outstanding writes, and decides to claim, miss into the lowest free slot,
+evict, hold, wait or skip. A demand miss is reported to the prefetcher from
+lookup. Allocate writes the decision one cycle later without looking again. R
 responses, consumption and B responses change the tags in any cycle, field by
 field, so an allocate in the same cycle never overwrites a landing. A held or
 waiting request stays in lookup and blocks the requests behind it.
@@ -101,6 +109,13 @@ them in the same cycle, so the slot that allocate claims, fills or evicts is
 neither claimable, free nor evictable to the request behind it. Lookup also
 sees a write that allocate issues in that cycle, so a read of the same block
 is held. No prefetch of a job enters lookup behind that job's end.
+
+The pipeline model passes writes and job ends through both stages and lets
+them act in allocate. The RTL drops slots in the cycle a write, job end, abort
+or sweep arrives, so lookup also forwards those drops. A slot dropped in the
+same cycle is neither claimable nor evictable to the request in lookup, and a
+prefetch that reaches allocate in the cycle its job ends, its job is aborted
+or a write of its block arrives is discarded there.
 
 Models
 ~~~~~~

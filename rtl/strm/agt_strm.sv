@@ -111,7 +111,10 @@ module agt_strm
   logic [PORTS-1:0][STREAMS-1:0] dm_ready_port;
   logic [STREAMS-1:0][PORTS-1:0] dm_ready;
   rd_req_t [STREAMS-1:0] dm_req;
+  logic [PORTS-1:0][STREAMS-1:0] dm_slot_valid_port;
+  logic [STREAMS-1:0][PORTS-1:0] dm_slot_valid;
   rslot_t [PORTS-1:0] dm_slot;
+  logic [PORTS-1:0][CAP_W-1:0] dm_entry;
   logic [PORTS-1:0][RSLOTS-1:0] landed;
   logic [PORTS-1:0][RSLOTS-1:0] slot_err;
   logic [PORTS-1:0][STREAMS-1:0] busy_port;
@@ -185,6 +188,7 @@ module agt_strm
     for (genvar p = 0; p < PORTS; p++) begin : g_transpose_port
       assign dm_valid_port[p][s] = dm_valid[s][p];
       assign dm_ready[s][p] = dm_ready_port[p][s];
+      assign dm_slot_valid[s][p] = dm_slot_valid_port[p][s];
       assign busy[s][p] = busy_port[p][s];
       assign store_b_valid[s][p] = wb_valid[p] && wb_stream[p] == stream_t'(s);
       assign store_skip_valid[s][p] = skip_valid[p] && skip_stream[p] == stream_t'(s);
@@ -225,29 +229,31 @@ module agt_strm
 
   for (genvar s = 0; s < STREAMS; s++) begin : g_stream
     agt_strm_load u_load (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .start_i     (load_start[s]),
-        .task_i      (task_i[s]),
-        .idle_o      (load_idle[s]),
-        .job_abort_i (job_abort_i),
-        .done_valid_o(load_done_valid[s]),
-        .done_ready_i(load_done_ready[s]),
-        .done_o      (load_done[s]),
-        .dm_valid_o  (dm_valid[s]),
-        .dm_ready_i  (dm_ready[s]),
-        .dm_req_o    (dm_req[s]),
-        .dm_slot_i   (dm_slot),
-        .landed_i    (landed),
-        .err_i       (slot_err),
-        .busy_i      (busy[s]),
-        .job_busy_i  (job_busy),
-        .sweep_o     (sweep[s]),
-        .win_valid_o (win_valid[s]),
-        .win_o       (win[s]),
-        .accept_i    (win_accept[s]),
-        .consumed_i  (consumed[s]),
-        .written_i   (written[s])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .start_i        (load_start[s]),
+        .task_i         (task_i[s]),
+        .idle_o         (load_idle[s]),
+        .job_abort_i    (job_abort_i),
+        .done_valid_o   (load_done_valid[s]),
+        .done_ready_i   (load_done_ready[s]),
+        .done_o         (load_done[s]),
+        .dm_valid_o     (dm_valid[s]),
+        .dm_ready_i     (dm_ready[s]),
+        .dm_req_o       (dm_req[s]),
+        .dm_slot_valid_i(dm_slot_valid[s]),
+        .dm_slot_i      (dm_slot),
+        .dm_entry_i     (dm_entry),
+        .landed_i       (landed),
+        .err_i          (slot_err),
+        .busy_i         (busy[s]),
+        .job_busy_i     (job_busy),
+        .sweep_o        (sweep[s]),
+        .win_valid_o    (win_valid[s]),
+        .win_o          (win[s]),
+        .accept_i       (win_accept[s]),
+        .consumed_i     (consumed[s]),
+        .written_i      (written[s])
     );
 
     agt_strm_store u_store (
@@ -279,7 +285,9 @@ module agt_strm
         .dm_valid_i     (dm_valid_port[p]),
         .dm_ready_o     (dm_ready_port[p]),
         .dm_req_i       (dm_req),
+        .dm_slot_valid_o(dm_slot_valid_port[p]),
         .dm_slot_o      (dm_slot[p]),
+        .dm_entry_o     (dm_entry[p]),
         .pf_valid_i     (pf_valid[p]),
         .pf_ready_o     (pf_ready[p]),
         .pf_req_i       (pf[p]),

@@ -1,11 +1,13 @@
 // Load stream of one sequencer
 //
 // Requests the limb's blocks in order, at most CAP_TOTAL ahead of the
-// unpacker, and records the landing slot each block got. The stream offers the
-// unpacker its next row pair once all of the pair's blocks have landed. An
-// abort or a read error stops the requests, lets the pairs already handed out
-// finish, sweeps the stream's slots and waits until its bursts in flight have
-// drained before the completion.
+// unpacker, and records the landing slot each block got. A port accepts a
+// request before its lookup and returns the slot later with the request's
+// table entry, so slots can come back out of order across ports. The stream
+// offers the unpacker its next row pair once all of the pair's blocks have
+// landed. An abort or a read error stops the requests, lets the pairs already
+// handed out finish, sweeps the stream's slots and waits until its bursts in
+// flight have drained before the completion.
 module agt_strm_load
   import agt_pkg::*;
   import agt_strm_pkg::*;
@@ -24,7 +26,9 @@ module agt_strm_load
     output logic      [            PORTS-1:0]             dm_valid_o,
     input  logic      [            PORTS-1:0]             dm_ready_i,
     output rd_req_t                                       dm_req_o,
+    input  logic      [            PORTS-1:0]             dm_slot_valid_i,
     input  rslot_t    [            PORTS-1:0]             dm_slot_i,
+    input  logic      [            PORTS-1:0][ CAP_W-1:0] dm_entry_i,
     // Slot status of every port
     input  logic      [            PORTS-1:0][RSLOTS-1:0] landed_i,
     input  logic      [            PORTS-1:0][RSLOTS-1:0] err_i,
@@ -70,8 +74,9 @@ module agt_strm_load
   blk_t err_blk_q;
   logic abort;
 
-  // Landing slot of each block in flight
+  // Landing slot of each block in flight, and the requests still in a lookup
   logic [CAP_TOTAL-1:0] have_q;
+  logic [CAP_TOTAL-1:0] pend_q;
   rslot_t [CAP_TOTAL-1:0] slot_q;
 
   assign abort  = job_abort_i[job_q];
@@ -107,7 +112,26 @@ module agt_strm_load
     end
   end
 
-  assign dm_req_o = '{ctx: ctx_q, epoch: epoch_q, job: job_q, blk: req_blk_q, oper_end: end_q};
+  assign dm_req_o = '{
+          ctx: ctx_q,
+          epoch: epoch_q,
+          job: job_q,
+          blk: req_blk_q,
+          oper_end: end_q,
+          entry: CAP_W'(req_q)
+      };
+
+  // Slots returned this cycle
+  logic [CAP_TOTAL-1:0] slot_back;
+
+  always_comb begin
+    slot_back = '0;
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      if (dm_slot_valid_i[p]) begin
+        slot_back[dm_entry_i[p]] = 1'b1;
+      end
+    end
+  end
 
   // Window of the next pair
   nblk_t first_blk;
@@ -189,12 +213,15 @@ module agt_strm_load
       read_err_q <= 1'b0;
       err_blk_q <= '0;
       have_q <= '0;
+      pend_q <= '0;
     end else begin
       hold_q <= |(dm_valid_o & ~dm_ready_i);
+      have_q <= have_q | slot_back;
+      pend_q <= pend_q & ~slot_back;
       if (req_fire) begin
         req_q <= req_q + 1'b1;
         req_blk_q <= req_blk_q + 1'b1;
-        have_q[CAP_W'(req_q)] <= 1'b1;
+        pend_q[CAP_W'(req_q)] <= 1'b1;
       end
       if (consumed_i) begin
         consumed_q <= consumed_q + 1'b1;
@@ -248,7 +275,8 @@ module agt_strm_load
           if (abort) begin
             killed_q <= 1'b1;
           end
-          if (!hold_q && started_q == written_q) begin
+          // The sweep must not pass a request whose slot is still to come
+          if (!hold_q && pend_q == '0 && started_q == written_q) begin
             state_q <= LD_SWEEP;
           end
         end
@@ -274,8 +302,8 @@ module agt_strm_load
   // Landing slot table
   always_ff @(posedge clk_i) begin
     for (int unsigned p = 0; p < PORTS; p++) begin
-      if (dm_valid_o[p] && dm_ready_i[p]) begin
-        slot_q[CAP_W'(req_q)] <= dm_slot_i[p];
+      if (dm_slot_valid_i[p]) begin
+        slot_q[dm_entry_i[p]] <= dm_slot_i[p];
       end
     end
   end
@@ -300,6 +328,18 @@ module agt_strm_load
   else $error("agt_strm_load block consumed before it was requested");
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(dm_valid_o))
   else $error("agt_strm_load request to two ports");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (slot_back & ~pend_q) == '0)
+  else $error("agt_strm_load slot returned for no request in lookup");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
+      dm_slot_valid_i
+  ) == $countones(
+      slot_back
+  ))
+  else $error("agt_strm_load two slots returned for one entry");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (have_q & pend_q) == '0)
+  else $error("agt_strm_load entry both pending and landed");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == LD_IDLE) |-> pend_q == '0)
+  else $error("agt_strm_load idle stream with a request in lookup");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (state_q == LD_IDLE) |-> !win_valid_o && dm_valid_o == '0)
   else $error("agt_strm_load idle stream still active");

@@ -2,10 +2,12 @@
 //
 // Demand misses of all ports are taken one per cycle. In degree-one mode a
 // miss on A prefetches A+1. In adaptive mode the context's eight table entries
-// are read as one RAM word, compared in parallel in the next stage and written
-// back in the stage after, and a miss on the same context waits until that
-// write is done. No prefetch passes the operand's last block. The runs of
-// blocks that result are spread over the ports, one block per port per cycle.
+// are read as one RAM word. The next stage compares them with the miss and
+// takes each entry's distance from it, so the stage after only needs short
+// compares and one add to pick the entry and write the word back. A miss on
+// the same context waits until that write is done. No prefetch passes the
+// operand's last block. The runs of blocks that result are spread over the
+// ports, one block per port per cycle.
 module agt_strm_pf
   import agt_pkg::*;
   import agt_strm_pkg::*;
@@ -30,6 +32,7 @@ module agt_strm_pf
   localparam int unsigned ENTRIES = AGT_CFG.prefetch_entries;
   localparam int unsigned ENTRY_W = $clog2(ENTRIES);
   localparam int unsigned ROOM_W = BLK_W + 1;
+  localparam int unsigned DIST_W = $clog2(PF_DEG_MAX + 2);
 
   typedef logic [ENTRY_W-1:0] rank_t;
 
@@ -42,6 +45,7 @@ module agt_strm_pf
   } entry_t;
 
   typedef entry_t [ENTRIES-1:0] word_t;
+  typedef logic [DIST_W-1:0] dist_t;
 
   // Cancel on a job end or the first cycle of an abort. Queued prefetches are
   // only hints, so we drop those of every job rather than track each job's.
@@ -90,8 +94,11 @@ module agt_strm_pf
   logic s2_valid_q;
   logic s2_adaptive_q;
   miss_t s2_miss_q;
-  logic [ROOM_W-1:0] s2_room_q;
+  degree_t s2_room_q;
+  blk_t s2_first_q;
   word_t s2_word_q;
+  logic [ENTRIES-1:0] s2_near_q;
+  dist_t [ENTRIES-1:0] s2_dist_q;
   logic s2_hit_q;
   logic [ENTRY_W-1:0] s2_entry_q;
   logic s2_stall;
@@ -159,11 +166,14 @@ module agt_strm_pf
     end
   end
 
-  // Stage 1, compare the entries
+  // Stage 1, compare the entries and take their distances from the miss
   word_t s1_word;
   logic [ENTRIES-1:0] s1_match;
+  logic [ENTRIES-1:0] s1_near;
+  dist_t [ENTRIES-1:0] s1_dist;
   logic s1_hit;
   logic [ENTRY_W-1:0] s1_entry;
+  degree_t s1_room;
 
   always_comb begin
     for (int unsigned e = 0; e < ENTRIES; e++) begin
@@ -175,6 +185,13 @@ module agt_strm_pf
       s1_match[e] = s1_word[e].valid && s1_word[e].epoch == s1_miss_q.epoch &&
           s1_word[e].next == s1_miss_q.blk;
     end
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      blk_t distance;
+      distance = s1_word[e].next - s1_miss_q.blk;
+      s1_near[e] = s1_word[e].valid && s1_word[e].epoch == s1_miss_q.epoch &&
+          (distance[BLK_W-1:DIST_W] == '0);
+      s1_dist[e] = distance[DIST_W-1:0];
+    end
     s1_hit   = |s1_match;
     s1_entry = '0;
     for (int e = ENTRIES - 1; e >= 0; e--) begin
@@ -184,13 +201,27 @@ module agt_strm_pf
     end
   end
 
+  // Blocks left in the operand, clipped to the degree cap
+  always_comb begin
+    if (s1_room_q[ROOM_W-1]) begin
+      s1_room = '0;
+    end else if (s1_room_q > ROOM_W'(PF_DEG_MAX)) begin
+      s1_room = degree_t'(PF_DEG_MAX);
+    end else begin
+      s1_room = degree_t'(s1_room_q);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
       s2_adaptive_q <= 1'b0;
       s2_miss_q <= '0;
       s2_room_q <= '0;
+      s2_first_q <= '0;
       s2_word_q <= '0;
+      s2_near_q <= '0;
+      s2_dist_q <= '0;
       s2_hit_q <= 1'b0;
       s2_entry_q <= '0;
     end else if (cancel) begin
@@ -199,8 +230,11 @@ module agt_strm_pf
       s2_valid_q <= s1_valid_q;
       s2_adaptive_q <= s1_adaptive_q;
       s2_miss_q <= s1_miss_q;
-      s2_room_q <= s1_room_q;
+      s2_room_q <= s1_room;
+      s2_first_q <= s1_miss_q.blk + blk_t'(1);
       s2_word_q <= s1_word;
+      s2_near_q <= s1_near;
+      s2_dist_q <= s1_dist;
       s2_hit_q <= s1_hit;
       s2_entry_q <= s1_entry;
     end
@@ -209,6 +243,7 @@ module agt_strm_pf
   // Stage 2, new entries and the prefetch run
   degree_t degree;
   degree_t count;
+  dist_t advance;
   blk_t new_next;
   degree_t new_degree;
   logic [ENTRY_W-1:0] target;
@@ -221,18 +256,11 @@ module agt_strm_pf
     logic found;
 
     degree = (s2_adaptive_q && s2_hit_q) ? s2_word_q[s2_entry_q].degree : degree_t'(1);
-    if (s2_room_q[ROOM_W-1] || s2_room_q == '0) begin
-      count = '0;
-    end else if (s2_room_q < ROOM_W'(degree)) begin
-      count = degree_t'(s2_room_q);
-    end else begin
-      count = degree;
-    end
+    count  = (s2_room_q < degree) ? s2_room_q : degree;
 
     // Entry to update, the hit or else the insertion victim
     for (int unsigned e = 0; e < ENTRIES; e++) begin
-      holds_two[e] = s2_word_q[e].valid && s2_word_q[e].epoch == s2_miss_q.epoch &&
-          s2_word_q[e].next == s2_miss_q.blk + blk_t'(2);
+      holds_two[e] = s2_near_q[e] && s2_dist_q[e] == dist_t'(2);
       unused[e] = !s2_word_q[e].valid || s2_word_q[e].epoch != s2_miss_q.epoch;
     end
     target = '0;
@@ -260,15 +288,16 @@ module agt_strm_pf
     end
 
     if (s2_hit_q) begin
-      new_next   = s2_miss_q.blk + blk_t'(degree) + blk_t'(1);
+      advance    = dist_t'(degree) + 1'b1;
       new_degree = (degree == degree_t'(PF_DEG_MAX)) ? degree : degree + 1'b1;
     end else begin
-      new_next   = s2_miss_q.blk + blk_t'(2);
+      advance    = dist_t'(2);
       new_degree = degree_t'(2);
     end
+    new_next = s2_miss_q.blk + blk_t'(advance);
 
     // Write back with the target most recently used
-    wr_word = s2_word_q;
+    wr_word  = s2_word_q;
     for (int unsigned e = 0; e < ENTRIES; e++) begin
       if (ENTRY_W'(e) == target) begin
         wr_word[e] = '{
@@ -282,8 +311,7 @@ module agt_strm_pf
         if (s2_word_q[e].rank < s2_word_q[target].rank) begin
           wr_word[e].rank = s2_word_q[e].rank + 1'b1;
         end
-        if (s2_hit_q && s2_word_q[e].valid && s2_word_q[e].epoch == s2_miss_q.epoch &&
-            s2_word_q[e].next == new_next) begin
+        if (s2_hit_q && s2_near_q[e] && s2_dist_q[e] == advance) begin
           wr_word[e].valid = 1'b0;
         end
       end
@@ -294,7 +322,7 @@ module agt_strm_pf
           ctx: s2_miss_q.ctx,
           epoch: s2_miss_q.epoch,
           job: s2_miss_q.job,
-          first: s2_miss_q.blk + blk_t'(1),
+          first: s2_first_q,
           count: count
       };
   assign s2_stall = s2_valid_q && (count != '0) && !range_ready;

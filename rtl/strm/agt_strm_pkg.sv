@@ -61,13 +61,15 @@ package agt_strm_pkg;
   typedef logic [ROW_BITS-1:0] row_t;
   typedef logic [PF_DEG_W-1:0] degree_t;
 
-  // Demand read of one block by a load stream
+  // Demand read of one block by a load stream, with the stream's table entry
+  // that the landing slot is returned to
   typedef struct packed {
-    agt_ctx_t   ctx;
-    agt_epoch_t epoch;
-    agt_job_t   job;
-    blk_t       blk;
-    blk_t       oper_end;
+    agt_ctx_t         ctx;
+    agt_epoch_t       epoch;
+    agt_job_t         job;
+    blk_t             blk;
+    blk_t             oper_end;
+    logic [CAP_W-1:0] entry;
   } rd_req_t;
 
   // Prefetch of one block

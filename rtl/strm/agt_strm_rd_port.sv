@@ -1,12 +1,14 @@
 // Read engine of one AXI port with its landing slots
 //
-// Each cycle one demand or prefetch request is looked up against the slot tags
-// in parallel. A demand claims an unclaimed prefetched slot of its context,
-// epoch and block, or else takes a free slot (or evicts the oldest landed
-// unclaimed one) and issues a burst with the slot as ARID. Write bursts, job
-// ends and stream sweeps drop slots, and a slot still in flight is freed by
-// its last beat. Read data lands in CHUNK_BEATS interleaved RAMs, so the
-// unpacker reads one chunk per cycle.
+// Requests pass three stages. Arbitration accepts a demand or a prefetch into
+// the lookup register, lookup compares it against the slot tags and decides
+// to claim, miss into a free slot, evict the oldest landed unclaimed slot,
+// hold or skip, and allocate writes that decision into the slot state one
+// cycle later. A demand's slot goes back to its stream from lookup, tagged
+// with the stream's table entry, so a stream can be accepted every cycle.
+// Lookup sees the tags as allocate leaves them and the drops of the same
+// cycle, so no slot is claimed or filled twice. Read data lands in
+// CHUNK_BEATS interleaved RAMs, so the unpacker reads one chunk per cycle.
 module agt_strm_rd_port
   import agt_pkg::*;
   import agt_strm_pkg::*;
@@ -17,7 +19,9 @@ module agt_strm_rd_port
     input  logic        [          STREAMS-1:0] dm_valid_i,
     output logic        [          STREAMS-1:0] dm_ready_o,
     input  rd_req_t     [          STREAMS-1:0] dm_req_i,
+    output logic        [          STREAMS-1:0] dm_slot_valid_o,
     output rslot_t                              dm_slot_o,
+    output logic        [            CAP_W-1:0] dm_entry_o,
     // Prefetch requests
     input  logic                                pf_valid_i,
     output logic                                pf_ready_o,
@@ -99,17 +103,35 @@ module agt_strm_rd_port
     return idx;
   endfunction
 
-  // Request selection
+  // Pipeline registers
+  logic lk_valid_q;
+  logic lk_pf_q;
+  stream_t lk_stream_q;
+  rd_req_t lk_req_q;
+  logic al_claim_q;
+  logic al_alloc_q;
+  logic al_pf_q;
+  rslot_t al_slot_q;
+  stream_t al_stream_q;
+  rd_req_t al_req_q;
+
+  // Arbitration into lookup
   logic [STREAMS:0] arb_req;
   logic [STREAMS:0] arb_gnt;
   logic [SEL_W-1:0] arb_idx;
-  logic sel_valid;
-  logic sel_pf;
-  stream_t sel_stream;
-  rd_req_t sel_req;
-  logic lookup_done;
+  logic arb_valid;
+  logic arb_pf;
+  stream_t arb_stream;
+  rd_req_t arb_req_sel;
+  logic pf_block;
+  logic lk_leave;
+  logic lk_load;
 
-  assign arb_req = {pf_valid_i, dm_valid_i};
+  // A prefetch that meets a job end or an abort is left in the prefetcher's
+  // queue, which that cancel flushes.
+  assign pf_block = job_end_valid_i || job_abort_i[pf_req_i.job];
+  assign arb_req  = {pf_valid_i && !pf_block, dm_valid_i};
+  assign lk_load  = !lk_valid_q || lk_leave;
 
   agt_rr_arb #(
       .N(STREAMS + 1)
@@ -117,124 +139,215 @@ module agt_strm_rd_port
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .req_i    (arb_req),
-      .advance_i(lookup_done),
+      .advance_i(lk_load),
       .gnt_o    (arb_gnt),
       .gnt_idx_o(arb_idx),
-      .valid_o  (sel_valid)
+      .valid_o  (arb_valid)
   );
 
-  assign sel_pf = arb_gnt[STREAMS];
-  assign sel_stream = stream_t'(arb_idx);
+  assign arb_pf = arb_gnt[STREAMS];
+  assign arb_stream = stream_t'(arb_idx);
+  assign pf_ready_o = arb_pf && lk_load;
+  assign dm_ready_o = arb_gnt[STREAMS-1:0] & {STREAMS{lk_load}};
 
   // The prefetch input is told apart by its grant bit
   logic unused_arb_idx;
   assign unused_arb_idx = ^arb_idx;
 
   always_comb begin
-    if (sel_pf) begin
-      sel_req = '{
+    if (arb_pf) begin
+      arb_req_sel = '{
           ctx: pf_req_i.ctx,
           epoch: pf_req_i.epoch,
           job: pf_req_i.job,
           blk: pf_req_i.blk,
-          oper_end: pf_req_i.blk
+          oper_end: pf_req_i.blk,
+          entry: '0
       };
     end else begin
-      sel_req = dm_req_i[sel_stream];
+      arb_req_sel = dm_req_i[arb_stream];
     end
   end
 
-  assign raw_blk_o = sel_req.blk;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lk_valid_q <= 1'b0;
+      lk_pf_q <= 1'b0;
+      lk_stream_q <= '0;
+      lk_req_q <= '0;
+    end else if (lk_load) begin
+      lk_valid_q <= arb_valid;
+      lk_pf_q <= arb_pf;
+      lk_stream_q <= arb_stream;
+      lk_req_q <= arb_req_sel;
+    end
+  end
 
-  // Tag compare
-  logic [RSLOTS-1:0] tag_match;
-  logic [RSLOTS-1:0] claimable;
-  logic [RSLOTS-1:0] evict_cand;
-  logic [RSLOTS-1:0] oldest;
+  assign raw_blk_o = lk_req_q.blk;
+
+  // Allocate stage outcome, needed by lookup in the same cycle. A prefetch
+  // still allocating when its job ends, its job is aborted or a write of its
+  // block is issued is dropped here, because those drops only see live slots.
+  logic al_kill;
+  logic al_alloc_go;
+  logic al_take;
+  logic [RSLOTS-1:0] al_onehot;
+
+  assign al_kill = al_pf_q && (job_end_valid_i || job_abort_i[al_req_q.job] ||
+                               (wdrop_valid_i && wdrop_blk_i == al_req_q.blk));
+  assign al_alloc_go = al_alloc_q && !al_kill;
+  assign al_take = al_claim_q || al_alloc_go;
+  assign al_onehot = al_take ? (RSLOTS'(1) << al_slot_q) : '0;
+
+  // Drops of this cycle
+  logic [RSLOTS-1:0] drop_now;
 
   always_comb begin
     for (int unsigned i = 0; i < RSLOTS; i++) begin
-      tag_match[i] = alloc_q[i] && !dropping_q[i] && (blk_q[i] == sel_req.blk) &&
-          (ctx_q[i] == sel_req.ctx) && (epoch_q[i] == sel_req.epoch);
-      claimable[i] = tag_match[i] && !claimed_q[i];
-      evict_cand[i] = alloc_q[i] && !claimed_q[i] && landed_q[i] && !dropping_q[i];
+      drop_now[i] = alloc_q[i] && !(al_claim_q && al_slot_q == rslot_t'(i)) && (
+          (wdrop_valid_i && !claimed_q[i] && blk_q[i] == wdrop_blk_i) ||
+          (job_end_valid_i && !claimed_q[i] && job_q[i] == job_end_i) ||
+          (job_abort_i[job_q[i]] && !claimed_q[i]) ||
+          (sweep_i[owner_q[i]] && claimed_q[i]));
+    end
+  end
+
+  // Tag compare against the slots as allocate leaves them
+  logic al_same_tag;
+  logic [RSLOTS-1:0] tag_match;
+  logic [RSLOTS-1:0] claimable;
+  logic [RSLOTS-1:0] free_slots;
+  logic [RSLOTS-1:0] evict_cand;
+  logic [RSLOTS-1:0] oldest;
+
+  assign al_same_tag = (al_req_q.blk == lk_req_q.blk) && (al_req_q.ctx == lk_req_q.ctx) &&
+      (al_req_q.epoch == lk_req_q.epoch);
+
+  always_comb begin
+    for (int unsigned i = 0; i < RSLOTS; i++) begin
+      if (al_alloc_go && al_onehot[i]) begin
+        tag_match[i] = al_same_tag;
+        claimable[i] = al_same_tag && al_pf_q;
+      end else begin
+        tag_match[i] = alloc_q[i] && !dropping_q[i] && !drop_now[i] &&
+            (blk_q[i] == lk_req_q.blk) && (ctx_q[i] == lk_req_q.ctx) &&
+            (epoch_q[i] == lk_req_q.epoch);
+        claimable[i] = tag_match[i] && !claimed_q[i] && !al_onehot[i];
+      end
+      free_slots[i] = !alloc_q[i] && !(al_alloc_go && al_onehot[i]);
+      evict_cand[i] = alloc_q[i] && !claimed_q[i] && landed_q[i] && !dropping_q[i] &&
+          !drop_now[i] && !al_onehot[i];
     end
     for (int unsigned i = 0; i < RSLOTS; i++) begin
       oldest[i] = evict_cand[i] && (&(older_q[i] | ~evict_cand | (RSLOTS'(1) << i)));
     end
   end
 
-  // A prefetch that meets its job's end or abort here is dropped, because the
-  // cancel of the prefetcher's queues only takes effect in the next cycle.
-  logic pf_cancel;
-
-  assign pf_cancel = job_end_valid_i || job_abort_i[pf_req_i.job];
-
-  // Lookup outcome
-  logic   ar_fifo_ready;
-  logic   have_free;
-  logic   have_evict;
-  logic   do_claim;
-  logic   do_alloc;
-  logic   alloc_pf;
-  rslot_t claim_slot;
-  rslot_t alloc_slot;
-
-  // Landing bursts and descriptor reads share the port's limit of RSLOTS reads
-  localparam int unsigned READS_W = $clog2(RSLOTS + DF_ENTRIES + 1);
+  // Landing bursts and descriptor reads share the port's limit of RSLOTS
+  // reads. Lookup counts the burst that allocate issues, and a descriptor read
+  // leaves one read for the lookup decision of the same cycle.
+  localparam int unsigned READS_W = $clog2(RSLOTS + DF_ENTRIES + 2);
   logic [READS_W-1:0] df_reads_q;
   logic [READS_W-1:0] reads_out;
+  logic [READS_W-1:0] reads_view;
   logic read_room;
+  logic df_room;
 
   assign reads_out  = READS_W'($countones(alloc_q & ~landed_q)) + df_reads_q;
-  assign read_room  = (32'(reads_out) < RSLOTS);
+  assign reads_view = reads_out + READS_W'(al_alloc_go);
+  assign read_room  = (32'(reads_view) < RSLOTS);
+  assign df_room    = (32'(reads_view) + 1 < RSLOTS);
 
-  assign have_free  = ~&alloc_q;
+  // The AR queue takes the burst of allocate, so lookup keeps room for it
+  localparam int unsigned AR_DEPTH = 4;
+  logic [$clog2(AR_DEPTH+1)-1:0] ar_count;
+  logic ar_room;
+
+  assign ar_room = (32'(ar_count) + 32'(al_alloc_go) < AR_DEPTH);
+
+  // Lookup decision
+  logic   have_free;
+  logic   have_evict;
+  logic   lk_claim;
+  logic   lk_alloc;
+  logic   lk_miss;
+  logic   lk_cancel;
+  rslot_t claim_slot;
+  rslot_t alloc_slot;
+  rslot_t lk_slot;
+
+  assign have_free  = |free_slots;
   assign have_evict = |oldest;
   assign claim_slot = first_one(claimable);
-  assign alloc_slot = have_free ? first_one(~alloc_q) : first_one(oldest);
+  assign alloc_slot = have_free ? first_one(free_slots) : first_one(oldest);
+  assign lk_cancel  = job_end_valid_i || job_abort_i[lk_req_q.job];
 
   always_comb begin
-    do_claim = 1'b0;
-    do_alloc = 1'b0;
-    alloc_pf = 1'b0;
-    lookup_done = 1'b0;
-    miss_valid_o = 1'b0;
-    if (sel_valid && sel_pf) begin
-      lookup_done = 1'b1;
-      if (!raw_hit_i && !(|tag_match) && have_free && ar_fifo_ready && read_room && !pf_cancel) begin
-        do_alloc = 1'b1;
-        alloc_pf = 1'b1;
+    lk_claim = 1'b0;
+    lk_alloc = 1'b0;
+    lk_miss  = 1'b0;
+    lk_leave = 1'b0;
+    if (lk_valid_q && lk_pf_q) begin
+      lk_leave = 1'b1;
+      if (!raw_hit_i && !(|tag_match) && have_free && ar_room && read_room && !lk_cancel) begin
+        lk_alloc = 1'b1;
       end
-    end else if (sel_valid && !raw_hit_i) begin
+    end else if (lk_valid_q && !raw_hit_i) begin
       if (|claimable) begin
-        do_claim = 1'b1;
-        lookup_done = 1'b1;
-      end else if ((have_free || have_evict) && ar_fifo_ready && read_room) begin
-        do_alloc = 1'b1;
-        lookup_done = 1'b1;
-        miss_valid_o = !(|tag_match) && !job_abort_i[sel_req.job];
+        lk_claim = 1'b1;
+        lk_leave = 1'b1;
+      end else if ((have_free || have_evict) && ar_room && read_room) begin
+        lk_alloc = 1'b1;
+        lk_leave = 1'b1;
+        lk_miss  = !(|tag_match);
       end
     end
   end
 
-  assign miss_o = '{
-          ctx: sel_req.ctx,
-          epoch: sel_req.epoch,
-          job: sel_req.job,
-          blk: sel_req.blk,
-          oper_end: sel_req.oper_end
-      };
-
-  assign pf_ready_o = sel_pf;
-  assign dm_slot_o = do_claim ? claim_slot : alloc_slot;
+  assign lk_slot    = lk_claim ? claim_slot : alloc_slot;
+  assign dm_slot_o  = lk_slot;
+  assign dm_entry_o = lk_req_q.entry;
 
   always_comb begin
-    dm_ready_o = '0;
-    if (!sel_pf && lookup_done) begin
-      dm_ready_o[sel_stream] = 1'b1;
+    dm_slot_valid_o = '0;
+    if (lk_valid_q && !lk_pf_q && lk_leave) begin
+      dm_slot_valid_o[lk_stream_q] = 1'b1;
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      al_claim_q <= 1'b0;
+      al_alloc_q <= 1'b0;
+      al_pf_q <= 1'b0;
+      al_slot_q <= '0;
+      al_stream_q <= '0;
+      al_req_q <= '0;
+    end else begin
+      al_claim_q <= lk_claim;
+      al_alloc_q <= lk_alloc;
+      al_pf_q <= lk_pf_q;
+      if (lk_claim || lk_alloc) begin
+        al_slot_q <= lk_slot;
+        al_stream_q <= lk_stream_q;
+        al_req_q <= lk_req_q;
+      end
+    end
+  end
+
+  // Allocate needs neither the operand end nor the table entry
+  logic unused_al_req;
+  assign unused_al_req = ^{al_req_q.oper_end, al_req_q.entry};
+
+  // Misses go to the prefetcher from lookup
+  assign miss_valid_o = lk_miss && !job_abort_i[lk_req_q.job];
+  assign miss_o = '{
+          ctx: lk_req_q.ctx,
+          epoch: lk_req_q.epoch,
+          job: lk_req_q.job,
+          blk: lk_req_q.blk,
+          oper_end: lk_req_q.oper_end
+      };
 
   // Read data beats
   logic   r_fire;
@@ -245,9 +358,7 @@ module agt_strm_rd_port
   assign r_slot = rslot_t'(r_i.id);
   assign r_last = (beats_q[r_slot] == BEAT_IDX_W'(AXI_BURST_BEATS - 1));
 
-  // Slot next state
-  logic [RSLOTS-1:0] drop_now;
-
+  // Slot next state, with allocate applied after the landing and the drops
   always_comb begin
     alloc_d = alloc_q;
     claimed_d = claimed_q;
@@ -262,12 +373,6 @@ module agt_strm_rd_port
       logic last_here;
       beat_here = r_fire && (r_slot == rslot_t'(i));
       last_here = beat_here && r_last;
-
-      drop_now[i] = alloc_q[i] && !(do_claim && claim_slot == rslot_t'(i)) && (
-          (wdrop_valid_i && !claimed_q[i] && blk_q[i] == wdrop_blk_i) ||
-          (job_end_valid_i && !claimed_q[i] && job_q[i] == job_end_i) ||
-          (job_abort_i[job_q[i]] && !claimed_q[i]) ||
-          (sweep_i[owner_q[i]] && claimed_q[i]));
 
       // Landing
       if (beat_here) begin
@@ -294,22 +399,22 @@ module agt_strm_rd_port
       end
 
       // Claim of a prefetched slot
-      if (do_claim && claim_slot == rslot_t'(i)) begin
+      if (al_claim_q && al_onehot[i]) begin
         claimed_d[i] = 1'b1;
       end
 
       // New burst, youngest in age order
-      if (do_alloc && alloc_slot == rslot_t'(i)) begin
+      if (al_alloc_go && al_onehot[i]) begin
         alloc_d[i] = 1'b1;
-        claimed_d[i] = !alloc_pf;
+        claimed_d[i] = !al_pf_q;
         landed_d[i] = 1'b0;
         dropping_d[i] = 1'b0;
         err_d[i] = 1'b0;
         beats_d[i] = '0;
         older_d[i] = '0;
       end
-      if (do_alloc && alloc_slot != rslot_t'(i)) begin
-        older_d[i][alloc_slot] = 1'b1;
+      if (al_alloc_go && !al_onehot[i]) begin
+        older_d[i][al_slot_q] = 1'b1;
       end
       if (!alloc_d[i]) begin
         dropping_d[i] = 1'b0;
@@ -340,15 +445,15 @@ module agt_strm_rd_port
   // Tags, written on allocation and claim
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < RSLOTS; i++) begin
-      if (do_alloc && alloc_slot == rslot_t'(i)) begin
-        ctx_q[i]   <= sel_req.ctx;
-        epoch_q[i] <= sel_req.epoch;
-        job_q[i]   <= sel_req.job;
-        blk_q[i]   <= sel_req.blk;
-        owner_q[i] <= sel_stream;
-      end else if (do_claim && claim_slot == rslot_t'(i)) begin
-        job_q[i]   <= sel_req.job;
-        owner_q[i] <= sel_stream;
+      if (al_alloc_go && al_onehot[i]) begin
+        ctx_q[i]   <= al_req_q.ctx;
+        epoch_q[i] <= al_req_q.epoch;
+        job_q[i]   <= al_req_q.job;
+        blk_q[i]   <= al_req_q.blk;
+        owner_q[i] <= al_stream_q;
+      end else if (al_claim_q && al_onehot[i]) begin
+        job_q[i]   <= al_req_q.job;
+        owner_q[i] <= al_stream_q;
       end
     end
   end
@@ -404,11 +509,11 @@ module agt_strm_rd_port
   logic ar_fifo_valid;
   agt_axi_ax_t ar_fifo_out;
   logic ar_fifo_pop;
-  logic [1:0] unused_ar_count;
+  logic unused_ar_ready;
 
   assign ar_new = '{
-          id: AXI_ID_W'(alloc_slot),
-          addr: blk_addr(sel_req.blk),
+          id: AXI_ID_W'(al_slot_q),
+          addr: blk_addr(al_req_q.blk),
           len: 8'(AXI_BURST_BEATS - 1),
           size: 3'd6,
           burst: AXI_BURST_INCR,
@@ -417,18 +522,18 @@ module agt_strm_rd_port
 
   agt_fifo #(
       .T    (agt_axi_ax_t),
-      .DEPTH(2)
+      .DEPTH(AR_DEPTH)
   ) u_ar_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (do_alloc),
-      .in_ready_o (ar_fifo_ready),
+      .in_valid_i (al_alloc_go),
+      .in_ready_o (unused_ar_ready),
       .in_i       (ar_new),
       .out_valid_o(ar_fifo_valid),
       .out_ready_i(ar_fifo_pop),
       .out_o      (ar_fifo_out),
-      .count_o    (unused_ar_count)
+      .count_o    (ar_count)
   );
 
   // AR register, shared with descriptor fetches
@@ -440,7 +545,7 @@ module agt_strm_rd_port
   logic unused_ar_any;
 
   assign df_raw_blk_o = blk_t'(df_ar_i.addr >> BLOCK_SHIFT);
-  assign df_ok = df_ar_valid_i && !df_raw_hit_i && read_room && !do_alloc;
+  assign df_ok = df_ar_valid_i && !df_raw_hit_i && df_room;
   assign ar_load = !ar_valid_o || ar_ready_i;
   assign ar_src_req = {df_ok, ar_fifo_valid};
   assign ar_fifo_pop = ar_load && ar_src_gnt[0];
@@ -514,6 +619,32 @@ module agt_strm_rd_port
   else $error("agt_strm_rd_port dropping flag on a free slot");
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(claimable))
   else $error("agt_strm_rd_port two prefetched slots of one block");
+
+  // Pipeline
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lk_valid_q && !lk_leave |=> lk_valid_q && $stable(
+      lk_req_q
+  ) && $stable(
+      lk_pf_q
+  ) && $stable(
+      lk_stream_q
+  ))
+  else $error("agt_strm_rd_port held request left lookup");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(al_claim_q && al_alloc_q))
+  else $error("agt_strm_rd_port allocate both claims and allocates");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   al_claim_q |-> alloc_q[al_slot_q] && !claimed_q[al_slot_q] &&
+                   !dropping_q[al_slot_q] && blk_q[al_slot_q] == al_req_q.blk)
+  else $error("agt_strm_rd_port claim of a slot that changed after lookup");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   al_alloc_go |-> !alloc_q[al_slot_q] ||
+                   (landed_q[al_slot_q] && !claimed_q[al_slot_q] && !dropping_q[al_slot_q]))
+  else $error("agt_strm_rd_port burst allocated on a slot in use");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   al_take && !al_pf_q |-> !sweep_i[al_stream_q])
+  else $error("agt_strm_rd_port claim in the cycle its stream is swept");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) al_alloc_go |-> 32'(ar_count) < AR_DEPTH)
+  else $error("agt_strm_rd_port AR queue full at allocate");
 `endif
 
 endmodule

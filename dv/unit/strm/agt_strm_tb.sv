@@ -270,9 +270,10 @@ module agt_strm_tb
   for (genvar p = 0; p < PORTS; p++) begin : g_count
     assign port_slots[p] = 16'($countones(u_dut.g_port[p].u_rd.alloc_q));
     assign port_writes[p] = 16'($countones(u_dut.g_port[p].u_wr.wt_valid_q));
-    assign pf_issue[p] = u_dut.g_port[p].u_rd.do_alloc && u_dut.g_port[p].u_rd.alloc_pf;
-    assign pf_claim[p] = u_dut.g_port[p].u_rd.do_claim;
-    assign evict[p] = u_dut.g_port[p].u_rd.do_alloc && !u_dut.g_port[p].u_rd.have_free;
+    assign pf_issue[p] = u_dut.g_port[p].u_rd.al_alloc_go && u_dut.g_port[p].u_rd.al_pf_q;
+    assign pf_claim[p] = u_dut.g_port[p].u_rd.al_claim_q;
+    assign evict[p] = u_dut.g_port[p].u_rd.al_alloc_go &&
+        u_dut.g_port[p].u_rd.alloc_q[u_dut.g_port[p].u_rd.al_slot_q];
     assign miss_valid[p] = u_dut.g_port[p].u_rd.miss_valid_o;
     assign miss_blk[p] = u_dut.g_port[p].u_rd.miss_o.blk;
     assign port_claimed[p] = 16'($countones(

@@ -630,6 +630,21 @@ async def eviction_under_pressure(dut):
     for limb in others:
         limb.place(env)
     count = 0
+
+    # Short jobs whose prefetch runs pass their limb ends leave unclaimed slots
+    # behind until the final job end, so the ports run full once every stream
+    # is at its slot limit
+    short = [Limb(env, 12, 0x400000 + i * 64 * BLOCK) for i in range(6)]
+    for index, limb in enumerate(short):
+        limb.place(env)
+        env.spad.expect(512, len(limb.rows))
+        env.task_queues[0].append(load_task(limb, 512, oper_end=limb.addr + 64 * BLOCK,
+                                            tag=50 + index))
+        count += 1
+    await wait_dones(env, count)
+    await ClockCycles(dut.clk_i, 300)
+    assert env.busy()[0] > 0, "no prefetched slot left over"
+
     for index, limb in enumerate(poly[:4]):
         env.spad.expect(256 * (index % 2), len(limb.rows))
         env.task_queues[0].append(load_task(limb, 256 * (index % 2), oper_end=poly[-1].end,

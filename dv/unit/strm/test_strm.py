@@ -44,6 +44,7 @@ def test_strm(build):
     for module in ("strm_tests", "strm_slot_tests"):
         try:
             agt_runner.run(runner, name, "agt_strm_tb", module, seed=5, test_dirs=[HERE, COMMON])
-        except Exception as error:  # noqa: BLE001  the second module still runs
-            failures.append(f"{module}: {error}")
+        # A cocotb failure raises SystemExit, which must not stop the second module
+        except (Exception, SystemExit) as error:  # noqa: BLE001
+            failures.append(f"{module}: {error!r}")
     assert not failures, "; ".join(failures)
