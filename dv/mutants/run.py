@@ -30,13 +30,13 @@ def run_one(row, timeout):
 
     source = copy / row["file"]
     lines = source.read_text().splitlines(keepends=True)
-    # The drawn line, or the one line of the file with its text if edits moved it
+    # The drawn line, or the nearest line with its text if edits above it moved it
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
         matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
+        if not matches:
             return row["id"], "line-gone"
-        index = matches[0]
+        index = min(matches, key=lambda number: abs(number - index))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     source.write_text("".join(lines))
@@ -51,7 +51,8 @@ def run_one(row, timeout):
     output = result.stdout + result.stderr
     if result.returncode == 0:
         return row["id"], "survived"
-    if "BUILD FAILED" in output or "%Error" in output:
+    # cocotb announces the simulator once the model has built
+    if "Running on Verilator" not in output:
         return row["id"], "build-error"
     return row["id"], "killed"
 
@@ -59,6 +60,7 @@ def run_one(row, timeout):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", nargs="*")
+    parser.add_argument("--ids", nargs="*")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
     args = parser.parse_args()
@@ -67,6 +69,8 @@ def main():
         rows = list(csv.DictReader(handle, delimiter="\t"))
     if args.units:
         rows = [row for row in rows if row["unit"] in args.units]
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
     if not rows:
         print("no mutants selected")
         return 1

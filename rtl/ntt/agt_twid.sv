@@ -270,14 +270,25 @@ module agt_twid
         && lane_out_side[PRE_LANE].op == OP_TABLE) begin
       root_q[pre_slot_q][pre_step_q] <= lane_out[PRE_LANE];
     end
-    for (int unsigned i = 0; i < SET_COEFS; i++) begin
-      if (job_take && ENTRY_TABLE[i] == '0) begin
-        lane_table_q[job_i.ctx][i] <= table_init;
-      end
-      if (pre_state_q == PRE_TABLE && lane_out_valid[PRE_LANE]
-          && lane_out_side[PRE_LANE].op == OP_TABLE
-          && lane_out_side[PRE_LANE].index == {1'b1, ENTRY_TABLE[i]}) begin
-        lane_table_q[pre_slot_q][i] <= lane_out[PRE_LANE];
+  end
+
+  // Lane table entries, one register each. Writing them from one process with a
+  // variable slot index made elaboration tools crawl over the whole table.
+  logic table_result;
+
+  assign table_result = (pre_state_q == PRE_TABLE) && lane_out_valid[PRE_LANE]
+      && (lane_out_side[PRE_LANE].op == OP_TABLE);
+
+  for (genvar s = 0; s < 2; s++) begin : g_table_slot
+    for (genvar i = 0; i < SET_COEFS; i++) begin : g_table_entry
+      always_ff @(posedge clk_i) begin
+        if (job_take && (job_i.ctx == 1'(s)) && (ENTRY_TABLE[i] == '0)) begin
+          lane_table_q[s][i] <= table_init;
+        end
+        if (table_result && (pre_slot_q == 1'(s))
+            && (lane_out_side[PRE_LANE].index == {1'b1, ENTRY_TABLE[i]})) begin
+          lane_table_q[s][i] <= lane_out[PRE_LANE];
+        end
       end
     end
   end
