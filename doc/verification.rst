@@ -1,0 +1,215 @@
+Verification plan
+=================
+
+The block is checked against one transaction-level reference model, written
+from the interface specification alone. The model lives in ``dv/model`` as the
+Python package ``agt_model``. It holds the memory image, the descriptor and
+status formats, the register map with its refusal rules, the parameter slots
+with their active and shadow copies, epochs, reference counts and commits, the
+rings with HEAD and TAIL, and the job semantics of NTT and INTT with the
+dispatch checks in their order of precedence. Transforms run on NumPy
+``uint64`` arrays with every 36-bit product split into 18-bit halves, so an
+N = 2^16 transform of 48 limbs takes a few seconds.
+
+The top-level testbench wraps ``agt_top`` in ``dv/tb/agt_tb_top.sv``, which
+only flattens the struct ports into the signal names that cocotbext-axi and
+cocotbext-apb expect. Every AXI port gets a memory responder built from
+cocotbext-axi's channel models. All ports share one memory image, as the block
+sees one address space. The testbench compares everything it can see against
+the model:
+
+* every status word when its B response is sent, including code, cause and
+  epoch;
+* every register read at quiescent points, and PSLVERR of every access;
+* ``ctx_irq_o`` and ``global_irq_o`` against the model's interrupt state;
+* the whole memory image at the end of each test, so a write outside the
+  destinations and status words is found. Destinations of killed jobs and of
+  jobs cut by a reset are excluded, because the specification leaves them
+  undefined.
+
+The responders also check the AXI rules of the specification on every
+request: burst shape and alignment, port selection by address bits [11:10],
+zero ``lock``, ``cache``, ``prot`` and ``qos``, write strobes, WLAST, no
+read ID reused while outstanding, at most 32 reads and 32 writes outstanding
+per port, and no read issued over a range whose write still waits for its B
+response. While ``rst_ni`` is low and for the two synchronizer edges after its
+release, PREADY and every AXI valid must stay low.
+
+Memory timing
+-------------
+
+Each test picks a memory profile. The random profile gives every burst a
+latency drawn from 1 to 200 cycles, returns read bursts out of order with
+their beats interleaved, and stalls every ready and valid of the memory side
+with probability 0.3 per cycle. The fixed profile gives every burst the same
+latency with no stalls. Latency is counted from the request handshake to the
+first beat that is offered, so 32 bursts in flight overlap their latencies.
+The write response is held back at least until the last data beat.
+
+Tests
+-----
+
+The tests are in ``dv/tests/top_tests.py``. Four pytest files per build
+(``test_top_<build>_control.py``, ``_degree.py``, ``_data.py`` and
+``_commit.py``) share one Verilator build per build and run each test in its own simulator process, so
+pytest-xdist can spread them over cores. Tests run from random initial state
+(``--x-initial unique``, ``+verilator+rand+reset+2``) with assertions on and
+fixed seeds. Each test has a watchdog in simulated time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 64
+
+   * - Test
+     - Memory
+     - What it checks
+   * - register_map
+     - none
+     - Reset value of every register, read-write fields, refused writes
+       (read-only, strobe, range, ring fields while enabled), unmapped
+       addresses with PSLVERR and zero data, the constant window.
+   * - single_ntt
+     - none
+     - One NTT job of two limbs from doorbell to status: status word, HEAD,
+       COMPLETIONS, IRQ_STATUS, ``ctx_irq_o`` and ``global_irq_o`` before and
+       after write-one-to-clear.
+   * - every_ring_degree
+     - random
+     - NTT then INTT at every N of the build with one limb, and with the
+       largest limb count (Q + P) at N = 2^12.
+   * - top_operands
+     - random
+     - Every coefficient q - 1 at the largest NTT-friendly moduli below 2^36,
+       forward and inverse, at the smallest and the largest N.
+   * - many_contexts
+     - random
+     - Four contexts on four slots with different N and limb counts stream
+       three jobs each at once, more than there are job slots.
+   * - ring_degree_switch
+     - random
+     - One context runs a job at the largest N and then one at N = 2^12,
+       first by a rebind during the first job, then by a commit of a
+       N = 2^12 set into the running job's slot.
+   * - bad_descriptors
+     - random
+     - Causes OPCODE, FIELD, ALIGN and SLOT, and their precedence: status
+       word, STATUS.FAULTED and FAULT_CAUSE, FAULT_ADDR, IRQ, HEAD, the
+       descriptor behind the fault held until CLEAR_FAULT and then exact.
+   * - reset_in_traffic
+     - random
+     - Reset with jobs of two contexts in flight and the memory responders
+       reset with the block. An APB read started during reset completes
+       after it. Registers are back at reset values and a new job is exact.
+   * - mixed_set_refused
+     - random
+     - A long job holds a slot while software writes and commits a new set.
+       Every shadow write of a further set is refused while the commit is
+       pending. The holding job reports the old epoch, the commit completes
+       within N/32 + 200 cycles of its end, the next job runs on exactly the
+       committed set with the new epoch, and the shadow then holds the
+       previous active set.
+   * - kill_contexts
+     - random
+     - Kill of an idle context and of one with a running job and a queued
+       one: status KILLED, a TAIL write during the kill refused, HEAD, TAIL
+       and ENABLE zero, IRQ, then the next job of each context exact.
+   * - stale_prefetch
+     - random
+     - In each prefetch mode, a job reads a buffer, the next job writes the
+       buffer right after it, and a third job reads that one. The third
+       job's result must come from the second job's output. The ring of four
+       entries wraps around.
+   * - status_write_error
+     - random
+     - SLVERR on the status write-back of a done job, which faults the
+       context with cause STATUS and consumes the descriptor, and on the
+       status write-back of a killed job, which still ends the kill. Each
+       context's next job is exact.
+   * - ntt_rate
+     - fixed 200
+     - Forward and inverse jobs timed from the doorbell write to the status
+       write. It prints ``NTT_RATE_TOP`` lines and fails only on a wrong
+       result. ``test_ntt_rate_target`` asserts the 90% target and is marked
+       as an expected failure until the target is shown.
+
+``make test`` runs ntt_rate at N = 2^12 with two limbs. With
+``AGT_NTT_RATE=1`` it runs at the build's largest N with eight limbs, which
+is what ``make ntt-rate`` should run for the top level, and adds a forward job
+of six limbs. The difference between the two forward jobs gives the rate per
+limb without the job's fill and drain, printed as ``dir=fwd-per-limb``.
+
+The model has its own tests in ``dv/model/test_model.py``. They compare the
+NTT with galois's NTT over GF(q) at every N from 2^12 to 2^16 (with the
+negacyclic twist and the bit reversal applied in the test, and ψ chosen so that
+ψ^2 is galois's primitive N-th root), check that INTT inverts NTT, and check
+the limb packing, the descriptor format, the register refusals, the commit
+rules and the fault precedence.
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Cover point
+     - Test
+   * - Every N of the build, forward and inverse
+     - every_ring_degree
+   * - One limb and the largest limb count in one job
+     - every_ring_degree
+   * - Operand q - 1 at the largest modulus
+     - top_operands
+   * - More contexts eligible than job slots
+     - many_contexts
+   * - Back-to-back jobs of one context at different N
+     - ring_degree_switch
+   * - Rebind and commit while the context's job is in flight
+     - ring_degree_switch, mixed_set_refused
+   * - Each dispatch fault cause and each precedence pair
+     - bad_descriptors
+   * - Ring wrap-around
+     - bad_descriptors, stale_prefetch
+   * - Write of a block just past a stream's operand, then a read of it
+     - stale_prefetch
+   * - Shadow write refused while pending
+     - mixed_set_refused
+   * - Kill of an idle and of a busy context, TAIL write while killing
+     - kill_contexts
+   * - Reset with bursts in flight, access in the first cycle after reset
+     - reset_in_traffic
+   * - Error response on a status write-back, with and without a kill
+     - status_write_error
+   * - Read responses out of order and interleaved, 200-cycle latency
+     - every test with the random profile
+
+Design review findings
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Finding
+     - Coverage
+   * - R1
+     - Not covered yet. MUL and MAC are not built.
+   * - R2
+     - stale_prefetch, in adaptive, degree-one and off modes, on a ring of
+       four entries that wraps around twice. bad_descriptors also wraps its
+       ring.
+   * - R3, R6
+     - Not covered. Prefetch traffic and key-switch utilization are not
+       measured at the top level yet.
+   * - R4, R5
+     - Not covered yet. KEYSWITCH is not built.
+   * - R7
+     - ring_degree_switch shows that a job in flight keeps its slot across a
+       rebind. The throughput loss of other contexts is not measured yet.
+   * - R8
+     - status_write_error, for a done job and for a kill. The same error
+       during a fault's status write-back is not tested yet.
+   * - R9
+     - ntt_rate on both builds at their largest N under ``AGT_NTT_RATE=1``.
+   * - R10
+     - reset_in_traffic.

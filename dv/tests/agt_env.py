@@ -1,0 +1,526 @@
+"""Top-level testbench environment: clock, reset, APB, AXI memory and the model scoreboard."""
+
+import logging
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, Event, FallingEdge, RisingEdge, Timer
+from cocotb.utils import get_sim_time
+from cocotbext.apb import ApbBus, ApbMaster
+from cocotbext.axi import AxiBus
+from cocotbext.axi.axi_channels import (AxiARSink, AxiAWSink, AxiBSource, AxiRSource,
+                                        AxiWSink)
+
+from agt_model import block as b
+from agt_model import desc as d
+from agt_model.block import BUILDS, BlockModel
+from agt_model.host import slot_writes
+from agt_model.memory import Memory
+
+CLOCK_NS = 2.5
+CLOCK_PS = 2500
+BURST_BEATS = 16
+BEAT_BYTES = 64
+BLOCK_BYTES = 1024
+MAX_OUTSTANDING = 32
+STATUS_STRB = 0xFF << 56
+FULL_STRB = (1 << 64) - 1
+RESP_OKAY = 0
+RESP_SLVERR = 2
+
+
+class AxiProfile:
+    """Memory timing of one test: latency range and ready/valid gap probabilities."""
+
+    def __init__(self, latency=(0, 0), stall=0.0, interleave=False):
+        self.latency = latency
+        self.stall = stall
+        self.interleave = interleave
+
+    @classmethod
+    def random(cls):
+        return cls(latency=(1, 200), stall=0.3, interleave=True)
+
+    @classmethod
+    def fixed(cls, cycles):
+        return cls(latency=(cycles, cycles))
+
+
+def stall_pattern(rng, probability):
+    while True:
+        yield rng.random() < probability
+
+
+class AxiPort:
+    """AXI4 memory behind one port, with latency, reordering, beat interleaving and checks."""
+
+    def __init__(self, env, port):
+        self.env = env
+        self.port = port
+        dut = env.dut
+        bus = AxiBus.from_prefix(dut, f"m{port}_axi")
+        reset = dut.rst_ni
+        self.aw = AxiAWSink(bus.write.aw, dut.clk_i, reset, False)
+        self.w = AxiWSink(bus.write.w, dut.clk_i, reset, False)
+        self.b = AxiBSource(bus.write.b, dut.clk_i, reset, False)
+        self.ar = AxiARSink(bus.read.ar, dut.clk_i, reset, False)
+        self.r = AxiRSource(bus.read.r, dut.clk_i, reset, False)
+        for channel in (self.aw, self.w, self.ar, self.b, self.r):
+            channel.queue_occupancy_limit = 2
+        for logger in ("aw", "w", "b", "ar", "r"):
+            getattr(self, logger).log.setLevel(logging.WARNING)
+        self.rng = random.Random(env.seed * 16 + port)
+        self.read_event = Event()
+        self.write_event = Event()
+        self.tasks = []
+        self.clear()
+
+    def clear(self):
+        self.reads = []
+        self.read_ids = set()
+        self.writes = []
+        self.write_count = 0
+        self.b_due = {}
+        self.pending_b = []
+        self.read_bursts = 0
+        self.write_bursts = 0
+
+    def set_profile(self, profile):
+        self.profile = profile
+        for channel in (self.aw, self.w, self.ar, self.b, self.r):
+            if profile.stall:
+                channel.set_pause_generator(stall_pattern(self.rng, profile.stall))
+            else:
+                channel.clear_pause_generator()
+
+    def start(self):
+        self.stop()
+        self.clear()
+        self.tasks = [cocotb.start_soon(self._accept_reads()),
+                      cocotb.start_soon(self._send_reads()),
+                      cocotb.start_soon(self._accept_writes()),
+                      cocotb.start_soon(self._send_writes())]
+
+    def stop(self):
+        for task in self.tasks:
+            task.cancel()
+        self.tasks = []
+        for channel in (self.aw, self.w, self.ar, self.b, self.r):
+            channel.clear()
+
+    def _latency(self):
+        low, high = self.profile.latency
+        return self.env.cycle + self.rng.randint(low, high)
+
+    def _check_request(self, kind, request):
+        env = self.env
+        address = int(getattr(request, f"{kind}addr"))
+        length = int(getattr(request, f"{kind}len"))
+        size = int(getattr(request, f"{kind}size"))
+        burst = int(getattr(request, f"{kind}burst"))
+        for name in ("lock", "cache", "prot", "qos"):
+            if int(getattr(request, f"{kind}{name}")):
+                env.error(f"port {self.port} {kind}{name} not zero at 0x{address:x}")
+        if size != 6 or burst != 1 or length not in (0, BURST_BEATS - 1):
+            env.error(f"port {self.port} {kind} burst shape len {length} size {size} burst "
+                      f"{burst} at 0x{address:x}")
+        if length and address % BLOCK_BYTES or address % BEAT_BYTES:
+            env.error(f"port {self.port} {kind} address 0x{address:x} misaligned for len {length}")
+        if env.build.axi_ports > 1 and (address >> 10) % env.build.axi_ports != self.port:
+            env.error(f"port {self.port} carries {kind} address 0x{address:x}")
+        return address, (length + 1) * BEAT_BYTES
+
+    async def _accept_reads(self):
+        env = self.env
+        while True:
+            request = await self.ar.recv()
+            address, size = self._check_request("ar", request)
+            ident = int(request.arid)
+            self.read_bursts += 1
+            env.stats["read_bursts"] += 1
+            env.stats["read_beats"] += size // BEAT_BYTES
+            if ident in self.read_ids:
+                env.error(f"port {self.port} ARID {ident} reused while outstanding")
+            if len(self.reads) >= MAX_OUTSTANDING:
+                env.error(f"port {self.port} more than {MAX_OUTSTANDING} reads outstanding")
+            for start, end in self.writes:
+                if start < address + size and address < end:
+                    env.error(f"port {self.port} read 0x{address:x} issued while a write of "
+                              f"0x{start:x} waits for B")
+            response = env.read_response(address, size)
+            data = env.memory.read(address, size)
+            self.read_ids.add(ident)
+            self.reads.append({"id": ident, "data": data, "beat": 0, "due": self._latency(),
+                               "beats": size // BEAT_BYTES, "resp": response})
+            self.read_event.set()
+
+    async def _send_reads(self):
+        env = self.env
+        while True:
+            if not self.reads:
+                self.read_event.clear()
+                await self.read_event.wait()
+            await RisingEdge(env.dut.clk_i)
+            if not self.reads or self.r.full():
+                continue
+            due = [read for read in self.reads if read["due"] <= env.cycle]
+            if not due:
+                continue
+            read = self.rng.choice(due) if self.profile.interleave else due[0]
+            beat = read["beat"]
+            response = self.r._transaction_obj()
+            response.rid = read["id"]
+            response.rdata = int.from_bytes(read["data"][beat * BEAT_BYTES:(beat + 1) * BEAT_BYTES],
+                                            "little")
+            response.rresp = read["resp"]
+            response.rlast = int(beat == read["beats"] - 1)
+            self.r.send_nowait(response)
+            read["beat"] += 1
+            if read["beat"] == read["beats"]:
+                self.reads.remove(read)
+                self.read_ids.discard(read["id"])
+
+    async def _accept_writes(self):
+        env = self.env
+        while True:
+            request = await self.aw.recv()
+            address, size = self._check_request("aw", request)
+            ident = int(request.awid)
+            self.write_bursts += 1
+            env.stats["write_bursts"] += 1
+            if self.write_count >= MAX_OUTSTANDING:
+                env.error(f"port {self.port} more than {MAX_OUTSTANDING} writes outstanding")
+            self.write_count += 1
+            self.writes.append((address, address + size))
+            beats = size // BEAT_BYTES
+            data = bytearray(env.memory.read(address, size))
+            strobes = []
+            for beat in range(beats):
+                word = await self.w.recv()
+                strobe = int(word.wstrb)
+                strobes.append(strobe)
+                raw = int(word.wdata).to_bytes(BEAT_BYTES, "little")
+                for lane in range(BEAT_BYTES):
+                    if strobe >> lane & 1:
+                        data[beat * BEAT_BYTES + lane] = raw[lane]
+                if int(word.wlast) != int(beat == beats - 1):
+                    env.error(f"port {self.port} WLAST wrong on beat {beat} of 0x{address:x}")
+            status_write = beats == 1 and strobes[0] == STATUS_STRB
+            if not status_write and any(strobe != FULL_STRB for strobe in strobes):
+                env.error(f"port {self.port} partial strobe in write of 0x{address:x}")
+            response = env.write_response(address, size)
+            if response == RESP_OKAY:
+                env.memory.write(address, bytes(data))
+            due = max(self._latency(), self.b_due.get(ident, 0))
+            self.b_due[ident] = due
+            self.pending_b.append({"id": ident, "due": due, "resp": response, "cycle": env.cycle,
+                                   "range": (address, address + size),
+                                   "status": address + 56 if status_write else None})
+            self.write_event.set()
+
+    async def _send_writes(self):
+        env = self.env
+        while True:
+            if not self.pending_b:
+                self.write_event.clear()
+                await self.write_event.wait()
+            await RisingEdge(env.dut.clk_i)
+            pending = self.pending_b
+            if not pending or self.b.full():
+                continue
+            due = [entry for entry in pending if entry["due"] <= env.cycle]
+            if not due:
+                continue
+            entry = min(due, key=lambda item: item["due"])
+            same_id = [item for item in pending if item["id"] == entry["id"]]
+            entry = same_id[0]
+            if entry["due"] > env.cycle:
+                continue
+            response = self.b._transaction_obj()
+            response.bid = entry["id"]
+            response.bresp = entry["resp"]
+            self.b.send_nowait(response)
+            pending.remove(entry)
+            self.writes.remove(entry["range"])
+            self.write_count -= 1
+            if entry["status"] is not None:
+                env.status_written(entry["status"], entry["resp"], entry["cycle"])
+
+
+class Env:
+    def __init__(self, dut, seed=1):
+        self.dut = dut
+        self.seed = seed
+        self.build = BUILDS[os.environ.get("AGT_BUILD", "full")]
+        self.log = logging.getLogger("cocotb.env")
+        self.rng = random.Random(seed)
+        self.memory = Memory()
+        self.model = BlockModel(self.build, Memory())
+        self.errors = []
+        self.stats = {"read_bursts": 0, "read_beats": 0, "write_bursts": 0}
+        self.ends = []
+        self.error_ranges = []
+        self.contexts_used = set()
+        self.slots_used = set()
+        self.check_quiet = False
+        self.quiet_event = Event()
+
+    # Scoreboard
+    @property
+    def cycle(self):
+        return int(get_sim_time("ps")) // CLOCK_PS
+
+    def error(self, message):
+        self.log.error(message)
+        self.errors.append(message)
+
+    def read_response(self, address, size):
+        for start, end, kind in self.error_ranges:
+            if kind == "read" and start < address + size and address < end:
+                return RESP_SLVERR
+        return RESP_OKAY
+
+    def write_response(self, address, size):
+        for start, end, kind in self.error_ranges:
+            if kind == "write" and start < address + size and address < end:
+                return RESP_SLVERR
+        return RESP_OKAY
+
+    def status_written(self, address, response, cycle):
+        model = self.model
+        owners = [ctx for ctx, context in enumerate(model.contexts)
+                  if context.job is not None and context.job.address + d.STATUS_OFFSET == address]
+        if not owners:
+            self.error(f"status write to 0x{address:x} matches no job in flight")
+            return
+        ctx = owners[0]
+        end = model.job_end(ctx, write_error=response != RESP_OKAY)
+        if response != RESP_OKAY:
+            self.ends.append((ctx, end, None, cycle, self.cycle))
+            return
+        seen = self.memory.read_u64(address)
+        self.ends.append((ctx, end, seen, cycle, self.cycle))
+        if seen != end.status:
+            self.error(f"context {ctx} entry {end.entry}: status expected "
+                       f"{d.decode_status(end.status)} seen {d.decode_status(seen)}")
+
+    # Clock, reset and ports
+    async def start(self, profile=None):
+        dut = self.dut
+        # Reset falls before the first clock edge, so every asynchronously reset flop
+        # sees an edge whatever its random initial value, and no assertion sees random state
+        dut.rst_ni.value = 1
+        await Timer(500, unit="ps")
+        dut.rst_ni.value = 0
+        await Timer(500, unit="ps")
+        Clock(dut.clk_i, CLOCK_NS, unit="ns").start(start_high=False)
+        bus = ApbBus.from_prefix(dut, "apb")
+        self.apb = ApbMaster(bus, dut.clk_i, timeout_max=2000, seednum=self.seed)
+        self.apb.return_int = True
+        self.apb.log.setLevel(logging.WARNING)
+        # PSLVERR is compared against the register model here, so the driver's own
+        # check, which raises inside its coroutine, is switched off.
+        self.apb.pslverr_present = False
+        self.ports = [AxiPort(self, port) for port in range(self.build.axi_ports)]
+        for port in self.ports:
+            port.set_profile(profile or AxiProfile())
+        cocotb.start_soon(self._monitor_quiet())
+        await self.reset(initial=True)
+
+    def set_profile(self, profile):
+        for port in self.ports:
+            port.set_profile(profile)
+
+    def valid_outputs(self):
+        dut = self.dut
+        signals = [dut.apb_pready]
+        for port in range(self.build.axi_ports):
+            for name in ("awvalid", "wvalid", "arvalid"):
+                signals.append(getattr(dut, f"m{port}_axi_{name}"))
+        return signals
+
+    async def _monitor_quiet(self):
+        """While check_quiet is set, PREADY and every AXI valid must be low."""
+        signals = self.valid_outputs()
+        while True:
+            if not self.check_quiet:
+                await self.quiet_event.wait()
+                self.quiet_event.clear()
+            await RisingEdge(self.dut.clk_i)
+            if not self.check_quiet:
+                continue
+            for signal in signals:
+                if str(signal.value) != "0":
+                    self.error(f"{signal._name} is {signal.value} while the block is in reset")
+
+    async def reset(self, cycles=32, initial=False):
+        """Resets the block and the memory behind it together."""
+        dut = self.dut
+        dut.rst_ni.value = 0
+        if initial:
+            # A flop whose random initial state already holds its internal reset low
+            # sees no reset edge in simulation, and settles only at the first clock edge.
+            await RisingEdge(dut.clk_i)
+        self.check_quiet = True
+        self.quiet_event.set()
+        self._forget_jobs()
+        self.model.reset()
+        for port in self.ports:
+            port.stop()
+        await ClockCycles(dut.clk_i, cycles)
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        for port in self.ports:
+            port.start()
+        # Two synchronizer edges after release
+        await RisingEdge(dut.clk_i)
+        await RisingEdge(dut.clk_i)
+        self.check_quiet = False
+
+    def _forget_jobs(self):
+        """Jobs cut by a reset leave undefined destinations and status words."""
+        for context in self.model.contexts:
+            job = context.job
+            if job is None:
+                continue
+            self.model.ignore += self.model.destination_ranges(job)
+            status = job.address + d.STATUS_OFFSET
+            self.model.ignore.append((status, status + 8))
+
+    # Registers
+    def _apb_response(self):
+        """PSLVERR and PRDATA of the access the driver has just seen complete.
+
+        The driver returns on the falling edge at which it saw PREADY, so the
+        completer's outputs still hold the response.
+        """
+        dut = self.dut
+        if str(dut.apb_pready.value) != "1":
+            self.error("APB access returned without PREADY")
+        return int(dut.apb_pslverr.value), int(dut.apb_prdata.value)
+
+    async def write(self, address, data, strb=0xF):
+        await self.apb.write(address, data, strb=strb)
+        pslverr = self._apb_response()[0]
+        expected = self.model.apb_write(address, data, strb)
+        if pslverr != int(expected):
+            self.error(f"APB write 0x{address:04x} = 0x{data:08x}: PSLVERR expected "
+                       f"{int(expected)} seen {pslverr}")
+        return pslverr
+
+    async def read(self, address, check=True):
+        await self.apb.read(address)
+        pslverr, data = self._apb_response()
+        expected, expected_err = self.model.apb_read(address)
+        data_wrong = expected is not None and data != expected
+        if check and (data_wrong or pslverr != int(expected_err)):
+            shown = "undefined" if expected is None else f"0x{expected:08x}"
+            self.error(f"APB read 0x{address:04x}: expected {shown} "
+                       f"err {int(expected_err)} seen 0x{data:08x} err {pslverr}")
+        return data
+
+    async def program_slot(self, slot, params, commit=True):
+        self.slots_used.add(slot)
+        for address, data in slot_writes(slot, params):
+            await self.write(address, data)
+        if commit:
+            await self.write(b.slot_reg(slot, b.SLOT_COMMIT), 1)
+
+    async def wait_commit(self, slot, max_cycles):
+        for _ in range(max_cycles // 4):
+            value = await self.read(b.slot_reg(slot, b.SLOT_COMMIT), check=False)
+            if value & 1 == 0:
+                return
+        self.error(f"slot {slot} commit still pending after {max_cycles} cycles")
+
+    async def setup_ring(self, ctx, base, log2=4, bind=0, irq_enable=0x7):
+        self.contexts_used.add(ctx)
+        await self.write(b.ctx_reg(ctx, b.CTX_RING_BASE_LO), base & 0xFFFFFFFF)
+        await self.write(b.ctx_reg(ctx, b.CTX_RING_BASE_HI), base >> 32)
+        await self.write(b.ctx_reg(ctx, b.CTX_RING_LOG2), log2)
+        await self.write(b.ctx_reg(ctx, b.CTX_BIND), bind)
+        await self.write(b.ctx_reg(ctx, b.CTX_IRQ_ENABLE), irq_enable)
+        await self.write(b.ctx_reg(ctx, b.CTX_CTRL), b.CTRL_ENABLE)
+
+    def host_write(self, address, data):
+        self.memory.write(address, data)
+        self.model.memory.write(address, data)
+
+    def place_limbs(self, address, limbs):
+        self.memory.write_limbs(address, limbs)
+        self.model.memory.write_limbs(address, limbs)
+
+    def queue_jobs(self, ctx, descriptors):
+        """Writes descriptors at the context's model tail and returns the new tail."""
+        context = self.model.contexts[ctx]
+        tail = context.tail
+        for descriptor in descriptors:
+            self.host_write(context.entry_address(tail), descriptor.encode())
+            tail = (tail + 1) & 0xFFFF
+        return tail
+
+    async def submit(self, ctx, descriptors):
+        tail = self.queue_jobs(ctx, descriptors)
+        await self.write(b.ctx_reg(ctx, b.CTX_TAIL), tail)
+
+    # Waiting
+    def model_idle(self):
+        for context in self.model.contexts:
+            if context.job is not None:
+                return False
+        return True
+
+    async def wait_idle(self, max_cycles, settle=32):
+        start = self.cycle
+        while not self.model_idle():
+            if self.cycle - start > max_cycles:
+                busy = [ctx for ctx, context in enumerate(self.model.contexts) if context.job]
+                self.error(f"jobs of contexts {busy} not ended within {max_cycles} cycles, "
+                           f"AXI traffic so far {self.stats}")
+                return False
+            await ClockCycles(self.dut.clk_i, 16)
+        await ClockCycles(self.dut.clk_i, settle)
+        return True
+
+    async def wait_busy(self, ctx, max_cycles=5000):
+        for _ in range(max_cycles // 4):
+            value = await self.read(b.ctx_reg(ctx, b.CTX_STATUS), check=False)
+            if value & 1:
+                return True
+        self.error(f"context {ctx} never showed BUSY")
+        return False
+
+    # Quiescent checks
+    async def check_registers(self):
+        for ctx in sorted(self.contexts_used):
+            for offset in (b.CTX_HEAD, b.CTX_TAIL, b.CTX_CTRL, b.CTX_STATUS, b.CTX_FAULT_ADDR_LO,
+                           b.CTX_FAULT_ADDR_HI, b.CTX_COMPLETIONS, b.CTX_IRQ_STATUS):
+                await self.read(b.ctx_reg(ctx, offset))
+        for slot in sorted(self.slots_used):
+            for offset in (b.SLOT_COMMIT, b.SLOT_EPOCH, b.SLOT_REFCOUNT, b.SLOT_ACTIVE_LOG_N,
+                           b.SLOT_ACTIVE_LIMBS):
+                await self.read(b.slot_reg(slot, offset))
+        for address in (b.REG_COMMIT_DONE, b.REG_GLOBAL_IRQ_STATUS):
+            await self.read(address)
+        await RisingEdge(self.dut.clk_i)
+        irq = int(self.dut.ctx_irq_o.value)
+        if irq != self.model.ctx_irq_vector():
+            self.error(f"ctx_irq_o expected 0x{self.model.ctx_irq_vector():x} seen 0x{irq:x}")
+        if int(self.dut.global_irq_o.value) != int(self.model.global_irq()):
+            self.error(f"global_irq_o expected {int(self.model.global_irq())} "
+                       f"seen {self.dut.global_irq_o.value}")
+
+    def check_memory(self):
+        differences = self.memory.differences(self.model.memory, ignore=self.model.ignore)
+        for start, end in differences[:8]:
+            self.error(f"memory differs from the model at 0x{start:x}..0x{end:x}")
+        if len(differences) > 8:
+            self.error(f"memory differs in {len(differences)} ranges in all")
+
+    async def finish(self):
+        if self.model_idle():
+            await self.check_registers()
+        self.check_memory()
+        assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"

@@ -1,0 +1,23 @@
+"""Rebind, commit, prefetch and rate tests on the full build."""
+
+import pytest
+
+import top_runner
+
+BUILD = "full"
+TESTS = ["ring_degree_switch", "mixed_set_refused", "stale_prefetch", "ntt_rate"]
+
+
+@pytest.fixture(scope="module")
+def built():
+    top_runner.build(BUILD)
+
+
+@pytest.mark.parametrize("testcase", top_runner.cases(BUILD, TESTS))
+def test_top(built, testcase):
+    top_runner.run(BUILD, testcase)
+
+
+@pytest.mark.xfail(strict=False, reason="NTT rate target of 90% not yet shown at the top level")
+def test_ntt_rate_target(built):
+    top_runner.check_ntt_rate(BUILD)

@@ -1,0 +1,134 @@
+"""Builds the top-level testbench once per build and runs cocotb tests against it."""
+
+import fcntl
+import hashlib
+import json
+import sys
+from pathlib import Path
+
+import pytest
+from cocotb_tools.runner import get_runner
+
+ROOT = Path(__file__).resolve().parents[2]
+TESTS = ROOT / "dv" / "tests"
+MODEL = ROOT / "dv" / "model"
+TOPLEVEL = "agt_tb_top"
+SEED = 20261220
+
+BUILD_ARGS = [
+    "--assert",
+    "--x-assign", "unique",
+    "--x-initial", "unique",
+    "-Wno-fatal",
+    "-Wno-SYNCASYNCNET",
+    "--build-jobs", "0",
+    "--public-depth", "1",
+]
+
+# Tests that fail on the current RTL, by build, with the reason
+KNOWN_ISSUES = {}
+
+NTT_RATE_TARGET = 0.90
+
+if str(MODEL) not in sys.path:
+    sys.path.insert(0, str(MODEL))
+
+
+def _file_list(build):
+    return ROOT / "rtl" / f"agt_{build}.f"
+
+
+def _sources_stamp(build):
+    digest = hashlib.sha256()
+    for path in sorted((ROOT / "rtl").rglob("*")) + [ROOT / "dv" / "tb" / "agt_tb_top.sv"]:
+        if path.is_file():
+            digest.update(str(path).encode())
+            digest.update(path.read_bytes())
+    digest.update(" ".join(BUILD_ARGS).encode())
+    digest.update(_file_list(build).read_bytes())
+    return digest.hexdigest()
+
+
+def _runner():
+    """The Verilator runner, building with the testbench's ports public only.
+
+    The stock command marks every signal public, which makes the generated model of
+    the full build too large to compile in reasonable time. The tests only touch the
+    wrapper's ports.
+    """
+    base = type(get_runner("verilator"))
+
+    class Runner(base):
+        def _build_command(self):
+            commands = super()._build_command()
+            commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
+            return commands
+
+    return Runner()
+
+
+def build_dir(build):
+    return ROOT / "build" / f"top_{build}"
+
+
+def build(build):
+    """Verilates the testbench unless the sources are unchanged since the last build."""
+    directory = build_dir(build)
+    directory.mkdir(parents=True, exist_ok=True)
+    with open(directory / ".lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        stamp = _sources_stamp(build)
+        stamp_file = directory / "sources.sha256"
+        binary = directory / TOPLEVEL
+        if binary.exists() and stamp_file.exists() and stamp_file.read_text() == stamp:
+            return
+        runner = _runner()
+        runner.build(
+            sources=[ROOT / "dv" / "tb" / "agt_tb_top.sv"],
+            build_args=["-F", str(_file_list(build))] + BUILD_ARGS,
+            hdl_toplevel=TOPLEVEL,
+            build_dir=directory,
+            timescale=("1ns", "1ps"),
+        )
+        stamp_file.write_text(stamp)
+
+
+def run(build, testcase, extra_env=None):
+    """Runs one cocotb test of top_tests in its own simulator process."""
+    directory = build_dir(build)
+    results = directory / "results"
+    results.mkdir(exist_ok=True)
+    runner = get_runner("verilator")
+    env = {"AGT_BUILD": build, "AGT_RESULTS_DIR": str(directory)}
+    env.update(extra_env or {})
+    runner.test(
+        test_module="top_tests",
+        hdl_toplevel=TOPLEVEL,
+        hdl_toplevel_lang="verilog",
+        testcase=testcase,
+        build_dir=directory,
+        test_dir=results,
+        seed=SEED,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED % 1000 + 1}"],
+        extra_env=env,
+        results_xml=str(results / f"{testcase}.xml"),
+    )
+
+
+def cases(build, names):
+    """Test names as pytest parameters, known issues marked as expected failures."""
+    marked = []
+    for name in names:
+        reason = KNOWN_ISSUES.get((build, name))
+        if reason is None:
+            marked.append(name)
+        else:
+            marked.append(pytest.param(name, marks=pytest.mark.xfail(strict=False, reason=reason)))
+    return marked
+
+
+def check_ntt_rate(build):
+    """The utilization that the last ntt_rate run measured, against the target."""
+    figures = json.loads((build_dir(build) / "ntt_rate.json").read_text())
+    for direction, figure in figures.items():
+        assert figure["utilization"] >= NTT_RATE_TARGET, f"{direction}: {figure}"
