@@ -1,12 +1,11 @@
 Design review
 =============
 
-The architecture was reviewed twice by engineers who had taken no part in it
-and worked only from the requirements and the architecture. They ran concrete
-cases through it, recomputed its budgets and reported only faults they could
-show with a failing case. The architecture document already describes the
-design with every fix below. R1 to R10 come from the first review and S1 to
-S6 from the second.
+Two reviews of the architecture worked from the requirements and the
+architecture alone. They ran concrete cases through it, recomputed its budgets
+and kept only faults shown by a failing case. The architecture document
+describes the design with every fix below. R1 to R10 come from the first
+review and S1 to S6 from the second.
 
 A covering test marked "not yet run" or "not yet written" is planned,
 usually because its feature is not built yet. Unit tests are named by their
@@ -188,9 +187,12 @@ known issues.
        to the 70% target.
      - Utilization measurement of R6: not yet run (agt_ksw not built).
 
-Found to hold: a kill in the cycle a commit completes (a commit implies a
+The first review also reasoned through the following and found that they
+hold, without a run: a kill in the cycle a commit completes (a commit implies a
 zero reference count, and retiring twice is harmless), back-to-back jobs at
 N = 2^16 and 2^12 (every block carries its own lap count and modulus), the
 AXI latency cover, the commit bound, the scratchpad capacities of 8.02 and
 2.00 MiB, and the timing at 400 MHz of the Barrett multiplier, the MAC lanes,
-the Omega network and the partition allocator.
+the Omega network and the partition allocator. Of these, the Barrett
+multiplier's timing has since been measured (``make synth-unit``, see the
+README), and the other units' timing has not been run.
