@@ -272,7 +272,7 @@ module agt_twid
     end
   end
 
-  // Lane table entries, one register each. Writing them from one process with a
+  // Lane table entries, written per slot. Writing them from one process with a
   // variable slot index made elaboration tools crawl over the whole table.
   logic table_result;
 
@@ -280,13 +280,18 @@ module agt_twid
       && (lane_out_side[PRE_LANE].op == OP_TABLE);
 
   for (genvar s = 0; s < 2; s++) begin : g_table_slot
-    for (genvar i = 0; i < SET_COEFS; i++) begin : g_table_entry
-      always_ff @(posedge clk_i) begin
-        if (job_take && (job_i.ctx == 1'(s)) && (ENTRY_TABLE[i] == '0)) begin
+    logic init_here;
+    logic result_here;
+
+    assign init_here   = job_take && (job_i.ctx == 1'(s));
+    assign result_here = table_result && (pre_slot_q == 1'(s));
+
+    always_ff @(posedge clk_i) begin
+      for (int unsigned i = 0; i < SET_COEFS; i++) begin
+        if (init_here && (ENTRY_TABLE[i] == '0)) begin
           lane_table_q[s][i] <= table_init;
         end
-        if (table_result && (pre_slot_q == 1'(s))
-            && (lane_out_side[PRE_LANE].index == {1'b1, ENTRY_TABLE[i]})) begin
+        if (result_here && (lane_out_side[PRE_LANE].index == {1'b1, ENTRY_TABLE[i]})) begin
           lane_table_q[s][i] <= lane_out[PRE_LANE];
         end
       end
