@@ -24,7 +24,7 @@ PYTEST := python3 -m pytest -ra
 need = command -v $(1) >/dev/null || { echo "error: $(1) is not installed or not on PATH" >&2; exit 1; }
 need_python = python3 -c 'import $(1)' 2>/dev/null || { echo "error: python3 lacks $(1); install dv/requirements.txt" >&2; exit 1; }
 
-.PHONY: all lint elab test model synth-unit ntt-rate format format-check clean \
+.PHONY: all lint elab test mutants model synth-unit ntt-rate format format-check clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -75,7 +75,19 @@ ntt-rate:
 	@$(call need,verilator)
 	@mkdir -p $(BUILD)/ntt_rate
 	$(PYTEST) -s -k rate dv/unit/ntt | tee $(BUILD)/ntt_rate/pytest.log
+	AGT_NTT_RATE=1 $(PYTEST) -s -k ntt_rate dv/tests | tee -a $(BUILD)/ntt_rate/pytest.log
+	AGT_NTT_RATE=1 AGT_NTT_RATE_LIMBS=48 $(PYTEST) -s -k ntt_rate dv/tests | tee -a $(BUILD)/ntt_rate/pytest.log
 	@grep -ho 'NTT_RATE[A-Z_]* .*' $(BUILD)/ntt_rate/pytest.log || { echo "error: no NTT_RATE line" >&2; exit 1; }
+
+# Mutants: deliberate one-line test bugs, each run on a copy of the committed tree
+
+MUTANT_JOBS ?= 4
+
+mutants:
+	@$(call need_python,pytest)
+	@$(call need,verilator)
+	@$(call need,git)
+	python3 dv/mutants/run.py --jobs $(MUTANT_JOBS)
 
 # Model checking, outside CI
 

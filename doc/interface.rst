@@ -117,7 +117,9 @@ Ordering rules the block keeps:
 * A job ends only after the B response of its last write has arrived. Any
   job dispatched later, of any context, observes its results.
 * A read of a block is never issued while a write of the block by the block
-  itself is still waiting for its B response. The read waits for the B.
+  itself is still waiting for its B response. The read waits for the B. A
+  descriptor fetch and a status write-back count as accesses of the 1 KiB
+  block that holds them.
 * Data prefetched before a write of the same block is never delivered after
   that write was issued.
 * Descriptor fetches and status write-backs never use prefetched data.
@@ -353,6 +355,9 @@ SLOT, FIELD, ALIGN, CAPACITY. For NTT and INTT the checks are:
 * FLAGS, ALPHA and GALOIS are zero.
 * ADDR0 and ADDR2 are 1 KiB aligned and below 2^48.
 
+An NTT or INTT job uses four limb buffers of N/W scratchpad rows, at most
+1024 rows, so it never faults with cause CAPACITY.
+
 Job semantics
 -------------
 
@@ -377,7 +382,8 @@ destination give undefined destination contents.
 INTT
 ~~~~
 
-For each limb i < LIMBS, the inverse of NTT: the source limb A in
+For each limb i < LIMBS, the exact inverse of NTT, which does not depend on
+the slot's N_INV: the source limb A in
 bit-reversed order is turned into the limb a in natural order such that NTT
 of a gives A. The slot's PSI_INV of limb i must be ψ_i^-1 mod q_i. The same
 rule on overlap applies.
@@ -463,9 +469,13 @@ descriptor still counts as consumed. For cause FETCH it does not. A job
 already running when a FETCH or DOORBELL fault hits its context still
 finishes and reports its own outcome.
 
-FAULT_ADDR holds the offending operand address for ALIGN, the block address
+FAULT_ADDR holds the offending operand address (its bits 47:0) for ALIGN, the block address
 for READ and WRITE, and the descriptor address for FETCH and STATUS. It is
 zero for the other causes.
+
+A status write-back error takes the place of the job's own outcome in the
+registers. The event is a fault with cause STATUS, so COMPLETIONS does not
+count the job and IRQ_STATUS.FAULT is set rather than DONE.
 
 Every dispatched job holds its slot until it ends, including a job that
 fails its checks. A kill that arrives before the job has ended replaces a

@@ -375,7 +375,7 @@ async def ntt_rate(dut):
     build = env.build
     rng = rng_for(env, 11)
     log_n = build.log_n_max if LONG else build.log_n_min
-    limbs = 8 if LONG else 2
+    limbs = int(os.environ.get("AGT_NTT_RATE_LIMBS", "8")) if LONG else 2
     params = params_for(build, log_n, limbs)
     await ready_slot(env, 0, params)
     await env.setup_ring(0, ring_base(0), bind=0)
