@@ -117,9 +117,7 @@ Ordering rules the block keeps:
 * A job ends only after the B response of its last write has arrived. Any
   job dispatched later, of any context, observes its results.
 * A read of a block is never issued while a write of the block by the block
-  itself is still waiting for its B response. The read waits for the B. A
-  descriptor fetch and a status write-back count as accesses of the 1 KiB
-  block that holds them.
+  itself is still waiting for its B response. The read waits for the B.
 * Data prefetched before a write of the same block is never delivered after
   that write was issued.
 * Descriptor fetches and status write-backs never use prefetched data.

@@ -121,6 +121,7 @@ class Context:
         self.tail = 0
         self.head = 0
         self.descs = {}
+        self.run_slot = None
 
 
 class Slot:
@@ -203,6 +204,7 @@ class CmdEnv:
         self.fetches = []
         self.tasks = []
         self.acquires = []
+        self.dispatches = []
         self.releases = []
         self.job_ends = []
         self.jobs = [None] * g.jobs
@@ -341,6 +343,14 @@ class CmdEnv:
             slot = int(dut.acquire_slot_o.value)
             if self.slots[slot].pending:
                 self.fail(f"acquire on pending slot {slot}")
+
+            # The dispatcher's context is not on a port, so it is read inside the unit
+            c = int(dut.u_cmd.u_disp.dispatch_ctx_o.value)
+            bound = g.ctx_cfg.element(cur["ctx_cfg_i"], c)["slot"]
+            if slot != bound:
+                self.fail(f"context {c} dispatched on slot {slot} while bound to slot {bound}")
+            self.ctx[c].run_slot = slot
+            self.dispatches.append((self.cycle, c, slot))
             self.slots[slot].refcount += 1
             self.acquires.append((self.cycle, slot, self.slots[slot].epoch))
         if release:
@@ -548,8 +558,10 @@ class CmdEnv:
             if desc is None:
                 self.fail(f"task for context {task['ctx']} with no descriptor at {index}")
                 desc = 0
-            slot = self.slots[ctx.slot]
-            job = Job(task["ctx"], index, desc, ctx.slot, slot.epoch, slot.log_n)
+            # The binding at dispatch, which a later BIND write does not change
+            bound = ctx.slot if ctx.run_slot is None else ctx.run_slot
+            slot = self.slots[bound]
+            job = Job(task["ctx"], index, desc, bound, slot.epoch, slot.log_n)
             if task["epoch"] != slot.epoch:
                 self.fail(f"job epoch {task['epoch']} is not the slot epoch {slot.epoch}")
             self.jobs[j] = job

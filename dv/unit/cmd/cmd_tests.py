@@ -504,3 +504,123 @@ async def partition_wait_and_capacity(dut):
     await env.wait_for(lambda: len(env.statuses(2)) == 1, 40000, "second large job")
     assert all(s["code"] == CODE_DONE for c in (1, 2, 3) for s in env.statuses(c))
     env.check()
+
+
+# Each request below lands in turn on every cycle from the doorbell to past the
+# dispatch, so one of them meets the dispatcher between its read of the
+# descriptor and its issue of the job.
+SCAN_OFFSETS = range(0, 40)
+
+
+async def scan_setup(env):
+    env.ready_prob = 1.0
+    env.fetch_delay = (6, 6)
+    env.task_delay = (30, 30)
+    env.ntt_delay = (30, 30)
+
+
+async def settle(env, c):
+    def quiet():
+        state = env.state(c)
+        return env.idle() and not state["busy"] and not state["killing"]
+
+    await env.wait_for(quiet, 5000, f"context {c} to settle")
+
+
+@cocotb.test(**TIMEOUT)
+async def kill_at_dispatch(dut):
+    """A kill on every cycle around the dispatch: the job is not dispatched or ends killed."""
+    env = await setup(dut, 15)
+    await scan_setup(env)
+    await commit(env, 0, 12, 2)
+    c = 4
+    outcomes = []
+    for offset in SCAN_OFFSETS:
+        env.set_ring(c, 0xB0_0000, 2, 0)
+        await env.cycles(3)
+        events, statuses, dispatches = len(env.ctx_events(c)), len(env.statuses(c)), len(env.dispatches)
+        env.put(c, ntt(2))
+        await env.cycles(offset)
+        env.kill(c)
+        await env.wait_for(lambda: len(env.ctx_events(c)) > events, 5000, f"kill at offset {offset}")
+        await settle(env, c)
+
+        new_statuses = [(s["code"], s["cause"]) for s in env.statuses(c)[statuses:]]
+        dispatched = len(env.dispatches) > dispatches
+        assert env.ctx_events(c)[events:] == [(EVENT_KILLED, 0, 0)], (offset, env.ctx_events(c)[events:])
+        if dispatched:
+            assert new_statuses == [(CODE_KILLED, CAUSE["KILL"])], (offset, new_statuses)
+        else:
+            assert new_statuses == [], (offset, new_statuses)
+        outcomes.append(dispatched)
+
+    # The scan spans the dispatch: early kills find no job, later ones kill it
+    first = outcomes.index(True) if True in outcomes else None
+    assert first is not None and first > 0 and all(outcomes[first:]), outcomes
+    assert env.slots[0].refcount == 0
+    env.check()
+
+
+@cocotb.test(**TIMEOUT)
+async def bind_at_dispatch(dut):
+    """A BIND change on every cycle around the dispatch: the job runs on the binding at its dispatch."""
+    env = await setup(dut, 16)
+    await scan_setup(env)
+    await commit(env, 0, 12, 2)
+    await commit(env, 1, 13, 2)
+    await commit(env, 1, 13, 2)
+    epochs = {0: env.slots[0].epoch, 1: env.slots[1].epoch}
+    assert epochs[0] != epochs[1]
+    c = 9
+    env.set_ring(c, 0xC0_0000, 4, 0)
+    ran_on = []
+    for count, offset in enumerate(SCAN_OFFSETS, start=1):
+        env.bind(c, 0)
+        await env.cycles(3)
+        env.put(c, ntt(2))
+        await env.cycles(offset)
+        env.bind(c, 1)
+        await env.wait_for(lambda: len(env.statuses(c)) == count, 5000, f"job at offset {offset}")
+        await settle(env, c)
+
+        status = env.statuses(c)[-1]
+        _, ctx, slot = env.dispatches[-1]
+        assert ctx == c and status["code"] == CODE_DONE, (offset, status)
+        assert status["epoch"] == epochs[slot], (offset, slot, status)
+        assert env.job_log[-1].slot == slot and env.job_log[-1].log_n == 12 + slot, offset
+        ran_on.append(slot)
+
+    # The scan spans the dispatch: late changes find the job on the old slot
+    assert ran_on[0] == 1 and ran_on[-1] == 0 and ran_on == sorted(ran_on, reverse=True), ran_on
+    assert all(s.refcount == 0 for s in env.slots)
+    env.check()
+
+
+@cocotb.test(**TIMEOUT)
+async def commit_at_dispatch(dut):
+    """A commit of the bound slot on every cycle around the dispatch: no job runs on a pending slot."""
+    env = await setup(dut, 17)
+    await scan_setup(env)
+    await commit(env, 0, 12, 2)
+    c = 11
+    env.set_ring(c, 0xD0_0000, 4, 0)
+    waited = []
+    for count, offset in enumerate(SCAN_OFFSETS, start=1):
+        epoch = env.slots[0].epoch
+        env.put(c, ntt(2))
+        await env.cycles(offset)
+        env.commit(0, 12, 2)
+        await env.wait_for(lambda: len(env.statuses(c)) == count, 5000, f"job at offset {offset}")
+        await env.wait_for(lambda: not env.slots[0].pending, 5000, f"commit at offset {offset}")
+        await settle(env, c)
+
+        # Before the commit the job holds it off; after it the job takes the new epoch
+        status = env.statuses(c)[-1]
+        _, _, acquired_epoch = env.acquires[-1]
+        assert status["code"] == CODE_DONE and status["epoch"] == acquired_epoch, (offset, status)
+        assert env.slots[0].epoch == epoch + 1, offset
+        waited.append(acquired_epoch == epoch + 1)
+
+    assert waited[0] and not waited[-1] and waited == sorted(waited, reverse=True), waited
+    assert env.slots[0].refcount == 0
+    env.check()
