@@ -46,15 +46,29 @@ Software sees the registers through the header `include/agt_regs.h`.
 
 ## Features that work now
 
-Each item below passes its unit testbench on both builds.
+The job path runs NTT and INTT jobs end to end on both builds, from the
+doorbell through descriptor fetch, dispatch, limb loads, transforms and
+stores to the status write-back, for every ring degree of the build and any
+limb count of the slot. The top-level tests compare every job and the whole
+memory image with the reference model.
 
-- FIFO, round-robin arbiter, and SECDED over 144-bit words
-- agt_spad: banked scratchpad with the conflict-free bank map, vector ports,
-  ECC and the partition check
-- agt_csr: registers, doorbells, kill and clear, fault records, interrupts and
-  the parameter slot window
-- agt_strm: AXI4 masters, read landing slots, degree-one and adaptive
-  prefetch, write ordering, descriptor fetch and status write-back
+- agt_cmd: 64 rings (16 small), doorbells, round-robin fetch two ahead,
+  dispatch over 4 job slots (2 small), job checks with fault causes, the
+  partition allocator, pipelined limb sequencers, status write-back, faults
+  and kill
+- agt_param: 16 slots with active and shadow copies, epochs, reference counts
+  and commits, with shadow writes refused while a commit is pending
+- agt_csr: the register map, doorbells, kill and clear, fault records,
+  completion counts and interrupts, and the C header `include/agt_regs.h`
+- agt_strm: AXI4 masters, 32 read landing slots and 32 writes per port,
+  demand and prefetch (off, degree one, adaptive), the slot ownership and
+  write ordering rules, pack and unpack, descriptor fetch and status
+  write-back
+- agt_ntt, agt_twid, agt_perm: 128 butterflies (32 small) with the
+  eight-stage Barrett multiplier, constant-geometry recirculation, twiddles
+  derived per limb, and the corner turn
+- agt_spad: 64 banks (16 small) of 7296 words with SECDED, the conflict-free
+  bank map, vector ports and the partition check
 
 ## Running
 
@@ -80,24 +94,71 @@ default, and `PYTEST_WORKERS=n` limits it. Every build output goes to
 
 ## Measured results
 
+Each figure names the make target that measured it. Runs were made on the
+development machine (8 cores).
+
 | Target | Required | Measured | Make target |
 |---|---|---|---|
-| NTT butterfly utilization, full build, N = 2^16, forward and inverse | at least 90% | not yet measured | `make ntt-rate` |
-| NTT butterfly utilization, small build, N = 2^14, forward and inverse | at least 90% | not yet measured | `make ntt-rate` |
-| Multiplier utilization in KEYSWITCH, N = 2^16, 48 limbs, dnum 3 | at least 70% | not yet measured | not yet available |
-| Prefetch efficiency on key-switching streams | at least 90% | not yet measured | `make test` (agt_strm unit) |
-| Added read traffic over degree one, interleaved short streams | at most 10% | not yet measured | `make test` (agt_strm unit) |
-| Throughput loss of other contexts during a reconfiguration | at most 5% | not yet measured | not yet available |
-| Commit after the last holding job ends | N/32 + 200 cycles | not yet measured | `make test` |
+| NTT butterfly utilization, back-to-back limbs through the transform datapath, full build N = 2^16 | at least 90% | 95.41% forward, 95.16% inverse | `make ntt-rate` (agt_ntt unit) |
+| Same, small build N = 2^14 | at least 90% | 95.93% forward, 95.09% inverse | `make ntt-rate` (agt_ntt unit) |
+| NTT butterfly utilization of one 8-limb job from doorbell to status, full build N = 2^16 | at least 90% | 86.75% forward, 86.57% inverse (missed) | `make ntt-rate` (top level) |
+| Same, small build N = 2^14 | at least 90% | 87.72% forward, 87.13% inverse (missed) | `make ntt-rate` (top level) |
+| Same, per limb inside a job (8-limb minus 6-limb job) | at least 90% | 97.83% full, 97.34% small | `make ntt-rate` (top level) |
+| Multiplier utilization in KEYSWITCH, N = 2^16, 48 limbs, dnum 3 | at least 70% | not measured, agt_ksw not built | none yet |
+| Prefetch efficiency on key-switching streams | at least 90% | not measured, agt_ksw not built; 100% on one long contiguous stream | `make test` (agt_strm unit) |
+| Added read traffic over degree one, interleaved short streams | at most 10% | -3.1% full, -0.9% small | `make test` (agt_strm unit) |
+| Throughput loss of other contexts during a reconfiguration | at most 5% | not measured | none yet |
+| Commit after the last holding job ends | N/32 + 200 cycles | 9 cycles after the job's status write response | `make test` (top level, mixed_set_refused) |
+| Butterfly lane with Barrett multiplier, ASAP7 slow corner, 2.5 ns, after clock tree synthesis | no negative slack | +316 ps | `make synth-unit` |
+| Twiddle lane (Barrett multiplier), same conditions | no negative slack | +612 ps | `make synth-unit` |
+
+The top-level rate of a single job includes loading its first limb and
+storing its last one, with 200-cycle memory latency, which the transform
+datapath cannot hide inside the job.
 
 ## Known issues
 
-- agt_alu is not built, so ADD, SUB, MUL, MAC, RESCALE and MODSWITCH do not run.
-- agt_bconv is not built, so BCONV does not run.
-- agt_ksw is not built, so KEYSWITCH does not run.
-- The automorphism network in agt_perm is not built, so AUTOMORPHISM does not
-  run.
+Features not built yet:
+
+- agt_alu, agt_bconv and agt_ksw are not built, and agt_perm has no
+  automorphism network yet. ADD, SUB, MUL, MAC, AUTOMORPHISM, RESCALE,
+  MODSWITCH, BCONV and KEYSWITCH end with a fault of cause OPCODE.
+- The KEYSWITCH rules on digit size, workspace and spilling are specified but
+  not built or tested.
+- Coverage, formal proofs, `make synth` of the whole design and `make pnr` are
+  not set up. Only single datapath lanes were synthesized, and they were not
+  routed.
+
+Missed targets and open risks:
+
+- The NTT rate of a single 8-limb job at the top level is 86.6 to 87.7%,
+  below 90%. The test `test_ntt_rate_target` stays in the suite as an
+  expected failure. The per-limb rate inside a job is above 97%.
 - The key-switch schedule as described reaches about 69.9% multiplier
-  utilization, below the 70% target, and its budget is still to be recomputed.
-- Coverage, formal proofs and mutant runs are not set up yet.
-- `make pnr` and `make synth` of the full design do not exist yet.
+  utilization, below the 70% target, and its budget has not been recomputed
+  (design review S6).
+- In the full build at N = 2^12, deriving a limb's twiddle tables takes about
+  300 cycles against about 200 for the limb, so small-N transforms run below
+  the rate of the largest N. It was not measured.
+
+Known weaknesses:
+
+- agt_strm differs from the checked pipeline model in three ways that were
+  not model-checked again: eviction takes only landed slots, a prefetch that
+  meets an outstanding write of its block is skipped rather than held, and
+  writes and job ends act on arrival rather than in the allocate stage.
+- agt_strm test T7 (all slots holding in-flight prefetches before a demand
+  miss) cannot fill a port through the unit's ports and stays an expected
+  failure.
+- The path from agt_strm's read-port ready to the load stream's request
+  registers is estimated at about 2.1 ns and has not been confirmed by
+  synthesis of the whole unit.
+- A scratchpad fault that arrives after every task of its job has completed
+  is dropped rather than reported.
+- Tests of the largest limb count (96 full, 48 small) run only at N = 2^12.
+  READ, WRITE, FETCH and DOORBELL faults are tested in the unit testbenches
+  but not at the top level.
+- With Verilator's random initial state, a submodule's copy of the clock or
+  reset can start at a random value, so every testbench drives clock and
+  reset to zero before the first evaluation.
+- agt_twid is longer than 600 lines.
