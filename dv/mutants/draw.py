@@ -121,7 +121,7 @@ def main():
         (control if CONTROL_WORDS.search(text) else datapath).append((file, number, text))
 
     wanted = {"control": args.count // 2, "datapath": args.count - args.count // 2}
-    next_id = len(rows) + 1
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     for kind, pool in (("control", control), ("datapath", datapath)):
         for file, number, text in shuffled(pool, args.seed)[: wanted[kind]]:
             unit = file.split("/")[1]

@@ -18,7 +18,20 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
 
 
-def run_one(row, timeout):
+def run_proof(row, script, timeout):
+    """An equivalence proof stands in for a test of a mutant that no test can see."""
+    try:
+        result = subprocess.run(["bash", str(ROOT / script)], cwd=ROOT, capture_output=True,
+                                text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return row["id"], "timeout"
+    (WORK / f"{row['id']}_proof.log").write_text(result.stdout + result.stderr)
+    return row["id"], "proved" if result.returncode == 0 else "proof-failed"
+
+
+def run_one(row, timeout, proofs):
+    if row["id"] in proofs:
+        return run_proof(row, proofs[row["id"]], timeout)
     copy = WORK / row["id"]
     if copy.exists():
         shutil.rmtree(copy)
@@ -75,9 +88,11 @@ def main():
         print("no mutants selected")
         return 1
 
+    proofs = dict(line.split("\t")[:2] for line in (ROOT / "dv" / "mutants" / "equivalent.tsv")
+                  .read_text().splitlines()[1:] if line.strip())
     WORK.mkdir(parents=True, exist_ok=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = dict(pool.map(lambda row: run_one(row, args.timeout), rows))
+        results = dict(pool.map(lambda row: run_one(row, args.timeout, proofs), rows))
 
     waived = {line.split("\t")[0] for line in (ROOT / "dv" / "mutants" / "waivers.tsv")
               .read_text().splitlines()[1:] if line.strip()}
@@ -86,10 +101,11 @@ def main():
         outcome = results[row["id"]]
         note = " (waived)" if outcome == "survived" and row["id"] in waived else ""
         print(f"{row['id']}\t{row['unit']}\t{outcome}{note}")
-        if outcome != "killed" and not note:
+        if outcome not in ("killed", "proved") and not note:
             failures += 1
     killed = sum(1 for outcome in results.values() if outcome == "killed")
-    print(f"{killed} killed, {failures} not killed or not run")
+    proved = sum(1 for outcome in results.values() if outcome == "proved")
+    print(f"{killed} killed, {proved} proved equivalent, {failures} not killed or not run")
     return 1 if failures else 0
 
 
