@@ -79,6 +79,7 @@ memory image with the reference model.
 | `make elab` | Yosys reads each build and fails on any latch, logic loop, undriven or multiply driven net |
 | `make test` | pytest over `dv/`, unit tests and top-level tests, in parallel |
 | `make ntt-rate` | NTT rate measurement, prints `NTT_RATE` lines |
+| `make mutants` | The mutant table (deliberate test bugs in copies of the RTL) against its tests |
 | `make model` | Murphi models of the read slot protocol with rumur (outside CI) |
 | `make synth-unit` | Synthesis and timing of datapath lanes on ASAP7 (outside CI) |
 | `make format` | Verible formatting of `rtl/` in place |
@@ -103,6 +104,7 @@ development machine (8 cores).
 | Same, small build N = 2^14 | at least 90% | 95.93% forward, 95.09% inverse | `make ntt-rate` (agt_ntt unit) |
 | NTT butterfly utilization of one 8-limb job from doorbell to status, full build N = 2^16 | at least 90% | 86.75% forward, 86.57% inverse (missed) | `make ntt-rate` (top level) |
 | Same, small build N = 2^14 | at least 90% | 87.72% forward, 87.13% inverse (missed) | `make ntt-rate` (top level) |
+| NTT butterfly utilization of one 48-limb job from doorbell to status, full build N = 2^16 | at least 90% | 95.79% forward, 95.58% inverse | `make ntt-rate` (top level) |
 | Same, per limb inside a job (8-limb minus 6-limb job) | at least 90% | 97.83% full, 97.34% small | `make ntt-rate` (top level) |
 | Multiplier utilization in KEYSWITCH, N = 2^16, 48 limbs, dnum 3 | at least 70% | not measured, agt_ksw not built | none yet |
 | Prefetch efficiency on key-switching streams | at least 90% | not measured, agt_ksw not built; 100% on one long contiguous stream | `make test` (agt_strm unit) |
@@ -132,8 +134,10 @@ Features not built yet:
 Missed targets and open risks:
 
 - The NTT rate of a single 8-limb job at the top level is 86.6 to 87.7%,
-  below 90%. The test `test_ntt_rate_target` stays in the suite as an
-  expected failure. The per-limb rate inside a job is above 97%.
+  below 90%, because loading the first limb and storing the last are not
+  hidden. The test `test_ntt_rate_target` stays in the suite as an expected
+  failure. A 48-limb job reaches 95.6 to 95.8% in the full build, and the
+  per-limb rate inside a job is above 97%.
 - The key-switch schedule as described reaches about 69.9% multiplier
   utilization, below the 70% target, and its budget has not been recomputed
   (design review S6).
