@@ -427,8 +427,11 @@ module agt_cmd_ring
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    dispatch_valid_i |-> ctx_ready_o[dispatch_ctx_i])
   else $error("agt_cmd_ring dispatch of a context that is not ready");
+  // A kill or fault can empty the buffer between the dispatcher's pick and its
+  // read. The read is then harmless, because the dispatcher drops the job at issue.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   desc_rd_en_i |-> ctx_q[desc_rd_ctx_i].fetched != '0)
+                   desc_rd_en_i |-> ctx_q[desc_rd_ctx_i].fetched != '0
+                   || ctx_q[desc_rd_ctx_i].killing || ctx_q[desc_rd_ctx_i].faulted)
   else $error("agt_cmd_ring read of an empty descriptor buffer");
 
   // Two descriptors ahead at most

@@ -341,7 +341,8 @@ class CmdEnv:
         release = int(dut.release_valid_o.value)
         if acquire:
             slot = int(dut.acquire_slot_o.value)
-            if self.slots[slot].pending:
+            # Pending as the unit sees it, since a commit reaches the port a cycle after the model
+            if g.slot_info.element(cur["slot_info_i"], slot)["pending"]:
                 self.fail(f"acquire on pending slot {slot}")
 
             # The dispatcher's context is not on a port, so it is read inside the unit

@@ -506,13 +506,15 @@ async def partition_wait_and_capacity(dut):
     env.check()
 
 
-# Each request below lands in turn on every cycle from the doorbell to past the
-# dispatch, so one of them meets the dispatcher between its read of the
-# descriptor and its issue of the job.
+# A request on every cycle from the doorbell to past the dispatch meets the
+# dispatcher once between its read of the descriptor and its issue of the job
 SCAN_OFFSETS = range(0, 40)
 
+# Encoding of the dispatcher's issue state
+DISP_ISSUE = 3
 
-async def scan_setup(env):
+
+def scan_setup(env):
     env.ready_prob = 1.0
     env.fetch_delay = (6, 6)
     env.task_delay = (30, 30)
@@ -529,9 +531,50 @@ async def settle(env, c):
 
 @cocotb.test(**TIMEOUT)
 async def kill_at_dispatch(dut):
-    """A kill on every cycle around the dispatch: the job is not dispatched or ends killed."""
+    """A kill on each cycle from the dispatcher's descriptor read to past its issue: no job survives it."""
     env = await setup(dut, 15)
-    await scan_setup(env)
+    scan_setup(env)
+    await commit(env, 0, 12, 2)
+    # The dispatcher's read and state are not on ports, so they are read inside the unit
+    disp = dut.u_cmd.u_disp
+    c = 4
+    outcomes = []
+    landed = []
+    for delay in range(8):
+        env.set_ring(c, 0xB0_0000, 2, 0)
+        await env.cycles(3)
+        events, statuses, dispatches = len(env.ctx_events(c)), len(env.statuses(c)), len(env.dispatches)
+        env.put(c, ntt(2))
+        await env.wait_for(lambda: int(disp.desc_rd_en_o.value) and int(disp.desc_rd_ctx_o.value) == c,
+                           500, "descriptor read")
+        await env.cycles(delay)
+        env.kill(c)
+        await env.wait_for(lambda: int(dut.kill_valid_i.value), 10, "kill pulse")
+        landed.append(int(disp.state_q.value))
+        await env.wait_for(lambda: len(env.ctx_events(c)) > events, 5000, f"kill after delay {delay}")
+        await settle(env, c)
+
+        new_statuses = [(s["code"], s["cause"]) for s in env.statuses(c)[statuses:]]
+        dispatched = len(env.dispatches) > dispatches
+        assert env.ctx_events(c)[events:] == [(EVENT_KILLED, 0, 0)], (delay, env.ctx_events(c)[events:])
+        if dispatched:
+            assert new_statuses == [(CODE_KILLED, CAUSE["KILL"])], (delay, new_statuses)
+        else:
+            assert new_statuses == [], (delay, new_statuses)
+        outcomes.append(dispatched)
+
+    # One kill met the issue cycle and cancelled it; later ones killed the job
+    assert DISP_ISSUE in landed, landed
+    assert not outcomes[landed.index(DISP_ISSUE)] and outcomes[-1], (landed, outcomes)
+    assert env.slots[0].refcount == 0
+    env.check()
+
+
+@cocotb.test(**TIMEOUT)
+async def kill_around_dispatch(dut):
+    """A kill on every cycle from the doorbell to past the dispatch: the job is not dispatched or ends killed."""
+    env = await setup(dut, 15)
+    scan_setup(env)
     await commit(env, 0, 12, 2)
     c = 4
     outcomes = []
@@ -565,7 +608,7 @@ async def kill_at_dispatch(dut):
 async def bind_at_dispatch(dut):
     """A BIND change on every cycle around the dispatch: the job runs on the binding at its dispatch."""
     env = await setup(dut, 16)
-    await scan_setup(env)
+    scan_setup(env)
     await commit(env, 0, 12, 2)
     await commit(env, 1, 13, 2)
     await commit(env, 1, 13, 2)
@@ -600,7 +643,7 @@ async def bind_at_dispatch(dut):
 async def commit_at_dispatch(dut):
     """A commit of the bound slot on every cycle around the dispatch: no job runs on a pending slot."""
     env = await setup(dut, 17)
-    await scan_setup(env)
+    scan_setup(env)
     await commit(env, 0, 12, 2)
     c = 11
     env.set_ring(c, 0xD0_0000, 4, 0)

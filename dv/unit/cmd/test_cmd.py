@@ -56,13 +56,22 @@ CONFIGS = {
                         tests=["partition_wait_and_capacity"], seed=23),
     "small_narrow": dict(build="small", spad_rows=NARROW_SPAD_ROWS,
                          tests=["partition_wait_and_capacity"], seed=24),
+    # Runs on the small build after its own tests, in the same worker under --dist loadfile
+    "small_kill_scan": dict(build="small", spad_rows=None, tests=["kill_around_dispatch"], seed=25,
+                            name="cmd_small"),
 }
 
+# Configurations whose tests fail on the design, each with its reason
+KNOWN_FAILURES = {}
 
-@pytest.mark.parametrize("config", list(CONFIGS))
+
+@pytest.mark.parametrize("config", [
+    pytest.param(name, marks=pytest.mark.xfail(reason=KNOWN_FAILURES[name], strict=False))
+    if name in KNOWN_FAILURES else name for name in CONFIGS
+])
 def test_cmd(config):
     cfg = CONFIGS[config]
-    name = f"cmd_{config}"
+    name = cfg.get("name", f"cmd_{config}")
     build_dir = ROOT / "build" / name
     defines = {"AGT_BUILD_SMALL": 1} if cfg["build"] == "small" else {}
     parameters = {"SPAD_ROWS": cfg["spad_rows"]} if cfg["spad_rows"] else {}
@@ -88,5 +97,5 @@ def test_cmd(config):
         seed=cfg["seed"],
         plusargs=agt_runner.PLUSARGS,
         extra_env=env,
-        results_xml=str(build_dir / "results.xml"),
+        results_xml=str(build_dir / f"results_{config}.xml"),
     )

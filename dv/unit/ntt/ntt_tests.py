@@ -20,6 +20,16 @@ LOG_N_MAX = LOG_N[-1]
 BUILD = "small" if SMALL else "full"
 COEF_MASK = (1 << 36) - 1
 
+# Watchdog cycles, about twice what each test takes on the design
+WATCHDOG = {
+    "small": dict(forward_inverse_each_n=32000, largest_operands=30000,
+                  mixed_degrees_back_to_back=32000, backpressure_and_contention=13000,
+                  reset_in_traffic=4500),
+    "full": dict(forward_inverse_each_n=44000, largest_operands=40000,
+                 mixed_degrees_back_to_back=25000, backpressure_and_contention=5000,
+                 reset_in_traffic=3000),
+}[BUILD]
+
 
 def skew(row):
     return (row + (row >> LOG_BANKS) + (row >> (LOG_BANKS + 2))) % BANKS
@@ -262,7 +272,7 @@ async def forward_inverse_each_n(dut):
     """Forward then inverse in place at every N, random data."""
     rng = random.Random(1)
     bench = Bench(dut)
-    await bench.start(400000)
+    await bench.start(WATCHDOG["forward_inverse_each_n"])
     for log_n in LOG_N:
         limb = Limb(rng, log_n, False, base=0)
         await run_limbs(bench, [limb], back_to_back=False)
@@ -276,7 +286,7 @@ async def largest_operands(dut):
     """Every coefficient q - 1 at the largest NTT-friendly prime, both directions."""
     rng = random.Random(2)
     bench = Bench(dut)
-    await bench.start(400000)
+    await bench.start(WATCHDOG["largest_operands"])
     for log_n in LOG_N:
         q = ntt_ref.ntt_prime(log_n)
         fwd = Limb(rng, log_n, False, base=0, q=q, values=[q - 1] * (1 << log_n))
@@ -289,7 +299,7 @@ async def mixed_degrees_back_to_back(dut):
     """Limbs of different N, directions and moduli back to back, one out of place."""
     rng = random.Random(3)
     bench = Bench(dut)
-    await bench.start(400000)
+    await bench.start(WATCHDOG["mixed_degrees_back_to_back"])
     plan = [LOG_N_MAX, 12, 13, LOG_N_MAX, 12, 12, 13]
     limbs = []
     base = 0
@@ -342,7 +352,7 @@ async def backpressure_and_contention(dut):
     """Scratchpad ports shared with random traffic and a slow completion consumer."""
     rng = random.Random(6)
     bench = Bench(dut)
-    await bench.start(400000)
+    await bench.start(WATCHDOG["backpressure_and_contention"])
     limbs = []
     base = 0
     for i, log_n in enumerate([12, 13, 12, 13]):
@@ -371,7 +381,7 @@ async def reset_in_traffic(dut):
     """Reset in the middle of two transforms, then a task in the first cycle after it."""
     rng = random.Random(7)
     bench = Bench(dut)
-    await bench.start(400000)
+    await bench.start(WATCHDOG["reset_in_traffic"])
     first = Limb(rng, 13, False, base=0)
     second = Limb(rng, 12, True, base=buffer_rows(13))
     again = Limb(rng, 12, False, base=buffer_rows(13) + buffer_rows(12))
