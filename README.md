@@ -74,7 +74,7 @@ memory image with the reference model.
 
 | Command | What it does |
 |---|---|
-| `make lint elab test` | The CI checks: lint, elaboration and all tests, on both builds |
+| `make lint elab test mutants` | The CI checks: lint, elaboration, all tests and the mutant table, on both builds |
 | `make lint` | Verilator `-Wall` and slang on each build, and a Verible format check |
 | `make elab` | Yosys reads each build and fails on any latch, logic loop, undriven or multiply driven net |
 | `make test` | pytest over `dv/`, unit tests and top-level tests, in parallel |
