@@ -133,9 +133,9 @@ fixed seeds. Each test has a watchdog in simulated time.
        as an expected failure until the target is shown.
 
 ``make test`` runs ntt_rate at N = 2^12 with two limbs. With
-``AGT_NTT_RATE=1`` it runs at the build's largest N with eight limbs, which
-is what ``make ntt-rate`` should run for the top level, and adds a forward job
-of six limbs. The difference between the two forward jobs gives the rate per
+``AGT_NTT_RATE=1`` it runs at the build's largest N with eight limbs (or
+``AGT_NTT_RATE_LIMBS``), and adds a forward job of six limbs. ``make
+ntt-rate`` runs it with eight and with 48 limbs. The difference between the two forward jobs gives the rate per
 limb without the job's fill and drain, printed as ``dir=fwd-per-limb``.
 
 The model has its own tests in ``dv/model/test_model.py``. They compare the
@@ -213,3 +213,49 @@ Design review findings
      - ntt_rate on both builds at their largest N under ``AGT_NTT_RATE=1``.
    * - R10
      - reset_in_traffic.
+
+Mutants
+-------
+
+The mutants are deliberate test bugs. ``dv/mutants/mutants.tsv`` lists 30
+one-line faults in the RTL, each with the file, line, old text, new text and
+the unit test that must catch it. ``dv/mutants/draw.py`` drew the lines with
+``shuf`` from a fixed random source, half from control lines and half from
+datapath lines, across the units whose tests pass, and gave each the first
+operator of a fixed list that applies. ``make mutants`` applies each fault to
+a copy of the committed tree under ``build/mutants`` and runs its test there.
+A mutant counts as killed only when its test fails in simulation, which
+includes an assertion or the cycle watchdog. A build error or a wall-clock
+time-out is not a kill.
+
+The table was committed before its first run. One row whose fault did not
+build was removed and one row was drawn in its place. A row whose line moved
+is found again by its text.
+
+Survivors are resolved as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Mutant
+     - Resolution
+   * - M15
+     - Killed by the agt_cmd unit test kill_at_dispatch, written for it, which
+       kills the context in every cycle from the dispatcher's read to its
+       issue.
+   * - M22
+     - Proved equivalent by eqy (``dv/formal/eqy/run_m22.sh``), because the
+       wider slice is truncated to the register's width. ``make mutants``
+       runs the proof in place of a test.
+   * - M23
+     - Killed by the full-build transform test, because only N = 2^15 in the
+       full build uses a two-vector corner turn.
+   * - M13
+     - Waived (``dv/mutants/waivers.tsv``). The abort input is a level held
+       until every task has completed, so the lost assignment is made again
+       in the next state.
+   * - M28
+     - Waived. The extra RAM reads change only the response bus in cycles
+       without a valid response.
+
