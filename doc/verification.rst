@@ -213,6 +213,26 @@ Design review findings
      - ntt_rate on both builds at their largest N under ``AGT_NTT_RATE=1``.
    * - R10
      - reset_in_traffic.
+   * - S1
+     - Planned: KEYSWITCH with LIMBS below the slot's Q limbs (Q = 48,
+       ALPHA = 16, LIMBS = 40) against the model. Not run, KEYSWITCH is not
+       built.
+   * - S2
+     - agt_strm unit tests read_waits_for_write_response and T4, and the
+       responders' check that no read is issued over a range whose write
+       still waits for its B response, in every top-level test.
+   * - S3
+     - mixed_set_refused, and the agt_csr unit test of refused shadow
+       writes.
+   * - S4
+     - Planned: KEYSWITCH in place (ADDR2 equal to ADDR0) with the workspace
+       at ADDR5, against the model. Not run.
+   * - S5
+     - Planned: KEYSWITCH at N = 2^16 with 48 limbs at dnum 1 and 2, and at
+       N = 2^14 with 24 limbs at dnum 1 in the small build, against the
+       model. Not run.
+   * - S6
+     - Planned with R6: key-switch multiplier utilization. Not run.
 
 Mutants
 -------
