@@ -18,8 +18,8 @@ check -assert -nolatches
 setundef -zero t:$memrd_v2 t:$bmux t:$shiftx t:$bwmux
 setundef -anyseq
 select -set undriven t:$anyseq %co:+[Y] %co t:$anyseq %d
-tee -o /dev/stderr select -list @undriven w:* %i w:$* %d
-tee -o /dev/stderr printattrs @undriven c:* %i
+tee -a /dev/stderr select -list @undriven w:* %i w:$* %d
+tee -a /dev/stderr printattrs @undriven c:* %i
 select -assert-none t:$anyseq
 
 tee -o /dev/null stat
