@@ -106,6 +106,7 @@ def main():
     killed = sum(1 for outcome in results.values() if outcome == "killed")
     proved = sum(1 for outcome in results.values() if outcome == "proved")
     print(f"{killed} killed, {proved} proved equivalent, {failures} not killed or not run")
+    print(f"mutants: {len(rows) - failures} passed, {failures} failed")
     return 1 if failures else 0
 
 

@@ -114,6 +114,14 @@ development machine (8 cores).
 | Butterfly lane with Barrett multiplier, ASAP7 slow corner, 2.5 ns, after clock tree synthesis | no negative slack | +316 ps | `make synth-unit` |
 | Twiddle lane (Barrett multiplier), same conditions | no negative slack | +612 ps | `make synth-unit` |
 
+The mutant table holds 30 deliberate one-line test bugs. In `make mutants`,
+27 are killed by their tests, one is proved equivalent with eqy, and two are
+waived with their reasons in `dv/mutants/waivers.tsv`. A clean run of
+`.ci/run` (`make lint elab test mutants`) took 27 minutes on the 8-core
+development machine, of which `make test` took 10 minutes (78 passed, 2
+expected failures), more than the ten minutes aimed at for the per-landing
+checks.
+
 The top-level rate of a single job includes loading its first limb and
 storing its last one, with 200-cycle memory latency, which the transform
 datapath cannot hide inside the job.
@@ -166,3 +174,5 @@ Known weaknesses:
   reset can start at a random value, so every testbench drives clock and
   reset to zero before the first evaluation.
 - agt_twid is longer than 600 lines.
+- The per-landing checks take longer than the ten minutes aimed at, mostly in
+  Verilator builds of the full build and the mutant runs.
