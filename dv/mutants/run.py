@@ -29,16 +29,19 @@ def run_proof(row, script, timeout):
     return row["id"], "proved" if result.returncode == 0 else "proof-failed"
 
 
-def run_one(row, timeout, proofs):
+def side_table(name):
+    """Rows of a tab-separated side table, header skipped."""
+    text = (ROOT / "dv" / "mutants" / name).read_text()
+    return [line.split("\t") for line in text.splitlines()[1:] if line.strip()]
+
+
+def run_one(row, timeout, proofs, archive):
     if row["id"] in proofs:
         return run_proof(row, proofs[row["id"]], timeout)
     copy = WORK / row["id"]
     if copy.exists():
         shutil.rmtree(copy)
-    # The committed tree, so work in progress never leaks into a run
     copy.mkdir(parents=True)
-    archive = subprocess.run(["git", "archive", "HEAD", "rtl", "dv"], cwd=ROOT,
-                             capture_output=True, check=True).stdout
     subprocess.run(["tar", "-x", "-C", str(copy)], input=archive, check=True)
 
     source = copy / row["file"]
@@ -88,14 +91,16 @@ def main():
         print("no mutants selected")
         return 1
 
-    proofs = dict(line.split("\t")[:2] for line in (ROOT / "dv" / "mutants" / "equivalent.tsv")
-                  .read_text().splitlines()[1:] if line.strip())
+    proofs = {fields[0]: fields[1] for fields in side_table("equivalent.tsv")}
+    waived = {fields[0] for fields in side_table("waivers.tsv")}
+
+    # The committed tree, taken once, so work in progress never leaks into a run
+    archive = subprocess.run(["git", "archive", "HEAD", "rtl", "dv"], cwd=ROOT,
+                             capture_output=True, check=True).stdout
     WORK.mkdir(parents=True, exist_ok=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = dict(pool.map(lambda row: run_one(row, args.timeout, proofs), rows))
+        results = dict(pool.map(lambda row: run_one(row, args.timeout, proofs, archive), rows))
 
-    waived = {line.split("\t")[0] for line in (ROOT / "dv" / "mutants" / "waivers.tsv")
-              .read_text().splitlines()[1:] if line.strip()}
     failures = 0
     for row in rows:
         outcome = results[row["id"]]
