@@ -199,6 +199,67 @@ A sequencer issues a task only after the tasks it depends on have completed,
 and it tracks its own buffers. No unit waits on another unit, and the
 scratchpad always drains, so units cannot deadlock through it.
 
+Tasks of the element-wise, permutation and conversion units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+All three units take agt_task_t and answer with agt_done_t, and each is a
+read and a write client of agt_spad. A task works on whole limb buffers of
+R = N/W rows. Row r of a buffer that starts at row B is read and written with
+address B + r in every bank and rotation skew(r), exactly as agt_strm loads
+and stores it.
+
+A constant table is loaded like a polynomial of T limbs into T consecutive
+limb buffers starting at ``table_row``. Value v lies in table row v / W, which
+is row (v / W) mod R of buffer (v / W) / R, at lane v mod W. A task names a
+value by ``table_idx``. The unit reads the rows it needs at the start of the
+task.
+
+.. list-table:: TASK_ALU, subop agt_alu_op_e, on rows src (a), src1 (b) and src2 (c), result to dst
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Subop
+     - Result per coefficient, modulo q of ``consts``
+     - Constants read from the table
+   * - ADD, SUB, NEG
+     - a + b, a - b, -a
+     - none
+   * - MUL, MAC
+     - a·b, a·b + c
+     - none
+   * - MULC
+     - a·c0
+     - c0 = value v
+   * - ADDC
+     - a + c1
+     - c1 = value v + 64
+   * - MULADDC
+     - a·c2 + c1
+     - c1 = value v + 64, c2 = value v + 128
+   * - RED
+     - a mod q for any 36-bit a (a is a residue of another modulus)
+     - none
+   * - RESCALE
+     - (a - b + c1)·c0
+     - c0 = value v, c1 = value v + 64
+   * - MODSWITCH
+     - (a - (b - c1)·c2)·c0
+     - c0 = value v, c1 = value v + 64, c2 = value v + 128
+
+Here v is ``table_idx``. dst may equal src, src1 or src2.
+
+A TASK_PERM applies the automorphism of ``galois`` to the limb in ``src_row``
+and writes it to ``dst_row``, which does not overlap it. Bit SUBOP_EVAL of
+``subop`` selects the evaluation-domain rule. ``consts.q`` gives the modulus
+for the sign changes.
+
+A TASK_BCONV produces one output limb j in ``dst_row`` from ``count`` input
+limbs in consecutive buffers from ``src_row``, which the sequencer has already
+scaled by q̂_i^-1 with MULC. ``consts`` holds p_j, and record 1 + j of the table
+holds the factors, so ``table_idx`` is 64(1 + j). agt_bconv gathers up to four
+consecutive tasks of one job into a group, closed by bit SUBOP_GROUP_LAST of
+``subop``, and reads each input row once per group.
+
 Scratchpad
 ----------
 

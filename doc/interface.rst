@@ -198,14 +198,18 @@ The descriptor is eight little-endian 64-bit words.
      - LIMBS, the limb count l of the operands
    * - 0
      - 23:16
-     - ALPHA, the digit size of the key (KEYSWITCH only)
+     - ALPHA, the digit size of the key (KEYSWITCH), or the output limb
+       count m (BCONV)
    * - 0
      - 31:24
-     - FLAGS. Bit 0 selects the evaluation domain for AUTOMORPHISM.
-       Other bits are reserved and must be zero.
+     - FLAGS. Bit 0 (EVAL) selects the evaluation domain for
+       AUTOMORPHISM, RESCALE and MODSWITCH. Other bits are reserved and must
+       be zero.
    * - 0
      - 63:32
-     - GALOIS, the Galois element g (AUTOMORPHISM only)
+     - GALOIS, the Galois element g (AUTOMORPHISM). For BCONV, bits 7:0
+       give the first source limb s and bits 15:8 the first destination
+       limb d, and bits 31:16 are zero.
    * - 1
      - 63:0
      - ADDR0
@@ -339,7 +343,7 @@ Opcodes
        ADDR4 key, ADDR5 workspace
 
 Addresses an opcode does not use are ignored and may hold any value. This
-build runs NTT and INTT. Every other opcode ends with a fault of cause
+build runs every opcode except KEYSWITCH, which ends with a fault of cause
 OPCODE, as described under known issues in the README.
 
 Job checks
@@ -347,14 +351,42 @@ Job checks
 
 A job is checked when it is dispatched. A job that fails a check ends with a
 fault before any of its data is read, in this order of precedence: OPCODE,
-SLOT, FIELD, ALIGN, CAPACITY. For NTT and INTT the checks are:
+SLOT, FIELD, ALIGN, CAPACITY. Q and P below are the slot's Q and P limb
+counts.
 
-* LIMBS is between 1 and the slot's total limb count (Q limbs plus P limbs).
-* FLAGS, ALPHA and GALOIS are zero.
-* ADDR0 and ADDR2 are 1 KiB aligned and below 2^48.
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
 
-An NTT or INTT job uses four limb buffers of N/W scratchpad rows, at most
-1024 rows, so it never faults with cause CAPACITY.
+   * - Opcode
+     - FIELD passes when
+     - Addresses checked for ALIGN
+   * - NTT, INTT
+     - 1 ≤ LIMBS ≤ Q + P, FLAGS, ALPHA and GALOIS zero
+     - ADDR0, ADDR2
+   * - ADD, SUB, MUL, MAC
+     - 1 ≤ LIMBS ≤ Q + P, FLAGS, ALPHA and GALOIS zero
+     - ADDR0, ADDR1, ADDR2
+   * - AUTOMORPHISM
+     - 1 ≤ LIMBS ≤ Q + P, g odd and g < 2N, FLAGS at most 1, ALPHA zero
+     - ADDR0, ADDR2
+   * - RESCALE, MODSWITCH
+     - 2 ≤ LIMBS ≤ Q, FLAGS at most 1, ALPHA and GALOIS zero
+     - ADDR0, ADDR1, ADDR2
+   * - BCONV
+     - 1 ≤ LIMBS ≤ 48, ALPHA ≥ 1, s + LIMBS ≤ Q + P, d + ALPHA ≤ Q + P,
+       the ranges [s, s + LIMBS) and [d, d + ALPHA) disjoint, FLAGS and
+       GALOIS bits 31:16 zero
+     - ADDR0, ADDR1, ADDR2
+
+Only BCONV can fail the CAPACITY check. Its working set is the source, two
+groups of four output limbs and its constant table, (LIMBS + 8 + T)·N/W
+scratchpad rows, where T = ceil(64(ALPHA + 1)/N) is the table's length in
+limbs and W is the row width (256 coefficients in the full build, 64 in the
+small one). A BCONV whose working set exceeds the 7296 rows of the scratchpad
+faults with cause CAPACITY. At the largest ring degree of each build this
+allows up to 19 source limbs. Every other opcode fits at every ring degree
+and limb count.
 
 Job semantics
 -------------
@@ -385,6 +417,137 @@ the slot's N_INV: the source limb A in
 bit-reversed order is turned into the limb a in natural order such that NTT
 of a gives A. The slot's PSI_INV of limb i must be ψ_i^-1 mod q_i. The same
 rule on overlap applies.
+
+Element-wise operations
+~~~~~~~~~~~~~~~~~~~~~~~
+
+ADD, SUB, MUL and MAC work limb by limb and coefficient by coefficient on l =
+LIMBS limbs. With a, b and c the limbs i of ADDR0, ADDR1 and ADDR2 and q = q_i,
+each coefficient k of the destination limb i at ADDR2 is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Opcode
+     - Result
+   * - ADD
+     - (a[k] + b[k]) mod q
+   * - SUB
+     - (a[k] - b[k]) mod q
+   * - MUL
+     - a[k]·b[k] mod q
+   * - MAC
+     - (a[k]·b[k] + c[k]) mod q, written over c
+
+The operation is the same in both domains, so MUL is the ring product when
+both operands are in the evaluation domain. Every input coefficient must be
+below q. A source may equal the destination, and the two sources may be the
+same polynomial. Partly overlapping operands give undefined destination
+contents.
+
+AUTOMORPHISM
+~~~~~~~~~~~~
+
+AUTOMORPHISM applies the ring automorphism a(X) to a(X^g) to every limb i <
+LIMBS of ADDR0 and writes the result to ADDR2. The Galois element g is odd and
+below 2N. Rotations use g = 5^k mod 2N, conjugation uses g = 2N - 1, and g = 1
+copies the polynomial.
+
+In the coefficient domain (EVAL clear), coefficient k of the source moves to
+position e = g·k mod 2N of the destination when e < N, and to position e - N
+with its sign changed, (q_i - a[k]) mod q_i, when e ≥ N.
+
+In the evaluation domain (EVAL set), the automorphism is a permutation of the
+slots. Destination slot j takes source slot brv(u), where u = g·brv(j) + (g -
+1)/2 mod N and brv reverses log2 N bits. For example, at N = 2^12 with g = 5,
+destination slot 0 takes source slot brv(2) = 1024.
+
+The destination must not overlap the source.
+
+Constant tables
+~~~~~~~~~~~~~~~
+
+RESCALE, MODSWITCH and BCONV read per-limb constants that software computes
+from the parameter set and places at ADDR1. A constant table is a list of
+36-bit values stored like a polynomial: value v occupies bits 36v to 36v + 35
+of the table's byte string, each value below the modulus it is used with. The
+table is padded with zero values to a whole number T of limbs of N values, so
+it takes 4.5N·T bytes. Values are grouped in records of 64, and value i of
+record r is value 64r + i of the table.
+
+RESCALE and MODSWITCH
+~~~~~~~~~~~~~~~~~~~~~
+
+Both drop the last limb of an l-limb polynomial (l = LIMBS) and write l - 1
+limbs to ADDR2. Let q_0 to q_(l-1) be the slot's moduli, r = q_(l-1) the
+dropped modulus, h = (r - 1)/2 and t the plaintext modulus of the BGV scheme
+that software uses with the slot. The table at ADDR1 has T = 1 limb:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Value
+     - RESCALE
+     - MODSWITCH
+   * - record 0, value i < l - 1
+     - r^-1 mod q_i
+     - r^-1 mod q_i
+   * - record 1, value i < l - 1
+     - h mod q_i
+     - h mod q_i
+   * - record 1, value l - 1
+     - h
+     - h
+   * - record 2, value i < l - 1
+     - zero
+     - t mod q_i
+   * - record 2, value l - 1
+     - zero
+     - t^-1 mod r
+
+Other values of the table are ignored. In the coefficient domain, with x the
+last limb's coefficient k and a_i coefficient k of limb i, the block forms a
+centred remainder w of the last limb and subtracts it:
+
+* RESCALE: w = ((x + h) mod r) - h, so that x - w is a multiple of r and w is
+  in [-h, h].
+* MODSWITCH: w = t·(((x·t^-1 + h) mod r) - h), so that w ≡ x mod r and w ≡ 0
+  mod t.
+
+Limb i of the destination is ((a_i - w) mod q_i)·r^-1 mod q_i. For RESCALE the
+result is round(a/r) of the CRT value a of the source, and for MODSWITCH it is
+(a - w)/r, which stays congruent to a·r^-1 mod t. In the evaluation domain
+(EVAL set), the source and destination are in the evaluation domain. The block
+takes the last limb back to the coefficient domain with INTT under r, forms
+(x + h) mod r or (x·t^-1 + h) mod r there, reduces it modulo each q_i and
+transforms it with NTT under q_i, and subtracts h mod q_i (times t mod q_i for
+MODSWITCH) slot by slot. The result is exactly the evaluation-domain form of
+the coefficient-domain result.
+
+A destination may equal the source. Partly overlapping operands give
+undefined destination contents.
+
+BCONV
+~~~~~
+
+BCONV is the fast base conversion of a polynomial in the coefficient domain.
+The source at ADDR0 holds l = LIMBS limbs under the slot's moduli q_s to
+q_(s+l-1), and the destination at ADDR2 receives m = ALPHA limbs under the
+slot's moduli p_0 = q_d to p_(m-1) = q_(d+m-1), where s and d are given in
+GALOIS. With Q' the product of the source moduli and q̂_i = Q'/q_(s+i), limb j
+of the destination is
+
+   y_i[k] = x_i[k]·(q̂_i^-1 mod q_(s+i)) mod q_(s+i),
+
+   z_j[k] = (Σ_{i<l} y_i[k]·(q̂_i mod p_j)) mod p_j,
+
+so that z_j[k] = x[k] + u·Q' mod p_j for the CRT value x[k] of the source and
+some integer u in [0, l). The table at ADDR1 has T = ceil(64(m + 1)/N) limbs.
+Record 0 holds q̂_i^-1 mod q_(s+i) at value i, and record 1 + j holds q̂_i mod
+p_j at value i, for i < l and j < m. The destination must not overlap the
+source or the table.
 
 KEYSWITCH
 ~~~~~~~~~

@@ -234,6 +234,29 @@ package agt_pkg;
     TASK_BCONV = 4'd6
   } agt_task_op_e;
 
+  // Element-wise operations of agt_alu, in the subop field of a TASK_ALU
+  typedef enum logic [7:0] {
+    ALU_ADD = 8'h00,
+    ALU_SUB = 8'h01,
+    ALU_NEG = 8'h02,
+    ALU_MUL = 8'h03,
+    ALU_MULC = 8'h04,
+    ALU_MAC = 8'h05,
+    ALU_ADDC = 8'h06,
+    ALU_MULADDC = 8'h07,
+    ALU_RED = 8'h08,
+    ALU_RESCALE = 8'h09,
+    ALU_MODSWITCH = 8'h0A
+  } agt_alu_op_e;
+
+  // Values per record of a constant table
+  localparam int unsigned TABLE_RECORD = 64;
+  localparam int unsigned TABLE_IDX_W = 16;
+
+  // Flags of a TASK_PERM in subop, and the last-of-group flag of a TASK_BCONV
+  localparam int unsigned SUBOP_EVAL = 0;
+  localparam int unsigned SUBOP_GROUP_LAST = 0;
+
   typedef struct packed {
     agt_job_t job;
     agt_ctx_t ctx;
@@ -246,7 +269,12 @@ package agt_pkg;
     agt_limb_const_t consts;
     agt_row_t src_row;
     agt_row_t src1_row;
+    agt_row_t src2_row;
     agt_row_t dst_row;
+    agt_row_t table_row;
+    logic [TABLE_IDX_W-1:0] table_idx;
+    logic [7:0] count;
+    logic [31:0] galois;
     agt_addr_t mem_addr;
     agt_addr_t oper_end;
   } agt_task_t;
