@@ -237,14 +237,14 @@ task.
      - a·c2 + c1
      - c1 = value v + 64, c2 = value v + 128
    * - RED
-     - a mod q for any 36-bit a (a is a residue of another modulus)
-     - none
+     - (a mod q) - c1 for any 36-bit a (a is a residue of another modulus)
+     - c1 = value v + 64
    * - RESCALE
-     - (a - b + c1)·c0
-     - c0 = value v, c1 = value v + 64
+     - (a - b)·c0
+     - c0 = value v
    * - MODSWITCH
-     - (a - (b - c1)·c2)·c0
-     - c0 = value v, c1 = value v + 64, c2 = value v + 128
+     - (a - b·c2)·c0
+     - c0 = value v, c2 = value v + 128
 
 Here v is ``table_idx``. dst may equal src, src1 or src2.
 

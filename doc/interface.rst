@@ -522,9 +522,13 @@ result is round(a/r) of the CRT value a of the source, and for MODSWITCH it is
 (EVAL set), the source and destination are in the evaluation domain. The block
 takes the last limb back to the coefficient domain with INTT under r, forms
 (x + h) mod r or (x·t^-1 + h) mod r there, reduces it modulo each q_i and
-transforms it with NTT under q_i, and subtracts h mod q_i (times t mod q_i for
-MODSWITCH) slot by slot. The result is exactly the evaluation-domain form of
-the coefficient-domain result.
+subtracts h mod q_i coefficient by coefficient, which gives w mod q_i for
+RESCALE and w/t mod q_i for MODSWITCH. It transforms that limb with NTT under
+q_i and then subtracts it (times t mod q_i for MODSWITCH) from the source limb
+slot by slot. The correction h must be removed before the NTT, because
+subtracting h from every coefficient is not the same as subtracting h from
+every slot. The result is exactly the evaluation-domain form of the
+coefficient-domain result.
 
 A destination may equal the source. Partly overlapping operands give
 undefined destination contents.
