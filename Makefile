@@ -24,7 +24,7 @@ PYTEST := python3 -m pytest -ra
 need = command -v $(1) >/dev/null || { echo "error: $(1) is not installed or not on PATH" >&2; exit 1; }
 need_python = python3 -c 'import $(1)' 2>/dev/null || { echo "error: python3 lacks $(1); install dv/requirements.txt" >&2; exit 1; }
 
-.PHONY: all lint elab test mutants model synth-unit ntt-rate format format-check clean \
+.PHONY: all lint elab test mutants model synth-unit ntt-rate ksw-budget format format-check clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -111,6 +111,11 @@ synth-unit:
 	@$(call need,openroad)
 	@test -x syn/unit/run.sh || { echo "error: syn/unit/run.sh is missing" >&2; exit 1; }
 	for unit in $(SYNTH_UNITS); do syn/unit/run.sh $$unit; done
+
+ksw-budget:
+	@mkdir -p $(BUILD)/ksw_budget
+	python3 dv/model/ksw_budget.py --all | tee $(BUILD)/ksw_budget/budget.txt
+	@grep -q KSW_UTILIZATION $(BUILD)/ksw_budget/budget.txt || { echo "error: no KSW_UTILIZATION line" >&2; exit 1; }
 
 clean:
 	rm -rf $(BUILD)

@@ -9,5 +9,6 @@ Angetenar-FHE
    scratchpad
    ntt
    streaming
+   keyswitch
    verification
    design_review

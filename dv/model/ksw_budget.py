@@ -1,0 +1,588 @@
+#!/usr/bin/env python3
+"""Key-switch budget as a list schedule of agt_ksw's tasks, not a simulation of the RTL."""
+
+import argparse
+import heapq
+import math
+import sys
+from dataclasses import dataclass, field
+
+
+@dataclass(frozen=True)
+class Build:
+    name: str
+    butterflies: int
+    bconv_lanes: int
+    alu_lanes: int
+    axi_ports: int
+    spad_rows: int
+    log_n_max: int
+    q_limbs: int
+    read_slots: int = 32
+    beat_bytes: int = 64
+    block_bytes: int = 1024
+
+    @property
+    def row_coefs(self):
+        return 2 * self.butterflies
+
+    @property
+    def lanes(self):
+        return self.butterflies + self.bconv_lanes + self.alu_lanes
+
+    @property
+    def port_bytes(self):
+        return self.axi_ports * self.beat_bytes
+
+    @property
+    def landing_bytes(self):
+        return self.axi_ports * self.read_slots * self.block_bytes
+
+
+BUILDS = {
+    "full": Build("full", butterflies=128, bconv_lanes=256, alu_lanes=32, axi_ports=4,
+                  spad_rows=7296, log_n_max=16, q_limbs=48),
+    "small": Build("small", butterflies=32, bconv_lanes=64, alu_lanes=8, axi_ports=1,
+                   spad_rows=7296, log_n_max=14, q_limbs=24),
+}
+
+# Pipeline latencies in cycles, rounded up
+NTT_LATENCY = 128
+BCONV_LATENCY = 64
+ALU_LATENCY = 24
+CHUNKS = 64
+GROUP_OUTPUTS = 4
+RING_BUFFERS = 10
+
+
+@dataclass
+class Task:
+    index: int
+    name: str
+    unit: str
+    busy: int
+    latency: int
+    phase: int
+    priority: tuple
+    deps: list = field(default_factory=list)
+    start_deps: list = field(default_factory=list)
+    acquire: tuple = None
+    release_on_start: list = field(default_factory=list)
+    release_on_end: list = field(default_factory=list)
+    lock: int = None
+    lock_last: bool = False
+    start: int = None
+    end: int = None
+    waiting: int = 0
+    dependents: list = field(default_factory=list)
+    start_dependents: list = field(default_factory=list)
+
+
+class Schedule:
+    """Tasks, units, buffer pools and the list-scheduling loop."""
+
+    UNITS = ("ntt", "bconv", "alu", "rd", "wr")
+
+    def __init__(self, pools):
+        self.tasks = []
+        self.pools = dict(pools)
+        self.lock_count = 0
+
+    def add(self, name, unit, busy, phase, priority, deps=(), latency=0, **extra):
+        task = Task(len(self.tasks), name, unit, int(math.ceil(busy)), latency, phase, priority,
+                    [d for d in deps if d is not None], **extra)
+        self.tasks.append(task)
+        return task
+
+    def new_lock(self):
+        self.lock_count += 1
+        return self.lock_count
+
+    def run(self):
+        for task in self.tasks:
+            task.waiting = len(task.deps) + len(task.start_deps)
+            for dep in task.deps:
+                dep.dependents.append(task)
+            for dep in task.start_deps:
+                dep.start_dependents.append(task)
+
+        ready = {unit: [] for unit in self.UNITS}
+        free_at = dict.fromkeys(self.UNITS, 0)
+        locked = dict.fromkeys(self.UNITS)
+        events = []
+        now = 0
+        pending = len(self.tasks)
+
+        def make_ready(task):
+            heapq.heappush(ready[task.unit], (task.priority, task.index))
+
+        def resolve(task):
+            task.waiting -= 1
+            if task.waiting == 0:
+                make_ready(task)
+
+        for task in self.tasks:
+            if task.waiting == 0:
+                make_ready(task)
+
+        while pending:
+            started = True
+            while started:
+                started = False
+                for unit in self.UNITS:
+                    if free_at[unit] > now or not ready[unit]:
+                        continue
+                    task = self._pick(ready[unit], locked[unit])
+                    if task is None:
+                        continue
+                    self._start(task, now)
+                    started = True
+                    pending -= 1
+                    free_at[unit] = now + task.busy
+                    if task.lock is not None:
+                        locked[unit] = None if task.lock_last else task.lock
+                    heapq.heappush(events, (now + task.busy, 0, task.index))
+                    heapq.heappush(events, (task.end, 1, task.index))
+                    for dependent in task.start_dependents:
+                        resolve(dependent)
+            if not events:
+                break
+            now = events[0][0]
+            while events and events[0][0] == now:
+                _, kind, index = heapq.heappop(events)
+                if kind == 1:
+                    task = self.tasks[index]
+                    for pool in task.release_on_end:
+                        self.pools[pool] += 1
+                    for dependent in task.dependents:
+                        resolve(dependent)
+
+        if pending:
+            stuck = [t.name for t in self.tasks if t.start is None][:5]
+            raise RuntimeError(f"schedule deadlocked with {pending} tasks left, first {stuck}")
+        return max(t.end for t in self.tasks)
+
+    def _pick(self, heap, lock):
+        skipped = []
+        chosen = None
+        while heap:
+            key, index = heapq.heappop(heap)
+            task = self.tasks[index]
+            if lock is not None and task.lock != lock:
+                skipped.append((key, index))
+                continue
+            if task.acquire is not None and self.pools[task.acquire[0]] < task.acquire[1]:
+                skipped.append((key, index))
+                continue
+            chosen = task
+            break
+        for item in skipped:
+            heapq.heappush(heap, item)
+        return chosen
+
+    def _start(self, task, now):
+        task.start = now
+        task.end = now + task.busy + task.latency
+        if task.acquire is not None:
+            self.pools[task.acquire[0]] -= task.acquire[1]
+        for pool in task.release_on_start:
+            self.pools[pool] += 1
+
+
+@dataclass
+class Shape:
+    log_n: int
+    limbs: int
+    alpha: int
+    special: int
+    latency: int
+
+    @property
+    def size(self):
+        return 1 << self.log_n
+
+    @property
+    def digits(self):
+        return [list(range(s, min(s + self.alpha, self.limbs)))
+                for s in range(0, self.limbs, self.alpha)]
+
+
+class KeySwitchPlan:
+    """Builds the task graph of one KEYSWITCH from its shape and the build's units."""
+
+    def __init__(self, build, shape, late_groups=1):
+        self.build = build
+        self.shape = shape
+        self.late_groups = late_groups
+        size = shape.size
+        self.rows = size // build.row_coefs
+        self.limb_bytes = size * 9 // 2
+        self.load_cycles = self.limb_bytes / build.port_bytes
+        self.transform_cycles = size // 2 * shape.log_n // build.butterflies
+        self.alu_cycles = size / build.alu_lanes
+        self.table_limbs = self._table_limbs()
+        capacity = build.spad_rows // self.rows
+        self.resident = capacity - RING_BUFFERS - self.table_limbs
+        if self.resident < 1:
+            raise ValueError("no room for any input limb")
+        widest = max(shape.alpha, shape.special)
+        self.preload = max(0, min(self.resident - widest, 4))
+        self.input_buffers = min(self.resident, widest) + self.preload
+        pools = {"input": self.input_buffers, "ring": RING_BUFFERS}
+        self.late_transforms = []
+        self.schedule = Schedule(pools)
+        self.last_write = {}
+        self.last_acquire = {}
+        self.counts = dict.fromkeys(("spad_reads", "spad_writes", "limb_reads", "limb_writes"), 0)
+        self.phase_names = []
+
+    def _table_limbs(self):
+        shape = self.shape
+        records = len(shape.digits) * (1 + shape.limbs + shape.special) + 4 + shape.limbs
+        return math.ceil(64 * records / shape.size)
+
+    # Task helpers
+
+    def slices(self, inputs):
+        count = math.ceil(len(inputs) / self.resident)
+        size = math.ceil(len(inputs) / count)
+        return [inputs[s:s + size] for s in range(0, len(inputs), size)]
+
+    def load(self, name, phase, priority, deps=(), acquire=None, release_on_end=()):
+        """A limb load into the scratchpad. Buffers of a pool are taken in program order."""
+        self.counts["limb_reads"] += 1
+        self.counts["spad_writes"] += self.rows
+        task = self.schedule.add(name, "rd", self.load_cycles, phase, priority, deps,
+                                 latency=self.shape.latency, release_on_end=list(release_on_end))
+        self._acquire(task, acquire, 1)
+        return task
+
+    def _acquire(self, task, pool, count, chain=None):
+        """Buffers of one chain are taken in program order."""
+        if pool is None:
+            return
+        chain = chain or pool
+        previous = self.last_acquire.get(chain)
+        if previous is not None:
+            task.start_deps.append(previous)
+        task.acquire = (pool, count)
+        self.last_acquire[chain] = task
+
+    def transform(self, name, phase, priority, deps):
+        passes = math.ceil(self.shape.log_n / math.log2(self.build.row_coefs))
+        self.counts["spad_reads"] += passes * self.rows
+        self.counts["spad_writes"] += passes * self.rows
+        return self.schedule.add(name, "ntt", self.transform_cycles, phase, priority, deps,
+                                 latency=NTT_LATENCY)
+
+    def alu(self, name, phase, priority, deps, spad_in, spad_out, streams_in=(),
+            stream_out=None, release_on_start=(), release_on_end=()):
+        """An ALU task over one limb, with its read streams and its write stream in chunks.
+
+        streams_in lists (label, dependency) for each limb streamed in. A chunk of
+        ALU work waits for its chunk of every input stream, and a stream runs
+        ahead of the ALU only by the landing slots it can hold.
+        """
+        schedule = self.schedule
+        self.counts["spad_reads"] += spad_in * self.rows
+        self.counts["spad_writes"] += spad_out * self.rows
+        busy = self.alu_cycles
+        if not streams_in and stream_out is None:
+            return schedule.add(name, "alu", busy, phase, priority, deps, latency=ALU_LATENCY,
+                                release_on_start=list(release_on_start),
+                                release_on_end=list(release_on_end))
+
+        lock = schedule.new_lock()
+        chunk_bytes = self.limb_bytes / CHUNKS
+        # Two tasks of a limb stream at once, so each gets half of the landing slots
+        share = 2 * max(len(streams_in), 1) * chunk_bytes
+        window = max(1, int(self.build.landing_bytes // share))
+        stream_deps = [d for _, d in streams_in if d is not None]
+        self.counts["limb_reads"] += len(streams_in)
+        reads = []
+        chunks = []
+        for chunk in range(CHUNKS):
+            read = None
+            if streams_in:
+                # A stream opens when the producer of the task's scratchpad operand starts
+                start_deps = [reads[-1]] if reads else []
+                if chunk >= window:
+                    start_deps.append(chunks[chunk - window])
+                elif deps:
+                    start_deps.append(deps[0])
+                # Streams feed a running ALU task, so they go ahead of limb loads
+                read = schedule.add(f"{name}.rd{chunk}", "rd",
+                                    len(streams_in) * chunk_bytes / self.build.port_bytes,
+                                    phase, (-1,) + tuple(priority),
+                                    stream_deps if chunk == 0 else [],
+                                    latency=self.shape.latency, start_deps=start_deps)
+                reads.append(read)
+            # Chunks of one task hold the ALU in order, so the previous chunk only has to start
+            work_deps = [read] + (list(deps) if chunk == 0 else [])
+            work = schedule.add(f"{name}.alu{chunk}", "alu", busy / CHUNKS, phase, priority,
+                                work_deps, latency=ALU_LATENCY, lock=lock,
+                                start_deps=[chunks[-1]] if chunks else [],
+                                lock_last=chunk == CHUNKS - 1,
+                                release_on_start=list(release_on_start) if chunk == 0 else [],
+                                release_on_end=list(release_on_end) if chunk == CHUNKS - 1 else [])
+            chunks.append(work)
+
+        if stream_out is None:
+            return chunks[-1]
+        self.counts["limb_writes"] += 1
+        write = None
+        for chunk, work in enumerate(chunks):
+            write = schedule.add(f"{name}.wr{chunk}", "wr",
+                                 chunk_bytes / self.build.port_bytes, phase, priority,
+                                 [work], start_deps=[write] if write is not None else [],
+                                 latency=self.shape.latency if chunk == CHUNKS - 1 else 0)
+        self.last_write[stream_out] = write
+        return chunks[-1]
+
+    def convert(self, name, phase, priority, inputs, outputs, deps):
+        self.counts["spad_reads"] += len(inputs) * self.rows
+        self.counts["spad_writes"] += len(outputs) * self.rows
+        # A row position takes 4 cycles per input, or per output when outputs are more
+        per_row = self.build.row_coefs / (self.build.bconv_lanes / GROUP_OUTPUTS)
+        busy = self.rows * per_row * max(len(inputs), len(outputs))
+        task = self.schedule.add(name, "bconv", busy, phase, priority, deps,
+                                 latency=BCONV_LATENCY)
+        self._acquire(task, "ring", len(outputs))
+        return task
+
+    # Phases
+
+    def build_plan(self):
+        shape = self.shape
+        digits = shape.digits
+        ciphertext = list(range(shape.limbs))
+        special = [f"p{k}" for k in range(shape.special)]
+        digit_of = {i: j for j, own in enumerate(digits) for i in own}
+        phases = len(digits) + 2
+
+        for j, own in enumerate(digits):
+            self.phase_names.append(f"digit {j}")
+            others = [i for i in ciphertext if i not in own]
+            if j == len(digits) - 1:
+                # ModDown starts with the special limbs, so the last digit finishes them first
+                outputs = special + others
+            else:
+                # Outputs with an accumulator to read in between those without one
+                touched = [m for m in special + others
+                           if any(d < j and d != digit_of.get(m) for d in range(len(digits)))]
+                fresh = [m for m in special + others if m not in touched]
+                outputs = spread(touched, fresh)
+            self.digit(j, phases, own, outputs)
+        for component in range(2):
+            self.phase_names.append(f"ModDown acc{component}")
+            self.mod_down(len(digits) + component, phases, component, special, ciphertext)
+        return self.schedule
+
+    def own_stage(self, phase, inputs, load_deps):
+        """Loads, inverse transforms and scaling of the inputs of one slice."""
+        scaled = []
+        for order, limb in enumerate(inputs):
+            priority = (2 * phase, order)
+            loaded = self.load(f"P{phase} load {limb}", phase, priority, [load_deps(limb)],
+                               acquire="input")
+            inverse = self.transform(f"P{phase} intt {limb}", phase, priority, [loaded])
+            self.last_inverse = inverse
+            scaled.append(self.alu(f"P{phase} scale {limb}", phase, priority, [inverse],
+                                   spad_in=1, spad_out=1))
+
+        # The previous phase's last group yields the NTT to these inverse transforms
+        for late in self.late_transforms:
+            late.start_deps.append(self.last_inverse)
+        self.late_transforms = []
+        return scaled
+
+    def _acc_stream(self, acc):
+        last = self.last_write.get(acc)
+        return [] if last is None else [("acc", last)]
+
+    def groups(self, phase, phases, outputs):
+        count = math.ceil(len(outputs) / GROUP_OUTPUTS)
+        for g in range(count):
+            members = outputs[g * GROUP_OUTPUTS:(g + 1) * GROUP_OUTPUTS]
+            late = g >= count - self.late_groups and phase < phases - 1
+            yield g, members, late
+
+    def digit(self, phase, phases, own, outputs):
+        for s, inputs in enumerate(self.slices(own)):
+            last_slice = s == len(self.slices(own)) - 1
+            scaled = self.own_stage(phase, inputs, lambda limb: None)
+            self._expand(phase, phases, inputs, outputs, scaled, last_slice, self._inner_product)
+
+    def _expand(self, phase, phases, inputs, outputs, scaled, last_slice, finish):
+        conversions = []
+        for g, members, late in self.groups(phase, phases, outputs):
+            rank = 2 * phase + (2.5 if late else 1)
+            convert = self.convert(f"P{phase} bconv {g}", phase, (rank, g), inputs, members,
+                                   scaled)
+            conversions.append(convert)
+            for position, limb in enumerate(members):
+                priority = (rank, g, position)
+                forward = self.transform(f"P{phase} ntt {limb}", phase, priority, [convert])
+                if late:
+                    self.late_transforms.append(forward)
+                release = ["ring"]
+                finish(phase, priority, limb, forward, release, last_slice)
+        conversions[-1].release_on_end.extend(["input"] * len(inputs))
+
+    def _inner_product(self, phase, priority, limb, forward, release, last_slice):
+        for component in range(2):
+            acc = (f"acc{component}", limb)
+            self.alu(f"P{phase} ip acc{component} {limb}", phase, priority, [forward],
+                     spad_in=1, spad_out=0,
+                     streams_in=[(f"key{component}", None)] + self._acc_stream(acc),
+                     stream_out=acc, release_on_start=release if component == 1 else [])
+
+    def mod_down(self, phase, phases, component, special, ciphertext):
+        pieces = self.slices(special)
+        for s, inputs in enumerate(pieces):
+            last_slice = s == len(pieces) - 1
+
+            def load_deps(limb):
+                return self.last_write.get((f"acc{component}", limb))
+
+            scaled = self.own_stage(phase, inputs, load_deps)
+
+            def finish(phase, priority, limb, forward, release, last_slice,
+                       component=component):
+                acc = (f"acc{component}", limb)
+                if not last_slice:
+                    # A slice before the last adds its -conv into the accumulator
+                    self.alu(f"P{phase} partial {limb}", phase, priority, [forward],
+                             spad_in=1, spad_out=0, streams_in=self._acc_stream(acc),
+                             stream_out=acc, release_on_start=release)
+                    return
+                # The conversion factors are negated, so the limb holds -conv. The own-limb
+                # product adds into it in place, and the finishing pass adds the accumulator.
+                acc_in = self._acc_stream(acc)
+                ready = self.alu(f"P{phase} own acc{component} {limb}", phase, priority,
+                                 [forward], spad_in=1, spad_out=1,
+                                 streams_in=[("source", None), (f"key{component}", None)])
+                self.alu(f"P{phase} finish {limb}", phase, priority, [ready], spad_in=1,
+                         spad_out=0, streams_in=acc_in, stream_out=(f"out{component}", limb),
+                         release_on_start=release)
+
+            self._expand(phase, phases, inputs, ciphertext, scaled, last_slice, finish)
+
+
+def spread(heavy, light):
+    """Merge two lists so the items of the shorter one are evenly spaced."""
+    if len(light) > len(heavy):
+        heavy, light = light, heavy
+    merged = []
+    taken = 0
+    for position, item in enumerate(heavy):
+        merged.append(item)
+        due = (position + 1) * len(light) // len(heavy)
+        merged.extend(light[taken:due])
+        taken = due
+    return merged
+
+
+def useful_products(build, shape):
+    """Products of the unsplit algorithm: butterflies, conversion MACs and ALU products."""
+    size = shape.size
+    extended = shape.limbs + shape.special
+    butterfly = size // 2 * shape.log_n
+    transforms = sum(extended for _ in shape.digits) + 2 * extended
+    macs = sum(len(d) * (extended - len(d)) for d in shape.digits) * size
+    macs += 2 * shape.special * shape.limbs * size
+    alu = sum(2 * extended + len(d) for d in shape.digits) * size
+    alu += 2 * (shape.special + shape.limbs) * size
+    return {"butterfly": transforms * butterfly, "bconv": macs, "alu": alu}
+
+
+def evaluate(build, shape, late_groups=1):
+    plan = KeySwitchPlan(build, shape, late_groups)
+    schedule = plan.build_plan()
+    total = schedule.run()
+    phases = []
+    previous_end = 0
+    for phase, name in enumerate(plan.phase_names):
+        tasks = [t for t in schedule.tasks if t.phase == phase]
+        busy = {unit: sum(t.busy for t in tasks if t.unit == unit) for unit in Schedule.UNITS}
+        start = min(t.start for t in tasks)
+        end = max(t.end for t in tasks)
+        phases.append({"name": name, "start": start, "end": end, "advance": end - previous_end,
+                       "busy": busy})
+        previous_end = end
+    products = useful_products(build, shape)
+    utilization = sum(products.values()) / (build.lanes * total)
+    unit_busy = {unit: sum(t.busy for t in schedule.tasks if t.unit == unit)
+                 for unit in Schedule.UNITS}
+    return {"plan": plan, "total": total, "phases": phases, "products": products,
+            "utilization": utilization, "unit_busy": unit_busy}
+
+
+def report(build, shape, result, out=sys.stdout):
+    plan = result["plan"]
+    total = result["total"]
+    spilled = any(len(plan.slices(d)) > 1 for d in shape.digits) or \
+        len(plan.slices(list(range(shape.special)))) > 1
+    rows_used = (plan.input_buffers + RING_BUFFERS + plan.table_limbs) * plan.rows
+    print(f"KSW_BUDGET build={build.name} N=2^{shape.log_n} l={shape.limbs} "
+          f"dnum={len(shape.digits)} alpha={shape.alpha} K={shape.special} "
+          f"latency={shape.latency}", file=out)
+    print(f"  scratchpad: {rows_used} of {build.spad_rows} rows "
+          f"(inputs {plan.input_buffers}, conversion ring {RING_BUFFERS}, "
+          f"table {plan.table_limbs} limbs of {plan.rows} rows), "
+          + (f"spilled in input slices of at most {plan.resident}" if spilled else "no spill"),
+          file=out)
+    header = f"  {'phase':<14}{'advance':>10}{'end':>10}" + "".join(
+        f"{unit:>9}" for unit in Schedule.UNITS)
+    print(header, file=out)
+    for phase in result["phases"]:
+        print(f"  {phase['name']:<14}{phase['advance']:>10}{phase['end']:>10}" + "".join(
+            f"{phase['busy'][unit]:>9}" for unit in Schedule.UNITS), file=out)
+    print(f"  {'total':<14}{total:>10}{'':>10}" + "".join(
+        f"{result['unit_busy'][unit]:>9}" for unit in Schedule.UNITS), file=out)
+    products = result["products"]
+    counts = plan.counts
+    print(f"  useful products: {products['butterfly'] / 1e6:.1f} M butterfly, "
+          f"{products['bconv'] / 1e6:.1f} M conversion, {products['alu'] / 1e6:.1f} M ALU, "
+          f"on {build.lanes} lanes", file=out)
+    print(f"  memory: {counts['limb_reads']} limb reads, {counts['limb_writes']} limb writes",
+          file=out)
+    print(f"  scratchpad ports: read {100 * counts['spad_reads'] / total:.1f}%, "
+          f"write {100 * counts['spad_writes'] / total:.1f}%", file=out)
+    print(f"KSW_UTILIZATION build={build.name} N=2^{shape.log_n} l={shape.limbs} "
+          f"dnum={len(shape.digits)} cycles={total} utilization={100 * result['utilization']:.1f}%",
+          file=out)
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--build", choices=sorted(BUILDS), default="full")
+    parser.add_argument("--log-n", type=int)
+    parser.add_argument("--limbs", type=int)
+    parser.add_argument("--dnum", type=int, nargs="*", default=[3])
+    parser.add_argument("--special", type=int, help="K, at least alpha (default alpha)")
+    parser.add_argument("--latency", type=int, default=200)
+    parser.add_argument("--late-groups", type=int, default=1,
+                        help="conversion groups whose transforms yield to the next phase")
+    parser.add_argument("--all", action="store_true",
+                        help="dnum 1 to 4 at the largest shape of both builds")
+    args = parser.parse_args(argv)
+
+    runs = []
+    if args.all:
+        for build in BUILDS.values():
+            for dnum in range(1, 5):
+                runs.append((build, build.log_n_max, build.q_limbs, dnum, None))
+    else:
+        build = BUILDS[args.build]
+        for dnum in args.dnum:
+            runs.append((build, args.log_n or build.log_n_max, args.limbs or build.q_limbs,
+                         dnum, args.special))
+    for build, log_n, limbs, dnum, special in runs:
+        alpha = math.ceil(limbs / dnum)
+        shape = Shape(log_n, limbs, alpha, special or alpha, args.latency)
+        report(build, shape, evaluate(build, shape, args.late_groups))
+
+
+if __name__ == "__main__":
+    main()

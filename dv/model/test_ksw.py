@@ -1,0 +1,333 @@
+"""Hybrid key switching model against an independently generated switching key."""
+
+import time
+from math import prod
+
+import numpy as np
+import pytest
+
+from agt_model.block import FULL
+from agt_model.host import make_params, random_limbs
+from agt_model.ksw import (check_shape, constant_table, digit_limbs, fast_convert, keyswitch,
+                           table_records)
+from agt_model.ring import intt, mul_mod, ntt
+
+ERROR_BOUND = 4
+
+
+def ternary(rng, size):
+    return rng.integers(-1, 2, size)
+
+
+def small_error(rng, size):
+    return rng.integers(-ERROR_BOUND, ERROR_BOUND + 1, size)
+
+
+def residues(poly, moduli):
+    """Integer polynomial to one row of residues per modulus."""
+    return np.stack([np.mod(poly, q).astype(np.uint64) for q in moduli])
+
+
+def evaluate(poly, params, slot_limbs):
+    consts = [params.consts[m] for m in slot_limbs]
+    moduli = [c["q"] for c in consts]
+    return ntt(residues(poly, moduli), moduli, [c["psi"] for c in consts])
+
+
+def make_key(rng, params, alpha, secret, target):
+    """Switching key from secret to target, per digit and component, over Q + K limbs."""
+    q_limbs, p_limbs = params.q_limbs, params.p_limbs
+    size = 1 << params.log_n
+    slot_limbs = list(range(q_limbs + p_limbs))
+    moduli = np.array([params.consts[m]["q"] for m in slot_limbs], dtype=np.uint64)[:, None]
+    special = prod(params.consts[m]["q"] for m in range(q_limbs, q_limbs + p_limbs))
+
+    secret_eval = evaluate(secret, params, slot_limbs)
+    target_eval = evaluate(target, params, slot_limbs)
+    digits = digit_limbs(q_limbs, alpha)
+    key = np.empty((len(digits), 2, q_limbs + p_limbs, size), dtype=np.uint64)
+    for index, own in enumerate(digits):
+        uniform = np.stack([rng.integers(0, int(q), size, dtype=np.uint64) for q in moduli[:, 0]])
+        error = evaluate(small_error(rng, size), params, slot_limbs)
+        gadget = np.array([special % int(q) if m in own else 0
+                           for m, q in zip(slot_limbs, moduli[:, 0])], dtype=np.uint64)[:, None]
+        body = (moduli - mul_mod(uniform, target_eval, moduli)) % moduli
+        body = (body + error + mul_mod(secret_eval, gadget, moduli)) % moduli
+        key[index, 0] = body
+        key[index, 1] = uniform
+    return key
+
+
+def crt_centred(rows, moduli):
+    """Centred integers of residue rows, one per coefficient."""
+    total = prod(moduli)
+    value = [0] * rows.shape[1]
+    for row, q in zip(rows, moduli):
+        basis = (total // q) * pow(total // q, -1, q)
+        value = [(v + int(r) * basis) % total for v, r in zip(value, row)]
+    return [v - total if v > total // 2 else v for v in value]
+
+
+def noise_bound(params, limbs, alpha, hamming):
+    size = 1 << params.log_n
+    q_limbs, p_limbs = params.q_limbs, params.p_limbs
+    special = prod(params.consts[m]["q"] for m in range(q_limbs, q_limbs + p_limbs))
+    lift = sum(len(own) * prod(params.consts[m]["q"] for m in own)
+               for own in digit_limbs(limbs, alpha))
+    return size * ERROR_BOUND * lift // special + 1 + 1 + hamming + (p_limbs - 1) * (1 + hamming)
+
+
+def switching_error(params, limbs, alpha, seed, key_layout=None):
+    """Largest coefficient of d0 + d1*s2 - c*s, and the noise bound."""
+    rng = np.random.default_rng(seed)
+    size = 1 << params.log_n
+    secret = ternary(rng, size)
+    target = ternary(rng, size)
+    key = make_key(rng, params, alpha, secret, target)
+    if key_layout is not None:
+        key = key_layout(key)
+    source = random_limbs(rng, params, limbs)
+
+    first, second = keyswitch(params, source, alpha, key)
+
+    consts = params.consts[:limbs]
+    moduli = [c["q"] for c in consts]
+    column = np.array(moduli, dtype=np.uint64)[:, None]
+    secret_eval = evaluate(secret, params, range(limbs))
+    target_eval = evaluate(target, params, range(limbs))
+    difference = (first + mul_mod(second, target_eval, column)) % column
+    difference = (difference + column - mul_mod(source, secret_eval, column)) % column
+    coefs = intt(difference, moduli, [c["psi_inv"] for c in consts])
+    largest = max(abs(v) for v in crt_centred(coefs, moduli))
+    return largest, noise_bound(params, limbs, alpha, int(np.count_nonzero(target)))
+
+
+SHAPES = [
+    # q_limbs, p_limbs, limbs, alpha
+    pytest.param(6, 6, 6, 6, id="dnum1"),
+    pytest.param(8, 4, 8, 4, id="dnum2"),
+    pytest.param(12, 4, 12, 4, id="dnum3"),
+    pytest.param(12, 3, 12, 3, id="dnum4"),
+    pytest.param(12, 4, 10, 4, id="dnum3_short_level"),
+    pytest.param(12, 5, 7, 3, id="dnum4_short_level_k_over_alpha"),
+    pytest.param(8, 6, 5, 6, id="dnum2_one_digit_left"),
+]
+
+
+@pytest.mark.parametrize("q_limbs, p_limbs, limbs, alpha", SHAPES)
+def test_switch_decrypts_within_bound(q_limbs, p_limbs, limbs, alpha):
+    """d0 + d1*s2 - c*s is within the noise bound of hybrid key switching.
+
+    We make a secret s, a target secret s2 and the key that switches from s to
+    s2, run the model on a random polynomial c and reconstruct the integer
+    coefficients of d0 + d1*s2 - c*s modulo Q_l = q_0 ... q_(l-1) by CRT.
+
+    Noise bound. Key digit j is b_j = -a_j*s2 + e_j + P*g_j*s modulo P*Q, where g_j
+    is 1 modulo the digit's own moduli and 0 modulo the other ciphertext moduli.
+    ModUp gives an integer polynomial M_j = [c]_(D_j) + v_j*D_j with v_j in
+    [0, alpha_j), D_j the product of the digit's moduli below l, so M_j is below
+    alpha_j*D_j and congruent to c modulo the digit's own moduli. The
+    accumulators A0 and A1 then satisfy A0 + A1*s2 = P*c*s + E modulo P*Q_l, with
+    E = sum_j M_j*e_j. ModDown forms conv = [A]_P + u*P with u in [0, K), so
+    P*d = A - [A]_P - u*P modulo Q_l, and
+
+        d0 + d1*s2 - c*s = (E - [A0]_P - [A1]_P*s2)/P - u0 - u1*s2  modulo Q_l.
+
+    With h the Hamming weight of s2 and B the largest error coefficient, every
+    coefficient of the right side is below
+
+        N*B*sum_j(alpha_j*D_j)/P + 1 + h + (K - 1)*(1 + h).
+
+    A wrong limb, digit or key address gives an error of the order of Q_l, far
+    above this bound.
+    """
+    params = make_params(FULL, 12, q_limbs, p_limbs)
+    largest, bound = switching_error(params, limbs, alpha, seed=q_limbs * 100 + limbs * 10 + alpha)
+    assert largest <= bound, f"error {largest} above the bound {bound}"
+
+
+def test_key_addressed_by_l_fails():
+    """A key laid out by l instead of the slot's Q does not switch."""
+    q_limbs, p_limbs, limbs, alpha = 12, 4, 10, 4
+    params = make_params(FULL, 12, q_limbs, p_limbs)
+
+    def by_limbs(key):
+        moved = key.copy()
+        moved[:, :, limbs:limbs + p_limbs] = key[:, :, q_limbs:q_limbs + p_limbs]
+        return moved
+
+    largest, bound = switching_error(params, limbs, alpha, seed=7, key_layout=by_limbs)
+    assert largest > 1000 * bound
+
+
+def scheduled_keyswitch(params, source, alpha, key, table, slice_limbs=None):
+    """The task order of agt_ksw, with every constant taken from the table.
+
+    Own-limb products are added during ModDown, ModDown converts with negated
+    factors, and the finishing pass is MODSWITCH, (a - b*c2)*c0. With
+    slice_limbs, conversions run in input slices of that size, as in a spill.
+    """
+    limbs, size = source.shape
+    q_limbs, p_limbs = params.q_limbs, params.p_limbs
+    slot_limbs = list(range(limbs)) + list(range(q_limbs, q_limbs + p_limbs))
+    consts = [params.consts[m] for m in slot_limbs]
+    modulus = [c["q"] for c in consts]
+    records = table_records(limbs, alpha, p_limbs)
+
+    def value(record, index):
+        return int(table[64 * record + index])
+
+    def transform(rows, positions, inverse=False):
+        moduli = [modulus[m] for m in positions]
+        if inverse:
+            return intt(rows, moduli, [consts[m]["psi_inv"] for m in positions])
+        return ntt(rows, moduli, [consts[m]["psi"] for m in positions])
+
+    def convert(scaled, record_of, outputs, inputs):
+        rows = []
+        for m in outputs:
+            q = np.uint64(modulus[m])
+            total = np.zeros(size, dtype=np.uint64)
+            for t in inputs:
+                total = (total + mul_mod(scaled[t], value(record_of(m), t), q)) % q
+            rows.append(total)
+        return transform(np.stack(rows), outputs)
+
+    def slices(count):
+        step = slice_limbs or count
+        return [range(start, min(start + step, count)) for start in range(0, count, step)]
+
+    zero = np.zeros(size, dtype=np.uint64)
+
+    accumulators = [dict(), dict()]
+    digits = digit_limbs(limbs, alpha)
+    for base, own in zip(records["digit"], digits):
+        coefs = transform(source[list(own)], list(own), inverse=True)
+        scaled = [mul_mod(row, value(base, t), modulus[m]) for t, (m, row) in
+                  enumerate(zip(own, coefs))]
+        outputs = [m for m in range(limbs + p_limbs) if m not in own]
+        for inputs in slices(len(own)):
+            converted = convert(scaled, lambda m: base + 1 + m, outputs, inputs)
+            for m, row in zip(outputs, converted):
+                q = np.uint64(modulus[m])
+                for component in range(2):
+                    product = mul_mod(row, key[digits.index(own), component][slot_limbs[m]], q)
+                    previous = accumulators[component].get(m, zero)
+                    accumulators[component][m] = (product + previous) % q
+
+    down = records["down"]
+    special = list(range(limbs, limbs + p_limbs))
+    digit_of = {i: j for j, own in enumerate(digits) for i in own}
+    results = []
+    for component in range(2):
+        acc = accumulators[component]
+        coefs = transform(np.stack([acc[m] for m in special]), special, inverse=True)
+        scaled = [mul_mod(row, value(down, k), modulus[m]) for k, (m, row) in
+                  enumerate(zip(special, coefs))]
+        pieces = slices(p_limbs)
+        for inputs in pieces[:-1]:
+            partial = convert(scaled, lambda i: down + 4 + i, list(range(limbs)), inputs)
+            for i in range(limbs):
+                q = np.uint64(modulus[i])
+                acc[i] = (acc.get(i, zero) + partial[i]) % q
+        negated = convert(scaled, lambda i: down + 4 + i, list(range(limbs)), pieces[-1])
+        out = np.empty((limbs, size), dtype=np.uint64)
+        for i in range(limbs):
+            q = np.uint64(modulus[i])
+            own_key = key[digit_of[i], component][i]
+            w = (mul_mod(source[i], own_key, q) + negated[i]) % q
+            c0, c2 = value(down + 1, i), value(down + 3, i)
+            shifted = mul_mod(w, c2, q)
+            out[i] = mul_mod((acc.get(i, zero) + q - shifted) % q, c0, q)
+        results.append(out)
+    return results
+
+
+@pytest.mark.parametrize("q_limbs, p_limbs, limbs, alpha, slice_limbs", [
+    pytest.param(8, 4, 7, 4, None, id="dnum2_short"),
+    pytest.param(9, 3, 9, 3, None, id="dnum3"),
+    pytest.param(6, 6, 6, 6, None, id="dnum1"),
+    pytest.param(6, 6, 6, 6, 4, id="dnum1_sliced"),
+    pytest.param(8, 5, 8, 4, 3, id="dnum2_sliced"),
+])
+def test_schedule_arithmetic_matches_model(q_limbs, p_limbs, limbs, alpha, slice_limbs):
+    """agt_ksw's reordered arithmetic gives the model's result bit for bit."""
+    params = make_params(FULL, 12, q_limbs, p_limbs)
+    rng = np.random.default_rng(limbs)
+    size = 1 << params.log_n
+    moduli = np.array([params.consts[m]["q"] for m in range(q_limbs + p_limbs)],
+                      dtype=np.uint64)[:, None]
+    key = rng.integers(0, 1 << 62, (-(-q_limbs // alpha), 2, q_limbs + p_limbs, size),
+                       dtype=np.uint64) % moduli
+    source = random_limbs(rng, params, limbs)
+    source[:, 0] = moduli[:limbs, 0] - 1
+
+    expected = keyswitch(params, source, alpha, key)
+    table = constant_table(params, limbs, alpha)
+    assert len(table) % size == 0
+    seen = scheduled_keyswitch(params, source, alpha, key, table, slice_limbs)
+    for component in range(2):
+        assert np.array_equal(seen[component], expected[component])
+
+
+def test_fast_convert_definition():
+    """z_j = x + u*Q' modulo p_j with u in [0, l), from exact integers."""
+    rng = np.random.default_rng(3)
+    params = make_params(FULL, 12, 7)
+    moduli = [c["q"] for c in params.consts[:7]]
+    source, targets = moduli[:4], moduli[4:]
+    values = np.stack([rng.integers(0, q, 64, dtype=np.uint64) for q in source])
+    values[:, 0] = [q - 1 for q in source]
+    values[:, 1] = 0
+    converted = fast_convert(values, source, targets)
+    product = prod(source)
+    exact = crt_centred(values, source)
+    for column, centred in enumerate(exact):
+        x = centred % product
+        for row, p in enumerate(targets):
+            lifts = [(x + u * product) % p for u in range(len(source))]
+            assert int(converted[row, column]) in lifts
+
+
+@pytest.mark.parametrize("q_limbs, p_limbs, limbs, alpha", [
+    (12, 4, 13, 4), (12, 4, 0, 4), (12, 3, 12, 4), (21, 5, 21, 5)])
+def test_shape_rules(q_limbs, p_limbs, limbs, alpha):
+    with pytest.raises(ValueError):
+        check_shape(q_limbs, p_limbs, limbs, alpha)
+
+
+def test_largest_shape_runtime():
+    """N = 2^16, 48 limbs, dnum 3 with random operands runs in under a minute."""
+    log_n, q_limbs, p_limbs, alpha = 16, 48, 16, 16
+    params = make_params(FULL, log_n, q_limbs, p_limbs)
+    rng = np.random.default_rng(11)
+    size = 1 << log_n
+    moduli = np.array([params.consts[m]["q"] for m in range(q_limbs + p_limbs)],
+                      dtype=np.uint64)[:, None]
+    key = rng.integers(0, 1 << 62, (3, 2, q_limbs + p_limbs, size), dtype=np.uint64) % moduli
+    source = random_limbs(rng, params, q_limbs)
+    # Processor time of this process, so that other jobs on the machine do not count
+    start = time.process_time()
+    first, second = keyswitch(params, source, alpha, key)
+    elapsed = time.process_time() - start
+    print(f"KSW_MODEL_SECONDS {elapsed:.1f}")
+    assert first.shape == second.shape == (q_limbs, size)
+    assert np.all(first < moduli[:q_limbs]) and np.all(second < moduli[:q_limbs])
+    assert elapsed < 60
+
+
+def test_budget_of_target_shape():
+    """The schedule's budget at the target shape, with its unit totals checked by hand."""
+    import ksw_budget
+
+    build = ksw_budget.BUILDS["full"]
+    shape = ksw_budget.Shape(log_n=16, limbs=48, alpha=16, special=16, latency=200)
+    result = ksw_budget.evaluate(build, shape)
+    busy = result["unit_busy"]
+    assert busy["ntt"] == 320 * 4096
+    assert busy["bconv"] == 5 * 12 * 16 * 1024
+    assert busy["alu"] == (3 * (96 + 16) + 2 * (16 + 96)) * 2048
+    assert result["plan"].counts["limb_reads"] == 816
+    assert sum(result["products"].values()) == 456_130_560
+    print(f"KSW_BUDGET_UTILIZATION {100 * result['utilization']:.1f}%")
+    assert result["utilization"] >= 0.70
