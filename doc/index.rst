@@ -8,6 +8,7 @@ Angetenar-FHE
    interface
    scratchpad
    ntt
+   bconv
    streaming
    keyswitch
    verification

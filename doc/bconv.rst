@@ -1,0 +1,219 @@
+Base conversion
+===============
+
+The base-conversion unit (``agt_bconv``) computes output limbs of the BCONV
+formula, ``z_j[k] = (sum over i < l of y_i[k] f_ij) mod p_j``, where the
+inputs ``y_i`` are already scaled by ``q̂_i^-1``. It gathers up to four
+consecutive TASK_BCONV tasks of one sequencer into a group, reads each input
+row once per group and multiplies it by the factors of all outputs of the
+group. The products are summed without reduction, and each output coefficient
+is reduced once at the end. What is seen at the task ports is in the interface
+specification, section BCONV, and in the architecture document, section Tasks
+of the element-wise, permutation and conversion units.
+
+Organisation
+------------
+
+The MAC array has ``bconv_lanes`` multipliers, arranged as four outputs over
+``P = bconv_lanes / 4`` coefficient positions (64 in the full build, 16 in the
+small one). A scratchpad row of ``W`` coefficients is therefore processed in
+four chunks of ``P`` positions, one chunk per cycle. The unit walks a group
+row position by row position. For row ``r`` it reads input row ``r`` of limb 0,
+then of limb 1 and so on up to limb ``l - 1``, and each input row takes four
+cycles of MACs. After the last input the four output rows of ``r`` are
+reduced and written, while the array already works on row ``r + 1``.
+
+====================  =======================================================
+Storage               Contents
+====================  =======================================================
+Input rows            Four rows of input, one RAM per chunk, filled by reads
+Running sums          One 78-bit sum per position and output, one RAM word
+                      per chunk
+Final sums            Two buffers of the same size, written by the last input
+                      of a row position and read by the drain
+Group banks           Two groups, each with its factors (48 per output, in
+                      registers), table row addresses and reciprocals
+Output rows           Four rows of results, one RAM per chunk, each with its
+                      destination and completion
+====================  =======================================================
+
+Two group banks let the next group load its table rows and compute its
+reciprocals while the current group runs, so consecutive groups follow each
+other without a gap. A group bank is released when the array has issued the
+last chunk of its last row. The drain does not need the bank, because the
+array copies everything the drain uses (destinations, tags, moduli and
+reciprocals) into the final buffer's descriptor when it starts the last input
+of a row.
+
+Pipeline
+--------
+
+Every stage holds one split multiply or one wide add. The array is
+``acc + y·f`` per lane and output, with 18-bit digits.
+
+=====  ==========================================================
+Cycle  Work of the array, counted from the issue of a chunk
+=====  ==========================================================
+0      Input RAM read, factor selection by input index
+1      Input chunk registered
+2      Four 18x18 partial products
+3      Middle digits added, outer digits concatenated
+4      72-bit product, running sum read from RAM
+5      78-bit sum, from zero for the first input
+6      Sum written back, or to the final buffer for the last input
+=====  ==========================================================
+
+A running sum is read back four issues after its last update at the
+earliest, because the chunks of a row are issued in turn. The write at cycle
+6 therefore always lands before the next read of the same chunk at cycle 8,
+and no bypass is needed.
+
+The drain reads one output and chunk of the final buffer per cycle and feeds
+the reduction, which takes nine cycles. It reserves a slot of the output row
+buffer before the first chunk of a row, so results never wait inside the
+reduction.
+
+Accumulator width
+-----------------
+
+A product of two 36-bit values is below ``2^72``. A sum of at most 48 of them
+is below ``48 · 2^72 < 2^78``, so the 78-bit running sum never overflows,
+whatever the input values are. No input shape needs more, because the count
+of a task is 1 to 48.
+
+Reduction
+---------
+
+The task's ``mu`` is ``floor(2^(2s) / p)`` with ``s`` the bit length of ``p``.
+It is good for a Barrett step on values below ``2^(2s)``, but our sums reach
+``48 · 2^36 · p``, so the quotient has up to 43 bits and a reduction with
+``mu`` would need up to three steps at ``s = 18``. We use a longer
+reciprocal instead, ``m = floor(2^(s+43) / p)``, which has exactly 44 bits for
+every modulus. A restoring divider per output computes it in 45 cycles, one
+quotient bit per cycle, while the group waits in its bank. ``mu`` is not used.
+
+For a sum ``x`` the estimate is ``u = floor(floor(x / 2^(s-1)) · m / 2^44)``.
+With ``x < 48 · 2^36 · p`` and ``p > 2^(s-1)`` we have:
+
+* ``floor(x / 2^(s-1)) < 96 · 2^36 < 2^43``, so the shifted sum fits 43 bits;
+* ``u ≤ x / p``, because both truncations round down;
+* ``u > x / p - x / 2^(s+43) - 2^(s-1) / p - 1 > x / p - 2.375``, so ``u`` is
+  at least the true quotient minus two.
+
+The remainder ``x - u·p`` is then below ``3p < 2^38``, so only its low 38
+bits are computed, and two trial subtractions of ``2p`` and ``p`` finish it.
+The bound assumes that every factor is below its modulus, as the
+specification requires of table values. The unit asserts this when a table
+row lands, and the reduction asserts its intermediate bounds.
+
+=====  ==============================================
+Stage  Work of the reduction
+=====  ==============================================
+0      Sum registered
+1      ``floor(x / 2^(s-1))``, a shift by 17 to 35
+2      Nine partial products with the reciprocal
+3      Sums along each digit weight
+4      Low and high halves of the product
+5      88-bit product, quotient estimate
+6      Low 38 bits of ``u·p`` as four partial products
+7      ``x - u·p`` modulo ``2^38``
+8      Two trial subtractions
+=====  ==============================================
+
+Read schedule
+-------------
+
+All reads go through one request register, so a request never changes while
+the scratchpad holds it off. Table rows have priority. A group reads one table
+row per output, row ``table_row + table_idx / W``, and takes the 48 values of
+its record from lanes ``table_idx mod W`` onwards. The factors of the next
+group are therefore read as soon as it is assembled, while the current group
+still runs.
+
+Input rows are read in the order the array uses them, row ``r`` of limb ``i``
+at ``src_row + i·R + r`` with rotation ``skew(r)``. A read is issued only while
+fewer than four input rows are reserved, counting reads in flight and rows
+waiting in the buffer, because responses cannot be stalled. The array
+consumes one row every four cycles and the round trip of a read is about six
+cycles, so four rows keep it busy with room for contention. The input stream
+runs ahead into the next group, so its first rows are ready when its factors
+are.
+
+Throughput and latency
+----------------------
+
+A row position takes ``4l`` cycles of MACs, and its drain takes ``4m``
+cycles for a group of ``m`` outputs. With two final buffers these overlap, so
+a group of ``m`` outputs over ``l`` inputs at ring degree ``N`` runs in about
+``R · 4 · max(l, m)`` cycles, ``R = N/W``. For ``l ≥ 4`` and four outputs every
+lane works on every cycle. The unit uses one scratchpad read every four
+cycles and writes ``m`` rows every ``4l`` cycles.
+
+A group that finds the unit idle completes its first task about 70 cycles
+after the ``R · 4l`` cycles of MACs (69 measured in the full build). The
+divider takes 45 of them, and the rest are the table read, the array
+pipeline, the drain and the reduction.
+Back-to-back groups hide all but the last drain.
+
+==========  ==========================================  ========  ========
+Build       Run                                         Lanes     Measured
+==========  ==========================================  ========  ========
+full        four groups, l = 16, N = 2^13, m = 4         256       253.5
+small       two groups, l = 48, N = 2^12, m = 4          64        63.8
+==========  ==========================================  ========  ========
+
+The figures are sustained MACs per cycle from the first task of the run to
+its last completion, printed as ``BCONV_RATE`` (and the latency above as
+``BCONV_LATENCY``) by ``python3 -m pytest -s dv/unit/bconv``. The test fails
+below 95% of the lane count.
+
+Rules for the sequencer
+-----------------------
+
+* The tasks of a group come from one sequencer and name the same job, source
+  rows, input count, ring degree and table. The arbiter is held on that
+  sequencer from the first task of a group until its last.
+* ``table_idx`` is a multiple of 64, so a group's factors lie in one record.
+* ``count`` is 1 to 48, every factor is below its output modulus, and every
+  output modulus is odd and between ``2^17`` and ``2^36``.
+* Completions come in task order, after the last row of the output limb has
+  been written. The unit reports no errors of its own. A read error or
+  partition fault is reported by agt_spad.
+
+Ports
+-----
+
+======================  =========  ===========================================
+Port                    Direction  Meaning
+======================  =========  ===========================================
+``task_valid_i[SEQS]``  in         Task handshake, one per sequencer
+``task_ready_o[SEQS]``  out
+``task_i[SEQS]``        in         ``task_t``, a TASK_BCONV
+``done_valid_o``        out        One completion per task, ``err`` zero
+``done_ready_i``        in
+``done_o``              out        ``done_t`` with the task's job and tag
+``rd_req_valid_o``      out        Scratchpad read client
+``rd_req_ready_i``      in
+``rd_req_o``            out        ``rd_req_t``
+``rd_rsp_valid_i``      in         Data ``SPAD_RD_LATENCY`` cycles after the
+                                   handshake, never stalled
+``rd_rsp_i``            in         ``rd_rsp_t``
+``wr_req_valid_o``      out        Scratchpad write client
+``wr_req_ready_i``      in
+``wr_req_o``            out        ``wr_req_t``
+======================  =========  ===========================================
+
+Verification
+------------
+
+The testbench in ``dv/unit/bconv`` runs the unit on the real ``agt_spad``, with
+the testbench as a second client that loads and reads rows and contends for
+both ports. Expected values come from ``bconv_ref``, the formula in exact
+integers. The tests cover every modulus width from 18 to 36 bits on inputs and
+outputs, edge inputs 0, 1 and ``q - 1`` in every input, the largest sum (every
+input ``q - 1`` and every factor ``p - 1`` at the largest moduli, l = 48),
+groups of one to four outputs with l of 1, 2, 47 and 48, the largest ring
+degree, groups from every sequencer at once, held completions and scratchpad
+ports with testbench traffic, a reset in mid-group followed by a task at the
+end of reset, and the CRT definition, that each result is ``x + u·Q' mod p_j``
+for some ``u`` below ``l``.

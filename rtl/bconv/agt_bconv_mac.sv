@@ -1,0 +1,216 @@
+// Multiply-accumulate array of the base-conversion unit
+//
+// Each issued operation multiplies one chunk of an input row, POSITIONS
+// coefficients, by the factors of the four output limbs and adds the 72-bit
+// products, unreduced, to the chunk's accumulators. The first input of a row
+// position starts the sums and the last one writes them to one of two final
+// buffers, which the drain reads one output and chunk at a time. The sums live
+// in RAM and are read back four cycles after their last update at the
+// earliest, because the chunks of a row are issued in turn.
+module agt_bconv_mac
+  import agt_pkg::*;
+  import agt_bconv_pkg::*;
+(
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         issue_valid_i,
+    input  agt_bconv_chunk_t             issue_chunk_i,
+    input  logic                         issue_first_i,
+    input  logic                         issue_last_i,
+    input  logic                         issue_buffer_i,
+    input  agt_coef_t        [ OUTS-1:0] factor_i,
+    input  agt_bconv_coefs_t             input_i,
+    output logic                         final_valid_o,
+    output logic                         final_buffer_o,
+    output agt_bconv_chunk_t             final_chunk_o,
+    input  logic                         drain_valid_i,
+    input  logic                         drain_buffer_i,
+    input  agt_bconv_chunk_t             drain_chunk_i,
+    input  logic             [OUT_W-1:0] drain_out_i,
+    output agt_bconv_sums_t              drain_sums_o
+);
+
+  localparam int unsigned STAGES = 6;
+  localparam int unsigned MID_W = 2 * DIGIT_W + 1;
+  localparam int unsigned SUMS_W = POSITIONS * ACC_W;
+  localparam int unsigned FINAL_DEPTH = 2 * CHUNKS;
+
+  typedef logic [2*DIGIT_W-1:0] part_t;
+  typedef logic [MID_W-1:0] mid_t;
+  typedef logic [PROD_W-1:0] prod_t;
+
+  typedef struct packed {
+    agt_bconv_chunk_t chunk;
+    logic first;
+    logic last;
+    logic buffer;
+  } op_t;
+
+  // Operation side-band, one entry per stage
+  logic [STAGES-1:0] valid_q;
+  op_t [STAGES-1:0] op_q;
+  op_t issue_op;
+
+  assign issue_op = '{
+          chunk: issue_chunk_i,
+          first: issue_first_i,
+          last: issue_last_i,
+          buffer: issue_buffer_i
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[STAGES-2:0], issue_valid_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    op_q <= {op_q[STAGES-2:0], issue_op};
+  end
+
+  // Operands: factors at issue, input chunk one cycle later
+  agt_coef_t [OUTS-1:0] factor_q[2];
+  agt_bconv_coefs_t input_q;
+
+  always_ff @(posedge clk_i) begin
+    factor_q[0] <= factor_i;
+    factor_q[1] <= factor_q[0];
+    input_q <= input_i;
+  end
+
+  // Lanes
+  part_t [3:0] part_q[OUTS][POSITIONS];
+  mid_t mid_q[OUTS][POSITIONS];
+  prod_t outer_q[OUTS][POSITIONS];
+  prod_t prod_q[OUTS][POSITIONS];
+  agt_bconv_acc_t sum_q[OUTS][POSITIONS];
+  agt_bconv_sums_t [OUTS-1:0] acc_rd;
+  agt_bconv_sums_t [OUTS-1:0] sums;
+
+  // Partial products of 18-bit digits
+  always_ff @(posedge clk_i) begin
+    for (int unsigned j = 0; j < OUTS; j++) begin
+      for (int unsigned k = 0; k < POSITIONS; k++) begin
+        part_q[j][k][0] <= part_t'(input_q[k][DIGIT_W-1:0]) * part_t'(factor_q[1][j][DIGIT_W-1:0]);
+        part_q[j][k][1] <= part_t'(input_q[k][DIGIT_W-1:0])
+            * part_t'(factor_q[1][j][COEF_W-1:DIGIT_W]);
+        part_q[j][k][2] <= part_t'(input_q[k][COEF_W-1:DIGIT_W])
+            * part_t'(factor_q[1][j][DIGIT_W-1:0]);
+        part_q[j][k][3] <= part_t'(input_q[k][COEF_W-1:DIGIT_W])
+            * part_t'(factor_q[1][j][COEF_W-1:DIGIT_W]);
+      end
+    end
+  end
+
+  // Middle digits, then the product
+  always_ff @(posedge clk_i) begin
+    for (int unsigned j = 0; j < OUTS; j++) begin
+      for (int unsigned k = 0; k < POSITIONS; k++) begin
+        mid_q[j][k]   <= mid_t'(part_q[j][k][1]) + mid_t'(part_q[j][k][2]);
+        outer_q[j][k] <= {part_q[j][k][3], part_q[j][k][0]};
+        prod_q[j][k]  <= outer_q[j][k] + (prod_t'(mid_q[j][k]) << DIGIT_W);
+      end
+    end
+  end
+
+  // Accumulate, the first input of a row position starts from zero
+  always_ff @(posedge clk_i) begin
+    for (int unsigned j = 0; j < OUTS; j++) begin
+      for (int unsigned k = 0; k < POSITIONS; k++) begin
+        sum_q[j][k] <= (op_q[4].first ? '0 : acc_rd[j][k]) + ACC_W'(prod_q[j][k]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned j = 0; j < OUTS; j++) begin
+      for (int unsigned k = 0; k < POSITIONS; k++) begin
+        sums[j][k] = sum_q[j][k];
+      end
+    end
+  end
+
+  // Running sums, one word of all outputs per chunk
+  logic acc_rd_en;
+  logic acc_wr_en;
+
+  assign acc_rd_en = valid_q[3] && !op_q[3].first;
+  assign acc_wr_en = valid_q[5] && !op_q[5].last;
+
+  agt_ram_1r1w #(
+      .WIDTH(OUTS * SUMS_W),
+      .DEPTH(CHUNKS)
+  ) u_acc (
+      .clk_i    (clk_i),
+      .rd_en_i  (acc_rd_en),
+      .rd_addr_i(op_q[3].chunk),
+      .rd_data_o(acc_rd),
+      .wr_en_i  (acc_wr_en),
+      .wr_addr_i(op_q[5].chunk),
+      .wr_data_i(sums)
+  );
+
+  // Final sums, one RAM per output so the drain reads one output at a time
+  logic final_wr_en;
+  logic [OUT_W-1:0] drain_out_q;
+  agt_bconv_sums_t [OUTS-1:0] final_rd;
+
+  assign final_wr_en = valid_q[5] && op_q[5].last;
+
+  for (genvar j = 0; j < OUTS; j++) begin : g_final
+    agt_ram_1r1w #(
+        .WIDTH(SUMS_W),
+        .DEPTH(FINAL_DEPTH)
+    ) u_final (
+        .clk_i    (clk_i),
+        .rd_en_i  (drain_valid_i && drain_out_i == OUT_W'(j)),
+        .rd_addr_i({drain_buffer_i, drain_chunk_i}),
+        .rd_data_o(final_rd[j]),
+        .wr_en_i  (final_wr_en),
+        .wr_addr_i({op_q[5].buffer, op_q[5].chunk}),
+        .wr_data_i(sums[j])
+    );
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (drain_valid_i) begin
+      drain_out_q <= drain_out_i;
+    end
+  end
+
+  assign drain_sums_o   = final_rd[drain_out_q];
+
+  assign final_valid_o  = final_wr_en;
+  assign final_buffer_o = op_q[5].buffer;
+  assign final_chunk_o  = op_q[5].chunk;
+
+`ifndef SYNTHESIS
+  // The chunks of a row follow each other, so a sum is reread four issues later
+  agt_bconv_chunk_t next_chunk_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_chunk_q <= '0;
+    end else if (issue_valid_i) begin
+      next_chunk_q <= issue_chunk_i + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   issue_valid_i |-> issue_chunk_i == next_chunk_q)
+  else $error("agt_bconv_mac chunks issued out of turn");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   acc_rd_en && acc_wr_en |-> op_q[3].chunk != op_q[5].chunk)
+  else $error("agt_bconv_mac running sum read before its update");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   drain_valid_i && final_wr_en |-> {
+                     drain_buffer_i, drain_chunk_i
+                   } != {
+                     op_q[5].buffer, op_q[5].chunk
+                   })
+  else $error("agt_bconv_mac final sum read while written");
+`endif
+
+endmodule
