@@ -255,10 +255,13 @@ for the sign changes.
 
 A TASK_BCONV produces one output limb j in ``dst_row`` from ``count`` input
 limbs in consecutive buffers from ``src_row``, which the sequencer has already
-scaled by q̂_i^-1 with MULC. ``consts`` holds p_j, and record 1 + j of the table
-holds the factors, so ``table_idx`` is 64(1 + j). agt_bconv gathers up to four
-consecutive tasks of one job into a group, closed by bit SUBOP_GROUP_LAST of
-``subop``, and reads each input row once per group.
+scaled by q̂_i^-1 with MULC. ``consts`` holds p_j, and the factor of input i is
+value ``table_idx`` + i of the table. ``table_idx`` is 64r + o for record r
+with o + ``count`` ≤ 64, so the factors lie in one record. BCONV uses
+record 1 + j with o = 0, and a slice of a key switch that starts at input s
+uses o = s. agt_bconv gathers up to four consecutive tasks of one job into a
+group, closed by bit SUBOP_GROUP_LAST of ``subop``, and reads each input row
+once per group.
 
 Scratchpad
 ----------
@@ -365,45 +368,94 @@ then runs the opcode as tasks. KEYSWITCH jobs go to agt_ksw, which runs one
 at a time while the others wait in their job slots.
 
 Hybrid key switching works on digits of α limbs, where α is the digit size
-the key was generated with and comes from the descriptor's alpha field, not
-from the current limb count. A source of l limbs is cut into ceil(l/α)
-digits, and digit j always covers limbs jα to min((j+1)α, l) - 1, so the last
-digit may be short. For example, with a key made for 48 limbs and α = 16, a
-ciphertext rescaled down to 40 limbs runs digits 0-15, 16-31 and 32-39. The
-key holds one pair of polynomials per digit over the slot's full Q + K limbs,
-and its limbs are addressed by the slot's Q, not by l. K ≥ α special limbs
-extend each digit.
+the key was generated with, and the key's limbs are addressed by the slot's
+Q. agt_ksw runs the digits' ModUp and inner product and then one ModDown per
+accumulator. Keys, accumulators and destinations stream between memory and
+agt_alu, while the phase inputs, a ring of conversion outputs and the
+constant table stay in the scratchpad. Shapes whose inputs do not fit are
+converted in slices, so nothing but the accumulators goes back to memory. The
+exact contract is in the Interface specification, section KEYSWITCH, and the
+schedule, its landing-slot rules, its stream handshake and its budget are in
+the Key switching document.
 
-agt_ksw runs the digits in the outer loop. For digit j it loads the digit's
-own limbs, multiplies each with both key polynomials while it is still in the
-evaluation domain, and then inverse-transforms it in place. Each of the other
-extended limbs then goes through base conversion, the forward NTT and the
-same inner product. The two accumulator polynomials live in a workspace of
-the job's own, named by the descriptor's sixth address, whose first 2(l + K)
-limbs hold them. They stream out to the workspace after each digit and back
-in for the next, and key limbs stream from memory into agt_alu.
+Limb programs
+~~~~~~~~~~~~~
 
-ModDown runs after the last digit, one accumulator polynomial at a time. It
-reads the K special limbs back, inverse-transforms them, converts them to the
-l ciphertext limbs, transforms these forward and finishes each output limb
-as (acc - conv)·P^-1 with the accumulator limb streamed in. The destinations
-are written only here, after all source limbs have been read, so a
-destination may be the source itself.
+The sequencer of a job slot runs every opcode except KEYSWITCH as one to
+three phases. A phase is a run of threads, one per limb, and each thread
+walks a short program of tasks. A thread issues its next task only when the
+one before has completed, and up to eight threads are in flight in a ring of
+slots, each slot with its own limb buffers. One limb therefore loads while
+older limbs are computed and stored, and the unit of a step never waits for a
+limb that another unit is still working on. A phase starts when every thread
+of the phase before has ended. Each cycle the oldest thread whose step is
+ready issues one task, and a load or store goes out only while the job slot's
+load or store stream in agt_strm is idle, because agt_strm runs one of each
+per job slot. Each thread asks agt_param for the constants of one slot limb
+when it starts.
 
-agt_bconv produces output limbs in groups of four. It keeps a buffer of the
-digit's input rows for the current row position and reads each input row
-once per group, which takes a quarter of the scratchpad read port. The group
-buffer is refilled row by row behind the ALU's inner product, so the NTT does
-not wait for a whole group to drain.
+.. list-table:: Limb programs, with A, B and C the thread's buffers
+   :header-rows: 1
+   :widths: 20 12 44 24
 
-A digit's working set is max(α, K) limbs plus two base-conversion groups,
-(max(α, K) + 8)·N/W rows. At N = 2^16 with 48 limbs and dnum 3 that is 6144
-of 7296 rows. The larger required shapes, N = 2^16 with 48 limbs at dnum 1 or
-2 and N = 2^14 with 24 limbs at dnum 1 in the small build, do not fit. When a
-digit or the special limbs do not fit, the inverse-transformed limbs are
-spilled to the end of the workspace and streamed back into agt_bconv for
-each output group. All shapes with dnum from 1 to 4 within the build's limb
-counts therefore run, at the cost of extra memory traffic.
+   * - Opcode
+     - Threads
+     - Program of thread i
+     - Buffers
+   * - NTT, INTT
+     - l, 4 in flight
+     - load a_i to A, transform A in place, store A
+     - 4
+   * - ADD, SUB, MUL
+     - l, 3 in flight
+     - load a_i to A, load b_i to B, ALU (A, B) to A, store A
+     - 6
+   * - MAC
+     - l, 3 in flight
+     - load a_i, b_i and c_i to A, B and C, ALU MAC to A, store A over c_i
+     - 9
+   * - AUTOMORPHISM
+     - l, 3 in flight
+     - load a_i to A, PERM A to B, store B
+     - 6
+   * - RESCALE, MODSWITCH, first phase
+     - 1
+     - load the table to T, load a_(l-1) to L, INTT L under r if EVAL, ADDC
+       (RESCALE) or MULADDC (MODSWITCH) on L with value l - 1
+     - T and L
+   * - RESCALE, MODSWITCH, second phase
+     - l - 1, 3 in flight
+     - load a_i to A, RED L to B with value i under q_i, NTT B if EVAL,
+       RESCALE or MODSWITCH (A, B) to A with value i, store A
+     - 2 + 6
+   * - BCONV, first phase
+     - T
+     - load table limb i into buffer i
+     - T
+   * - BCONV, second phase
+     - l, 4 in flight
+     - load a_i into buffer T + i, MULC it in place with value i under
+       q_(s+i)
+     - l
+   * - BCONV, third phase
+     - m, 8 in flight
+     - TASK_BCONV of output i from the l scaled limbs into its slot's
+       buffer, store it to limb i of the destination
+     - 8
+
+The buffers of a job are consecutive limb buffers of N/W rows from the start
+of its partition, and the partition holds exactly the buffers in the last
+column. The BCONV outputs use eight buffers, so one group of four is stored
+while the next is converted. The tasks of a group reach agt_bconv in output
+order, and SUBOP_GROUP_LAST marks outputs 3, 7 and so on and the last
+output. For example, an ADD of 48 limbs at N = 2^16 takes a partition of
+6·256 rows, and while limb i is added, limb i + 1 loads and limb i - 1 is
+stored.
+
+A task's tag holds the thread's slot in bits 5:3 and its step in bits 2:0,
+and bit 6 marks a store, so every completion finds its thread and step. A
+fault or a kill stops thread starts and issue, and the job ends once every
+issued task and constant request has come back.
 
 Streaming and prefetch
 ----------------------
@@ -553,14 +605,15 @@ Budgets
        200-cycle latency
      - at least 70%
      - 456 M useful products on 416 lanes (128 butterflies, 256 MAC lanes,
-       32 ALU lanes). With the serial phases counted, the schedule described
-       above reaches about 69.9%, short of the target. We plan to have the ALU
-       re-stream some of a digit's own limbs from memory and run their key
-       products while the first conversion group is produced, and the budget
-       has to be recomputed with those dependencies.
+       32 ALU lanes) in 1.48 M cycles, 73.9%, from a list schedule of the
+       tasks with their dependencies and the job's 32 landing slots per
+       port. The NTT alone needs 1.31 M cycles (88.4%). This is a schedule
+       budget, not a measurement of the RTL. The schedule and its per-phase
+       budget are in the Key switching document.
    * - Key-switch memory traffic
      - fits the ports
-     - 816 limb reads (0.94 M cycles) and 480 limb writes (0.55 M cycles)
+     - 817 limb reads (0.94 M cycles) and 384 limb writes (0.44 M cycles)
+       within the 1.48 M cycles of the job
    * - Prefetch efficiency on key-switching streams
      - at least 90%
      - Key and accumulator streams are each one contiguous run per
@@ -581,7 +634,7 @@ Budgets
        cycle
    * - Scratchpad read port in KEYSWITCH
      - under 100%
-     - NTT 12.5%, base conversion 25%, ALU and stores about 30%
+     - 37.3% of read and 19.6% of write vectors over the job
 
 Multiplier utilization counts the lanes that carry operand data, which are
 the butterflies, the base-conversion MAC lanes and the ALU lanes, and not the

@@ -125,8 +125,9 @@ Read schedule
 
 All reads go through one request register, so a request never changes while
 the scratchpad holds it off. Table rows have priority. A group reads one table
-row per output, row ``table_row + table_idx / W``, and takes the 48 values of
-its record from lanes ``table_idx mod W`` onwards. The factors of the next
+row per output, row ``table_row + table_idx / W``. It selects the record that
+holds ``table_idx`` and rotates the record's 64 values by ``table_idx mod 64``
+in six stages, so factor i is value ``table_idx + i``. The factors of the next
 group are therefore read as soon as it is assembled, while the current group
 still runs.
 
@@ -173,7 +174,8 @@ Rules for the sequencer
 * The tasks of a group come from one sequencer and name the same job, source
   rows, input count, ring degree and table. The arbiter is held on that
   sequencer from the first task of a group until its last.
-* ``table_idx`` is a multiple of 64, so a group's factors lie in one record.
+* ``table_idx`` is 64r + o with o + ``count`` ≤ 64, so a task's factors lie in
+  record r.
 * ``count`` is 1 to 48, every factor is below its output modulus, and every
   output modulus is odd and between ``2^17`` and ``2^36``.
 * Completions come in task order, after the last row of the output limb has
@@ -215,5 +217,6 @@ input ``q - 1`` and every factor ``p - 1`` at the largest moduli, l = 48),
 groups of one to four outputs with l of 1, 2, 47 and 48, the largest ring
 degree, groups from every sequencer at once, held completions and scratchpad
 ports with testbench traffic, a reset in mid-group followed by a task at the
-end of reset, and the CRT definition, that each result is ``x + u·Q' mod p_j``
-for some ``u`` below ``l``.
+end of reset, factors that start inside a record (``table_idx`` = 64r + o up
+to o + l = 64, the rest of the record random), and the CRT definition, that
+each result is ``x + u·Q' mod p_j`` for some ``u`` below ``l``.

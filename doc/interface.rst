@@ -378,6 +378,10 @@ counts.
        the ranges [s, s + LIMBS) and [d, d + ALPHA) disjoint, FLAGS and
        GALOIS bits 31:16 zero
      - ADDR0, ADDR1, ADDR2
+   * - KEYSWITCH
+     - 1 ≤ LIMBS ≤ Q, 1 ≤ ALPHA ≤ P, ceil(Q/ALPHA) ≤ 4, FLAGS and GALOIS
+       zero
+     - ADDR0 to ADDR5
 
 Only BCONV can fail the CAPACITY check. Its working set is the source, two
 groups of four output limbs and its constant table, (LIMBS + 8 + T)·N/W
@@ -572,20 +576,81 @@ a), one polynomial of Q + K limbs in the evaluation domain. Polynomial (j, c)
 starts at ADDR4 + (2j + c)·(Q + K)·4.5N, and its limb m uses slot limb m.
 Key limbs are addressed by the slot's Q, never by l.
 
-ADDR5 is a workspace of 2(l + K) + max(α, K) limbs that belongs to the job.
-The two accumulator polynomials live in its first 2(l + K) limbs, each over
-the l ciphertext limbs followed by the K special limbs, and the rest holds
-spilled limbs. The destinations ADDR2 and ADDR3 (l limbs each) are
-written only during ModDown, after every source limb has been read, so a
-destination may equal the source. The workspace must not overlap the source,
-the key or a destination.
+The job works on l + K extended limbs. Extended limb m < l is ciphertext limb
+m under q_m, and extended limb l + k is special limb k under p_k, slot limb
+Q + k, whose key limb is limb Q + k of each key polynomial. P is the product
+of the K special moduli. With D_j the product of the moduli of digit j and
+D̂_t = D_j/q_t for a limb t of the digit, the result is defined as follows.
 
-When the working set of a digit or of the special limbs does not fit the
-scratchpad, the inverse-transformed limbs are spilled to the end of the
-workspace and
-streamed back for each group of base-conversion outputs, so every shape with
-dnum from 1 to 4 and up to the build's limb counts runs. The constant table
-layout is specified together with the base-conversion unit.
+1. ModUp of digit j. Each limb t of the digit is taken to the coefficient
+   domain with INTT under q_t. The BCONV formula with source moduli the
+   digit's and factors D̂_t^-1 mod q_t and D̂_t mod p converts them to every
+   extended limb outside the digit, that is to the ciphertext limbs below l
+   of the other digits and to the K special limbs, and each converted limb is
+   taken back to the evaluation domain with NTT. The digit's own limbs are
+   the source limbs themselves. The multiple u·D_j that the conversion may
+   leave is not corrected.
+2. Inner product. For each component c, accumulator c is the sum over the
+   digits j of the extended limbs of digit j times limb m of key polynomial
+   (j, c), slot by slot modulo the limb's modulus.
+3. ModDown of accumulator c. Its K special limbs are taken to the coefficient
+   domain, converted with the BCONV formula (source moduli p_k, factors
+   (P/p_k)^-1 mod p_k and P/p_k mod q_i) to the l ciphertext limbs, and
+   taken to the evaluation domain. With conv that result and acc the
+   accumulator's limb i, limb i of the destination is
+   ((acc - conv) mod q_i)·(P^-1 mod q_i) mod q_i. No rounding term is added,
+   and the multiple u·P of the conversion is not corrected.
+
+Destination c is written at ADDR2 for c = 0 and ADDR3 for c = 1, l limbs
+each. Every step is exact modular arithmetic, so the result does not depend on
+the order of the sums.
+
+ADDR5 is a workspace of 2(l + K) limbs that belongs to the job. Accumulator c
+may be kept in limbs c(l + K) to c(l + K) + l + K - 1, with its ciphertext
+limbs first. The job never reads a workspace limb before it has written it,
+so the workspace needs no initial contents, and its contents after the job
+are undefined.
+
+The two ModDowns both read the source. The job runs the ModDown whose
+destination equals the source last, and writes each of its destination limbs
+only after it has read the source limb of the same index, so ADDR2 or ADDR3
+may equal ADDR0. ADDR2 and ADDR3 must not overlap each other. No destination
+may overlap the key, the table or the workspace, and a partial overlap with
+the source gives undefined destination contents. The workspace must not
+overlap the source, the key or the table.
+
+The table at ADDR1 has T = ceil(64·R/N) limbs with R = ceil(l/α)·(1 + l + K) +
+4 + l records. Values not listed are ignored.
+
+.. list-table:: KEYSWITCH constant table, b = j(1 + l + K) for digit j and d = ceil(l/α)·(1 + l + K)
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Record, value
+     - Content
+   * - b, value t - jα
+     - D̂_t^-1 mod q_t for limb t of digit j
+   * - b + 1 + m, value t - jα
+     - D̂_t mod the modulus of extended limb m, for every m outside digit j
+   * - d, value k
+     - (P/p_k)^-1 mod p_k
+   * - d + 1, value i
+     - P^-1 mod q_i
+   * - d + 2
+     - zero
+   * - d + 3, value i
+     - q_i - 1
+   * - d + 4 + i, value k
+     - (q_i - (P/p_k) mod q_i) mod q_i, the negated factor
+
+The job fits the scratchpad at every shape. When the limbs of a digit or the
+K special limbs do not fit, it converts them in slices of consecutive limbs
+and adds the partial conversions, which gives the same result, and it never
+writes a converted or inverse-transformed limb to memory.
+
+KEYSWITCH fails FIELD when LIMBS is 0 or above Q, when ALPHA is 0 or above K,
+when ceil(Q/ALPHA) is above 4, or when FLAGS or GALOIS is not zero, and ALIGN
+for any of ADDR0 to ADDR5. It never fails CAPACITY.
 
 Parameter constants
 ~~~~~~~~~~~~~~~~~~~

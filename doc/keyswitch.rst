@@ -18,16 +18,13 @@ pass over a limb takes 2048 cycles.
 Arithmetic
 ----------
 
-Digit j covers source limbs jα to min((j+1)α, l) - 1. ModUp takes the digit's
-limbs to the coefficient domain, scales each by q̂_i^-1 and converts them to
-every ciphertext limb below l outside the digit and to the K special limbs,
-with Q' the product of the digit's own moduli. The digit's own limbs enter the
-inner product unchanged. Each of the l + K extended limbs is multiplied with
-both key polynomials of the digit and added into the two accumulators, whose
-key limbs are addressed by the slot's Q. ModDown takes the K special limbs of
-an accumulator to the coefficient domain, scales them by (P/p_k)^-1, converts
-them to the l ciphertext limbs and forms (acc - conv)·P^-1. No rounding term is
-added, and the u·Q' multiple that fast conversion may leave is not corrected.
+The exact arithmetic, the workspace, the overlap rules, the constant table and
+the checks of the job are given in the Interface specification, section
+KEYSWITCH. In short, digit j covers source limbs jα to min((j+1)α, l) - 1,
+ModUp converts the digit's limbs to every ciphertext limb below l outside the
+digit and to the K special limbs, the inner product multiplies each extended
+limb with both key polynomials of the digit, and ModDown forms
+(acc - conv)·P^-1 with no rounding term.
 
 All of this is exact modular arithmetic, so the order of the sums does not
 change a single bit. The schedule below uses that freedom in two places. The
@@ -38,8 +35,7 @@ factors, so it produces -conv and adds the accumulator to it.
 Phases
 ------
 
-A job runs dnum digit phases and then two ModDown phases, first for
-accumulator 0 (ADDR2) and then for accumulator 1 (ADDR3). Each phase has an
+A job runs dnum digit phases and then two ModDown phases. Each phase has an
 input stage and a conversion stage.
 
 In the input stage of digit j, the digit's own limbs are loaded, inverse
@@ -63,27 +59,36 @@ Every output limb is transformed forward and then passes through the ALU.
      - converted limb (scratchpad), key limb (stream), accumulator limb
        (stream, MAC only)
      - accumulator limb (stream)
+   * - ModDown, slice before the last
+     - store or ADD
+     - -conv of the slice (scratchpad), accumulator limb (stream, ADD only)
+     - accumulator limb (stream)
    * - ModDown
      - MAC
      - source limb (stream), key limb of its own digit (stream), -conv
        (scratchpad)
      - w, written over -conv
    * - ModDown
-     - MODSWITCH with c0 = P^-1, c2 = q - 1
-     - accumulator limb (stream), w (scratchpad)
-     - (acc + w)·P^-1, destination limb (stream)
+     - MODSWITCH with c0 = P^-1, c2 = q - 1, or MULC with c0 = P^-1
+     - accumulator limb (stream, MODSWITCH only), w (scratchpad)
+     - (acc + w)·P^-1 or w·P^-1, destination limb (stream)
 
-The first pass of an output in a digit is MUL when no earlier digit has touched
-that accumulator limb, so nothing is read. MODSWITCH computes
-(a - b·c2)·c0, which with these constants is (a + b)·P^-1, so the
-finishing step costs one pass.
+The workspace holds whatever it held before the job, so no pass reads an
+accumulator limb before the job has written it. The first write of a limb,
+by any digit or slice, stores: the digit pass is MUL and the slice pass stores
+-conv. Every later write adds, with MAC or ADD. A ciphertext limb that no
+digit or slice wrote, which happens when ceil(l/α) = 1 and every limb is an
+own limb, is finished with MULC by c0 = value 64(d + 1) + i of the table
+instead of MODSWITCH, and its accumulator limb is not read. MODSWITCH computes
+(a - b·c2)·c0, which with these constants is (a + b)·P^-1, so the finishing
+step costs one pass.
 
 Both ModDown phases read the source, because each adds its own-limb products.
 A ModDown writes destination limb i only after it has read source limb i, so
 its own destination may overlap the source. The other one may not, because the
-second phase still reads the source. agt_ksw therefore runs the ModDown whose
-destination overlaps the source last, and ADDR2 and ADDR3 must not overlap
-each other.
+second phase still reads the source. agt_ksw therefore runs the ModDown of
+ADDR2 first unless ADDR2 equals ADDR0, in which case it runs the ModDown of
+ADDR3 first, and ADDR2 and ADDR3 must not overlap each other.
 
 Overlap rules
 -------------
@@ -92,26 +97,64 @@ The NTT has the most work of any unit, 1,310,720 cycles, so the schedule is
 built to keep it busy. The other units then have some slack in every phase.
 
 1. Inputs are released when the last conversion group of a phase ends. The
-   next phase's limbs load into them at once, and up to four spare buffers let
-   the first of them load earlier.
+   next phase's limbs load into them at once, and up to four spare input
+   buffers let some of them load earlier. TASK_BCONV takes input i from
+   ``src_row + i·R``, so a phase's inputs must lie in consecutive buffers in
+   digit order. The window of a phase therefore alternates between the two
+   ends of the input area. On even phases it starts at the low end and the
+   spares are at the high end, where the last inputs of the next window lie,
+   so those load early. On odd phases it ends at the high end, and the first
+   inputs of the next window load early into the spares at the low end.
+   Slices count as windows of their own.
 2. The transforms of a phase's last conversion group wait for the next phase's
    inverse transforms. They run while agt_bconv converts the next phase's first
    group, which would otherwise leave the NTT idle for 16,384 cycles.
-3. Conversion outputs live in a ring of ten limb buffers. A buffer is reused
-   as soon as the ALU starts its last pass over it. With n inputs the
-   conversion writes a row every 4n cycles and the ALU reads one every 8, so
-   the new group never overtakes the ALU. A conversion of a single input is
-   faster than the ALU, and its buffer waits for the end of the pass.
-4. Read streams open when the task that produces the ALU's scratchpad operand
-   starts, so the first blocks have landed when the ALU pass begins. The
-   streams of one pass hold at most half of the landing slots, because the two
-   passes of an output are open at the same time.
+3. Conversion outputs live in a ring of ten limb buffers. A buffer is released
+   when the last ALU pass that reads it has completed, not when it starts, so
+   a pass that stalls on a late stream never has its rows overwritten. With
+   n inputs and m outputs in a group the conversion writes a row every
+   4·max(n, m) cycles and the ALU reads one every 8.
+4. A KEYSWITCH owns all 32 landing slots of every port while its passes run.
+   They are split into fixed caps: 14 per port for each of two open ALU passes
+   and 4 for the limb load stream, 32 in all, as the Memory streaming rule on
+   slot limits requires. A pass's read streams share its cap, and they open
+   when the task that produces the pass's scratchpad operand starts and at
+   most one other pass of the job is open. A pass is open from its streams'
+   opening until it completes, so at most two passes hold slots.
 5. Stream reads of ALU passes go ahead of limb loads on the read ports.
 6. In every digit but the last, outputs whose accumulator limb must be read
    are spread evenly among those without one. A pass with two streams needs
    288 bytes per cycle against the ports' 256, so these passes are kept apart.
 7. The last digit converts the special limbs first, so ModDown can load them
    as soon as that digit's inputs are released.
+
+Streams
+-------
+
+agt_ksw opens every stream of a pass in agt_strm, reads and writes alike,
+with the job slot, a stream id, the first address, the block count and, for
+a read stream, its cap of landing slots. A job slot has six stream ids, two
+read streams and one write stream for each of the two open passes.
+A TASK_ALU names, for each operand and for the result, either a scratchpad
+row or a stream id. agt_strm sends each read stream's vectors in order with
+the job slot and stream id. agt_alu takes a vector of a stream only for the
+pass at the head of its lanes and stalls the pass, not the unit's intake,
+while a stream is empty. The result vectors go to agt_strm with the pass's
+write stream id.
+
+A stream that closes or fails before its end still delivers its remaining
+vectors, as zero vectors with ``err`` set. This happens on a kill or fault of
+the context, on SLVERR or DECERR of a block and on a job end. agt_alu then
+runs the pass to its end at full rate, drops its results, and reports the
+pass with ``err`` in its completion, as it does for a scratchpad read error.
+A write stream that is closed drops the vectors it is given and takes them at
+full rate. A fault or kill in the middle of a pass therefore ends the pass
+within 2048 cycles at N = 2^16, and the ALU tasks of other job slots behind it
+run as usual.
+
+This needs a stream id and an ``err`` bit in ``agt_stream_t``, and stream
+selectors in ``agt_task_t``. Neither is in the package yet, so agt_ksw cannot
+be built before that change.
 
 Buffers
 -------
@@ -150,17 +193,33 @@ The key limbs, the accumulators, the source limbs of ModDown and the
 destination limbs never enter the scratchpad. They stream between memory and
 the ALU.
 
-Spill
------
+A KEYSWITCH at N = 2^16 holds 7168 of the 7296 rows for its whole run, about
+1.48 M cycles at the target shape. No NTT of another context at N = 2^16
+(1024 rows) can dispatch meanwhile, and since the allocator serves jobs in
+order, every job behind it waits too. Together with the landing slots of rule
+4, which leave no read slot to other job slots while the passes run, other
+contexts make almost no progress during a large KEYSWITCH. The budget below
+does not count this. The Verification document should cover it with a run in
+the style of use case 2 that places one KEYSWITCH at N = 2^16 among NTT jobs
+of other contexts and reports their throughput with and without it. A
+reservation of one input buffer fewer would leave room for a smaller job at
+little cost.
 
-A phase keeps at most F = C - 10 - T inputs resident. When a
-digit's α limbs or the K special limbs exceed F, we split them into
-ceil(inputs/F) slices of nearly equal size and run the conversion stage once
-per slice. The partial conversion of a slice is transformed and multiplied into
-the accumulators like a whole one. In ModDown, a slice before the last adds its
--conv into the accumulator in the workspace, and the last slice runs the
-finishing passes. Because the conversion is linear and exact modulo every
-output modulus, the result is the same bit for bit.
+Slices
+------
+
+A phase keeps at most F = C - 10 - T inputs resident. When a digit's α limbs
+or the K special limbs exceed F, we split them into ceil(inputs/F) slices of
+nearly equal size and run the conversion stage once per slice. A slice of
+inputs s to s + n - 1 converts with TASK_BCONVs whose ``table_idx`` is
+64r + s for record r, and agt_bconv takes factor i of the task from value
+64r + s + i, which stays in the record because s + n ≤ 64. The partial
+conversion of a slice is transformed and multiplied into the accumulators like
+a whole one, by the store-then-add rule of the pass table. In ModDown, a slice
+before the last stores or adds its -conv into the accumulator in the
+workspace, and the last slice runs the finishing passes. Because the
+conversion is linear and exact modulo every output modulus, the result is the
+same bit for bit.
 
 Slicing costs one more forward transform and inner product per output and per
 extra slice, and nothing of the inputs is written back to memory. At N = 2^16
@@ -171,11 +230,8 @@ Constant table
 --------------
 
 agt_ksw takes every constant from the job's table at ADDR1, which it loads
-into one limb buffer before the first phase. Each digit has a record of
-q̂_t^-1 for its scaling and one record of conversion factors per output, and
-ModDown has a record of (P/p_k)^-1, the MODSWITCH records of P^-1 and q - 1
-and one record of negated factors -(P/p_k) mod q_i per output. The
-record layout is the one built by ``constant_table`` in the reference model.
+into its own limb buffers before the first phase. The record layout is
+specified in the Interface specification, section KEYSWITCH.
 
 Memory traffic
 --------------
@@ -188,7 +244,7 @@ Memory traffic
      - Reads
      - Writes
    * - Digit 0
-     - 16 source, 96 key
+     - 1 table, 16 source, 96 key
      - 96 accumulator
    * - Digit 1
      - 16 source, 96 key, 64 accumulator
@@ -200,10 +256,10 @@ Memory traffic
      - 16 special, 48 source, 48 key, 48 accumulator
      - 48 destination
    * - Total
-     - 816
+     - 817
      - 384
 
-A limb takes 1152 cycles at 256 bytes per cycle, so the reads need 940,032
+A limb takes 1152 cycles at 256 bytes per cycle, so the reads need 941,184
 cycles and the writes 442,368.
 
 Budget
@@ -213,15 +269,21 @@ Budget
 and a build, and list-schedules it over the NTT, agt_bconv, the ALU and the
 read and write ports. Each unit starts its ready task of highest priority
 whenever it is free. Tasks carry their latencies (200 cycles for memory), ALU
-passes wait for their streams in 64 chunks per limb, and buffers are taken from
-the pools above. It is executable arithmetic for the schedule, not a
-simulation of the RTL, and ``test_budget_of_target_shape`` checks its unit
-totals and the 70% target. Run it with
+passes wait for their streams in 64 chunks per limb, limb loads run in 16
+chunks, and buffers and landing slots are taken from shared pools with the
+caps of rule 4. The script stops with an error if the slot pool is ever
+over-committed or if the schedule deadlocks, and
+``test_budget_slot_pool_never_deadlocks`` runs it for dnum 1 to 4 on both
+builds. Run it with
 
 .. code-block:: text
 
    python3 dv/model/ksw_budget.py --build full --dnum 3
    python3 dv/model/ksw_budget.py --all
+
+The figures below are a schedule budget, the executable arithmetic of this
+schedule under the stated unit rates. They are not a measurement of the RTL,
+which is not built yet.
 
 .. list-table:: Budget at N = 2^16, l = 48, dnum 3, K = 16, 200-cycle latency (busy cycles per unit)
    :header-rows: 1
@@ -235,57 +297,58 @@ totals and the 70% target. Run it with
      - Read ports
      - Write ports
    * - Digit 0
-     - 349,402
+     - 356,602
      - 262,144
      - 196,608
      - 229,376
-     - 129,024
+     - 130,176
      - 110,592
    * - Digit 1
-     - 271,132
+     - 298,632
      - 262,144
      - 196,608
      - 229,376
      - 202,752
      - 110,592
    * - Digit 2
-     - 288,796
+     - 312,344
      - 262,144
      - 196,608
      - 229,376
      - 239,616
      - 110,592
    * - ModDown 0
-     - 271,018
+     - 288,470
      - 262,144
      - 196,608
      - 229,376
      - 184,320
      - 55,296
    * - ModDown 1
-     - 214,440
+     - 227,232
      - 262,144
      - 196,608
      - 229,376
      - 184,320
      - 55,296
    * - Total
-     - 1,394,788
+     - 1,483,280
      - 1,310,720
      - 983,040
      - 1,146,880
-     - 940,032
+     - 941,184
      - 442,368
 
 The job performs 456.1 M useful products (167.8 M butterfly multiplications,
-251.7 M conversion MACs and 36.7 M ALU products) on 416 lanes, so the
-utilization is 456.1 M / (416 × 1,394,788) = 78.6%, against a target of 70%.
-The NTT alone needs 1,310,720 cycles (83.7%). Of the 84,068 cycles beyond it,
-about 15,000 are the first conversion group of the job, about 12,000 are read
-stalls in digit 2, where every output streams four limbs, and the rest are
-phase changes and the last group's tail. The first phase's "cycles added"
-includes that start-up. The scratchpad ports are 39.6% busy for reads and
-20.9% for writes.
+251.7 M conversion MACs and 36.7 M ALU products) on 416 lanes, so the budget
+shows a utilization of 456.1 M / (416 × 1,483,280) = 73.9%, against a target
+of 70%. The NTT alone needs 1,310,720 cycles (88.4% of the job). Most of the
+172,560 cycles beyond it are ALU passes that wait on their streams, because
+a pass with two streams needs more data in flight than 14 slots per port
+hold at 200 cycles of latency. The rest are the first conversion group of
+the job, the phase changes and the last group's tail. The first phase's
+"cycles added" includes the start-up. The scratchpad ports are 37.3% busy
+for reads and 19.6% for writes.
 
 .. list-table:: Largest shapes of each build, 200-cycle latency, K = α
    :header-rows: 1
@@ -303,64 +366,65 @@ includes that start-up. The scratchpad ports are 39.6% busy for reads and
      - 48
      - 1
      - 3 slices
-     - 2,485,644
-     - 61.1%
+     - 2,587,794
+     - 58.7%
    * - full
      - 2^16
      - 48
      - 2
      - 2 slices
-     - 2,044,186
-     - 57.0%
+     - 2,197,110
+     - 53.0%
    * - full
      - 2^16
      - 48
      - 3
      - resident
-     - 1,394,788
-     - 78.6%
+     - 1,483,280
+     - 73.9%
    * - full
      - 2^16
      - 48
      - 4
      - resident
-     - 1,535,868
-     - 71.6%
+     - 1,626,382
+     - 67.7%
    * - small
      - 2^14
      - 24
      - 1
      - 2 slices
-     - 838,628
-     - 55.5%
+     - 889,384
+     - 52.3%
    * - small
      - 2^14
      - 24
      - 2
      - resident
-     - 570,506
-     - 66.3%
+     - 590,674
+     - 64.0%
    * - small
      - 2^14
      - 24
      - 3
      - resident
-     - 650,980
-     - 57.1%
+     - 679,046
+     - 54.8%
    * - small
      - 2^14
      - 24
      - 4
      - resident
-     - 750,756
-     - 51.4%
+     - 794,982
+     - 48.5%
 
-The small build's ALU has a quarter of the full build's lanes while its
-transforms at N = 2^14 are shorter, so the ALU bounds its digits. Sliced shapes
-count only the products of the unsliced algorithm as useful. The budget is
-sensitive to memory latency through the landing slots. At 400 cycles the same
-script gives 61.3% for the target shape, because a pass with two streams then
-needs more data in flight than its share of the slots.
+Only the target shape is held to 70%. The small build's ALU has a quarter of
+the full build's lanes while its transforms at N = 2^14 are shorter, so the
+ALU bounds its digits. Sliced shapes count only the products of the unsliced
+algorithm as useful. The budget is sensitive to memory latency through the
+landing slots. At 400 cycles the same script gives 54.7% for the target
+shape. With fewer than 32 slots per port, for example if other job slots kept
+some of them, the pass caps shrink and the target shape falls below 70%.
 
 What the RTL must provide
 -------------------------
@@ -369,16 +433,20 @@ The budget holds only if the units behave as the script assumes.
 
 * agt_alu takes any of its operands from a read stream instead of a
   scratchpad row, up to two streams per pass, and can send its result to a
-  write stream. It runs passes back to back without a bubble and stalls, not
-  drops, when a stream is late.
-* agt_strm opens a stream ahead of its ALU pass, serves the streams of ALU
-  passes ahead of limb loads, and gives each stream a cap of landing slots of
-  at least a quarter of the port's slots.
-* agt_bconv converts a group of four outputs from n inputs in n·N/64 cycles in
-  the full build, runs groups back to back, and honours negated factors from
-  the table like any others.
+  write stream. It runs passes back to back without a bubble, stalls, not
+  drops, when a stream is late, and ends a pass whose stream closed or failed
+  as the Streams section says.
+* agt_strm opens a stream when agt_ksw asks, serves the streams of ALU passes
+  ahead of limb loads, gives each open pass a cap of 14 landing slots per port
+  and the load stream 4, and lets a KEYSWITCH hold all 32 slots of every port
+  while its passes run.
+* agt_bconv converts a group of four outputs from n inputs in
+  max(n, 4)·N/64 cycles in the full build, runs groups back to back, takes
+  factor i from value ``table_idx + i``, and honours negated factors from the
+  table like any others.
 * agt_ntt overlaps consecutive limbs and takes the limbs of the next phase
   ahead of the last group's outputs, in the order agt_ksw issues them.
 * agt_ksw issues a task as soon as its inputs are complete, in the priority
-  order of the overlap rules, and never holds a unit for a task that is not
-  ready.
+  order of the overlap rules, never holds a unit for a task that is not
+  ready, and releases a ring buffer only when the last pass that reads it has
+  completed.

@@ -51,8 +51,14 @@ NTT_LATENCY = 128
 BCONV_LATENCY = 64
 ALU_LATENCY = 24
 CHUNKS = 64
+LOAD_CHUNKS = 16
 GROUP_OUTPUTS = 4
 RING_BUFFERS = 10
+# Landing slots per port that a KEYSWITCH owns while its passes run: each of the
+# two open ALU passes and the limb load stream have a fixed cap
+PASS_SLOTS = 14
+LOAD_SLOTS = 4
+OPEN_PASSES = 2
 
 
 @dataclass
@@ -66,7 +72,7 @@ class Task:
     priority: tuple
     deps: list = field(default_factory=list)
     start_deps: list = field(default_factory=list)
-    acquire: tuple = None
+    acquire: list = field(default_factory=list)
     release_on_start: list = field(default_factory=list)
     release_on_end: list = field(default_factory=list)
     lock: int = None
@@ -86,6 +92,8 @@ class Schedule:
     def __init__(self, pools):
         self.tasks = []
         self.pools = dict(pools)
+        self.capacity = dict(pools)
+        self.low = dict(pools)
         self.lock_count = 0
 
     def add(self, name, unit, busy, phase, priority, deps=(), latency=0, **extra):
@@ -152,8 +160,8 @@ class Schedule:
                 _, kind, index = heapq.heappop(events)
                 if kind == 1:
                     task = self.tasks[index]
-                    for pool in task.release_on_end:
-                        self.pools[pool] += 1
+                    for pool, count in map(_counted, task.release_on_end):
+                        self.pools[pool] += count
                     for dependent in task.dependents:
                         resolve(dependent)
 
@@ -171,7 +179,7 @@ class Schedule:
             if lock is not None and task.lock != lock:
                 skipped.append((key, index))
                 continue
-            if task.acquire is not None and self.pools[task.acquire[0]] < task.acquire[1]:
+            if any(self.pools[pool] < count for pool, count in task.acquire):
                 skipped.append((key, index))
                 continue
             chosen = task
@@ -183,10 +191,18 @@ class Schedule:
     def _start(self, task, now):
         task.start = now
         task.end = now + task.busy + task.latency
-        if task.acquire is not None:
-            self.pools[task.acquire[0]] -= task.acquire[1]
-        for pool in task.release_on_start:
-            self.pools[pool] += 1
+        for pool, count in task.acquire:
+            self.pools[pool] -= count
+            self.low[pool] = min(self.low[pool], self.pools[pool])
+            if self.pools[pool] < 0:
+                raise RuntimeError(f"pool {pool} over-committed by {task.name}")
+        for pool, count in map(_counted, task.release_on_start):
+            self.pools[pool] += count
+
+
+def _counted(release):
+    """A release entry is a pool name (one unit) or a (pool, count) pair."""
+    return (release, 1) if isinstance(release, str) else release
 
 
 @dataclass
@@ -228,7 +244,11 @@ class KeySwitchPlan:
         widest = max(shape.alpha, shape.special)
         self.preload = max(0, min(self.resident - widest, 4))
         self.input_buffers = min(self.resident, widest) + self.preload
-        pools = {"input": self.input_buffers, "ring": RING_BUFFERS}
+        self.slot_bytes = build.axi_ports * build.block_bytes
+        pools = {"input": self.input_buffers, "ring": RING_BUFFERS,
+                 "slots": build.read_slots * self.slot_bytes}
+        self.open_passes = []
+        self.windows = 0
         self.late_transforms = []
         self.schedule = Schedule(pools)
         self.last_write = {}
@@ -248,14 +268,31 @@ class KeySwitchPlan:
         size = math.ceil(len(inputs) / count)
         return [inputs[s:s + size] for s in range(0, len(inputs), size)]
 
-    def load(self, name, phase, priority, deps=(), acquire=None, release_on_end=()):
-        """A limb load into the scratchpad. Buffers of a pool are taken in program order."""
+    def load(self, name, phase, priority, deps=(), acquire=None):
+        """A limb load into the scratchpad, in chunks that hold landing slots until they land.
+
+        The load stream has a cap of LOAD_SLOTS per port, and buffers of a pool are
+        taken in program order.
+        """
         self.counts["limb_reads"] += 1
         self.counts["spad_writes"] += self.rows
-        task = self.schedule.add(name, "rd", self.load_cycles, phase, priority, deps,
-                                 latency=self.shape.latency, release_on_end=list(release_on_end))
-        self._acquire(task, acquire, 1)
-        return task
+        chunk_bytes = self.limb_bytes / LOAD_CHUNKS
+        window = max(1, int(LOAD_SLOTS * self.slot_bytes // chunk_bytes))
+        held = ("slots", int(math.ceil(chunk_bytes)))
+        chunks = []
+        for chunk in range(LOAD_CHUNKS):
+            chunk_deps = list(deps) if chunk == 0 else []
+            if chunk >= window:
+                chunk_deps.append(chunks[chunk - window])
+            task = self.schedule.add(f"{name}.{chunk}", "rd", chunk_bytes / self.build.port_bytes,
+                                     phase, priority, chunk_deps, latency=self.shape.latency,
+                                     start_deps=[chunks[-1]] if chunks else [],
+                                     release_on_end=[held])
+            task.acquire.append(held)
+            if chunk == 0:
+                self._acquire(task, acquire, 1)
+            chunks.append(task)
+        return chunks[-1]
 
     def _acquire(self, task, pool, count, chain=None):
         """Buffers of one chain are taken in program order."""
@@ -265,7 +302,7 @@ class KeySwitchPlan:
         previous = self.last_acquire.get(chain)
         if previous is not None:
             task.start_deps.append(previous)
-        task.acquire = (pool, count)
+        task.acquire.append((pool, count))
         self.last_acquire[chain] = task
 
     def transform(self, name, phase, priority, deps):
@@ -294,38 +331,51 @@ class KeySwitchPlan:
 
         lock = schedule.new_lock()
         chunk_bytes = self.limb_bytes / CHUNKS
-        # Two tasks of a limb stream at once, so each gets half of the landing slots
-        share = 2 * max(len(streams_in), 1) * chunk_bytes
-        window = max(1, int(self.build.landing_bytes // share))
+        # A pass holds at most PASS_SLOTS per port for all its read streams
+        held = ("slots", int(math.ceil(len(streams_in) * chunk_bytes)))
+        window = max(1, int(PASS_SLOTS * self.slot_bytes // held[1])) if streams_in else 0
         stream_deps = [d for _, d in streams_in if d is not None]
         self.counts["limb_reads"] += len(streams_in)
+        # The pass OPEN_PASSES before this one must have completed
+        closing = self.open_passes[-OPEN_PASSES] if len(self.open_passes) >= OPEN_PASSES else None
         reads = []
         chunks = []
         for chunk in range(CHUNKS):
             read = None
             if streams_in:
-                # A stream opens when the producer of the task's scratchpad operand starts
+                # Streams open when the producer of the scratchpad operand starts and at
+                # most one other pass is open, so at most two passes hold slots
                 start_deps = [reads[-1]] if reads else []
                 if chunk >= window:
                     start_deps.append(chunks[chunk - window])
-                elif deps:
-                    start_deps.append(deps[0])
+                else:
+                    start_deps.extend(deps[:1])
                 # Streams feed a running ALU task, so they go ahead of limb loads
+                read_deps = []
+                if chunk == 0:
+                    read_deps = stream_deps + ([closing] if closing is not None else [])
                 read = schedule.add(f"{name}.rd{chunk}", "rd",
                                     len(streams_in) * chunk_bytes / self.build.port_bytes,
-                                    phase, (-1,) + tuple(priority),
-                                    stream_deps if chunk == 0 else [],
+                                    phase, (-1,) + tuple(priority), read_deps,
                                     latency=self.shape.latency, start_deps=start_deps)
+                read.acquire.append(held)
                 reads.append(read)
             # Chunks of one task hold the ALU in order, so the previous chunk only has to start
-            work_deps = [read] + (list(deps) if chunk == 0 else [])
+            work_deps = [read] if read is not None else []
+            work_deps += list(deps) if chunk == 0 else []
+            starting = list(release_on_start) if chunk == 0 else []
+            if read is not None:
+                # A chunk frees its landing slots as the ALU takes it
+                starting.append(held)
             work = schedule.add(f"{name}.alu{chunk}", "alu", busy / CHUNKS, phase, priority,
                                 work_deps, latency=ALU_LATENCY, lock=lock,
                                 start_deps=[chunks[-1]] if chunks else [],
                                 lock_last=chunk == CHUNKS - 1,
-                                release_on_start=list(release_on_start) if chunk == 0 else [],
+                                release_on_start=starting,
                                 release_on_end=list(release_on_end) if chunk == CHUNKS - 1 else [])
             chunks.append(work)
+        if streams_in or stream_out is not None:
+            self.open_passes.append(chunks[-1])
 
         if stream_out is None:
             return chunks[-1]
@@ -359,6 +409,11 @@ class KeySwitchPlan:
         special = [f"p{k}" for k in range(shape.special)]
         digit_of = {i: j for j, own in enumerate(digits) for i in own}
         phases = len(digits) + 2
+        # The constant table loads into its own buffers before the first phase
+        self.table_load = None
+        for limb in range(self.table_limbs):
+            self.table_load = self.load(f"P0 table {limb}", 0, (-1, limb),
+                                        [self.table_load] if self.table_load else [])
 
         for j, own in enumerate(digits):
             self.phase_names.append(f"digit {j}")
@@ -379,16 +434,25 @@ class KeySwitchPlan:
         return self.schedule
 
     def own_stage(self, phase, inputs, load_deps):
-        """Loads, inverse transforms and scaling of the inputs of one slice."""
+        """Loads, inverse transforms and scaling of the inputs of one slice.
+
+        The input window alternates between the two ends of the input area, so the
+        spare buffers freed early hold the last inputs of every second window and
+        the first ones of the others. Those load first.
+        """
         scaled = []
-        for order, limb in enumerate(inputs):
+        window = self.windows
+        self.windows += 1
+        ordered = list(reversed(inputs)) if window % 2 else list(inputs)
+        for order, limb in enumerate(ordered):
             priority = (2 * phase, order)
-            loaded = self.load(f"P{phase} load {limb}", phase, priority, [load_deps(limb)],
-                               acquire="input")
+            deps = [load_deps(limb)]
+            loaded = self.load(f"P{phase} load {limb}", phase, priority, deps, acquire="input")
             inverse = self.transform(f"P{phase} intt {limb}", phase, priority, [loaded])
             self.last_inverse = inverse
-            scaled.append(self.alu(f"P{phase} scale {limb}", phase, priority, [inverse],
-                                   spad_in=1, spad_out=1))
+            # The scaling constants come from the table
+            scaled.append(self.alu(f"P{phase} scale {limb}", phase, priority,
+                                   [inverse, self.table_load], spad_in=1, spad_out=1))
 
         # The previous phase's last group yields the NTT to these inverse transforms
         for late in self.late_transforms:
@@ -435,7 +499,7 @@ class KeySwitchPlan:
             self.alu(f"P{phase} ip acc{component} {limb}", phase, priority, [forward],
                      spad_in=1, spad_out=0,
                      streams_in=[(f"key{component}", None)] + self._acc_stream(acc),
-                     stream_out=acc, release_on_start=release if component == 1 else [])
+                     stream_out=acc, release_on_end=release if component == 1 else [])
 
     def mod_down(self, phase, phases, component, special, ciphertext):
         pieces = self.slices(special)
@@ -454,7 +518,7 @@ class KeySwitchPlan:
                     # A slice before the last adds its -conv into the accumulator
                     self.alu(f"P{phase} partial {limb}", phase, priority, [forward],
                              spad_in=1, spad_out=0, streams_in=self._acc_stream(acc),
-                             stream_out=acc, release_on_start=release)
+                             stream_out=acc, release_on_end=release)
                     return
                 # The conversion factors are negated, so the limb holds -conv. The own-limb
                 # product adds into it in place, and the finishing pass adds the accumulator.
@@ -464,7 +528,7 @@ class KeySwitchPlan:
                                  streams_in=[("source", None), (f"key{component}", None)])
                 self.alu(f"P{phase} finish {limb}", phase, priority, [ready], spad_in=1,
                          spad_out=0, streams_in=acc_in, stream_out=(f"out{component}", limb),
-                         release_on_start=release)
+                         release_on_end=release)
 
             self._expand(phase, phases, inputs, ciphertext, scaled, last_slice, finish)
 
@@ -547,6 +611,10 @@ def report(build, shape, result, out=sys.stdout):
           f"on {build.lanes} lanes", file=out)
     print(f"  memory: {counts['limb_reads']} limb reads, {counts['limb_writes']} limb writes",
           file=out)
+    slots = plan.schedule
+    print(f"  landing slots: {OPEN_PASSES} open passes of {PASS_SLOTS} and loads of {LOAD_SLOTS} "
+          f"per port, of {build.read_slots}, lowest free "
+          f"{slots.low['slots'] // plan.slot_bytes} per port", file=out)
     print(f"  scratchpad ports: read {100 * counts['spad_reads'] / total:.1f}%, "
           f"write {100 * counts['spad_writes'] / total:.1f}%", file=out)
     print(f"KSW_UTILIZATION build={build.name} N=2^{shape.log_n} l={shape.limbs} "

@@ -160,12 +160,19 @@ def test_key_addressed_by_l_fails():
     assert largest > 1000 * bound
 
 
-def scheduled_keyswitch(params, source, alpha, key, table, slice_limbs=None):
+def scheduled_keyswitch(params, source, alpha, key, table, slice_limbs=None, workspace=None,
+                        record_start_factors=False):
     """The task order of agt_ksw, with every constant taken from the table.
 
     Own-limb products are added during ModDown, ModDown converts with negated
-    factors, and the finishing pass is MODSWITCH, (a - b*c2)*c0. With
-    slice_limbs, conversions run in input slices of that size, as in a spill.
+    factors, and the finishing pass is MODSWITCH, (a - b*c2)*c0, or MULC by P^-1
+    where no digit wrote the accumulator limb. With slice_limbs, conversions run
+    in input slices of that size. A TASK_BCONV of a slice names value
+    64r + s of record r, with s the slice's first input, and takes factor i
+    from value 64r + s + i. workspace gives the accumulators' initial contents
+    (random for a dirty ADDR5), and the first write of a limb stores instead of
+    adding, so those contents never reach a result. record_start_factors takes
+    the factors from the record's start instead, the rule before the fix.
     """
     limbs, size = source.shape
     q_limbs, p_limbs = params.q_limbs, params.p_limbs
@@ -175,6 +182,7 @@ def scheduled_keyswitch(params, source, alpha, key, table, slice_limbs=None):
     records = table_records(limbs, alpha, p_limbs)
 
     def value(record, index):
+        assert 0 <= index < 64
         return int(table[64 * record + index])
 
     def transform(rows, positions, inverse=False):
@@ -184,12 +192,14 @@ def scheduled_keyswitch(params, source, alpha, key, table, slice_limbs=None):
         return ntt(rows, moduli, [consts[m]["psi"] for m in positions])
 
     def convert(scaled, record_of, outputs, inputs):
+        """TASK_BCONVs over the inputs of one slice, consecutive from input inputs[0]."""
+        offset = 0 if record_start_factors else inputs[0]
         rows = []
         for m in outputs:
             q = np.uint64(modulus[m])
             total = np.zeros(size, dtype=np.uint64)
-            for t in inputs:
-                total = (total + mul_mod(scaled[t], value(record_of(m), t), q)) % q
+            for i, t in enumerate(inputs):
+                total = (total + mul_mod(scaled[t], value(record_of(m), offset + i), q)) % q
             rows.append(total)
         return transform(np.stack(rows), outputs)
 
@@ -197,9 +207,19 @@ def scheduled_keyswitch(params, source, alpha, key, table, slice_limbs=None):
         step = slice_limbs or count
         return [range(start, min(start + step, count)) for start in range(0, count, step)]
 
-    zero = np.zeros(size, dtype=np.uint64)
+    # ADDR5: accumulator c, limb m, with whatever it held before the job
+    if workspace is None:
+        workspace = np.zeros((2, limbs + p_limbs, size), dtype=np.uint64)
+    accumulators = [[row.copy() for row in workspace[c]] for c in range(2)]
+    written = [set(), set()]
 
-    accumulators = [dict(), dict()]
+    def store_or_add(component, m, row):
+        """MUL or store on the first write of a limb, MAC or add after it."""
+        q = np.uint64(modulus[m])
+        acc = accumulators[component]
+        acc[m] = (row + acc[m]) % q if m in written[component] else row
+        written[component].add(m)
+
     digits = digit_limbs(limbs, alpha)
     for base, own in zip(records["digit"], digits):
         coefs = transform(source[list(own)], list(own), inverse=True)
@@ -212,8 +232,7 @@ def scheduled_keyswitch(params, source, alpha, key, table, slice_limbs=None):
                 q = np.uint64(modulus[m])
                 for component in range(2):
                     product = mul_mod(row, key[digits.index(own), component][slot_limbs[m]], q)
-                    previous = accumulators[component].get(m, zero)
-                    accumulators[component][m] = (product + previous) % q
+                    store_or_add(component, m, product)
 
     down = records["down"]
     special = list(range(limbs, limbs + p_limbs))
@@ -221,39 +240,52 @@ def scheduled_keyswitch(params, source, alpha, key, table, slice_limbs=None):
     results = []
     for component in range(2):
         acc = accumulators[component]
+        assert all(m in written[component] for m in special)
         coefs = transform(np.stack([acc[m] for m in special]), special, inverse=True)
         scaled = [mul_mod(row, value(down, k), modulus[m]) for k, (m, row) in
                   enumerate(zip(special, coefs))]
         pieces = slices(p_limbs)
         for inputs in pieces[:-1]:
+            # A slice before the last stores or adds its -conv into the accumulator
             partial = convert(scaled, lambda i: down + 4 + i, list(range(limbs)), inputs)
             for i in range(limbs):
-                q = np.uint64(modulus[i])
-                acc[i] = (acc.get(i, zero) + partial[i]) % q
+                store_or_add(component, i, partial[i])
         negated = convert(scaled, lambda i: down + 4 + i, list(range(limbs)), pieces[-1])
         out = np.empty((limbs, size), dtype=np.uint64)
         for i in range(limbs):
             q = np.uint64(modulus[i])
             own_key = key[digit_of[i], component][i]
             w = (mul_mod(source[i], own_key, q) + negated[i]) % q
-            c0, c2 = value(down + 1, i), value(down + 3, i)
-            shifted = mul_mod(w, c2, q)
-            out[i] = mul_mod((acc.get(i, zero) + q - shifted) % q, c0, q)
+            c0 = value(down + 1, i)
+            if i in written[component]:
+                # MODSWITCH, (acc - w*c2)*c0 with c2 = q - 1
+                shifted = mul_mod(w, value(down + 3, i), q)
+                out[i] = mul_mod((acc[i] + q - shifted) % q, c0, q)
+            else:
+                # MULC, w*c0, and the accumulator limb is not read
+                out[i] = mul_mod(w, c0, q)
         results.append(out)
     return results
 
 
-@pytest.mark.parametrize("q_limbs, p_limbs, limbs, alpha, slice_limbs", [
+SCHEDULE_SHAPES = [
+    # q_limbs, p_limbs, limbs, alpha, slice_limbs
     pytest.param(8, 4, 7, 4, None, id="dnum2_short"),
     pytest.param(9, 3, 9, 3, None, id="dnum3"),
     pytest.param(6, 6, 6, 6, None, id="dnum1"),
+    pytest.param(8, 8, 8, 8, None, id="dnum1_use_case_1"),
+    pytest.param(12, 4, 4, 4, None, id="dnum3_one_digit_left"),
+    pytest.param(12, 4, 3, 4, None, id="dnum3_short_one_digit"),
     pytest.param(6, 6, 6, 6, 4, id="dnum1_sliced"),
+    pytest.param(6, 6, 6, 6, 2, id="dnum1_three_slices"),
     pytest.param(8, 5, 8, 4, 3, id="dnum2_sliced"),
-])
-def test_schedule_arithmetic_matches_model(q_limbs, p_limbs, limbs, alpha, slice_limbs):
-    """agt_ksw's reordered arithmetic gives the model's result bit for bit."""
+    pytest.param(12, 4, 3, 4, 2, id="dnum3_one_digit_sliced"),
+]
+
+
+def schedule_case(q_limbs, p_limbs, limbs, alpha, seed):
     params = make_params(FULL, 12, q_limbs, p_limbs)
-    rng = np.random.default_rng(limbs)
+    rng = np.random.default_rng(seed)
     size = 1 << params.log_n
     moduli = np.array([params.consts[m]["q"] for m in range(q_limbs + p_limbs)],
                       dtype=np.uint64)[:, None]
@@ -261,13 +293,36 @@ def test_schedule_arithmetic_matches_model(q_limbs, p_limbs, limbs, alpha, slice
                        dtype=np.uint64) % moduli
     source = random_limbs(rng, params, limbs)
     source[:, 0] = moduli[:limbs, 0] - 1
+    dirty = rng.integers(0, 1 << 36, (2, limbs + p_limbs, size), dtype=np.uint64)
+    return params, key, source, dirty
 
+
+@pytest.mark.parametrize("dirty_workspace", [False, True], ids=["clean", "dirty"])
+@pytest.mark.parametrize("q_limbs, p_limbs, limbs, alpha, slice_limbs", SCHEDULE_SHAPES)
+def test_schedule_arithmetic_matches_model(q_limbs, p_limbs, limbs, alpha, slice_limbs,
+                                           dirty_workspace):
+    """agt_ksw's reordered arithmetic gives the model's result bit for bit.
+
+    With a dirty workspace ADDR5 starts with random 36-bit words, which the job
+    must never read before it has written them.
+    """
+    params, key, source, dirty = schedule_case(q_limbs, p_limbs, limbs, alpha, limbs)
     expected = keyswitch(params, source, alpha, key)
     table = constant_table(params, limbs, alpha)
-    assert len(table) % size == 0
-    seen = scheduled_keyswitch(params, source, alpha, key, table, slice_limbs)
+    assert len(table) % (1 << params.log_n) == 0
+    seen = scheduled_keyswitch(params, source, alpha, key, table, slice_limbs,
+                               workspace=dirty if dirty_workspace else None)
     for component in range(2):
         assert np.array_equal(seen[component], expected[component])
+
+
+def test_sliced_factors_from_record_start_fail():
+    """A slice that takes its factors from the record's start gives a wrong result."""
+    params, key, source, _ = schedule_case(6, 6, 6, 6, 1)
+    expected = keyswitch(params, source, 6, key)
+    table = constant_table(params, 6, 6)
+    seen = scheduled_keyswitch(params, source, 6, key, table, 3, record_start_factors=True)
+    assert not np.array_equal(seen[0], expected[0])
 
 
 def test_fast_convert_definition():
@@ -327,7 +382,31 @@ def test_budget_of_target_shape():
     assert busy["ntt"] == 320 * 4096
     assert busy["bconv"] == 5 * 12 * 16 * 1024
     assert busy["alu"] == (3 * (96 + 16) + 2 * (16 + 96)) * 2048
-    assert result["plan"].counts["limb_reads"] == 816
+    # 816 limbs of data and the one-limb constant table
+    assert result["plan"].counts["limb_reads"] == 817
     assert sum(result["products"].values()) == 456_130_560
     print(f"KSW_BUDGET_UTILIZATION {100 * result['utilization']:.1f}%")
     assert result["utilization"] >= 0.70
+
+
+@pytest.mark.parametrize("build_name", ["full", "small"])
+@pytest.mark.parametrize("dnum", [1, 2, 3, 4])
+def test_budget_slot_pool_never_deadlocks(build_name, dnum):
+    """Every largest shape schedules to the end within the job's 32 landing slots per port.
+
+    The pool is shared by the limb loads and the read streams of the ALU passes,
+    with at most two passes open. Schedule.run raises on a deadlock and on an
+    over-committed pool.
+    """
+    import ksw_budget
+
+    build = ksw_budget.BUILDS[build_name]
+    alpha = -(-build.q_limbs // dnum)
+    shape = ksw_budget.Shape(build.log_n_max, build.q_limbs, alpha, alpha, 200)
+    result = ksw_budget.evaluate(build, shape)
+    schedule = result["plan"].schedule
+    assert schedule.low["slots"] >= 0
+    assert schedule.pools == schedule.capacity
+    caps = 2 * ksw_budget.PASS_SLOTS + ksw_budget.LOAD_SLOTS
+    assert caps <= build.read_slots
+    assert all(t.start is not None for t in schedule.tasks)

@@ -40,12 +40,14 @@ module agt_bconv
   localparam int unsigned IN_CNT_W = $clog2(INPUT_ROWS + 1);
   localparam int unsigned ROW_SLOT_W = $clog2(WRITE_ROWS);
   localparam int unsigned RECORD_SHIFT = $clog2(TABLE_RECORD);
+  localparam int unsigned OFFSET_W = $clog2(TABLE_RECORD);
 
   typedef struct packed {
     logic factors;
     logic bank;
     logic [OUT_W-1:0] out;
     logic [RECORD_W-1:0] record;
+    logic [OFFSET_W-1:0] offset;
   } rd_tag_t;
 
   typedef struct packed {
@@ -84,6 +86,7 @@ module agt_bconv
   agt_row_t [BANKS_G-1:0][OUTS-1:0] table_addr_q;
   agt_rot_t [BANKS_G-1:0][OUTS-1:0] table_rot_q;
   logic [BANKS_G-1:0][OUTS-1:0][RECORD_W-1:0] table_record_q;
+  logic [BANKS_G-1:0][OUTS-1:0][OFFSET_W-1:0] table_offset_q;
   agt_coef_t [OUTS-1:0][INPUTS_MAX-1:0] factor_q[BANKS_G];
   agt_bconv_red_const_t [BANKS_G-1:0][OUTS-1:0] red_q;
   logic fill;
@@ -113,6 +116,7 @@ module agt_bconv
         table_addr_q[fill_ptr_q][j] <= group_in.table_row + fill_table_row[j];
         table_rot_q[fill_ptr_q][j] <= agt_row_skew(fill_table_row[j] & (fill_rows - 1'b1));
         table_record_q[fill_ptr_q][j] <= RECORD_W'(group_in.out[j].table_idx >> RECORD_SHIFT);
+        table_offset_q[fill_ptr_q][j] <= OFFSET_W'(group_in.out[j].table_idx);
       end
     end
   end
@@ -262,13 +266,14 @@ module agt_bconv
             factors: 1'b1,
             bank: table_ptr_q,
             out: table_out_q,
-            record: table_record_q[table_ptr_q][table_out_q]
+            record: table_record_q[table_ptr_q][table_out_q],
+            offset: table_offset_q[table_ptr_q][table_out_q]
         };
       end else begin
         req_q.job  <= group_q[input_ptr_q].job;
         req_q.addr <= {BANKS{group_q[input_ptr_q].src_row + input_offset_q}};
         req_q.rot  <= agt_row_skew(input_row_q);
-        req_tag_q  <= '{factors: 1'b0, bank: input_ptr_q, out: '0, record: '0};
+        req_tag_q  <= '{factors: 1'b0, bank: input_ptr_q, out: '0, record: '0, offset: '0};
       end
     end
   end
@@ -299,8 +304,10 @@ module agt_bconv
   assign table_rsp = rd_rsp_valid_i && rsp_tag.factors;
   assign input_rsp = rd_rsp_valid_i && !rsp_tag.factors;
 
-  // Factors of one output from its table record
+  // Factors of one output, from value table_idx of its record onwards
   agt_coef_t [ROW_COEFS-1:0] rsp_lanes;
+  agt_coef_t [TABLE_RECORD-1:0] record_lanes;
+  agt_coef_t [TABLE_RECORD-1:0] rotated_lanes;
 
   assign rsp_lanes = rd_rsp_i.data;
 
@@ -309,15 +316,33 @@ module agt_bconv
 
   assign unused_rsp_err = rd_rsp_i.err;
 
-  always_ff @(posedge clk_i) begin
-    if (table_rsp) begin
-      for (int unsigned i = 0; i < INPUTS_MAX; i++) begin
-        for (int unsigned r = 0; r < RECORDS_PER_ROW; r++) begin
-          if (RECORDS_PER_ROW == 1 || 32'(rsp_tag.record) == r) begin
-            factor_q[rsp_tag.bank][rsp_tag.out][i] <= rsp_lanes[r*TABLE_RECORD+i];
-          end
+  always_comb begin
+    record_lanes = rsp_lanes[TABLE_RECORD-1:0];
+    for (int unsigned r = 1; r < RECORDS_PER_ROW; r++) begin
+      if (32'(rsp_tag.record) == r) begin
+        record_lanes = rsp_lanes[r*TABLE_RECORD+:TABLE_RECORD];
+      end
+    end
+  end
+
+  // Rotation by the offset, one stage per offset bit
+  agt_coef_t [TABLE_RECORD-1:0] rotate_prev;
+
+  always_comb begin
+    rotated_lanes = record_lanes;
+    for (int unsigned b = 0; b < OFFSET_W; b++) begin
+      rotate_prev = rotated_lanes;
+      if (rsp_tag.offset[b]) begin
+        for (int unsigned k = 0; k < TABLE_RECORD; k++) begin
+          rotated_lanes[k] = rotate_prev[(k+(1<<b))&(TABLE_RECORD-1)];
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (table_rsp) begin
+      factor_q[rsp_tag.bank][rsp_tag.out] <= rotated_lanes[INPUTS_MAX-1:0];
     end
   end
 
@@ -629,12 +654,9 @@ module agt_bconv
   always_comb begin
     factors_reduced = 1'b1;
     for (int unsigned i = 0; i < INPUTS_MAX; i++) begin
-      for (int unsigned r = 0; r < RECORDS_PER_ROW; r++) begin
-        if ((RECORDS_PER_ROW == 1 || 32'(rsp_tag.record) == r)
-            && INPUT_W'(i) < group_q[rsp_tag.bank].inputs) begin
-          factors_reduced = factors_reduced && rsp_lanes[r*TABLE_RECORD+i]
-              < group_q[rsp_tag.bank].out[rsp_tag.out].modulus;
-        end
+      if (INPUT_W'(i) < group_q[rsp_tag.bank].inputs) begin
+        factors_reduced = factors_reduced && rotated_lanes[i]
+            < group_q[rsp_tag.bank].out[rsp_tag.out].modulus;
       end
     end
   end

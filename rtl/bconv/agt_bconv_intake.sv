@@ -136,10 +136,10 @@ module agt_bconv_intake
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    take |-> picked.count >= 8'd1 && picked.count <= 8'(INPUTS_MAX))
   else $error("agt_bconv_intake input count out of range");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> picked.table_idx[$clog2(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> 9'(picked.table_idx[$clog2(
       TABLE_RECORD
-  )-1:0] == '0)
-  else $error("agt_bconv_intake table index not on a record");
+  )-1:0]) + 9'(picked.count) <= 9'(TABLE_RECORD))
+  else $error("agt_bconv_intake factors cross the end of a record");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    take |-> picked.log_n >= LOGN_W'(AGT_CFG.log_n_min)
                    && picked.log_n <= LOGN_W'(AGT_CFG.log_n_max))

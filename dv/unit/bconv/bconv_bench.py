@@ -38,6 +38,7 @@ TESTS = [
     "backpressure_and_contention",
     "crt_definition",
     "reset_in_traffic",
+    "record_offsets",
     "rate",
 ]
 

@@ -47,10 +47,12 @@ def unpack(value):
 
 
 class Output:
-    def __init__(self, p, factors, record):
+    def __init__(self, p, factors, record, offset=0, filler=None):
         self.p = p
         self.factors = factors
         self.record = record
+        self.offset = offset
+        self.filler = filler
         self.dst = None
         self.tag = None
         self.expected = None
@@ -78,8 +80,10 @@ class Group:
     def table_values(self):
         values = [0] * self.n
         for out in self.outputs:
+            if out.filler is not None:
+                values[RECORD * out.record:RECORD * (out.record + 1)] = out.filler
             for i, f in enumerate(out.factors):
-                values[RECORD * out.record + i] = f
+                values[RECORD * out.record + out.offset + i] = f
         return values
 
     def compute(self):
@@ -281,7 +285,7 @@ class Bench:
             f["src"][seq] = group.src
             f["dst"][seq] = out.dst
             f["table_row"][seq] = group.table
-            f["table_idx"][seq] = RECORD * out.record
+            f["table_idx"][seq] = RECORD * out.record + out.offset
             self.valid[seq] = 1
             self._apply()
             cycle = await self._handshake(dut.task_ready_o, seq)
@@ -571,6 +575,29 @@ async def reset_in_traffic(dut):
     await driver
     assert not bench.dones, "completion of a task from before the reset"
     await bench.check(after)
+
+
+@cocotb.test()
+async def record_offsets(dut):
+    """Factors from value o of a record, o + l up to 64, the rest of the record random."""
+    rng = random.Random(8)
+    bench = Bench(dut, rng)
+    await bench.start(400000)
+    groups = []
+    # Slices of a key switch (16 and 12 inputs), single inputs at the record's end
+    for count, offsets in [(16, [16, 32, 48, 0]), (12, [12, 24, 36, 52]), (1, [63, 1, 62]),
+                           (47, [17, 5]), (3, [61, 40, 7, 33])]:
+        moduli = width_primes(rng, [rng.randrange(18, 37) for _ in range(count)])
+        primes = width_primes(rng, [rng.randrange(18, 37) for _ in range(len(offsets))])
+        records = rng.sample(range(1, 64), len(offsets))
+        outs = []
+        for p, record, offset in zip(primes, records, offsets):
+            factors = [rng.randrange(p) for _ in range(count)]
+            filler = [rng.randrange(1, p) for _ in range(RECORD)]
+            outs.append(Output(p, factors, record, offset, filler))
+        groups.append(Group(rng, 12, moduli, outs))
+    for run in batches(groups):
+        await bench.run({0: run}, gap=0.2, traffic=True)
 
 
 @cocotb.test()
