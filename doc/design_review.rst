@@ -67,28 +67,31 @@ known issues.
        capacity check and then hangs.
      - high
      - ModDown runs after the last digit, one accumulator polynomial at a
-       time, in (max(α, K) + 8)·N/W rows. Shapes that still do not fit spill
-       to the workspace (S5).
+       time. The Key switching document gives the buffer plan per phase,
+       7168 rows at this shape, and shapes that do not fit run their
+       conversions in input slices (S5).
      - KEYSWITCH at N = 2^16, 48 limbs, dnum 3 against the model: not yet run
        (agt_ksw not built).
    * - R5
      - The digit loop ran the inner product only over the other extended
        limbs, so a digit's own limbs never reached the accumulators.
      - high
-     - Each own limb runs its inner product in the evaluation domain before
-       its inverse transform in place.
-     - KEYSWITCH exact against the model at dnum 1, 2, 3 and 4: not yet run
-       (agt_ksw not built).
+     - Each own limb enters the inner product unchanged. The Key switching
+       document moves these products into ModDown, where the source and key
+       limbs stream into the ALU.
+     - Model test test_switch_decrypts_within_bound at dnum 1 to 4 (the
+       result decrypts under the target key within the noise bound). RTL
+       KEYSWITCH against the model: not yet run (agt_ksw not built).
    * - R6
      - The 84% utilization bound assumed the NTT never waits. Later digits
        read four limbs per extended limb, ModDown cannot overlap, and the
        group buffers idled the NTT, about 73% in all.
      - high (target)
-     - ModDown after the last digit with its traffic counted. agt_bconv
-       refills a group buffer row by row behind the ALU. See S6 for the
-       recomputed figure.
-     - Utilization measured at N = 2^16, 48 limbs, dnum 3, 200-cycle latency
-       from counts at the unit boundaries: not yet run (agt_ksw not built).
+     - ModDown after the last digit with its traffic counted (817 limb reads
+       and 384 writes). See S6 for the recomputed figure.
+     - ``make ksw-budget`` (schedule budget, 73.9%, test_budget_of_target_shape).
+       Utilization measured on the RTL at the unit boundaries: not yet run
+       (agt_ksw not built).
    * - R7
      - Contexts A and B share slot 5. A commit of slot 5 for A holds B's
        dispatches for the whole of A's 1.4 M-cycle key switch.
@@ -135,8 +138,10 @@ known issues.
      - The descriptor's alpha field gives the key's digit size. The job runs
        ceil(l/α) digits, the last one possibly short, and addresses key limbs
        by the slot's full limb count.
-     - KEYSWITCH with l below the slot's Q limbs (Q = 48, α = 16, l = 40)
-       against the model: not yet run (agt_ksw not built).
+     - Model tests test_switch_decrypts_within_bound with l below Q (Q = 12,
+       α = 4, l = 10, and two other shapes) and test_key_addressed_by_l_fails
+       (a key laid out by l does not decrypt). RTL KEYSWITCH with l < Q: not
+       yet run (agt_ksw not built).
    * - S2
      - A read of a block issued while a write to it waits for its B response
        can return the old data, because AXI does not order the two.
@@ -161,9 +166,10 @@ known issues.
      - KEYSWITCH accumulators had no memory of their own, and writing the
        destinations early could overwrite source limbs still to be read.
      - high
-     - The descriptor's sixth address is a workspace whose first 2(l + K)
-       limbs hold the accumulators. Destinations are written only in ModDown,
-       after every source limb has been read.
+     - The descriptor's sixth address is a workspace of 2(l + K) limbs that
+       holds the accumulators. Destinations are written only in ModDown, the
+       ModDown whose destination overlaps the source runs last, and ADDR2 and
+       ADDR3 must not overlap each other.
      - KEYSWITCH in place (destination equal to source) against the model:
        not yet run (agt_ksw not built).
    * - S5
@@ -171,21 +177,113 @@ known issues.
        limbs at dnum 1 or 2, and N = 2^14 with 24 limbs at dnum 1 in the
        small build.
      - high
-     - When a digit or the special limbs do not fit, the inverse-transformed
-       limbs are spilled to the workspace and streamed back into agt_bconv
-       for each output group. The rule is in the Interface specification,
-       section KEYSWITCH.
-     - KEYSWITCH at each of those shapes against the model: not yet run
-       (agt_ksw and agt_bconv not built).
+     - When a digit or the special limbs do not fit, the conversion runs in
+       input slices, each transformed and multiplied into the accumulators,
+       so nothing is spilled and the result is exact. The rule is in the
+       Interface specification, section KEYSWITCH.
+     - Model test test_schedule_arithmetic_matches_model with sliced shapes,
+       clean and dirty workspace. RTL KEYSWITCH at each of those shapes: not
+       yet run (agt_ksw not built).
    * - S6
      - The 77% utilization figure ignored the serial phases. The schedule as
        described gives about 69.9%.
      - high (target)
-     - Open. The ALU is to re-stream some own limbs from memory and run their
-       key products while the first conversion group is produced, and the
-       budget is to be recomputed with these dependencies. Listed as a risk
-       to the 70% target.
-     - Utilization measurement of R6: not yet run (agt_ksw not built).
+     - The budget was recomputed as a list schedule with the real
+       dependencies (Key switching document). Digits were ALU-bound (295 k ALU
+       cycles against 262 k NTT cycles). Own-limb products moved into
+       ModDown, ModDown finishes in one ALU pass, and phases overlap under
+       the document's rules. The schedule gives 73.9% at the target shape
+       when a KEYSWITCH owns all 32 landing slots per port.
+     - ``make ksw-budget``. Measurement on the RTL: not yet run (agt_ksw not
+       built).
+
+The key-switch schedule of the Key switching document changes the
+architecture, so it went through a third review under the same rules. Its
+findings are K1 to K10, and each fix is in the Key switching document, the
+Interface specification or agt_bconv.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 9 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - K1
+     - The streams of every pass opened when its producer started, so 6 to 8
+       passes held 520,704 bytes against 131,072 bytes of landing slots.
+       With one shared pool the target shape fell to 66.9% and dnum 1
+       deadlocked.
+     - high
+     - At most two streamed passes are open. A KEYSWITCH owns all 32 landing
+       slots per port while its passes run, split 14, 14 and 4.
+     - test_budget_slot_pool_never_deadlocks (dnum 1 to 4, both builds).
+       Top-level KEYSWITCH at dnum 1 with 200-cycle latency: not yet run.
+   * - K2
+     - An SLVERR on a key block or a kill during an ALU pass closed the
+       stream, and the ALU waited for data forever, stalling other jobs'
+       ALU tasks as well.
+     - high
+     - A closed or errored stream delivers zero vectors flagged with an
+       error up to the end of the pass, and the ALU ends the pass with an
+       error. Streams carry an id.
+     - Not yet run (agt_ksw and the ALU stream ports not built).
+   * - K3
+     - With one digit (l ≤ α) no digit writes the accumulators, yet ModDown
+       read them from the workspace.
+     - high
+     - The first write of an accumulator limb stores and later ones add. A
+       limb nothing wrote is finished with MULC.
+     - Model tests with a random workspace at l = α = 8 and l ≤ α at dnum 3.
+       Top level: not yet run.
+   * - K4
+     - Sliced conversions took their factors from the start of the record,
+       so limb 16 used limb 0's factor.
+     - high
+     - agt_bconv takes factor i from value table_idx + i for any offset
+       within the record.
+     - agt_bconv unit test record_offsets, both builds.
+       test_sliced_factors_from_record_start_fail.
+   * - K5
+     - A conversion ring buffer was released when its last ALU pass started,
+       so a stalled pass could see its rows overwritten by the next group.
+     - high
+     - A ring buffer is released when its last pass completes.
+     - ``make ksw-budget``. Assertion in agt_ksw and top level with random
+       read delays: not yet run.
+   * - K6
+     - The rule "MUL when no earlier digit touched the limb" erased the
+       result of the first slice in a sliced digit.
+     - medium
+     - MUL only when no earlier digit or slice wrote the limb, else MAC.
+     - Model tests with sliced shapes.
+   * - K7
+     - A spare input buffer loaded early broke the consecutive input
+       addressing of TASK_BCONV.
+     - medium
+     - The input window alternates between the two ends of the input area.
+     - ``make ksw-budget``. Scoreboard check in agt_ksw: not yet run.
+   * - K8
+     - The Interface specification still described spilling and had no
+       overlap rule, table layout or KEYSWITCH job checks.
+     - medium
+     - Section KEYSWITCH rewritten with the arithmetic, workspace, overlap
+       rules, record table, slices and checks.
+     - FIELD, ALIGN and in-place tests at the top level: not yet run.
+   * - K9
+     - The budget left out the constant-table load, and a task could not
+       name a stream operand.
+     - low
+     - Table load counted (817 reads). Stream handshake specified.
+     - test_budget_of_target_shape.
+   * - K10
+     - A KEYSWITCH at N = 2^16 holds 7168 of 7296 rows and every landing slot
+       for about 1.48 M cycles, so an N = 2^16 job of another context waits.
+     - low
+     - Documented in the Key switching document.
+     - Throughput of other contexts beside a KEYSWITCH: not yet run.
 
 The first review also reasoned through the following and found that they
 hold, without a run: a kill in the cycle a commit completes (a commit implies a
