@@ -8,6 +8,7 @@ Angetenar-FHE
    interface
    scratchpad
    ntt
+   alu
    bconv
    streaming
    keyswitch

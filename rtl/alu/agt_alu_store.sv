@@ -1,0 +1,177 @@
+// Result rows and completions of the element-wise unit
+//
+// A row is booked in the descriptor FIFO before its first chunk enters the
+// lanes, so the result RAMs always have room for everything in flight and the
+// lanes never stall. Chunks fill the booked rows in order, and a full row is
+// read out and written to the scratchpad. The write of a task's last row
+// pushes its completion, and waits while the completion FIFO is full.
+module agt_alu_store
+  import agt_pkg::*;
+  import agt_alu_pkg::*;
+#(
+    parameter type wr_req_t = agt_vwr_req_t,
+    parameter type done_t   = agt_done_t
+) (
+    input  logic      clk_i,
+    input  logic      rst_ni,
+    input  logic      row_valid_i,
+    output logic      row_ready_o,
+    input  row_wr_t   row_i,
+    input  logic      valid_i,
+    input  lane_vec_t r_i,
+    output logic      wr_req_valid_o,
+    input  logic      wr_req_ready_i,
+    output wr_req_t   wr_req_o,
+    output logic      done_valid_o,
+    input  logic      done_ready_i,
+    output done_t     done_o
+);
+
+  localparam int unsigned DONES = 2;
+  localparam int unsigned ROW_CNT_W = $clog2(OUT_ROWS + 1);
+
+  typedef logic [OUT_ROW_W-1:0] out_row_t;
+
+  function automatic out_row_t next_row(input out_row_t row);
+    return (row == out_row_t'(OUT_ROWS - 1)) ? '0 : row + 1'b1;
+  endfunction
+
+  // Booked rows
+  logic row_head_valid;
+  row_wr_t row_head;
+  logic wr_take;
+  logic [ROW_CNT_W-1:0] unused_row_count;
+
+  agt_fifo #(
+      .T    (row_wr_t),
+      .DEPTH(OUT_ROWS)
+  ) u_rows (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (row_valid_i),
+      .in_ready_o (row_ready_o),
+      .in_i       (row_i),
+      .out_valid_o(row_head_valid),
+      .out_ready_i(wr_take),
+      .out_o      (row_head),
+      .count_o    (unused_row_count)
+  );
+
+  // Fill
+  out_row_t fill_row_q;
+  logic [CHUNK_IDX_W-1:0] fill_chunk_q;
+  logic fill_end;
+  logic [ROW_CNT_W-1:0] full_q;
+
+  assign fill_end = valid_i && (fill_chunk_q == CHUNK_IDX_W'(CHUNKS - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_row_q   <= '0;
+      fill_chunk_q <= '0;
+    end else if (valid_i) begin
+      fill_chunk_q <= fill_chunk_q + 1'b1;
+      if (fill_end) begin
+        fill_row_q <= next_row(fill_row_q);
+      end
+    end
+  end
+
+  // Drain
+  out_row_t drain_row_q;
+  logic out_valid_q;
+  logic drain;
+  logic done_in_ready;
+  part_t [CHUNKS-1:0][RAM_PARTS-1:0] out_data;
+
+  assign drain = (full_q != '0) && (!out_valid_q || wr_take);
+  assign wr_req_valid_o = out_valid_q && (!row_head.last || done_in_ready);
+  assign wr_take = wr_req_valid_o && wr_req_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_row_q <= '0;
+      out_valid_q <= 1'b0;
+      full_q <= '0;
+    end else begin
+      full_q <= full_q + ROW_CNT_W'(fill_end) - ROW_CNT_W'(drain);
+      if (drain) begin
+        drain_row_q <= next_row(drain_row_q);
+        out_valid_q <= 1'b1;
+      end else if (wr_take) begin
+        out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar k = 0; k < CHUNKS; k++) begin : g_chunk
+    for (genvar p = 0; p < RAM_PARTS; p++) begin : g_part
+      agt_ram_1r1w #(
+          .WIDTH(PART_W),
+          .DEPTH(OUT_ROWS)
+      ) u_ram (
+          .clk_i    (clk_i),
+          .rd_en_i  (drain),
+          .rd_addr_i(drain_row_q),
+          .rd_data_o(out_data[k][p]),
+          .wr_en_i  (valid_i && (fill_chunk_q == CHUNK_IDX_W'(k))),
+          .wr_addr_i(fill_row_q),
+          .wr_data_i(part_t'(r_i[p*PART_LANES+:PART_LANES]))
+      );
+    end
+  end
+
+  always_comb begin
+    wr_req_o.job  = row_head.job;
+    wr_req_o.addr = {BANKS{row_head.addr}};
+    wr_req_o.rot  = row_head.rot;
+    wr_req_o.data = agt_vec_t'(out_data);
+  end
+
+  // Completions
+  done_t done_in;
+  logic [$clog2(DONES+1)-1:0] unused_done_count;
+
+  always_comb begin
+    done_in = '0;
+    done_in.job = row_head.job;
+    done_in.tag = row_head.tag;
+  end
+
+  agt_fifo #(
+      .T    (done_t),
+      .DEPTH(DONES)
+  ) u_dones (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (wr_take && row_head.last),
+      .in_ready_o (done_in_ready),
+      .in_i       (done_in),
+      .out_valid_o(done_valid_o),
+      .out_ready_i(done_ready_i),
+      .out_o      (done_o),
+      .count_o    (unused_done_count)
+  );
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i && fill_chunk_q == '0 |-> row_head_valid)
+  else $error("agt_alu_store result without a booked row");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_q |-> row_head_valid)
+  else $error("agt_alu_store row without its descriptor");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) full_q <= ROW_CNT_W'(OUT_ROWS))
+  else $error("agt_alu_store result rows overrun");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   wr_req_valid_o && !wr_req_ready_i |=> wr_req_valid_o && $stable(
+      wr_req_o
+  ))
+  else $error("agt_alu_store write request changed while stalled");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   done_valid_o && !done_ready_i |=> done_valid_o && $stable(
+      done_o
+  ))
+  else $error("agt_alu_store completion changed while stalled");
+`endif
+
+endmodule
