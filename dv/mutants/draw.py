@@ -48,6 +48,8 @@ UNIT_TESTS = {
     "cmd": "dv/unit/cmd/test_cmd.py::test_cmd[small]",
     "csr": "dv/unit/csr/test_csr.py::test_csr[small]",
     "param": "dv/unit/csr/test_csr.py::test_csr[small]",
+    "alu": "dv/unit/alu/test_alu_small.py::test_alu_small",
+    "bconv": "dv/unit/bconv/test_bconv_small.py::test_bconv_small",
 }
 
 
