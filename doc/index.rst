@@ -8,6 +8,7 @@ Angetenar-FHE
    interface
    scratchpad
    ntt
+   automorphism
    alu
    bconv
    streaming
