@@ -53,10 +53,10 @@ UNIT_TESTS = {
 }
 
 
-def candidate_lines(units):
+def candidate_lines(units, pattern="*.sv"):
     """Yield (file, line number, text) of eligible RTL lines."""
     for unit in units:
-        for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+        for path in sorted((ROOT / "rtl" / unit).glob(pattern)):
             in_checks = False
             for number, text in enumerate(path.read_text().splitlines(), start=1):
                 stripped = text.strip()
@@ -108,6 +108,8 @@ def main():
     parser.add_argument("--units", nargs="+", required=True)
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--files", default="*.sv", help="file name pattern within each unit")
+    parser.add_argument("--test", help="test that runs the drawn rows, instead of the unit's")
     args = parser.parse_args()
 
     rows = []
@@ -117,7 +119,7 @@ def main():
     taken = {(row["file"], row["line"]) for row in rows}
 
     control, datapath = [], []
-    for file, number, text in candidate_lines(args.units):
+    for file, number, text in candidate_lines(args.units, args.files):
         if (file, str(number)) in taken or mutate(text) is None:
             continue
         (control if CONTROL_WORDS.search(text) else datapath).append((file, number, text))
@@ -130,7 +132,7 @@ def main():
             rows.append({
                 "id": f"M{next_id:02d}", "unit": unit, "class": kind, "file": file,
                 "line": str(number), "old": text.strip(), "new": mutate(text).strip(),
-                "test": UNIT_TESTS[unit],
+                "test": args.test or UNIT_TESTS[unit],
             })
             next_id += 1
 
