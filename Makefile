@@ -24,7 +24,7 @@ PYTEST := python3 -m pytest -ra
 need = command -v $(1) >/dev/null || { echo "error: $(1) is not installed or not on PATH" >&2; exit 1; }
 need_python = python3 -c 'import $(1)' 2>/dev/null || { echo "error: python3 lacks $(1); install dv/requirements.txt" >&2; exit 1; }
 
-.PHONY: all lint elab test mutants model synth-unit ntt-rate ksw-budget format format-check clean \
+.PHONY: all lint elab test mutants formal model synth-unit ntt-rate ksw-budget format format-check clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -88,6 +88,23 @@ mutants:
 	@$(call need,verilator)
 	@$(call need,git)
 	python3 dv/mutants/run.py --jobs $(MUTANT_JOBS)
+
+# Formal proofs, each task in build/formal_<file>_<task>; a failed or undecided task fails
+
+FORMAL_PROOFS := $(wildcard dv/formal/*.sby)
+
+formal:
+	@$(call need,sby)
+	@$(call need,yosys-abc)
+	@$(call need,yices-smt2)
+	@$(call need,bitwuzla)
+	@test -n "$(FORMAL_PROOFS)" || { echo "error: no proof in dv/formal" >&2; exit 1; }
+	@mkdir -p $(BUILD)
+	status=0; \
+	for proof in $(FORMAL_PROOFS); do \
+		TMPDIR=/tmp sby -f -j 2 --prefix $(BUILD)/formal_$$(basename $$proof .sby) $$proof || status=1; \
+	done; \
+	exit $$status
 
 # Model checking, outside CI
 

@@ -14,4 +14,5 @@ Angetenar-FHE
    streaming
    keyswitch
    verification
+   formal
    design_review

@@ -1,0 +1,269 @@
+Formal proofs
+=============
+
+We prove a few control invariants with SymbiYosys where random simulation is
+weakest: ordering, exclusive ownership, nothing lost or duplicated, and
+progress within a bound. Each proof is a property wrapper in ``dv/formal``
+that instantiates one unit unchanged, plays the unit's neighbours and keeps a
+small shadow model of what the unit should hold. The environment is built into
+the wrapper rather than assumed. An input that the real neighbour would never
+drive is masked, so every input sequence the solver picks is legal. The only
+assumption is that the first cycle is in reset. ``rst_ni`` is free after that,
+and each property therefore also holds across a reset in mid-traffic.
+
+Yosys reads the wrappers through ``read_slang`` with ``FORMAL`` and
+``SYNTHESIS`` defined. In that mode every property is a clocked
+``assert property`` of one expression, because Yosys reads neither
+implications nor sequences. Without ``FORMAL`` the same wrapper states each
+property as concurrent SVA, with ``|->`` and ``|=>`` where they read
+naturally, and the benches in ``dv/formal/sim`` run those forms in Verilator
+under random stimulus. The units' own concurrent assertions sit behind
+``SYNTHESIS``, so only that simulation checks them. The exception is
+agt_param, whose one-expression reference-count assertions are read with
+``FORMAL`` and proved together with the wrapper's properties.
+
+Running
+-------
+
+``make formal`` runs every ``dv/formal/*.sby`` file, each task in
+``build/formal_<file>_<task>``. A failed, undecided or erroring task fails the
+target. The whole run took 1 minute 41 seconds on two cores of a loaded
+machine.
+
+Results
+-------
+
+An unbounded proof by k-induction states its induction depth, and a bounded
+check states its bound. Run times are
+wall-clock times of the task that proves all of a unit's properties at one
+size, measured with ``make formal`` on two cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 12 12 10 7 7
+
+   * - Property
+     - Unit
+     - Kind
+     - Engine
+     - Depth
+     - Result
+     - Run time
+   * - The occupancy equals pushes less pops since the last reset or flush,
+       and ``in_ready_o`` and ``out_valid_o`` follow it
+     - agt_fifo
+     - full and empty
+     - abc pdr
+     - unbounded
+     - pass
+     - 1 to 2 s
+   * - A tracked entry reaches the head after exactly the pops of the entries
+       ahead of it and leaves with the data it was pushed with
+     - agt_fifo
+     - nothing lost, duplicated or reordered
+     - abc pdr
+     - unbounded
+     - pass
+     - same task
+   * - The head holds while it is stalled
+     - agt_fifo
+     - handshake
+     - abc pdr
+     - unbounded
+     - pass
+     - same task
+   * - The grant is one-hot, goes only to a requester, and is given whenever
+       any request is present, with ``gnt_idx_o`` naming it
+     - agt_rr_arb
+     - exclusive grant
+     - abc pdr
+     - unbounded
+     - pass
+     - 2 s each
+   * - A held request sees at most N - 1 used grants go to others, and holds
+       the grant once it has seen N - 1
+     - agt_rr_arb
+     - progress within N grants
+     - abc pdr
+     - unbounded
+     - pass
+     - same task
+   * - Live partitions never overlap
+     - agt_cmd_alloc
+     - exclusive ownership
+     - smtbmc bitwuzla (full), abc pdr (small)
+     - unbounded, k = 2 (full)
+     - pass
+     - 17 s full, 10 s small
+   * - A live partition lies inside the scratchpad and equals its grant, and
+       a freed job's partition reads zero
+     - agt_cmd_alloc
+     - ownership
+     - same
+     - same
+     - pass
+     - same task
+   * - An offered base is aligned, and its range lies inside the scratchpad
+       and clear of every live partition
+     - agt_cmd_alloc
+     - exclusive ownership
+     - same
+     - same
+     - pass
+     - same task
+   * - Any aligned range clear of the live partitions is offered, so a freed
+       partition can be taken again
+     - agt_cmd_alloc
+     - freed space reused
+     - same
+     - same
+     - pass
+     - same task
+   * - A slot's reference count equals the number of jobs holding it, so it
+       never underflows or overflows
+     - agt_param
+     - nothing lost or duplicated
+     - smtbmc bitwuzla
+     - unbounded, k = 3
+     - pass
+     - 21 s full, 15 s small
+   * - A commit happens only on a slot that was pending and that no job held
+       or acquired in the commit cycle
+     - agt_param
+     - exclusive ownership
+     - smtbmc bitwuzla
+     - unbounded, k = 3
+     - pass
+     - same task
+   * - The epoch moves by one in the cycle ``commit_done_valid_o`` names the
+       slot and holds otherwise, and the commit clears pending and sets valid
+     - agt_param
+     - ordering
+     - smtbmc bitwuzla
+     - unbounded, k = 3
+     - pass
+     - same task
+   * - A pending slot without holders commits within 16 cycles, counting the
+       cycle of the commit
+     - agt_param
+     - progress within a bound
+     - smtbmc bitwuzla
+     - unbounded, k = 3
+     - pass
+     - same task
+   * - A landing slot is never handed to a stream while a stream owns it, and
+       at most one stream is handed a slot per cycle
+     - agt_strm_rd_port
+     - exclusive ownership
+     - smtbmc bitwuzla
+     - bounded, 12 cycles from reset
+     - pass
+     - 45 s full, 36 s small
+   * - No burst is issued on a slot whose previous burst is still in flight
+     - agt_strm_rd_port
+     - nothing duplicated
+     - smtbmc bitwuzla
+     - bounded, 12 cycles from reset
+     - pass
+     - same task
+
+Every wrapper also has a cover task, run in bounded mode with smtbmc, which
+shows that the properties are not vacuous. It reaches a pop while a tracked
+entry waits at the back of a full FIFO of depth 4 (step 6), a requester of
+five granted after four grants to others (step 6), an allocation request with
+every job live (step 6), a commit while another slot is held (step 5) and a
+stream claiming a prefetched slot whose burst is still in flight (step 7).
+
+Sizes and environments
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 50
+
+   * - Unit
+     - Sizes proved
+     - Environment in the wrapper
+   * - agt_fifo
+     - DEPTH 1, 3 and 4, 2-bit entries
+     - Every input free. A flush also drops a push of the same cycle.
+   * - agt_rr_arb
+     - N 2, 3, 4 and 5
+     - Requests and ``advance_i`` free.
+   * - agt_cmd_alloc
+     - 12 pages, both builds (four and two job slots), page fields as the
+       full build sizes them
+     - An allocation asks for at least one page, only when ``fit_o`` is high
+       and only for a job without a partition. Any job may be freed at any
+       time.
+   * - agt_param
+     - both builds, 16 slots
+     - A job acquires only while it holds no reference and only a slot
+       without a pending commit, and releases the slot it holds. Register and
+       constant requests are held while stalled, and a constant limb is below
+       the limb count.
+   * - agt_strm_rd_port
+     - both builds, 32 slots, four or two streams
+     - Demands are held while stalled. A stream is not swept in the cycle
+       after it was handed a slot. The unpacker reads landed slots and frees
+       only a landed slot that a stream has owned for more than a cycle. The
+       read data answers only bursts in flight, with 16 beats each and RLAST
+       on the last. Descriptor reads stay idle. Every other input is free.
+
+The agt_cmd_alloc proof of the full build and the agt_param proofs use
+k-induction, so their wrappers add lemmas on the unit's own state, which are
+proved like the other properties. For agt_cmd_alloc the range list must be
+compact, in address order, and hold exactly the live jobs with their granted
+ranges. For agt_param each cycle of waiting must move the commit arbiter's
+pointer at least one place closer to a pending slot without holders. The
+reference-count property reads the unit's counter by its hierarchical name,
+because no port shows it outside a register read. The agt_param proof cuts
+the five constant RAMs, whose read data becomes free, because no property
+depends on their contents.
+
+The proofs hold for the sizes above. The agt_cmd_alloc proof was run on
+``rtl/cmd/agt_cmd_alloc.sv`` at git blob ``ecd5ef72``.
+
+Simulation of the concurrent forms
+----------------------------------
+
+``make test`` runs each wrapper for 20,000 cycles of random stimulus in
+Verilator, with assertions on, random initial state, fixed seeds and a reset
+of one to three cycles about every 2,000 cycles. Each bench also counts the
+events that make its properties bite, and fails if one never occurs. A test
+took 26 to 61 seconds on a loaded machine, most of it in the Verilator build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Test
+     - Wrapper and size
+     - Events required
+   * - ``test_formal_sva_common.py``
+     - agt_fifo at DEPTH 1, 3 and 4 with 8-bit entries, agt_rr_arb at N 5
+     - FIFO full, a pop while the tracked entry waits at the back of a full
+       FIFO, flush of a non-empty FIFO, a requester granted after N - 1
+       grants to others
+   * - ``test_formal_sva_full.py``, ``test_formal_sva_small.py``
+     - agt_cmd_alloc over 12 pages, agt_param and agt_strm_rd_port, each on
+       both builds
+     - every job live, a refused request, a clear probe range, a freed range
+       granted again, commits after a wait, acquires held off by a pending
+       commit, a claim of a slot still in flight, frees, sweeps of owned
+       slots and landed slots
+
+Limits of the bounded check
+---------------------------
+
+The landing slots of agt_strm_rd_port are checked to a bound only. Their count
+is ``read_slots`` of the configuration, 32 in both builds, with no parameter
+to reduce it, and each slot carries a 38-bit block tag, a 16-bit epoch and a
+row of a 32 by 32 age matrix, about 3,400 state bits, which is past what
+k-induction without many more lemmas or abc pdr can close. A burst needs
+about 21 cycles from its request until it lands, so the 12-cycle bound reaches
+allocation, claims of prefetched slots still in flight, drops and sweeps, but
+not landing, frees or eviction. The simulation of the same properties covers
+those. A single longer run of the full build checked 18 cycles without a
+counterexample before it was stopped after nine minutes. The landing RAMs are
+cut, because no property depends on their contents.
