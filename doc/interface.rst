@@ -767,6 +767,14 @@ Concurrency
      - Order is free. A fetch sees either the old or the new TAIL.
    * - Two contexts bound to one slot, commit pending
      - Both wait for the commit. Neither is dispatched until it completes.
+   * - A context waiting for a pending commit, and contexts bound to other
+       slots
+     - The other contexts are dispatched as if the waiting context had no
+       job. Only contexts bound to the pending slot wait.
+   * - A job whose scratchpad partition does not fit yet, and jobs of other
+       contexts
+     - No job is dispatched until the partition fits, so the large job cannot
+       starve. An NTT or INTT job always fits.
    * - BIND write while the context's job is in flight
      - The job keeps its slot. The next dispatch uses the new binding.
    * - An event that sets an IRQ_STATUS bit and a write of one that clears it

@@ -306,3 +306,79 @@ allow, which is noted in each test.
      - An abort with claimed and prefetched bursts in flight. The kill
        completion follows the last beat of every burst of the job, and no
        scratchpad write of the job follows it.
+
+Prefetch miss queues
+--------------------
+
+Every read port reports its demand misses to the prefetcher, one per port per
+cycle, and each port has a two-entry queue in front of the prefetcher's
+pipeline. The pipeline takes one miss per cycle from the queues in
+round-robin order. In adaptive mode it holds a miss back while another miss of
+the same context is in one of its two later stages, because the table word of
+that context is being rewritten. A miss is only a hint, so two cases drop one
+without any other effect:
+
+* A miss that finds its port's queue full is dropped. It issues no prefetch and
+  does not touch the table.
+* A job end or the first cycle of a job abort empties every queue and the
+  pipeline, whichever job the queued misses belong to.
+
+The demand read itself is never dropped. A dropped miss can cost one later
+miss that a prefetch would have turned into a claim, and the table entry of a
+dropped miss starts one miss later. In the full build the four ports can each
+report a miss of one sequential stream in the same cycle, which is where the
+queues fill.
+
+``dv/unit/strm/test_strm_drops.py`` counts, on the prefetch workloads of the
+unit tests, the misses offered to the queues and those refused because the
+queue was full. Misses emptied by a job end are not counted. The short
+workload is the interleaved three-limb streams at N = 2^12 of the traffic
+test, the long one a single eight-limb polynomial. To see what the drops
+cost, we also ran the same test once on a copy of the prefetcher with
+16-entry queues, which is not part of the suite.
+
+.. list-table:: Short workload, misses dropped and read bursts
+   :header-rows: 1
+
+   * - Build, mode
+     - Misses
+     - Dropped
+     - Bursts
+     - Prefetches claimed of issued
+     - Bursts with 16-entry queues
+     - Claimed of issued there
+   * - Full, degree one
+     - 429
+     - 78
+     - 442
+     - 3 of 13
+     - 445
+     - 5 of 18
+   * - Full, adaptive
+     - 429
+     - 188
+     - 443
+     - 3 of 14
+     - 455
+     - 10 of 33
+   * - Small, degree one
+     - 208
+     - 16
+     - 217
+     - 8 of 9
+     - 217
+     - 8 of 9
+   * - Small, adaptive
+     - 210
+     - 80
+     - 216
+     - 6 of 6
+     - 218
+     - 4 of 6
+
+On the long workload no miss is dropped in degree-one mode, and in adaptive
+mode 32 of 137 (full) and 47 of 128 (small) are, with the same 144 bursts and
+every prefetch claimed in both queue depths. The drops cost no read traffic.
+On the full build's short workload they cost at most seven prefetch claims in
+443 bursts, and the deeper queues would raise the adaptive mode's added
+traffic over degree one from 0.2% to 2.2%.

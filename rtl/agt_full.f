@@ -26,6 +26,25 @@ perm/agt_perm_lanes.sv
 perm/agt_perm_turn.sv
 perm/agt_perm.sv
 
+// Element-wise, automorphism and conversion units
+alu/agt_alu_pkg.sv
+alu/agt_alu_fetch.sv
+alu/agt_alu_lanes.sv
+alu/agt_alu_store.sv
+alu/agt_alu.sv
+perm/agt_perm_auto_pkg.sv
+perm/agt_perm_omega.sv
+perm/agt_perm_auto_addr.sv
+perm/agt_perm_auto_tag.sv
+perm/agt_perm_auto.sv
+bconv/agt_bconv_pkg.sv
+bconv/agt_bconv_intake.sv
+bconv/agt_bconv_mac.sv
+bconv/agt_bconv_recip.sv
+bconv/agt_bconv_red.sv
+bconv/agt_bconv_wbuf.sv
+bconv/agt_bconv.sv
+
 // Memory streaming
 strm/agt_strm_pkg.sv
 strm/agt_strm_gearbox.sv
@@ -48,6 +67,8 @@ cmd/agt_cmd_ring.sv
 cmd/agt_cmd_disp.sv
 cmd/agt_cmd_alloc.sv
 cmd/agt_cmd_const.sv
+cmd/agt_cmd_issue.sv
+cmd/agt_cmd_plan.sv
 cmd/agt_cmd_seq.sv
 cmd/agt_cmd_end.sv
 cmd/agt_cmd.sv

@@ -163,7 +163,12 @@ module agt_tb_top
     input logic m3_axi_rvalid,
     output logic m3_axi_rready,
     output logic [AGT_CFG.contexts-1:0] ctx_irq_o,
-    output logic global_irq_o
+    output logic global_irq_o,
+    input logic tb_ecc_arm_i,
+    input logic tb_bounds_arm_i,
+    input logic [CTX_W-1:0] tb_fault_ctx_i,
+    output logic tb_ecc_fired_o,
+    output logic tb_bounds_fired_o
 );
 
   localparam int unsigned WrapperPorts = 4;
@@ -366,5 +371,86 @@ module agt_tb_top
       .ctx_irq_o   (ctx_irq_o),
       .global_irq_o(global_irq_o)
   );
+
+  // Fault injection, active only with the plusarg agt_fault_hooks
+  //
+  // The hooks change state the way an upset would and leave the design's logic
+  // alone. The ECC hook flips two bits of the bank 0 word that the armed
+  // context's job has just written to the scratchpad. The bounds hook empties the
+  // partition register of the armed context's job, so its next access is out of
+  // bounds. Both write into the design's registers from here, which Verilator
+  // accepts with a multiple-driver warning.
+  localparam int unsigned HookJobs = AGT_CFG.job_slots;
+  localparam logic [CODE_W-1:0] EccFlip = CODE_W'(3);
+
+  logic hooks_on;
+  logic [HookJobs-1:0] hook_live_q;
+  agt_ctx_t [HookJobs-1:0] hook_ctx_q;
+  logic [HookJobs-1:0] hook_victim;
+  logic ecc_flip_q;
+  agt_row_t ecc_row_q;
+
+  initial hooks_on = $test$plusargs("agt_fault_hooks");
+
+  // Context of each job slot, from its stream tasks
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hook_live_q <= '0;
+      hook_ctx_q  <= '0;
+    end else begin
+      for (int unsigned s = 0; s < SEQS; s++) begin
+        if (u_top.strm_task_valid[s] && u_top.strm_task_ready[s]) begin
+          hook_live_q[u_top.strm_task[s].job] <= 1'b1;
+          hook_ctx_q[u_top.strm_task[s].job]  <= u_top.strm_task[s].ctx;
+        end
+      end
+      if (u_top.job_end_valid) begin
+        hook_live_q[u_top.job_end] <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar j = 0; j < HookJobs; j++) begin : g_hook_victim
+    assign hook_victim[j] = hooks_on && hook_live_q[j] && (hook_ctx_q[j] == tb_fault_ctx_i);
+  end
+
+  // Double-bit error in a stored word
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tb_ecc_fired_o <= 1'b0;
+      ecc_flip_q <= 1'b0;
+      ecc_row_q <= '0;
+    end else begin
+      ecc_flip_q <= 1'b0;
+      if (!tb_ecc_arm_i) begin
+        tb_ecc_fired_o <= 1'b0;
+      end else if (!tb_ecc_fired_o && u_top.u_spad.wr_bank_en &&
+                   hook_victim[u_top.u_spad.wr1_job_q]) begin
+        tb_ecc_fired_o <= 1'b1;
+        ecc_flip_q <= 1'b1;
+        ecc_row_q <= u_top.u_spad.wr1_addr_q[0];
+      end
+      if (ecc_flip_q) begin
+        u_top.u_spad.g_bank[0].u_bank.u_ram.mem[ecc_row_q] <=
+            u_top.u_spad.g_bank[0].u_bank.u_ram.mem[ecc_row_q] ^ EccFlip;
+      end
+    end
+  end
+
+  // Empty partition
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tb_bounds_fired_o <= 1'b0;
+    end else if (!tb_bounds_arm_i) begin
+      tb_bounds_fired_o <= 1'b0;
+    end else if (!tb_bounds_fired_o && (hook_victim != '0)) begin
+      tb_bounds_fired_o <= 1'b1;
+      for (int unsigned j = 0; j < HookJobs; j++) begin
+        if (hook_victim[j]) begin
+          u_top.u_cmd.u_alloc.part_q[j].limit <= u_top.u_cmd.u_alloc.part_q[j].base;
+        end
+      end
+    end
+  end
 
 endmodule

@@ -3,7 +3,7 @@
 // The context table fetches descriptors from the rings, the dispatcher issues
 // the next job of a context to a free job slot with its parameter slot
 // reference and scratchpad partition, and the sequencer of that job slot runs
-// it as limb tasks on agt_strm and agt_ntt. When a job ends its status word is
+// it as limb tasks on agt_strm and the units. When a job ends its status word is
 // written back, and the response moves HEAD on and reports the event.
 module agt_cmd
   import agt_pkg::*;
@@ -67,6 +67,24 @@ module agt_cmd
     input  logic                              ntt_done_valid_i,
     output logic                              ntt_done_ready_o,
     input  done_t                             ntt_done_i,
+    output logic            [       SEQS-1:0] alu_task_valid_o,
+    input  logic            [       SEQS-1:0] alu_task_ready_i,
+    output task_t           [       SEQS-1:0] alu_task_o,
+    input  logic                              alu_done_valid_i,
+    output logic                              alu_done_ready_o,
+    input  done_t                             alu_done_i,
+    output logic            [       SEQS-1:0] perm_task_valid_o,
+    input  logic            [       SEQS-1:0] perm_task_ready_i,
+    output task_t           [       SEQS-1:0] perm_task_o,
+    input  logic                              perm_done_valid_i,
+    output logic                              perm_done_ready_o,
+    input  done_t                             perm_done_i,
+    output logic            [       SEQS-1:0] bconv_task_valid_o,
+    input  logic            [       SEQS-1:0] bconv_task_ready_i,
+    output task_t           [       SEQS-1:0] bconv_task_o,
+    input  logic                              bconv_done_valid_i,
+    output logic                              bconv_done_ready_o,
+    input  done_t                             bconv_done_i,
     output logic            [       JOBS-1:0] job_abort_o,
     output logic                              job_end_valid_o,
     output agt_job_t                          job_end_o,
@@ -227,6 +245,21 @@ module agt_cmd
         .ntt_task_o        (ntt_task_o[j]),
         .ntt_done_valid_i  (ntt_done_valid_i && (ntt_done_i.job == agt_job_t'(j))),
         .ntt_done_i        (ntt_done_i),
+        .alu_task_valid_o  (alu_task_valid_o[j]),
+        .alu_task_ready_i  (alu_task_ready_i[j]),
+        .alu_task_o        (alu_task_o[j]),
+        .alu_done_valid_i  (alu_done_valid_i && (alu_done_i.job == agt_job_t'(j))),
+        .alu_done_i        (alu_done_i),
+        .perm_task_valid_o (perm_task_valid_o[j]),
+        .perm_task_ready_i (perm_task_ready_i[j]),
+        .perm_task_o       (perm_task_o[j]),
+        .perm_done_valid_i (perm_done_valid_i && (perm_done_i.job == agt_job_t'(j))),
+        .perm_done_i       (perm_done_i),
+        .bconv_task_valid_o(bconv_task_valid_o[j]),
+        .bconv_task_ready_i(bconv_task_ready_i[j]),
+        .bconv_task_o      (bconv_task_o[j]),
+        .bconv_done_valid_i(bconv_done_valid_i && (bconv_done_i.job == agt_job_t'(j))),
+        .bconv_done_i      (bconv_done_i),
         .job_abort_o       (job_abort_o[j]),
         .end_req_o         (end_req[j]),
         .end_o             (end_info[j]),
@@ -237,8 +270,11 @@ module agt_cmd
   end
 
   // Completions are always taken
-  assign strm_done_ready_o = 1'b1;
-  assign ntt_done_ready_o  = 1'b1;
+  assign strm_done_ready_o  = 1'b1;
+  assign ntt_done_ready_o   = 1'b1;
+  assign alu_done_ready_o   = 1'b1;
+  assign perm_done_ready_o  = 1'b1;
+  assign bconv_done_ready_o = 1'b1;
 
   agt_cmd_const u_const (
       .clk_i            (clk_i),
@@ -312,6 +348,15 @@ module agt_cmd
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ntt_done_valid_i |-> !job_free[ntt_done_i.job])
   else $error("agt_cmd transform completion for a free job slot");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   alu_done_valid_i |-> !job_free[alu_done_i.job])
+  else $error("agt_cmd ALU completion for a free job slot");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   perm_done_valid_i |-> !job_free[perm_done_i.job])
+  else $error("agt_cmd permutation completion for a free job slot");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   bconv_done_valid_i |-> !job_free[bconv_done_i.job])
+  else $error("agt_cmd conversion completion for a free job slot");
 
   // Partition and slot reference follow the job
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -64,10 +64,15 @@ module agt_cmd_disp
   agt_addr_t desc_addr_q;
   logic [7:0] cause_q;
   agt_addr_t fault_addr_q;
-  agt_task_op_e op_q;
+  agt_opcode_e opcode_q;
   logic [COUNT_W-1:0] limbs_q;
-  agt_addr_t src_q;
-  agt_addr_t dst_q;
+  logic [COUNT_W-1:0] alpha_q;
+  logic eval_q;
+  logic [31:0] galois_q;
+  logic [2:0] table_limbs_q;
+  agt_addr_t addr0_q;
+  agt_addr_t addr1_q;
+  agt_addr_t addr2_q;
   logic [PAGE_W-1:0] pages_q;
   logic [1:0] align_q;
 
@@ -109,11 +114,14 @@ module agt_cmd_disp
   logic info_valid;
   agt_logn_t info_log_n;
   agt_epoch_t info_epoch;
+  logic [TOTAL_W-1:0] q_limbs;
   logic [TOTAL_W-1:0] total_limbs;
   logic opcode_ok;
   logic field_ok;
-  logic src_ok;
-  logic dst_ok;
+  logic uses_addr1;
+  logic addr0_ok;
+  logic addr1_ok;
+  logic addr2_ok;
   logic [LOGN_W-1:0] log_rows;
   logic [ROWS_W-1:0] rows;
   logic [ROWS_W-1:0] pages;
@@ -124,24 +132,79 @@ module agt_cmd_disp
 
   assign desc = agt_desc_t'({64'b0, desc_rd_data_i});
 
-  // Operands of the opcodes this build does not run
+  // Operands of KEYSWITCH, which this build does not run
   logic unused_desc;
-  assign unused_desc = ^{desc.status, desc.addr5, desc.addr4, desc.addr3, desc.addr1};
+  assign unused_desc = ^{desc.status, desc.addr5, desc.addr4, desc.addr3};
   assign info_valid = slot_info_i[slot_q].valid;
   assign info_log_n = slot_info_i[slot_q].log_n;
   assign info_epoch = slot_info_i[slot_q].epoch;
-  assign total_limbs = TOTAL_W'(slot_info_i[slot_q].q_limbs) +
-      TOTAL_W'(slot_info_i[slot_q].p_limbs);
-  assign opcode_ok = (desc.opcode == OP_NTT) || (desc.opcode == OP_INTT);
-  assign field_ok = (desc.limbs != '0) && (TOTAL_W'(desc.limbs) <= total_limbs) &&
-      (desc.flags == '0) && (desc.alpha == '0) && (desc.galois == '0);
-  assign src_ok = (desc.addr0[BLOCK_SHIFT-1:0] == '0) && (desc.addr0[63:AXI_ADDR_W] == '0);
-  assign dst_ok = (desc.addr2[BLOCK_SHIFT-1:0] == '0) && (desc.addr2[63:AXI_ADDR_W] == '0);
+  assign q_limbs = TOTAL_W'(slot_info_i[slot_q].q_limbs);
+  assign total_limbs = q_limbs + TOTAL_W'(slot_info_i[slot_q].p_limbs);
 
-  // Partition of NBUF limb buffers of N/W rows, in pages, aligned to min(N/W, 64) rows
+  // Field rules of each opcode
+  logic limbs_in_slot;
+  logic plain_fields;
+  logic galois_ok;
+  logic [TOTAL_W-1:0] bconv_src_end;
+  logic [TOTAL_W-1:0] bconv_dst_end;
+  logic bconv_ok;
+
+  assign limbs_in_slot = (desc.limbs != '0) && (TOTAL_W'(desc.limbs) <= total_limbs);
+  assign plain_fields = (desc.flags == '0) && (desc.alpha == '0) && (desc.galois == '0);
+  assign galois_ok = desc.galois[0] && ((33'(desc.galois) >> (info_log_n + 1'b1)) == '0);
+  assign bconv_src_end = TOTAL_W'(desc.galois[7:0]) + TOTAL_W'(desc.limbs);
+  assign bconv_dst_end = TOTAL_W'(desc.galois[15:8]) + TOTAL_W'(desc.alpha);
+  assign bconv_ok = (desc.limbs != '0) && (desc.limbs <= 8'(BCONV_LIMBS_MAX)) &&
+      (desc.alpha != '0) && (bconv_src_end <= total_limbs) && (bconv_dst_end <= total_limbs) &&
+      ((bconv_src_end <= TOTAL_W'(desc.galois[15:8])) ||
+       (bconv_dst_end <= TOTAL_W'(desc.galois[7:0]))) &&
+      (desc.flags == '0) && (desc.galois[31:16] == '0);
+
+  always_comb begin
+    opcode_ok  = 1'b1;
+    field_ok   = 1'b0;
+    uses_addr1 = 1'b1;
+    unique case (desc.opcode)
+      OP_NTT, OP_INTT: begin
+        field_ok   = limbs_in_slot && plain_fields;
+        uses_addr1 = 1'b0;
+      end
+      OP_ADD, OP_SUB, OP_MUL, OP_MAC: begin
+        field_ok = limbs_in_slot && plain_fields;
+      end
+      OP_AUTOMORPH: begin
+        field_ok   = limbs_in_slot && galois_ok && (desc.flags <= 8'd1) && (desc.alpha == '0);
+        uses_addr1 = 1'b0;
+      end
+      OP_RESCALE, OP_MODSWITCH: begin
+        field_ok = (desc.limbs >= 8'd2) && (TOTAL_W'(desc.limbs) <= q_limbs) &&
+            (desc.flags <= 8'd1) && (desc.alpha == '0) && (desc.galois == '0);
+      end
+      OP_BCONV: begin
+        field_ok = bconv_ok;
+      end
+      default: begin
+        opcode_ok = 1'b0;
+      end
+    endcase
+  end
+
+  assign addr0_ok = (desc.addr0[BLOCK_SHIFT-1:0] == '0) && (desc.addr0[63:AXI_ADDR_W] == '0);
+  assign addr1_ok = !uses_addr1 ||
+      ((desc.addr1[BLOCK_SHIFT-1:0] == '0) && (desc.addr1[63:AXI_ADDR_W] == '0));
+  assign addr2_ok = (desc.addr2[BLOCK_SHIFT-1:0] == '0) && (desc.addr2[63:AXI_ADDR_W] == '0);
+
+  // Constant table of a BCONV, ceil(64(ALPHA + 1) / N) = floor(ALPHA / (N / 64)) + 1 limbs
+  logic [LOGN_W-1:0] record_shift;
+  logic [2:0] table_limbs;
+
+  assign record_shift = info_log_n - LOGN_W'($clog2(TABLE_RECORD));
+  assign table_limbs  = 3'(desc.alpha >> record_shift) + 1'b1;
+
+  // Partition of the opcode's limb buffers of N/W rows, in pages, aligned to min(N/W, 64) rows
   always_comb begin
     log_rows = (info_log_n > LOGN_W'(LOG_ROW_COEFS)) ? info_log_n - LOGN_W'(LOG_ROW_COEFS) : '0;
-    rows = ROWS_W'(NBUF) << log_rows;
+    rows = ROWS_W'(job_buffers(desc.opcode, desc.limbs, table_limbs)) << log_rows;
     pages = (rows + ROWS_W'(PAGE_ROWS - 1)) >> PAGE_SHIFT;
     if (log_rows >= LOGN_W'(PAGE_SHIFT + ALIGN_LOG2_MAX)) begin
       align = 2'(ALIGN_LOG2_MAX);
@@ -162,10 +225,13 @@ module agt_cmd_disp
       cause = CAUSE_SLOT;
     end else if (!field_ok) begin
       cause = CAUSE_FIELD;
-    end else if (!src_ok) begin
+    end else if (!addr0_ok) begin
       cause = CAUSE_ALIGN;
       fault_addr = desc.addr0[AXI_ADDR_W-1:0];
-    end else if (!dst_ok) begin
+    end else if (!addr1_ok) begin
+      cause = CAUSE_ALIGN;
+      fault_addr = desc.addr1[AXI_ADDR_W-1:0];
+    end else if (!addr2_ok) begin
       cause = CAUSE_ALIGN;
       fault_addr = desc.addr2[AXI_ADDR_W-1:0];
     end else if (!capacity_ok) begin
@@ -219,11 +285,16 @@ module agt_cmd_disp
           ctx: ctx_q,
           slot: slot_q,
           epoch: slot_info_i[slot_q].epoch,
-          op: op_q,
+          opcode: opcode_q,
           limbs: limbs_q,
+          alpha: alpha_q,
+          eval: eval_q,
+          galois: galois_q,
+          table_limbs: table_limbs_q,
           log_n: log_n_q,
-          src_addr: src_q,
-          dst_addr: dst_q,
+          addr0: addr0_q,
+          addr1: addr1_q,
+          addr2: addr2_q,
           desc_addr: desc_addr_q,
           part_base: runs ? alloc_base_i : '0
       };
@@ -273,10 +344,15 @@ module agt_cmd_disp
       log_n_q <= info_log_n;
       cause_q <= cause;
       fault_addr_q <= fault_addr;
-      op_q <= (desc.opcode == OP_INTT) ? TASK_INTT : TASK_NTT;
+      opcode_q <= agt_opcode_e'(desc.opcode);
       limbs_q <= desc.limbs;
-      src_q <= desc.addr0[AXI_ADDR_W-1:0];
-      dst_q <= desc.addr2[AXI_ADDR_W-1:0];
+      alpha_q <= desc.alpha;
+      eval_q <= desc.flags[0];
+      galois_q <= desc.galois;
+      table_limbs_q <= table_limbs;
+      addr0_q <= desc.addr0[AXI_ADDR_W-1:0];
+      addr1_q <= desc.addr1[AXI_ADDR_W-1:0];
+      addr2_q <= desc.addr2[AXI_ADDR_W-1:0];
       pages_q <= PAGE_W'(pages);
       align_q <= align;
     end

@@ -3,10 +3,6 @@ package agt_cmd_pkg;
 
   import agt_pkg::*;
 
-  // Limb buffers of one NTT or INTT job, used round robin
-  localparam int unsigned NBUF = 4;
-  localparam int unsigned BUF_W = $clog2(NBUF);
-
   // Scratchpad pages
   localparam int unsigned PAGE_SHIFT = 4;
   localparam int unsigned PAGE_ROWS = 1 << PAGE_SHIFT;
@@ -24,16 +20,291 @@ package agt_cmd_pkg;
   localparam int unsigned LIMB_BYTES_W = 20;
   localparam int unsigned SPAN_W = 28;
 
+  // Limb buffers of a job, counted from its partition base
+  localparam int unsigned BUF_IDX_W = 6;
+  localparam int unsigned BCONV_LIMBS_MAX = 48;
+  localparam int unsigned BCONV_OUT_BUFS = 8;
+
+  // Threads in flight per job, each with its own buffers
+  localparam int unsigned THREADS = 8;
+  localparam int unsigned THREAD_W = $clog2(THREADS);
+  localparam int unsigned PC_W = 3;
+
+  // Phases of a job
+  localparam int unsigned PHASE_W = 2;
+
+  // Limb programs
+  typedef enum logic [3:0] {
+    PROG_NTT,
+    PROG_INTT,
+    PROG_ALU2,
+    PROG_MAC,
+    PROG_AUTO,
+    PROG_RS_LAST,
+    PROG_RS_LAST_EVAL,
+    PROG_RS_LIMB,
+    PROG_RS_LIMB_EVAL,
+    PROG_BC_TABLE,
+    PROG_BC_SOURCE,
+    PROG_BC_OUTPUT
+  } agt_cmd_prog_e;
+
+  // Where a step's task goes
+  typedef enum logic [2:0] {
+    UNIT_NONE,
+    UNIT_LOAD,
+    UNIT_STORE,
+    UNIT_NTT,
+    UNIT_ALU,
+    UNIT_PERM,
+    UNIT_BCONV
+  } agt_cmd_unit_e;
+
+  // Buffers a step names
+  typedef enum logic [2:0] {
+    BUF_A,
+    BUF_B,
+    BUF_C,
+    BUF_TABLE,
+    BUF_LAST,
+    BUF_SOURCE
+  } agt_cmd_buf_e;
+
+  // Operand addresses of a thread
+  typedef enum logic [1:0] {
+    MEM_0,
+    MEM_1,
+    MEM_2
+  } agt_cmd_mem_e;
+
+  // ALU subop of a step, fixed or taken from the job
+  typedef enum logic [1:0] {
+    SUB_FIXED,
+    SUB_JOB_MAIN,
+    SUB_JOB_LAST
+  } agt_cmd_sub_e;
+
+  typedef struct packed {
+    agt_cmd_unit_e unit;
+    agt_task_op_e op;
+    agt_cmd_sub_e sub_sel;
+    agt_alu_op_e alu;
+    agt_cmd_buf_e src;
+    agt_cmd_buf_e src1;
+    agt_cmd_buf_e src2;
+    agt_cmd_buf_e dst;
+    agt_cmd_mem_e mem;
+    logic consts;
+  } agt_cmd_step_t;
+
+  localparam agt_cmd_step_t STEP_END = '{
+      unit: UNIT_NONE,
+      op: TASK_LOAD,
+      sub_sel: SUB_FIXED,
+      alu: ALU_ADD,
+      src: BUF_A,
+      src1: BUF_A,
+      src2: BUF_A,
+      dst: BUF_A,
+      mem: MEM_0,
+      consts: 1'b0
+  };
+
+  function automatic agt_cmd_step_t step_load(input agt_cmd_mem_e mem, input agt_cmd_buf_e dst);
+    agt_cmd_step_t step;
+    step = STEP_END;
+    step.unit = UNIT_LOAD;
+    step.op = TASK_LOAD;
+    step.mem = mem;
+    step.dst = dst;
+    return step;
+  endfunction
+
+  function automatic agt_cmd_step_t step_store(input agt_cmd_buf_e src);
+    agt_cmd_step_t step;
+    step = STEP_END;
+    step.unit = UNIT_STORE;
+    step.op = TASK_STORE;
+    step.mem = MEM_2;
+    step.src = src;
+    return step;
+  endfunction
+
+  function automatic agt_cmd_step_t step_transform(input agt_task_op_e op,
+                                                   input agt_cmd_buf_e buffer);
+    agt_cmd_step_t step;
+    step = STEP_END;
+    step.unit = UNIT_NTT;
+    step.op = op;
+    step.src = buffer;
+    step.dst = buffer;
+    step.consts = 1'b1;
+    return step;
+  endfunction
+
+  function automatic agt_cmd_step_t step_alu(input agt_cmd_sub_e sub_sel, input agt_alu_op_e alu,
+                                             input agt_cmd_buf_e src, input agt_cmd_buf_e src1,
+                                             input agt_cmd_buf_e src2, input agt_cmd_buf_e dst);
+    agt_cmd_step_t step;
+    step = STEP_END;
+    step.unit = UNIT_ALU;
+    step.op = TASK_ALU;
+    step.sub_sel = sub_sel;
+    step.alu = alu;
+    step.src = src;
+    step.src1 = src1;
+    step.src2 = src2;
+    step.dst = dst;
+    step.consts = 1'b1;
+    return step;
+  endfunction
+
+  // Step pc of a limb program
+  function automatic agt_cmd_step_t prog_step(input agt_cmd_prog_e prog, input logic [PC_W-1:0] pc);
+    agt_cmd_step_t step;
+    step = STEP_END;
+    unique case (prog)
+      PROG_NTT, PROG_INTT: begin
+        unique case (pc)
+          3'd0: step = step_load(MEM_0, BUF_A);
+          3'd1: step = step_transform((prog == PROG_NTT) ? TASK_NTT : TASK_INTT, BUF_A);
+          3'd2: step = step_store(BUF_A);
+          default: step = STEP_END;
+        endcase
+      end
+      PROG_ALU2: begin
+        unique case (pc)
+          3'd0: step = step_load(MEM_0, BUF_A);
+          3'd1: step = step_load(MEM_1, BUF_B);
+          3'd2: step = step_alu(SUB_JOB_MAIN, ALU_ADD, BUF_A, BUF_B, BUF_A, BUF_A);
+          3'd3: step = step_store(BUF_A);
+          default: step = STEP_END;
+        endcase
+      end
+      PROG_MAC: begin
+        unique case (pc)
+          3'd0: step = step_load(MEM_0, BUF_A);
+          3'd1: step = step_load(MEM_1, BUF_B);
+          3'd2: step = step_load(MEM_2, BUF_C);
+          3'd3: step = step_alu(SUB_FIXED, ALU_MAC, BUF_A, BUF_B, BUF_C, BUF_A);
+          3'd4: step = step_store(BUF_A);
+          default: step = STEP_END;
+        endcase
+      end
+      PROG_AUTO: begin
+        unique case (pc)
+          3'd0: step = step_load(MEM_0, BUF_A);
+          3'd1: begin
+            step = STEP_END;
+            step.unit = UNIT_PERM;
+            step.op = TASK_PERM;
+            step.src = BUF_A;
+            step.dst = BUF_B;
+            step.consts = 1'b1;
+          end
+          3'd2: step = step_store(BUF_B);
+          default: step = STEP_END;
+        endcase
+      end
+      PROG_RS_LAST, PROG_RS_LAST_EVAL: begin
+        unique case (pc)
+          3'd0: step = step_load(MEM_1, BUF_TABLE);
+          3'd1: step = step_load(MEM_0, BUF_LAST);
+          3'd2: begin
+            if (prog == PROG_RS_LAST_EVAL) begin
+              step = step_transform(TASK_INTT, BUF_LAST);
+            end else begin
+              step = step_alu(SUB_JOB_LAST, ALU_ADDC, BUF_LAST, BUF_LAST, BUF_LAST, BUF_LAST);
+            end
+          end
+          3'd3: begin
+            if (prog == PROG_RS_LAST_EVAL) begin
+              step = step_alu(SUB_JOB_LAST, ALU_ADDC, BUF_LAST, BUF_LAST, BUF_LAST, BUF_LAST);
+            end else begin
+              step = STEP_END;
+            end
+          end
+          default: step = STEP_END;
+        endcase
+      end
+      PROG_RS_LIMB, PROG_RS_LIMB_EVAL: begin
+        unique case (pc)
+          3'd0: step = step_load(MEM_0, BUF_A);
+          3'd1: step = step_alu(SUB_FIXED, ALU_RED, BUF_LAST, BUF_LAST, BUF_LAST, BUF_B);
+          3'd2: begin
+            if (prog == PROG_RS_LIMB_EVAL) begin
+              step = step_transform(TASK_NTT, BUF_B);
+            end else begin
+              step = step_alu(SUB_JOB_MAIN, ALU_RESCALE, BUF_A, BUF_B, BUF_A, BUF_A);
+            end
+          end
+          3'd3: begin
+            if (prog == PROG_RS_LIMB_EVAL) begin
+              step = step_alu(SUB_JOB_MAIN, ALU_RESCALE, BUF_A, BUF_B, BUF_A, BUF_A);
+            end else begin
+              step = step_store(BUF_A);
+            end
+          end
+          3'd4: step = (prog == PROG_RS_LIMB_EVAL) ? step_store(BUF_A) : STEP_END;
+          default: step = STEP_END;
+        endcase
+      end
+      PROG_BC_TABLE: begin
+        step = (pc == '0) ? step_load(MEM_1, BUF_A) : STEP_END;
+      end
+      PROG_BC_SOURCE: begin
+        unique case (pc)
+          3'd0: step = step_load(MEM_0, BUF_A);
+          3'd1: step = step_alu(SUB_FIXED, ALU_MULC, BUF_A, BUF_A, BUF_A, BUF_A);
+          default: step = STEP_END;
+        endcase
+      end
+      PROG_BC_OUTPUT: begin
+        unique case (pc)
+          3'd0: begin
+            step = STEP_END;
+            step.unit = UNIT_BCONV;
+            step.op = TASK_BCONV;
+            step.src = BUF_SOURCE;
+            step.dst = BUF_A;
+            step.consts = 1'b1;
+          end
+          3'd1: step = step_store(BUF_A);
+          default: step = STEP_END;
+        endcase
+      end
+      default: step = STEP_END;
+    endcase
+    return step;
+  endfunction
+
+  // Buffers in a job's partition
+  function automatic logic [8:0] job_buffers(
+      input logic [7:0] opcode, input logic [COUNT_W-1:0] limbs, input logic [2:0] table_limbs);
+    unique case (opcode)
+      OP_ADD, OP_SUB, OP_MUL, OP_AUTOMORPH: return 9'd6;
+      OP_MAC: return 9'd9;
+      OP_RESCALE, OP_MODSWITCH: return 9'd8;
+      OP_BCONV: return 9'(limbs) + 9'(BCONV_OUT_BUFS) + 9'(table_limbs);
+      default: return 9'd4;
+    endcase
+  endfunction
+
   // A dispatched job as handed to its sequencer
   typedef struct packed {
     agt_ctx_t ctx;
     agt_slot_t slot;
     agt_epoch_t epoch;
-    agt_task_op_e op;
+    agt_opcode_e opcode;
     logic [COUNT_W-1:0] limbs;
+    logic [COUNT_W-1:0] alpha;
+    logic eval;
+    logic [31:0] galois;
+    logic [2:0] table_limbs;
     agt_logn_t log_n;
-    agt_addr_t src_addr;
-    agt_addr_t dst_addr;
+    agt_addr_t addr0;
+    agt_addr_t addr1;
+    agt_addr_t addr2;
     agt_addr_t desc_addr;
     agt_row_t part_base;
   } agt_cmd_job_t;

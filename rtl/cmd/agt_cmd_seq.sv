@@ -1,12 +1,12 @@
 // Sequencer of one job slot
 //
-// An NTT or INTT job runs limb by limb through NBUF scratchpad buffers taken
-// round robin. Each limb reads its constants and loads its buffer, is
-// transformed in place and is stored, and every step waits for the step before
-// it on that buffer to complete. One limb therefore loads while the one before
-// is transformed and an older one is stored. A fault or kill stops issue and
-// holds job_abort until every issued task has come back, and the job then ends
-// through the same path as a finished one.
+// A job runs as one to three phases, and each phase as a run of threads, one
+// per limb, that each walk a short limb program of tasks on agt_strm and the
+// units. Up to THREADS threads are in flight in a ring of slots, each with its
+// own buffers, and a thread issues its next task only when the one before has
+// completed, so one limb loads while older ones compute and store. A phase
+// starts when every thread of the phase before has ended. A fault or kill
+// stops issue, waits for every issued task and then ends the job.
 module agt_cmd_seq
   import agt_pkg::*;
   import agt_cmd_pkg::*;
@@ -43,6 +43,21 @@ module agt_cmd_seq
     output task_t                 ntt_task_o,
     input  logic                  ntt_done_valid_i,
     input  done_t                 ntt_done_i,
+    output logic                  alu_task_valid_o,
+    input  logic                  alu_task_ready_i,
+    output task_t                 alu_task_o,
+    input  logic                  alu_done_valid_i,
+    input  done_t                 alu_done_i,
+    output logic                  perm_task_valid_o,
+    input  logic                  perm_task_ready_i,
+    output task_t                 perm_task_o,
+    input  logic                  perm_done_valid_i,
+    input  done_t                 perm_done_i,
+    output logic                  bconv_task_valid_o,
+    input  logic                  bconv_task_ready_i,
+    output task_t                 bconv_task_o,
+    input  logic                  bconv_done_valid_i,
+    input  done_t                 bconv_done_i,
     output logic                  job_abort_o,
     output logic                  end_req_o,
     output agt_cmd_end_t          end_o,
@@ -51,56 +66,40 @@ module agt_cmd_seq
     input  logic                  finish_i
 );
 
-  localparam int unsigned LIMB9_W = COUNT_W + 4;
+  localparam int unsigned UNITS = 5;
+  localparam int unsigned DONE_CNT_W = $clog2(UNITS + 1);
+  localparam int unsigned CONST_CNT_W = THREAD_W + 1;
 
   typedef enum logic [2:0] {
     S_FREE,
     S_SPAN,
     S_TRIM,
     S_BOUNDS,
+    S_PHASE,
     S_RUN,
     S_END,
     S_STATUS
   } seq_state_e;
 
   typedef logic [COUNT_W-1:0] count_t;
-  typedef logic [NBUF-1:0] buf_set_t;
+  typedef logic [THREAD_W-1:0] thread_t;
+  typedef logic [THREADS-1:0] thread_set_t;
+  typedef logic [BUF_IDX_W-1:0] buf_idx_t;
+
+  // Control of a thread slot
+  typedef struct packed {
+    logic active;
+    logic busy;
+    agt_cmd_prog_e prog;
+    logic [PC_W-1:0] pc;
+    agt_cmd_step_t step;
+    logic const_need;
+    logic const_asked;
+    logic const_ok;
+  } slot_ctl_t;
 
   seq_state_e state_q;
   agt_cmd_job_t job_q;
-
-  // Byte and row geometry of the job
-  logic [LIMB_BYTES_W-1:0] limb_bytes_q;
-  logic [SPAN_W-1:0] span_q;
-  agt_addr_t load_end_q;
-  agt_addr_t store_end_q;
-  agt_addr_t load_addr_q;
-  agt_addr_t store_addr_q;
-  agt_row_t [NBUF-1:0] buf_row_q;
-  logic [LOGN_W-1:0] log_rows;
-  logic [LIMB9_W-1:0] limbs9;
-
-  assign log_rows = job_q.log_n - LOGN_W'(LOG_ROW_COEFS);
-  assign limbs9   = {job_q.limbs, 3'b000} + LIMB9_W'(job_q.limbs);
-
-  // Limb pointers: load, constant request, constant response, transform, store
-  count_t load_ptr_q;
-  count_t const_ptr_q;
-  count_t const_rsp_ptr_q;
-  count_t ntt_ptr_q;
-  count_t store_ptr_q;
-  count_t stored_q;
-
-  // Buffer scoreboard
-  buf_set_t in_use_q;
-  buf_set_t load_out_q;
-  buf_set_t load_done_q;
-  buf_set_t const_done_q;
-  buf_set_t ntt_out_q;
-  buf_set_t ntt_done_q;
-  buf_set_t store_out_q;
-  count_t [NBUF-1:0] buf_limb_q;
-  agt_limb_const_t [NBUF-1:0] consts_q;
 
   // Fault record
   logic abort_q;
@@ -109,146 +108,305 @@ module agt_cmd_seq
   logic [7:0] cause_q;
   agt_addr_t fault_addr_q;
 
-  // Task registers
-  logic strm_valid_q;
-  task_t strm_q;
-  logic ntt_valid_q;
-  task_t ntt_q;
+  // Job plan
+  logic [LOGN_W-1:0] log_rows;
+  logic [LIMB_BYTES_W-1:0] limb_bytes_q;
+  agt_addr_t end0_q;
+  agt_addr_t end1_q;
+  agt_addr_t end2_q;
+  agt_addr_t last0_q;
+  agt_row_t row_table_q;
+  agt_row_t row_last_q;
+  agt_row_t row_source_q;
+  agt_alu_op_e sub_main_q;
+  agt_alu_op_e sub_last_q;
+  logic [PHASE_W-1:0] phase_q;
+  logic last_phase_q;
+  agt_cmd_prog_e prog_q;
+  count_t count_q;
+  logic [THREAD_W:0] width_q;
+  logic [1:0] per_q;
+  logic by_index_q;
+  buf_idx_t buf_base_q;
+  count_t limb_off_q;
+  count_t idx_off_q;
 
-  // Completions
-  logic [TAG_W-2:0] strm_limb;
-  logic [TAG_W-2:0] ntt_limb;
-  logic [BUF_W-1:0] strm_buf;
-  logic [BUF_W-1:0] ntt_buf;
-  logic strm_is_store;
-  logic [BUF_W-1:0] const_rsp_buf;
+  agt_cmd_plan u_plan (
+      .clk_i       (clk_i),
+      .job_i       (job_q),
+      .phase_i     (phase_q),
+      .span_i      (state_q == S_SPAN),
+      .trim_i      (state_q == S_TRIM),
+      .bounds_i    (state_q == S_BOUNDS),
+      .load_i      (state_q == S_PHASE),
+      .log_rows_o  (log_rows),
+      .limb_bytes_o(limb_bytes_q),
+      .end0_o      (end0_q),
+      .end1_o      (end1_q),
+      .end2_o      (end2_q),
+      .last0_o     (last0_q),
+      .row_table_o (row_table_q),
+      .row_last_o  (row_last_q),
+      .row_source_o(row_source_q),
+      .sub_main_o  (sub_main_q),
+      .sub_last_o  (sub_last_q),
+      .prog_o      (prog_q),
+      .count_o     (count_q),
+      .width_o     (width_q),
+      .per_o       (per_q),
+      .by_index_o  (by_index_q),
+      .buf_base_o  (buf_base_q),
+      .limb_off_o  (limb_off_q),
+      .idx_off_o   (idx_off_q),
+      .last_o      (last_phase_q)
+  );
 
-  assign strm_limb = strm_done_i.tag[TAG_W-2:0];
-  assign ntt_limb = ntt_done_i.tag[TAG_W-2:0];
-  assign strm_buf = strm_limb[BUF_W-1:0];
-  assign ntt_buf = ntt_limb[BUF_W-1:0];
-  assign strm_is_store = strm_done_i.tag[TAG_W-1];
-  assign const_rsp_buf = const_rsp_ptr_q[BUF_W-1:0];
+  // Thread slots
+  slot_ctl_t [THREADS-1:0] slot_q;
+  agt_limb_t [THREADS-1:0] slot_limb_q;
+  logic [THREADS-1:0][TABLE_IDX_W-1:0] slot_table_idx_q;
+  logic [THREADS-1:0] slot_group_last_q;
+  agt_row_t [THREADS-1:0] slot_row_a_q;
+  agt_row_t [THREADS-1:0] slot_row_b_q;
+  agt_row_t [THREADS-1:0] slot_row_c_q;
+  agt_addr_t [THREADS-1:0] slot_addr0_q;
+  agt_addr_t [THREADS-1:0] slot_addr1_q;
+  agt_addr_t [THREADS-1:0] slot_addr2_q;
+  agt_limb_const_t [THREADS-1:0] slot_consts_q;
 
-  // Issue
-  logic active;
+  // Thread start
+  count_t started_q;
+  count_t ended_q;
+  thread_t tail_q;
+  agt_addr_t ptr0_q;
+  agt_addr_t ptr1_q;
+  agt_addr_t ptr2_q;
   logic running;
-  logic strm_room;
-  logic ntt_room;
-  logic [BUF_W-1:0] load_buf;
-  logic [BUF_W-1:0] ntt_buf_next;
-  logic [BUF_W-1:0] store_buf;
-  logic load_go;
-  logic ntt_go;
-  logic store_go;
+  logic thread_go;
+  buf_idx_t new_buf;
+  agt_limb_t new_limb;
+  agt_cmd_prog_e new_prog;
+  buf_idx_t slot_offset;
 
-  assign active = (state_q == S_SPAN) || (state_q == S_TRIM) || (state_q == S_BOUNDS) ||
-      (state_q == S_RUN);
-  assign running = (state_q == S_RUN) && !abort_q;
-  assign strm_room = !strm_valid_q || strm_task_ready_i;
-  assign ntt_room = !ntt_valid_q || ntt_task_ready_i;
-  assign load_buf = load_ptr_q[BUF_W-1:0];
-  assign ntt_buf_next = ntt_ptr_q[BUF_W-1:0];
-  assign store_buf = store_ptr_q[BUF_W-1:0];
-
-  // Stores go first, they free buffers
-  assign store_go = running && (store_ptr_q != ntt_ptr_q) && ntt_done_q[store_buf] && strm_room;
-  assign load_go = running && (load_ptr_q != job_q.limbs) && !in_use_q[load_buf] && strm_room &&
-      !store_go;
-  assign ntt_go = running && (ntt_ptr_q != load_ptr_q) && load_done_q[ntt_buf_next] &&
-      const_done_q[ntt_buf_next] && ntt_room;
-
-  assign const_req_o = running && (const_ptr_q != load_ptr_q);
-  assign const_slot_o = job_q.slot;
-  assign const_limb_o = agt_limb_t'(const_ptr_q);
-
-  // Task payloads
-  task_t load_task;
-  task_t store_task;
-  task_t ntt_task;
+  assign running   = (state_q == S_RUN) && !abort_q;
+  assign thread_go = running && (started_q != count_q) && !slot_q[tail_q].active;
+  assign new_prog  = prog_q;
+  assign new_limb  = agt_limb_t'(started_q + limb_off_q);
 
   always_comb begin
-    load_task = '0;
-    load_task.job = agt_job_t'(JOB);
-    load_task.ctx = job_q.ctx;
-    load_task.epoch = job_q.epoch;
-    load_task.tag = {1'b0, (TAG_W - 1)'(load_ptr_q)};
-    load_task.op = TASK_LOAD;
-    load_task.log_n = job_q.log_n;
-    load_task.limb = agt_limb_t'(load_ptr_q);
-    load_task.dst_row = buf_row_q[load_buf];
-    load_task.mem_addr = load_addr_q;
-    load_task.oper_end = load_end_q;
-
-    store_task = '0;
-    store_task.job = agt_job_t'(JOB);
-    store_task.ctx = job_q.ctx;
-    store_task.epoch = job_q.epoch;
-    store_task.tag = {1'b1, (TAG_W - 1)'(store_ptr_q)};
-    store_task.op = TASK_STORE;
-    store_task.log_n = job_q.log_n;
-    store_task.limb = agt_limb_t'(store_ptr_q);
-    store_task.src_row = buf_row_q[store_buf];
-    store_task.mem_addr = store_addr_q;
-    store_task.oper_end = store_end_q;
-
-    ntt_task = '0;
-    ntt_task.job = agt_job_t'(JOB);
-    ntt_task.ctx = job_q.ctx;
-    ntt_task.epoch = job_q.epoch;
-    ntt_task.tag = {1'b0, (TAG_W - 1)'(ntt_ptr_q)};
-    ntt_task.op = job_q.op;
-    ntt_task.log_n = job_q.log_n;
-    ntt_task.limb = agt_limb_t'(ntt_ptr_q);
-    ntt_task.consts = consts_q[ntt_buf_next];
-    ntt_task.src_row = buf_row_q[ntt_buf_next];
-    ntt_task.dst_row = buf_row_q[ntt_buf_next];
+    unique case (per_q)
+      2'd0: slot_offset = '0;
+      2'd1: slot_offset = buf_idx_t'(tail_q);
+      2'd2: slot_offset = buf_idx_t'(tail_q) << 1;
+      default: slot_offset = (buf_idx_t'(tail_q) << 1) + buf_idx_t'(tail_q);
+    endcase
+    if (by_index_q) begin
+      new_buf = buf_base_q + buf_idx_t'(started_q);
+    end else begin
+      new_buf = buf_base_q + slot_offset;
+    end
   end
+
+  function automatic agt_row_t buf_row(input agt_row_t base, input buf_idx_t index,
+                                       input logic [LOGN_W-1:0] shift);
+    return base + (agt_row_t'(index) << shift);
+  endfunction
+
+  // Completions, one per unit
+  logic [UNITS-1:0] unit_done;
+  done_t [UNITS-1:0] unit_done_data;
+  thread_t [UNITS-1:0] unit_slot;
+  thread_set_t slot_done;
+  thread_set_t slot_ends;
+  logic [DONE_CNT_W-1:0] end_count;
+  logic strm_is_store;
+
+  assign unit_done = {
+    bconv_done_valid_i, perm_done_valid_i, alu_done_valid_i, ntt_done_valid_i, strm_done_valid_i
+  };
+  assign unit_done_data = {bconv_done_i, perm_done_i, alu_done_i, ntt_done_i, strm_done_i};
+  assign strm_is_store = strm_done_i.tag[TAG_W-2];
+
+  always_comb begin
+    slot_done = '0;
+    for (int unsigned u = 0; u < UNITS; u++) begin
+      unit_slot[u] = unit_done_data[u].tag[PC_W+THREAD_W-1:PC_W];
+      if (unit_done[u]) begin
+        slot_done[unit_slot[u]] = 1'b1;
+      end
+    end
+  end
+
+  // A thread ends when its next step is the end of its program
+  agt_cmd_step_t [THREADS-1:0] next_step;
+
+  always_comb begin
+    end_count = '0;
+    for (int unsigned s = 0; s < THREADS; s++) begin
+      next_step[s] = prog_step(slot_q[s].prog, slot_q[s].pc + 1'b1);
+      slot_ends[s] = slot_done[s] && (next_step[s].unit == UNIT_NONE);
+      end_count = end_count + DONE_CNT_W'(slot_ends[s]);
+    end
+  end
+
+  // Task issue
+  thread_set_t slot_ready;
+  logic issue_valid;
+  thread_t issue_slot;
+  logic load_busy_q;
+  logic store_busy_q;
+
+  agt_cmd_step_t [THREADS-1:0] slot_step;
+  logic [THREADS-1:0][PC_W-1:0] slot_pc;
+  thread_set_t slot_busy;
+
+  for (genvar s = 0; s < THREADS; s++) begin : g_ready
+    assign slot_step[s] = slot_q[s].step;
+    assign slot_pc[s] = slot_q[s].pc;
+    assign slot_busy[s] = slot_q[s].busy;
+    assign slot_ready[s] = running && slot_q[s].active && !slot_q[s].busy &&
+        (slot_q[s].step.unit != UNIT_NONE) && (!slot_q[s].step.consts || slot_q[s].const_ok);
+  end
+
+  agt_cmd_issue #(
+      .task_t(task_t),
+      .JOB   (JOB)
+  ) u_issue (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .ready_i           (slot_ready),
+      .oldest_i          (tail_q),
+      .load_busy_i       (load_busy_q),
+      .store_busy_i      (store_busy_q),
+      .step_i            (slot_step),
+      .pc_i              (slot_pc),
+      .limb_i            (slot_limb_q),
+      .table_idx_i       (slot_table_idx_q),
+      .group_last_i      (slot_group_last_q),
+      .row_a_i           (slot_row_a_q),
+      .row_b_i           (slot_row_b_q),
+      .row_c_i           (slot_row_c_q),
+      .addr0_i           (slot_addr0_q),
+      .addr1_i           (slot_addr1_q),
+      .addr2_i           (slot_addr2_q),
+      .consts_i          (slot_consts_q),
+      .ctx_i             (job_q.ctx),
+      .epoch_i           (job_q.epoch),
+      .log_n_i           (job_q.log_n),
+      .limbs_i           (job_q.limbs),
+      .galois_i          (job_q.galois),
+      .eval_i            (job_q.eval),
+      .sub_main_i        (sub_main_q),
+      .sub_last_i        (sub_last_q),
+      .row_table_i       (row_table_q),
+      .row_last_i        (row_last_q),
+      .row_source_i      (row_source_q),
+      .end0_i            (end0_q),
+      .end1_i            (end1_q),
+      .end2_i            (end2_q),
+      .issue_valid_o     (issue_valid),
+      .issue_slot_o      (issue_slot),
+      .strm_task_valid_o (strm_task_valid_o),
+      .strm_task_ready_i (strm_task_ready_i),
+      .strm_task_o       (strm_task_o),
+      .ntt_task_valid_o  (ntt_task_valid_o),
+      .ntt_task_ready_i  (ntt_task_ready_i),
+      .ntt_task_o        (ntt_task_o),
+      .alu_task_valid_o  (alu_task_valid_o),
+      .alu_task_ready_i  (alu_task_ready_i),
+      .alu_task_o        (alu_task_o),
+      .perm_task_valid_o (perm_task_valid_o),
+      .perm_task_ready_i (perm_task_ready_i),
+      .perm_task_o       (perm_task_o),
+      .bconv_task_valid_o(bconv_task_valid_o),
+      .bconv_task_ready_i(bconv_task_ready_i),
+      .bconv_task_o      (bconv_task_o)
+  );
+
+
+  // Constant requests go out oldest first and come back in order
+  thread_set_t const_want;
+  thread_t const_pick;
+  logic const_any;
+  thread_t [THREADS-1:0] const_fifo_q;
+  logic [CONST_CNT_W-1:0] const_wr_q;
+  logic [CONST_CNT_W-1:0] const_rd_q;
+  thread_t const_rsp_slot;
+  logic const_pending;
+
+  for (genvar s = 0; s < THREADS; s++) begin : g_want
+    assign const_want[s] = running && slot_q[s].active && slot_q[s].const_need &&
+        !slot_q[s].const_asked;
+  end
+
+  always_comb begin
+    const_any  = 1'b0;
+    const_pick = '0;
+    for (int unsigned k = 0; k < THREADS; k++) begin
+      if (!const_any && const_want[thread_t'(tail_q+thread_t'(k))]) begin
+        const_any  = 1'b1;
+        const_pick = thread_t'(tail_q + thread_t'(k));
+      end
+    end
+  end
+
+  assign const_req_o = const_any;
+  assign const_slot_o = job_q.slot;
+  assign const_limb_o = slot_limb_q[const_pick];
+  assign const_rsp_slot = const_fifo_q[const_rd_q[THREAD_W-1:0]];
+  assign const_pending = (const_wr_q != const_rd_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      strm_valid_q <= 1'b0;
-      ntt_valid_q  <= 1'b0;
+      const_wr_q   <= '0;
+      const_rd_q   <= '0;
+      const_fifo_q <= '0;
+    end else if (start_i) begin
+      const_wr_q <= '0;
+      const_rd_q <= '0;
     end else begin
-      if (store_go || load_go) begin
-        strm_valid_q <= 1'b1;
-      end else if (strm_task_ready_i) begin
-        strm_valid_q <= 1'b0;
+      if (const_gnt_i) begin
+        const_fifo_q[const_wr_q[THREAD_W-1:0]] <= const_pick;
+        const_wr_q <= const_wr_q + 1'b1;
       end
-      if (ntt_go) begin
-        ntt_valid_q <= 1'b1;
-      end else if (ntt_task_ready_i) begin
-        ntt_valid_q <= 1'b0;
+      if (const_rsp_valid_i) begin
+        const_rd_q <= const_rd_q + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (store_go) begin
-      strm_q <= store_task;
-    end else if (load_go) begin
-      strm_q <= load_task;
-    end
-    if (ntt_go) begin
-      ntt_q <= ntt_task;
+    if (const_rsp_valid_i) begin
+      slot_consts_q[const_rsp_slot] <= const_rsp_i;
     end
   end
 
-  assign strm_task_valid_o = strm_valid_q;
-  assign strm_task_o = strm_q;
-  assign ntt_task_valid_o = ntt_valid_q;
-  assign ntt_task_o = ntt_q;
-
   // Faults and kill
+  logic active;
   logic kill_hit;
-  logic strm_err;
-  logic ntt_err;
   logic spad_hit;
+  logic [UNITS-1:0] unit_err;
+  logic err_any;
+  logic [7:0] err_cause;
+  agt_addr_t err_addr;
 
+  assign active   = (state_q != S_FREE) && (state_q != S_END) && (state_q != S_STATUS);
   assign kill_hit = active && kill_valid_i && (kill_ctx_i == job_q.ctx);
-  assign strm_err = active && strm_done_valid_i && strm_done_i.err;
-  assign ntt_err  = active && ntt_done_valid_i && ntt_done_i.err;
   assign spad_hit = active && spad_fault_valid_i;
+
+  always_comb begin
+    err_any   = 1'b0;
+    err_cause = unit_done_data[0].cause;
+    err_addr  = unit_done_data[0].err_addr;
+    for (int unsigned u = 0; u < UNITS; u++) begin
+      unit_err[u] = active && unit_done[u] && unit_done_data[u].err;
+      if (unit_err[u] && !err_any) begin
+        err_any   = 1'b1;
+        err_cause = unit_done_data[u].cause;
+        err_addr  = unit_done_data[u].err_addr;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -264,7 +422,7 @@ module agt_cmd_seq
       cause_q <= job_cause_i;
       fault_addr_q <= job_fault_addr_i;
     end else begin
-      if (kill_hit || strm_err || ntt_err || spad_hit) begin
+      if (kill_hit || err_any || spad_hit) begin
         abort_q <= 1'b1;
       end
       if (kill_hit) begin
@@ -272,14 +430,10 @@ module agt_cmd_seq
       end
       // The first cause is kept
       if (!fault_q) begin
-        if (strm_err) begin
+        if (err_any) begin
           fault_q <= 1'b1;
-          cause_q <= strm_done_i.cause;
-          fault_addr_q <= strm_done_i.err_addr;
-        end else if (ntt_err) begin
-          fault_q <= 1'b1;
-          cause_q <= ntt_done_i.cause;
-          fault_addr_q <= ntt_done_i.err_addr;
+          cause_q <= err_cause;
+          fault_addr_q <= err_addr;
         end else if (spad_hit) begin
           fault_q <= 1'b1;
           cause_q <= spad_cause_i;
@@ -292,130 +446,135 @@ module agt_cmd_seq
   // Scoreboard
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      load_ptr_q <= '0;
-      const_ptr_q <= '0;
-      const_rsp_ptr_q <= '0;
-      ntt_ptr_q <= '0;
-      store_ptr_q <= '0;
-      stored_q <= '0;
-      in_use_q <= '0;
-      load_out_q <= '0;
-      load_done_q <= '0;
-      const_done_q <= '0;
-      ntt_out_q <= '0;
-      ntt_done_q <= '0;
-      store_out_q <= '0;
-    end else if (start_i) begin
-      load_ptr_q <= '0;
-      const_ptr_q <= '0;
-      const_rsp_ptr_q <= '0;
-      ntt_ptr_q <= '0;
-      store_ptr_q <= '0;
-      stored_q <= '0;
-      in_use_q <= '0;
-      load_out_q <= '0;
-      load_done_q <= '0;
-      const_done_q <= '0;
-      ntt_out_q <= '0;
-      ntt_done_q <= '0;
-      store_out_q <= '0;
+      slot_q <= '0;
+      started_q <= '0;
+      ended_q <= '0;
+      tail_q <= '0;
+      load_busy_q <= 1'b0;
+      store_busy_q <= 1'b0;
+    end else if (start_i || (state_q == S_PHASE)) begin
+      slot_q <= '0;
+      started_q <= '0;
+      ended_q <= '0;
+      tail_q <= '0;
+      if (start_i) begin
+        load_busy_q  <= 1'b0;
+        store_busy_q <= 1'b0;
+      end
     end else begin
       // Completions
+      for (int unsigned s = 0; s < THREADS; s++) begin
+        if (slot_done[s]) begin
+          slot_q[s].busy <= 1'b0;
+          slot_q[s].pc   <= slot_q[s].pc + 1'b1;
+          slot_q[s].step <= next_step[s];
+        end
+        if (slot_ends[s]) begin
+          slot_q[s].active <= 1'b0;
+        end
+      end
+      ended_q <= ended_q + count_t'(end_count);
       if (strm_done_valid_i && strm_is_store) begin
-        store_out_q[strm_buf] <= 1'b0;
-        in_use_q[strm_buf] <= 1'b0;
-        stored_q <= stored_q + 1'b1;
+        store_busy_q <= 1'b0;
       end
       if (strm_done_valid_i && !strm_is_store) begin
-        load_out_q[strm_buf]  <= 1'b0;
-        load_done_q[strm_buf] <= 1'b1;
+        load_busy_q <= 1'b0;
       end
-      if (ntt_done_valid_i) begin
-        ntt_out_q[ntt_buf]  <= 1'b0;
-        ntt_done_q[ntt_buf] <= 1'b1;
+
+      // Constants
+      if (const_gnt_i) begin
+        slot_q[const_pick].const_asked <= 1'b1;
       end
       if (const_rsp_valid_i) begin
-        const_done_q[const_rsp_buf] <= 1'b1;
-        const_rsp_ptr_q <= const_rsp_ptr_q + 1'b1;
+        slot_q[const_rsp_slot].const_ok <= 1'b1;
       end
 
-      // Issues
-      if (load_go) begin
-        in_use_q[load_buf] <= 1'b1;
-        load_out_q[load_buf] <= 1'b1;
-        load_done_q[load_buf] <= 1'b0;
-        const_done_q[load_buf] <= 1'b0;
-        ntt_done_q[load_buf] <= 1'b0;
-        load_ptr_q <= load_ptr_q + 1'b1;
+      // Issue
+      if (issue_valid) begin
+        slot_q[issue_slot].busy <= 1'b1;
+        if (slot_q[issue_slot].step.unit == UNIT_LOAD) begin
+          load_busy_q <= 1'b1;
+        end
+        if (slot_q[issue_slot].step.unit == UNIT_STORE) begin
+          store_busy_q <= 1'b1;
+        end
       end
-      if (const_gnt_i) begin
-        const_ptr_q <= const_ptr_q + 1'b1;
-      end
-      if (ntt_go) begin
-        ntt_out_q[ntt_buf_next] <= 1'b1;
-        ntt_ptr_q <= ntt_ptr_q + 1'b1;
-      end
-      if (store_go) begin
-        store_out_q[store_buf] <= 1'b1;
-        store_ptr_q <= store_ptr_q + 1'b1;
+
+      // A new thread
+      if (thread_go) begin
+        slot_q[tail_q] <= '{
+            active: 1'b1,
+            busy: 1'b0,
+            prog: new_prog,
+            pc: '0,
+            step: prog_step(new_prog, '0),
+            const_need: (new_prog != PROG_BC_TABLE),
+            const_asked: 1'b0,
+            const_ok: 1'b0
+        };
+        started_q <= started_q + 1'b1;
+        tail_q <= (32'(tail_q) + 1 == 32'(width_q)) ? '0 : tail_q + 1'b1;
       end
     end
   end
 
+  // Thread data
   always_ff @(posedge clk_i) begin
-    if (load_go) begin
-      buf_limb_q[load_buf] <= load_ptr_q;
-    end
-    if (const_rsp_valid_i) begin
-      consts_q[const_rsp_buf] <= const_rsp_i;
+    if (thread_go) begin
+      slot_limb_q[tail_q] <= new_limb;
+      if (new_prog == PROG_BC_OUTPUT) begin
+        slot_table_idx_q[tail_q] <= (TABLE_IDX_W'(started_q) + 1'b1) << $clog2(TABLE_RECORD);
+      end else begin
+        slot_table_idx_q[tail_q] <= TABLE_IDX_W'(started_q + idx_off_q);
+      end
+      slot_group_last_q[tail_q] <= (started_q[1:0] == 2'd3) || (started_q + 1'b1 == count_q);
+      slot_row_a_q[tail_q] <= buf_row(job_q.part_base, new_buf, log_rows);
+      slot_row_b_q[tail_q] <= buf_row(job_q.part_base, new_buf + buf_idx_t'(1), log_rows);
+      slot_row_c_q[tail_q] <= buf_row(job_q.part_base, new_buf + buf_idx_t'(2), log_rows);
+      slot_addr0_q[tail_q] <= ptr0_q;
+      slot_addr1_q[tail_q] <= ptr1_q;
+      slot_addr2_q[tail_q] <= ptr2_q;
     end
   end
 
-  // Geometry, one add per cycle during setup
+  // Operand pointers advance one limb per thread
+  always_ff @(posedge clk_i) begin
+    if (state_q == S_PHASE) begin
+      ptr0_q <= (job_q.opcode inside {OP_RESCALE, OP_MODSWITCH} && (phase_q == '0)) ? last0_q :
+          job_q.addr0;
+      ptr1_q <= job_q.addr1;
+      ptr2_q <= job_q.addr2;
+    end else if (thread_go) begin
+      ptr0_q <= ptr0_q + AXI_ADDR_W'(limb_bytes_q);
+      ptr1_q <= ptr1_q + AXI_ADDR_W'(limb_bytes_q);
+      ptr2_q <= ptr2_q + AXI_ADDR_W'(limb_bytes_q);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       job_q <= job_i;
-      load_addr_q <= job_i.src_addr;
-      store_addr_q <= job_i.dst_addr;
-    end
-    if (state_q == S_SPAN) begin
-      limb_bytes_q <= LIMB_BYTES_W'(9) << (job_q.log_n - 1'b1);
-      span_q <= SPAN_W'(limbs9) << (job_q.log_n - 1'b1);
-      for (int unsigned b = 0; b < NBUF; b++) begin
-        buf_row_q[b] <= job_q.part_base + (agt_row_t'(b) << log_rows);
-      end
-    end
-    if (state_q == S_TRIM) begin
-      span_q <= span_q - SPAN_W'(BLOCK_BYTES);
-    end
-    if (state_q == S_BOUNDS) begin
-      load_end_q  <= job_q.src_addr + AXI_ADDR_W'(span_q);
-      store_end_q <= job_q.dst_addr + AXI_ADDR_W'(span_q);
-    end
-    if (load_go) begin
-      load_addr_q <= load_addr_q + AXI_ADDR_W'(limb_bytes_q);
-    end
-    if (store_go) begin
-      store_addr_q <= store_addr_q + AXI_ADDR_W'(limb_bytes_q);
     end
   end
 
   // Job sequence
   logic outstanding;
-  logic complete;
+  logic phase_done;
 
-  assign outstanding = ((load_out_q | ntt_out_q | store_out_q) != '0) || strm_valid_q ||
-      ntt_valid_q || (const_ptr_q != const_rsp_ptr_q);
-  assign complete = (stored_q == job_q.limbs);
+  assign outstanding = (slot_busy != '0) || const_pending;
+  assign phase_done  = (started_q == count_q) && (ended_q == count_q);
+
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= S_FREE;
+      phase_q <= '0;
     end else begin
       unique case (state_q)
         S_FREE: begin
           if (start_i) begin
             state_q <= (job_cause_i != CAUSE_NONE) ? S_END : S_SPAN;
+            phase_q <= '0;
           end
         end
         S_SPAN: begin
@@ -425,11 +584,23 @@ module agt_cmd_seq
           state_q <= S_BOUNDS;
         end
         S_BOUNDS: begin
+          state_q <= S_PHASE;
+        end
+        S_PHASE: begin
           state_q <= S_RUN;
         end
         S_RUN: begin
-          if (!outstanding && (abort_q || complete)) begin
-            state_q <= S_END;
+          if (abort_q) begin
+            if (!outstanding) begin
+              state_q <= S_END;
+            end
+          end else if (phase_done) begin
+            if (last_phase_q) begin
+              state_q <= S_END;
+            end else begin
+              state_q <= S_PHASE;
+              phase_q <= phase_q + 1'b1;
+            end
           end
         end
         S_END: begin
@@ -481,40 +652,39 @@ module agt_cmd_seq
   assign job_abort_o = abort_q && active;
 
 `ifndef SYNTHESIS
-  // Task handshakes
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   strm_task_valid_o && !strm_task_ready_i |=>
-                   strm_task_valid_o && $stable(
-      strm_task_o
-  ))
-  else $error("agt_cmd_seq %0d stream task changed while stalled", JOB);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ntt_task_valid_o && !ntt_task_ready_i |=>
-                   ntt_task_valid_o && $stable(
-      ntt_task_o
-  ))
-  else $error("agt_cmd_seq %0d transform task changed while stalled", JOB);
-
   // Completions match issued tasks
+  for (genvar u = 0; u < UNITS; u++) begin : g_done_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     unit_done[u] |->
+                     slot_q[unit_slot[u]].busy &&
+                     (unit_done_data[u].tag[PC_W-1:0] == slot_q[unit_slot[u]].pc) &&
+                     (unit_done_data[u].job == agt_job_t'(JOB)))
+    else $error("agt_cmd_seq %0d completion of unit %0d without its task", JOB, u);
+  end
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   strm_done_valid_i && strm_is_store |->
-                   store_out_q[strm_buf] && (buf_limb_q[strm_buf][TAG_W-2:0] == strm_limb))
-  else $error("agt_cmd_seq %0d store completion without its task", JOB);
+                   strm_done_valid_i |->
+                   (slot_q[unit_slot[0]].step.unit == (strm_is_store ? UNIT_STORE : UNIT_LOAD)))
+  else $error("agt_cmd_seq %0d stream completion of the wrong kind", JOB);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   strm_done_valid_i && !strm_is_store |->
-                   load_out_q[strm_buf] && (buf_limb_q[strm_buf][TAG_W-2:0] == strm_limb))
-  else $error("agt_cmd_seq %0d load completion without its task", JOB);
+                   ntt_done_valid_i |-> (slot_q[unit_slot[1]].step.unit == UNIT_NTT))
+  else $error("agt_cmd_seq %0d transform completion for another step", JOB);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ntt_done_valid_i |->
-                   ntt_out_q[ntt_buf] && (buf_limb_q[ntt_buf][TAG_W-2:0] == ntt_limb))
-  else $error("agt_cmd_seq %0d transform completion without its task", JOB);
+                   alu_done_valid_i |-> (slot_q[unit_slot[2]].step.unit == UNIT_ALU))
+  else $error("agt_cmd_seq %0d ALU completion for another step", JOB);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (strm_done_valid_i |-> strm_done_i.job == agt_job_t'(JOB)) and
-                   (ntt_done_valid_i |-> ntt_done_i.job == agt_job_t'(JOB)))
-  else $error("agt_cmd_seq %0d completion routed to the wrong job slot", JOB);
+                   perm_done_valid_i |-> (slot_q[unit_slot[3]].step.unit == UNIT_PERM))
+  else $error("agt_cmd_seq %0d permutation completion for another step", JOB);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   const_rsp_valid_i |-> (const_ptr_q != const_rsp_ptr_q))
+                   bconv_done_valid_i |-> (slot_q[unit_slot[4]].step.unit == UNIT_BCONV))
+  else $error("agt_cmd_seq %0d conversion completion for another step", JOB);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   const_rsp_valid_i |-> const_pending && slot_q[const_rsp_slot].const_asked)
   else $error("agt_cmd_seq %0d constants without a request", JOB);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_valid |-> slot_ready[issue_slot])
+  else $error("agt_cmd_seq %0d issue from a thread that is not ready", JOB);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (state_q == S_RUN) |-> (started_q <= count_q) && (ended_q <= started_q))
+  else $error("agt_cmd_seq %0d thread counts out of range", JOB);
 
   // Sequence
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> free_o)
@@ -525,6 +695,8 @@ module agt_cmd_seq
   else $error("agt_cmd_seq %0d status response without a write", JOB);
   assert property (@(posedge clk_i) disable iff (!rst_ni) const_gnt_i |-> const_req_o)
   else $error("agt_cmd_seq %0d constant grant without a request", JOB);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) end_req_o |-> !outstanding)
+  else $error("agt_cmd_seq %0d ends with tasks outstanding", JOB);
 `endif
 
 endmodule

@@ -1,7 +1,7 @@
 // Angetenar-FHE top level
 //
 // Jobs arrive as descriptors in per-context rings, agt_cmd runs each one as a
-// sequence of limb tasks on agt_strm and the transform units, and every unit
+// sequence of limb tasks on agt_strm and the arithmetic units, and every unit
 // meets the others only through task, vector and stream handshakes.
 module agt_top
   import agt_pkg::*;
@@ -28,10 +28,16 @@ module agt_top
   // Scratchpad clients
   localparam int unsigned SPAD_RD_NTT = 0;
   localparam int unsigned SPAD_RD_STRM = 1;
-  localparam int unsigned SPAD_RD_CLIENTS = 2;
+  localparam int unsigned SPAD_RD_ALU = 2;
+  localparam int unsigned SPAD_RD_AUTO = 3;
+  localparam int unsigned SPAD_RD_BCONV = 4;
+  localparam int unsigned SPAD_RD_CLIENTS = 5;
   localparam int unsigned SPAD_WR_NTT = 0;
   localparam int unsigned SPAD_WR_STRM = 1;
-  localparam int unsigned SPAD_WR_CLIENTS = 2;
+  localparam int unsigned SPAD_WR_ALU = 2;
+  localparam int unsigned SPAD_WR_AUTO = 3;
+  localparam int unsigned SPAD_WR_BCONV = 4;
+  localparam int unsigned SPAD_WR_CLIENTS = 5;
 
   logic rst_n;
 
@@ -101,6 +107,24 @@ module agt_top
   logic ntt_done_valid;
   logic ntt_done_ready;
   agt_done_t ntt_done;
+  logic [SEQS-1:0] alu_task_valid;
+  logic [SEQS-1:0] alu_task_ready;
+  agt_task_t [SEQS-1:0] alu_task;
+  logic alu_done_valid;
+  logic alu_done_ready;
+  agt_done_t alu_done;
+  logic [SEQS-1:0] perm_task_valid;
+  logic [SEQS-1:0] perm_task_ready;
+  agt_task_t [SEQS-1:0] perm_task;
+  logic perm_done_valid;
+  logic perm_done_ready;
+  agt_done_t perm_done;
+  logic [SEQS-1:0] bconv_task_valid;
+  logic [SEQS-1:0] bconv_task_ready;
+  agt_task_t [SEQS-1:0] bconv_task;
+  logic bconv_done_valid;
+  logic bconv_done_ready;
+  agt_done_t bconv_done;
 
   // Job lifecycle towards agt_strm and agt_spad
   logic [JOBS-1:0] job_abort;
@@ -225,6 +249,24 @@ module agt_top
       .ntt_done_valid_i  (ntt_done_valid),
       .ntt_done_ready_o  (ntt_done_ready),
       .ntt_done_i        (ntt_done),
+      .alu_task_valid_o  (alu_task_valid),
+      .alu_task_ready_i  (alu_task_ready),
+      .alu_task_o        (alu_task),
+      .alu_done_valid_i  (alu_done_valid),
+      .alu_done_ready_o  (alu_done_ready),
+      .alu_done_i        (alu_done),
+      .perm_task_valid_o (perm_task_valid),
+      .perm_task_ready_i (perm_task_ready),
+      .perm_task_o       (perm_task),
+      .perm_done_valid_i (perm_done_valid),
+      .perm_done_ready_o (perm_done_ready),
+      .perm_done_i       (perm_done),
+      .bconv_task_valid_o(bconv_task_valid),
+      .bconv_task_ready_i(bconv_task_ready),
+      .bconv_task_o      (bconv_task),
+      .bconv_done_valid_i(bconv_done_valid),
+      .bconv_done_ready_o(bconv_done_ready),
+      .bconv_done_i      (bconv_done),
       .job_abort_o       (job_abort),
       .job_end_valid_o   (job_end_valid),
       .job_end_o         (job_end),
@@ -383,6 +425,64 @@ module agt_top
       .whdr_valid_i  (ntt_whdr_valid),
       .whdr_ready_o  (ntt_whdr_ready),
       .whdr_i        (ntt_whdr)
+  );
+
+  // Element-wise, automorphism and conversion units
+  agt_alu u_alu (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .task_valid_i  (alu_task_valid),
+      .task_ready_o  (alu_task_ready),
+      .task_i        (alu_task),
+      .done_valid_o  (alu_done_valid),
+      .done_ready_i  (alu_done_ready),
+      .done_o        (alu_done),
+      .rd_req_valid_o(spad_rd_req_valid[SPAD_RD_ALU]),
+      .rd_req_ready_i(spad_rd_req_ready[SPAD_RD_ALU]),
+      .rd_req_o      (spad_rd_req[SPAD_RD_ALU]),
+      .rd_rsp_valid_i(spad_rd_rsp_valid[SPAD_RD_ALU]),
+      .rd_rsp_i      (spad_rd_rsp),
+      .wr_req_valid_o(spad_wr_req_valid[SPAD_WR_ALU]),
+      .wr_req_ready_i(spad_wr_req_ready[SPAD_WR_ALU]),
+      .wr_req_o      (spad_wr_req[SPAD_WR_ALU])
+  );
+
+  agt_perm_auto u_perm_auto (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .task_valid_i  (perm_task_valid),
+      .task_ready_o  (perm_task_ready),
+      .task_i        (perm_task),
+      .done_valid_o  (perm_done_valid),
+      .done_ready_i  (perm_done_ready),
+      .done_o        (perm_done),
+      .rd_req_valid_o(spad_rd_req_valid[SPAD_RD_AUTO]),
+      .rd_req_ready_i(spad_rd_req_ready[SPAD_RD_AUTO]),
+      .rd_req_o      (spad_rd_req[SPAD_RD_AUTO]),
+      .rd_rsp_valid_i(spad_rd_rsp_valid[SPAD_RD_AUTO]),
+      .rd_rsp_i      (spad_rd_rsp),
+      .wr_req_valid_o(spad_wr_req_valid[SPAD_WR_AUTO]),
+      .wr_req_ready_i(spad_wr_req_ready[SPAD_WR_AUTO]),
+      .wr_req_o      (spad_wr_req[SPAD_WR_AUTO])
+  );
+
+  agt_bconv u_bconv (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .task_valid_i  (bconv_task_valid),
+      .task_ready_o  (bconv_task_ready),
+      .task_i        (bconv_task),
+      .done_valid_o  (bconv_done_valid),
+      .done_ready_i  (bconv_done_ready),
+      .done_o        (bconv_done),
+      .rd_req_valid_o(spad_rd_req_valid[SPAD_RD_BCONV]),
+      .rd_req_ready_i(spad_rd_req_ready[SPAD_RD_BCONV]),
+      .rd_req_o      (spad_rd_req[SPAD_RD_BCONV]),
+      .rd_rsp_valid_i(spad_rd_rsp_valid[SPAD_RD_BCONV]),
+      .rd_rsp_i      (spad_rd_rsp),
+      .wr_req_valid_o(spad_wr_req_valid[SPAD_WR_BCONV]),
+      .wr_req_ready_i(spad_wr_req_ready[SPAD_WR_BCONV]),
+      .wr_req_o      (spad_wr_req[SPAD_WR_BCONV])
   );
 
 

@@ -16,12 +16,20 @@ ROW_W = 13
 PAGE_ROWS = 16
 NBUF = 4
 
-OP_NTT, OP_INTT, OP_ADD = 0x01, 0x02, 0x03
+OP_NTT, OP_INTT, OP_ADD, OP_SUB, OP_MUL, OP_MAC = 0x01, 0x02, 0x03, 0x04, 0x05, 0x06
+OP_AUTO, OP_RESCALE, OP_MODSWITCH, OP_BCONV, OP_KEYSWITCH = 0x07, 0x08, 0x09, 0x0A, 0x0B
 CODE_DONE, CODE_FAULT, CODE_KILLED = 1, 2, 3
 CAUSE = dict(NONE=0, OPCODE=1, FIELD=2, ALIGN=3, SLOT=4, CAPACITY=5, READ=6, WRITE=7, ECC=8,
              BOUNDS=9, FETCH=10, STATUS=11, KILL=12, DOORBELL=13)
 EVENT_DONE, EVENT_FAULT, EVENT_KILLED = 0, 1, 2
-TASK_LOAD, TASK_STORE, TASK_NTT, TASK_INTT = 0, 1, 2, 3
+TASK_LOAD, TASK_STORE, TASK_NTT, TASK_INTT, TASK_ALU, TASK_PERM, TASK_BCONV = 0, 1, 2, 3, 4, 5, 6
+ALU = dict(ADD=0, SUB=1, NEG=2, MUL=3, MULC=4, MAC=5, ADDC=6, MULADDC=7, RED=8, RESCALE=9, MODSWITCH=10)
+ALU_TABLE = {ALU[name] for name in ("MULC", "ADDC", "MULADDC", "RED", "RESCALE", "MODSWITCH")}
+ALU_INPUTS = {ALU["ADD"]: 2, ALU["SUB"]: 2, ALU["NEG"]: 1, ALU["MUL"]: 2, ALU["MULC"]: 1, ALU["MAC"]: 3,
+              ALU["ADDC"]: 1, ALU["MULADDC"]: 1, ALU["RED"]: 1, ALU["RESCALE"]: 2, ALU["MODSWITCH"]: 2}
+UNITS = ("strm", "ntt", "alu", "perm", "bconv")
+UNIT_OPS = dict(strm={TASK_LOAD, TASK_STORE}, ntt={TASK_NTT, TASK_INTT}, alu={TASK_ALU},
+                perm={TASK_PERM}, bconv={TASK_BCONV})
 
 
 def clog2(value):
@@ -61,6 +69,7 @@ def pack_array(struct, items):
 
 
 def desc_word(opcode, limbs, addr0=0, addr2=0, alpha=0, flags=0, galois=0, addr1=0, status=0):
+    """Descriptor words 0 to 7 as one integer."""
     words = [opcode | (limbs << 8) | (alpha << 16) | (flags << 24) | (galois << 32),
              addr0, addr1, addr2, 0, 0, 0, status]
     return sum((w & (2**64 - 1)) << (64 * k) for k, w in enumerate(words))
@@ -103,7 +112,9 @@ class Geometry:
         self.task = Struct(("job", job_w), ("ctx", ctx_w), ("epoch", 16), ("tag", 8), ("op", 4),
                            ("subop", 8), ("log_n", 5), ("limb", limb_w),
                            ("consts", self.consts.width), ("src_row", ROW_W), ("src1_row", ROW_W),
-                           ("dst_row", ROW_W), ("mem_addr", 48), ("oper_end", 48))
+                           ("src2_row", ROW_W), ("dst_row", ROW_W), ("table_row", ROW_W),
+                           ("table_idx", 16), ("count", 8), ("galois", 32), ("mem_addr", 48),
+                           ("oper_end", 48))
         self.done = Struct(("job", job_w), ("tag", 8), ("err", 1), ("cause", 8), ("err_addr", 48))
         self.part = Struct(("base", ROW_W), ("limit", ROW_W))
         self.spad_fault = Struct(("job", job_w), ("cause", 8))
@@ -138,24 +149,100 @@ class Slot:
 
 
 class Job:
-    """What the checker knows of one job run by a job slot."""
+    """What the checker knows of one job run by a job slot.
 
-    def __init__(self, ctx, index, desc, slot, epoch, log_n):
+    The checker follows the job's data as symbols. A task reads the symbols of
+    its input buffers when it is issued and writes its result symbol when it
+    completes, and its inputs must not change in between. A job that ends done
+    must have written exactly the symbols that the opcode's formula gives.
+    """
+
+    def __init__(self, ctx, index, desc, slot, epoch, log_n, memory, row_coefs):
         self.ctx = ctx
         self.index = index
         self.desc = desc
         self.slot = slot
         self.epoch = epoch
         self.log_n = log_n
+        word0 = desc & (2**64 - 1)
+        self.opcode = word0 & 0xFF
+        self.limbs = (word0 >> 8) & 0xFF
+        self.alpha = (word0 >> 16) & 0xFF
+        self.flags = (word0 >> 24) & 0xFF
+        self.galois = (word0 >> 32) & 0xFFFFFFFF
+        self.addr = [(desc >> (64 * (k + 1))) & (2**64 - 1) for k in range(3)]
+        n = 1 << log_n
+        self.limb_bytes = 9 * n // 2
+        self.rows = n // row_coefs
+        self.memory = dict(memory)
+        self.table_limbs = 0
+        if self.opcode in (OP_RESCALE, OP_MODSWITCH):
+            self.table_limbs = 1
+        elif self.opcode == OP_BCONV:
+            self.table_limbs = -(-64 * (self.alpha + 1) // n)
+        self.buffers = {}
+        self.written = {}
         self.load = {}
         self.load_done = {}
         self.ntt = {}
         self.ntt_done = {}
         self.store = {}
         self.store_done = {}
+        self.tasks = 0
         self.errors = []
         self.abort_seen = None
         self.late_tasks = 0
+
+    def operand_counts(self):
+        """Limb counts of ADDR0, ADDR1 and ADDR2 as the opcode uses them."""
+        l = self.limbs
+        if self.opcode in (OP_RESCALE, OP_MODSWITCH):
+            return [l, 1, l - 1]
+        if self.opcode == OP_BCONV:
+            return [l, self.table_limbs, self.alpha]
+        if self.opcode in (OP_ADD, OP_SUB, OP_MUL, OP_MAC):
+            return [l, l, l]
+        return [l, 0, l]
+
+    def outputs(self):
+        return self.operand_counts()[2]
+
+    def operand(self, k, i):
+        return self.memory.get(self.addr[k] + i * self.limb_bytes, ("mem", self.addr[k] + i * self.limb_bytes))
+
+    def expected(self, i):
+        """The symbol of destination limb i, from the job semantics."""
+        op, l = self.opcode, self.limbs
+        if op in (OP_NTT, OP_INTT):
+            return ("ntt", TASK_NTT if op == OP_NTT else TASK_INTT, self.operand(0, i), i)
+        if op in (OP_ADD, OP_SUB, OP_MUL):
+            subop = {OP_ADD: ALU["ADD"], OP_SUB: ALU["SUB"], OP_MUL: ALU["MUL"]}[op]
+            return alu_symbol(subop, (self.operand(0, i), self.operand(1, i)), None, i)
+        if op == OP_MAC:
+            return alu_symbol(ALU["MAC"], (self.operand(0, i), self.operand(1, i), self.operand(2, i)), None, i)
+        if op == OP_AUTO:
+            return ("perm", self.galois, self.flags & 1, self.operand(0, i), i)
+        if op in (OP_RESCALE, OP_MODSWITCH):
+            eval_ = self.flags & 1
+            last = self.operand(0, l - 1)
+            if eval_:
+                last = ("ntt", TASK_INTT, last, l - 1)
+            fold = ALU["ADDC"] if op == OP_RESCALE else ALU["MULADDC"]
+            last = alu_symbol(fold, (last,), l - 1, l - 1)
+            reduced = alu_symbol(ALU["RED"], (last,), i, i)
+            if eval_:
+                reduced = ("ntt", TASK_NTT, reduced, i)
+            final = ALU["RESCALE"] if op == OP_RESCALE else ALU["MODSWITCH"]
+            return alu_symbol(final, (self.operand(0, i), reduced), i, i)
+        if op == OP_BCONV:
+            s, d = self.galois & 0xFF, (self.galois >> 8) & 0xFF
+            scaled = tuple(alu_symbol(ALU["MULC"], (self.operand(0, k),), k, s + k) for k in range(l))
+            return ("bconv", scaled, 64 * (1 + i), d + i)
+        raise ValueError(f"no semantics for opcode {op}")
+
+
+def alu_symbol(subop, inputs, table_idx, limb):
+    return ("alu", subop, tuple(inputs), table_idx if subop in ALU_TABLE else None, limb)
 
 
 class CmdEnv:
@@ -182,6 +269,7 @@ class CmdEnv:
         self.swb_delay = (3, 30)
         self.task_delay = (10, 60)
         self.ntt_delay = (20, 80)
+        self.aux_delay = dict(alu=(20, 80), perm=(20, 80), bconv=(20, 80))
         self.rate_model = False
         self.const_latency = 3
 
@@ -194,7 +282,12 @@ class CmdEnv:
         self.strm_cur = None
         self.ntt_q = []
         self.ntt_cur = None
+        self.aux_q = {unit: [] for unit in ("alu", "perm", "bconv")}
+        self.aux_cur = {unit: None for unit in ("alu", "perm", "bconv")}
+        self.aux_item = {unit: None for unit in ("alu", "perm", "bconv")}
+        self.memory = {}
         self.ntt_free_at = 0
+        self.load_stream = {}
         self.const_q = []
         self.pulses = dict(doorbell=[], kill=[], clear=[], spad=[])
 
@@ -304,6 +397,9 @@ class CmdEnv:
                     swb_req_ready_i=0, swb_rsp_valid_i=0, swb_rsp_i=0, strm_task_ready_i=0,
                     strm_done_valid_i=0, strm_done_i=0, ntt_task_ready_i=0, ntt_done_valid_i=0,
                     ntt_done_i=0, spad_fault_valid_i=0, spad_fault_i=0,
+                    alu_task_ready_i=0, alu_done_valid_i=0, alu_done_i=0,
+                    perm_task_ready_i=0, perm_done_valid_i=0, perm_done_i=0,
+                    bconv_task_ready_i=0, bconv_done_valid_i=0, bconv_done_i=0,
                     ctx_cfg_i=self._cfg_word(), slot_info_i=self._slot_word())
 
     def _cfg_word(self):
@@ -430,16 +526,14 @@ class CmdEnv:
                 self.end_pending.remove((due, job))
 
         # Tasks
-        strm_valid = int(dut.strm_task_valid_o.value)
-        ntt_valid = int(dut.ntt_task_valid_o.value)
-        if strm_valid & cur["strm_task_ready_i"] or ntt_valid & cur["ntt_task_ready_i"]:
-            strm_word = int(dut.strm_task_o.value)
-            ntt_word = int(dut.ntt_task_o.value)
-            for j in range(g.jobs):
-                if (strm_valid >> j) & 1 and (cur["strm_task_ready_i"] >> j) & 1:
-                    self._accept_task(g.task.element(strm_word, j), j, parts, abort, unit="strm")
-                if (ntt_valid >> j) & 1 and (cur["ntt_task_ready_i"] >> j) & 1:
-                    self._accept_task(g.task.element(ntt_word, j), j, parts, abort, unit="ntt")
+        for unit in UNITS:
+            valid = int(getattr(dut, f"{unit}_task_valid_o").value)
+            taken = valid & cur[f"{unit}_task_ready_i"]
+            if taken:
+                word = int(getattr(dut, f"{unit}_task_o").value)
+                for j in range(g.jobs):
+                    if (taken >> j) & 1:
+                        self._accept_task(g.task.element(word, j), j, parts, abort, unit=unit)
 
         # Aborted jobs: agt_strm completes their tasks at once with an error
         for j in range(g.jobs):
@@ -473,6 +567,23 @@ class CmdEnv:
                 self.ntt_cur = g.done.pack(**item[1])
         nxt["ntt_done_valid_i"] = int(self.ntt_cur is not None)
         nxt["ntt_done_i"] = self.ntt_cur if self.ntt_cur is not None else cur["ntt_done_i"]
+
+        for unit in ("alu", "perm", "bconv"):
+            if cur[f"{unit}_done_valid_i"] and int(getattr(dut, f"{unit}_done_ready_o").value):
+                self._completed(self.aux_item[unit])
+                self.aux_cur[unit] = None
+            if self.aux_cur[unit] is None:
+                item = self._due(self.aux_q[unit])
+                if item is not None:
+                    self.aux_item[unit] = item
+                    self.aux_cur[unit] = g.done.pack(**item[1])
+            nxt[f"{unit}_done_valid_i"] = int(self.aux_cur[unit] is not None)
+            nxt[f"{unit}_done_i"] = (self.aux_cur[unit] if self.aux_cur[unit] is not None
+                                     else cur[f"{unit}_done_i"])
+            ready = 0
+            for j in range(g.jobs):
+                ready |= int(self._chance()) << j
+            nxt[f"{unit}_task_ready_i"] = ready
 
         ready = 0
         for j in range(g.jobs):
@@ -562,7 +673,8 @@ class CmdEnv:
             # The binding at dispatch, which a later BIND write does not change
             bound = ctx.slot if ctx.run_slot is None else ctx.run_slot
             slot = self.slots[bound]
-            job = Job(task["ctx"], index, desc, bound, slot.epoch, slot.log_n)
+            job = Job(task["ctx"], index, desc, bound, slot.epoch, slot.log_n, self.memory,
+                      self.geo.row_coefs)
             if task["epoch"] != slot.epoch:
                 self.fail(f"job epoch {task['epoch']} is not the slot epoch {slot.epoch}")
             self.jobs[j] = job
@@ -571,83 +683,141 @@ class CmdEnv:
             self.fail(f"job slot {j} task of context {task['ctx']} while it runs context {job.ctx}")
         return job
 
+    def _const_limb(self, job, consts):
+        for limb in range(self.geo.limbs_max):
+            if self.geo.consts.pack(**limb_consts(job.slot, job.epoch, limb)) == consts:
+                return limb
+        return None
+
+    def _buffer(self, job, part, row, what):
+        """The symbol held by the buffer at row, which must be a buffer of the job's partition."""
+        if not (part["base"] <= row and row + job.rows <= part["limit"]) or (row - part["base"]) % job.rows:
+            self.fail(f"{what} buffer at row {row} is not a buffer of partition {part}")
+        return job.buffers.get(row, ("empty", row))
+
+    def _operand_of(self, job, addr):
+        """Operand and limb of a memory address, and whether it is a limb of a used operand."""
+        counts = job.operand_counts()
+        hits = []
+        for k in range(3):
+            offset = addr - job.addr[k]
+            if counts[k] and 0 <= offset < counts[k] * job.limb_bytes and offset % job.limb_bytes == 0:
+                hits.append((k, offset // job.limb_bytes))
+        return hits
+
     def _accept_task(self, task, j, parts, abort, unit):
         g = self.geo
         job = self._job_for(task, j)
+        job.tasks += 1
         self.tasks.append((self.cycle, j, unit, task))
         if job.abort_seen is not None and self.cycle > job.abort_seen + 1:
             job.late_tasks += 1
             if job.late_tasks > 2:
                 self.fail(f"job slot {j} keeps issuing after its abort")
-        word0 = job.desc & (2**64 - 1)
-        addr0 = (job.desc >> 64) & (2**64 - 1)
-        addr2 = (job.desc >> 192) & (2**64 - 1)
-        limbs = (word0 >> 8) & 0xFF
-        opcode = word0 & 0xFF
-        n = 1 << job.log_n
-        limb_bytes = 9 * n // 2
-        rows = g.rows(job.log_n)
-        limb = task["limb"]
-        tag = task["tag"]
         part = g.part.element(parts, j)
-        expect = dict(job=j, epoch=job.epoch, log_n=job.log_n, subop=0)
+        expect = dict(job=j, epoch=job.epoch, log_n=job.log_n)
         for name, value in expect.items():
             if task[name] != value:
                 self.fail(f"{unit} task field {name} is {task[name]}, expected {value}")
-        if limb >= limbs:
-            self.fail(f"task for limb {limb} of a {limbs}-limb job")
         op = task["op"]
-        if unit == "strm" and op == TASK_LOAD:
-            if limb in job.load:
-                self.fail(f"second LOAD of limb {limb}")
-            if limb != len(job.load):
-                self.fail(f"LOAD of limb {limb} out of order")
-            if task["mem_addr"] != addr0 + limb_bytes * limb:
-                self.fail(f"LOAD limb {limb} address {task['mem_addr']:#x}")
-            if task["oper_end"] != addr0 + limb_bytes * limbs - 1024:
-                self.fail(f"LOAD limb {limb} operand end {task['oper_end']:#x}")
-            row = task["dst_row"]
-            if not (part["base"] <= row and row + rows <= part["limit"]):
-                self.fail(f"LOAD buffer {row} outside partition {part}")
-            for other, other_row in job.load.items():
-                if other not in job.store_done and not (row + rows <= other_row or other_row + rows <= row):
-                    self.fail(f"LOAD of limb {limb} reuses the buffer of limb {other} before its store")
-            job.load[limb] = row
-        elif unit == "ntt":
-            if op != (TASK_NTT if opcode == OP_NTT else TASK_INTT):
-                self.fail(f"transform op {op} for opcode {opcode}")
-            if limb not in job.load_done:
-                self.fail(f"transform of limb {limb} before its load completed")
-            if limb in job.ntt or limb != len(job.ntt):
-                self.fail(f"transform of limb {limb} repeated or out of order")
-            if task["src_row"] != job.load.get(limb) or task["dst_row"] != job.load.get(limb):
-                self.fail(f"transform rows {task['src_row']},{task['dst_row']} for limb {limb}")
-            consts = g.consts.pack(**limb_consts(job.slot, job.epoch, limb))
-            if task["consts"] != consts:
-                self.fail(f"constants of limb {limb} wrong")
-            job.ntt[limb] = self.cycle
-        elif unit == "strm" and op == TASK_STORE:
-            if limb not in job.ntt_done:
-                self.fail(f"STORE of limb {limb} before its transform completed")
-            if limb in job.store or limb != len(job.store):
-                self.fail(f"STORE of limb {limb} repeated or out of order")
-            if task["src_row"] != job.load.get(limb):
-                self.fail(f"STORE of limb {limb} from row {task['src_row']}")
-            if task["mem_addr"] != addr2 + limb_bytes * limb:
-                self.fail(f"STORE limb {limb} address {task['mem_addr']:#x}")
-            if task["oper_end"] != addr2 + limb_bytes * limbs - 1024:
-                self.fail(f"STORE limb {limb} operand end {task['oper_end']:#x}")
-            job.store[limb] = self.cycle
-        else:
-            self.fail(f"unexpected op {op} on the {unit} port")
+        if op not in UNIT_OPS[unit]:
+            self.fail(f"op {op} on the {unit} port")
+            return
+        reads = []
+        effect = None
+        climb = None
+        if op not in (TASK_LOAD, TASK_STORE):
+            climb = self._const_limb(job, task["consts"])
+            if climb is None:
+                self.fail(f"{unit} task constants are those of no limb")
+            elif task["limb"] != climb:
+                self.fail(f"{unit} task limb {task['limb']} with the constants of limb {climb}")
+
+        def read(row, what):
+            value = self._buffer(job, part, row, what)
+            reads.append((row, value))
+            return value
+
+        def table_check():
+            for t in range(job.table_limbs):
+                row = task["table_row"] + t * job.rows
+                if self._buffer(job, part, row, "table") != job.operand(1, t):
+                    self.fail(f"{unit} task reads table limb {t} before it is loaded")
+
+        if op == TASK_LOAD:
+            hits = self._operand_of(job, task["mem_addr"])
+            if not hits:
+                self.fail(f"LOAD of {task['mem_addr']:#x}, no limb of an operand")
+            else:
+                ends = [job.addr[k] + job.operand_counts()[k] * job.limb_bytes - 1024 for k, _ in hits]
+                if task["oper_end"] not in ends:
+                    self.fail(f"LOAD of {task['mem_addr']:#x} with operand end {task['oper_end']:#x}")
+                if hits[0][0] == 0:
+                    job.load[hits[0][1]] = task["dst_row"]
+            self._buffer(job, part, task["dst_row"], "LOAD")
+            value = self.memory.get(task["mem_addr"], ("mem", task["mem_addr"]))
+            effect = ("buffer", task["dst_row"], value)
+        elif op == TASK_STORE:
+            hits = [h for h in self._operand_of(job, task["mem_addr"]) if h[0] == 2]
+            if not hits:
+                self.fail(f"STORE to {task['mem_addr']:#x}, no limb of the destination")
+            else:
+                end = job.addr[2] + job.outputs() * job.limb_bytes - 1024
+                if task["oper_end"] != end:
+                    self.fail(f"STORE to {task['mem_addr']:#x} with operand end {task['oper_end']:#x}")
+                job.store[hits[0][1]] = self.cycle
+            value = read(task["src_row"], "STORE")
+            effect = ("memory", task["mem_addr"], value)
+        elif op in (TASK_NTT, TASK_INTT):
+            value = ("ntt", op, read(task["src_row"], "transform"), climb)
+            self._buffer(job, part, task["dst_row"], "transform")
+            job.ntt[task["limb"]] = self.cycle
+            effect = ("buffer", task["dst_row"], value)
+        elif op == TASK_ALU:
+            subop = task["subop"]
+            if subop not in ALU_INPUTS:
+                self.fail(f"ALU subop {subop}")
+                return
+            rows = (task["src_row"], task["src1_row"], task["src2_row"])[:ALU_INPUTS[subop]]
+            inputs = tuple(read(row, "ALU") for row in rows)
+            if subop in ALU_TABLE:
+                table_check()
+            self._buffer(job, part, task["dst_row"], "ALU")
+            effect = ("buffer", task["dst_row"], alu_symbol(subop, inputs, task["table_idx"], climb))
+        elif op == TASK_PERM:
+            if task["src_row"] == task["dst_row"]:
+                self.fail("PERM in place")
+            value = ("perm", task["galois"], task["subop"] & 1, read(task["src_row"], "PERM"), climb)
+            self._buffer(job, part, task["dst_row"], "PERM")
+            effect = ("buffer", task["dst_row"], value)
+        elif op == TASK_BCONV:
+            output = task["table_idx"] // 64 - 1
+            last = output % 4 == 3 or output == job.alpha - 1
+            if task["table_idx"] % 64 or (task["subop"] & 1) != int(last) or task["count"] != job.limbs:
+                self.fail(f"BCONV task index {task['table_idx']} subop {task['subop']} count {task['count']}")
+            inputs = tuple(read(task["src_row"] + k * job.rows, "BCONV") for k in range(task["count"]))
+            table_check()
+            self._buffer(job, part, task["dst_row"], "BCONV")
+            effect = ("buffer", task["dst_row"], ("bconv", inputs, task["table_idx"], climb))
 
         # Completion of the task
-        done = dict(job=j, tag=tag, err=0, cause=0, err_addr=0)
+        done = dict(job=j, tag=task["tag"], err=0, cause=0, err_addr=0)
+        n = 1 << job.log_n
+        item_task = dict(task, reads=reads, effect=effect)
         if unit == "strm":
-            blocks = limb_bytes // 1024
+            blocks = job.limb_bytes // 1024
             if self.rate_model:
+                # One load stream per job slot, whose latency the prefetcher hides on a contiguous stream
                 share = max(1, g.ports * 64)
-                delay = 200 + blocks * 1024 // share
+                start = self.cycle
+                latency = 200
+                if op == TASK_LOAD:
+                    free_at, next_addr = self.load_stream.get(j, (0, None))
+                    start = max(start, free_at)
+                    latency = 20 if task["mem_addr"] == next_addr else 200
+                delay = start - self.cycle + latency + blocks * 1024 // share
+                if op == TASK_LOAD:
+                    self.load_stream[j] = (self.cycle + delay, task["mem_addr"] + job.limb_bytes)
             else:
                 delay = self.rng.randint(*self.task_delay)
             if (abort >> j) & 1:
@@ -658,8 +828,8 @@ class CmdEnv:
                 if hit:
                     done.update(err=1, cause=hit[0], err_addr=hit[1])
                     job.errors.append(hit)
-            self.strm_q.append((self.cycle + delay, done, task))
-        else:
+            self.strm_q.append((self.cycle + delay, done, item_task))
+        elif unit == "ntt":
             if self.rate_model:
                 butterfly_cycles = (n // 2) * job.log_n // g.butterflies
                 start = max(self.cycle + 1, self.ntt_free_at)
@@ -670,21 +840,47 @@ class CmdEnv:
                 due = self.ntt_free_at
             else:
                 due = self.cycle + self.rng.randint(*self.ntt_delay)
-            self.ntt_q.append((due, done, task))
+            self.ntt_q.append((due, done, item_task))
+        else:
+            self.aux_q[unit].append((self.cycle + self.rng.randint(*self.aux_delay[unit]), done, item_task))
 
     def _completed(self, item):
         _, done, task = item
         job = self.jobs[done["job"]]
         if job is None:
             return
+        for row, value in task["reads"]:
+            if job.buffers.get(row, ("empty", row)) != value:
+                self.fail(f"buffer at row {row} changed while op {task['op']} of limb {task['limb']} read it")
+        if not done["err"] and task["effect"] is not None:
+            kind, where, value = task["effect"]
+            if kind == "buffer":
+                job.buffers[where] = value
+            else:
+                self.memory[where] = value
+                job.written[where] = value
         limb = task["limb"]
         if task["op"] == TASK_LOAD:
             job.load_done[limb] = self.cycle
         elif task["op"] == TASK_STORE:
             job.store_done[limb] = self.cycle
-        else:
+        elif task["op"] in (TASK_NTT, TASK_INTT):
             job.ntt_done[limb] = self.cycle
             self.ntt_last = self.cycle
+
+    def _check_result(self, job):
+        outputs = job.outputs()
+        expected = {job.addr[2] + i * job.limb_bytes: job.expected(i) for i in range(outputs)}
+        if job.errors:
+            self.fail(f"job of context {job.ctx} done after errors {job.errors}")
+        if set(job.written) != set(expected):
+            self.fail(f"job of context {job.ctx} opcode {job.opcode} wrote {len(job.written)} limbs, "
+                      f"expected {outputs}")
+        for addr, value in expected.items():
+            if job.written.get(addr) != value:
+                self.fail(f"job of context {job.ctx} opcode {job.opcode} limb at {addr:#x} "
+                          f"is {job.written.get(addr)}, expected {value}")
+                break
 
     def _status_write(self, req):
         g = self.geo
@@ -703,11 +899,10 @@ class CmdEnv:
                 job = self.jobs[j]
                 self.jobs[j] = None
         if job is not None:
-            limbs = (job.desc >> 8) & 0xFF
             if epoch != job.epoch:
                 self.fail(f"status epoch {epoch}, job ran under {job.epoch}")
-            if code == CODE_DONE and (len(job.store_done) != limbs or job.errors):
-                self.fail(f"done with {len(job.store_done)} of {limbs} limbs stored")
+            if code == CODE_DONE:
+                self._check_result(job)
         self.mem[req["addr"]] = (self.mem.get(req["addr"], 0) & ((1 << 448) - 1)) | (status << 448)
         self.status_writes.append(dict(cycle=self.cycle, ctx=c, index=index, code=code, cause=cause,
                                        epoch=epoch, ran=job is not None,
@@ -737,6 +932,8 @@ class CmdEnv:
         self.slots = [Slot() for _ in range(16)]
         self.fetch_q, self.swb_q, self.strm_q, self.ntt_q, self.const_q = [], [], [], [], []
         self.fetch_cur = self.swb_cur = self.strm_cur = self.ntt_cur = None
+        self.aux_q = {unit: [] for unit in ("alu", "perm", "bconv")}
+        self.aux_cur = {unit: None for unit in ("alu", "perm", "bconv")}
         self.pulses = dict(doorbell=[], kill=[], clear=[], spad=[])
         self.jobs = [None] * g.jobs
         self.end_pending = []
@@ -788,6 +985,7 @@ class CmdEnv:
 
     def idle(self):
         return (all(job is None for job in self.jobs) and not self.strm_q and not self.ntt_q
+                and not any(self.aux_q.values()) and all(v is None for v in self.aux_cur.values())
                 and not self.swb_q and self.swb_cur is None and not self.fetch_q
                 and self.fetch_cur is None)
 

@@ -5,11 +5,14 @@ from cocotb.clock import Clock
 from cocotb.triggers import Timer
 
 from cmd_env import (CAUSE, CODE_DONE, CODE_FAULT, CODE_KILLED, EVENT_DONE, EVENT_FAULT,
-                     EVENT_KILLED, NBUF, OP_ADD, OP_INTT, OP_NTT, CmdEnv, desc_word)
+                     EVENT_KILLED, NBUF, OP_ADD, OP_AUTO, OP_BCONV, OP_INTT, OP_KEYSWITCH, OP_MAC,
+                     OP_MODSWITCH, OP_MUL, OP_NTT, OP_RESCALE, OP_SUB, CmdEnv, desc_word)
 
 TIMEOUT = dict(timeout_time=20, timeout_unit="ms")
 SRC = 0x0010_0000
+SRC1 = 0x0040_0000
 DST = 0x0080_0000
+TABLE = 0x00C0_0000
 
 
 async def setup(dut, seed):
@@ -31,6 +34,17 @@ async def commit(env, slot, log_n, q_limbs, p_limbs=0):
 
 def ntt(limbs, src=SRC, dst=DST, opcode=OP_NTT, **fields):
     return desc_word(opcode, limbs, addr0=src, addr2=dst, **fields)
+
+
+def op(opcode, limbs, **fields):
+    fields.setdefault("addr0", SRC)
+    fields.setdefault("addr1", SRC1 if opcode in (OP_ADD, OP_SUB, OP_MUL, OP_MAC) else TABLE)
+    fields.setdefault("addr2", DST)
+    return desc_word(opcode, limbs, **fields)
+
+
+def bconv(limbs, outputs, first_source, first_dest, **fields):
+    return op(OP_BCONV, limbs, alpha=outputs, galois=first_source | (first_dest << 8), **fields)
 
 
 async def run_one(env, c, desc, count):
@@ -138,7 +152,7 @@ async def job_check_faults(dut):
     c = 5
     env.set_ring(c, 0x8_0000, 4, 0)
     cases = [
-        (0, desc_word(OP_ADD, 2, addr0=SRC, addr2=DST), "OPCODE", 0),
+        (0, desc_word(OP_KEYSWITCH, 2, addr0=SRC, addr2=DST), "OPCODE", 0),
         (0, desc_word(0x7F, 2, addr0=SRC, addr2=DST), "OPCODE", 0),
         (0, ntt(0), "FIELD", 0),
         (0, ntt(6), "FIELD", 0),
@@ -149,7 +163,7 @@ async def job_check_faults(dut):
         (0, ntt(2, dst=DST + 0x40), "ALIGN", DST + 0x40),
         (0, ntt(2, dst=1 << 48), "ALIGN", 0),
         (9, ntt(2), "SLOT", 0),
-        (9, desc_word(OP_ADD, 0, addr0=1), "OPCODE", 0),
+        (9, desc_word(OP_KEYSWITCH, 0, addr0=1), "OPCODE", 0),
         (9, ntt(0, src=1), "SLOT", 0),
         (0, ntt(0, src=1), "FIELD", 0),
     ]
@@ -414,7 +428,18 @@ async def random_mix(dut):
             env.spad_fault(rng.choice([j for j in range(g.jobs) if env.jobs[j]]), CAUSE["BOUNDS"])
         elif (env.ctx[c].tail - state["head"]) % 65536 < 6:
             limbs = rng.randint(1, 4) if rng.random() > 0.1 else 0
-            env.put(c, ntt(limbs, opcode=rng.choice([OP_NTT, OP_INTT])))
+            kind = rng.choice([OP_NTT, OP_INTT, OP_ADD, OP_MAC, OP_AUTO, OP_RESCALE, OP_MODSWITCH,
+                               OP_BCONV])
+            if kind in (OP_NTT, OP_INTT):
+                env.put(c, ntt(limbs, opcode=kind))
+            elif kind == OP_AUTO:
+                env.put(c, op(kind, limbs, galois=rng.choice([1, 3, 5, 2 * 4096 - 1]), flags=rng.randint(0, 1)))
+            elif kind == OP_BCONV:
+                env.put(c, bconv(limbs, rng.randint(1, 3), 0, limbs))
+            elif kind in (OP_RESCALE, OP_MODSWITCH):
+                env.put(c, op(kind, limbs, flags=rng.randint(0, 1)))
+            else:
+                env.put(c, op(kind, limbs))
         await env.cycles(rng.randint(5, 150))
 
     # Let everything settle, then clear what faulted
@@ -666,4 +691,127 @@ async def commit_at_dispatch(dut):
 
     assert waited[0] and not waited[-1] and waited == sorted(waited, reverse=True), waited
     assert env.slots[0].refcount == 0
+    env.check()
+
+
+@cocotb.test(**TIMEOUT)
+async def every_opcode(dut):
+    """Every opcode in both domains over several contexts, each result checked as a dataflow."""
+    env = await setup(dut, 31)
+    g = env.geo
+    await commit(env, 0, 12, 6, 4)
+    await commit(env, 1, g.log_n_max, 3, 2)
+    jobs = [
+        op(OP_NTT, 3), op(OP_INTT, 2), op(OP_ADD, 5), op(OP_SUB, 1), op(OP_MUL, 4), op(OP_MAC, 5),
+        op(OP_AUTO, 4, galois=5), op(OP_AUTO, 3, galois=2 * 4096 - 1, flags=1),
+        op(OP_RESCALE, 6), op(OP_RESCALE, 2, flags=1), op(OP_MODSWITCH, 5),
+        op(OP_MODSWITCH, 3, flags=1), bconv(3, 2, 0, 4), bconv(4, 6, 6, 0), bconv(1, 1, 9, 3),
+        op(OP_ADD, 10, addr2=SRC), op(OP_MAC, 3, addr1=SRC), op(OP_RESCALE, 4, addr2=SRC),
+    ]
+    contexts = [2, 5, 7]
+    for n, c in enumerate(contexts):
+        env.set_ring(c, 0x20_0000 + 0x1000 * c, 4, 0)
+    for n, desc in enumerate(jobs):
+        c = contexts[n % len(contexts)]
+        shift = 0x100_0000 * (n % len(contexts))
+        word = desc
+        for k in (1, 2, 3):
+            word += shift << (64 * k)
+        env.put(c, word)
+    await env.wait_for(lambda: len(env.status_writes) == len(jobs) and env.idle(), 200000, "all jobs")
+    codes = [(s["ctx"], s["code"], s["cause"]) for s in env.status_writes]
+    assert all(code == CODE_DONE for _, code, _ in codes), codes
+
+    # The same at the largest ring degree, on another slot
+    env.bind(2, 1)
+    for desc in (op(OP_MAC, 3), op(OP_RESCALE, 3, flags=1), bconv(2, 3, 0, 2), op(OP_AUTO, 2, galois=3)):
+        env.put(2, desc)
+    await env.wait_for(lambda: len(env.status_writes) == len(jobs) + 4 and env.idle(), 200000, "large jobs")
+    assert all(s["code"] == CODE_DONE for s in env.status_writes), env.status_writes[-4:]
+    assert all(s.refcount == 0 for s in env.slots)
+    env.check()
+
+
+@cocotb.test(**TIMEOUT)
+async def opcode_checks(dut):
+    """FIELD, ALIGN and CAPACITY rules of every opcode, each followed by a job that runs."""
+    env = await setup(dut, 32)
+    g = env.geo
+    await commit(env, 0, 12, 6, 4)
+    await commit(env, 1, g.log_n_max, 24, 24)
+    c = 6
+    env.set_ring(c, 0x50_0000, 5, 0)
+    n2 = 2 * 4096
+    cases = [
+        (0, op(OP_ADD, 11), "FIELD", 0),
+        (0, op(OP_ADD, 0), "FIELD", 0),
+        (0, op(OP_MUL, 2, flags=1), "FIELD", 0),
+        (0, op(OP_SUB, 2, galois=3), "FIELD", 0),
+        (0, op(OP_MAC, 2, addr1=SRC1 + 0x20), "ALIGN", SRC1 + 0x20),
+        (0, op(OP_ADD, 2, addr0=SRC + 1), "ALIGN", SRC + 1),
+        (0, op(OP_AUTO, 2, galois=4), "FIELD", 0),
+        (0, op(OP_AUTO, 2, galois=n2 + 1), "FIELD", 0),
+        (0, op(OP_AUTO, 2, galois=5, flags=2), "FIELD", 0),
+        (0, op(OP_AUTO, 2, galois=5, alpha=1), "FIELD", 0),
+        (0, op(OP_AUTO, 2, galois=n2 - 1, addr1=3), "DONE", 0),
+        (0, op(OP_RESCALE, 1), "FIELD", 0),
+        (0, op(OP_MODSWITCH, 7), "FIELD", 0),
+        (0, op(OP_RESCALE, 2, flags=3), "FIELD", 0),
+        (0, op(OP_MODSWITCH, 2, galois=1), "FIELD", 0),
+        (0, op(OP_RESCALE, 3, addr1=TABLE + 0x200), "ALIGN", TABLE + 0x200),
+        (0, op(OP_MODSWITCH, 6, flags=1), "DONE", 0),
+        (0, bconv(2, 0, 0, 4), "FIELD", 0),
+        (0, bconv(0, 2, 0, 4), "FIELD", 0),
+        (0, bconv(2, 2, 9, 0), "FIELD", 0),
+        (0, bconv(2, 2, 0, 9), "FIELD", 0),
+        (0, bconv(3, 2, 0, 2), "FIELD", 0),
+        (0, bconv(3, 2, 3, 2), "FIELD", 0),
+        (0, bconv(2, 2, 0, 4, flags=1), "FIELD", 0),
+        (0, bconv(2, 2, 0, 4) | (1 << 48), "FIELD", 0),
+        (0, bconv(2, 2, 0, 4, addr2=DST + 0x10), "ALIGN", DST + 0x10),
+        (0, bconv(3, 2, 0, 3), "DONE", 0),
+        (1, bconv(49, 1, 0, 49), "FIELD", 0),
+        (1, bconv(20, 2, 0, 20), "CAPACITY", 0),
+        (1, bconv(19, 2, 0, 19), "DONE", 0),
+        (1, op(OP_RESCALE, 24), "DONE", 0),
+        (1, op(OP_RESCALE, 25), "FIELD", 0),
+        (0, desc_word(OP_KEYSWITCH, 2, addr0=SRC, addr2=DST), "OPCODE", 0),
+        (0, desc_word(0x0C, 2, addr0=SRC, addr2=DST), "OPCODE", 0),
+    ]
+    for count, (slot, desc, cause, addr) in enumerate(cases, start=1):
+        env.bind(c, slot)
+        status = await run_one(env, c, desc, count)
+        await env.wait_for(lambda: len(env.ctx_events(c)) == count, 400, "event")
+        if cause == "DONE":
+            assert status["code"] == CODE_DONE, (count, status)
+            assert env.ctx_events(c)[-1] == (EVENT_DONE, 0, 0)
+            continue
+        assert (status["code"], status["cause"]) == (CODE_FAULT, CAUSE[cause]), (count, status)
+        assert not status["ran"], "a job that failed its checks issued tasks"
+        assert env.ctx_events(c)[-1] == (EVENT_FAULT, CAUSE[cause], addr), env.ctx_events(c)[-1]
+        env.clear(c)
+        await env.cycles(3)
+    assert all(s.refcount == 0 for s in env.slots)
+    env.check()
+
+
+@cocotb.test(**TIMEOUT)
+async def bconv_groups(dut):
+    """Conversions with one to nine outputs: groups of four, their last flags and two output groups in flight."""
+    env = await setup(dut, 33)
+    g = env.geo
+    await commit(env, 0, 12, 20, 20)
+    env.set_ring(3, 0x60_0000, 4, 0)
+    env.set_ring(4, 0x61_0000, 4, 0)
+    env.aux_delay["bconv"] = (5, 30)
+    shapes = [(5, 9, 0, 5), (2, 1, 30, 0), (7, 4, 10, 20), (1, 8, 39, 0), (12, 5, 0, 12)]
+    for n, (limbs, outputs, first_source, first_dest) in enumerate(shapes):
+        env.put(3 + n % 2, bconv(limbs, outputs, first_source, first_dest,
+                                 addr0=SRC + 0x100_0000 * n, addr2=DST + 0x100_0000 * n))
+    await env.wait_for(lambda: len(env.status_writes) == len(shapes) and env.idle(), 200000, "conversions")
+    assert all(s["code"] == CODE_DONE for s in env.status_writes), env.status_writes
+    for job in env.job_log:
+        flags = [t[3]["subop"] & 1 for t in env.tasks if t[2] == "bconv" and t[3]["ctx"] == job.ctx
+                 and job.alpha == len([1 for u in env.tasks if u[2] == "bconv" and u[3]["ctx"] == job.ctx])]
+        assert not flags or sum(flags) == -(-job.alpha // 4), (job.alpha, flags)
     env.check()

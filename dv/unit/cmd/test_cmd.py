@@ -1,5 +1,6 @@
 """Builds agt_cmd per configuration and runs the cocotb tests against each build."""
 
+import os
 import sys
 from pathlib import Path
 
@@ -8,11 +9,12 @@ from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
+RTL = ROOT / "rtl"
 sys.path.insert(0, str(HERE.parent / "common"))
 
 import agt_runner  # noqa: E402
 
-SOURCES = [ROOT / "rtl" / name for name in (
+SOURCES = [RTL / name for name in (
     "pkg/agt_pkg.sv",
     "common/agt_fifo.sv",
     "common/agt_ram_1r1w.sv",
@@ -21,6 +23,8 @@ SOURCES = [ROOT / "rtl" / name for name in (
     "cmd/agt_cmd_ring.sv",
     "cmd/agt_cmd_disp.sv",
     "cmd/agt_cmd_alloc.sv",
+    "cmd/agt_cmd_issue.sv",
+    "cmd/agt_cmd_plan.sv",
     "cmd/agt_cmd_seq.sv",
     "cmd/agt_cmd_const.sv",
     "cmd/agt_cmd_end.sv",
@@ -29,6 +33,9 @@ SOURCES = [ROOT / "rtl" / name for name in (
 
 UNIT_TESTS = [
     "single_ntt_job",
+    "every_opcode",
+    "opcode_checks",
+    "bconv_groups",
     "many_contexts",
     "doorbell_overflow",
     "job_check_faults",
@@ -45,6 +52,10 @@ UNIT_TESTS = [
     "random_mix",
     "sequencer_feeds_transform",
 ]
+
+# The shared arguments with two compile jobs, as the build rules allow
+BUILD_ARGS = [arg if previous != "-j" else "2"
+              for previous, arg in zip([None] + agt_runner.BUILD_ARGS, agt_runner.BUILD_ARGS)]
 
 # A scratchpad of 768 rows makes partitions contend and the largest N exceed it
 NARROW_SPAD_ROWS = 768
@@ -80,7 +91,7 @@ def test_cmd(config):
         sources=SOURCES,
         hdl_toplevel="tb_cmd",
         build_dir=build_dir,
-        build_args=agt_runner.BUILD_ARGS,
+        build_args=BUILD_ARGS,
         defines=defines,
         parameters=parameters,
         timescale=("1ns", "1ps"),
@@ -93,7 +104,8 @@ def test_cmd(config):
         hdl_toplevel="tb_cmd",
         build_dir=build_dir,
         test_dir=build_dir,
-        testcase=cfg["tests"],
+        # CMD_TESTS narrows a run to a comma-separated list of tests
+        testcase=os.environ["CMD_TESTS"].split(",") if os.environ.get("CMD_TESTS") else cfg["tests"],
         seed=cfg["seed"],
         plusargs=agt_runner.PLUSARGS,
         extra_env=env,

@@ -1,0 +1,291 @@
+// Task issue of one sequencer
+//
+// Each cycle the oldest thread whose next step is ready and whose unit has a
+// free task register issues one task. The task payload is built from the
+// thread's buffers, operand addresses and constants and held in the unit's
+// register until the unit takes it. A load or a store is issued only while
+// the sequencer's load or store stream in agt_strm is idle, so the shared
+// stream register never waits behind the other kind.
+module agt_cmd_issue
+  import agt_pkg::*;
+  import agt_cmd_pkg::*;
+#(
+    parameter type task_t = agt_task_t,
+    parameter int unsigned JOB = 0
+) (
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  logic            [ THREADS-1:0]                  ready_i,
+    input  logic            [THREAD_W-1:0]                  oldest_i,
+    input  logic                                            load_busy_i,
+    input  logic                                            store_busy_i,
+    input  agt_cmd_step_t   [ THREADS-1:0]                  step_i,
+    input  logic            [ THREADS-1:0][       PC_W-1:0] pc_i,
+    input  agt_limb_t       [ THREADS-1:0]                  limb_i,
+    input  logic            [ THREADS-1:0][TABLE_IDX_W-1:0] table_idx_i,
+    input  logic            [ THREADS-1:0]                  group_last_i,
+    input  agt_row_t        [ THREADS-1:0]                  row_a_i,
+    input  agt_row_t        [ THREADS-1:0]                  row_b_i,
+    input  agt_row_t        [ THREADS-1:0]                  row_c_i,
+    input  agt_addr_t       [ THREADS-1:0]                  addr0_i,
+    input  agt_addr_t       [ THREADS-1:0]                  addr1_i,
+    input  agt_addr_t       [ THREADS-1:0]                  addr2_i,
+    input  agt_limb_const_t [ THREADS-1:0]                  consts_i,
+    input  agt_ctx_t                                        ctx_i,
+    input  agt_epoch_t                                      epoch_i,
+    input  agt_logn_t                                       log_n_i,
+    input  logic            [ COUNT_W-1:0]                  limbs_i,
+    input  logic            [        31:0]                  galois_i,
+    input  logic                                            eval_i,
+    input  agt_alu_op_e                                     sub_main_i,
+    input  agt_alu_op_e                                     sub_last_i,
+    input  agt_row_t                                        row_table_i,
+    input  agt_row_t                                        row_last_i,
+    input  agt_row_t                                        row_source_i,
+    input  agt_addr_t                                       end0_i,
+    input  agt_addr_t                                       end1_i,
+    input  agt_addr_t                                       end2_i,
+    output logic                                            issue_valid_o,
+    output logic            [THREAD_W-1:0]                  issue_slot_o,
+    output logic                                            strm_task_valid_o,
+    input  logic                                            strm_task_ready_i,
+    output task_t                                           strm_task_o,
+    output logic                                            ntt_task_valid_o,
+    input  logic                                            ntt_task_ready_i,
+    output task_t                                           ntt_task_o,
+    output logic                                            alu_task_valid_o,
+    input  logic                                            alu_task_ready_i,
+    output task_t                                           alu_task_o,
+    output logic                                            perm_task_valid_o,
+    input  logic                                            perm_task_ready_i,
+    output task_t                                           perm_task_o,
+    output logic                                            bconv_task_valid_o,
+    input  logic                                            bconv_task_ready_i,
+    output task_t                                           bconv_task_o
+);
+
+  typedef logic [THREAD_W-1:0] thread_t;
+
+  // Task registers, a new task only into an empty one
+  logic strm_valid_q;
+  logic ntt_valid_q;
+  logic alu_valid_q;
+  logic perm_valid_q;
+  logic bconv_valid_q;
+  task_t strm_q;
+  task_t ntt_q;
+  task_t alu_q;
+  task_t perm_q;
+  task_t bconv_q;
+
+  // Oldest eligible thread
+  logic [THREADS-1:0] eligible;
+  logic pick_any;
+  thread_t pick;
+
+  always_comb begin
+    for (int unsigned s = 0; s < THREADS; s++) begin
+      unique case (step_i[s].unit)
+        UNIT_LOAD: eligible[s] = ready_i[s] && !strm_valid_q && !load_busy_i;
+        UNIT_STORE: eligible[s] = ready_i[s] && !strm_valid_q && !store_busy_i;
+        UNIT_NTT: eligible[s] = ready_i[s] && !ntt_valid_q;
+        UNIT_ALU: eligible[s] = ready_i[s] && !alu_valid_q;
+        UNIT_PERM: eligible[s] = ready_i[s] && !perm_valid_q;
+        UNIT_BCONV: eligible[s] = ready_i[s] && !bconv_valid_q;
+        default: eligible[s] = 1'b0;
+      endcase
+    end
+  end
+
+  always_comb begin
+    pick_any = 1'b0;
+    pick = '0;
+    for (int unsigned k = 0; k < THREADS; k++) begin
+      if (!pick_any && eligible[thread_t'(oldest_i+thread_t'(k))]) begin
+        pick_any = 1'b1;
+        pick = thread_t'(oldest_i + thread_t'(k));
+      end
+    end
+  end
+
+  assign issue_valid_o = pick_any;
+  assign issue_slot_o  = pick;
+
+  // Payload of the picked thread's step
+  agt_cmd_step_t step;
+  task_t payload;
+
+  assign step = step_i[pick];
+
+  function automatic agt_row_t pick_row(
+      input agt_cmd_buf_e sel, input agt_row_t row_a, input agt_row_t row_b, input agt_row_t row_c,
+      input agt_row_t row_table, input agt_row_t row_last, input agt_row_t row_source);
+    unique case (sel)
+      BUF_B: return row_b;
+      BUF_C: return row_c;
+      BUF_TABLE: return row_table;
+      BUF_LAST: return row_last;
+      BUF_SOURCE: return row_source;
+      default: return row_a;
+    endcase
+  endfunction
+
+  always_comb begin
+    payload = '0;
+    payload.job = agt_job_t'(JOB);
+    payload.ctx = ctx_i;
+    payload.epoch = epoch_i;
+    payload.tag = {1'b0, (step.unit == UNIT_STORE), pick, pc_i[pick]};
+    payload.op = step.op;
+    payload.log_n = log_n_i;
+    payload.limb = limb_i[pick];
+    payload.src_row = pick_row(step.src, row_a_i[pick], row_b_i[pick], row_c_i[pick], row_table_i,
+                               row_last_i, row_source_i);
+    payload.src1_row = pick_row(step.src1, row_a_i[pick], row_b_i[pick], row_c_i[pick], row_table_i,
+                                row_last_i, row_source_i);
+    payload.src2_row = pick_row(step.src2, row_a_i[pick], row_b_i[pick], row_c_i[pick], row_table_i,
+                                row_last_i, row_source_i);
+    payload.dst_row = pick_row(step.dst, row_a_i[pick], row_b_i[pick], row_c_i[pick], row_table_i,
+                               row_last_i, row_source_i);
+    if (step.consts) begin
+      payload.consts = consts_i[pick];
+    end
+
+    // Unit specific fields
+    unique case (step.unit)
+      UNIT_LOAD, UNIT_STORE: begin
+        unique case (step.mem)
+          MEM_1: begin
+            payload.mem_addr = addr1_i[pick];
+            payload.oper_end = end1_i;
+          end
+          MEM_2: begin
+            payload.mem_addr = addr2_i[pick];
+            payload.oper_end = end2_i;
+          end
+          default: begin
+            payload.mem_addr = addr0_i[pick];
+            payload.oper_end = end0_i;
+          end
+        endcase
+      end
+      UNIT_ALU: begin
+        unique case (step.sub_sel)
+          SUB_JOB_MAIN: payload.subop = sub_main_i;
+          SUB_JOB_LAST: payload.subop = sub_last_i;
+          default: payload.subop = step.alu;
+        endcase
+        payload.table_row = row_table_i;
+        payload.table_idx = table_idx_i[pick];
+      end
+      UNIT_PERM: begin
+        payload.subop[SUBOP_EVAL] = eval_i;
+        payload.galois = galois_i;
+      end
+      UNIT_BCONV: begin
+        payload.subop[SUBOP_GROUP_LAST] = group_last_i[pick];
+        payload.table_row = row_table_i;
+        payload.table_idx = table_idx_i[pick];
+        payload.count = limbs_i;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Registers
+  logic take_strm;
+  logic take_ntt;
+  logic take_alu;
+  logic take_perm;
+  logic take_bconv;
+
+  assign take_strm  = pick_any && (step.unit inside {UNIT_LOAD, UNIT_STORE});
+  assign take_ntt   = pick_any && (step.unit == UNIT_NTT);
+  assign take_alu   = pick_any && (step.unit == UNIT_ALU);
+  assign take_perm  = pick_any && (step.unit == UNIT_PERM);
+  assign take_bconv = pick_any && (step.unit == UNIT_BCONV);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      strm_valid_q  <= 1'b0;
+      ntt_valid_q   <= 1'b0;
+      alu_valid_q   <= 1'b0;
+      perm_valid_q  <= 1'b0;
+      bconv_valid_q <= 1'b0;
+    end else begin
+      strm_valid_q  <= take_strm || (strm_valid_q && !strm_task_ready_i);
+      ntt_valid_q   <= take_ntt || (ntt_valid_q && !ntt_task_ready_i);
+      alu_valid_q   <= take_alu || (alu_valid_q && !alu_task_ready_i);
+      perm_valid_q  <= take_perm || (perm_valid_q && !perm_task_ready_i);
+      bconv_valid_q <= take_bconv || (bconv_valid_q && !bconv_task_ready_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_strm) begin
+      strm_q <= payload;
+    end
+    if (take_ntt) begin
+      ntt_q <= payload;
+    end
+    if (take_alu) begin
+      alu_q <= payload;
+    end
+    if (take_perm) begin
+      perm_q <= payload;
+    end
+    if (take_bconv) begin
+      bconv_q <= payload;
+    end
+  end
+
+  assign strm_task_valid_o  = strm_valid_q;
+  assign strm_task_o        = strm_q;
+  assign ntt_task_valid_o   = ntt_valid_q;
+  assign ntt_task_o         = ntt_q;
+  assign alu_task_valid_o   = alu_valid_q;
+  assign alu_task_o         = alu_q;
+  assign perm_task_valid_o  = perm_valid_q;
+  assign perm_task_o        = perm_q;
+  assign bconv_task_valid_o = bconv_valid_q;
+  assign bconv_task_o       = bconv_q;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   strm_task_valid_o && !strm_task_ready_i |=>
+                   strm_task_valid_o && $stable(
+      strm_task_o
+  ))
+  else $error("agt_cmd_issue %0d stream task changed while stalled", JOB);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ntt_task_valid_o && !ntt_task_ready_i |=>
+                   ntt_task_valid_o && $stable(
+      ntt_task_o
+  ))
+  else $error("agt_cmd_issue %0d transform task changed while stalled", JOB);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   alu_task_valid_o && !alu_task_ready_i |=>
+                   alu_task_valid_o && $stable(
+      alu_task_o
+  ))
+  else $error("agt_cmd_issue %0d ALU task changed while stalled", JOB);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   perm_task_valid_o && !perm_task_ready_i |=>
+                   perm_task_valid_o && $stable(
+      perm_task_o
+  ))
+  else $error("agt_cmd_issue %0d permutation task changed while stalled", JOB);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   bconv_task_valid_o && !bconv_task_ready_i |=>
+                   bconv_task_valid_o && $stable(
+      bconv_task_o
+  ))
+  else $error("agt_cmd_issue %0d conversion task changed while stalled", JOB);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {take_strm, take_ntt, take_alu, take_perm, take_bconv}
+  ))
+  else $error("agt_cmd_issue %0d two tasks in one cycle", JOB);
+`endif
+
+endmodule
