@@ -24,7 +24,7 @@ PYTEST := python3 -m pytest -ra
 need = command -v $(1) >/dev/null || { echo "error: $(1) is not installed or not on PATH" >&2; exit 1; }
 need_python = python3 -c 'import $(1)' 2>/dev/null || { echo "error: python3 lacks $(1); install dv/requirements.txt" >&2; exit 1; }
 
-.PHONY: all lint elab test mutants formal model synth-unit ntt-rate ksw-budget format format-check clean \
+.PHONY: all lint elab test mutants formal model synth synth-unit ntt-rate alu-rate tenants ksw-budget format format-check clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -122,12 +122,41 @@ model:
 
 # Unit synthesis and timing on ASAP7, one lane at a time, outside CI
 
+# Synthesis and slow-corner timing on ASAP7, the small build whole and the full build unit by unit
+
+SYNTH_RUNS ?= small:agt_top small:agt_mulred $(addprefix full:,agt_ntt agt_twid agt_perm agt_perm_auto agt_alu agt_bconv agt_strm agt_cmd agt_param agt_csr agt_spad)
+SYNTH_JOBS ?= 2
+
+synth:
+	@test -n "$${FLOW_HOME:-}" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
+	@$(call need,yosys)
+	@$(call need,openroad)
+	@$(call need,sta)
+	@mkdir -p $(BUILD)
+	printf '%s\n' $(SYNTH_RUNS) | xargs -P $(SYNTH_JOBS) -I RUN sh -c \
+		'syn/run.sh $${0#*:} $${0%%:*} > $(BUILD)/syn_$${0%%:*}_$${0#*:}.log 2>&1 || { echo "error: synthesis of $$0 failed, see $(BUILD)/syn_$${0%%:*}_$${0#*:}.log" >&2; exit 255; }' RUN
+	python3 syn/report.py $(foreach run,$(SYNTH_RUNS),$(BUILD)/syn_$(subst :,_,$(run))) | tee $(BUILD)/syn_report.txt
+
 synth-unit:
 	@test -n "$${FLOW_HOME:-}" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
 	@$(call need,yosys)
 	@$(call need,openroad)
 	@test -x syn/unit/run.sh || { echo "error: syn/unit/run.sh is missing" >&2; exit 1; }
 	for unit in $(SYNTH_UNITS); do syn/unit/run.sh $$unit; done
+
+alu-rate:
+	@$(call need_python,pytest)
+	@$(call need,verilator)
+	@mkdir -p $(BUILD)/alu_rate
+	AGT_ALU_RATE=1 $(PYTEST) -s dv/tests/test_top_full_alu_rate.py dv/tests/test_top_small_alu_rate.py | tee $(BUILD)/alu_rate/pytest.log
+	@grep -ho 'ALU_RATE .*' $(BUILD)/alu_rate/pytest.log || { echo "error: no ALU_RATE line" >&2; exit 1; }
+
+tenants:
+	@$(call need_python,pytest)
+	@$(call need,verilator)
+	@mkdir -p $(BUILD)/tenants
+	AGT_TENANTS=1 $(PYTEST) -s dv/tests/test_top_full_tenants.py dv/tests/test_top_small_tenants.py | tee $(BUILD)/tenants/pytest.log
+	@grep -ho 'TENANT_[A-Z_]* .*' $(BUILD)/tenants/pytest.log || { echo "error: no TENANT line" >&2; exit 1; }
 
 ksw-budget:
 	@mkdir -p $(BUILD)/ksw_budget

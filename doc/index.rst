@@ -14,5 +14,7 @@ Angetenar-FHE
    streaming
    keyswitch
    verification
+   tenants
    formal
+   synthesis
    design_review

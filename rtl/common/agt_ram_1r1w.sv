@@ -1,8 +1,9 @@
 // One-read one-write RAM wrapper with a one-cycle read
 //
-// Simulation uses the behavioural array below. Synthesis builds keep the same
-// array, which the flow maps onto the platform's register-file and RAM macros.
-// A read and a write of one address in the same cycle return the old word.
+// Simulation uses the behavioural array below, in which a read and a write of
+// one address in the same cycle return the old word. With AGT_ASAP7_MACROS
+// defined, an array over MACRO_MIN_BITS is built from the platform's register
+// files instead, and the read data of such a collision is the macro's.
 module agt_ram_1r1w #(
     parameter  int unsigned WIDTH  = 32,
     parameter  int unsigned DEPTH  = 64,
@@ -17,6 +18,39 @@ module agt_ram_1r1w #(
     input  logic [ WIDTH-1:0] wr_data_i
 );
 
+`ifdef AGT_ASAP7_MACROS
+  // Smaller arrays stay in flip-flops
+  localparam longint unsigned MACRO_MIN_BITS = 4096;
+
+  if (longint'(WIDTH) * longint'(DEPTH) > MACRO_MIN_BITS) begin : g_macro
+    agt_ram_1r1w_macro #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_macro (
+        .clk_i    (clk_i),
+        .rd_en_i  (rd_en_i),
+        .rd_addr_i(rd_addr_i),
+        .rd_data_o(rd_data_o),
+        .wr_en_i  (wr_en_i),
+        .wr_addr_i(wr_addr_i),
+        .wr_data_i(wr_data_i)
+    );
+  end else begin : g_array
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk_i) begin
+      if (wr_en_i) begin
+        mem[wr_addr_i] <= wr_data_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (rd_en_i) begin
+        rd_data_o <= mem[rd_addr_i];
+      end
+    end
+  end
+`else
   logic [WIDTH-1:0] mem[DEPTH];
 
   always_ff @(posedge clk_i) begin
@@ -30,6 +64,7 @@ module agt_ram_1r1w #(
       rd_data_o <= mem[rd_addr_i];
     end
   end
+`endif
 
 `ifndef SYNTHESIS
   if (DEPTH != (1 << ADDR_W)) begin : g_range_check

@@ -18,18 +18,28 @@ module agt_rr_arb #(
 
   logic [IDX_W-1:0] prio_q;
 
-  // Pick the first request at or after the pointer
+  // Pick the first request at or after the pointer, else the lowest one. The
+  // lowest set bit comes from one add rather than a scan, because a scan maps
+  // to a chain as long as N.
+  logic [N-1:0] upper;
+  logic [N-1:0] upper_req;
+  logic [N-1:0] pick;
+
   always_comb begin
-    gnt_o = '0;
+    for (int unsigned index = 0; index < N; index++) begin
+      upper[index] = index >= 32'(prio_q);
+    end
+  end
+
+  assign upper_req = req_i & upper;
+  assign pick = (upper_req != '0) ? upper_req : req_i;
+  assign gnt_o = pick & (~pick + N'(1));
+
+  always_comb begin
     gnt_idx_o = '0;
-    for (int unsigned offset = 0; offset < N; offset++) begin
-      logic [  IDX_W:0] sum;
-      logic [IDX_W-1:0] candidate;
-      sum = (IDX_W + 1)'(prio_q) + (IDX_W + 1)'(offset);
-      candidate = (sum >= (IDX_W + 1)'(N)) ? IDX_W'(sum - (IDX_W + 1)'(N)) : IDX_W'(sum);
-      if (req_i[candidate] && gnt_o == '0) begin
-        gnt_o[candidate] = 1'b1;
-        gnt_idx_o = candidate;
+    for (int unsigned index = 0; index < N; index++) begin
+      if (gnt_o[index]) begin
+        gnt_idx_o = gnt_idx_o | IDX_W'(index);
       end
     end
   end

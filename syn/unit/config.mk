@@ -10,7 +10,7 @@ export DESIGN_NICKNAME = $(UNIT)
 export VERILOG_FILES = $(RTL_HOME)/pkg/agt_pkg.sv $(RTL_HOME)/ntt/agt_mulred.sv \
 	$(RTL_HOME)/ntt/agt_ntt_bfly.sv
 export VERILOG_DEFINES = -D SYNTHESIS
-export SDC_FILE = $(UNIT_HOME)/constraint.sdc
+export SDC_FILE = $(UNIT_HOME)/../constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 

@@ -1,0 +1,47 @@
+# One design of the tree on ASAP7: DESIGN names the top module, BUILD is small or full
+DESIGN ?= agt_top
+BUILD ?= small
+SYN_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+RTL_HOME ?= $(abspath $(SYN_HOME)/../rtl)
+MACRO_HOME := $(FLOW_HOME)/platforms/asap7
+MACROS := fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(DESIGN)
+export DESIGN_NICKNAME = $(DESIGN)_$(BUILD)
+export VERILOG_FILES = $(addprefix $(RTL_HOME)/,$(shell grep '\.sv$$' $(RTL_HOME)/agt_full.f)) \
+	$(RTL_HOME)/common/agt_ram_1r1w_macro.sv
+export VERILOG_DEFINES = -D AGT_ASAP7_MACROS $(if $(filter small,$(BUILD)),-D AGT_BUILD_SMALL)
+export SDC_FILE = $(SYN_HOME)/constraint.sdc
+
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(MACRO_HOME)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(MACRO_HOME)/lib/NLDM/$(macro).lib)
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+
+# ABC's single-pass area script maps in a fraction of the time of its speed
+# script, at the cost of slower paths, so its slack figures are pessimistic.
+# ABC_AREA=0 selects the speed script.
+export ABC_AREA ?= 1
+
+# Arrays outside agt_ram_1r1w (pipeline stages and FIFOs in flip-flops) are
+# let through, so that synthesis runs to the end. The report lists each one
+# over 4,096 bits.
+export SYNTH_MEMORY_MAX_BITS = 65536
+
+# The Barrett multiplier is synthesized and timed once on its own, as the
+# design agt_mulred, and is a black box everywhere else, to keep the runs
+# within this machine's time. Paths into and out of it are not timed there.
+ifneq ($(DESIGN),agt_mulred)
+export SYNTH_CANONICALIZE_TCL = $(SYN_HOME)/blackbox.tcl
+endif
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+export ADDER_MAP_FILE =
