@@ -145,6 +145,117 @@ negacyclic twist and the bit reversal applied in the test, and ψ chosen so that
 the limb packing, the descriptor format, the register refusals, the commit
 rules and the fault precedence.
 
+Element-wise, automorphism and conversion jobs
+----------------------------------------------
+
+The model runs ADD, SUB, MUL, MAC, AUTOMORPHISM, RESCALE, MODSWITCH and BCONV
+as the interface specification defines them, with every job check of the Job
+checks table in its order of precedence, including the BCONV capacity rule.
+RESCALE, MODSWITCH and BCONV take their constants from the table in the
+model's memory image, as the block does, so a wrong table gives the same
+wrong result in both. ``agt_model.host`` builds the tables from a parameter
+set the way software would (``rescale_table`` and ``bconv_table``). The model
+also decides READ and WRITE faults. A job whose operand meets an error range
+of the memory ends with that cause and the erroneous block as FAULT_ADDR, and
+its destination is left out of the memory comparison, since the
+specification does not say what a job that faults in mid-stream has written.
+
+We do not trust the model's formulas for these jobs on their own, so
+``dv/model/ops_check.py`` checks results in a different way:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Job
+     - Independent check
+   * - RESCALE
+     - The source is rebuilt as one big integer a per coefficient by Garner's
+       mixed-radix method, and every output residue must equal
+       round(a/r) = floor((2a + r)/2r) modulo its q_i.
+   * - MODSWITCH
+     - From the output's own CRT value c, w = a - c·r is centred modulo the
+       source's Q. It must be a multiple of t, congruent to a modulo r and
+       at most t·(r - 1)/2 in magnitude, (a - w)/r must be exact, and the
+       result must be congruent to a·r^-1 modulo t. These conditions allow
+       exactly one w. Evaluation-domain results of both jobs are taken back
+       with the model's INTT, which the model tests compare with galois.
+   * - BCONV
+     - u = (z_j - x)·Q'^-1 mod p_j must be below l and the same for every
+       output limb j, with x the source's CRT value.
+   * - AUTOMORPHISM
+     - In the coefficient domain the result must match the index rule,
+       written out one coefficient at a time, and b(ζ) = a(ζ^g) must hold at
+       every root ζ = ψ^(2j+1), with both sides taken through galois's NTT.
+       In the evaluation domain the result must equal galois's NTT of the
+       coefficient-domain result.
+   * - ADD, SUB, MUL, MAC
+     - Sampled coefficients against Python integers, and q - 1 squared is 1.
+
+``dv/model/test_model_ops.py`` runs these checks on the model at N = 2^12
+and 2^13, rescale and mod-switch in both domains with the centred-remainder
+edges 0, h, h + 1 and r - 1, and BCONV with shifted source and destination
+ranges. It also checks every row of the Job checks table, the capacity
+boundary (19 source limbs fit at the largest N of each build and 20 do not),
+and that a MODSWITCH of 48 limbs and a BCONV of 19 limbs at N = 2^16 run in a
+few seconds.
+
+The top-level tests of these jobs are in ``dv/tests/ops_tests.py``. Each is a
+plan of phases. A phase binds contexts, submits jobs of several contexts at
+once, waits for them with a watchdog in cycles, clears any fault so the job
+behind it runs, and then checks each job's status against the outcome the
+test intends and the destination against the independent check. The design
+is compared with the model as in every other top-level test. The same plans
+also run on the model alone (``test_plan_on_model``), which checks the
+intended outcomes and the independent checks without a simulator. Four pytest
+files per build (``test_top_<build>_ops_alu.py``, ``_auto.py``, ``_conv.py``
+and ``_faults.py``) share the build's Verilator model. Every plan uses the
+random memory profile.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
+   * - alu_every_degree
+     - ADD, SUB, MUL and MAC at every N of the build, with one or two limbs,
+       while a second context runs MUL jobs on the same slot.
+   * - alu_wide_and_top
+     - All four opcodes at the slot's Q + P limbs at N = 2^12. MUL with both
+       sources the same polynomial of q - 1 (result 1), MAC with all three
+       operands the same polynomial (result 0), ADD in place, SUB writing
+       over ADDR0, MUL writing over ADDR1, and q - 1 squared at the largest
+       N and the largest modulus.
+   * - auto_coefficient, auto_evaluation
+     - g = 1, 5, 25, 5^7, 5^(N/4 + 3) and 2N - 1 at N = 2^12, two of them at
+       every other N, with one and two limbs on two contexts, and
+       conjugation and 5^5 at the slot's Q + P limbs. The N = 2^12 results
+       get the independent check.
+   * - rescale_both_domains, modswitch_both_domains
+     - Both domains at every N with two and three limbs, and at the slot's Q
+       at N = 2^12 with the q - 1 coefficient, the evaluation-domain job in
+       place. Results up to N = 2^13 get the independent check.
+   * - bconv_shapes
+     - Three source and destination ranges at every N with one and two
+       source limbs, 19 source limbs into 8 at the largest N, and 48 source
+       limbs (44 in the small build) at N = 2^12, the last with the
+       independent check.
+   * - ops_field_faults
+     - FIELD for RESCALE of one limb, MODSWITCH above the slot's Q, ADD above
+       Q + P, even g, g = 2N + 1 and FLAGS 2 on AUTOMORPHISM, and overlapping
+       BCONV ranges. CAPACITY for BCONV of 20 limbs at the largest N. ALIGN
+       for a misaligned ADDR1 of ADD, RESCALE and BCONV, with FAULT_ADDR.
+       Each fault is followed by an exact job after CLEAR_FAULT, while
+       another context runs its own jobs.
+   * - ops_data_errors
+     - SLVERR on one block of each operand stream: NTT source, ADD ADDR0,
+       MUL ADDR1, the MAC accumulator, the RESCALE table, the BCONV source
+       and table, the AUTOMORPHISM source. SLVERR on a destination block of
+       INTT, SUB, BCONV, MODSWITCH and AUTOMORPHISM. Each gives READ or
+       WRITE with the block address in FAULT_ADDR while another context's
+       jobs stay exact, and the same job then runs again exactly.
+
 Cover points
 ------------
 
@@ -182,6 +293,28 @@ Cover points
      - status_write_error
    * - Read responses out of order and interleaved, 200-cycle latency
      - every test with the random profile
+   * - Every new opcode at every N of the build
+     - alu_every_degree, auto_coefficient, auto_evaluation,
+       rescale_both_domains, modswitch_both_domains, bconv_shapes
+   * - One, two and the slot's largest limb count for each new opcode
+     - alu_wide_and_top, auto_*, rescale_both_domains,
+       modswitch_both_domains, bconv_shapes
+   * - Both domains of AUTOMORPHISM, RESCALE and MODSWITCH
+     - auto_coefficient, auto_evaluation, rescale_both_domains,
+       modswitch_both_domains
+   * - Conjugation, g = 1 and several 5^k
+     - auto_coefficient, auto_evaluation
+   * - MUL and MAC with identical operands, q - 1 squared at the largest
+       modulus
+     - alu_wide_and_top
+   * - Destination equal to a source
+     - alu_wide_and_top, rescale_both_domains, modswitch_both_domains
+   * - Largest BCONV that passes the capacity rule, and the first that fails
+     - bconv_shapes, ops_field_faults
+   * - FIELD, ALIGN and CAPACITY of the new opcodes with another context busy
+     - ops_field_faults
+   * - Error response on every operand stream and on a destination
+     - ops_data_errors
 
 Design review findings
 ----------------------
@@ -193,7 +326,8 @@ Design review findings
    * - Finding
      - Coverage
    * - R1
-     - Not covered yet. MUL and MAC are not built.
+     - alu_wide_and_top: MUL with both sources the same polynomial and MAC
+       with all three operands the same, with q - 1 at the largest modulus.
    * - R2
      - stale_prefetch, in adaptive, degree-one and off modes, on a ring of
        four entries that wraps around twice. bad_descriptors also wraps its

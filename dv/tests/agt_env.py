@@ -262,6 +262,8 @@ class Env:
         self.stats = {"read_bursts": 0, "read_beats": 0, "write_bursts": 0}
         self.ends = []
         self.error_ranges = []
+        # The model decides READ and WRITE faults from the same ranges
+        self.model.data_errors = self.error_ranges
         self.contexts_used = set()
         self.slots_used = set()
         self.check_quiet = False

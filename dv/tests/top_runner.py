@@ -3,6 +3,7 @@
 import fcntl
 import hashlib
 import json
+import os
 import sys
 from pathlib import Path
 
@@ -21,9 +22,11 @@ BUILD_ARGS = [
     "--x-initial", "unique",
     "-Wno-fatal",
     "-Wno-SYNCASYNCNET",
-    "--build-jobs", "0",
     "--public-depth", "1",
 ]
+
+# Compile jobs, outside the sources stamp so a local limit does not force a rebuild
+BUILD_JOBS = os.environ.get("AGT_BUILD_JOBS", "0")
 
 # Tests that fail on the current RTL, by build, with the reason
 KNOWN_ISSUES = {}
@@ -85,7 +88,7 @@ def build(build):
         runner = _runner()
         runner.build(
             sources=[ROOT / "dv" / "tb" / "agt_tb_top.sv"],
-            build_args=["-F", str(_file_list(build))] + BUILD_ARGS,
+            build_args=["-F", str(_file_list(build)), "--build-jobs", BUILD_JOBS] + BUILD_ARGS,
             hdl_toplevel=TOPLEVEL,
             build_dir=directory,
             timescale=("1ns", "1ps"),
@@ -93,8 +96,8 @@ def build(build):
         stamp_file.write_text(stamp)
 
 
-def run(build, testcase, extra_env=None):
-    """Runs one cocotb test of top_tests in its own simulator process."""
+def run(build, testcase, extra_env=None, module="top_tests"):
+    """Runs one cocotb test of a test module in its own simulator process."""
     directory = build_dir(build)
     results = directory / "results"
     results.mkdir(exist_ok=True)
@@ -102,7 +105,7 @@ def run(build, testcase, extra_env=None):
     env = {"AGT_BUILD": build, "AGT_RESULTS_DIR": str(directory)}
     env.update(extra_env or {})
     runner.test(
-        test_module="top_tests",
+        test_module=module,
         hdl_toplevel=TOPLEVEL,
         hdl_toplevel_lang="verilog",
         testcase=testcase,
@@ -132,3 +135,9 @@ def check_ntt_rate(build):
     figures = json.loads((build_dir(build) / "ntt_rate.json").read_text())
     for direction, figure in figures.items():
         assert figure["utilization"] >= NTT_RATE_TARGET, f"{direction}: {figure}"
+
+
+def model_build(build):
+    """The model's figures of a build."""
+    from agt_model.block import BUILDS  # the model's path is set above
+    return BUILDS[build]

@@ -5,7 +5,8 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import desc as d
-from .memory import Memory, limb_bytes
+from . import ops
+from .memory import BLOCK_BYTES, Memory, limb_bytes
 from .ring import intt, ntt
 
 
@@ -25,6 +26,10 @@ class Build:
     @property
     def limbs_max(self):
         return self.q_limbs + self.p_limbs
+
+    @property
+    def row_width(self):
+        return 2 * self.butterflies
 
     @property
     def build0(self):
@@ -102,6 +107,11 @@ FIELD_BITS = {"q": 36, "mu": 38, "psi": 36, "psi_inv": 36, "n_inv": 36}
 
 ADDRESS_LIMIT = 1 << 48
 WORD_MASK = 0xFFFFFFFF
+
+# Scratchpad rows and the BCONV source limit of the job checks
+SPAD_ROWS = 7296
+BCONV_LIMBS_MAX = 48
+TABLE_RECORD = 64
 
 
 def ctx_reg(ctx, offset):
@@ -192,6 +202,8 @@ class BlockModel:
         self.build = build
         self.memory = memory if memory is not None else Memory()
         self.ignore = []
+        # Error responses of the memory, (start, end, "read" or "write")
+        self.data_errors = []
         self.reset()
 
     # Reset
@@ -455,18 +467,20 @@ class BlockModel:
 
     def _check(self, descriptor, slot):
         """Dispatch checks in order of precedence; returns (cause, address)."""
-        if descriptor.opcode not in d.SUPPORTED_OPCODES:
+        opcode = descriptor.opcode
+        if opcode not in d.SUPPORTED_OPCODES:
             return d.CAUSE_OPCODE, 0
         if not slot.valid:
             return d.CAUSE_SLOT, 0
-        total = slot.active.q_limbs + slot.active.p_limbs
-        if not 1 <= descriptor.limbs <= total or descriptor.flags or descriptor.alpha \
-                or descriptor.galois:
+        params = slot.active
+        if not field_ok(descriptor, params):
             return d.CAUSE_FIELD, 0
-        for index in (0, 2):
+        for index in checked_addresses(opcode):
             address = descriptor.addr[index]
-            if address % 1024 or address >= ADDRESS_LIMIT:
+            if address % BLOCK_BYTES or address >= ADDRESS_LIMIT:
                 return d.CAUSE_ALIGN, address
+        if opcode == d.OP_BCONV and bconv_rows(descriptor, params.log_n, self.build) > SPAD_ROWS:
+            return d.CAUSE_CAPACITY, 0
         return d.CAUSE_NONE, 0
 
     def dispatch(self):
@@ -506,6 +520,10 @@ class BlockModel:
         if job is None:
             raise AssertionError(f"context {ctx} has no job in flight")
         ignore = []
+        if not context.killing and not job.cause:
+            job.cause, job.fault_addr = self.data_fault(job)
+            if job.cause:
+                ignore = self.destination_ranges(job)
         if context.killing:
             code, cause = d.CODE_KILLED, d.CAUSE_KILL
             ignore = self.destination_ranges(job)
@@ -538,23 +556,136 @@ class BlockModel:
 
     # Job semantics
     def destination_ranges(self, job):
-        log_n = job.params.log_n
-        start = job.descriptor.addr[2]
-        return [(start, start + limb_bytes(log_n) * job.descriptor.limbs)]
+        return [(start, start + length) for start, length in
+                operand_ranges(job.descriptor, job.params.log_n)["write"]]
+
+    def data_fault(self, job):
+        """READ or WRITE from the error ranges that the job's data transfers meet.
+
+        A job reads every block of its operands and writes every block of its
+        destination, so an error range inside one operand decides the outcome. Tests
+        place one erroneous block per job, so its address is the fault address.
+        """
+        ranges = operand_ranges(job.descriptor, job.params.log_n)
+        for kind, cause in (("read", d.CAUSE_READ), ("write", d.CAUSE_WRITE)):
+            for start, length in ranges[kind]:
+                for error_start, error_end, error_kind in self.data_errors:
+                    if error_kind != kind or error_end <= start or start + length <= error_start:
+                        continue
+                    block = max(start, error_start) // BLOCK_BYTES * BLOCK_BYTES
+                    return cause, block
+        return d.CAUSE_NONE, 0
 
     def execute(self, job):
         descriptor = job.descriptor
-        params = job.params
-        limbs = descriptor.limbs
-        consts = params.consts[:limbs]
-        moduli = [limb["q"] for limb in consts]
-        source = self.memory.read_limbs(descriptor.addr[0], params.log_n, limbs)
-        if descriptor.opcode == d.OP_NTT:
-            result = ntt(source, moduli, [limb["psi"] for limb in consts])
-        else:
-            result = intt(source, moduli, [limb["psi_inv"] for limb in consts])
+        result = execute_job(descriptor, job.params, self.memory)
         self.memory.write_limbs(descriptor.addr[2], result)
         return result
+
+
+def field_ok(descriptor, params):
+    """The FIELD check of the Job checks table, for a supported opcode and a valid slot."""
+    opcode = descriptor.opcode
+    limbs = descriptor.limbs
+    total = params.q_limbs + params.p_limbs
+    galois = descriptor.galois
+    if opcode in (d.OP_NTT, d.OP_INTT) + d.ELEMENTWISE_OPCODES:
+        return 1 <= limbs <= total and not (descriptor.flags or descriptor.alpha or galois)
+    if opcode == d.OP_AUTOMORPHISM:
+        return (1 <= limbs <= total and galois % 2 == 1 and galois < 2 << params.log_n
+                and descriptor.flags <= 1 and not descriptor.alpha)
+    if opcode in (d.OP_RESCALE, d.OP_MODSWITCH):
+        return (2 <= limbs <= params.q_limbs and descriptor.flags <= 1
+                and not (descriptor.alpha or galois))
+    first_source = galois & 0xFF
+    first_destination = (galois >> 8) & 0xFF
+    outputs = descriptor.alpha
+    disjoint = (first_source + limbs <= first_destination
+                or first_destination + outputs <= first_source)
+    return (1 <= limbs <= BCONV_LIMBS_MAX and outputs >= 1 and first_source + limbs <= total
+            and first_destination + outputs <= total and disjoint and not descriptor.flags
+            and not galois >> 16)
+
+
+def checked_addresses(opcode):
+    if opcode in (d.OP_NTT, d.OP_INTT, d.OP_AUTOMORPHISM):
+        return (0, 2)
+    return (0, 1, 2)
+
+
+def table_limbs(opcode, outputs, log_n):
+    """T, the constant table's length in limbs."""
+    if opcode in (d.OP_RESCALE, d.OP_MODSWITCH):
+        return 1
+    if opcode == d.OP_BCONV:
+        return -(-TABLE_RECORD * (outputs + 1) // (1 << log_n))
+    return 0
+
+
+def bconv_rows(descriptor, log_n, build):
+    """Scratchpad rows of a BCONV's working set."""
+    table = table_limbs(d.OP_BCONV, descriptor.alpha, log_n)
+    return (descriptor.limbs + 8 + table) * (1 << log_n) // build.row_width
+
+
+def operand_ranges(descriptor, log_n):
+    """Byte ranges (start, length) that a job reads and writes."""
+    step = limb_bytes(log_n)
+    opcode = descriptor.opcode
+    limbs = descriptor.limbs
+    addr = descriptor.addr
+    reads = [(addr[0], step * limbs)]
+    if opcode in d.ELEMENTWISE_OPCODES:
+        reads.append((addr[1], step * limbs))
+    if opcode == d.OP_MAC:
+        reads.append((addr[2], step * limbs))
+    table = table_limbs(opcode, descriptor.alpha, log_n)
+    if table:
+        reads.append((addr[1], step * table))
+    outputs = limbs
+    if opcode in (d.OP_RESCALE, d.OP_MODSWITCH):
+        outputs = limbs - 1
+    elif opcode == d.OP_BCONV:
+        outputs = descriptor.alpha
+    return {"read": reads, "write": [(addr[2], step * outputs)]}
+
+
+def execute_job(descriptor, params, memory):
+    """The destination limbs of a job that passed its checks, from the memory image."""
+    opcode = descriptor.opcode
+    limbs = descriptor.limbs
+    log_n = params.log_n
+    addr = descriptor.addr
+    consts = params.consts
+    moduli = [consts[limb]["q"] for limb in range(limbs)]
+    if opcode == d.OP_BCONV:
+        first_source = descriptor.galois & 0xFF
+        first_destination = (descriptor.galois >> 8) & 0xFF
+        source_moduli = [consts[first_source + limb]["q"] for limb in range(limbs)]
+        destination_moduli = [consts[first_destination + limb]["q"]
+                              for limb in range(descriptor.alpha)]
+        source = memory.read_limbs(addr[0], log_n, limbs)
+        table = memory.read_limbs(addr[1], log_n, table_limbs(opcode, descriptor.alpha, log_n))
+        return ops.bconv(source, table, source_moduli, destination_moduli)
+    source = memory.read_limbs(addr[0], log_n, limbs)
+    if opcode == d.OP_NTT:
+        return ntt(source, moduli, [consts[limb]["psi"] for limb in range(limbs)])
+    if opcode == d.OP_INTT:
+        return intt(source, moduli, [consts[limb]["psi_inv"] for limb in range(limbs)])
+    if opcode in d.ELEMENTWISE_OPCODES:
+        second = memory.read_limbs(addr[1], log_n, limbs)
+        if opcode == d.OP_ADD:
+            return ops.add(source, second, moduli)
+        if opcode == d.OP_SUB:
+            return ops.sub(source, second, moduli)
+        if opcode == d.OP_MUL:
+            return ops.mul(source, second, moduli)
+        return ops.mac(source, second, memory.read_limbs(addr[2], log_n, limbs), moduli)
+    eval_domain = bool(descriptor.flags & d.FLAG_EVAL)
+    if opcode == d.OP_AUTOMORPHISM:
+        return ops.automorphism(source, moduli, descriptor.galois, eval_domain)
+    table = memory.read_limbs(addr[1], log_n, 1)
+    return ops.rescale(source, table, consts[:limbs], opcode == d.OP_MODSWITCH, eval_domain)
 
 
 def reduce_limbs(limbs, moduli):

@@ -16,7 +16,14 @@ OP_RESCALE = 0x08
 OP_MODSWITCH = 0x09
 OP_BCONV = 0x0A
 OP_KEYSWITCH = 0x0B
-SUPPORTED_OPCODES = (OP_NTT, OP_INTT)
+SUPPORTED_OPCODES = (OP_NTT, OP_INTT, OP_ADD, OP_SUB, OP_MUL, OP_MAC, OP_AUTOMORPHISM, OP_RESCALE,
+                     OP_MODSWITCH, OP_BCONV)
+ELEMENTWISE_OPCODES = (OP_ADD, OP_SUB, OP_MUL, OP_MAC)
+OPCODE_NAMES = {OP_NTT: "NTT", OP_INTT: "INTT", OP_ADD: "ADD", OP_SUB: "SUB", OP_MUL: "MUL",
+                OP_MAC: "MAC", OP_AUTOMORPHISM: "AUTOMORPHISM", OP_RESCALE: "RESCALE",
+                OP_MODSWITCH: "MODSWITCH", OP_BCONV: "BCONV", OP_KEYSWITCH: "KEYSWITCH"}
+
+FLAG_EVAL = 1 << 0
 
 CODE_DONE = 1
 CODE_FAULT = 2
@@ -64,6 +71,11 @@ class Descriptor:
                    galois=words[0] >> 32,
                    addr=words[1:7],
                    status=words[7])
+
+
+def bconv_galois(first_source, first_destination):
+    """GALOIS field of a BCONV descriptor: s in bits 7:0, d in bits 15:8."""
+    return (first_source & 0xFF) | (first_destination & 0xFF) << 8
 
 
 def encode_status(code, cause, epoch):

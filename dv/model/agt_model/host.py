@@ -47,3 +47,63 @@ def top_limbs(params, count):
     size = 1 << params.log_n
     return np.stack([np.full(size, params.consts[limb]["q"] - 1, dtype=np.uint64)
                      for limb in range(count)])
+
+
+# Constant tables, laid out as the interface specification gives them
+
+TABLE_RECORD = 64
+
+
+def _table(log_n, count, records):
+    """Records of values packed into T limbs of N values, zero padded."""
+    size = 1 << log_n
+    table = np.zeros(count * size, dtype=np.uint64)
+    for record, values in records.items():
+        start = TABLE_RECORD * record
+        table[start:start + len(values)] = values
+    return table.reshape(count, size)
+
+
+def rescale_table(params, limbs, modswitch=False):
+    """The one-limb table of RESCALE (or MODSWITCH) of an l-limb polynomial."""
+    moduli = [params.consts[limb]["q"] for limb in range(limbs)]
+    dropped = moduli[-1]
+    half = (dropped - 1) // 2
+    kept = moduli[:-1]
+    records = {
+        0: [pow(dropped, -1, q) for q in kept],
+        1: [half % q for q in kept] + [half],
+        2: [0] * limbs,
+    }
+    if modswitch:
+        plain = params.plain_t
+        records[2] = [plain % q for q in kept] + [pow(plain, -1, dropped)]
+    return _table(params.log_n, 1, records)
+
+
+def bconv_limbs(log_n, outputs):
+    """T of a BCONV table with m outputs."""
+    return -(-TABLE_RECORD * (outputs + 1) // (1 << log_n))
+
+
+def bconv_table(params, first_source, limbs, first_destination, outputs):
+    """The table of a BCONV from limbs s .. s+l-1 to limbs d .. d+m-1 of a parameter set."""
+    sources = [params.consts[first_source + limb]["q"] for limb in range(limbs)]
+    targets = [params.consts[first_destination + limb]["q"] for limb in range(outputs)]
+    product = 1
+    for q in sources:
+        product *= q
+    cofactors = [product // q for q in sources]
+    records = {0: [pow(cofactor % q, -1, q) for cofactor, q in zip(cofactors, sources)]}
+    for output, p in enumerate(targets):
+        records[1 + output] = [cofactor % p for cofactor in cofactors]
+    return _table(params.log_n, bconv_limbs(params.log_n, outputs), records)
+
+
+def galois_rotation(log_n, step):
+    """g = 5^k mod 2N of a rotation by k slots."""
+    return pow(5, step, 2 << log_n)
+
+
+def galois_conjugation(log_n):
+    return (2 << log_n) - 1
