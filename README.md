@@ -46,16 +46,18 @@ Software sees the registers through the header `include/agt_regs.h`.
 
 ## Features that work now
 
-The job path runs NTT and INTT jobs end to end on both builds, from the
-doorbell through descriptor fetch, dispatch, limb loads, transforms and
-stores to the status write-back, for every ring degree of the build and any
-limb count of the slot. The top-level tests compare every job and the whole
-memory image with the reference model.
+Every opcode except KEYSWITCH runs end to end on both builds, from the
+doorbell through descriptor fetch, dispatch, limb loads, the unit tasks and
+stores to the status write-back, for every ring degree of the build. The
+top-level tests compare every job and the whole memory image with the
+reference model, and check the new opcodes against independent computations
+as well.
 
 - agt_cmd: 64 rings (16 small), doorbells, round-robin fetch two ahead,
-  dispatch over 4 job slots (2 small), job checks with fault causes, the
-  partition allocator, pipelined limb sequencers, status write-back, faults
-  and kill
+  dispatch over 4 job slots (2 small), job checks of every opcode with fault
+  causes, the partition allocator, limb programs for NTT, INTT, ADD, SUB,
+  MUL, MAC, AUTOMORPHISM, RESCALE, MODSWITCH and BCONV, status write-back,
+  faults and kill
 - agt_param: 16 slots with active and shadow copies, epochs, reference counts
   and commits, with shadow writes refused while a commit is pending
 - agt_csr: the register map, doorbells, kill and clear, fault records,
@@ -67,28 +69,46 @@ memory image with the reference model.
 - agt_ntt, agt_twid, agt_perm: 128 butterflies (32 small) with the
   eight-stage Barrett multiplier, constant-geometry recirculation, twiddles
   derived per limb, and the corner turn
+- agt_perm_auto: Galois automorphisms X to X^g in both domains, including
+  conjugation, through a self-routing Omega network with no permutation
+  tables, in two passes per limb (three in the small build above N = 2^12)
+- agt_alu: 32 lanes (8 small) on the shared Barrett multiplier, with add,
+  subtract, multiply, multiply-accumulate, constant operations and the
+  rescale and mod-switch corrections, reading constants from the job's table
+- agt_bconv: 256 multiply-accumulate lanes (64 small) in groups of four output
+  limbs, lazy 78-bit sums and one reduction per coefficient
 - agt_spad: 64 banks (16 small) of 7296 words with SECDED, the conflict-free
-  bank map, vector ports and the partition check
+  bank map, vector ports for five clients and the partition check
+- Formal proofs with SymbiYosys of the FIFO, the arbiter, the partition
+  allocator, the parameter slots (unbounded) and the read slots (bounded)
+- The key-switch schedule and its budget, and the KEYSWITCH reference model
+  with a decryption check (agt_ksw itself is not built)
 
 ## Running
 
 | Command | What it does |
 |---|---|
-| `make lint elab test mutants` | The CI checks: lint, elaboration, all tests and the mutant table, on both builds |
+| `make lint elab test formal mutants` | The CI checks: lint, elaboration, all tests, the proofs and the mutant table, on both builds |
 | `make lint` | Verilator `-Wall` and slang on each build, and a Verible format check |
 | `make elab` | Yosys reads each build and fails on any latch, logic loop, undriven or multiply driven net |
 | `make test` | pytest over `dv/`, unit tests and top-level tests, in parallel |
-| `make ntt-rate` | NTT rate measurement, prints `NTT_RATE` lines |
+| `make formal` | SymbiYosys proofs in `dv/formal` (the Formal proofs document lists each one) |
 | `make mutants` | The mutant table (deliberate test bugs in copies of the RTL) against its tests |
+| `make ntt-rate` | NTT rate measurement, prints `NTT_RATE` lines |
+| `make alu-rate` | Rate of ADD and MUL jobs against the read bandwidth of the ports, prints `ALU_RATE` lines |
+| `make tenants` | Tenant load, reconfiguration, job overlap and fault tests in their long form, prints `TENANT_` lines |
+| `make ksw-budget` | The key-switch schedule budget (a list schedule, not a simulation), prints `KSW_UTILIZATION` lines |
 | `make model` | Murphi models of the read slot protocol with rumur (outside CI) |
-| `make synth-unit` | Synthesis and timing of datapath lanes on ASAP7 (outside CI) |
+| `make synth` | Synthesis and slow-corner timing on ASAP7, the small build whole and the full build unit by unit (outside CI) |
+| `make synth-unit` | Synthesis and timing of datapath lanes on ASAP7 through clock tree synthesis (outside CI) |
 | `make format` | Verible formatting of `rtl/` in place |
 | `make clean` | Removes `build/` |
 
 The tools are Verilator 5.052, slang, Yosys 0.69 with `read_slang`, Verible,
 Python 3.11 with the packages of `dv/requirements.txt` (cocotb 2.1,
-cocotbext-axi, cocotbext-apb, galois, NumPy, pytest, pytest-xdist), and for
-`make model` the Debian package `rumur`. `.ci/run` installs the Python and
+cocotbext-axi, cocotbext-apb, galois, NumPy, pytest, pytest-xdist),
+SymbiYosys with yices, bitwuzla and ABC for `make formal`, OpenROAD-flow-scripts
+for the synthesis targets, and for `make model` the Debian package `rumur`. `.ci/run` installs the Python and
 Debian packages and checks the others. `make test` uses every core by
 default, and `PYTEST_WORKERS=n` limits it. Every build output goes to
 `build/`.
@@ -96,7 +116,7 @@ default, and `PYTEST_WORKERS=n` limits it. Every build output goes to
 ## Measured results
 
 Each figure names the make target that measured it. Runs were made on the
-development machine (8 cores).
+development machine (8 cores), most of them while other builds shared it.
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
@@ -104,54 +124,67 @@ development machine (8 cores).
 | Same, small build N = 2^14 | at least 90% | 95.93% forward, 95.09% inverse | `make ntt-rate` (agt_ntt unit) |
 | NTT butterfly utilization of one 8-limb job from doorbell to status, full build N = 2^16 | at least 90% | 86.75% forward, 86.57% inverse (missed) | `make ntt-rate` (top level) |
 | Same, small build N = 2^14 | at least 90% | 87.72% forward, 87.13% inverse (missed) | `make ntt-rate` (top level) |
+| NTT butterfly utilization of 8 jobs of 8 limbs from 4 contexts back to back, N = 2^16 full, 2^14 small | at least 90% | 95.30% full, 95.28% small | `make tenants` |
 | NTT butterfly utilization of one 48-limb job from doorbell to status, full build N = 2^16 | at least 90% | 95.79% forward, 95.58% inverse | `make ntt-rate` (top level) |
-| Same, per limb inside a job (8-limb minus 6-limb job) | at least 90% | 97.83% full, 97.34% small | `make ntt-rate` (top level) |
-| Multiplier utilization in KEYSWITCH, N = 2^16, 48 limbs, dnum 3 | at least 70% | not measured, agt_ksw not built | none yet |
+| Multiplier utilization in KEYSWITCH, N = 2^16, 48 limbs, dnum 3, 200-cycle latency | at least 70% | not measured, agt_ksw not built. The schedule budget gives 73.9% | `make ksw-budget` (a list schedule, not a simulation) |
 | Prefetch efficiency on key-switching streams | at least 90% | not measured, agt_ksw not built; 100% on one long contiguous stream | `make test` (agt_strm unit) |
 | Added read traffic over degree one, interleaved short streams | at most 10% | -3.1% full, -0.9% small | `make test` (agt_strm unit) |
-| Throughput loss of other contexts during a reconfiguration | at most 5% | not measured | none yet |
-| Commit after the last holding job ends | N/32 + 200 cycles | 9 cycles after the job's status write response | `make test` (top level, mixed_set_refused) |
+| Throughput loss of four contexts while a fifth context's slot is rewritten and committed again and again | at most 5% | 0.61% full (10 commits), 0.00% small (6 commits) | `make tenants` |
+| Commit after the drain, from the holding job's last data B response | N/32 + 200 cycles | 10 cycles at every N of both builds | `make tenants` |
+| Loss of other contexts while three contexts wait on a pending commit | at most 5% | 0.00% both builds | `make tenants` |
+| ADD or MUL job of 8 limbs at N = 2^16, share of the ports' read bound per limb | none stated | 94.0% with no memory latency, 52.4% with 200 cycles (full); 95.9% and 84.8% at N = 2^14 (small) | `make alu-rate` |
+| agt_alu sustained coefficients per cycle, back-to-back tasks | none stated | 32.00 full, 8.00 small | `make test` (agt_alu unit, rate_add and rate_modswitch) |
+| agt_bconv sustained MACs per cycle, back-to-back groups | none stated | 253.5 of 256 full, 63.8 of 64 small | `make test` (agt_bconv unit) |
+| AUTOMORPHISM cycles per limb, back-to-back | none stated | 553 coefficient, 551 evaluation at N = 2^16 full; 822 both at N = 2^14 small | `make test` (agt_perm_auto unit, cycles_per_limb) |
 | Butterfly lane with Barrett multiplier, ASAP7 slow corner, 2.5 ns, after clock tree synthesis | no negative slack | +316 ps | `make synth-unit` |
 | Twiddle lane (Barrett multiplier), same conditions | no negative slack | +612 ps | `make synth-unit` |
+| Units synthesized and timed before placement, slow corner, 2.5 ns (full build) | no negative slack | agt_param +1171 ps, agt_strm_rd_port +211 ps, agt_csr +1280 ps, agt_twid +1380 ps; the other units and the small-build top did not finish | `make synth` |
 
-The mutant table holds 30 deliberate one-line test bugs. In `make mutants`,
-27 are killed by their tests, one is proved equivalent with eqy, and two are
-waived with their reasons in `dv/mutants/waivers.tsv`. A clean run of
-`.ci/run` (`make lint elab test mutants`) took 27 minutes on the 8-core
-development machine, of which `make test` took 10 minutes (78 passed, 2
-expected failures), more than the ten minutes aimed at for the per-landing
-checks.
+The mutant table holds 42 deliberate one-line test bugs, 30 from the first
+draw and 12 for agt_alu, agt_bconv and the automorphism path. Rows whose
+fault did not build or whose line was rewritten left the table and were
+replaced by new draws, as the Verification plan's mutant section lists. In
+`make mutants`, one row is proved equivalent with eqy, two are waived with
+their reasons in `dv/mutants/waivers.tsv`, and every other row is killed by
+its test.
 
 The top-level rate of a single job includes loading its first limb and
 storing its last one, with 200-cycle memory latency, which the transform
-datapath cannot hide inside the job.
+datapath cannot hide inside the job. Jobs of several contexts hide it, as the
+`make tenants` figure shows.
 
 ## Known issues
 
 Features not built yet:
 
-- agt_alu, agt_bconv and agt_ksw are not built, and agt_perm has no
-  automorphism network yet. ADD, SUB, MUL, MAC, AUTOMORPHISM, RESCALE,
-  MODSWITCH, BCONV and KEYSWITCH end with a fault of cause OPCODE.
-- The KEYSWITCH rules on digit size, workspace and spilling are specified but
-  not built or tested.
-- Coverage, formal proofs, `make synth` of the whole design and `make pnr` are
-  not set up. Only single datapath lanes were synthesized, and they were not
-  routed.
+- agt_ksw is not built, so KEYSWITCH ends with a fault of cause OPCODE. Its
+  schedule, budget and reference model exist (Key switching document). The
+  ALU has no stream ports yet, which the schedule needs.
+- Coverage and `make pnr` are not set up. `make synth` finished only agt_param,
+  agt_strm_rd_port, agt_csr, agt_twid and one multiplier lane. The small-build
+  top level and the full build's agt_ntt, agt_perm, agt_perm_auto, agt_alu,
+  agt_bconv, agt_strm, agt_cmd and agt_spad did not finish on the shared
+  machine, so their area and timing are unknown.
 
 Missed targets and open risks:
 
 - The NTT rate of a single 8-limb job at the top level is 86.6 to 87.7%,
   below 90%, because loading the first limb and storing the last are not
-  hidden. The test `test_ntt_rate_target` stays in the suite as an expected
-  failure. A 48-limb job reaches 95.6 to 95.8% in the full build, and the
-  per-limb rate inside a job is above 97%.
-- The key-switch schedule as described reaches about 69.9% multiplier
-  utilization, below the 70% target, and its budget has not been recomputed
-  (design review S6).
+  hidden inside one job. The test `test_ntt_rate_target` stays in the suite
+  as an expected failure. Jobs of several contexts back to back reach 95.3%.
+- The key-switch budget of 73.9% holds only if a KEYSWITCH owns all 32
+  landing slots per port while its passes run, so other contexts' reads wait
+  meanwhile. With caps of 12, 12 and 8 slots the budget falls to 69.5%, and
+  at 400-cycle latency to 54.7%. Only the target shape reaches 70%.
+- At 200-cycle memory latency an ADD or MUL job at N = 2^16 reaches 52% of
+  the read bound, because agt_strm has one load stream per job slot, capped
+  at 32 blocks in flight.
 - In the full build at N = 2^12, deriving a limb's twiddle tables takes about
   300 cycles against about 200 for the limb, so small-N transforms run below
   the rate of the largest N. It was not measured.
+- BCONV keeps every source limb in the scratchpad, so at the largest ring
+  degree of each build it takes at most 19 source limbs and faults CAPACITY
+  above that.
 
 Known weaknesses:
 
@@ -162,17 +195,45 @@ Known weaknesses:
 - agt_strm test T7 (all slots holding in-flight prefetches before a demand
   miss) cannot fill a port through the unit's ports and stays an expected
   failure.
-- The path from agt_strm's read-port ready to the load stream's request
-  registers is estimated at about 2.1 ns and has not been confirmed by
-  synthesis of the whole unit.
+- The agt_strm ready path was neither confirmed nor refuted. In
+  agt_strm_rd_port alone, dm_ready_o settles 1.21 ns after the clock; the rest
+  of the estimated 2.1 ns lies in agt_strm_load and the write engine, whose
+  synthesis did not finish.
+- Synthesis timing is before placement with ABC's area script, which is
+  pessimistic, and the multiplier lane is a black box outside its own run,
+  so paths through it are not timed there. Some arrays over 4,096 bits stay
+  in flip-flops (agt_twid's set FIFO, agt_perm's output FIFOs, agt_alu's row
+  buffers, which are split into small RAMs, about 166 kbit in the full build).
+  The Synthesis document lists them.
+- The prefetch miss queue of each port holds two misses and drops a miss when
+  full (188 of 429 misses on the short-stream workload in adaptive mode,
+  full build). A run with 16-entry queues read 2.2% less than degree one
+  against 0.2% as built, and the drops cost no read traffic.
+- A fault or kill in mid-job ends the job only after its queued unit tasks
+  finish (up to 3384 cycles measured); the specification sets no bound.
 - A scratchpad fault that arrives after every task of its job has completed
   is dropped rather than reported.
-- Tests of the largest limb count (96 full, 48 small) run only at N = 2^12.
-  READ, WRITE, FETCH and DOORBELL faults are tested in the unit testbenches
-  but not at the top level.
+- The reference model commits a slot at the holding job's status write
+  response, while the block commits at job end, about 200 cycles earlier. A
+  very short job queued behind a commit could then be reported wrongly by
+  the testbench. The tenant tests avoid such sizes.
+- The destination contents of a job that faults with READ or WRITE are not
+  specified, and the tests leave them out of the memory comparison.
+- The full build's elaboration check runs module by module, because
+  flattening the full build takes Yosys over half an hour. A logic loop that
+  runs through several modules is found only in the small build, which is
+  flattened.
+- agt_bconv reports no error for a factor at or above its modulus (an
+  assertion catches it in simulation), and its accumulate stage holds a RAM
+  read and a 78-bit add, which has not been timed.
+- `agt_fifo` drops a push accepted in the same cycle as a flush.
+- The proof of agt_strm_rd_port is bounded at 12 cycles; landing, frees and
+  eviction are checked only in simulation. The k-induction proofs read unit
+  internals by hierarchical name.
 - With Verilator's random initial state, a submodule's copy of the clock or
   reset can start at a random value, so every testbench drives clock and
   reset to zero before the first evaluation.
-- agt_twid is longer than 600 lines.
-- The per-landing checks take longer than the ten minutes aimed at, mostly in
-  Verilator builds of the full build and the mutant runs.
+- agt_twid and agt_perm_auto are longer than 600 lines.
+- The per-landing checks take far longer than the ten minutes aimed at,
+  mostly in Verilator builds of the full build, the top-level tests of the
+  new opcodes and the mutant runs.
