@@ -354,6 +354,9 @@ x to a·x + b modulo W with odd a passes an Omega network without conflict
 under destination-tag routing, so agt_perm uses a self-routing Omega network
 of log2 W stages and needs no permutation tables. An automorphism costs at
 most three passes over the limb.
+The Automorphism document gives the passes as built. The coefficient domain
+runs its column pass first, and the small build splits the column pass in two
+above N = 2^12, because a column of R rows is wider than its 64 lanes.
 
 Jobs and key switching
 ----------------------

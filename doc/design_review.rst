@@ -285,6 +285,40 @@ Interface specification or agt_bconv.
      - Documented in the Key switching document.
      - Throughput of other contexts beside a KEYSWITCH: not yet run.
 
+Two more faults of the plan and the specification were found while the
+units were designed and verified, outside a review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 9 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - D1
+     - Small build, N = 2^13 and 2^14 (R = 128 and 256 rows). The plan's
+       corner turn hands the Omega network a column of R coefficients, but
+       the network has only W = 64 lanes.
+     - medium
+     - The row field is split into two column passes (row bits 6 and up, then
+       bits 0 to 5), a third pass. The coefficient domain runs its column
+       passes first. The Automorphism document gives the passes.
+     - agt_perm_auto unit tests random_draws_every_degree and cycles_per_limb
+       (small build), ``dv/unit/perm/test_perm_plan.py``, and the top-level
+       tests auto_coefficient and auto_evaluation.
+   * - D2
+     - RESCALE or MODSWITCH in the evaluation domain. The specification
+       subtracted the correction h slot by slot after the forward transform,
+       which subtracts it from the constant coefficient only (4095 of 4096
+       coefficients wrong against exact division).
+     - high
+     - h is removed coefficient by coefficient before the forward transform,
+       in the ALU's RED step.
+     - Top-level tests rescale_both_domains and modswitch_both_domains with
+       the big-integer CRT check, both builds.
+
 The first review also reasoned through the following and found that they
 hold, without a run: a kill in the cycle a commit completes (a commit implies a
 zero reference count, and retiring twice is harmless), back-to-back jobs at

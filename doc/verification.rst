@@ -371,7 +371,7 @@ Design review findings
 Mutants
 -------
 
-The mutants are deliberate test bugs. ``dv/mutants/mutants.tsv`` lists 30
+The mutants are deliberate test bugs. ``dv/mutants/mutants.tsv`` lists 42
 one-line faults in the RTL, each with the file, line, old text, new text and
 the unit test that must catch it. ``dv/mutants/draw.py`` drew the lines with
 ``shuf`` from a fixed random source, half from control lines and half from
@@ -382,9 +382,16 @@ A mutant counts as killed only when its test fails in simulation, which
 includes an assertion or the cycle watchdog. A build error or a wall-clock
 time-out is not a kill.
 
-The table was committed before its first run. One row whose fault did not
-build was removed and one row was drawn in its place. A row whose line moved
-is found again by its text.
+The first 30 rows cover the units of the transform path. When agt_alu,
+agt_bconv and the automorphism path first passed their own tests, rows were
+drawn for them (``--units alu bconv`` with seed 3, and ``--units perm --files
+'agt_perm_[ao]*.sv'`` with seed 4), and when the sequencer was rewritten, two
+rows were drawn for agt_cmd with seed 6. Each draw was committed before its
+first run. Rows left the table only when their fault did not build (M05, M34,
+M37, M39 and M43, each an out-of-range select or a width change that
+Verilator stops on) or their line was gone (M17 and M25, in the old
+sequencer), and a row was drawn in place of each. A row whose line moved is
+found again by its text.
 
 Survivors are resolved as follows:
 
@@ -412,4 +419,8 @@ Survivors are resolved as follows:
    * - M28
      - Waived. The extra RAM reads change only the response bus in cycles
        without a valid response.
+   * - M47
+     - Runs against the full-build unit test of the automorphism path,
+       because the changed condition (lane bit 7 of a column pass) exists
+       only where a row has 256 lanes. The small-build test cannot reach it.
 
