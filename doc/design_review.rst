@@ -32,9 +32,9 @@ known issues.
        does not update the prefetch table.
      - agt_strm unit test identical_operands (two streams of one job on the
        same limb both complete). make model, read slot model (a claimed slot
-       is not shared). Top-level MUL and MAC with identical operands,
-       including q-1 squared at the largest modulus: not yet run (agt_alu
-       not built).
+       is not shared). Top-level test alu_wide_and_top: MUL with both
+       sources the same polynomial and MAC with all three operands the same,
+       with q-1 at the largest modulus, on both builds.
    * - R2
      - A prefetch of one job runs past its operand into limb D, the same
        context's next job writes D, and a later job claims the stale slot.
