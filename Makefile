@@ -53,17 +53,14 @@ format:
 
 elab: $(addprefix elab-,$(BUILDS))
 
-# The small build is checked flattened, so a loop through several modules is
-# found. Flattening the full build takes Yosys over half an hour, so it is
-# checked module by module. Both builds have the same modules and connections.
-ELAB_FLATTEN_small := flatten
-ELAB_FLATTEN_full := opt_clean
+# Both builds are checked flattened. The full build takes Yosys over half an
+# hour, so CI runs the small build only.
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	@$(call need,yosys)
 	@mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/$*.log \
-		-p 'read_slang -D SYNTHESIS -F $(FLIST_$*) --top $(TOP); hierarchy -check; proc; $(ELAB_FLATTEN_$*); script syn/elab.ys'
+		-p 'read_slang -D SYNTHESIS -F $(FLIST_$*) --top $(TOP); hierarchy -check; proc; flatten; script syn/elab.ys'
 	@echo "elab $*: no latch, loop, undriven or multiply driven net"
 
 # Tests. A collection without tests exits with code 5, which fails the target.

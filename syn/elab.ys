@@ -1,5 +1,5 @@
 # Elaboration check, run after read_slang has read one build and the Makefile
-# has run hierarchy, proc and, for the small build, flatten
+# has run hierarchy, proc and flatten
 
 # Undefined mux inputs are the process's don't-cares, not missing drivers
 opt_expr -mux_undef

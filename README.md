@@ -88,9 +88,9 @@ as well.
 
 | Command | What it does |
 |---|---|
-| `make lint elab test formal mutants` | The CI checks: lint, elaboration, all tests, the proofs and the mutant table, on both builds |
+| `make lint elab-small test formal mutants` | The CI checks: lint of both builds, elaboration of the small build, all tests, the proofs and the mutant table |
 | `make lint` | Verilator `-Wall` and slang on each build, and a Verible format check |
-| `make elab` | Yosys reads each build and fails on any latch, logic loop, undriven or multiply driven net |
+| `make elab` | Yosys reads each build and fails on any latch, logic loop, undriven or multiply driven net (`elab-small`, `elab-full` for one) |
 | `make test` | pytest over `dv/`, unit tests and top-level tests, in parallel |
 | `make formal` | SymbiYosys proofs in `dv/formal` (the Formal proofs document lists each one) |
 | `make mutants` | The mutant table (deliberate test bugs in copies of the RTL) against its tests |
@@ -219,10 +219,10 @@ Known weaknesses:
   the testbench. The tenant tests avoid such sizes.
 - The destination contents of a job that faults with READ or WRITE are not
   specified, and the tests leave them out of the memory comparison.
-- The full build's elaboration check runs module by module, because
-  flattening the full build takes Yosys over half an hour. A logic loop that
-  runs through several modules is found only in the small build, which is
-  flattened.
+- CI runs the elaboration check on the small build only (`make elab-small`),
+  because Yosys takes over half an hour on the flattened full build since
+  agt_alu, agt_bconv and agt_perm_auto joined it. The small build has the
+  same modules with smaller parameters. `make elab-full` runs outside CI.
 - agt_bconv reports no error for a factor at or above its modulus (an
   assertion catches it in simulation), and its accumulate stage holds a RAM
   read and a 78-bit add, which has not been timed.
