@@ -26,7 +26,8 @@ BUILD_ARGS = [
 ]
 
 # Compile jobs, outside the sources stamp so a local limit does not force a rebuild
-BUILD_JOBS = os.environ.get("AGT_BUILD_JOBS", "0")
+# Verilator 5.052 compiles with two jobs when given 0, so the core count is passed
+BUILD_JOBS = os.environ.get("AGT_BUILD_JOBS", str(os.cpu_count() or 1))
 
 # Tests that fail on the current RTL, by build, with the reason
 KNOWN_ISSUES = {}
