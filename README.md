@@ -234,6 +234,9 @@ Known weaknesses:
   reset can start at a random value, so every testbench drives clock and
   reset to zero before the first evaluation.
 - agt_twid and agt_perm_auto are longer than 600 lines.
-- The per-landing checks take far longer than the ten minutes aimed at,
-  mostly in Verilator builds of the full build, the top-level tests of the
-  new opcodes and the mutant runs.
+- The per-landing checks take far longer than the ten minutes aimed at. A
+  clean run of `.ci/run` on the 8-core development machine took 41 minutes:
+  `make test` 22 minutes (272 passed, 2 expected failures), `make formal` 2
+  minutes and `make mutants` 16 minutes (39 killed, 1 proved equivalent, 2
+  waived). Most of it is the Verilator build of the full top level, the
+  top-level tests of the new opcodes and the mutant runs.
