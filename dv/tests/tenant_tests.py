@@ -729,42 +729,11 @@ async def job_overlap(dut):
 
 # Runner, used by the pytest files of both builds. The tests share the top-level
 # testbench build, whose fault hooks stay off without the plusarg.
-
-
-def build_dir(build):
-    import top_runner
-    return top_runner.build_dir(build)
-
-
-def build_bench(build):
-    """Builds the top-level testbench, or reuses the current build."""
-    import top_runner
-    top_runner.build(build)
-
-
 def run_test(build, testcase):
     """Runs one test of this module with the fault hooks on and returns its figures."""
-    from cocotb_tools.runner import get_runner
-
     import top_runner
-    directory = build_dir(build)
-    results = directory / "results"
-    results.mkdir(exist_ok=True)
-    output = directory / f"tenant_{testcase}.json"
+    output = top_runner.build_dir(build) / f"tenant_{testcase}.json"
     output.unlink(missing_ok=True)
-    environment = {"AGT_BUILD": build, "AGT_RESULTS_DIR": str(directory),
-                   "AGT_TENANTS": os.environ.get("AGT_TENANTS", "0")}
-    get_runner("verilator").test(
-        test_module="tenant_tests",
-        hdl_toplevel=top_runner.TOPLEVEL,
-        hdl_toplevel_lang="verilog",
-        testcase=testcase,
-        build_dir=directory,
-        test_dir=results,
-        seed=top_runner.SEED,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{top_runner.SEED % 1000 + 1}",
-                  "+agt_fault_hooks"],
-        extra_env=environment,
-        results_xml=str(results / f"tenant_{testcase}.xml"),
-    )
+    top_runner.run(build, testcase, extra_env={"AGT_TENANTS": os.environ.get("AGT_TENANTS", "0")},
+                   module="tenant_tests", plusargs=["+agt_fault_hooks"])
     return json.loads(output.read_text()) if output.exists() else None

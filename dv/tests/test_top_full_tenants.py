@@ -5,7 +5,7 @@ import os
 import pytest
 
 # The runner puts the model on the import path first
-import top_runner  # noqa: F401, I001
+import top_runner  # noqa: I001
 import tenant_tests
 
 BUILD = "full"
@@ -14,7 +14,7 @@ LONG = os.environ.get("AGT_TENANTS") == "1"
 
 @pytest.fixture(scope="module")
 def built():
-    tenant_tests.build_bench(BUILD)
+    top_runner.build(BUILD)
 
 
 def figures_of(testcase):

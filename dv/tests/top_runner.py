@@ -97,7 +97,7 @@ def build(build):
         stamp_file.write_text(stamp)
 
 
-def run(build, testcase, extra_env=None, module="top_tests"):
+def run(build, testcase, extra_env=None, module="top_tests", plusargs=()):
     """Runs one cocotb test of a test module in its own simulator process."""
     directory = build_dir(build)
     results = directory / "results"
@@ -113,7 +113,7 @@ def run(build, testcase, extra_env=None, module="top_tests"):
         build_dir=directory,
         test_dir=results,
         seed=SEED,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED % 1000 + 1}"],
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED % 1000 + 1}", *plusargs],
         extra_env=env,
         results_xml=str(results / f"{testcase}.xml"),
     )
