@@ -5,39 +5,25 @@ import random
 from collections import deque
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, Lock, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, Lock, ReadOnly
 
 import alu_ref
+import unit_bench
 from alu_ref import ADD, MAC, MODSWITCH, MUL, RED
 
 SMALL = os.environ.get("AGT_ALU_BUILD") == "small"
 BUILD = "small" if SMALL else "full"
 ROW = 64 if SMALL else 256
-BANKS = ROW // 4
-LOG_BANKS = BANKS.bit_length() - 1
 LANES = 8 if SMALL else 32
 SEQS = 2 if SMALL else 4
 LOG_N = range(12, 15) if SMALL else range(12, 17)
 DEPTH = 7296
 SHARE = DEPTH // SEQS
-COEF_MASK = (1 << 36) - 1
 RECORD = 64
-
-
-def skew(row):
-    return (row + (row >> LOG_BANKS) + (row >> (LOG_BANKS + 2))) % BANKS
-
-
-def pack(coefs):
-    value = 0
-    for i, c in enumerate(coefs):
-        value |= int(c) << (36 * i)
-    return value
-
-
-def unpack(value):
-    return [(value >> (36 * i)) & COEF_MASK for i in range(ROW)]
+ROWS = unit_bench.RowFormat(ROW)
+skew = ROWS.skew
+pack = ROWS.pack
+unpack = ROWS.unpack
 
 
 class Layout:
@@ -130,77 +116,49 @@ class Task:
                 f"seq={self.seq} tag={self.tag}")
 
 
-class Bench:
+class Bench(unit_bench.UnitBench):
+    """Sequencer queues with random gaps, stalls of the unit's scratchpad
+    handshakes, and the testbench port shared under a lock."""
+
+    FIELDS = dict(tag=8, subop=8, log_n=5, q=36, mu=38, src=16, src1=16, src2=16, dst=16,
+                  table_row=16, table_idx=16)
+
     def __init__(self, dut):
-        self.dut = dut
-        self.cycle = 0
-        self.dones = deque()
+        super().__init__(dut, ROW, port_lock=Lock())
         self.queues = [deque() for _ in range(SEQS)]
         self.task_gap = 0.0
         self.aborted = False
         self.accepts = {}
         self.faults_allowed = False
         self.faults = 0
-        self.spad_lock = Lock()
         self.rd_fires = 0
         self.wr_fires = 0
 
     async def start(self, watchdog_cycles):
+        idle = dict(task_valid_i=0, done_ready_i=1, rd_stall_i=0, wr_stall_i=0, tb_wr_valid_i=0,
+                    tb_rd_valid_i=0, tb_job_i=0)
+        await super().start(watchdog_cycles, idle, helpers=[self._drive_tasks()])
+
+    def spad_fault(self):
+        assert self.faults_allowed, "scratchpad fault"
+        self.faults += 1
+
+    def sample(self):
         dut = self.dut
-        dut.clk_i.value = 0
-        dut.rst_ni.value = 0
-        dut.task_valid_i.value = 0
-        dut.done_ready_i.value = 1
-        dut.rd_stall_i.value = 0
-        dut.wr_stall_i.value = 0
-        dut.tb_wr_valid_i.value = 0
-        dut.tb_rd_valid_i.value = 0
-        dut.tb_job_i.value = 0
-        await Timer(1, unit="ns")
-        Clock(dut.clk_i, 2.5, unit="ns").start()
-        cocotb.start_soon(self._count())
-        cocotb.start_soon(self._watchdog(watchdog_cycles))
-        cocotb.start_soon(self._collect())
-        cocotb.start_soon(self._drive_tasks())
-        await ClockCycles(dut.clk_i, 3)
-        await FallingEdge(dut.clk_i)
-        dut.rst_ni.value = 1
-        await ClockCycles(dut.clk_i, 2)
+        if dut.rst_ni.value == 1:
+            self.rd_fires += int(dut.alu_rd_fire_o.value)
+            self.wr_fires += int(dut.alu_wr_fire_o.value)
+        super().sample()
 
-    async def _count(self):
-        while True:
-            await RisingEdge(self.dut.clk_i)
-            self.cycle += 1
-            await ReadOnly()
-            if self.dut.spad_fault_o.value == 1:
-                assert self.faults_allowed, "scratchpad fault"
-                self.faults += 1
-
-    async def _watchdog(self, cycles):
-        await ClockCycles(self.dut.clk_i, cycles)
-        raise AssertionError(f"watchdog expired after {cycles} cycles")
-
-    async def _collect(self):
+    def completion(self):
         dut = self.dut
-        while True:
-            await FallingEdge(dut.clk_i)
-            await ReadOnly()
-            if dut.rst_ni.value == 1:
-                self.rd_fires += int(dut.alu_rd_fire_o.value)
-                self.wr_fires += int(dut.alu_wr_fire_o.value)
-            if dut.done_valid_o.value == 1 and dut.done_ready_i.value == 1:
-                assert dut.done_err_o.value == 0, "completion with an error"
-                self.dones.append((int(dut.done_job_o.value), int(dut.done_tag_o.value), self.cycle))
+        return (int(dut.done_job_o.value), int(dut.done_tag_o.value), self.cycle)
 
     async def _drive_tasks(self):
         """Presents the head task of every sequencer queue, with random gaps."""
         dut = self.dut
         rng = random.Random(99)
         presenting = [None] * SEQS
-        fields = ["tag", "subop", "log_n", "q", "mu", "src", "src1", "src2", "dst", "table_row",
-                  "table_idx"]
-        widths = dict(tag=8, subop=8, log_n=5, q=36, mu=38, src=16, src1=16, src2=16, dst=16,
-                      table_row=16, table_idx=16)
         while True:
             await FallingEdge(dut.clk_i)
             if self.aborted:
@@ -209,20 +167,11 @@ class Bench:
             for s in range(SEQS):
                 if presenting[s] is None and self.queues[s] and rng.random() >= self.task_gap:
                     presenting[s] = self.queues[s].popleft()
-            valid = 0
-            values = {name: 0 for name in fields}
-            for s, task in enumerate(presenting):
-                if task is None:
-                    continue
-                valid |= 1 << s
-                own = dict(tag=task.tag, subop=task.op, log_n=task.log_n, q=task.q, mu=task.mu,
-                           src=task.src[0], src1=task.src[1], src2=task.src[2], dst=task.dst,
-                           table_row=task.table_row, table_idx=task.table_idx)
-                for name in fields:
-                    values[name] |= own[name] << (s * widths[name])
-            dut.task_valid_i.value = valid
-            for name in fields:
-                getattr(dut, f"task_{name}_i").value = values[name]
+            lanes = [None if task is None else dict(
+                tag=task.tag, subop=task.op, log_n=task.log_n, q=task.q, mu=task.mu,
+                src=task.src[0], src1=task.src[1], src2=task.src[2], dst=task.dst,
+                table_row=task.table_row, table_idx=task.table_idx) for task in presenting]
+            unit_bench.pack_lanes(dut, self.FIELDS, lanes, [int(t is not None) for t in presenting])
             await ReadOnly()
             ready = int(dut.task_ready_o.value)
             for s in range(SEQS):
@@ -239,32 +188,12 @@ class Bench:
             queue.clear()
         self.aborted = True
 
-    async def _handshake(self, ready):
-        while True:
-            await ReadOnly()
-            taken = ready.value == 1
-            await RisingEdge(self.dut.clk_i)
-            await FallingEdge(self.dut.clk_i)
-            if taken:
-                return
-
     async def write_rows(self, base, coefs, rows_per_buffer):
-        dut = self.dut
-        rows = len(coefs) // ROW
-        async with self.spad_lock:
-            await FallingEdge(dut.clk_i)
-            dut.tb_job_i.value = job_of(base)
-            for r in range(rows):
-                dut.tb_wr_valid_i.value = 1
-                dut.tb_wr_row_i.value = base + r
-                dut.tb_wr_rot_i.value = skew(r % rows_per_buffer)
-                dut.tb_wr_data_i.value = pack(coefs[r * ROW:(r + 1) * ROW])
-                await self._handshake(dut.tb_wr_ready_o)
-            dut.tb_wr_valid_i.value = 0
+        await super().write_rows(base, coefs, job=job_of(base), rows_per_buffer=rows_per_buffer)
 
     async def write_row(self, row, coefs, rot):
         dut = self.dut
-        async with self.spad_lock:
+        async with self.port_lock:
             await FallingEdge(dut.clk_i)
             dut.tb_job_i.value = job_of(row)
             dut.tb_wr_valid_i.value = 1
@@ -275,30 +204,7 @@ class Bench:
             dut.tb_wr_valid_i.value = 0
 
     async def read_rows(self, base, rows):
-        dut = self.dut
-        result = []
-        async with self.spad_lock:
-            pending = 0
-            r = 0
-            await FallingEdge(dut.clk_i)
-            dut.tb_job_i.value = job_of(base)
-            while r < rows or pending:
-                dut.tb_rd_valid_i.value = int(r < rows)
-                dut.tb_rd_row_i.value = base + min(r, rows - 1)
-                dut.tb_rd_rot_i.value = skew(min(r, rows - 1))
-                await ReadOnly()
-                taken = r < rows and dut.tb_rd_ready_o.value == 1
-                await RisingEdge(dut.clk_i)
-                await ReadOnly()
-                if taken:
-                    r += 1
-                    pending += 1
-                if dut.tb_rd_rsp_valid_o.value == 1:
-                    result.extend(unpack(int(dut.tb_rd_rsp_data_o.value)))
-                    pending -= 1
-                await FallingEdge(dut.clk_i)
-            dut.tb_rd_valid_i.value = 0
-        return result
+        return await super().read_rows(base, rows, job=job_of(base))
 
     async def load(self, task):
         for base, coefs in task.loads:
@@ -316,50 +222,15 @@ class Bench:
                 f"{task.expected[i]} (a={task.a[i]} b={task.b[i]} c={task.c[i]} "
                 f"consts={task.consts})")
 
-    async def wait_dones(self, count):
-        while len(self.dones) < count:
-            await RisingEdge(self.dut.clk_i)
-        return [self.dones.popleft() for _ in range(count)]
-
     async def throttle(self, rng, stop, done=0.4, rd=0.3, wr=0.3):
         """Random low done_ready and stalls of the unit's scratchpad handshakes."""
         dut = self.dut
-        while not stop[0]:
-            await FallingEdge(dut.clk_i)
-            dut.done_ready_i.value = int(rng.random() >= done)
-            dut.rd_stall_i.value = int(rng.random() < rd)
-            dut.wr_stall_i.value = int(rng.random() < wr)
-        await FallingEdge(dut.clk_i)
-        dut.done_ready_i.value = 1
-        dut.rd_stall_i.value = 0
-        dut.wr_stall_i.value = 0
+        await super().throttle(rng, stop, lambda draw: draw >= done,
+                               holds=[(dut.rd_stall_i, rd), (dut.wr_stall_i, wr)])
 
     async def contend(self, rng, stop, base, rows):
         """Random reads and writes of spare rows on the testbench's own port."""
-        dut = self.dut
-        async with self.spad_lock:
-            await FallingEdge(dut.clk_i)
-            dut.tb_job_i.value = job_of(base)
-            wr_busy = rd_busy = False
-            while not stop[0] or wr_busy or rd_busy:
-                await FallingEdge(dut.clk_i)
-                if not wr_busy and not stop[0] and rng.random() < 0.3:
-                    wr_busy = True
-                    dut.tb_wr_row_i.value = base + rng.randrange(rows)
-                    dut.tb_wr_rot_i.value = 0
-                    dut.tb_wr_data_i.value = rng.getrandbits(35 * ROW)
-                if not rd_busy and not stop[0] and rng.random() < 0.3:
-                    rd_busy = True
-                    dut.tb_rd_row_i.value = base + rng.randrange(rows)
-                    dut.tb_rd_rot_i.value = 0
-                dut.tb_wr_valid_i.value = int(wr_busy)
-                dut.tb_rd_valid_i.value = int(rd_busy)
-                await ReadOnly()
-                wr_busy = wr_busy and dut.tb_wr_ready_o.value != 1
-                rd_busy = rd_busy and dut.tb_rd_ready_o.value != 1
-            await FallingEdge(dut.clk_i)
-            dut.tb_wr_valid_i.value = 0
-            dut.tb_rd_valid_i.value = 0
+        await super().contend(rng, stop, base, rows, rate=0.3, job=job_of(base))
 
 
 async def run_batch(bench, tasks, loaded=False):

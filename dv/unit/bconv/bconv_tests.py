@@ -2,28 +2,23 @@
 
 import os
 import random
-from collections import deque
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 import bconv_ref
+import unit_bench
 
 SMALL = os.environ.get("AGT_BCONV_BUILD") == "small"
 BUILD = "small" if SMALL else "full"
 BUTTERFLIES = 32 if SMALL else 128
 ROW = 2 * BUTTERFLIES
-BANKS = BUTTERFLIES // 2
-LOG_BANKS = BANKS.bit_length() - 1
-LOG_ROW = ROW.bit_length() - 1
 SEQS = 2 if SMALL else 4
 JOB_W = 1 if SMALL else 2
 LANES = 64 if SMALL else 256
 LOG_N_MAX = 14 if SMALL else 16
 DEPTH = 7296
 RECORD = 64
-COEF_MASK = (1 << 36) - 1
 
 FIELDS = {
     "last": 1, "job": JOB_W, "tag": 8, "count": 8, "log_n": 5, "q": 36, "mu": 38,
@@ -31,19 +26,10 @@ FIELDS = {
 }
 
 
-def skew(row):
-    return (row + (row >> LOG_BANKS) + (row >> (LOG_BANKS + 2))) % BANKS
-
-
-def pack(coefs):
-    value = 0
-    for i, c in enumerate(coefs):
-        value |= int(c) << (36 * i)
-    return value
-
-
-def unpack(value):
-    return [(value >> (36 * i)) & COEF_MASK for i in range(ROW)]
+ROWS = unit_bench.RowFormat(ROW)
+skew = ROWS.skew
+pack = ROWS.pack
+unpack = ROWS.unpack
 
 
 class Output:
@@ -115,12 +101,15 @@ def set_edges(group):
         y[0], y[1], y[2], y[3] = 0, 1, q - 1, q - 1
 
 
-class Bench:
+class Bench(unit_bench.UnitBench):
+    """Per-sequencer task fields, partitions from the test, and holds of the
+    unit's scratchpad requests. Completions in reset are not recorded."""
+
+    COLLECT_IN_RESET = False
+
     def __init__(self, dut, rng):
-        self.dut = dut
+        super().__init__(dut, ROW)
         self.rng = rng
-        self.cycle = 0
-        self.dones = deque()
         self.fields = {name: [0] * SEQS for name in FIELDS}
         self.valid = [0] * SEQS
         self.next_tag = 0
@@ -130,59 +119,15 @@ class Bench:
     # Setup
 
     async def start(self, watchdog_cycles):
-        dut = self.dut
-        dut.task_valid_i.value = 0
         self._apply()
         self.partition(1)
-        dut.done_ready_i.value = 1
-        dut.unit_rd_hold_i.value = 0
-        dut.unit_wr_hold_i.value = 0
-        dut.tb_wr_valid_i.value = 0
-        dut.tb_rd_valid_i.value = 0
-        dut.tb_job_i.value = 0
-        dut.clk_i.value = 0
-        dut.rst_ni.value = 0
-        await Timer(1, unit="ns")
-        Clock(dut.clk_i, 2.5, unit="ns").start()
-        cocotb.start_soon(self._count())
-        cocotb.start_soon(self._watchdog(watchdog_cycles))
-        cocotb.start_soon(self._collect())
-        await ClockCycles(dut.clk_i, 3)
-        await FallingEdge(dut.clk_i)
-        dut.rst_ni.value = 1
-        await ClockCycles(dut.clk_i, 2)
-
-    async def _count(self):
-        while True:
-            await RisingEdge(self.dut.clk_i)
-            self.cycle += 1
-            await ReadOnly()
-            assert self.dut.spad_fault_o.value == 0, "scratchpad fault"
-
-    async def _watchdog(self, cycles):
-        await ClockCycles(self.dut.clk_i, cycles)
-        raise AssertionError(f"watchdog expired after {cycles} cycles")
-
-    async def _collect(self):
-        dut = self.dut
-        while True:
-            await FallingEdge(dut.clk_i)
-            await ReadOnly()
-            if dut.rst_ni.value == 1 and dut.done_valid_o.value == 1 and dut.done_ready_i.value == 1:
-                assert dut.done_err_o.value == 0, "completion with an error"
-                self.dones.append((int(dut.done_tag_o.value), int(dut.done_job_o.value), self.cycle))
+        idle = dict(done_ready_i=1, unit_rd_hold_i=0, unit_wr_hold_i=0, tb_wr_valid_i=0,
+                    tb_rd_valid_i=0, tb_job_i=0)
+        await super().start(watchdog_cycles, idle)
 
     def _apply(self):
-        dut = self.dut
-        value = 0
-        for s in range(SEQS):
-            value |= self.valid[s] << s
-        dut.task_valid_i.value = value
-        for name, width in FIELDS.items():
-            packed = 0
-            for s in range(SEQS):
-                packed |= (self.fields[name][s] & ((1 << width) - 1)) << (s * width)
-            getattr(dut, f"task_{name}_i").value = packed
+        lanes = [{name: self.fields[name][s] for name in FIELDS} for s in range(SEQS)]
+        unit_bench.pack_lanes(self.dut, FIELDS, lanes, self.valid)
 
     def partition(self, jobs):
         """Split the scratchpad evenly among the first `jobs` job slots."""
@@ -200,54 +145,11 @@ class Bench:
 
     # Scratchpad access through the testbench port
 
-    async def _handshake(self, ready, bit=None):
-        while True:
-            await ReadOnly()
-            value = int(ready.value)
-            taken = (value >> bit) & 1 if bit is not None else value
-            await RisingEdge(self.dut.clk_i)
-            cycle = self.cycle
-            await FallingEdge(self.dut.clk_i)
-            if taken:
-                return cycle
-
     async def write_limb(self, base, coefs, job=0):
-        dut = self.dut
-        rows = len(coefs) // ROW
-        await FallingEdge(dut.clk_i)
-        dut.tb_job_i.value = job
-        for r in range(rows):
-            dut.tb_wr_valid_i.value = 1
-            dut.tb_wr_row_i.value = base + r
-            dut.tb_wr_rot_i.value = skew(r)
-            dut.tb_wr_data_i.value = pack(coefs[r * ROW:(r + 1) * ROW])
-            await self._handshake(dut.tb_wr_ready_o)
-        dut.tb_wr_valid_i.value = 0
+        await self.write_rows(base, coefs, job=job)
 
     async def read_limb(self, base, rows, job=0):
-        dut = self.dut
-        result = []
-        pending = 0
-        r = 0
-        await FallingEdge(dut.clk_i)
-        dut.tb_job_i.value = job
-        while r < rows or pending:
-            dut.tb_rd_valid_i.value = int(r < rows)
-            dut.tb_rd_row_i.value = base + min(r, rows - 1)
-            dut.tb_rd_rot_i.value = skew(min(r, rows - 1))
-            await ReadOnly()
-            taken = r < rows and dut.tb_rd_ready_o.value == 1
-            await RisingEdge(dut.clk_i)
-            await ReadOnly()
-            if taken:
-                r += 1
-                pending += 1
-            if dut.tb_rd_rsp_valid_o.value == 1:
-                result.extend(unpack(int(dut.tb_rd_rsp_data_o.value)))
-                pending -= 1
-            await FallingEdge(dut.clk_i)
-        dut.tb_rd_valid_i.value = 0
-        return result
+        return await self.read_rows(base, rows, job=job)
 
     async def place(self, group):
         """Lay out and load the inputs and table of a group, and place its outputs."""
@@ -333,15 +235,8 @@ class Bench:
 
     async def throttle(self, stop, done=0.4, rd=0.3, wr=0.3):
         dut = self.dut
-        while not stop[0]:
-            await FallingEdge(dut.clk_i)
-            dut.done_ready_i.value = int(self.rng.random() >= done)
-            dut.unit_rd_hold_i.value = int(self.rng.random() < rd)
-            dut.unit_wr_hold_i.value = int(self.rng.random() < wr)
-        await FallingEdge(dut.clk_i)
-        dut.done_ready_i.value = 1
-        dut.unit_rd_hold_i.value = 0
-        dut.unit_wr_hold_i.value = 0
+        await super().throttle(self.rng, stop, lambda draw: draw >= done,
+                               holds=[(dut.unit_rd_hold_i, rd), (dut.unit_wr_hold_i, wr)])
 
     async def contend(self, stop, base, rows, rate=0.5):
         """Random reads and writes of spare rows on the testbench's own port.

@@ -1,4 +1,4 @@
-// Transform datapath on the real scratchpad; the testbench owns client 1
+// Transform datapath on the real scratchpad, behind the shared scratchpad host
 module agt_ntt_tb
   import agt_pkg::*;
   import agt_ntt_pkg::*;
@@ -36,19 +36,16 @@ module agt_ntt_tb
     output logic                 spad_fault_o
 );
 
-  // Holds the design in reset until the first clock edge, so no assertion sees
-  // the random state of time zero
+  // Reset from the host, held to the first clock edge
   logic rst_n;
-  logic started;
-
-  initial started = 1'b0;
-  always @(posedge clk_i) started <= 1'b1;
-  assign rst_n = rst_ni && started;
 
   logic [SEQS-1:0] task_valid;
   logic [SEQS-1:0] task_ready;
   agt_task_t [SEQS-1:0] task_bus;
+  // The ports carry the tag, job and error of a completion
+  /* verilator lint_off UNUSEDSIGNAL */
   agt_done_t done;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     for (int unsigned s = 0; s < SEQS; s++) begin
@@ -72,41 +69,22 @@ module agt_ntt_tb
   assign done_job_o   = done.job;
   assign done_err_o   = done.err;
 
-  // Scratchpad clients: 0 is the transform, 1 the testbench
-  logic [1:0] rd_req_valid;
-  logic [1:0] rd_req_ready;
-  agt_vrd_req_t [1:0] rd_req;
-  logic [1:0] rd_rsp_valid;
-  agt_vrd_rsp_t rd_rsp;
-  logic [1:0] wr_req_valid;
-  logic [1:0] wr_req_ready;
-  agt_vwr_req_t [1:0] wr_req;
+  // Transform port
+  logic unit_rd_valid;
+  logic unit_rd_ready;
+  agt_vrd_req_t unit_rd_req;
+  logic unit_rd_rsp_valid;
+  agt_vrd_rsp_t unit_rd_rsp;
+  logic unit_wr_valid;
+  logic unit_wr_ready;
+  agt_vwr_req_t unit_wr_req;
   agt_part_t [AGT_CFG.job_slots-1:0] part;
-  agt_spad_fault_t spad_fault;
-  logic spad_fault_valid;
-  logic ecc_corrected;
-  logic ecc_uncorrected;
 
   // Every task runs as job 0, whose partition is the whole scratchpad
   always_comb begin
     part = '0;
     part[0].limit = agt_row_t'(AGT_CFG.bank_depth);
   end
-
-  assign rd_req_valid[1] = tb_rd_valid_i;
-  assign tb_rd_ready_o = rd_req_ready[1];
-  assign rd_req[1].job = '0;
-  assign rd_req[1].addr = {BANKS{tb_rd_row_i}};
-  assign rd_req[1].rot = tb_rd_rot_i;
-  assign tb_rd_rsp_valid_o = rd_rsp_valid[1];
-  assign tb_rd_rsp_data_o = rd_rsp.data;
-  assign wr_req_valid[1] = tb_wr_valid_i;
-  assign tb_wr_ready_o = wr_req_ready[1];
-  assign wr_req[1].job = '0;
-  assign wr_req[1].addr = {BANKS{tb_wr_row_i}};
-  assign wr_req[1].rot = tb_wr_rot_i;
-  assign wr_req[1].data = tb_wr_data_i;
-  assign spad_fault_o = spad_fault_valid;
 
   // Transform datapath
   logic twid_valid;
@@ -177,14 +155,14 @@ module agt_ntt_tb
   agt_perm u_perm (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
-      .rd_req_valid_o(rd_req_valid[0]),
-      .rd_req_ready_i(rd_req_ready[0]),
-      .rd_req_o      (rd_req[0]),
-      .rd_rsp_valid_i(rd_rsp_valid[0]),
-      .rd_rsp_i      (rd_rsp),
-      .wr_req_valid_o(wr_req_valid[0]),
-      .wr_req_ready_i(wr_req_ready[0]),
-      .wr_req_o      (wr_req[0]),
+      .rd_req_valid_o(unit_rd_valid),
+      .rd_req_ready_i(unit_rd_ready),
+      .rd_req_o      (unit_rd_req),
+      .rd_rsp_valid_i(unit_rd_rsp_valid),
+      .rd_rsp_i      (unit_rd_rsp),
+      .wr_req_valid_o(unit_wr_valid),
+      .wr_req_ready_i(unit_wr_ready),
+      .wr_req_o      (unit_wr_req),
       .cmd_valid_i   (cmd_valid),
       .cmd_ready_o   (cmd_ready),
       .cmd_i         (cmd),
@@ -202,25 +180,36 @@ module agt_ntt_tb
       .whdr_i        (whdr)
   );
 
-  agt_spad #(
-      .RD_CLIENTS(2),
-      .WR_CLIENTS(2)
-  ) u_spad (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_n),
-      .rd_req_valid_i   (rd_req_valid),
-      .rd_req_ready_o   (rd_req_ready),
-      .rd_req_i         (rd_req),
-      .rd_rsp_valid_o   (rd_rsp_valid),
-      .rd_rsp_o         (rd_rsp),
-      .wr_req_valid_i   (wr_req_valid),
-      .wr_req_ready_o   (wr_req_ready),
-      .wr_req_i         (wr_req),
-      .part_i           (part),
-      .fault_valid_o    (spad_fault_valid),
-      .fault_o          (spad_fault),
-      .ecc_corrected_o  (ecc_corrected),
-      .ecc_uncorrected_o(ecc_uncorrected)
+  // No holds on the transform's own requests
+  agt_spad_host u_host (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .rst_no             (rst_n),
+      .part_i             (part),
+      .unit_rd_valid_i    (unit_rd_valid),
+      .unit_rd_ready_o    (unit_rd_ready),
+      .unit_rd_req_i      (unit_rd_req),
+      .unit_rd_rsp_valid_o(unit_rd_rsp_valid),
+      .unit_rd_rsp_o      (unit_rd_rsp),
+      .unit_wr_valid_i    (unit_wr_valid),
+      .unit_wr_ready_o    (unit_wr_ready),
+      .unit_wr_req_i      (unit_wr_req),
+      .unit_rd_hold_i     (1'b0),
+      .unit_wr_hold_i     (1'b0),
+      .tb_wr_job_i        ('0),
+      .tb_wr_valid_i      (tb_wr_valid_i),
+      .tb_wr_ready_o      (tb_wr_ready_o),
+      .tb_wr_row_i        (tb_wr_row_i),
+      .tb_wr_rot_i        (tb_wr_rot_i),
+      .tb_wr_data_i       (tb_wr_data_i),
+      .tb_rd_job_i        ('0),
+      .tb_rd_valid_i      (tb_rd_valid_i),
+      .tb_rd_ready_o      (tb_rd_ready_o),
+      .tb_rd_row_i        (tb_rd_row_i),
+      .tb_rd_rot_i        (tb_rd_rot_i),
+      .tb_rd_rsp_valid_o  (tb_rd_rsp_valid_o),
+      .tb_rd_rsp_data_o   (tb_rd_rsp_data_o),
+      .spad_fault_o       (spad_fault_o)
   );
 
 endmodule

@@ -2,23 +2,19 @@
 
 import os
 import random
-from collections import deque
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 import ntt_ref
+import unit_bench
 
 SMALL = os.environ.get("AGT_NTT_BUILD") == "small"
 BUTTERFLIES = 32 if SMALL else 128
 ROW = 2 * BUTTERFLIES
-BANKS = BUTTERFLIES // 2
-LOG_BANKS = BANKS.bit_length() - 1
 LOG_N = range(12, 15) if SMALL else range(12, 17)
 LOG_N_MAX = LOG_N[-1]
 BUILD = "small" if SMALL else "full"
-COEF_MASK = (1 << 36) - 1
 
 # Watchdog cycles, about twice what each test takes on the design
 WATCHDOG = {
@@ -29,21 +25,6 @@ WATCHDOG = {
                  mixed_degrees_back_to_back=25000, backpressure_and_contention=5000,
                  reset_in_traffic=3000),
 }[BUILD]
-
-
-def skew(row):
-    return (row + (row >> LOG_BANKS) + (row >> (LOG_BANKS + 2))) % BANKS
-
-
-def pack(coefs):
-    value = 0
-    for i, c in enumerate(coefs):
-        value |= int(c) << (36 * i)
-    return value
-
-
-def unpack(value):
-    return [(value >> (36 * i)) & COEF_MASK for i in range(ROW)]
 
 
 class Limb:
@@ -76,96 +57,18 @@ class Limb:
         return self._expected
 
 
-class Bench:
+class Bench(unit_bench.UnitBench):
+    """One task at a time on the sequencer named by task_seq_i, every task as job 0."""
+
     def __init__(self, dut):
-        self.dut = dut
-        self.cycle = 0
-        self.dones = deque()
+        super().__init__(dut, ROW)
 
     async def start(self, watchdog_cycles):
-        dut = self.dut
-        dut.task_valid_i.value = 0
-        dut.done_ready_i.value = 1
-        dut.tb_wr_valid_i.value = 0
-        dut.tb_rd_valid_i.value = 0
-        dut.task_seq_i.value = 1
-        dut.rst_ni.value = 0
-        await Timer(1, unit="ns")
-        Clock(dut.clk_i, 2.5, unit="ns").start()
-        cocotb.start_soon(self._count())
-        cocotb.start_soon(self._watchdog(watchdog_cycles))
-        cocotb.start_soon(self._collect())
-        await ClockCycles(dut.clk_i, 3)
-        await FallingEdge(dut.clk_i)
-        dut.rst_ni.value = 1
-        await ClockCycles(dut.clk_i, 2)
+        idle = dict(task_valid_i=0, done_ready_i=1, tb_wr_valid_i=0, tb_rd_valid_i=0, task_seq_i=1)
+        await super().start(watchdog_cycles, idle)
 
-    async def _count(self):
-        while True:
-            await RisingEdge(self.dut.clk_i)
-            self.cycle += 1
-            await ReadOnly()
-            assert self.dut.spad_fault_o.value == 0, "scratchpad fault"
-
-    async def _watchdog(self, cycles):
-        await ClockCycles(self.dut.clk_i, cycles)
-        raise AssertionError(f"watchdog expired after {cycles} cycles")
-
-    async def _collect(self):
-        dut = self.dut
-        while True:
-            await FallingEdge(dut.clk_i)
-            await ReadOnly()
-            if dut.done_valid_o.value == 1 and dut.done_ready_i.value == 1:
-                assert dut.done_err_o.value == 0
-                self.dones.append((int(dut.done_tag_o.value), self.cycle))
-
-    async def _handshake(self, ready):
-        """Wait for ready in the low phase; the transfer happens at the next rising edge."""
-        while True:
-            await ReadOnly()
-            taken = ready.value == 1
-            await RisingEdge(self.dut.clk_i)
-            cycle = self.cycle
-            await FallingEdge(self.dut.clk_i)
-            if taken:
-                return cycle
-
-    async def write_rows(self, base, coefs):
-        dut = self.dut
-        rows = len(coefs) // ROW
-        await FallingEdge(dut.clk_i)
-        for r in range(rows):
-            dut.tb_wr_valid_i.value = 1
-            dut.tb_wr_row_i.value = base + r
-            dut.tb_wr_rot_i.value = skew(r)
-            dut.tb_wr_data_i.value = pack(coefs[r * ROW:(r + 1) * ROW])
-            await self._handshake(dut.tb_wr_ready_o)
-        dut.tb_wr_valid_i.value = 0
-
-    async def read_rows(self, base, rows):
-        dut = self.dut
-        result = []
-        pending = 0
-        r = 0
-        await FallingEdge(dut.clk_i)
-        while r < rows or pending:
-            dut.tb_rd_valid_i.value = int(r < rows)
-            dut.tb_rd_row_i.value = base + min(r, rows - 1)
-            dut.tb_rd_rot_i.value = skew(min(r, rows - 1))
-            await ReadOnly()
-            taken = r < rows and dut.tb_rd_ready_o.value == 1
-            await RisingEdge(dut.clk_i)
-            await ReadOnly()
-            if taken:
-                r += 1
-                pending += 1
-            if dut.tb_rd_rsp_valid_o.value == 1:
-                result.extend(unpack(int(dut.tb_rd_rsp_data_o.value)))
-                pending -= 1
-            await FallingEdge(dut.clk_i)
-        dut.tb_rd_valid_i.value = 0
-        return result
+    def completion(self):
+        return (int(self.dut.done_tag_o.value), self.cycle)
 
     async def submit(self, limb, seq=0, at_falling_edge=False):
         dut = self.dut
@@ -188,44 +91,11 @@ class Bench:
 
     async def throttle_done(self, rng, stop):
         """Hold done_ready low on random cycles until stop is set."""
-        dut = self.dut
-        while not stop[0]:
-            await FallingEdge(dut.clk_i)
-            dut.done_ready_i.value = int(rng.random() < 0.4)
-        await FallingEdge(dut.clk_i)
-        dut.done_ready_i.value = 1
+        await self.throttle(rng, stop, lambda draw: draw < 0.4)
 
     async def contend(self, rng, stop, base, rows):
-        """Random reads and writes of spare rows on the testbench's own port.
-
-        A request keeps its payload until the scratchpad takes it.
-        """
-        dut = self.dut
-        wr_busy = rd_busy = False
-        while not stop[0] or wr_busy or rd_busy:
-            await FallingEdge(dut.clk_i)
-            if not wr_busy and not stop[0] and rng.random() < 0.5:
-                wr_busy = True
-                dut.tb_wr_row_i.value = base + rng.randrange(rows)
-                dut.tb_wr_rot_i.value = 0
-                dut.tb_wr_data_i.value = rng.getrandbits(35 * ROW)
-            if not rd_busy and not stop[0] and rng.random() < 0.5:
-                rd_busy = True
-                dut.tb_rd_row_i.value = base + rng.randrange(rows)
-                dut.tb_rd_rot_i.value = 0
-            dut.tb_wr_valid_i.value = int(wr_busy)
-            dut.tb_rd_valid_i.value = int(rd_busy)
-            await ReadOnly()
-            wr_busy = wr_busy and dut.tb_wr_ready_o.value != 1
-            rd_busy = rd_busy and dut.tb_rd_ready_o.value != 1
-        await FallingEdge(dut.clk_i)
-        dut.tb_wr_valid_i.value = 0
-        dut.tb_rd_valid_i.value = 0
-
-    async def wait_dones(self, count):
-        while len(self.dones) < count:
-            await RisingEdge(self.dut.clk_i)
-        return [self.dones.popleft() for _ in range(count)]
+        """Random reads and writes of spare rows on the testbench's own port."""
+        await super().contend(rng, stop, base, rows, rate=0.5)
 
 
 def buffer_rows(log_n):

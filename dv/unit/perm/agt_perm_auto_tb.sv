@@ -1,4 +1,4 @@
-// Automorphism unit on the real scratchpad; the testbench owns client 1
+// Automorphism unit on the real scratchpad, behind the shared scratchpad host
 module agt_perm_auto_tb
   import agt_pkg::*;
 (
@@ -56,14 +56,8 @@ module agt_perm_auto_tb
     agt_rot_t rot;
   } tb_read_t;
 
-  // Holds the design in reset until the first clock edge, so no assertion sees
-  // the random state of time zero
+  // Reset from the host, held to the first clock edge
   logic rst_n;
-  logic started;
-
-  initial started = 1'b0;
-  always @(posedge clk_i) started <= 1'b1;
-  assign rst_n = rst_ni && started;
 
   // One task queue per sequencer
   agt_task_t task_in;
@@ -86,7 +80,10 @@ module agt_perm_auto_tb
 
   for (genvar s = 0; s < SEQS; s++) begin : g_seq
     logic [$clog2(QUEUE+1)-1:0] count;
+    // Pushes follow the count, so the full flag is not read
+    /* verilator lint_off UNUSEDSIGNAL */
     logic in_ready;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     agt_fifo #(
         .T    (agt_task_t),
@@ -110,23 +107,20 @@ module agt_perm_auto_tb
   assign task_valid_o = task_valid;
   assign task_ready_o = task_ready;
 
-  // Scratchpad clients: 0 is the unit, 1 the testbench
-  logic [1:0] rd_req_valid;
-  logic [1:0] rd_req_ready;
-  agt_vrd_req_t [1:0] rd_req;
-  logic [1:0] rd_rsp_valid;
-  agt_vrd_rsp_t rd_rsp;
-  logic [1:0] wr_req_valid;
-  logic [1:0] wr_req_ready;
-  agt_vwr_req_t [1:0] wr_req;
+  // Unit port
+  logic unit_rd_valid;
+  logic unit_rd_ready;
+  agt_vrd_req_t unit_rd_req;
+  logic unit_rd_rsp_valid;
+  agt_vrd_rsp_t unit_rd_rsp;
+  logic unit_wr_valid;
+  logic unit_wr_ready;
+  agt_vwr_req_t unit_wr_req;
   agt_part_t [AGT_CFG.job_slots-1:0] part;
-  agt_spad_fault_t spad_fault;
-  logic spad_fault_valid;
-  logic ecc_corrected;
-  logic ecc_uncorrected;
-  logic perm_rd_valid;
-  logic perm_wr_valid;
+  // The ports carry the tag, job and error of a completion
+  /* verilator lint_off UNUSEDSIGNAL */
   agt_done_t done;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     for (int unsigned j = 0; j < AGT_CFG.job_slots; j++) begin
@@ -144,35 +138,16 @@ module agt_perm_auto_tb
       .done_valid_o  (done_valid_o),
       .done_ready_i  (done_ready_i),
       .done_o        (done),
-      .rd_req_valid_o(perm_rd_valid),
-      .rd_req_ready_i(rd_req_ready[0] && rd_req_valid[0]),
-      .rd_req_o      (rd_req[0]),
-      .rd_rsp_valid_i(rd_rsp_valid[0]),
-      .rd_rsp_i      (rd_rsp),
-      .wr_req_valid_o(perm_wr_valid),
-      .wr_req_ready_i(wr_req_ready[0] && wr_req_valid[0]),
-      .wr_req_o      (wr_req[0])
+      .rd_req_valid_o(unit_rd_valid),
+      .rd_req_ready_i(unit_rd_ready),
+      .rd_req_o      (unit_rd_req),
+      .rd_rsp_valid_i(unit_rd_rsp_valid),
+      .rd_rsp_i      (unit_rd_rsp),
+      .wr_req_valid_o(unit_wr_valid),
+      .wr_req_ready_i(unit_wr_ready),
+      .wr_req_o      (unit_wr_req)
   );
 
-  // A stall only holds back a request that the scratchpad has not seen yet,
-  // since a request once shown must stay until it is taken
-  logic rd_shown_q;
-  logic wr_shown_q;
-
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_shown_q <= 1'b0;
-      wr_shown_q <= 1'b0;
-    end else begin
-      rd_shown_q <= rd_req_valid[0] && !rd_req_ready[0];
-      wr_shown_q <= wr_req_valid[0] && !wr_req_ready[0];
-    end
-  end
-
-  assign rd_req_valid[0] = perm_rd_valid && (!stall_rd_i || rd_shown_q);
-  assign wr_req_valid[0] = perm_wr_valid && (!stall_wr_i || wr_shown_q);
-  assign perm_rd_take_o = rd_req_valid[0] && rd_req_ready[0];
-  assign perm_wr_take_o = wr_req_valid[0] && wr_req_ready[0];
   assign done_tag_o = done.tag;
   assign done_job_o = done.job;
   assign done_err_o = done.err;
@@ -184,8 +159,17 @@ module agt_perm_auto_tb
   tb_read_t tb_read;
   logic [$clog2(QUEUE+1)-1:0] tb_write_count;
   logic [$clog2(QUEUE+1)-1:0] tb_read_count;
+  // Pushes follow the counts, so the full flags are not read
+  /* verilator lint_off UNUSEDSIGNAL */
   logic tb_write_in_ready;
   logic tb_read_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic tb_write_valid;
+  logic tb_write_ready;
+  logic tb_read_valid;
+  logic tb_read_ready;
+  agt_job_t tb_write_job;
+  agt_job_t tb_read_job;
 
   assign tb_write_in.row  = tb_wr_row_i;
   assign tb_write_in.rot  = tb_wr_rot_i;
@@ -203,8 +187,8 @@ module agt_perm_auto_tb
       .in_valid_i (tb_wr_push_i),
       .in_ready_o (tb_write_in_ready),
       .in_i       (tb_write_in),
-      .out_valid_o(wr_req_valid[1]),
-      .out_ready_i(wr_req_ready[1]),
+      .out_valid_o(tb_write_valid),
+      .out_ready_i(tb_write_ready),
       .out_o      (tb_write),
       .count_o    (tb_write_count)
   );
@@ -219,8 +203,8 @@ module agt_perm_auto_tb
       .in_valid_i (tb_rd_push_i),
       .in_ready_o (tb_read_in_ready),
       .in_i       (tb_read_in),
-      .out_valid_o(rd_req_valid[1]),
-      .out_ready_i(rd_req_ready[1]),
+      .out_valid_o(tb_read_valid),
+      .out_ready_i(tb_read_ready),
       .out_o      (tb_read),
       .count_o    (tb_read_count)
   );
@@ -228,36 +212,41 @@ module agt_perm_auto_tb
   assign tb_wr_space_o = 32'(tb_write_count) < QUEUE - 1;
   assign tb_rd_space_o = 32'(tb_read_count) < QUEUE - 1;
   // The testbench port uses the job that owns the row
-  assign wr_req[1].job = agt_job_t'(32'(tb_write.row) / SHARE);
-  assign wr_req[1].addr = {BANKS{tb_write.row}};
-  assign wr_req[1].rot = tb_write.rot;
-  assign wr_req[1].data = tb_write.data;
-  assign rd_req[1].job = agt_job_t'(32'(tb_read.row) / SHARE);
-  assign rd_req[1].addr = {BANKS{tb_read.row}};
-  assign rd_req[1].rot = tb_read.rot;
-  assign tb_rd_rsp_valid_o = rd_rsp_valid[1];
-  assign tb_rd_rsp_data_o = rd_rsp.data;
-  assign spad_fault_o = spad_fault_valid;
+  assign tb_write_job = agt_job_t'(32'(tb_write.row) / SHARE);
+  assign tb_read_job = agt_job_t'(32'(tb_read.row) / SHARE);
 
-  agt_spad #(
-      .RD_CLIENTS(2),
-      .WR_CLIENTS(2)
-  ) u_spad (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_n),
-      .rd_req_valid_i   (rd_req_valid),
-      .rd_req_ready_o   (rd_req_ready),
-      .rd_req_i         (rd_req),
-      .rd_rsp_valid_o   (rd_rsp_valid),
-      .rd_rsp_o         (rd_rsp),
-      .wr_req_valid_i   (wr_req_valid),
-      .wr_req_ready_o   (wr_req_ready),
-      .wr_req_i         (wr_req),
-      .part_i           (part),
-      .fault_valid_o    (spad_fault_valid),
-      .fault_o          (spad_fault),
-      .ecc_corrected_o  (ecc_corrected),
-      .ecc_uncorrected_o(ecc_uncorrected)
+  assign perm_rd_take_o = unit_rd_ready;
+  assign perm_wr_take_o = unit_wr_ready;
+
+  agt_spad_host u_host (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .rst_no             (rst_n),
+      .part_i             (part),
+      .unit_rd_valid_i    (unit_rd_valid),
+      .unit_rd_ready_o    (unit_rd_ready),
+      .unit_rd_req_i      (unit_rd_req),
+      .unit_rd_rsp_valid_o(unit_rd_rsp_valid),
+      .unit_rd_rsp_o      (unit_rd_rsp),
+      .unit_wr_valid_i    (unit_wr_valid),
+      .unit_wr_ready_o    (unit_wr_ready),
+      .unit_wr_req_i      (unit_wr_req),
+      .unit_rd_hold_i     (stall_rd_i),
+      .unit_wr_hold_i     (stall_wr_i),
+      .tb_wr_job_i        (tb_write_job),
+      .tb_wr_valid_i      (tb_write_valid),
+      .tb_wr_ready_o      (tb_write_ready),
+      .tb_wr_row_i        (tb_write.row),
+      .tb_wr_rot_i        (tb_write.rot),
+      .tb_wr_data_i       (tb_write.data),
+      .tb_rd_job_i        (tb_read_job),
+      .tb_rd_valid_i      (tb_read_valid),
+      .tb_rd_ready_o      (tb_read_ready),
+      .tb_rd_row_i        (tb_read.row),
+      .tb_rd_rot_i        (tb_read.rot),
+      .tb_rd_rsp_valid_o  (tb_rd_rsp_valid_o),
+      .tb_rd_rsp_data_o   (tb_rd_rsp_data_o),
+      .spad_fault_o       (spad_fault_o)
   );
 
 endmodule

@@ -5,8 +5,9 @@ import random
 from collections import deque
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, Timer
+from cocotb.triggers import FallingEdge
+
+import unit_bench
 
 SMALL = os.environ.get("AGT_PERM_BUILD") == "small"
 LOG_W = 6 if SMALL else 8
@@ -33,15 +34,8 @@ async def affine_permutations(dut):
     maps = [(a, b) for a in range(1, W, 2) for b in range(W)]
     if not SMALL:
         maps = rng.sample(maps, FULL_DRAW)
-    dut.valid_i.value = 0
-    dut.tag_i.value = 0
-    dut.rst_ni.value = 0
-    await Timer(1, unit="ns")
-    Clock(dut.clk_i, 2.5, unit="ns").start()
-    await ClockCycles(dut.clk_i, 3)
-    await FallingEdge(dut.clk_i)
-    dut.rst_ni.value = 1
-    await ClockCycles(dut.clk_i, 2)
+    await unit_bench.power_up(dut, dict(valid_i=0, tag_i=0))
+    await unit_bench.release_reset(dut)
     sent = deque()
     checked = 0
     pending = list(maps)

@@ -5,38 +5,25 @@ import random
 from collections import deque
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge
 
 import auto_ref
+import unit_bench
 
 SMALL = os.environ.get("AGT_PERM_BUILD") == "small"
 BUILD = "small" if SMALL else "full"
 BANKS = 16 if SMALL else 64
 ROW = 4 * BANKS
-LOG_BANKS = BANKS.bit_length() - 1
 LOG_N = range(12, 15) if SMALL else range(12, 17)
 LOG_N_MAX = LOG_N[-1]
 SEQS = 2 if SMALL else 4
 DEPTH = 7296
 SHARE = DEPTH // SEQS // 64 * 64
-COEF_MASK = (1 << 36) - 1
 FULL_DRAW = 384
-
-
-def skew(row):
-    return (row + (row >> LOG_BANKS) + (row >> (LOG_BANKS + 2))) % BANKS
-
-
-def pack(coefs):
-    value = 0
-    for i, c in enumerate(coefs):
-        value |= int(c) << (36 * i)
-    return value
-
-
-def unpack(value):
-    return [(value >> (36 * i)) & COEF_MASK for i in range(ROW)]
+ROWS = unit_bench.RowFormat(ROW)
+skew = ROWS.skew
+pack = ROWS.pack
+unpack = ROWS.unpack
 
 
 def rows_of(log_n):
@@ -105,19 +92,11 @@ class Bench:
         self.ready_seen_in_reset = False
 
     async def start(self, watchdog):
-        dut = self.dut
-        for name in ("task_push_i", "done_ready_i", "stall_rd_i", "stall_wr_i", "tb_wr_push_i",
-                     "tb_rd_push_i"):
-            getattr(dut, name).value = 0
-        dut.rst_ni.value = 0
-        dut.clk_i.value = 0
-        await Timer(1, unit="ns")
-        Clock(dut.clk_i, 2.5, unit="ns").start()
-        await ClockCycles(dut.clk_i, 3)
-        await FallingEdge(dut.clk_i)
-        dut.rst_ni.value = 1
-        cocotb.start_soon(self._drive(watchdog))
-        await ClockCycles(dut.clk_i, 2)
+        idle = {name: 0 for name in ("task_push_i", "done_ready_i", "stall_rd_i", "stall_wr_i",
+                                     "tb_wr_push_i", "tb_rd_push_i")}
+        await unit_bench.power_up(self.dut, idle)
+        await unit_bench.release_reset(
+            self.dut, on_release=lambda: cocotb.start_soon(self._drive(watchdog)))
 
     def _sample(self):
         dut = self.dut
