@@ -56,6 +56,13 @@ pytest-xdist can spread them over cores. Tests run from random initial state
 (``--x-initial unique``, ``+verilator+rand+reset+2``) with assertions on and
 fixed seeds. Each test has a watchdog in simulated time.
 
+The unit testbenches of agt_alu, agt_bconv, agt_perm_auto and agt_ntt share
+one scaffold in ``dv/unit/common``. The module agt_spad_host places the unit as
+client 0 of a real agt_spad, with the testbench port as client 1, and holds
+reset until the first clock edge. ``unit_bench.py`` builds and runs each bench
+and provides the clock, reset, cycle count, watchdog, completion records, row
+reads and writes on the testbench port, and random backpressure.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 16 64
