@@ -1,6 +1,145 @@
 Memory streaming
 ================
 
+Load streams
+------------
+
+Every sequencer has one load stream. It takes up to two LOAD tasks, so the
+sequencer can hand over the next limb while the current one is still landing
+and the stream never waits a memory latency between limbs. The stream requests
+the blocks of both tasks in order, and the unpacker writes the rows of the
+current task only. When the current task's last row pair is written, its
+completion goes out with its own tag and the queued task becomes current.
+Completions therefore come in task order.
+
+A stream counts the blocks it holds on each port, from the request until the
+unpacker has read the block, and stops requesting on a port at its limit
+there. Every stream has a base limit of 4 blocks per port in the full build
+and 8 in the small one. One stream at a time also holds a boost, which takes
+it to 20 blocks per port in the full build (80 blocks over four ports, 320
+cycles of data at the full rate) and to 16 in the small one. The boost leaves
+room on each port for the base limits of the other streams and for the
+owner's share of one prefetch run of degree 16, whichever needs more. In the
+full build that is 12 slots for three base limits, in the small build 16
+slots for a run that goes to its one port. The limits on one port add up to
+32 in the full build (4 x 4 + 16) and 24 in the small one (2 x 8 + 8).
+
+The boost goes round-robin to the streams that have a task. Its owner keeps it
+across its tasks and gives it back when it has no task left, or when it
+completes a task while another stream wants the boost. From then on the owner
+requests within its base limit, and the boost is granted again only once the
+owner holds no more than the base limit on every port. The limits on a port
+therefore stay within its 32 slots in every cycle, as the read slot protocol
+below requires.
+
+An abort or a read error of the current task stops the stream. The pairs
+already handed to the unpacker finish, the stream sweeps every slot it has
+claimed for either task and waits for its bursts as before. After an abort it
+completes the current task and the queued one killed, in that order. After a
+read error only the current task completes with the error, and the queued task
+starts over from its first block, because a block faults only the task that
+consumes it. For the same reason a read error in a block of the queued task
+shows once that task is current. The sequencer may hand over a second LOAD of
+its job slot before the first one completes, and never more than two.
+
+The unit testbench measures one stream of back-to-back whole limbs in
+adaptive mode (``dv/unit/strm/test_strm_rate_full.py`` and
+``test_strm_rate_small.py``, run with ``python3 -m pytest -s``). The figure is
+bytes per cycle between the first and the last of four completions, as a share
+of the read ports' bandwidth (256 B per cycle full, 64 B small). The memory
+model either returns the oldest due burst first or picks a random due burst
+for each beat, as AXI allows. The first two columns are from the single-task
+stream with a fixed limit of 32 blocks per stream (8 per port in the full
+build, 16 in the small one).
+
+.. list-table:: One load stream, share of the read bandwidth
+   :header-rows: 1
+
+   * - Build, N, latency
+     - Single task, oldest first
+     - Single task, random
+     - Two tasks and boost, oldest first
+     - Two tasks and boost, random
+   * - Full, 2^16, 0
+     - 99.1%
+     - 93.1%
+     - 99.6%
+     - 99.6%
+   * - Full, 2^16, 200
+     - 53.0%
+     - 44.5%
+     - 99.6%
+     - 99.6%
+   * - Full, 2^16, 400
+     - 29.0%
+     - 26.2%
+     - 75.4%
+     - 68.3%
+   * - Small, 2^14, 0
+     - 99.0%
+     - 82.0%
+     - 99.6%
+     - 98.2%
+   * - Small, 2^14, 200
+     - 87.2%
+     - 55.7%
+     - 99.6%
+     - 63.7%
+   * - Small, 2^14, 400
+     - 55.3%
+     - 40.9%
+     - 60.5%
+     - 44.7%
+
+The single-task stream lost about one memory latency per limb between its
+completion and the next task's first data, and in the full build its 8 blocks
+per port covered only about 130 cycles of latency. The prefetches of the
+adaptive table add at most 16 blocks past the demand front, which did not make
+up the difference. At 400 cycles the two-task stream is bound by its limit
+again, because 80 blocks last 320 cycles at the full rate and 16 blocks on the
+small build's port last 256.
+
+With random order every due burst of a port gets beats in turn, so blocks land
+late and out of order, and landed blocks wait in their slots for the ones the
+unpacker needs first. The small build's 16 blocks per stream then fall short
+at 200 cycles (63.7%). The full build's 80 blocks do not. If the sequencer
+hands over a LOAD only after the previous one completed, as it does with one
+load outstanding, the two-task stream still gains from the boost but keeps the
+gap between limbs (84.0% full and 87.1% small at 200 cycles, oldest first).
+
+Queued loads have directed tests of their own in
+``dv/unit/strm/strm_queue_tests.py``, run on both builds. Each also checks in
+every cycle that no stream claims more slots of a port than the base limit and
+the boost, and that at most one stream is above the base limit on a port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Stimulus and expected outcome
+   * - queued_loads_in_order
+     - Six loads of one sequencer at random N and at addresses that jump
+       between ports. Every task after the first is accepted before the one
+       ahead of it completes, completions come in task order, and all rows are
+       exact.
+   * - queued_loads_every_stream
+     - Three loads on every sequencer at once with 100 to 200 cycles of
+       latency. The boost moves between streams, and every stream completes in
+       order with exact rows.
+   * - kill_with_queued_load
+     - An abort 400 cycles into two queued loads at the largest N. Both
+       complete killed, in order, after the last beat of the job, no slot is
+       left, and the next job loads both limbs exactly.
+   * - read_error_with_queued_load
+     - SLVERR in the current load, then in the queued load only. Only the load
+       with the failing block completes with the error and its address, the
+       other one is exact. No claimed slot is left, and later loads are exact.
+   * - job_end_mid_stream
+     - Another job ends every 97 cycles while one stream runs four queued
+       loads of one polynomial with adaptive prefetch. All complete in order
+       and exactly.
+
 Read slot protocol
 ------------------
 
@@ -81,7 +220,9 @@ Dropping slot is never claimed.
 Two more rules keep the port free of deadlock and of lost updates. The slot
 limits of all streams that can hold slots of one port at the same time add up
 to at most 32, so every stream below its limit finds a free or evictable slot
-once other streams consume. At most one write of a block is outstanding, so
+once other streams consume. With the boost a limit changes at run time, and a
+stream whose limit falls counts at what it still holds until it is back below
+the new limit. At most one write of a block is outstanding, so
 two writes of one block cannot land out of order.
 
 Lookup pipeline
@@ -92,7 +233,10 @@ the one after. Arbitration picks one demand or prefetch and registers it for
 lookup, and a demand is accepted there, so a stream can issue a block every
 cycle while its earlier block is still in lookup. Lookup returns the slot to
 the stream with the entry of the stream's slot table that the request
-carries, because the ports answer a stream's requests out of order. A stream
+carries, because the ports answer a stream's requests out of order. A slot
+that a demand miss evicts still holds the evicted block while the miss is in
+allocate, so the port does not report the slot in allocate as landed. The
+stream would otherwise hand the old block to the unpacker. A stream
 that stops on an abort or a read error waits until every accepted request has
 its slot before it sweeps its slots.
 
@@ -184,6 +328,19 @@ Dropping state alone already keeps them from being claimed. The epoch tag is
 kept, but with the job-end drop in place no slot of an old epoch is ever left
 to retire, so removing the commit retire is not caught by the model.
 
+Queued load tasks and the boost came after the models, which were neither
+changed nor rerun for them. Four decisions they touch were checked again by
+hand. The limits on a port still add up to at most 32 in every cycle, because
+the boost moves only once its old owner is back at its base limit, and
+agt_strm asserts that no stream without the boost is above its base limit. A
+read error still faults at consumption, and only the task that consumed the
+failing block. The queued task of a stream stopped by a read error starts over
+after the sweep, so none of its blocks is consumed from a swept slot. Kill done
+still waits for the drain, and the sweep covers the bursts of both tasks
+because it drops every slot the stream has claimed. A job end still follows
+every task of its job, so it never meets a queued load of its own job, and a
+job end of another job only drops that job's unclaimed slots.
+
 Counterexamples
 ~~~~~~~~~~~~~~~
 
@@ -267,7 +424,7 @@ allow, which is noted in each test.
      - C1
      - Two streams of one job read one 36-block operand, and the second read
        of each block is delayed 150 cycles. Both complete with exact data, and
-       no stream holds more claimed slots than its limit.
+       no stream holds more claimed slots than its base limit and the boost.
    * - T2
      - C2, C8
      - A prefetch of X lands or is held in flight, and two streams demand X in
@@ -348,37 +505,94 @@ cost, we also ran the same test once on a copy of the prefetcher with
      - Bursts with 16-entry queues
      - Claimed of issued there
    * - Full, degree one
-     - 429
-     - 78
-     - 442
-     - 3 of 13
+     - 351
+     - 38
      - 445
-     - 5 of 18
+     - 81 of 94
+     - 445
+     - 87 of 100
    * - Full, adaptive
-     - 429
-     - 188
-     - 443
-     - 3 of 14
-     - 455
-     - 10 of 33
+     - 275
+     - 74
+     - 459
+     - 157 of 184
+     - 462
+     - 156 of 186
    * - Small, degree one
-     - 208
-     - 16
-     - 217
-     - 8 of 9
-     - 217
-     - 8 of 9
+     - 142
+     - 2
+     - 219
+     - 74 of 77
+     - 219
+     - 77 of 80
    * - Small, adaptive
-     - 210
-     - 80
-     - 216
-     - 6 of 6
-     - 218
-     - 4 of 6
+     - 99
+     - 16
+     - 222
+     - 117 of 123
+     - 223
+     - 110 of 117
 
 On the long workload no miss is dropped in degree-one mode, and in adaptive
-mode 32 of 137 (full) and 47 of 128 (small) are, with the same 144 bursts and
-every prefetch claimed in both queue depths. The drops cost no read traffic.
-On the full build's short workload they cost at most seven prefetch claims in
-443 bursts, and the deeper queues would raise the adaptive mode's added
-traffic over degree one from 0.2% to 2.2%.
+mode 39 of 139 (full) and 7 of 40 (small) are, with the same 144 bursts and
+every prefetch claimed in both queue depths. With the boost the full build's
+stream demands most of the eight limbs before a prefetch can run ahead of it,
+so only 5 blocks are prefetched there. The drops cost no read traffic on
+either workload. Adaptive mode reads 3.1% (full) and 1.4% (small) more than
+degree one on the short workload as built, and the deeper queues would make
+that 3.8% and 1.8%. These figures are from the two-task streams with the
+boost.
+
+Prefetch counters
+-----------------
+
+Two event vectors inside agt_strm let a testbench count prefetches without
+decoding the AXI traffic. Each has one bit per port and is high for one cycle
+per event.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Signal
+     - Event on port p
+   * - ``pf_issue_evt[p]``
+     - A prefetch takes a landing slot and its burst is queued for AR
+   * - ``pf_claim_evt[p]``
+     - A demand request claims an unclaimed prefetched slot, landed or in
+       flight
+
+Prefetch efficiency is the sum of ``pf_claim_evt`` over the sum of
+``pf_issue_evt``. The load rate test counts both on its stream of four whole
+limbs of one polynomial (1152 blocks full, 288 small) and also records the
+largest degree used on a table hit and the misses the full miss queues
+dropped. At 200 cycles of latency, oldest burst first, it found the following.
+
+.. list-table:: Adaptive prefetch on one long sequential stream
+   :header-rows: 1
+
+   * - Build
+     - Prefetches issued
+     - Claimed
+     - Efficiency
+     - Largest degree
+     - Misses offered
+     - Misses dropped
+   * - Full
+     - 934
+     - 934
+     - 100%
+     - 16
+     - 218
+     - 44
+   * - Small
+     - 249
+     - 249
+     - 100%
+     - 16
+     - 39
+     - 7
+
+The test fails if the stream is below 90% of the read bandwidth, if the degree
+never reaches its cap of 16, or if the efficiency is below 90%.
+

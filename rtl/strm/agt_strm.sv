@@ -101,7 +101,10 @@ module agt_strm
   end
 
   // Load streams
-  logic [STREAMS-1:0] load_idle;
+  logic [STREAMS-1:0] load_ready;
+  logic [STREAMS-1:0] load_want;
+  logic [STREAMS-1:0][PORTS-1:0] load_over;
+  logic [STREAMS-1:0] boost;
   logic [STREAMS-1:0] load_start;
   logic [STREAMS-1:0] load_done_valid;
   logic [STREAMS-1:0] load_done_ready;
@@ -183,6 +186,14 @@ module agt_strm
 
   agt_ctx_t [AGT_CFG.job_slots-1:0] job_ctx;
 
+  // Prefetch events per port, a prefetch burst issued and a prefetched slot
+  // claimed by a demand request. Only testbenches read them.
+  logic [PORTS-1:0] pf_issue_evt;
+  logic [PORTS-1:0] pf_claim_evt;
+  logic unused_pf_evt;
+
+  assign unused_pf_evt = ^{pf_issue_evt, pf_claim_evt};
+
   // Transposes between stream-major and port-major signals
   for (genvar s = 0; s < STREAMS; s++) begin : g_transpose_stream
     for (genvar p = 0; p < PORTS; p++) begin : g_transpose_port
@@ -207,7 +218,7 @@ module agt_strm
       .done_valid_o      (done_valid_o),
       .done_ready_i      (done_ready_i),
       .done_o            (done_o),
-      .load_idle_i       (load_idle),
+      .load_ready_i      (load_ready),
       .load_start_o      (load_start),
       .load_done_valid_i (load_done_valid),
       .load_done_ready_o (load_done_ready),
@@ -227,17 +238,81 @@ module agt_strm
     end
   end
 
+  // Slot limit boost
+  //
+  // One load stream at a time may hold CAP_BOOST blocks per port above the
+  // base limit. The owner gives the boost back when it has nothing left to
+  // request, or when it completes a task while another stream wants the
+  // boost. The boost is granted again only once the old owner holds no more
+  // than the base limit on every port, so the limits on a port never add up
+  // to more than its slots.
+  logic boost_valid_q;
+  logic boost_return_q;
+  stream_t boost_owner_q;
+  logic [STREAMS-1:0] boost_gnt;
+  logic [STREAM_W-1:0] boost_idx;
+  logic boost_any;
+  logic boost_grant;
+  logic [STREAMS-1:0] owner_onehot;
+  logic owner_yield;
+  logic owner_over;
+  logic unused_boost_gnt;
+
+  assign boost_grant = !boost_valid_q && boost_any;
+  assign owner_onehot = STREAMS'(1) << boost_owner_q;
+  assign owner_yield = !(|(load_want & owner_onehot)) ||
+      ((|(load_want & ~owner_onehot)) && (|(load_done_valid & load_done_ready & owner_onehot)));
+  assign owner_over = |load_over[boost_owner_q];
+  assign unused_boost_gnt = ^boost_gnt;
+
+  agt_rr_arb #(
+      .N(STREAMS)
+  ) u_boost_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (load_want),
+      .advance_i(boost_grant),
+      .gnt_o    (boost_gnt),
+      .gnt_idx_o(boost_idx),
+      .valid_o  (boost_any)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      boost_valid_q  <= 1'b0;
+      boost_return_q <= 1'b0;
+      boost_owner_q  <= '0;
+    end else if (!boost_valid_q) begin
+      if (boost_any) begin
+        boost_valid_q  <= 1'b1;
+        boost_return_q <= 1'b0;
+        boost_owner_q  <= stream_t'(boost_idx);
+      end
+    end else if (!boost_return_q) begin
+      if (owner_yield) begin
+        boost_return_q <= 1'b1;
+      end
+    end else if (!owner_over) begin
+      boost_valid_q <= 1'b0;
+    end
+  end
+
+  assign boost = (boost_valid_q && !boost_return_q) ? owner_onehot : '0;
+
   for (genvar s = 0; s < STREAMS; s++) begin : g_stream
     agt_strm_load u_load (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .start_i        (load_start[s]),
         .task_i         (task_i[s]),
-        .idle_o         (load_idle[s]),
+        .ready_o        (load_ready[s]),
         .job_abort_i    (job_abort_i),
         .done_valid_o   (load_done_valid[s]),
         .done_ready_i   (load_done_ready[s]),
         .done_o         (load_done[s]),
+        .boost_i        (boost[s]),
+        .want_o         (load_want[s]),
+        .over_o         (load_over[s]),
         .dm_valid_o     (dm_valid[s]),
         .dm_ready_i     (dm_ready[s]),
         .dm_req_o       (dm_req[s]),
@@ -317,6 +392,8 @@ module agt_strm
         .err_o          (slot_err[p]),
         .stream_busy_o  (busy_port[p]),
         .job_busy_o     (job_busy_port[p]),
+        .pf_issue_o     (pf_issue_evt[p]),
+        .pf_claim_o     (pf_claim_evt[p]),
         .ar_valid_o     (ar_valid[p]),
         .ar_ready_i     (ar_ready[p]),
         .ar_o           (ar[p]),
@@ -452,5 +529,13 @@ module agt_strm
       .b_valid_i   (swb_done_valid),
       .b_err_i     (swb_done_err)
   );
+
+`ifndef SYNTHESIS
+  for (genvar s = 0; s < STREAMS; s++) begin : g_boost_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     |load_over[s] |-> boost_valid_q && boost_owner_q == stream_t'(s))
+    else $error("agt_strm stream above its base slot limit without the boost");
+  end
+`endif
 
 endmodule

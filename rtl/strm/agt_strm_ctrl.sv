@@ -19,7 +19,7 @@ module agt_strm_ctrl
     input  logic                              done_ready_i,
     output done_t                             done_o,
     // Streams
-    input  logic      [          STREAMS-1:0] load_idle_i,
+    input  logic      [          STREAMS-1:0] load_ready_i,
     output logic      [          STREAMS-1:0] load_start_o,
     input  logic      [          STREAMS-1:0] load_done_valid_i,
     output logic      [          STREAMS-1:0] load_done_ready_o,
@@ -45,11 +45,11 @@ module agt_strm_ctrl
   always_comb begin
     for (int unsigned s = 0; s < STREAMS; s++) begin
       unique case (task_i[s].op)
-        TASK_LOAD: task_ready_o[s] = load_idle_i[s];
+        TASK_LOAD: task_ready_o[s] = load_ready_i[s];
         TASK_STORE: task_ready_o[s] = store_idle_i[s];
         default: task_ready_o[s] = !reject_busy_q[s];
       endcase
-      load_start_o[s] = task_valid_i[s] && load_idle_i[s] && task_i[s].op == TASK_LOAD;
+      load_start_o[s] = task_valid_i[s] && load_ready_i[s] && task_i[s].op == TASK_LOAD;
       store_start_o[s] = task_valid_i[s] && store_idle_i[s] && task_i[s].op == TASK_STORE;
       reject_take[s] = task_valid_i[s] && !reject_busy_q[s] &&
           !(task_i[s].op inside {TASK_LOAD, TASK_STORE});

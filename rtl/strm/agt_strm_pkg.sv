@@ -33,8 +33,20 @@ package agt_strm_pkg;
   // Streams, one load and one store per sequencer
   localparam int unsigned STREAMS = SEQS;
   localparam int unsigned STREAM_W = (STREAMS > 1) ? $clog2(STREAMS) : 1;
-  localparam int unsigned CAP_TOTAL = (RSLOTS / STREAMS) * PORTS;
-  localparam int unsigned CAP_W = $clog2(CAP_TOTAL);
+
+  // Blocks a load stream may hold per port. Every stream has the base limit,
+  // and one stream at a time also has the boost. The boost leaves room on a
+  // port for the base limits of the other streams and for the owner's share of
+  // one prefetch run of the largest degree, whichever is more.
+  localparam int unsigned CAP_BASE = RSLOTS / (2 * STREAMS);
+  localparam int unsigned PF_RUN_PORT = (AGT_CFG.prefetch_degree_max + PORTS - 1) / PORTS;
+  localparam int unsigned BOOST_BASES = RSLOTS - STREAMS * CAP_BASE;
+  localparam int unsigned BOOST_RUN = RSLOTS - CAP_BASE - PF_RUN_PORT;
+  localparam int unsigned CAP_BOOST = (BOOST_BASES < BOOST_RUN) ? BOOST_BASES : BOOST_RUN;
+  localparam int unsigned CAP_TOTAL = (CAP_BASE + CAP_BOOST) * PORTS;
+  localparam int unsigned CAP_W = $clog2(CAP_TOTAL + 1);
+  localparam int unsigned CAP_ENTRIES = 1 << CAP_W;
+  localparam int unsigned HELD_W = $clog2(CAP_BASE + CAP_BOOST + 1);
   localparam int unsigned WIN_BLOCKS = (CHUNKS_PER_BLOCK + PAIR_CHUNKS - 2) / CHUNKS_PER_BLOCK + 1;
 
   // Limb sizes

@@ -58,6 +58,9 @@ module agt_strm_rd_port
     output logic        [           RSLOTS-1:0] err_o,
     output logic        [          STREAMS-1:0] stream_busy_o,
     output logic        [AGT_CFG.job_slots-1:0] job_busy_o,
+    // Prefetch events
+    output logic                                pf_issue_o,
+    output logic                                pf_claim_o,
     // AXI read channels
     output logic                                ar_valid_o,
     input  logic                                ar_ready_i,
@@ -458,12 +461,15 @@ module agt_strm_rd_port
     end
   end
 
-  // Slot status
+  // Slot status. A demand miss that evicts a landed slot hands the slot to
+  // its stream from lookup, one cycle before allocate clears the landing, so
+  // the slot in allocate is not reported landed. Otherwise the stream would
+  // take the evicted block's old data for its own.
   always_comb begin
     stream_busy_o = '0;
     job_busy_o = '0;
     for (int unsigned i = 0; i < RSLOTS; i++) begin
-      landed_o[i] = alloc_q[i] && landed_q[i];
+      landed_o[i] = alloc_q[i] && landed_q[i] && !(al_alloc_q && al_slot_q == rslot_t'(i));
       err_o[i] = err_q[i];
       if (alloc_q[i] && claimed_q[i]) begin
         stream_busy_o[owner_q[i]] = 1'b1;
@@ -473,6 +479,10 @@ module agt_strm_rd_port
       end
     end
   end
+
+  // Prefetch events, a burst issued and a claim
+  assign pf_issue_o = al_alloc_go && al_pf_q;
+  assign pf_claim_o = al_claim_q;
 
   // Landing RAMs, beat b of a slot in lane b mod CHUNK_BEATS
   logic [LANE_W-1:0] r_lane;

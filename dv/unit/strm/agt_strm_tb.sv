@@ -270,8 +270,8 @@ module agt_strm_tb
   for (genvar p = 0; p < PORTS; p++) begin : g_count
     assign port_slots[p] = 16'($countones(u_dut.g_port[p].u_rd.alloc_q));
     assign port_writes[p] = 16'($countones(u_dut.g_port[p].u_wr.wt_valid_q));
-    assign pf_issue[p] = u_dut.g_port[p].u_rd.al_alloc_go && u_dut.g_port[p].u_rd.al_pf_q;
-    assign pf_claim[p] = u_dut.g_port[p].u_rd.al_claim_q;
+    assign pf_issue[p] = u_dut.pf_issue_evt[p];
+    assign pf_claim[p] = u_dut.pf_claim_evt[p];
     assign evict[p] = u_dut.g_port[p].u_rd.al_alloc_go &&
         u_dut.g_port[p].u_rd.alloc_q[u_dut.g_port[p].u_rd.al_slot_q];
     assign miss_valid[p] = u_dut.g_port[p].u_rd.miss_valid_o;
@@ -296,7 +296,7 @@ module agt_strm_tb
 
   for (genvar s = 0; s < STREAMS; s++) begin : g_stream_probe
     assign requests_sent[s] = u_dut.g_stream[s].u_load.state_q == 3'd1 &&
-        u_dut.g_stream[s].u_load.req_q == u_dut.g_stream[s].u_load.nblk_q;
+        u_dut.g_stream[s].u_load.rq_left_q == '0 && !u_dut.g_stream[s].u_load.nxt_valid_q;
   end
 
   always_comb begin

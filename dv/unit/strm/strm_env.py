@@ -17,6 +17,17 @@ RESP_OKAY = 0
 RESP_SLVERR = 2
 TASK_LOAD = 0
 TASK_STORE = 1
+DEGREE_CAP = 16
+
+
+def boosted_limit(env):
+    """Blocks per port that the load stream holding the boost may claim.
+
+    The boost leaves room for the base limits of the other streams and for one
+    prefetch run of the largest degree, whichever is more."""
+    base = READ_SLOTS // (2 * env.seqs)
+    run = -(-DEGREE_CAP // env.ports)
+    return min(READ_SLOTS - (env.seqs - 1) * base, READ_SLOTS - run)
 
 
 def field_of(value, index, width):
@@ -37,6 +48,8 @@ class Knobs:
         self.read_latency = (1, 40)
         self.write_latency = (1, 40)
         self.r_gap = 0.1
+        # Serve the oldest due burst first rather than a random one
+        self.r_oldest = False
         self.ar_ready = 0.8
         self.aw_ready = 0.8
         self.w_ready = 0.8
@@ -131,7 +144,7 @@ class AxiPort:
         self.r_burst = None
         due = [burst for burst in self.reads if burst.due <= cycle]
         if due and random.random() >= knobs.r_gap:
-            self.r_burst = random.choice(due)
+            self.r_burst = due[0] if knobs.r_oldest else random.choice(due)
         self.b_sel = None
         due_b = [pending for pending in self.b_pending if pending.due <= cycle]
         if due_b:
@@ -358,6 +371,7 @@ class Env:
         self.task_queues = [deque() for _ in range(self.seqs)]
         self.task_offer = [None] * self.seqs
         self.dones = []
+        self.accept_log = []
         self.dfetch_queue = deque()
         self.dfetch_rsps = []
         self.swb_queue = deque()
@@ -540,6 +554,7 @@ class Env:
         ready = int(dut.task_ready.value)
         for seq in range(self.seqs):
             if self.task_offer[seq] is not None and (ready >> seq) & 1:
+                self.accept_log.append((cycle, seq, self.task_offer[seq].tag))
                 self.task_offer[seq] = None
         if int(dut.done_valid.value) and int(dut.done_ready.value):
             self.dones.append(Done(

@@ -4,6 +4,7 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from strm_model import BLOCK, limb_bytes, limb_coefs
+from strm_env import boosted_limit
 from strm_tests import (
     CAUSE_KILL,
     PF_ADAPTIVE,
@@ -92,7 +93,7 @@ async def t1_squaring_slot_limits(dut):
     env = await start(dut, 21, PF_ADAPTIVE)
     limb = Limb(env, 13, 0x100000)
     limb.place(env)
-    cap = SLOTS * env.ports // env.seqs
+    cap = boosted_limit(env) * env.ports
     seen = {}
 
     # The port does not name the stream, so a block's second read is taken as stream 1's
@@ -412,7 +413,8 @@ async def t8_abort_drains_bursts(dut):
     """Kill: an abort with claimed and prefetched bursts in flight completes after they drain."""
     env = await start(dut, 28, PF_ADAPTIVE)
     env.knobs.read_latency = (120, 160)
-    limb = Limb(env, 13, 0x100000)
+    # A limb longer than a stream's slot limit, so misses past the demand front prefetch
+    limb = Limb(env, env.log_n_max, 0x100000)
     limb.place(env)
     env.spad.expect(0, len(limb.rows))
     writes = []

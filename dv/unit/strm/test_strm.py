@@ -37,11 +37,14 @@ BUILDS = {"full": {}, "small": {"AGT_BUILD_SMALL": 1}}
 
 
 @pytest.mark.parametrize("build", sorted(BUILDS))
-def test_strm(build):
-    name = f"strm_{build}"
+def test_strm(build, monkeypatch):
+    arguments = list(agt_runner.BUILD_ARGS)
+    arguments[arguments.index("-j") + 1] = "2"
+    monkeypatch.setattr(agt_runner, "BUILD_ARGS", arguments)
+    name = f"st_strm_{build}"
     runner = agt_runner.build(name, SOURCES, "agt_strm_tb", defines=BUILDS[build])
     failures = []
-    for module in ("strm_tests", "strm_slot_tests"):
+    for module in ("strm_tests", "strm_slot_tests", "strm_queue_tests"):
         try:
             agt_runner.run(runner, name, "agt_strm_tb", module, seed=5, test_dirs=[HERE, COMMON])
         # A cocotb failure raises SystemExit, which must not stop the second module

@@ -16,7 +16,7 @@ from test_strm import BUILDS, SOURCES  # noqa: E402
 
 @pytest.mark.parametrize("build", sorted(BUILDS))
 def test_strm_drops(build, monkeypatch):
-    name = f"ten_strm_{build}"
+    name = f"st_drops_{build}"
     arguments = list(agt_runner.BUILD_ARGS)
     arguments[arguments.index("-j") + 1] = "2"
     monkeypatch.setattr(agt_runner, "BUILD_ARGS", arguments)
