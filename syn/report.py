@@ -104,7 +104,12 @@ def read_timing(path):
         raise ReportError(f"{path}: no worst path")
     groups = {}
     for first, last in zip(bounds, bounds[1:]):
-        name = lines[first].split()[1]
+        fields = lines[first].split()
+        if len(fields) != 4 or fields[2] != "endpoints" or not fields[3].isdigit():
+            raise ReportError(f"{path}: unparsed group line: {lines[first]!r}")
+        name = fields[1]
+        if int(fields[3]) == 0:
+            raise ReportError(f"{path}: group {name} has no endpoints or pins")
         found = read_paths(lines[first + 1 : last])
         if len(found) != 1:
             raise ReportError(f"{path}: group {name} has {len(found)} paths")

@@ -10,8 +10,31 @@ foreach library $::env(SYN_LIBS) {
 foreach netlist $::env(SYN_NETLIST) {
   read_verilog $netlist
 }
-link_design $::env(DESIGN_NAME)
+# OpenROAD flattens the netlist unless told to keep the hierarchy, and the
+# named paths below need the hierarchical pins
+set through [string trim [expr { [info exists ::env(SYN_THROUGH)] ? $::env(SYN_THROUGH) : "" }]]
+if { $through != "" && [info commands read_lef] != "" } {
+  link_design -hier $::env(DESIGN_NAME)
+} else {
+  link_design $::env(DESIGN_NAME)
+}
 read_sdc $::env(SDC_FILE)
+
+# Pins of the named paths, found before the long reports so a pattern that
+# matches nothing stops the run at once
+set named [dict create]
+foreach pair [split $through] {
+  if { $pair == "" } {
+    continue
+  }
+  lassign [split $pair "="] name pattern
+  set pins [concat [get_pins -quiet -hierarchical $pattern] [get_ports -quiet $pattern]]
+  if { [llength $pins] == 0 } {
+    puts "error: SYN_THROUGH pattern $pattern matches no pin or port"
+    exit 1
+  }
+  dict set named $name $pins
+}
 
 # Buffer trees for high fanout, as the flow builds them before placement. A
 # flip-flop's output inverter from the flop mapping is never seen by ABC, so
@@ -60,12 +83,7 @@ dict for {unit pins} $groups {
 }
 
 # Named paths through hierarchical pins, from SYN_THROUGH as name=pattern pairs
-foreach pair [split [string trim [expr { [info exists ::env(SYN_THROUGH)] ? $::env(SYN_THROUGH) : "" }]]] {
-  if { $pair == "" } {
-    continue
-  }
-  lassign [split $pair "="] name pattern
-  set pins [concat [get_pins -quiet -hierarchical $pattern] [get_ports -quiet $pattern]]
+dict for {name pins} $named {
   note $report "syn_unit $name endpoints [llength $pins]"
   report_checks -path_delay max -through $pins -digits 1 >> $report
 }
