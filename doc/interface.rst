@@ -342,16 +342,15 @@ Opcodes
      - ADDR0 source, ADDR1 constant table, ADDR2 and ADDR3 destinations,
        ADDR4 key, ADDR5 workspace
 
-Addresses an opcode does not use are ignored and may hold any value. This
-build runs every opcode except KEYSWITCH, which ends with a fault of cause
-OPCODE, as described under known issues in the README.
+Addresses an opcode does not use are ignored and may hold any value.
 
 Job checks
 ~~~~~~~~~~
 
 A job is checked when it is dispatched. A job that fails a check ends with a
 fault before any of its data is read, in this order of precedence: OPCODE,
-SLOT, FIELD, ALIGN, CAPACITY. Q and P below are the slot's Q and P limb
+SLOT, FIELD, ALIGN, CAPACITY, and for KEYSWITCH the overlap of its operands
+(cause FIELD, see KEYSWITCH). Q and P below are the slot's Q and P limb
 counts.
 
 .. list-table::
@@ -560,8 +559,7 @@ source or the table.
 KEYSWITCH
 ~~~~~~~~~
 
-KEYSWITCH is specified here so that descriptors stay stable, but this build
-does not run it yet. The source at ADDR0 is one polynomial of LIMBS = l limbs
+The source at ADDR0 is one polynomial of LIMBS = l limbs
 in the evaluation domain. The key was generated for the slot's full Q limb
 count with digits of ALPHA = α limbs, so it has dnum = ceil(Q/α) digits,
 which must be between 1 and 4, and α must not exceed the slot's P limb count
@@ -611,13 +609,9 @@ limbs first. The job never reads a workspace limb before it has written it,
 so the workspace needs no initial contents, and its contents after the job
 are undefined.
 
-The two ModDowns both read the source. The job runs the ModDown whose
-destination equals the source last, and writes each of its destination limbs
-only after it has read the source limb of the same index, so ADDR2 or ADDR3
-may equal ADDR0. ADDR2 and ADDR3 must not overlap each other. No destination
-may overlap the key, the table or the workspace, and a partial overlap with
-the source gives undefined destination contents. The workspace must not
-overlap the source, the key or the table.
+The job reads every source limb before it writes any destination limb, so
+ADDR2 or ADDR3 may equal ADDR0. A partial overlap of a destination with the
+source gives undefined destination contents.
 
 The table at ADDR1 has T = ceil(64·R/N) limbs with R = ceil(l/α)·(1 + l + K) +
 4 + l records. Values not listed are ignored.
@@ -651,6 +645,41 @@ writes a converted or inverse-transformed limb to memory.
 KEYSWITCH fails FIELD when LIMBS is 0 or above Q, when ALPHA is 0 or above K,
 when ceil(Q/ALPHA) is above 4, or when FLAGS or GALOIS is not zero, and ALIGN
 for any of ADDR0 to ADDR5. It never fails CAPACITY.
+
+A job that passes these checks is then checked for overlapping operands,
+before any of its data is read. With LB = 4.5N bytes per limb, the operands
+occupy these byte ranges.
+
+.. list-table:: KEYSWITCH operand ranges
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Operand
+     - Start
+     - Length
+   * - Source
+     - ADDR0
+     - l·LB
+   * - Table
+     - ADDR1
+     - T·LB
+   * - Destination 0
+     - ADDR2
+     - l·LB
+   * - Destination 1
+     - ADDR3
+     - l·LB
+   * - Key
+     - ADDR4
+     - 2·dnum·(Q + K)·LB
+   * - Workspace
+     - ADDR5
+     - 2(l + K)·LB
+
+The job ends with a fault of cause FIELD and fault address zero when the
+workspace overlaps the source, the table, the key or a destination, when the
+two destinations overlap, or when a destination overlaps the key or the
+table. A destination equal to the source passes.
 
 Parameter constants
 ~~~~~~~~~~~~~~~~~~~

@@ -69,6 +69,9 @@ cmd/agt_cmd_alloc.sv
 cmd/agt_cmd_const.sv
 cmd/agt_cmd_issue.sv
 cmd/agt_cmd_plan.sv
+cmd/agt_ksw_size.sv
+cmd/agt_ksw_setup.sv
+cmd/agt_ksw.sv
 cmd/agt_cmd_seq.sv
 cmd/agt_cmd_end.sv
 cmd/agt_cmd.sv

@@ -392,6 +392,35 @@ module agt_tb_top
 
   initial hooks_on = $test$plusargs("agt_fault_hooks");
 
+  // Measurement probes, prefetch events and the key-switch phase
+  logic [63:0] pf_issued;
+  logic [63:0] pf_claimed;
+  logic [7:0] ksw_phase;
+  logic [HookJobs-1:0][7:0] ksw_phase_job;
+
+  for (genvar j = 0; j < HookJobs; j++) begin : g_ksw_probe
+    assign ksw_phase_job[j] = u_top.u_cmd.g_seq[j].u_seq.u_ksw.phase_code_q;
+  end
+
+  always_comb begin
+    ksw_phase = 8'h07;
+    for (int unsigned j = 0; j < HookJobs; j++) begin
+      if (ksw_phase_job[j][2:0] != 3'd7) begin
+        ksw_phase = ksw_phase_job[j];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf_issued  <= '0;
+      pf_claimed <= '0;
+    end else begin
+      pf_issued  <= pf_issued + 64'($countones(u_top.u_strm.pf_issue_evt));
+      pf_claimed <= pf_claimed + 64'($countones(u_top.u_strm.pf_claim_evt));
+    end
+  end
+
   // Context of each job slot, from its stream tasks
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

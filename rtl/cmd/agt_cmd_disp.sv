@@ -48,11 +48,12 @@ module agt_cmd_disp
   localparam int unsigned ROWS_W = 36;
   localparam int unsigned TOTAL_W = 9;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     D_PICK,
     D_READ,
     D_CHECK,
-    D_ISSUE
+    D_ISSUE,
+    D_SIZE
   } disp_state_e;
 
   disp_state_e state_q;
@@ -70,9 +71,15 @@ module agt_cmd_disp
   logic eval_q;
   logic [31:0] galois_q;
   logic [2:0] table_limbs_q;
+  logic [COUNT_W-1:0] q_limbs_q;
+  logic [COUNT_W-1:0] p_limbs_q;
+  logic [COUNT_W-1:0] in_bufs_q;
   agt_addr_t addr0_q;
   agt_addr_t addr1_q;
   agt_addr_t addr2_q;
+  agt_addr_t addr3_q;
+  agt_addr_t addr4_q;
+  agt_addr_t addr5_q;
   logic [PAGE_W-1:0] pages_q;
   logic [1:0] align_q;
 
@@ -122,6 +129,9 @@ module agt_cmd_disp
   logic addr0_ok;
   logic addr1_ok;
   logic addr2_ok;
+  logic addr3_ok;
+  logic addr4_ok;
+  logic addr5_ok;
   logic [LOGN_W-1:0] log_rows;
   logic [ROWS_W-1:0] rows;
   logic [ROWS_W-1:0] pages;
@@ -132,9 +142,8 @@ module agt_cmd_disp
 
   assign desc = agt_desc_t'({64'b0, desc_rd_data_i});
 
-  // Operands of KEYSWITCH, which this build does not run
   logic unused_desc;
-  assign unused_desc = ^{desc.status, desc.addr5, desc.addr4, desc.addr3};
+  assign unused_desc = ^desc.status;
   assign info_valid = slot_info_i[slot_q].valid;
   assign info_log_n = slot_info_i[slot_q].log_n;
   assign info_epoch = slot_info_i[slot_q].epoch;
@@ -148,6 +157,8 @@ module agt_cmd_disp
   logic [TOTAL_W-1:0] bconv_src_end;
   logic [TOTAL_W-1:0] bconv_dst_end;
   logic bconv_ok;
+  logic [TOTAL_W+1:0] alpha_times4;
+  logic ksw_ok;
 
   assign limbs_in_slot = (desc.limbs != '0) && (TOTAL_W'(desc.limbs) <= total_limbs);
   assign plain_fields = (desc.flags == '0) && (desc.alpha == '0) && (desc.galois == '0);
@@ -160,10 +171,19 @@ module agt_cmd_disp
        (bconv_dst_end <= TOTAL_W'(desc.galois[7:0]))) &&
       (desc.flags == '0) && (desc.galois[31:16] == '0);
 
+  // Key switch shape, with at most four key digits
+  assign alpha_times4 = (TOTAL_W + 2)'(desc.alpha) << 2;
+  assign ksw_ok = (desc.limbs != '0) && (TOTAL_W'(desc.limbs) <= q_limbs) &&
+      (desc.alpha != '0) && (desc.alpha <= slot_info_i[slot_q].p_limbs) &&
+      ((TOTAL_W + 2)'(q_limbs) <= alpha_times4) && (desc.flags == '0) && (desc.galois == '0);
+
+  logic uses_addr3;
+
   always_comb begin
     opcode_ok  = 1'b1;
     field_ok   = 1'b0;
     uses_addr1 = 1'b1;
+    uses_addr3 = 1'b0;
     unique case (desc.opcode)
       OP_NTT, OP_INTT: begin
         field_ok   = limbs_in_slot && plain_fields;
@@ -183,6 +203,10 @@ module agt_cmd_disp
       OP_BCONV: begin
         field_ok = bconv_ok;
       end
+      OP_KEYSWITCH: begin
+        field_ok   = ksw_ok;
+        uses_addr3 = 1'b1;
+      end
       default: begin
         opcode_ok = 1'b0;
       end
@@ -193,6 +217,12 @@ module agt_cmd_disp
   assign addr1_ok = !uses_addr1 ||
       ((desc.addr1[BLOCK_SHIFT-1:0] == '0) && (desc.addr1[63:AXI_ADDR_W] == '0));
   assign addr2_ok = (desc.addr2[BLOCK_SHIFT-1:0] == '0) && (desc.addr2[63:AXI_ADDR_W] == '0);
+  assign addr3_ok = !uses_addr3 ||
+      ((desc.addr3[BLOCK_SHIFT-1:0] == '0) && (desc.addr3[63:AXI_ADDR_W] == '0));
+  assign addr4_ok = !uses_addr3 ||
+      ((desc.addr4[BLOCK_SHIFT-1:0] == '0) && (desc.addr4[63:AXI_ADDR_W] == '0));
+  assign addr5_ok = !uses_addr3 ||
+      ((desc.addr5[BLOCK_SHIFT-1:0] == '0) && (desc.addr5[63:AXI_ADDR_W] == '0));
 
   // Constant table of a BCONV, ceil(64(ALPHA + 1) / N) = floor(ALPHA / (N / 64)) + 1 limbs
   logic [LOGN_W-1:0] record_shift;
@@ -234,12 +264,45 @@ module agt_cmd_disp
     end else if (!addr2_ok) begin
       cause = CAUSE_ALIGN;
       fault_addr = desc.addr2[AXI_ADDR_W-1:0];
+    end else if (!addr3_ok) begin
+      cause = CAUSE_ALIGN;
+      fault_addr = desc.addr3[AXI_ADDR_W-1:0];
+    end else if (!addr4_ok) begin
+      cause = CAUSE_ALIGN;
+      fault_addr = desc.addr4[AXI_ADDR_W-1:0];
+    end else if (!addr5_ok) begin
+      cause = CAUSE_ALIGN;
+      fault_addr = desc.addr5[AXI_ADDR_W-1:0];
     end else if (!capacity_ok) begin
       cause = CAUSE_CAPACITY;
     end else begin
       cause = CAUSE_NONE;
     end
   end
+
+  // Key switch partition, sized over several cycles from the held fields
+  logic [3:0] size_count_q;
+  logic size_done;
+  logic [2:0] ksw_table_limbs;
+  logic [COUNT_W-1:0] ksw_in_bufs;
+  logic [PAGE_W-1:0] ksw_pages;
+  logic ksw_room_ok;
+
+  assign size_done = (state_q == D_SIZE) && (size_count_q == 4'(KSW_SIZE_CYCLES));
+
+  agt_ksw_size #(
+      .SPAD_PAGES(SPAD_PAGES)
+  ) u_ksw_size (
+      .clk_i        (clk_i),
+      .limbs_i      (limbs_q),
+      .alpha_i      (alpha_q),
+      .p_limbs_i    (p_limbs_q),
+      .log_n_i      (log_n_q),
+      .table_limbs_o(ksw_table_limbs),
+      .in_bufs_o    (ksw_in_bufs),
+      .pages_o      (ksw_pages),
+      .room_ok_o    (ksw_room_ok)
+  );
 
   // Issue, after checking that the context, its slot and its binding still hold
   logic still_valid;
@@ -291,10 +354,16 @@ module agt_cmd_disp
           eval: eval_q,
           galois: galois_q,
           table_limbs: table_limbs_q,
+          q_limbs: q_limbs_q,
+          p_limbs: p_limbs_q,
+          in_bufs: in_bufs_q,
           log_n: log_n_q,
           addr0: addr0_q,
           addr1: addr1_q,
           addr2: addr2_q,
+          addr3: addr3_q,
+          addr4: addr4_q,
+          addr5: addr5_q,
           desc_addr: desc_addr_q,
           part_base: runs ? alloc_base_i : '0
       };
@@ -316,7 +385,12 @@ module agt_cmd_disp
           state_q <= D_CHECK;
         end
         D_CHECK: begin
-          state_q <= D_ISSUE;
+          state_q <= (desc.opcode == OP_KEYSWITCH) ? D_SIZE : D_ISSUE;
+        end
+        D_SIZE: begin
+          if (size_done) begin
+            state_q <= D_ISSUE;
+          end
         end
         D_ISSUE: begin
           if (issue || !still_valid) begin
@@ -350,11 +424,27 @@ module agt_cmd_disp
       eval_q <= desc.flags[0];
       galois_q <= desc.galois;
       table_limbs_q <= table_limbs;
+      q_limbs_q <= slot_info_i[slot_q].q_limbs;
+      p_limbs_q <= slot_info_i[slot_q].p_limbs;
+      in_bufs_q <= '0;
       addr0_q <= desc.addr0[AXI_ADDR_W-1:0];
       addr1_q <= desc.addr1[AXI_ADDR_W-1:0];
       addr2_q <= desc.addr2[AXI_ADDR_W-1:0];
+      addr3_q <= desc.addr3[AXI_ADDR_W-1:0];
+      addr4_q <= desc.addr4[AXI_ADDR_W-1:0];
+      addr5_q <= desc.addr5[AXI_ADDR_W-1:0];
       pages_q <= PAGE_W'(pages);
       align_q <= align;
+    end
+    if (size_done) begin
+      table_limbs_q <= ksw_table_limbs;
+      in_bufs_q <= ksw_in_bufs;
+      pages_q <= ksw_pages;
+    end
+    if (state_q == D_SIZE) begin
+      size_count_q <= size_count_q + 1'b1;
+    end else begin
+      size_count_q <= '0;
     end
   end
 
@@ -367,6 +457,9 @@ module agt_cmd_disp
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (state_q == D_ISSUE) && runs |-> 32'(pages_q) <= SPAD_PAGES)
   else $error("agt_cmd_disp partition larger than the scratchpad passed the checks");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   size_done && (cause_q == CAUSE_NONE) |-> ksw_room_ok)
+  else $error("agt_cmd_disp key switch without an input buffer");
 `endif
 
 endmodule

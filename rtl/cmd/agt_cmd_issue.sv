@@ -23,18 +23,17 @@ module agt_cmd_issue
     input  logic            [ THREADS-1:0][       PC_W-1:0] pc_i,
     input  agt_limb_t       [ THREADS-1:0]                  limb_i,
     input  logic            [ THREADS-1:0][TABLE_IDX_W-1:0] table_idx_i,
+    input  logic            [ THREADS-1:0][TABLE_IDX_W-1:0] table_idx2_i,
     input  logic            [ THREADS-1:0]                  group_last_i,
     input  agt_row_t        [ THREADS-1:0]                  row_a_i,
     input  agt_row_t        [ THREADS-1:0]                  row_b_i,
     input  agt_row_t        [ THREADS-1:0]                  row_c_i,
-    input  agt_addr_t       [ THREADS-1:0]                  addr0_i,
-    input  agt_addr_t       [ THREADS-1:0]                  addr1_i,
-    input  agt_addr_t       [ THREADS-1:0]                  addr2_i,
+    input  agt_addr_t       [ THREADS-1:0][       MEMS-1:0] addr_i,
     input  agt_limb_const_t [ THREADS-1:0]                  consts_i,
     input  agt_ctx_t                                        ctx_i,
     input  agt_epoch_t                                      epoch_i,
     input  agt_logn_t                                       log_n_i,
-    input  logic            [ COUNT_W-1:0]                  limbs_i,
+    input  logic            [ COUNT_W-1:0]                  bconv_count_i,
     input  logic            [        31:0]                  galois_i,
     input  logic                                            eval_i,
     input  agt_alu_op_e                                     sub_main_i,
@@ -42,9 +41,7 @@ module agt_cmd_issue
     input  agt_row_t                                        row_table_i,
     input  agt_row_t                                        row_last_i,
     input  agt_row_t                                        row_source_i,
-    input  agt_addr_t                                       end0_i,
-    input  agt_addr_t                                       end1_i,
-    input  agt_addr_t                                       end2_i,
+    input  agt_addr_t       [    MEMS-1:0]                  end_i,
     output logic                                            issue_valid_o,
     output logic            [THREAD_W-1:0]                  issue_slot_o,
     output logic                                            strm_task_valid_o,
@@ -135,7 +132,7 @@ module agt_cmd_issue
     payload.job = agt_job_t'(JOB);
     payload.ctx = ctx_i;
     payload.epoch = epoch_i;
-    payload.tag = {1'b0, (step.unit == UNIT_STORE), pick, pc_i[pick]};
+    payload.tag = {(step.unit == UNIT_STORE), pick, pc_i[pick]};
     payload.op = step.op;
     payload.log_n = log_n_i;
     payload.limb = limb_i[pick];
@@ -154,20 +151,8 @@ module agt_cmd_issue
     // Unit specific fields
     unique case (step.unit)
       UNIT_LOAD, UNIT_STORE: begin
-        unique case (step.mem)
-          MEM_1: begin
-            payload.mem_addr = addr1_i[pick];
-            payload.oper_end = end1_i;
-          end
-          MEM_2: begin
-            payload.mem_addr = addr2_i[pick];
-            payload.oper_end = end2_i;
-          end
-          default: begin
-            payload.mem_addr = addr0_i[pick];
-            payload.oper_end = end0_i;
-          end
-        endcase
+        payload.mem_addr = addr_i[pick][step.mem];
+        payload.oper_end = end_i[step.mem];
       end
       UNIT_ALU: begin
         unique case (step.sub_sel)
@@ -176,7 +161,7 @@ module agt_cmd_issue
           default: payload.subop = step.alu;
         endcase
         payload.table_row = row_table_i;
-        payload.table_idx = table_idx_i[pick];
+        payload.table_idx = step.table2 ? table_idx2_i[pick] : table_idx_i[pick];
       end
       UNIT_PERM: begin
         payload.subop[SUBOP_EVAL] = eval_i;
@@ -186,7 +171,7 @@ module agt_cmd_issue
         payload.subop[SUBOP_GROUP_LAST] = group_last_i[pick];
         payload.table_row = row_table_i;
         payload.table_idx = table_idx_i[pick];
-        payload.count = limbs_i;
+        payload.count = bconv_count_i;
       end
       default: begin
       end

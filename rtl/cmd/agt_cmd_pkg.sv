@@ -28,13 +28,32 @@ package agt_cmd_pkg;
   // Threads in flight per job, each with its own buffers
   localparam int unsigned THREADS = 8;
   localparam int unsigned THREAD_W = $clog2(THREADS);
-  localparam int unsigned PC_W = 3;
+  localparam int unsigned PC_W = 4;
 
   // Phases of a job
   localparam int unsigned PHASE_W = 2;
 
+  // Cycles of the key switch partition sizing in dispatch and of the job setup
+  localparam int unsigned KSW_SIZE_CYCLES = 9;
+  localparam int unsigned KSW_SETUP_CYCLES = 7;
+
+  // Limb counts and strides of a key switch, up to 2·dnum·(Q + K)
+  localparam int unsigned KSW_NUM_W = 12;
+
+  // Operands of a key switch, in the order of the overlap check
+  localparam int unsigned KSW_OPERANDS = 6;
+
+  typedef enum logic [2:0] {
+    KSW_OPER_SOURCE,
+    KSW_OPER_TABLE,
+    KSW_OPER_DEST0,
+    KSW_OPER_DEST1,
+    KSW_OPER_KEY,
+    KSW_OPER_WORK
+  } agt_ksw_oper_e;
+
   // Limb programs
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     PROG_NTT,
     PROG_INTT,
     PROG_ALU2,
@@ -46,7 +65,14 @@ package agt_cmd_pkg;
     PROG_RS_LIMB_EVAL,
     PROG_BC_TABLE,
     PROG_BC_SOURCE,
-    PROG_BC_OUTPUT
+    PROG_BC_OUTPUT,
+    PROG_KS_IN,
+    PROG_KS_OUT_MUL,
+    PROG_KS_OUT_MAC,
+    PROG_KS_DOWN_MUL,
+    PROG_KS_DOWN_MAC,
+    PROG_KS_MOD_ADD,
+    PROG_KS_MOD_LAST
   } agt_cmd_prog_e;
 
   // Where a step's task goes
@@ -71,10 +97,14 @@ package agt_cmd_pkg;
   } agt_cmd_buf_e;
 
   // Operand addresses of a thread
-  typedef enum logic [1:0] {
+  localparam int unsigned MEMS = 5;
+
+  typedef enum logic [2:0] {
     MEM_0,
     MEM_1,
-    MEM_2
+    MEM_2,
+    MEM_3,
+    MEM_4
   } agt_cmd_mem_e;
 
   // ALU subop of a step, fixed or taken from the job
@@ -95,6 +125,7 @@ package agt_cmd_pkg;
     agt_cmd_buf_e dst;
     agt_cmd_mem_e mem;
     logic consts;
+    logic table2;
   } agt_cmd_step_t;
 
   localparam agt_cmd_step_t STEP_END = '{
@@ -107,7 +138,8 @@ package agt_cmd_pkg;
       src2: BUF_A,
       dst: BUF_A,
       mem: MEM_0,
-      consts: 1'b0
+      consts: 1'b0,
+      table2: 1'b0
   };
 
   function automatic agt_cmd_step_t step_load(input agt_cmd_mem_e mem, input agt_cmd_buf_e dst);
@@ -130,14 +162,20 @@ package agt_cmd_pkg;
     return step;
   endfunction
 
-  function automatic agt_cmd_step_t step_transform(input agt_task_op_e op,
-                                                   input agt_cmd_buf_e buffer);
+  function automatic agt_cmd_step_t step_store_to(input agt_cmd_mem_e mem, input agt_cmd_buf_e src);
+    agt_cmd_step_t step;
+    step = step_store(src);
+    step.mem = mem;
+    return step;
+  endfunction
+
+  function automatic agt_cmd_step_t step_bconv(input agt_cmd_buf_e dst);
     agt_cmd_step_t step;
     step = STEP_END;
-    step.unit = UNIT_NTT;
-    step.op = op;
-    step.src = buffer;
-    step.dst = buffer;
+    step.unit = UNIT_BCONV;
+    step.op = TASK_BCONV;
+    step.src = BUF_SOURCE;
+    step.dst = dst;
     step.consts = 1'b1;
     return step;
   endfunction
@@ -159,6 +197,42 @@ package agt_cmd_pkg;
     return step;
   endfunction
 
+  // Key product of a key switch thread, for component c at pc 0 to 3 of its part
+  function automatic agt_cmd_step_t step_key(input logic component, input logic accumulate,
+                                             input logic [1:0] pc);
+    agt_cmd_mem_e key;
+    agt_cmd_mem_e acc;
+    key = component ? MEM_3 : MEM_1;
+    acc = component ? MEM_4 : MEM_2;
+    if (accumulate) begin
+      unique case (pc)
+        2'd0: return step_load(key, BUF_B);
+        2'd1: return step_load(acc, BUF_C);
+        2'd2: return step_alu(SUB_FIXED, ALU_MAC, BUF_A, BUF_B, BUF_C, BUF_C);
+        default: return step_store_to(acc, BUF_C);
+      endcase
+    end else begin
+      unique case (pc)
+        2'd0: return step_load(key, BUF_B);
+        2'd1: return step_alu(SUB_FIXED, ALU_MUL, BUF_A, BUF_B, BUF_C, BUF_C);
+        2'd2: return step_store_to(acc, BUF_C);
+        default: return STEP_END;
+      endcase
+    end
+  endfunction
+
+  function automatic agt_cmd_step_t step_transform(input agt_task_op_e op,
+                                                   input agt_cmd_buf_e buffer);
+    agt_cmd_step_t step;
+    step = STEP_END;
+    step.unit = UNIT_NTT;
+    step.op = op;
+    step.src = buffer;
+    step.dst = buffer;
+    step.consts = 1'b1;
+    return step;
+  endfunction
+
   // Step pc of a limb program
   function automatic agt_cmd_step_t prog_step(input agt_cmd_prog_e prog, input logic [PC_W-1:0] pc);
     agt_cmd_step_t step;
@@ -166,35 +240,35 @@ package agt_cmd_pkg;
     unique case (prog)
       PROG_NTT, PROG_INTT: begin
         unique case (pc)
-          3'd0: step = step_load(MEM_0, BUF_A);
-          3'd1: step = step_transform((prog == PROG_NTT) ? TASK_NTT : TASK_INTT, BUF_A);
-          3'd2: step = step_store(BUF_A);
+          4'd0: step = step_load(MEM_0, BUF_A);
+          4'd1: step = step_transform((prog == PROG_NTT) ? TASK_NTT : TASK_INTT, BUF_A);
+          4'd2: step = step_store(BUF_A);
           default: step = STEP_END;
         endcase
       end
       PROG_ALU2: begin
         unique case (pc)
-          3'd0: step = step_load(MEM_0, BUF_A);
-          3'd1: step = step_load(MEM_1, BUF_B);
-          3'd2: step = step_alu(SUB_JOB_MAIN, ALU_ADD, BUF_A, BUF_B, BUF_A, BUF_A);
-          3'd3: step = step_store(BUF_A);
+          4'd0: step = step_load(MEM_0, BUF_A);
+          4'd1: step = step_load(MEM_1, BUF_B);
+          4'd2: step = step_alu(SUB_JOB_MAIN, ALU_ADD, BUF_A, BUF_B, BUF_A, BUF_A);
+          4'd3: step = step_store(BUF_A);
           default: step = STEP_END;
         endcase
       end
       PROG_MAC: begin
         unique case (pc)
-          3'd0: step = step_load(MEM_0, BUF_A);
-          3'd1: step = step_load(MEM_1, BUF_B);
-          3'd2: step = step_load(MEM_2, BUF_C);
-          3'd3: step = step_alu(SUB_FIXED, ALU_MAC, BUF_A, BUF_B, BUF_C, BUF_A);
-          3'd4: step = step_store(BUF_A);
+          4'd0: step = step_load(MEM_0, BUF_A);
+          4'd1: step = step_load(MEM_1, BUF_B);
+          4'd2: step = step_load(MEM_2, BUF_C);
+          4'd3: step = step_alu(SUB_FIXED, ALU_MAC, BUF_A, BUF_B, BUF_C, BUF_A);
+          4'd4: step = step_store(BUF_A);
           default: step = STEP_END;
         endcase
       end
       PROG_AUTO: begin
         unique case (pc)
-          3'd0: step = step_load(MEM_0, BUF_A);
-          3'd1: begin
+          4'd0: step = step_load(MEM_0, BUF_A);
+          4'd1: begin
             step = STEP_END;
             step.unit = UNIT_PERM;
             step.op = TASK_PERM;
@@ -202,22 +276,22 @@ package agt_cmd_pkg;
             step.dst = BUF_B;
             step.consts = 1'b1;
           end
-          3'd2: step = step_store(BUF_B);
+          4'd2: step = step_store(BUF_B);
           default: step = STEP_END;
         endcase
       end
       PROG_RS_LAST, PROG_RS_LAST_EVAL: begin
         unique case (pc)
-          3'd0: step = step_load(MEM_1, BUF_TABLE);
-          3'd1: step = step_load(MEM_0, BUF_LAST);
-          3'd2: begin
+          4'd0: step = step_load(MEM_1, BUF_TABLE);
+          4'd1: step = step_load(MEM_0, BUF_LAST);
+          4'd2: begin
             if (prog == PROG_RS_LAST_EVAL) begin
               step = step_transform(TASK_INTT, BUF_LAST);
             end else begin
               step = step_alu(SUB_JOB_LAST, ALU_ADDC, BUF_LAST, BUF_LAST, BUF_LAST, BUF_LAST);
             end
           end
-          3'd3: begin
+          4'd3: begin
             if (prog == PROG_RS_LAST_EVAL) begin
               step = step_alu(SUB_JOB_LAST, ALU_ADDC, BUF_LAST, BUF_LAST, BUF_LAST, BUF_LAST);
             end else begin
@@ -229,23 +303,23 @@ package agt_cmd_pkg;
       end
       PROG_RS_LIMB, PROG_RS_LIMB_EVAL: begin
         unique case (pc)
-          3'd0: step = step_load(MEM_0, BUF_A);
-          3'd1: step = step_alu(SUB_FIXED, ALU_RED, BUF_LAST, BUF_LAST, BUF_LAST, BUF_B);
-          3'd2: begin
+          4'd0: step = step_load(MEM_0, BUF_A);
+          4'd1: step = step_alu(SUB_FIXED, ALU_RED, BUF_LAST, BUF_LAST, BUF_LAST, BUF_B);
+          4'd2: begin
             if (prog == PROG_RS_LIMB_EVAL) begin
               step = step_transform(TASK_NTT, BUF_B);
             end else begin
               step = step_alu(SUB_JOB_MAIN, ALU_RESCALE, BUF_A, BUF_B, BUF_A, BUF_A);
             end
           end
-          3'd3: begin
+          4'd3: begin
             if (prog == PROG_RS_LIMB_EVAL) begin
               step = step_alu(SUB_JOB_MAIN, ALU_RESCALE, BUF_A, BUF_B, BUF_A, BUF_A);
             end else begin
               step = step_store(BUF_A);
             end
           end
-          3'd4: step = (prog == PROG_RS_LIMB_EVAL) ? step_store(BUF_A) : STEP_END;
+          4'd4: step = (prog == PROG_RS_LIMB_EVAL) ? step_store(BUF_A) : STEP_END;
           default: step = STEP_END;
         endcase
       end
@@ -254,22 +328,64 @@ package agt_cmd_pkg;
       end
       PROG_BC_SOURCE: begin
         unique case (pc)
-          3'd0: step = step_load(MEM_0, BUF_A);
-          3'd1: step = step_alu(SUB_FIXED, ALU_MULC, BUF_A, BUF_A, BUF_A, BUF_A);
+          4'd0: step = step_load(MEM_0, BUF_A);
+          4'd1: step = step_alu(SUB_FIXED, ALU_MULC, BUF_A, BUF_A, BUF_A, BUF_A);
           default: step = STEP_END;
         endcase
       end
       PROG_BC_OUTPUT: begin
         unique case (pc)
-          3'd0: begin
-            step = STEP_END;
-            step.unit = UNIT_BCONV;
-            step.op = TASK_BCONV;
-            step.src = BUF_SOURCE;
-            step.dst = BUF_A;
-            step.consts = 1'b1;
+          4'd0: step = step_bconv(BUF_A);
+          4'd1: step = step_store(BUF_A);
+          default: step = STEP_END;
+        endcase
+      end
+      PROG_KS_IN: begin
+        unique case (pc)
+          4'd0: step = step_load(MEM_0, BUF_A);
+          4'd1: step = step_transform(TASK_INTT, BUF_A);
+          4'd2: step = step_alu(SUB_FIXED, ALU_MULC, BUF_A, BUF_A, BUF_A, BUF_A);
+          default: step = STEP_END;
+        endcase
+      end
+      PROG_KS_OUT_MUL, PROG_KS_OUT_MAC: begin
+        if (pc == 4'd0) begin
+          step = step_bconv(BUF_A);
+        end else if (pc == 4'd1) begin
+          step = step_transform(TASK_NTT, BUF_A);
+        end else if (prog == PROG_KS_OUT_MAC) begin
+          step = (pc < 4'd10) ? step_key(pc >= 4'd6, 1'b1, 2'(pc - 4'd2)) : STEP_END;
+        end else begin
+          step = (pc < 4'd8) ?
+              step_key(pc >= 4'd5, 1'b0, (pc >= 4'd5) ? 2'(pc - 4'd5) : 2'(pc - 4'd2)) : STEP_END;
+        end
+      end
+      PROG_KS_DOWN_MUL, PROG_KS_DOWN_MAC: begin
+        if (pc == 4'd0) begin
+          step = step_load(MEM_0, BUF_A);
+        end else if (prog == PROG_KS_DOWN_MAC) begin
+          step = (pc < 4'd9) ? step_key(pc >= 4'd5, 1'b1, 2'(pc - 4'd1)) : STEP_END;
+        end else begin
+          step = (pc < 4'd7) ?
+              step_key(pc >= 4'd4, 1'b0, (pc >= 4'd4) ? 2'(pc - 4'd4) : 2'(pc - 4'd1)) : STEP_END;
+        end
+      end
+      PROG_KS_MOD_ADD, PROG_KS_MOD_LAST: begin
+        unique case (pc)
+          4'd0: step = step_bconv(BUF_A);
+          4'd1: step = step_transform(TASK_NTT, BUF_A);
+          4'd2: step = step_load(MEM_2, BUF_C);
+          4'd3: begin
+            if (prog == PROG_KS_MOD_LAST) begin
+              step = step_alu(SUB_FIXED, ALU_MODSWITCH, BUF_C, BUF_A, BUF_C, BUF_C);
+              step.table2 = 1'b1;
+            end else begin
+              step = step_alu(SUB_FIXED, ALU_ADD, BUF_C, BUF_A, BUF_C, BUF_C);
+            end
           end
-          3'd1: step = step_store(BUF_A);
+          4'd4:
+          step = (prog == PROG_KS_MOD_LAST) ? step_store_to(MEM_1, BUF_C) :
+              step_store_to(MEM_2, BUF_C);
           default: step = STEP_END;
         endcase
       end
@@ -301,10 +417,16 @@ package agt_cmd_pkg;
     logic eval;
     logic [31:0] galois;
     logic [2:0] table_limbs;
+    logic [COUNT_W-1:0] q_limbs;
+    logic [COUNT_W-1:0] p_limbs;
+    logic [COUNT_W-1:0] in_bufs;
     agt_logn_t log_n;
     agt_addr_t addr0;
     agt_addr_t addr1;
     agt_addr_t addr2;
+    agt_addr_t addr3;
+    agt_addr_t addr4;
+    agt_addr_t addr5;
     agt_addr_t desc_addr;
     agt_row_t part_base;
   } agt_cmd_job_t;

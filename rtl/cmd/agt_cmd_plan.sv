@@ -227,9 +227,10 @@ module agt_cmd_plan
     end
   end
 
-  // The job's identity and status address are the sequencer's
+  // The job's identity and status address are the sequencer's, the rest is agt_ksw's
   logic unused_job;
-  assign unused_job = ^{job_i.ctx, job_i.slot, job_i.epoch, job_i.desc_addr};
+  assign unused_job = ^{job_i.ctx, job_i.slot, job_i.epoch, job_i.desc_addr, job_i.q_limbs,
+                        job_i.p_limbs, job_i.in_bufs, job_i.addr3, job_i.addr4, job_i.addr5};
 
   assign limb_bytes_o = limb_bytes_q;
   assign end0_o = end0_q;

@@ -1,12 +1,14 @@
 // Sequencer of one job slot
 //
-// A job runs as one to three phases, and each phase as a run of threads, one
-// per limb, that each walk a short limb program of tasks on agt_strm and the
-// units. Up to THREADS threads are in flight in a ring of slots, each with its
-// own buffers, and a thread issues its next task only when the one before has
-// completed, so one limb loads while older ones compute and store. A phase
-// starts when every thread of the phase before has ended. A fault or kill
-// stops issue, waits for every issued task and then ends the job.
+// A job runs as a list of phases, and each phase as a run of threads, one per
+// limb, that each walk a short limb program of tasks on agt_strm and the units.
+// Most opcodes take one to three phases planned by agt_cmd_plan, and a key
+// switch takes many, planned by agt_ksw. Up to THREADS threads are in flight
+// in a ring of slots, each with its own buffers, and a thread issues its next
+// task only when the one before has completed, so one limb loads while older
+// ones compute and store. A phase starts when every thread of the phase before
+// has ended. A fault or kill stops issue, waits for every issued task and then
+// ends the job.
 module agt_cmd_seq
   import agt_pkg::*;
   import agt_cmd_pkg::*;
@@ -121,15 +123,55 @@ module agt_cmd_seq
   agt_alu_op_e sub_main_q;
   agt_alu_op_e sub_last_q;
   logic [PHASE_W-1:0] phase_q;
-  logic last_phase_q;
-  agt_cmd_prog_e prog_q;
-  count_t count_q;
-  logic [THREAD_W:0] width_q;
-  logic [1:0] per_q;
-  logic by_index_q;
-  buf_idx_t buf_base_q;
   count_t limb_off_q;
   count_t idx_off_q;
+
+  // Phase plan, from agt_cmd_plan or for a key switch from agt_ksw
+  logic ksw_job;
+  logic phase_last;
+  agt_cmd_prog_e phase_prog;
+  count_t phase_count;
+  logic [THREAD_W:0] phase_width;
+  logic [1:0] phase_per;
+  logic phase_by_index;
+  buf_idx_t phase_buf_base;
+  logic plan_last;
+  agt_cmd_prog_e plan_prog;
+  count_t plan_count;
+  logic [THREAD_W:0] plan_width;
+  logic [1:0] plan_per;
+  logic plan_by_index;
+  buf_idx_t plan_buf_base;
+  logic ksw_ready;
+  logic ksw_overlap;
+  logic ksw_last;
+  agt_cmd_prog_e ksw_prog;
+  count_t ksw_count;
+  logic [THREAD_W:0] ksw_width;
+  logic [1:0] ksw_per;
+  logic ksw_by_index;
+  buf_idx_t ksw_buf_base;
+  logic [7:0] ksw_bconv_count;
+  agt_addr_t [MEMS-1:0] ksw_end;
+  logic ksw_next_valid;
+  agt_limb_t ksw_next_limb;
+  logic [TABLE_IDX_W-1:0] ksw_next_index;
+  logic [TABLE_IDX_W-1:0] ksw_next_index2;
+  logic ksw_next_group_last;
+  agt_addr_t [MEMS-1:0] ksw_next_addr;
+  logic ksw_advance;
+  logic thread_go;
+  agt_addr_t [MEMS-1:0] end_addr;
+
+  assign ksw_job = (job_q.opcode == OP_KEYSWITCH);
+  assign phase_last = ksw_job ? ksw_last : plan_last;
+  assign phase_prog = ksw_job ? ksw_prog : plan_prog;
+  assign phase_count = ksw_job ? ksw_count : plan_count;
+  assign phase_width = ksw_job ? ksw_width : plan_width;
+  assign phase_per = ksw_job ? ksw_per : plan_per;
+  assign phase_by_index = ksw_job ? ksw_by_index : plan_by_index;
+  assign phase_buf_base = ksw_job ? ksw_buf_base : plan_buf_base;
+  assign end_addr = ksw_job ? ksw_end : {end2_q, end2_q, end2_q, end1_q, end0_q};
 
   agt_cmd_plan u_plan (
       .clk_i       (clk_i),
@@ -150,28 +192,56 @@ module agt_cmd_seq
       .row_source_o(row_source_q),
       .sub_main_o  (sub_main_q),
       .sub_last_o  (sub_last_q),
-      .prog_o      (prog_q),
-      .count_o     (count_q),
-      .width_o     (width_q),
-      .per_o       (per_q),
-      .by_index_o  (by_index_q),
-      .buf_base_o  (buf_base_q),
+      .prog_o      (plan_prog),
+      .count_o     (plan_count),
+      .width_o     (plan_width),
+      .per_o       (plan_per),
+      .by_index_o  (plan_by_index),
+      .buf_base_o  (plan_buf_base),
       .limb_off_o  (limb_off_q),
       .idx_off_o   (idx_off_q),
-      .last_o      (last_phase_q)
+      .last_o      (plan_last)
+  );
+
+  agt_ksw #(
+      .JOB(JOB)
+  ) u_ksw (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .job_i            (job_q),
+      .start_i          (start_i),
+      .setup_i          ((state_q == S_SPAN) && ksw_job),
+      .advance_i        (ksw_advance),
+      .thread_go_i      (thread_go && ksw_job),
+      .ready_o          (ksw_ready),
+      .overlap_o        (ksw_overlap),
+      .prog_o           (ksw_prog),
+      .count_o          (ksw_count),
+      .width_o          (ksw_width),
+      .per_o            (ksw_per),
+      .by_index_o       (ksw_by_index),
+      .buf_base_o       (ksw_buf_base),
+      .last_o           (ksw_last),
+      .bconv_count_o    (ksw_bconv_count),
+      .end_o            (ksw_end),
+      .next_valid_o     (ksw_next_valid),
+      .next_limb_o      (ksw_next_limb),
+      .next_table_idx_o (ksw_next_index),
+      .next_table_idx2_o(ksw_next_index2),
+      .next_group_last_o(ksw_next_group_last),
+      .next_addr_o      (ksw_next_addr)
   );
 
   // Thread slots
   slot_ctl_t [THREADS-1:0] slot_q;
   agt_limb_t [THREADS-1:0] slot_limb_q;
   logic [THREADS-1:0][TABLE_IDX_W-1:0] slot_table_idx_q;
+  logic [THREADS-1:0][TABLE_IDX_W-1:0] slot_table_idx2_q;
   logic [THREADS-1:0] slot_group_last_q;
   agt_row_t [THREADS-1:0] slot_row_a_q;
   agt_row_t [THREADS-1:0] slot_row_b_q;
   agt_row_t [THREADS-1:0] slot_row_c_q;
-  agt_addr_t [THREADS-1:0] slot_addr0_q;
-  agt_addr_t [THREADS-1:0] slot_addr1_q;
-  agt_addr_t [THREADS-1:0] slot_addr2_q;
+  agt_addr_t [THREADS-1:0][MEMS-1:0] slot_addr_q;
   agt_limb_const_t [THREADS-1:0] slot_consts_q;
 
   // Thread start
@@ -182,28 +252,28 @@ module agt_cmd_seq
   agt_addr_t ptr1_q;
   agt_addr_t ptr2_q;
   logic running;
-  logic thread_go;
   buf_idx_t new_buf;
   agt_limb_t new_limb;
   agt_cmd_prog_e new_prog;
   buf_idx_t slot_offset;
 
-  assign running   = (state_q == S_RUN) && !abort_q;
-  assign thread_go = running && (started_q != count_q) && !slot_q[tail_q].active;
-  assign new_prog  = prog_q;
-  assign new_limb  = agt_limb_t'(started_q + limb_off_q);
+  assign running = (state_q == S_RUN) && !abort_q;
+  assign thread_go = running && (started_q != phase_count) && !slot_q[tail_q].active &&
+      (!ksw_job || ksw_next_valid);
+  assign new_prog = phase_prog;
+  assign new_limb = ksw_job ? ksw_next_limb : agt_limb_t'(started_q + limb_off_q);
 
   always_comb begin
-    unique case (per_q)
+    unique case (phase_per)
       2'd0: slot_offset = '0;
       2'd1: slot_offset = buf_idx_t'(tail_q);
       2'd2: slot_offset = buf_idx_t'(tail_q) << 1;
       default: slot_offset = (buf_idx_t'(tail_q) << 1) + buf_idx_t'(tail_q);
     endcase
-    if (by_index_q) begin
-      new_buf = buf_base_q + buf_idx_t'(started_q);
+    if (phase_by_index) begin
+      new_buf = phase_buf_base + buf_idx_t'(started_q);
     end else begin
-      new_buf = buf_base_q + slot_offset;
+      new_buf = phase_buf_base + slot_offset;
     end
   end
 
@@ -225,7 +295,7 @@ module agt_cmd_seq
     bconv_done_valid_i, perm_done_valid_i, alu_done_valid_i, ntt_done_valid_i, strm_done_valid_i
   };
   assign unit_done_data = {bconv_done_i, perm_done_i, alu_done_i, ntt_done_i, strm_done_i};
-  assign strm_is_store = strm_done_i.tag[TAG_W-2];
+  assign strm_is_store = strm_done_i.tag[TAG_W-1];
 
   always_comb begin
     slot_done = '0;
@@ -253,7 +323,10 @@ module agt_cmd_seq
   thread_set_t slot_ready;
   logic issue_valid;
   thread_t issue_slot;
-  logic load_busy_q;
+  logic [1:0] loads_q;
+  logic load_busy;
+
+  assign load_busy = (loads_q == 2'd2);
   logic store_busy_q;
 
   agt_cmd_step_t [THREADS-1:0] slot_step;
@@ -276,24 +349,23 @@ module agt_cmd_seq
       .rst_ni            (rst_ni),
       .ready_i           (slot_ready),
       .oldest_i          (tail_q),
-      .load_busy_i       (load_busy_q),
+      .load_busy_i       (load_busy),
       .store_busy_i      (store_busy_q),
       .step_i            (slot_step),
       .pc_i              (slot_pc),
       .limb_i            (slot_limb_q),
       .table_idx_i       (slot_table_idx_q),
+      .table_idx2_i      (slot_table_idx2_q),
       .group_last_i      (slot_group_last_q),
       .row_a_i           (slot_row_a_q),
       .row_b_i           (slot_row_b_q),
       .row_c_i           (slot_row_c_q),
-      .addr0_i           (slot_addr0_q),
-      .addr1_i           (slot_addr1_q),
-      .addr2_i           (slot_addr2_q),
+      .addr_i            (slot_addr_q),
       .consts_i          (slot_consts_q),
       .ctx_i             (job_q.ctx),
       .epoch_i           (job_q.epoch),
       .log_n_i           (job_q.log_n),
-      .limbs_i           (job_q.limbs),
+      .bconv_count_i     (ksw_job ? ksw_bconv_count : job_q.limbs),
       .galois_i          (job_q.galois),
       .eval_i            (job_q.eval),
       .sub_main_i        (sub_main_q),
@@ -301,9 +373,7 @@ module agt_cmd_seq
       .row_table_i       (row_table_q),
       .row_last_i        (row_last_q),
       .row_source_i      (row_source_q),
-      .end0_i            (end0_q),
-      .end1_i            (end1_q),
-      .end2_i            (end2_q),
+      .end_i             (end_addr),
       .issue_valid_o     (issue_valid),
       .issue_slot_o      (issue_slot),
       .strm_task_valid_o (strm_task_valid_o),
@@ -382,6 +452,7 @@ module agt_cmd_seq
   end
 
   // Faults and kill
+  logic ksw_fault;
   logic active;
   logic kill_hit;
   logic spad_hit;
@@ -390,9 +461,10 @@ module agt_cmd_seq
   logic [7:0] err_cause;
   agt_addr_t err_addr;
 
-  assign active   = (state_q != S_FREE) && (state_q != S_END) && (state_q != S_STATUS);
+  assign active = (state_q != S_FREE) && (state_q != S_END) && (state_q != S_STATUS);
   assign kill_hit = active && kill_valid_i && (kill_ctx_i == job_q.ctx);
   assign spad_hit = active && spad_fault_valid_i;
+  assign ksw_fault = (state_q == S_PHASE) && ksw_job && ksw_ready && ksw_overlap;
 
   always_comb begin
     err_any   = 1'b0;
@@ -422,7 +494,7 @@ module agt_cmd_seq
       cause_q <= job_cause_i;
       fault_addr_q <= job_fault_addr_i;
     end else begin
-      if (kill_hit || err_any || spad_hit) begin
+      if (kill_hit || err_any || spad_hit || ksw_fault) begin
         abort_q <= 1'b1;
       end
       if (kill_hit) begin
@@ -438,6 +510,10 @@ module agt_cmd_seq
           fault_q <= 1'b1;
           cause_q <= spad_cause_i;
           fault_addr_q <= '0;
+        end else if (ksw_fault) begin
+          fault_q <= 1'b1;
+          cause_q <= CAUSE_FIELD;
+          fault_addr_q <= '0;
         end
       end
     end
@@ -450,7 +526,7 @@ module agt_cmd_seq
       started_q <= '0;
       ended_q <= '0;
       tail_q <= '0;
-      load_busy_q <= 1'b0;
+      loads_q <= '0;
       store_busy_q <= 1'b0;
     end else if (start_i || (state_q == S_PHASE)) begin
       slot_q <= '0;
@@ -458,7 +534,7 @@ module agt_cmd_seq
       ended_q <= '0;
       tail_q <= '0;
       if (start_i) begin
-        load_busy_q  <= 1'b0;
+        loads_q <= '0;
         store_busy_q <= 1'b0;
       end
     end else begin
@@ -477,9 +553,9 @@ module agt_cmd_seq
       if (strm_done_valid_i && strm_is_store) begin
         store_busy_q <= 1'b0;
       end
-      if (strm_done_valid_i && !strm_is_store) begin
-        load_busy_q <= 1'b0;
-      end
+      // Loads in flight, two at most, which agt_strm accepts per job slot
+      loads_q <= loads_q + 2'(issue_valid && (slot_q[issue_slot].step.unit == UNIT_LOAD)) -
+          2'(strm_done_valid_i && !strm_is_store);
 
       // Constants
       if (const_gnt_i) begin
@@ -492,9 +568,6 @@ module agt_cmd_seq
       // Issue
       if (issue_valid) begin
         slot_q[issue_slot].busy <= 1'b1;
-        if (slot_q[issue_slot].step.unit == UNIT_LOAD) begin
-          load_busy_q <= 1'b1;
-        end
         if (slot_q[issue_slot].step.unit == UNIT_STORE) begin
           store_busy_q <= 1'b1;
         end
@@ -513,7 +586,7 @@ module agt_cmd_seq
             const_ok: 1'b0
         };
         started_q <= started_q + 1'b1;
-        tail_q <= (32'(tail_q) + 1 == 32'(width_q)) ? '0 : tail_q + 1'b1;
+        tail_q <= (32'(tail_q) + 1 == 32'(phase_width)) ? '0 : tail_q + 1'b1;
       end
     end
   end
@@ -522,18 +595,23 @@ module agt_cmd_seq
   always_ff @(posedge clk_i) begin
     if (thread_go) begin
       slot_limb_q[tail_q] <= new_limb;
-      if (new_prog == PROG_BC_OUTPUT) begin
+      if (ksw_job) begin
+        slot_table_idx_q[tail_q] <= ksw_next_index;
+      end else if (new_prog == PROG_BC_OUTPUT) begin
         slot_table_idx_q[tail_q] <= (TABLE_IDX_W'(started_q) + 1'b1) << $clog2(TABLE_RECORD);
       end else begin
         slot_table_idx_q[tail_q] <= TABLE_IDX_W'(started_q + idx_off_q);
       end
-      slot_group_last_q[tail_q] <= (started_q[1:0] == 2'd3) || (started_q + 1'b1 == count_q);
+      slot_table_idx2_q[tail_q] <= ksw_next_index2;
+      if (ksw_job) begin
+        slot_group_last_q[tail_q] <= ksw_next_group_last;
+      end else begin
+        slot_group_last_q[tail_q] <= (started_q[1:0] == 2'd3) || (started_q + 1'b1 == phase_count);
+      end
       slot_row_a_q[tail_q] <= buf_row(job_q.part_base, new_buf, log_rows);
       slot_row_b_q[tail_q] <= buf_row(job_q.part_base, new_buf + buf_idx_t'(1), log_rows);
       slot_row_c_q[tail_q] <= buf_row(job_q.part_base, new_buf + buf_idx_t'(2), log_rows);
-      slot_addr0_q[tail_q] <= ptr0_q;
-      slot_addr1_q[tail_q] <= ptr1_q;
-      slot_addr2_q[tail_q] <= ptr2_q;
+      slot_addr_q[tail_q]  <= ksw_job ? ksw_next_addr : {ptr2_q, ptr2_q, ptr2_q, ptr1_q, ptr0_q};
     end
   end
 
@@ -562,7 +640,8 @@ module agt_cmd_seq
   logic phase_done;
 
   assign outstanding = (slot_busy != '0) || const_pending;
-  assign phase_done  = (started_q == count_q) && (ended_q == count_q);
+  assign phase_done  = (started_q == phase_count) && (ended_q == phase_count);
+  assign ksw_advance = (state_q == S_RUN) && !abort_q && phase_done && !phase_last && ksw_job;
 
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -587,7 +666,9 @@ module agt_cmd_seq
           state_q <= S_PHASE;
         end
         S_PHASE: begin
-          state_q <= S_RUN;
+          if (!ksw_job || ksw_ready) begin
+            state_q <= S_RUN;
+          end
         end
         S_RUN: begin
           if (abort_q) begin
@@ -595,7 +676,7 @@ module agt_cmd_seq
               state_q <= S_END;
             end
           end else if (phase_done) begin
-            if (last_phase_q) begin
+            if (phase_last) begin
               state_q <= S_END;
             end else begin
               state_q <= S_PHASE;
@@ -683,7 +764,7 @@ module agt_cmd_seq
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_valid |-> slot_ready[issue_slot])
   else $error("agt_cmd_seq %0d issue from a thread that is not ready", JOB);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (state_q == S_RUN) |-> (started_q <= count_q) && (ended_q <= started_q))
+                   (state_q == S_RUN) |-> (started_q <= phase_count) && (ended_q <= started_q))
   else $error("agt_cmd_seq %0d thread counts out of range", JOB);
 
   // Sequence

@@ -111,7 +111,10 @@ module agt_strm_wr_port
   blk_t issue_blk;
   worder_e worder_in;
 
-  assign aw_load = !aw_valid_o || aw_ready_i;
+  // A new address is issued only into an empty AW register. This keeps
+  // aw_ready_i off the issue and drop paths into the read engine, at one idle
+  // cycle per burst on AW, which the 16 W beats of a burst hide.
+  assign aw_load = !aw_valid_o;
 
   always_comb begin
     issue_swb   = 1'b0;
@@ -170,6 +173,8 @@ module agt_strm_wr_port
             default: '0
         };
       end
+    end else if (aw_ready_i) begin
+      aw_valid_o <= 1'b0;
     end
   end
 

@@ -152,7 +152,7 @@ async def job_check_faults(dut):
     c = 5
     env.set_ring(c, 0x8_0000, 4, 0)
     cases = [
-        (0, desc_word(OP_KEYSWITCH, 2, addr0=SRC, addr2=DST), "OPCODE", 0),
+        (0, desc_word(OP_KEYSWITCH, 2, addr0=SRC, addr2=DST), "FIELD", 0),
         (0, desc_word(0x7F, 2, addr0=SRC, addr2=DST), "OPCODE", 0),
         (0, ntt(0), "FIELD", 0),
         (0, ntt(6), "FIELD", 0),
@@ -163,7 +163,8 @@ async def job_check_faults(dut):
         (0, ntt(2, dst=DST + 0x40), "ALIGN", DST + 0x40),
         (0, ntt(2, dst=1 << 48), "ALIGN", 0),
         (9, ntt(2), "SLOT", 0),
-        (9, desc_word(OP_KEYSWITCH, 0, addr0=1), "OPCODE", 0),
+        (9, desc_word(OP_KEYSWITCH, 0, addr0=1), "SLOT", 0),
+        (9, desc_word(0x0C, 0, addr0=1), "OPCODE", 0),
         (9, ntt(0, src=1), "SLOT", 0),
         (0, ntt(0, src=1), "FIELD", 0),
     ]
@@ -775,7 +776,7 @@ async def opcode_checks(dut):
         (1, bconv(19, 2, 0, 19), "DONE", 0),
         (1, op(OP_RESCALE, 24), "DONE", 0),
         (1, op(OP_RESCALE, 25), "FIELD", 0),
-        (0, desc_word(OP_KEYSWITCH, 2, addr0=SRC, addr2=DST), "OPCODE", 0),
+        (0, desc_word(OP_KEYSWITCH, 2, addr0=SRC, addr2=DST), "FIELD", 0),
         (0, desc_word(0x0C, 2, addr0=SRC, addr2=DST), "OPCODE", 0),
     ]
     for count, (slot, desc, cause, addr) in enumerate(cases, start=1):
