@@ -24,7 +24,7 @@ PYTEST := python3 -m pytest -ra
 need = command -v $(1) >/dev/null || { echo "error: $(1) is not installed or not on PATH" >&2; exit 1; }
 need_python = python3 -c 'import $(1)' 2>/dev/null || { echo "error: python3 lacks $(1); install dv/requirements.txt" >&2; exit 1; }
 
-.PHONY: all lint elab test mutants formal model synth synth-unit ntt-rate alu-rate tenants ksw-budget format format-check clean \
+.PHONY: all lint elab test mutants formal model synth synth-unit ntt-rate alu-rate strm-rate tenants ksw-budget ksw-rate format format-check clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -160,6 +160,21 @@ tenants:
 	@mkdir -p $(BUILD)/tenants
 	AGT_TENANTS=1 $(PYTEST) -s dv/tests/test_top_full_tenants.py dv/tests/test_top_small_tenants.py | tee $(BUILD)/tenants/pytest.log
 	@grep -ho 'TENANT_[A-Z_]* .*' $(BUILD)/tenants/pytest.log || { echo "error: no TENANT line" >&2; exit 1; }
+
+ksw-rate:
+	@$(call need_python,pytest)
+	@$(call need,verilator)
+	@mkdir -p $(BUILD)/reports
+	rm -f $(BUILD)/reports/ksw_rate.txt
+	AGT_KSW_RATE=1 $(PYTEST) -s dv/tests/test_top_full_ksw_rate.py dv/tests/test_top_small_ksw_rate.py | tee $(BUILD)/reports/ksw_rate.log
+	@grep -h 'KSW_RATE .*' $(BUILD)/reports/ksw_rate.txt || { echo "error: no KSW_RATE line" >&2; exit 1; }
+
+strm-rate:
+	@$(call need_python,pytest)
+	@$(call need,verilator)
+	@mkdir -p $(BUILD)/strm_rate
+	$(PYTEST) -s dv/unit/strm/test_strm_rate_full.py dv/unit/strm/test_strm_rate_small.py | tee $(BUILD)/strm_rate/pytest.log
+	@grep -ho 'STRM_LOAD_RATE .*' $(BUILD)/strm_rate/pytest.log || { echo "error: no STRM_LOAD_RATE line" >&2; exit 1; }
 
 ksw-budget:
 	@mkdir -p $(BUILD)/ksw_budget

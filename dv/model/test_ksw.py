@@ -8,73 +8,11 @@ import pytest
 
 from agt_model.block import FULL
 from agt_model.host import make_params, random_limbs
-from agt_model.ksw import (check_shape, constant_table, digit_limbs, fast_convert, keyswitch,
-                           table_records)
+from agt_model.keys import crt_centred, make_key, noise_bound, switching_error as key_error
+from agt_model.keys import ternary
+from agt_model.ksw import check_shape, constant_table, digit_limbs, fast_convert, keyswitch
+from agt_model.ksw import table_records
 from agt_model.ring import intt, mul_mod, ntt
-
-ERROR_BOUND = 4
-
-
-def ternary(rng, size):
-    return rng.integers(-1, 2, size)
-
-
-def small_error(rng, size):
-    return rng.integers(-ERROR_BOUND, ERROR_BOUND + 1, size)
-
-
-def residues(poly, moduli):
-    """Integer polynomial to one row of residues per modulus."""
-    return np.stack([np.mod(poly, q).astype(np.uint64) for q in moduli])
-
-
-def evaluate(poly, params, slot_limbs):
-    consts = [params.consts[m] for m in slot_limbs]
-    moduli = [c["q"] for c in consts]
-    return ntt(residues(poly, moduli), moduli, [c["psi"] for c in consts])
-
-
-def make_key(rng, params, alpha, secret, target):
-    """Switching key from secret to target, per digit and component, over Q + K limbs."""
-    q_limbs, p_limbs = params.q_limbs, params.p_limbs
-    size = 1 << params.log_n
-    slot_limbs = list(range(q_limbs + p_limbs))
-    moduli = np.array([params.consts[m]["q"] for m in slot_limbs], dtype=np.uint64)[:, None]
-    special = prod(params.consts[m]["q"] for m in range(q_limbs, q_limbs + p_limbs))
-
-    secret_eval = evaluate(secret, params, slot_limbs)
-    target_eval = evaluate(target, params, slot_limbs)
-    digits = digit_limbs(q_limbs, alpha)
-    key = np.empty((len(digits), 2, q_limbs + p_limbs, size), dtype=np.uint64)
-    for index, own in enumerate(digits):
-        uniform = np.stack([rng.integers(0, int(q), size, dtype=np.uint64) for q in moduli[:, 0]])
-        error = evaluate(small_error(rng, size), params, slot_limbs)
-        gadget = np.array([special % int(q) if m in own else 0
-                           for m, q in zip(slot_limbs, moduli[:, 0])], dtype=np.uint64)[:, None]
-        body = (moduli - mul_mod(uniform, target_eval, moduli)) % moduli
-        body = (body + error + mul_mod(secret_eval, gadget, moduli)) % moduli
-        key[index, 0] = body
-        key[index, 1] = uniform
-    return key
-
-
-def crt_centred(rows, moduli):
-    """Centred integers of residue rows, one per coefficient."""
-    total = prod(moduli)
-    value = [0] * rows.shape[1]
-    for row, q in zip(rows, moduli):
-        basis = (total // q) * pow(total // q, -1, q)
-        value = [(v + int(r) * basis) % total for v, r in zip(value, row)]
-    return [v - total if v > total // 2 else v for v in value]
-
-
-def noise_bound(params, limbs, alpha, hamming):
-    size = 1 << params.log_n
-    q_limbs, p_limbs = params.q_limbs, params.p_limbs
-    special = prod(params.consts[m]["q"] for m in range(q_limbs, q_limbs + p_limbs))
-    lift = sum(len(own) * prod(params.consts[m]["q"] for m in own)
-               for own in digit_limbs(limbs, alpha))
-    return size * ERROR_BOUND * lift // special + 1 + 1 + hamming + (p_limbs - 1) * (1 + hamming)
 
 
 def switching_error(params, limbs, alpha, seed, key_layout=None):
@@ -89,16 +27,7 @@ def switching_error(params, limbs, alpha, seed, key_layout=None):
     source = random_limbs(rng, params, limbs)
 
     first, second = keyswitch(params, source, alpha, key)
-
-    consts = params.consts[:limbs]
-    moduli = [c["q"] for c in consts]
-    column = np.array(moduli, dtype=np.uint64)[:, None]
-    secret_eval = evaluate(secret, params, range(limbs))
-    target_eval = evaluate(target, params, range(limbs))
-    difference = (first + mul_mod(second, target_eval, column)) % column
-    difference = (difference + column - mul_mod(source, secret_eval, column)) % column
-    coefs = intt(difference, moduli, [c["psi_inv"] for c in consts])
-    largest = max(abs(v) for v in crt_centred(coefs, moduli))
+    largest = key_error(params, source, first, second, secret, target)
     return largest, noise_bound(params, limbs, alpha, int(np.count_nonzero(target)))
 
 
@@ -410,3 +339,150 @@ def test_budget_slot_pool_never_deadlocks(build_name, dnum):
     caps = 2 * ksw_budget.PASS_SLOTS + ksw_budget.LOAD_SLOTS
     assert caps <= build.read_slots
     assert all(t.start is not None for t in schedule.tasks)
+
+
+# KEYSWITCH in the block model
+
+
+def program(model, slot, params):
+    from agt_model import block as b
+    from agt_model.host import slot_writes
+    for address, data in slot_writes(slot, params):
+        assert not model.apb_write(address, data)
+    assert not model.apb_write(b.slot_reg(slot, b.SLOT_COMMIT), 1)
+
+
+def run_jobs(model, ctx, descriptors, ring=0x7000_0000):
+    """Queues descriptors on a context and ends each job, returning the job ends."""
+    from agt_model import block as b
+    assert not model.apb_write(b.ctx_reg(ctx, b.CTX_RING_BASE_LO), ring)
+    assert not model.apb_write(b.ctx_reg(ctx, b.CTX_RING_LOG2), 4)
+    assert not model.apb_write(b.ctx_reg(ctx, b.CTX_CTRL), b.CTRL_ENABLE)
+    for entry, descriptor in enumerate(descriptors):
+        model.memory.write(ring + 64 * entry, descriptor.encode())
+    assert not model.apb_write(b.ctx_reg(ctx, b.CTX_TAIL), len(descriptors))
+    ends = []
+    while model.contexts[ctx].job is not None:
+        ends.append(model.job_end(ctx))
+    return ends
+
+
+def keyswitch_setup(q_limbs, p_limbs, limbs, alpha, seed, fixed=None):
+    from agt_model import block as b
+    from agt_model.host import keyswitch_descriptor, keyswitch_layout, keyswitch_placements
+    from agt_model.keys import SwitchingCase
+    params = make_params(FULL, 12, q_limbs, p_limbs)
+    case = SwitchingCase(params, alpha, seed)
+    source = random_limbs(case.rng, params, limbs)
+    addresses, _ = keyswitch_layout(params, limbs, alpha, 0x1000_0000, fixed=fixed)
+    model = b.BlockModel(FULL)
+    program(model, 0, params)
+    for address, rows in keyswitch_placements(params, limbs, alpha, addresses, source, case.key):
+        model.memory.write_limbs(address, rows)
+    return model, params, case, source, keyswitch_descriptor(limbs, alpha, addresses)
+
+
+@pytest.mark.parametrize("in_place", [None, "destination0", "destination1"])
+@pytest.mark.parametrize("q_limbs, p_limbs, limbs, alpha", [(4, 2, 4, 2), (12, 4, 10, 4)])
+def test_block_model_keyswitch(q_limbs, p_limbs, limbs, alpha, in_place):
+    """The block runs KEYSWITCH with the key from memory, in place or not, and decrypts."""
+    from agt_model import desc as d
+    fixed = {in_place: 0x1000_0000} if in_place else None
+    model, params, case, source, descriptor = keyswitch_setup(q_limbs, p_limbs, limbs, alpha,
+                                                              limbs + alpha, fixed)
+    if in_place:
+        assert descriptor.addr[0] == descriptor.addr[2 if in_place == "destination0" else 3]
+    (end,) = run_jobs(model, 1, [descriptor])
+    assert d.decode_status(end.status)["code"] == d.CODE_DONE
+    expected = keyswitch(params, source, alpha, case.key)
+    first = model.memory.read_limbs(descriptor.addr[2], 12, limbs)
+    second = model.memory.read_limbs(descriptor.addr[3], 12, limbs)
+    assert np.array_equal(first, expected[0]) and np.array_equal(second, expected[1])
+    assert case.error(source, first, second) <= case.bound(limbs)
+    workspace = (descriptor.addr[5], descriptor.addr[5] + 2 * (limbs + p_limbs) * 18 * 1024)
+    assert workspace in end.ignore
+
+
+def test_block_model_key_read_error():
+    """SLVERR on a key block gives READ at that block, destinations left out of the compare."""
+    from agt_model import desc as d
+    model, params, _, _, descriptor = keyswitch_setup(12, 4, 10, 4, 5)
+    step = 18 * 1024
+    block = descriptor.addr[4] + (2 * 1 + 1) * 16 * step + 12 * step + 3 * 1024
+    model.data_errors.append((block, block + 1024, "read"))
+    (end,) = run_jobs(model, 1, [descriptor])
+    status = d.decode_status(end.status)
+    assert (status["code"], status["cause"]) == (d.CODE_FAULT, d.CAUSE_READ)
+    assert model.contexts[1].fault_addr == block
+    assert (descriptor.addr[2], descriptor.addr[2] + 10 * step) in end.ignore
+
+    # A key limb of the unread range past l gives no fault
+    model, params, _, _, descriptor = keyswitch_setup(12, 4, 10, 4, 5)
+    block = descriptor.addr[4] + 11 * step
+    model.data_errors.append((block, block + 1024, "read"))
+    (end,) = run_jobs(model, 1, [descriptor])
+    assert d.decode_status(end.status)["code"] == d.CODE_DONE
+
+
+def keyswitch_check_cases():
+    """Descriptor changes and the cause of the Job checks and the KEYSWITCH operand ranges.
+
+    Slot Q = 12, K = 4 at N = 2^12, l = 10, alpha = 4. Lengths are written out
+    here from the specification: LB = 18 KiB, T = ceil(64*(3*15 + 14)/4096) = 1.
+    """
+    from agt_model import desc as d
+    step = 18 * 1024
+    lengths = [10 * step, 1 * step, 10 * step, 10 * step, 2 * 3 * 16 * step, 2 * 14 * step]
+    region = 1 << 24
+    base = [0x1_0000_0000 + region * index for index in range(6)]
+    cases = [("good", {}, d.CAUSE_NONE), ("limbs_q", {"limbs": 12}, d.CAUSE_NONE),
+             ("limbs_zero", {"limbs": 0}, d.CAUSE_FIELD),
+             ("limbs_over_q", {"limbs": 13}, d.CAUSE_FIELD),
+             ("alpha_zero", {"alpha": 0}, d.CAUSE_FIELD),
+             ("alpha_over_k", {"alpha": 5}, d.CAUSE_FIELD),
+             ("alpha_dnum4", {"alpha": 3}, d.CAUSE_NONE),
+             ("alpha_dnum5", {"alpha": 2}, d.CAUSE_FIELD),
+             ("flags", {"flags": 1}, d.CAUSE_FIELD),
+             ("galois", {"galois": 1 << 31}, d.CAUSE_FIELD),
+             ("field_over_align", {"flags": 1, 1: base[1] + 0x200}, d.CAUSE_FIELD),
+             ("align_over_overlap", {5: base[0] + 0x40}, d.CAUSE_ALIGN)]
+    for index in range(6):
+        cases.append((f"align{index}", {index: base[index] + 0x200}, d.CAUSE_ALIGN))
+        cases.append((f"high{index}", {index: base[index] | 1 << 48}, d.CAUSE_ALIGN))
+    names = ["source", "table", "destination0", "destination1", "key", "workspace"]
+    pairs = [(5, 0), (5, 1), (5, 4), (5, 2), (5, 3), (2, 3), (2, 4), (3, 4), (2, 1), (3, 1)]
+    for first, second in pairs:
+        label = f"{names[first]}_{names[second]}"
+        # First's start in second's last block, then second's start in first's last block
+        cases.append((f"overlap_{label}_end", {first: base[second] + lengths[second] - 1024},
+                      d.CAUSE_FIELD))
+        cases.append((f"overlap_{label}_start", {first: base[second] - lengths[first] + 1024},
+                      d.CAUSE_FIELD))
+        cases.append((f"touch_{label}", {first: base[second] + lengths[second]}, d.CAUSE_NONE))
+    cases += [("in_place0", {2: base[0]}, d.CAUSE_NONE), ("in_place1", {3: base[0]}, d.CAUSE_NONE),
+              ("partial_source", {2: base[0] + step}, d.CAUSE_NONE),
+              ("key_tail_past_l", {5: base[4] + lengths[4] - 1024}, d.CAUSE_FIELD)]
+    return base, cases
+
+
+@pytest.mark.parametrize("name", [case[0] for case in keyswitch_check_cases()[1]])
+def test_keyswitch_checks(name):
+    from agt_model import block as b
+    from agt_model import desc as d
+    base, cases = keyswitch_check_cases()
+    _, changes, cause = next(case for case in cases if case[0] == name)
+    descriptor = d.Descriptor(opcode=d.OP_KEYSWITCH, limbs=10, alpha=4, addr=list(base))
+    for field_name, value in changes.items():
+        if isinstance(field_name, int):
+            descriptor.addr[field_name] = value
+        else:
+            setattr(descriptor, field_name, value)
+    slot = b.Slot(b.ParamSet(96, 12, 12, 4), b.ParamSet(96))
+    slot.valid = True
+    seen, address = b.BlockModel(FULL)._check(descriptor, slot)
+    assert seen == cause
+    if cause == d.CAUSE_ALIGN:
+        index = next(key for key in changes if isinstance(key, int))
+        assert address == descriptor.addr[index]
+    else:
+        assert address == 0

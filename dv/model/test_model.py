@@ -163,7 +163,7 @@ def test_fault_precedence(model, case):
     descriptor = d.Descriptor(opcode=d.OP_NTT, limbs=1, addr=[0x10000, 0, 0x20000, 0, 0, 0])
     bind = 0
     if case == "opcode":
-        descriptor.opcode, descriptor.limbs, bind = d.OP_KEYSWITCH, 0, 5
+        descriptor.opcode, descriptor.limbs, bind = 0xC3, 0, 5
     elif case == "slot":
         descriptor.limbs, bind = 0, 5
     elif case == "field":

@@ -219,7 +219,7 @@ def bconv(limbs, outputs, first_source=0, first_destination=None, **fields):
 
 
 CHECK_CASES = [
-    ("keyswitch", job(d.OP_KEYSWITCH), d.CAUSE_OPCODE),
+    ("opcode_past_keyswitch", job(0x0C), d.CAUSE_OPCODE),
     ("opcode_zero", job(0), d.CAUSE_OPCODE),
     ("add", job(d.OP_ADD, 8), d.CAUSE_NONE),
     ("add_over", job(d.OP_ADD, 9), d.CAUSE_FIELD),
@@ -262,7 +262,7 @@ def test_check_precedence_and_slot():
     model = b.BlockModel(FULL)
     invalid = b.Slot(b.ParamSet(96), b.ParamSet(96))
     assert model._check(job(d.OP_RESCALE, 1), invalid)[0] == d.CAUSE_SLOT
-    assert model._check(job(d.OP_KEYSWITCH, 0), invalid)[0] == d.CAUSE_OPCODE
+    assert model._check(job(0x0C, 0), invalid)[0] == d.CAUSE_OPCODE
     cause, address = model._check(job(d.OP_MUL, addr2=0x30000 | 1 << 52), valid_slot(FULL, 12,
                                                                                          2, 0))
     assert cause == d.CAUSE_ALIGN and address == 0x30000 | 1 << 52

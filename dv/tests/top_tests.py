@@ -197,7 +197,7 @@ async def ring_degree_switch(dut):
 
 
 BAD_CASES = [
-    ("opcode_keyswitch", {"opcode": d.OP_KEYSWITCH}),
+    ("keyswitch_alpha_zero", {"opcode": d.OP_KEYSWITCH}),
     ("opcode_zero", {"opcode": 0x00}),
     ("opcode_unknown", {"opcode": 0xC3}),
     ("slot", {"bind": 9}),
@@ -209,7 +209,7 @@ BAD_CASES = [
     ("align_source", {"source": 0x200}),
     ("align_destination", {"destination": 0x40}),
     ("align_high", {"destination_high": True}),
-    ("opcode_over_slot", {"opcode": d.OP_KEYSWITCH, "bind": 9}),
+    ("opcode_over_slot", {"opcode": 0xC3, "bind": 9}),
     ("slot_over_field", {"bind": 9, "limbs": 0}),
     ("field_over_align", {"flags": 1, "source": 0x200}),
 ]

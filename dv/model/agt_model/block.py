@@ -6,6 +6,7 @@ import numpy as np
 
 from . import desc as d
 from . import ops
+from .ksw import keyswitch
 from .memory import BLOCK_BYTES, Memory, limb_bytes
 from .ring import intt, ntt
 
@@ -112,6 +113,10 @@ WORD_MASK = 0xFFFFFFFF
 SPAD_ROWS = 7296
 BCONV_LIMBS_MAX = 48
 TABLE_RECORD = 64
+
+# Opcodes this build runs
+SUPPORTED_OPCODES = d.SUPPORTED_OPCODES + (d.OP_KEYSWITCH,)
+KEYSWITCH_DIGITS_MAX = 4
 
 
 def ctx_reg(ctx, offset):
@@ -468,7 +473,7 @@ class BlockModel:
     def _check(self, descriptor, slot):
         """Dispatch checks in order of precedence; returns (cause, address)."""
         opcode = descriptor.opcode
-        if opcode not in d.SUPPORTED_OPCODES:
+        if opcode not in SUPPORTED_OPCODES:
             return d.CAUSE_OPCODE, 0
         if not slot.valid:
             return d.CAUSE_SLOT, 0
@@ -481,6 +486,8 @@ class BlockModel:
                 return d.CAUSE_ALIGN, address
         if opcode == d.OP_BCONV and bconv_rows(descriptor, params.log_n, self.build) > SPAD_ROWS:
             return d.CAUSE_CAPACITY, 0
+        if opcode == d.OP_KEYSWITCH and keyswitch_overlap(descriptor, params):
+            return d.CAUSE_FIELD, 0
         return d.CAUSE_NONE, 0
 
     def dispatch(self):
@@ -524,6 +531,9 @@ class BlockModel:
             job.cause, job.fault_addr = self.data_fault(job)
             if job.cause:
                 ignore = self.destination_ranges(job)
+            else:
+                # A KEYSWITCH leaves its workspace undefined
+                ignore = self.workspace_ranges(job)
         if context.killing:
             code, cause = d.CODE_KILLED, d.CAUSE_KILL
             ignore = self.destination_ranges(job)
@@ -556,8 +566,13 @@ class BlockModel:
 
     # Job semantics
     def destination_ranges(self, job):
+        """Ranges a job that ends early leaves undefined: its destinations and workspace."""
+        ranges = operand_ranges(job.descriptor, job.params)
+        return [(start, start + length) for start, length in ranges["write"] + ranges["work"]]
+
+    def workspace_ranges(self, job):
         return [(start, start + length) for start, length in
-                operand_ranges(job.descriptor, job.params.log_n)["write"]]
+                operand_ranges(job.descriptor, job.params)["work"]]
 
     def data_fault(self, job):
         """READ or WRITE from the error ranges that the job's data transfers meet.
@@ -566,7 +581,7 @@ class BlockModel:
         destination, so an error range inside one operand decides the outcome. Tests
         place one erroneous block per job, so its address is the fault address.
         """
-        ranges = operand_ranges(job.descriptor, job.params.log_n)
+        ranges = operand_ranges(job.descriptor, job.params)
         for kind, cause in (("read", d.CAUSE_READ), ("write", d.CAUSE_WRITE)):
             for start, length in ranges[kind]:
                 for error_start, error_end, error_kind in self.data_errors:
@@ -579,6 +594,11 @@ class BlockModel:
     def execute(self, job):
         descriptor = job.descriptor
         result = execute_job(descriptor, job.params, self.memory)
+        if descriptor.opcode == d.OP_KEYSWITCH:
+            # Every source limb is read before any destination limb is written
+            for address, limbs in zip(descriptor.addr[2:4], result):
+                self.memory.write_limbs(address, limbs)
+            return result
         self.memory.write_limbs(descriptor.addr[2], result)
         return result
 
@@ -597,6 +617,11 @@ def field_ok(descriptor, params):
     if opcode in (d.OP_RESCALE, d.OP_MODSWITCH):
         return (2 <= limbs <= params.q_limbs and descriptor.flags <= 1
                 and not (descriptor.alpha or galois))
+    if opcode == d.OP_KEYSWITCH:
+        alpha = descriptor.alpha
+        return (1 <= limbs <= params.q_limbs and 1 <= alpha <= params.p_limbs
+                and params.q_limbs <= KEYSWITCH_DIGITS_MAX * alpha
+                and not (descriptor.flags or galois))
     first_source = galois & 0xFF
     first_destination = (galois >> 8) & 0xFF
     outputs = descriptor.alpha
@@ -610,7 +635,46 @@ def field_ok(descriptor, params):
 def checked_addresses(opcode):
     if opcode in (d.OP_NTT, d.OP_INTT, d.OP_AUTOMORPHISM):
         return (0, 2)
+    if opcode == d.OP_KEYSWITCH:
+        return range(6)
     return (0, 1, 2)
+
+
+def keyswitch_lengths(log_n, q_limbs, p_limbs, limbs, alpha):
+    """Byte lengths of the KEYSWITCH operand ranges of the specification."""
+    step = limb_bytes(log_n)
+    key_digits = -(-q_limbs // alpha)
+    records = -(-limbs // alpha) * (1 + limbs + p_limbs) + 4 + limbs
+    table = -(-TABLE_RECORD * records // (1 << log_n))
+    return {"source": limbs * step, "table": table * step, "destination": limbs * step,
+            "key": 2 * key_digits * (q_limbs + p_limbs) * step,
+            "workspace": 2 * (limbs + p_limbs) * step}
+
+
+def keyswitch_overlap(descriptor, params):
+    """The operand pairs of a KEYSWITCH that overlap and must not, by name."""
+    lengths = keyswitch_lengths(params.log_n, params.q_limbs, params.p_limbs, descriptor.limbs,
+                                descriptor.alpha)
+    addr = descriptor.addr
+    ranges = {
+        "source": (addr[0], lengths["source"]),
+        "table": (addr[1], lengths["table"]),
+        "destination0": (addr[2], lengths["destination"]),
+        "destination1": (addr[3], lengths["destination"]),
+        "key": (addr[4], lengths["key"]),
+        "workspace": (addr[5], lengths["workspace"]),
+    }
+    pairs = [("workspace", other) for other in
+             ("source", "table", "key", "destination0", "destination1")]
+    pairs += [("destination0", "destination1")]
+    pairs += [(destination, other) for destination in ("destination0", "destination1")
+              for other in ("key", "table")]
+    found = []
+    for first, second in pairs:
+        (start, length), (other_start, other_length) = ranges[first], ranges[second]
+        if start < other_start + other_length and other_start < start + length:
+            found.append((first, second))
+    return found
 
 
 def table_limbs(opcode, outputs, log_n):
@@ -628,12 +692,15 @@ def bconv_rows(descriptor, log_n, build):
     return (descriptor.limbs + 8 + table) * (1 << log_n) // build.row_width
 
 
-def operand_ranges(descriptor, log_n):
-    """Byte ranges (start, length) that a job reads and writes."""
+def operand_ranges(descriptor, params):
+    """Byte ranges (start, length) that a job reads and writes, and its workspace."""
+    log_n = params.log_n
     step = limb_bytes(log_n)
     opcode = descriptor.opcode
     limbs = descriptor.limbs
     addr = descriptor.addr
+    if opcode == d.OP_KEYSWITCH:
+        return keyswitch_ranges(descriptor, params)
     reads = [(addr[0], step * limbs)]
     if opcode in d.ELEMENTWISE_OPCODES:
         reads.append((addr[1], step * limbs))
@@ -647,7 +714,45 @@ def operand_ranges(descriptor, log_n):
         outputs = limbs - 1
     elif opcode == d.OP_BCONV:
         outputs = descriptor.alpha
-    return {"read": reads, "write": [(addr[2], step * outputs)]}
+    return {"read": reads, "write": [(addr[2], step * outputs)], "work": []}
+
+
+def keyswitch_ranges(descriptor, params):
+    """A KEYSWITCH reads its source, table and the key limbs of its digits.
+
+    Key polynomial (j, c) is read only for the digits below ceil(l/alpha), and
+    only its limbs below l and its K special limbs.
+    """
+    q_limbs, p_limbs = params.q_limbs, params.p_limbs
+    limbs, alpha = descriptor.limbs, descriptor.alpha
+    step = limb_bytes(params.log_n)
+    lengths = keyswitch_lengths(params.log_n, q_limbs, p_limbs, limbs, alpha)
+    addr = descriptor.addr
+    reads = [(addr[0], lengths["source"]), (addr[1], lengths["table"])]
+    for polynomial in range(2 * -(-limbs // alpha)):
+        start = addr[4] + polynomial * (q_limbs + p_limbs) * step
+        reads += [(start, limbs * step), (start + q_limbs * step, p_limbs * step)]
+    writes = [(addr[2], lengths["destination"]), (addr[3], lengths["destination"])]
+    return {"read": reads, "write": writes, "work": [(addr[5], lengths["workspace"])]}
+
+
+def read_key(memory, address, params, limbs, alpha):
+    """The key polynomials of a KEYSWITCH, shape (dnum, 2, Q + K, N).
+
+    Limbs that the job does not read are left zero.
+    """
+    q_limbs, p_limbs = params.q_limbs, params.p_limbs
+    size = 1 << params.log_n
+    step = limb_bytes(params.log_n)
+    key_digits = -(-q_limbs // alpha)
+    key = np.zeros((key_digits, 2, q_limbs + p_limbs, size), dtype=np.uint64)
+    for digit in range(-(-limbs // alpha)):
+        for component in range(2):
+            start = address + (2 * digit + component) * (q_limbs + p_limbs) * step
+            key[digit, component, :limbs] = memory.read_limbs(start, params.log_n, limbs)
+            key[digit, component, q_limbs:] = memory.read_limbs(start + q_limbs * step,
+                                                                params.log_n, p_limbs)
+    return key
 
 
 def execute_job(descriptor, params, memory):
@@ -668,6 +773,10 @@ def execute_job(descriptor, params, memory):
         table = memory.read_limbs(addr[1], log_n, table_limbs(opcode, descriptor.alpha, log_n))
         return ops.bconv(source, table, source_moduli, destination_moduli)
     source = memory.read_limbs(addr[0], log_n, limbs)
+    if opcode == d.OP_KEYSWITCH:
+        alpha = descriptor.alpha
+        key = read_key(memory, addr[4], params, limbs, alpha)
+        return keyswitch(params, source, alpha, key)
     if opcode == d.OP_NTT:
         return ntt(source, moduli, [consts[limb]["psi"] for limb in range(limbs)])
     if opcode == d.OP_INTT:

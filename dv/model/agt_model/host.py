@@ -3,6 +3,9 @@
 import numpy as np
 
 from . import block as b
+from . import desc as d
+from .ksw import constant_table
+from .memory import BLOCK_BYTES
 from .ring import limb_constants, ntt_primes
 
 
@@ -107,3 +110,56 @@ def galois_rotation(log_n, step):
 
 def galois_conjugation(log_n):
     return (2 << log_n) - 1
+
+
+# KEYSWITCH jobs
+
+KEYSWITCH_OPERANDS = ("source", "table", "destination0", "destination1", "key", "workspace")
+KEYSWITCH_ADDRESS = {name: index for index, name in enumerate(KEYSWITCH_OPERANDS)}
+
+
+def keyswitch_table(params, limbs, alpha):
+    """The KEYSWITCH constant table as T limbs of N values."""
+    return constant_table(params, limbs, alpha).reshape(-1, 1 << params.log_n)
+
+
+def keyswitch_lengths(params, limbs, alpha):
+    """Byte lengths of the six operands, by the names of KEYSWITCH_OPERANDS."""
+    lengths = b.keyswitch_lengths(params.log_n, params.q_limbs, params.p_limbs, limbs, alpha)
+    return {"source": lengths["source"], "table": lengths["table"],
+            "destination0": lengths["destination"], "destination1": lengths["destination"],
+            "key": lengths["key"], "workspace": lengths["workspace"]}
+
+
+def keyswitch_layout(params, limbs, alpha, base, gap=BLOCK_BYTES, order=KEYSWITCH_OPERANDS,
+                     fixed=None):
+    """Addresses of the six operands placed one after another from base.
+
+    gap bytes separate consecutive operands. fixed maps operand names to
+    addresses chosen by the test (for example a destination equal to the
+    source), and those operands take no room in the run.
+    """
+    fixed = dict(fixed or {})
+    lengths = keyswitch_lengths(params, limbs, alpha)
+    addresses = {}
+    address = base
+    for name in order:
+        if name in fixed:
+            continue
+        addresses[name] = address
+        address += (lengths[name] + gap + BLOCK_BYTES - 1) // BLOCK_BYTES * BLOCK_BYTES
+    addresses.update(fixed)
+    return [addresses[name] for name in KEYSWITCH_OPERANDS], address
+
+
+def keyswitch_descriptor(limbs, alpha, addresses):
+    return d.Descriptor(opcode=d.OP_KEYSWITCH, limbs=limbs, alpha=alpha, addr=list(addresses))
+
+
+def keyswitch_placements(params, limbs, alpha, addresses, source, key):
+    """(address, limbs) pairs that software writes before a KEYSWITCH: source, table, key."""
+    size = 1 << params.log_n
+    key = np.asarray(key, dtype=np.uint64).reshape(-1, size)
+    return [(addresses[0], np.asarray(source, dtype=np.uint64)),
+            (addresses[1], keyswitch_table(params, limbs, alpha)),
+            (addresses[4], key)]

@@ -1,0 +1,520 @@
+"""Top-level tests of KEYSWITCH against the model, with the independent decryption check."""
+
+import os
+
+import cocotb
+import numpy as np
+from cocotb.triggers import ClockCycles
+
+from agt_env import AxiProfile, Env
+from agt_model import block as b
+from agt_model import desc as d
+from agt_model.host import (keyswitch_descriptor, keyswitch_layout, keyswitch_placements,
+                            make_params)
+from agt_model.keys import SwitchingCase
+from agt_model.memory import BLOCK_BYTES, limb_bytes
+from ops_tests import (RING_LOG2, Builder, background, descriptor, intended_fault_addr,
+                       outcome_failures, ring_base, settle)
+
+LONG = os.environ.get("AGT_KSW_LONG") == "1"
+
+# Simulated-time backstop; each phase has its own watchdog in cycles
+TIMEOUT_US = 4_000_000
+
+# Limbs of a gap between operands of one job
+GAP_LIMBS = 1
+
+
+# Shapes, (log N, Q, K, alpha, l)
+
+
+def digit_shapes():
+    """dnum 1 to 4 at N = 2^12 with l = Q."""
+    return [(12, 4, 4, 4, 4), (12, 4, 2, 2, 4), (12, 6, 3, 2, 6), (12, 8, 2, 2, 8)]
+
+
+def sliced_shape(build, long=False):
+    """A shape whose digit or special limbs the job must convert in slices.
+
+    The slicing limit is at N = 2^16 (full) or 2^14 (small) when alpha or K
+    exceeds 18, so both shapes use 24 special limbs, well above it.
+    """
+    log_n = build.log_n_max
+    if long:
+        return (log_n, 20, 20, 20, 20) if build.name == "small" else (log_n, 24, 24, 24, 24)
+    return (log_n, 24, 24, 24, 2)
+
+
+# Independent operand lengths, from the KEYSWITCH operand ranges of the specification
+
+
+def spec_lengths(log_n, q_limbs, p_limbs, alpha, limbs):
+    step = 9 * (1 << log_n) // 2
+    records = -(-limbs // alpha) * (1 + limbs + p_limbs) + 4 + limbs
+    table = -(-64 * records // (1 << log_n))
+    key_digits = -(-q_limbs // alpha)
+    return [limbs * step, table * step, limbs * step, limbs * step,
+            2 * key_digits * (q_limbs + p_limbs) * step, 2 * (limbs + p_limbs) * step]
+
+
+class KeyBuilder(Builder):
+    """A plan builder that also lays out KEYSWITCH jobs with their keys."""
+
+    def __init__(self, build, seed):
+        super().__init__(build, seed)
+        self.cases = {}
+        self.params = {}
+
+    def shape_params(self, log_n, q_limbs, p_limbs, skip=0):
+        key = (log_n, q_limbs, p_limbs, skip)
+        if key not in self.params:
+            self.params[key] = make_params(self.build, log_n, q_limbs, p_limbs, skip=skip)
+        return self.params[key]
+
+    def case(self, params, alpha):
+        key = (id(params), alpha)
+        if key not in self.cases:
+            self.cases[key] = SwitchingCase(params, alpha, int(self.rng.integers(1 << 30)))
+        return self.cases[key]
+
+    def region(self, params, limbs, alpha):
+        """A base address with room for the six operands of one job."""
+        step = limb_bytes(params.log_n)
+        total = sum(spec_lengths(params.log_n, params.q_limbs, params.p_limbs, alpha, limbs))
+        return self.reserve(params.log_n, total // step + 6 * (GAP_LIMBS + 1))
+
+    def keyswitch(self, ctx, params, alpha, limbs, in_place=None, top=False, check=True,
+                  name=""):
+        """Places a KEYSWITCH job's source, table and key, and adds the job to the phase.
+
+        in_place names the destination (2 or 3) that takes the source's address.
+        """
+        case = self.case(params, alpha)
+        source = self.residues(params, limbs, top=top)
+        if not top:
+            source[:, 0] = [params.consts[i]["q"] - 1 for i in range(limbs)]
+        base = self.region(params, limbs, alpha)
+        addresses, _ = keyswitch_layout(params, limbs, alpha, base,
+                                        gap=GAP_LIMBS * limb_bytes(params.log_n))
+        if in_place is not None:
+            addresses[in_place] = addresses[0]
+        self.plan.placements += keyswitch_placements(params, limbs, alpha, addresses, source,
+                                                     case.key)
+        job = keyswitch_descriptor(limbs, alpha, addresses)
+        self.add(ctx, job, check=decryption_check(case, source, addresses) if check else None,
+                 name=name or f"keyswitch l={limbs} alpha={alpha}")
+        return job
+
+
+def decryption_check(case, source, addresses):
+    """(d0 + d1*s') - c*s must be within the noise bound of hybrid key switching."""
+    params = case.params
+    limbs = len(source)
+
+    def run(memory):
+        first = memory.read_limbs(addresses[2], params.log_n, limbs)
+        second = memory.read_limbs(addresses[3], params.log_n, limbs)
+        error = case.error(source, first, second)
+        bound = case.bound(limbs)
+        return f"switching error {error} above the bound {bound}" if error > bound else None
+    return run
+
+
+# Plans
+
+
+def digits_plan(build):
+    """dnum 1 to 4 at N = 2^12 with l = Q on two contexts, behind and before a third's jobs."""
+    builder = KeyBuilder(build, 401)
+    plain = builder.shape_params(12, 2, 0, skip=9)
+    plain_slot = builder.slot(plain)
+    shapes = digit_shapes()
+    for first, second in ((0, 1), (2, 3)):
+        binds = {3: plain_slot}
+        slots = []
+        for ctx, index in ((1, first), (2, second)):
+            log_n, q_limbs, p_limbs, alpha, limbs = shapes[index]
+            params = builder.shape_params(log_n, q_limbs, p_limbs, skip=index)
+            binds[ctx] = builder.slot(params)
+            slots.append((ctx, params, alpha, limbs))
+        builder.new_phase(binds)
+        background(builder, plain, 3, 1)
+        for ctx, params, alpha, limbs in slots:
+            builder.keyswitch(ctx, params, alpha, limbs, top=ctx == 2,
+                              name=f"dnum {-(-params.q_limbs // alpha)}")
+        background(builder, plain, 3, 2)
+    return builder.plan
+
+
+def levels_plan(build):
+    """l below Q with a short last digit, one short digit, and each destination in place."""
+    builder = KeyBuilder(build, 402)
+    params = builder.shape_params(12, 12, 4, skip=4)
+    slot = builder.slot(params)
+    plain = builder.shape_params(12, 2, 0, skip=9)
+    plain_slot = builder.slot(plain)
+    builder.new_phase({1: slot, 2: slot, 3: plain_slot})
+    builder.keyswitch(1, params, 4, 10, name="l=10 of Q=12, digits 4, 4, 2")
+    builder.keyswitch(2, params, 4, 3, in_place=2, name="l=3, ADDR2 = ADDR0")
+    background(builder, plain, 3, 2)
+    builder.new_phase({1: slot, 3: plain_slot})
+    builder.keyswitch(1, params, 4, 6, in_place=3, name="l=6, ADDR3 = ADDR0, digits 4, 2")
+    background(builder, plain, 3, 1)
+    if LONG:
+        builder.new_phase({1: slot, 2: slot})
+        builder.keyswitch(1, params, 3, 12, name="l=Q=12, dnum 4")
+        builder.keyswitch(2, params, 4, 5, name="l=5, digits 4, 1")
+        builder.keyswitch(1, params, 4, 11, in_place=2, name="l=11, ADDR2 = ADDR0")
+    return builder.plan
+
+
+def sliced_plan(build, long=False):
+    """A shape above the slicing limit, with the decryption check, while a context runs NTTs."""
+    builder = KeyBuilder(build, 403 + long)
+    log_n, q_limbs, p_limbs, alpha, limbs = sliced_shape(build, long)
+    params = builder.shape_params(log_n, q_limbs, p_limbs)
+    slot = builder.slot(params)
+    plain = builder.shape_params(12, 2, 0, skip=9)
+    plain_slot = builder.slot(plain)
+    builder.new_phase({1: slot, 3: plain_slot})
+    builder.keyswitch(1, params, alpha, limbs, name=f"sliced l={limbs} alpha={alpha} K={p_limbs}")
+    background(builder, plain, 3, 2)
+    return builder.plan
+
+
+# Fault cases of the job checks: slot Q = 6, K = 3 at N = 2^12, l = 4, alpha = 2
+
+
+FAULT_SHAPE = (12, 6, 3, 2, 4)
+UNCOMMITTED_CTX = 12
+UNCOMMITTED_SLOT = 15
+OPERANDS = ["source", "table", "destination0", "destination1", "key", "workspace"]
+DISJOINT = [(5, 0), (5, 1), (5, 4), (5, 2), (5, 3), (2, 3), (2, 4), (3, 4), (2, 1), (3, 1)]
+
+
+def fault_cases(base, lengths):
+    """(name, changes, cause): descriptor changes from a good job and the intended cause."""
+    cases = [("limbs_zero", {"limbs": 0}, d.CAUSE_FIELD),
+             ("limbs_over_q", {"limbs": 7}, d.CAUSE_FIELD),
+             ("alpha_zero", {"alpha": 0}, d.CAUSE_FIELD),
+             ("alpha_over_k", {"alpha": 4}, d.CAUSE_FIELD),
+             ("q_over_4_alpha", {"alpha": 1}, d.CAUSE_FIELD),
+             ("flags", {"flags": 1}, d.CAUSE_FIELD),
+             ("flags_high", {"flags": 0x80}, d.CAUSE_FIELD),
+             ("galois", {"galois": 5}, d.CAUSE_FIELD),
+             ("field_over_align", {"galois": 1, 3: base[3] + 0x40}, d.CAUSE_FIELD),
+             ("align_over_overlap", {5: base[0] + 0x200}, d.CAUSE_ALIGN)]
+    for index in range(6):
+        cases.append((f"align_addr{index}", {index: base[index] + 0x200 + 0x40 * index},
+                      d.CAUSE_ALIGN))
+    cases.append(("align_addr4_high", {4: base[4] | 1 << 48}, d.CAUSE_ALIGN))
+    for first, second in DISJOINT:
+        label = f"{OPERANDS[first]}_{OPERANDS[second]}"
+        # Start in the other's last block, or end in its first block
+        cases.append((f"overlap_{label}_end", {first: base[second] + lengths[second] - BLOCK_BYTES},
+                      d.CAUSE_FIELD))
+        cases.append((f"overlap_{label}_start",
+                      {first: base[second] - lengths[first] + BLOCK_BYTES}, d.CAUSE_FIELD))
+    # The key range counts the slot's Q limbs, not l
+    cases.append(("overlap_workspace_key_past_l", {5: base[4] + lengths[4] - BLOCK_BYTES},
+                  d.CAUSE_FIELD))
+    return cases
+
+
+def fault_plan(build):
+    """Every FIELD rule, ALIGN of each address and each overlap pair, an exact job after each."""
+    builder = KeyBuilder(build, 404)
+    log_n, q_limbs, p_limbs, alpha, limbs = FAULT_SHAPE
+    params = builder.shape_params(log_n, q_limbs, p_limbs, skip=2)
+    slot = builder.slot(params)
+    plain = builder.shape_params(12, 2, 0, skip=9)
+    plain_slot = builder.slot(plain)
+    lengths = spec_lengths(log_n, q_limbs, p_limbs, alpha, limbs)
+    # Operands far apart, so that each case moves one of them only
+    spread = 1 << 24
+    base = [builder.reserve(log_n, 6 * spread // limb_bytes(log_n)) + spread * index
+            for index in range(6)]
+    base = [address + spread // 2 for address in base]
+    good_source = builder.place(builder.residues(params, 2))
+    contexts = list(range(4, 12))
+    cases = fault_cases(base, lengths)
+    for start in range(0, len(cases), len(contexts)):
+        builder.new_phase({**{ctx: slot for ctx in contexts}, 3: plain_slot})
+        if not start:
+            # SLOT ahead of FIELD, on a slot that is never committed
+            builder.phase.binds[UNCOMMITTED_CTX] = UNCOMMITTED_SLOT
+            job = d.Descriptor(opcode=d.OP_KEYSWITCH, limbs=0, alpha=alpha, addr=list(base))
+            builder.add(UNCOMMITTED_CTX, job, d.CAUSE_SLOT, name="slot_over_field")
+        for ctx, (name, changes, cause) in zip(contexts, cases[start:start + len(contexts)]):
+            job = d.Descriptor(opcode=d.OP_KEYSWITCH, limbs=limbs, alpha=alpha, addr=list(base))
+            for field_name, value in changes.items():
+                if isinstance(field_name, int):
+                    job.addr[field_name] = value
+                else:
+                    setattr(job, field_name, value)
+            fault_addr = 0
+            if cause == d.CAUSE_ALIGN:
+                index = next(key for key in changes if isinstance(key, int))
+                fault_addr = job.addr[index] & ((1 << 48) - 1)
+            builder.add(ctx, job, cause, fault_addr, name=name)
+            builder.add(ctx, descriptor(d.OP_ADD, 2, good_source, good_source,
+                                        builder.reserve(log_n, 2)), name=name + "_next")
+        background(builder, plain, 3, 2)
+
+    # Touching ranges pass, and a KEYSWITCH follows a fault on the same context
+    touch = builder.region(params, limbs, alpha)
+    addresses, _ = keyswitch_layout(params, limbs, alpha, touch, gap=0,
+                                    order=["workspace", "source", "destination0",
+                                           "destination1", "table", "key"])
+    case = builder.case(params, alpha)
+    source = builder.residues(params, limbs)
+    builder.plan.placements += keyswitch_placements(params, limbs, alpha, addresses, source,
+                                                    case.key)
+    builder.new_phase({4: slot, 3: plain_slot})
+    bad = keyswitch_descriptor(limbs, alpha, addresses)
+    bad.addr[5] += BLOCK_BYTES
+    builder.add(4, bad, d.CAUSE_FIELD, name="overlap_workspace_source_one_block")
+    builder.add(4, keyswitch_descriptor(limbs, alpha, addresses),
+                check=decryption_check(case, source, addresses), name="touching_ranges")
+    background(builder, plain, 3, 2)
+    return builder.plan
+
+
+PLANS = {
+    "ksw_digits": digits_plan,
+    "ksw_levels": levels_plan,
+    "ksw_sliced": sliced_plan,
+    "ksw_sliced_long": lambda build: sliced_plan(build, True),
+    "ksw_field_faults": fault_plan,
+}
+
+
+# Watchdog
+
+
+def keyswitch_cycles(build, params, job):
+    """A generous bound in cycles for one KEYSWITCH: transforms, conversions and blocks moved."""
+    log_n = params.log_n
+    size = 1 << log_n
+    limbs, alpha = job.descriptor.limbs, max(job.descriptor.alpha, 1)
+    special = params.p_limbs
+    digits = -(-limbs // alpha)
+    transforms = digits * (limbs + special) + 2 * (limbs + special)
+    butterfly = transforms * size // 2 * log_n // build.butterflies
+    conversions = (digits * alpha * (limbs + special) + 2 * special * limbs) * size
+    conversions //= 2 * build.butterflies
+    blocks = (limbs + 2 * digits * (limbs + special) + 2 * limbs + 4 * (limbs + special))
+    blocks *= limb_bytes(log_n) // BLOCK_BYTES
+    moved = blocks * 16 * 4 // build.axi_ports
+    return 100000 + 6 * (butterfly + conversions + moved)
+
+
+def job_budget(build, params, job):
+    if job.descriptor.opcode == d.OP_KEYSWITCH and job.cause == d.CAUSE_NONE:
+        return keyswitch_cycles(build, params, job)
+    log_n = params.log_n
+    blocks = limb_bytes(log_n) // BLOCK_BYTES
+    return 20000 + 3 * max(job.descriptor.limbs, 1) * blocks * 64 * (1 + 4 // build.axi_ports)
+
+
+def phase_cycles(build, plan, phase):
+    """The jobs' bounds added up; a job on an uncommitted slot counts as one at N = 2^12."""
+    smallest = min(plan.slots.values(), key=lambda params: params.log_n)
+    return sum(job_budget(build, plan.slots.get(phase.binds[job.ctx], smallest), job)
+               for job in phase.jobs)
+
+
+# Running a plan on the model alone
+
+
+def run_on_model(build, plan):
+    from ops_tests import run_on_model as run
+    return run(build, plan)
+
+
+# Running a plan on the design
+
+
+async def prepare(env, plan):
+    await env.write(b.REG_GLOBAL_IRQ_ENABLE, 0)
+    for slot, params in plan.slots.items():
+        await env.program_slot(slot, params)
+        await env.wait_commit(slot, 4000)
+    contexts = sorted({job.ctx for phase in plan.phases for job in phase.jobs})
+    for ctx in contexts:
+        await env.setup_ring(ctx, ring_base(ctx), log2=RING_LOG2, bind=0)
+    for address, limbs in plan.placements:
+        env.place_limbs(address, limbs)
+
+
+async def run_phase(env, plan, phase, label):
+    build = env.build
+    env.error_ranges[:] = phase.errors
+    for ctx, slot in phase.binds.items():
+        await env.write(b.ctx_reg(ctx, b.CTX_BIND), slot)
+    ends_before = len(env.ends)
+    tails = {}
+    for ctx in sorted({job.ctx for job in phase.jobs}):
+        tails[ctx] = env.queue_jobs(ctx, [job.descriptor for job in phase.jobs if job.ctx == ctx])
+    for ctx, tail in tails.items():
+        await env.write(b.ctx_reg(ctx, b.CTX_TAIL), tail)
+    budget = phase_cycles(build, plan, phase)
+    start = env.cycle
+    while True:
+        await settle(env, budget, label)
+        faulted = [ctx for ctx in tails if env.model.contexts[ctx].faulted]
+        if not faulted:
+            break
+        await env.check_registers()
+        for ctx in faulted:
+            low = await env.read(b.ctx_reg(ctx, b.CTX_FAULT_ADDR_LO))
+            high = await env.read(b.ctx_reg(ctx, b.CTX_FAULT_ADDR_HI))
+            intended = intended_fault_addr(phase, ctx)
+            if low | high << 32 != intended:
+                env.error(f"{label}: context {ctx} FAULT_ADDR 0x{low | high << 32:x}, "
+                          f"intended {intended}")
+            await env.write(b.ctx_reg(ctx, b.CTX_IRQ_STATUS), b.IRQ_FAULT | b.IRQ_DONE)
+            await env.write(b.ctx_reg(ctx, b.CTX_CTRL), b.CTRL_ENABLE | b.CTRL_CLEAR_FAULT)
+    env.log.info("%s: %d jobs in %d cycles", label, len(phase.jobs), env.cycle - start)
+    ends = [(end[0], end[1].entry, end[2] if end[2] is not None else end[1].status)
+            for end in env.ends[ends_before:]]
+    for failure in outcome_failures(phase, ends, tails, env.memory):
+        env.error(f"{label}: {failure}")
+    await env.check_registers()
+    env.error_ranges.clear()
+    if env.errors:
+        raise AssertionError(f"{label}: {env.errors[0]}")
+
+
+async def run_on_design(dut, name, seed, profile=None):
+    env = Env(dut, seed)
+    await env.start(profile if profile is not None else AxiProfile.random())
+    plan = PLANS[name](env.build)
+    await prepare(env, plan)
+    for number, phase in enumerate(plan.phases):
+        await run_phase(env, plan, phase, f"phase {number} of {name}")
+    await env.finish()
+
+
+def make_test(name, profile=None):
+    async def test(dut):
+        await run_on_design(dut, name, 500 + sorted(PLANS).index(name), profile)
+    test.__name__ = name
+    test.__qualname__ = name
+    test.__doc__ = (PLANS[name].__doc__ or name).strip().splitlines()[0]
+    return cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")(test)
+
+
+ksw_digits = make_test("ksw_digits")
+ksw_levels = make_test("ksw_levels")
+ksw_sliced = make_test("ksw_sliced", AxiProfile.fixed(200))
+ksw_sliced_long = make_test("ksw_sliced_long")
+ksw_field_faults = make_test("ksw_field_faults")
+
+
+# Faults in mid-job
+
+
+KILL_POINT = 0.4
+MID_JOB_SHAPE = (12, 4, 2, 2, 4)
+
+
+async def mid_job(dut, seed, kind):
+    """A KEYSWITCH killed, or hit by SLVERR on a key read, while another context streams.
+
+    A clean run of the same job first gives its length, and the kill lands at
+    KILL_POINT of it. The SLVERR is on a block of the last digit's second key
+    polynomial. The other context's NTT and ADD jobs and every status word
+    must match the model, and the same KEYSWITCH must then run exactly.
+    """
+    env = Env(dut, seed)
+    await env.start(AxiProfile.random())
+    build = env.build
+    builder = KeyBuilder(build, seed)
+    log_n, q_limbs, p_limbs, alpha, limbs = MID_JOB_SHAPE
+    params = builder.shape_params(log_n, q_limbs, p_limbs, skip=1)
+    slot = builder.slot(params)
+    plain = builder.shape_params(12, 2, 0, skip=9)
+    plain_slot = builder.slot(plain)
+    builder.new_phase({1: slot})
+    job = builder.keyswitch(1, params, alpha, limbs)
+    first = builder.place(builder.residues(plain, 2))
+    second = builder.place(builder.residues(plain, 2))
+    stream = []
+    for number in range(8):
+        opcode = (d.OP_NTT, d.OP_ADD, d.OP_MUL)[number % 3]
+        stream.append(descriptor(opcode, 2, first, second, builder.reserve(12, 2)))
+    plan = builder.plan
+    await prepare(env, plan)
+    await env.write(b.ctx_reg(2, b.CTX_BIND), plain_slot)
+    victim = 1
+    budget = keyswitch_cycles(build, params, plan.phases[0].jobs[0])
+
+    # Clean run for the length
+    await env.write(b.ctx_reg(victim, b.CTX_BIND), slot)
+    await env.submit(victim, [job])
+    doorbell = env.cycle
+    await settle(env, budget, "clean run")
+    length = env.ends[-1][3] - doorbell
+    env.log.info("clean KEYSWITCH of %d limbs: %d cycles", limbs, length)
+
+    # The same job with the fault, the stream alongside it
+    await env.submit(2, stream[:4])
+    step = limb_bytes(log_n)
+    if kind == "read":
+        digit = -(-limbs // alpha) - 1
+        block = job.addr[4] + (2 * digit + 1) * (q_limbs + p_limbs) * step + step + 5 * BLOCK_BYTES
+        env.error_ranges.append((block, block + BLOCK_BYTES, "read"))
+    await env.submit(victim, [job])
+    if kind == "kill":
+        await env.wait_busy(victim)
+        await ClockCycles(dut.clk_i, max(1, int(KILL_POINT * length)))
+        if env.model.contexts[victim].job is None:
+            env.error("the KEYSWITCH ended before the kill")
+        await env.write(b.ctx_reg(victim, b.CTX_CTRL), b.CTRL_KILL)
+    await settle(env, budget + 200000, f"{kind} in mid-job")
+    end = [entry for entry in env.ends if entry[0] == victim][-1]
+    status = d.decode_status(end[1].status)
+    intended = (d.CODE_KILLED, d.CAUSE_KILL) if kind == "kill" else (d.CODE_FAULT, d.CAUSE_READ)
+    if (status["code"], status["cause"]) != intended:
+        env.error(f"{kind}: status {status}, intended code and cause {intended}")
+    await env.check_registers()
+    if kind == "read":
+        low = await env.read(b.ctx_reg(victim, b.CTX_FAULT_ADDR_LO))
+        high = await env.read(b.ctx_reg(victim, b.CTX_FAULT_ADDR_HI))
+        if low | high << 32 != block:
+            env.error(f"FAULT_ADDR 0x{low | high << 32:x}, intended 0x{block:x}")
+        env.error_ranges.clear()
+        await env.write(b.ctx_reg(victim, b.CTX_IRQ_STATUS), b.IRQ_FAULT | b.IRQ_DONE)
+        await env.write(b.ctx_reg(victim, b.CTX_CTRL), b.CTRL_ENABLE | b.CTRL_CLEAR_FAULT)
+    else:
+        await env.write(b.ctx_reg(victim, b.CTX_IRQ_STATUS), b.IRQ_KILLED | b.IRQ_DONE)
+        await env.write(b.ctx_reg(victim, b.CTX_CTRL), b.CTRL_ENABLE)
+
+    # The same job again, exact, with the stream still running
+    await env.submit(2, stream[4:])
+    await env.submit(victim, [job])
+    await settle(env, 2 * budget, "the job after the fault")
+    message = plan.phases[0].jobs[0].check(env.memory)
+    if message:
+        env.error(message)
+
+    # The first run's destinations are left out of the memory compare, so compare these here
+    for address in job.addr[2:4]:
+        seen = env.memory.read_limbs(address, log_n, limbs)
+        if not np.array_equal(seen, env.model.memory.read_limbs(address, log_n, limbs)):
+            env.error(f"destination 0x{address:x} of the job after the {kind} differs from "
+                      f"the model")
+    await env.finish()
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def ksw_kill(dut):
+    """A kill in mid KEYSWITCH while another context streams NTT and ADD jobs."""
+    await mid_job(dut, 611, "kill")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def ksw_key_error(dut):
+    """SLVERR on a key read in mid KEYSWITCH while another context streams NTT and ADD jobs."""
+    await mid_job(dut, 612, "read")

@@ -1,0 +1,36 @@
+"""KEYSWITCH jobs on the small build, on the design and on the model alone.
+
+Set AGT_KSW_LONG=1 for the long shapes, which stay out of make test.
+"""
+
+import pytest
+
+import top_runner
+
+import ksw_tests  # after top_runner, which puts the model on the path
+
+BUILD = "small"
+TESTS = ["ksw_field_faults", "ksw_digits", "ksw_levels", "ksw_sliced", "ksw_kill",
+         "ksw_key_error"]
+LONG_TESTS = ["ksw_sliced_long"]
+PLANS = ["ksw_field_faults", "ksw_digits", "ksw_levels", "ksw_sliced"]
+if ksw_tests.LONG:
+    TESTS += LONG_TESTS
+    PLANS += LONG_TESTS
+
+
+@pytest.fixture(scope="module")
+def built():
+    top_runner.build(BUILD)
+
+
+@pytest.mark.parametrize("testcase", top_runner.cases(BUILD, TESTS))
+def test_top(built, testcase):
+    top_runner.run(BUILD, testcase, module="ksw_tests")
+
+
+@pytest.mark.parametrize("testcase", PLANS)
+def test_plan_on_model(testcase):
+    build = top_runner.model_build(BUILD)
+    failures = ksw_tests.run_on_model(build, ksw_tests.PLANS[testcase](build))
+    assert not failures, failures[:4]
