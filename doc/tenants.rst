@@ -2,13 +2,13 @@ Tenants under load
 ==================
 
 These top-level tests check what one context can do to the others: rewrite
-and commit its parameter slot, wait for a commit, fault or be killed. In each
-test four load contexts (two in the short form), bound to slots of their own,
-keep their rings full of NTT and INTT jobs that chain over three buffers, so
-every result is also the next job's source. Every status word, register and
-result block is compared with the reference model, so a fault that leaks into
-another context shows up as a wrong result, a wrong status or a missing
-completion.
+and commit its parameter slot, wait for a commit, queue a job that needs most
+of the scratchpad, fault or be killed. In each test four load contexts (two in
+the short form), bound to slots of their own, keep their rings full of jobs
+that chain through their own buffers, so every result is also the next job's
+source. Every status word, register and result block is compared with the
+reference model, so a fault that leaks into another context shows up as a
+wrong result, a wrong status or a missing completion.
 
 The tests live in ``dv/tests/tenant_tests.py`` and run on the top-level
 testbench of each build. ``make test`` runs them in a short form that checks
@@ -37,12 +37,64 @@ The load contexts use these shapes (log2 N and limbs per job):
      - (13, 1), (12, 2)
      - (13, 1), (12, 2)
 
-The rate of the load contexts is their butterfly work per cycle, counted from
-the result blocks they write. A 1 KiB result block of a context at ring degree
-N counts log2 N, because each coefficient in it took (log2 N)/2 butterflies.
-Counting blocks rather than whole jobs keeps the quantization error below one
-block per window. A throughput loss compares two phases of the same run with
-the same jobs, loss = 1 - rate(test phase) / rate(baseline phase).
+A load context runs either transforms only or the load mix. Transform loads
+chain NTT and INTT jobs over three buffers. Mixed loads repeat the cycle below,
+each job reading the result of the one before it, so the data stays in the
+domain each opcode expects. The slot of a mixed load has one Q limb more than
+the load's limb count, because RESCALE takes that extra limb and drops it.
+
+.. list-table:: Load mix, l limbs per job
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Opcode
+     - Operands
+   * - NTT
+     - The previous RESCALE result (the initial source at first)
+   * - MUL
+     - The NTT result and a fixed operand
+   * - AUTOMORPHISM
+     - The MUL result, evaluation domain, g = 5^k for k from 1 to 5 in turn
+   * - INTT
+     - The AUTOMORPHISM result
+   * - ADD
+     - The INTT result and the fixed operand
+   * - MAC
+     - The ADD result and the fixed operand, added to the last MAC result
+   * - RESCALE
+     - l + 1 limbs of the MAC result, coefficient domain, l limbs out
+
+Every opcode writes its own destination buffer, so the address of a result
+block names its opcode. The rate of the load contexts is their result-block
+work per cycle, and a block counts the cycles it takes at the peak rate of
+its bottleneck, the butterflies for a transform and the AXI ports for every
+other opcode. We weight blocks rather than count jobs, because a window then
+holds no partly counted job, and we weight them by cost, because a window that
+happens to hold more cheap blocks would otherwise look faster. A 1 KiB block
+holds 8192/36 coefficients, and with B butterflies and P ports the costs are:
+
+.. list-table:: Cycles of one result block
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Opcode
+     - Cost
+   * - NTT, INTT
+     - (8192/36)·log2 N / (2B), each coefficient taking (log2 N)/2 butterflies
+   * - ADD, SUB, MUL
+     - 3·16/P, two blocks read and one written
+   * - MAC
+     - 4·16/P
+   * - AUTOMORPHISM
+     - 2·16/P
+   * - RESCALE of l limbs
+     - 2l·16/((l - 1)·P), l limbs and the table read and l - 1 limbs written
+
+A transform block is butterfly bound at every N of both builds, so a
+transform-only rate is proportional to the butterfly count that earlier
+versions of this document used, and its losses compare directly. A
+throughput loss compares two phases of the same run with the same jobs, loss =
+1 - rate(test phase) / rate(baseline phase).
 
 Reconfiguration
 ~~~~~~~~~~~~~~~
@@ -55,7 +107,9 @@ sixth context bound to the same slot are queued behind the pending commit.
 The baseline phase runs the same jobs of both contexts from slots committed
 beforehand, and writes the same shadow registers of an unbound slot without a
 commit. The window is the fifth context's job sequence. The test checks that
-the holding job reports the old epoch and the queued jobs the new one.
+the holding job reports the old epoch and the queued jobs the new one. The
+load contexts run the load mix. ``reconfig_transforms`` repeats the test with
+transform loads, in the long form only.
 
 Commit latency
 ~~~~~~~~~~~~~~
@@ -78,12 +132,33 @@ window runs from the holding job's dispatch to its last data B response. The
 baseline phase runs the same holding job without the commit and with the
 three contexts idle.
 
-A job that waits for scratchpad space cannot be shown with the opcodes this
-build runs. An NTT or INTT job takes four limb buffers of N/W rows, 1024 rows
-at the largest N of either build, so the job slots of either build together
-never need more than 4096 of the 7296 rows, alignment included. The
-dispatcher rule for a job that does not fit (it holds dispatch until it fits)
-only matters once larger working sets run.
+Jobs waiting for space
+~~~~~~~~~~~~~~~~~~~~~~
+
+A job whose partition does not fit holds dispatch until it fits, and jobs of
+other contexts wait behind it (Interface specification, section
+Concurrency). Only a BCONV can take most of the
+scratchpad, but in the load mix every opcode except NTT and INTT takes more
+than four limb buffers, so a load job can wait for space too.
+
+``large_job_waiting`` queues a BCONV of the most source limbs that pass
+CAPACITY at the build's largest N, 19 limbs into 8 outputs, which takes 7168
+of the 7296 rows (28 limb buffers of 256 rows in either build).
+``medium_job_waiting`` (long form only) queues a BCONV of 7 limbs into 8
+outputs, 4096 rows, which is more than the load contexts leave free at their
+peak but leaves room for them while it runs. The load contexts run the load
+mix throughout.
+
+The job phase rings the job's doorbell and ends at its status write. Its wait
+runs from the doorbell to the job's first read, and its run from there to the
+status write. The baseline phase runs the load contexts alone for as many
+cycles as the job phase. We report the loss over the whole window and over
+the wait and the run separately, because only the wait depends on the
+dispatch order. While the job runs its partition is taken, and a load job
+whose partition does not fit in the rows left cannot run in any order. The
+test checks that the job ends done and exact, so it was not starved. In the
+long form the loss over the whole window is checked against 5% as an expected
+failure, for the reason given under Results.
 
 Job overlap
 ~~~~~~~~~~~
@@ -99,7 +174,7 @@ Fault containment
 ~~~~~~~~~~~~~~~~~
 
 ``fault_containment``: a victim context runs two-limb NTT jobs at N = 2^13
-(2^12 in the short form) among the load contexts. Each fault hits the
+(2^12 in the short form) among load contexts that run the load mix. Each fault hits the
 victim's job at points given as a fraction of its active length (0, 0.45
 and 0.8, only 0.45 in the short form). The active length is the shortest
 victim job of a baseline phase, from BUSY to its status B, less two memory
@@ -152,7 +227,14 @@ Results
 -------
 
 The figures below come from the long form (``AGT_TENANTS=1``) on both
-builds. Rates are in result-block work per cycle as defined above.
+builds, with rates in result-block work per cycle as defined above. The
+reconfiguration with the load mix and the two waiting jobs were measured on
+the current design, and so were the small build's transform-only
+reconfiguration and its fault containment with the load mix. The full build's transform-only
+reconfiguration was measured just before the dispatch rule for waiting jobs
+was added. The rows for the pending commit, job overlap, kill at commit and
+fault containment with transform loads come from the last run before the
+load mix and were not run again in the long form.
 
 .. list-table::
    :header-rows: 1
@@ -162,15 +244,28 @@ builds. Rates are in result-block work per cycle as defined above.
      - Full build
      - Small build
      - Target
-   * - Throughput loss during reconfiguration
-     - 0.61% (0.5849 to 0.5813), 10 commits
-     - 0.00% (0.1594 both), 6 commits
+   * - Throughput loss during reconfiguration, load mix
+     - 8.52% (0.7287 to 0.6666), 10 commits
+     - 5.29% (0.6128 to 0.5803), 6 commits
+     - at most 5%, missed
+   * - Throughput loss during reconfiguration, transforms only
+     - -0.01% (0.5154 both), 10 commits
+     - 0.00% (0.5666 both), 6 commits
      - at most 5%, met
-   * - Commit latency after the last data B
-     - 10 cycles at every N from 2^12 to 2^16 (9 of 10 commits waited for
+   * - Commit latency after the last data B, load mix
+     - 10 cycles at every N from 2^12 to 2^16 (10 of 10 commits waited for
        the holding job)
      - 10 cycles at 2^12, 2^13 and 2^14 (6 of 6)
      - N/32 + 200, met
+   * - Large job, BCONV of 19 limbs at the largest N, 7168 rows
+     - wait 7252 cycles, loss 93.8% over the window, 16.7% over the wait
+     - wait 12150 cycles, loss 87.7% over the window, a gain over the wait
+     - completes (met), loss at most 5% (missed)
+   * - Medium job, BCONV of 7 limbs at the largest N, 4096 rows
+     - wait 1463 cycles, loss 31.8% over the window, 2.9% over the wait
+     - wait 9148 cycles, loss 38.2% over the window, -6.0% over the wait
+       (a gain)
+     - completes (met), loss at most 5% (missed)
    * - Throughput loss while three contexts wait for a pending commit
      - 0.00%, window 20339 cycles
      - 0.00%, window 11214 cycles
@@ -184,24 +279,50 @@ builds. Rates are in result-block work per cycle as defined above.
      - -3 to +6 cycles, 11 trials, all exact
      - -2 to +7 cycles, 11 trials, all exact
      - both take effect, met
-   * - Fault containment, 15 faults in the victim
+   * - Fault containment, 15 faults in the victim, transform loads
      - every fault reported with its cause and address, others exact, loss
        -1.7% (a gain)
      - same, loss -6.2% (a gain)
      - other contexts exact, met
+   * - Fault containment, 15 faults in the victim, load mix
+     - not run
+     - every fault reported with its cause and address, others exact, loss
+       3.0%
+     - other contexts exact, met (small build)
 
-In the small build both phases of the reconfiguration test, and in both
-builds both phases of the pending test, ran cycle for cycle alike, because
-the memory latency is fixed and the dispatcher never waits on a held-back
-context. The one commit that did not wait in the full build was written after
-its holding job had already released the slot, which the test records and
-leaves out of the bound check.
+The load mix costs the load contexts 8.5% (full) and 5.3% (small) during
+reconfiguration, where transform loads lose nothing, and the cause is not yet
+found. In the small build both phases ran exactly the same jobs of every
+context, and the reconfiguration phase took 5.6% more cycles (144906 against
+137242). In the full build the reconfigured context finished its sequence
+5.1% sooner than in the baseline, and the result rate of all contexts
+together fell by 3%. The loss is spread over all four load contexts, from 2%
+(N = 2^13) to 19% (N = 2^12, four limbs) in the full build. Both tests stay in the suite with the loss
+check marked as an expected failure.
+
+A waiting job's own run decides most of the loss of the other contexts. The
+large job leaves 128 rows free. In the small build no load partition of the
+long form fits there. In the full build only the N = 2^12 load's NTT, MUL,
+ADD and AUTOMORPHISM jobs (64 and 96 rows) would fit, and its MAC (144 rows)
+would not, so each load chain stops within a few jobs and the load contexts
+lose nearly all their work during the run under any dispatch order. The
+medium job leaves room but takes a job slot and its share of the ports. Only
+the wait depends on the dispatch rule. The large job's wait costs the full
+build 16.7%, because the job slots empty while the partitions drain. A trial
+rule that let fitting jobs of other contexts pass for 64 cycles brought that
+to 6.0% with the job dispatched in the same cycle, and in the small build it
+made the large job wait 15418 cycles instead of 12150. It is not in the
+design, because it did not change the loss over the window, which the large
+job's own run decides. In the small build, with two job slots, the wait costs
+nothing. The medium job's figures did not change under the trial rule. The loss over
+the window is checked against 5% as an expected failure.
 
 A fault or a kill in the middle of a job does not end it at once. The job ends
 when the transform tasks it has already issued are done, and these wait for
-the datapath like any other. In the long form a kill at the middle point
-ended its job 1557 (full) and 3384 (small) cycles after the kill write, and a write error on the
-first destination block ended the job close to its normal end. No read of a
+the datapath like any other. In the long form with transform loads a kill at
+the middle point ended its job 1557 (full) and 3384 (small) cycles after the
+kill write, and a write error on the first destination block ended the job
+close to its normal end. No read of a
 killed job was issued after the kill, and the other contexts lost nothing.
 
 Make target
@@ -209,8 +330,12 @@ Make target
 
 ``make tenants`` runs both builds' tenant tests with ``AGT_TENANTS=1`` and
 prints one ``TENANT_*`` line per measurement, for example
-``TENANT_RECONFIG build=full long=1 loss=0.0061 target=0.05``. On a shared
-machine the long form took about 45 minutes for the full build and 25 for the
-small one, one test at a time. The prefetch miss
+``TENANT_RECONFIG build=full long=1 loss=0.0852 target=0.05``. The
+transform-only reconfiguration prints ``TENANT_RECONFIG_TRANSFORMS`` and the
+waiting jobs print ``TENANT_LARGE_JOB`` and ``TENANT_MEDIUM_JOB`` with their
+wait, run and losses. The whole long form has not been timed since the load
+mix was added. On a loaded shared machine the mixed reconfiguration took
+about 12 minutes (full) and 4 (small), and the two waiting jobs together 15
+(full) and 6 (small). The prefetch miss
 counts of the Memory streaming document, section Prefetch miss queues, come
 from ``dv/unit/strm/test_strm_drops.py``, which ``make test`` runs.

@@ -1,4 +1,4 @@
-"""Top-level tests of tenants under load: reconfiguration, commit latency, job overlap and faults."""
+"""Top-level tests of tenants under load: reconfiguration, waiting jobs, overlap and faults."""
 
 import json
 import os
@@ -11,7 +11,8 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from agt_env import AxiProfile, Env
 from agt_model import block as b
 from agt_model import desc as d
-from agt_model.host import make_params, random_limbs, slot_writes
+from agt_model.host import (bconv_limbs, bconv_table, galois_rotation, make_params, random_limbs,
+                            rescale_table, slot_writes)
 from agt_model.memory import BLOCK_BYTES, limb_bytes
 
 LONG = os.environ.get("AGT_TENANTS") == "1"
@@ -52,6 +53,32 @@ def region(index):
 
 def ntt_job(opcode, limbs, source, destination):
     return d.Descriptor(opcode=opcode, limbs=limbs, addr=[source, 0, destination, 0, 0, 0])
+
+
+# The load mix, one cycle of jobs per context chained through their destinations.
+# Each job reads the result of the one before it, so the domain follows the chain.
+MIX = (d.OP_NTT, d.OP_MUL, d.OP_AUTOMORPHISM, d.OP_INTT, d.OP_ADD, d.OP_MAC, d.OP_RESCALE)
+TRANSFORMS = (d.OP_NTT, d.OP_INTT)
+BUFFER = 1 << 22
+COEFFICIENTS_PER_BLOCK = BLOCK_BYTES * 8 / 36
+BEATS_PER_BLOCK = 16
+
+
+def block_cost(build, opcode, log_n, limbs):
+    """Cycles of one result block at the peak of its bottleneck, butterflies or AXI ports.
+
+    A transform block takes (log2 N)/2 butterflies per coefficient over B butterflies,
+    every other opcode is bounded by the blocks it moves per result block.
+    """
+    moved = {d.OP_NTT: 2, d.OP_INTT: 2, d.OP_ADD: 3, d.OP_SUB: 3, d.OP_MUL: 3, d.OP_MAC: 4,
+             d.OP_AUTOMORPHISM: 2}.get(opcode)
+    if opcode == d.OP_RESCALE:
+        # l source limbs and the table limb read, l - 1 limbs written
+        moved = (2 * limbs) / (limbs - 1)
+    port_cycles = moved * BEATS_PER_BLOCK / build.axi_ports
+    if opcode in TRANSFORMS:
+        return max(port_cycles, COEFFICIENTS_PER_BLOCK * log_n / (2 * build.butterflies))
+    return port_cycles
 
 
 def commit_bound(log_n):
@@ -134,20 +161,74 @@ class Tenants:
             self.irq_rises.append(self.env.cycle)
 
     # Load contexts
-    async def add_load(self, ctx, slot, log_n, limbs, index):
-        """A context bound to its own slot, chaining NTT and INTT jobs over three buffers."""
+    async def add_load(self, ctx, slot, log_n, limbs, index, mixed=False):
+        """A context bound to its own slot, chaining jobs over buffers of its own.
+
+        Transform loads alternate NTT and INTT over three buffers. Mixed loads run the
+        cycle MIX, each opcode into its own destination buffer, so a result block's
+        address gives its opcode. RESCALE drops one limb of limbs + 1, so the slot has
+        one Q limb more and every buffer holds limbs + 1 limbs of valid residues.
+        """
         env = self.env
-        load = params(self.build, log_n, limbs, skip=index)
+        stored = limbs + 1 if mixed else limbs
+        load = params(self.build, log_n, stored, skip=index)
         await env.program_slot(slot, load)
         await env.wait_commit(slot, 4000)
         base = 4 * len(self.loads) + 100
-        env.place_limbs(region(base), random_limbs(self.rng, load, limbs))
+        entry = {"ctx": ctx, "log_n": log_n, "limbs": limbs, "base": base, "step": 0,
+                 "mixed": mixed}
+        if mixed:
+            env.place_limbs(region(base), random_limbs(self.rng, load, stored))
+            env.place_limbs(self.operand(entry), random_limbs(self.rng, load, stored))
+            env.place_limbs(self.table(entry), rescale_table(load, stored))
+            for opcode in MIX:
+                env.place_limbs(self.destination(entry, opcode),
+                                random_limbs(self.rng, load, stored))
+        else:
+            env.place_limbs(region(base), random_limbs(self.rng, load, limbs))
         await env.setup_ring(ctx, ring_base(ctx), log2=RING_LOG2, bind=slot)
-        entry = {"ctx": ctx, "log_n": log_n, "limbs": limbs, "base": base, "step": 0}
         self.loads.append(entry)
         return entry
 
+    # Buffers of a mixed load: source and operand in its first region, destinations
+    # in the next two
+    @staticmethod
+    def operand(load):
+        return region(load["base"]) + BUFFER
+
+    @staticmethod
+    def table(load):
+        return region(load["base"]) + 2 * BUFFER
+
+    @staticmethod
+    def destination(load, opcode):
+        return region(load["base"] + 1) + BUFFER * MIX.index(opcode)
+
+    def _next_mixed_job(self, load):
+        step = load["step"]
+        load["step"] += 1
+        limbs = load["limbs"]
+        opcode = MIX[step % len(MIX)]
+        if step == 0:
+            source = region(load["base"])
+        else:
+            source = self.destination(load, MIX[(step - 1) % len(MIX)])
+        destination = self.destination(load, opcode)
+        addr = [source, self.operand(load), destination, 0, 0, 0]
+        if opcode == d.OP_AUTOMORPHISM:
+            return d.Descriptor(opcode=opcode, limbs=limbs, flags=d.FLAG_EVAL,
+                                galois=galois_rotation(load["log_n"], 1 + step % 5),
+                                addr=[source, 0, destination, 0, 0, 0])
+        if opcode == d.OP_RESCALE:
+            addr[1] = self.table(load)
+            return d.Descriptor(opcode=opcode, limbs=limbs + 1, addr=addr)
+        if opcode in TRANSFORMS:
+            addr[1] = 0
+        return d.Descriptor(opcode=opcode, limbs=limbs, addr=addr)
+
     def _next_load_job(self, load):
+        if load["mixed"]:
+            return self._next_mixed_job(load)
         base, step = load["base"], load["step"]
         load["step"] += 1
         if step == 0:
@@ -177,16 +258,39 @@ class Tenants:
         self.feeders = []
         await self.env.wait_idle(max_cycles)
 
-    def load_work(self, start, end):
-        """Butterfly work of the result blocks the load contexts wrote in [start, end)."""
-        work = 0
-        for cycle, address in self.output:
-            if not start <= cycle < end:
+    def block_work(self, address):
+        """Cost of a result block of a load context, zero for other blocks."""
+        for load in self.loads:
+            if not region(load["base"] + 1) <= address < region(load["base"] + 3):
                 continue
-            for load in self.loads:
-                if region(load["base"] + 1) <= address < region(load["base"] + 3):
-                    work += load["log_n"]
-        return work
+            if not load["mixed"]:
+                return block_cost(self.build, d.OP_NTT, load["log_n"], load["limbs"])
+            opcode = MIX[(address - region(load["base"] + 1)) // BUFFER]
+            limbs = load["limbs"] + 1 if opcode == d.OP_RESCALE else load["limbs"]
+            return block_cost(self.build, opcode, load["log_n"], limbs)
+        return 0
+
+    def breakdown(self, start, end):
+        """Result blocks and work of each load context in [start, end), by opcode."""
+        figures = []
+        for load in self.loads:
+            low, high = region(load["base"] + 1), region(load["base"] + 3)
+            blocks = {}
+            work = 0
+            for cycle, address in self.output:
+                if start <= cycle < end and low <= address < high:
+                    opcode = MIX[(address - low) // BUFFER] if load["mixed"] else d.OP_NTT
+                    name = d.OPCODE_NAMES[opcode] if load["mixed"] else "NTT/INTT"
+                    blocks[name] = blocks.get(name, 0) + 1
+                    work += self.block_work(address)
+            figures.append({"ctx": load["ctx"], "log_n": load["log_n"], "work": work,
+                            "blocks": blocks})
+        return figures
+
+    def load_work(self, start, end):
+        """Work of the result blocks the load contexts wrote in [start, end)."""
+        return sum(self.block_work(address) for cycle, address in self.output
+                   if start <= cycle < end)
 
     def rate(self, start, end):
         return self.load_work(start, end) / max(1, end - start)
@@ -258,24 +362,35 @@ def load_shapes(build):
     return [(top, 1), (13, 2), (12, 2), (12, 4)]
 
 
-async def setup_loads(env, tenants, first_ctx=1):
+async def setup_loads(env, tenants, first_ctx=1, mixed=False):
     for index, (log_n, limbs) in enumerate(load_shapes(env.build)):
-        await tenants.add_load(first_ctx + 2 * index, 1 + index, log_n, limbs, index)
+        await tenants.add_load(first_ctx + 2 * index, 1 + index, log_n, limbs, index, mixed)
 
 
 @cocotb.test(timeout_time=WATCHDOG_US * 2, timeout_unit="us")
 async def reconfig_under_load(dut):
-    """Four contexts stream transforms while a fifth context's slot is rewritten and committed.
+    """Four contexts run the load mix while a fifth context's slot is rewritten and committed."""
+    await reconfig(dut, mixed=True)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US * 2, timeout_unit="us")
+async def reconfig_transforms(dut):
+    """The same with load contexts that run NTT and INTT only."""
+    await reconfig(dut, mixed=False)
+
+
+async def reconfig(dut, mixed):
+    """A fifth context's slot is rewritten and committed while four contexts stream.
 
     The baseline phase runs the same jobs of the fifth context from slots committed
     beforehand, and writes the same shadow registers of an unbound slot without a
-    commit. The load contexts' rate is their butterfly work of result blocks written
-    per cycle, over the span of the fifth context's job sequence.
+    commit. The load contexts' rate is the work of their result blocks written per
+    cycle, over the span of the fifth context's job sequence.
     """
     env = await start_env(dut, 31)
     build = env.build
     tenants = Tenants(env)
-    await setup_loads(env, tenants)
+    await setup_loads(env, tenants, mixed=mixed)
     degrees = list(range(build.log_n_min, build.log_n_max + 1)) if LONG else [12, 13]
     sets = [(log_n, variant) for log_n in degrees for variant in (1, 2)]
     limbs = 2
@@ -361,13 +476,15 @@ async def reconfig_under_load(dut):
         end = env.cycle
         figures["phases"][phase] = {"cycles": end - start,
                                     "work": tenants.load_work(start, end),
-                                    "rate": tenants.rate(start, end)}
+                                    "rate": tenants.rate(start, end),
+                                    "loads": tenants.breakdown(start, end)}
         await tenants.stop_loads(400000)
 
     base_rate = figures["phases"]["baseline"]["rate"]
     loss = 1 - figures["phases"]["reconfig"]["rate"] / base_rate
     figures["loss"] = loss
-    print(f"TENANT_RECONFIG build={build.name} long={int(LONG)} loss={loss:.4f} "
+    name = "RECONFIG" if mixed else "RECONFIG_TRANSFORMS"
+    print(f"TENANT_{name} build={build.name} long={int(LONG)} loss={loss:.4f} "
           f"target={LOSS_TARGET} baseline_rate={base_rate:.4f} "
           f"reconfig_rate={figures['phases']['reconfig']['rate']:.4f} commits={len(sets)}")
     for log_n in degrees:
@@ -376,7 +493,7 @@ async def reconfig_under_load(dut):
         print(f"TENANT_COMMIT build={build.name} log_n={log_n} drained={len(samples)} "
               f"worst_latency={worst} bound={commit_bound(log_n)}")
     await env.finish()
-    save("reconfig_under_load", figures)
+    save("reconfig_under_load" if mixed else "reconfig_transforms", figures)
 
 
 
@@ -441,6 +558,102 @@ async def pending_head_of_line(dut):
     save("pending_head_of_line", figures)
 
 
+def large_shape(build, medium=False):
+    """log2 N, source limbs and outputs of a BCONV with a large working set.
+
+    At the build's largest N the large job takes the most source limbs that pass
+    CAPACITY, (limbs + 8 + T)·N/W rows of the 7296. The medium job takes 4096 rows,
+    more than the load contexts leave free at their peak, so it waits for space but
+    leaves room for them while it runs.
+    """
+    log_n = build.log_n_max
+    outputs = 8
+    rows = (1 << log_n) // build.row_width
+    fixed = 8 + bconv_limbs(log_n, outputs)
+    limbs = 4096 // rows - fixed if medium else b.SPAD_ROWS // rows - fixed
+    return log_n, limbs, outputs
+
+
+@cocotb.test(timeout_time=WATCHDOG_US * 2, timeout_unit="us")
+async def large_job_waiting(dut):
+    """A BCONV that takes most of the scratchpad is queued while the load contexts run the mix."""
+    await job_waiting(dut, medium=False)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US * 2, timeout_unit="us")
+async def medium_job_waiting(dut):
+    """A BCONV of 4096 rows is queued while the load contexts run the mix."""
+    await job_waiting(dut, medium=True)
+
+
+async def job_waiting(dut, medium):
+    """One context queues a job with a large working set while the load contexts run the mix.
+
+    The job phase rings the job's doorbell and ends with its status write. The
+    baseline phase runs the loads alone for as many cycles. The loss of the load
+    contexts is reported over the whole window, over the job's wait (from the
+    doorbell to its first read) and over its run.
+    """
+    env = await start_env(dut, 36)
+    build = env.build
+    tenants = Tenants(env)
+    await setup_loads(env, tenants, mixed=True)
+    ctx, slot = 0, 0
+    log_n, limbs, outputs = large_shape(build, medium)
+    shape = make_params(build, log_n, limbs, outputs, skip=9)
+    await env.program_slot(slot, shape)
+    await env.wait_commit(slot, 4000)
+    await env.setup_ring(ctx, ring_base(ctx), log2=RING_LOG2, bind=slot)
+    source, table, destination = region(20), region(21), region(22)
+    env.place_limbs(source, random_limbs(tenants.rng, shape, limbs))
+    env.place_limbs(table, bconv_table(shape, 0, limbs, limbs, outputs))
+    job = d.Descriptor(opcode=d.OP_BCONV, limbs=limbs, alpha=outputs,
+                       galois=d.bconv_galois(0, limbs),
+                       addr=[source, table, destination, 0, 0, 0])
+    rows = b.bconv_rows(job, log_n, build)
+    figures = {"build": build.name, "log_n": log_n, "limbs": limbs, "outputs": outputs,
+               "rows": rows}
+
+    tenants.start_loads()
+    await ClockCycles(dut.clk_i, 3000)
+    entry = env.model.contexts[ctx].tail
+    start = env.cycle
+    await env.submit(ctx, [job])
+    end = await tenants.wait_end(ctx, entry, start, max_cycles=2000000)
+    status = tenants.end_status(ctx, entry, start)
+    if status is None or status["code"] != d.CODE_DONE:
+        env.error(f"large job ended with {status}")
+    dispatched = min((cycle for cycle, address in tenants.reads
+                      if cycle >= start and (source <= address < source + limbs * limb_bytes(log_n)
+                                             or table <= address < destination)),
+                     default=end)
+    figures["large"] = {"loads": tenants.breakdown(start, end),
+                        "window": end - start, "wait": dispatched - start,
+                        "run": end - dispatched, "rate": tenants.rate(start, end),
+                        "wait_rate": tenants.rate(start, dispatched),
+                        "run_rate": tenants.rate(dispatched, end)}
+    await tenants.stop_loads(400000)
+
+    tenants.start_loads()
+    await ClockCycles(dut.clk_i, 3000)
+    start = env.cycle
+    await ClockCycles(dut.clk_i, figures["large"]["window"])
+    figures["baseline"] = {"rate": tenants.rate(start, env.cycle),
+                           "loads": tenants.breakdown(start, env.cycle)}
+    await tenants.stop_loads(400000)
+
+    large, base_rate = figures["large"], figures["baseline"]["rate"]
+    for name in ("", "wait_", "run_"):
+        figures[f"{name}loss"] = 1 - large[f"{name}rate"] / base_rate
+    name = "MEDIUM_JOB" if medium else "LARGE_JOB"
+    print(f"TENANT_{name} build={build.name} long={int(LONG)} N={1 << log_n} limbs={limbs} "
+          f"rows={rows} loss={figures['loss']:.4f} target={LOSS_TARGET} "
+          f"wait={large['wait']} wait_loss={figures['wait_loss']:.4f} run={large['run']} "
+          f"run_loss={figures['run_loss']:.4f} baseline_rate={base_rate:.4f}")
+    await env.finish()
+    save("medium_job_waiting" if medium else "large_job_waiting", figures)
+
+
 def victim_shape(build):
     return (13, 2) if LONG else (12, 2)
 
@@ -467,7 +680,7 @@ async def fault_containment(dut):
     env = await start_env(dut, 32)
     build = env.build
     tenants = Tenants(env)
-    await setup_loads(env, tenants)
+    await setup_loads(env, tenants, mixed=True)
     victim = 0
     log_n, limbs = victim_shape(build)
     shape = params(build, log_n, limbs, skip=7)
