@@ -24,12 +24,11 @@ run in ring order.
     +-----------+                      |                  | streams         |
           | slot info, constants       |                  |                 |
     +-----------+                      |                  |                 |
-    |  agt_cmd  |------+               |                  |                 |
-    +-----------+      |  tasks        |                  |                 |
-          | KEYSWITCH  +---------------+-+-------------+--|----------+      |
-    +-----------+      |                 |             |  |          |      |
-    |  agt_ksw  |------+                 |             |  |          |      |
-    +-----------+                        v             v  v          v      |
+    |  agt_cmd  |                      |                  |                 |
+    |  agt_ksw  |------+  tasks        |                  |                 |
+    +-----------+      +---------------+-+-------------+--|----------+      |
+                                         |             |  |          |      |
+                                         v             v  v          v      |
                                    +-----------+  +---------+  +-----------+|
                                    |  agt_ntt  |  | agt_alu |  | agt_bconv ||
                                    |  agt_twid |  +---------+  +-----------+|
@@ -146,12 +145,12 @@ Units
    * - agt_cmd
      - Descriptor fetch from the rings, context-to-slot binding, dispatch,
        the scratchpad partition allocator and one sequencer per job slot for
-       every opcode except KEYSWITCH
+       every opcode
    * - agt_param
      - 16 parameter slots, each with an active and a shadow copy, an epoch
        and a reference count, and the commit
    * - agt_ksw
-     - The hybrid key-switch sequencer, dnum 1 to 4
+     - Phase planner of KEYSWITCH inside each sequencer, dnum 1 to 4
    * - agt_twid
      - Twiddle factors for agt_ntt, made per limb from the slot's ψ
    * - agt_ntt
@@ -367,34 +366,34 @@ oldest job of a context when a job slot is free, the context has no job in
 flight, its parameter slot has no commit pending and its partition fits.
 Dispatch takes a reference on the slot and records the slot's epoch, and
 this is the moment the job counts as issued. The sequencer of the job slot
-then runs the opcode as tasks. KEYSWITCH jobs go to agt_ksw, which runs one
-at a time while the others wait in their job slots.
+then runs the opcode as tasks.
 
 Hybrid key switching works on digits of α limbs, where α is the digit size
 the key was generated with, and the key's limbs are addressed by the slot's
-Q. agt_ksw runs the digits' ModUp and inner product and then one ModDown per
-accumulator. Keys, accumulators and destinations stream between memory and
-agt_alu, while the phase inputs, a ring of conversion outputs and the
-constant table stay in the scratchpad. Shapes whose inputs do not fit are
-converted in slices, so nothing but the accumulators goes back to memory. The
-exact contract is in the Interface specification, section KEYSWITCH, and the
-schedule, its landing-slot rules, its stream handshake and its budget are in
-the Key switching document.
+Q. The sequencer runs a KEYSWITCH as a list of phases that agt_ksw plans:
+each digit's ModUp (in input slices when the digit does not fit) and inner
+product, and then one ModDown per accumulator. Key, accumulator and source
+limbs are loaded into the scratchpad for the ALU, and the accumulators live
+in the job's workspace in memory. Nothing but the accumulators goes back to
+memory before the destinations. The exact contract is in the Interface
+specification, section KEYSWITCH. The phases as built, and the streaming
+schedule that the utilization target needs and that is not built, are in the
+Key switching document.
 
 Limb programs
 ~~~~~~~~~~~~~
 
 The sequencer of a job slot runs every opcode except KEYSWITCH as one to
-three phases. A phase is a run of threads, one per limb, and each thread
+three phases, and KEYSWITCH as the longer list of phases described in the Key
+switching document. A phase is a run of threads, one per limb, and each thread
 walks a short program of tasks. A thread issues its next task only when the
 one before has completed, and up to eight threads are in flight in a ring of
 slots, each slot with its own limb buffers. One limb therefore loads while
 older limbs are computed and stored, and the unit of a step never waits for a
 limb that another unit is still working on. A phase starts when every thread
 of the phase before has ended. Each cycle the oldest thread whose step is
-ready issues one task, and a load or store goes out only while the job slot's
-load or store stream in agt_strm is idle, because agt_strm runs one of each
-per job slot. Each thread asks agt_param for the constants of one slot limb
+ready issues one task. A job slot keeps at most two loads and one store in
+flight in agt_strm, which takes a second load while the first drains. Each thread asks agt_param for the constants of one slot limb
 when it starts.
 
 .. list-table:: Limb programs, with A, B and C the thread's buffers

@@ -70,8 +70,11 @@ known issues.
        time. The Key switching document gives the buffer plan per phase,
        7168 rows at this shape, and shapes that do not fit run their
        conversions in input slices (S5).
-     - KEYSWITCH at N = 2^16, 48 limbs, dnum 3 against the model: not yet run
-       (agt_ksw not built).
+     - The RTL runs the staged form of the Key switching document, whose
+       partition is T + F + 9 limb buffers (7168 rows at this shape).
+       Top-level tests ksw_digits, ksw_levels and ksw_sliced against the
+       model on both builds, ksw_sliced at the largest N of each build.
+       ``make ksw-rate`` runs this shape on the full build.
    * - R5
      - The digit loop ran the inner product only over the other extended
        limbs, so a digit's own limbs never reached the accumulators.
@@ -80,8 +83,10 @@ known issues.
        document moves these products into ModDown, where the source and key
        limbs stream into the ALU.
      - Model test test_switch_decrypts_within_bound at dnum 1 to 4 (the
-       result decrypts under the target key within the noise bound). RTL
-       KEYSWITCH against the model: not yet run (agt_ksw not built).
+       result decrypts under the target key within the noise bound).
+       Top-level tests ksw_digits and ksw_levels on both builds: the RTL
+       result equals the model's and decrypts within the bound. The staged
+       form multiplies own limbs in their own phase (DOWN).
    * - R6
      - The 84% utilization bound assumed the NTT never waits. Later digits
        read four limbs per extended limb, ModDown cannot overlap, and the
@@ -90,8 +95,8 @@ known issues.
      - ModDown after the last digit with its traffic counted (817 limb reads
        and 384 writes). See S6 for the recomputed figure.
      - ``make ksw-budget`` (schedule budget, 73.9%, test_budget_of_target_shape).
-       Utilization measured on the RTL at the unit boundaries: not yet run
-       (agt_ksw not built).
+       ``make ksw-rate`` measures the staged form built instead: 24.0% in the
+       small build, a missed target listed in the README.
    * - R7
      - Contexts A and B share slot 5. A commit of slot 5 for A holds B's
        dispatches for the whole of A's 1.4 M-cycle key switch.
@@ -140,8 +145,9 @@ known issues.
        by the slot's full limb count.
      - Model tests test_switch_decrypts_within_bound with l below Q (Q = 12,
        α = 4, l = 10, and two other shapes) and test_key_addressed_by_l_fails
-       (a key laid out by l does not decrypt). RTL KEYSWITCH with l < Q: not
-       yet run (agt_ksw not built).
+       (a key laid out by l does not decrypt). Top-level test ksw_levels on
+       both builds: Q = 12, α = 4 with l = 10, 11, 6 and 3, against the model
+       and the decryption check.
    * - S2
      - A read of a block issued while a write to it waits for its B response
        can return the old data, because AXI does not order the two.
@@ -170,8 +176,10 @@ known issues.
        holds the accumulators. Destinations are written only in ModDown, the
        ModDown whose destination overlaps the source runs last, and ADDR2 and
        ADDR3 must not overlap each other.
-     - KEYSWITCH in place (destination equal to source) against the model:
-       not yet run (agt_ksw not built).
+     - Top-level test ksw_levels on both builds: ADDR2 = ADDR0 and, in another
+       job, ADDR3 = ADDR0, against the model. ksw_field_faults: the
+       workspace overlapping each other operand, and the destinations
+       overlapping each other, the key or the table, fault FIELD.
    * - S5
      - The required key-switch shapes exceed the scratchpad: N = 2^16 with 48
        limbs at dnum 1 or 2, and N = 2^14 with 24 limbs at dnum 1 in the
@@ -182,8 +190,11 @@ known issues.
        so nothing is spilled and the result is exact. The rule is in the
        Interface specification, section KEYSWITCH.
      - Model test test_schedule_arithmetic_matches_model with sliced shapes,
-       clean and dirty workspace. RTL KEYSWITCH at each of those shapes: not
-       yet run (agt_ksw not built).
+       clean and dirty workspace. Top-level test ksw_sliced on both builds
+       (α = K = 24 at the largest N, the special limbs in two slices). The
+       shapes named in the failing case (48 limbs at dnum 1 and 2 at
+       N = 2^16, 24 limbs at dnum 1 at N = 2^14) have not been run on the
+       RTL.
    * - S6
      - The 77% utilization figure ignored the serial phases. The schedule as
        described gives about 69.9%.
@@ -194,8 +205,8 @@ known issues.
        ModDown, ModDown finishes in one ALU pass, and phases overlap under
        the document's rules. The schedule gives 73.9% at the target shape
        when a KEYSWITCH owns all 32 landing slots per port.
-     - ``make ksw-budget``. Measurement on the RTL: not yet run (agt_ksw not
-       built).
+     - ``make ksw-budget``. The streaming schedule is not built. ``make
+       ksw-rate`` measures the staged form: 24.0% in the small build.
 
 The key-switch schedule of the Key switching document changes the
 architecture, so it went through a third review under the same rules. Its
@@ -318,6 +329,23 @@ units were designed and verified, outside a review.
        in the ALU's RED step.
      - Top-level tests rescale_both_domains and modswitch_both_domains with
        the big-integer CRT check, both builds.
+   * - D3
+     - A KEYSWITCH output phase keeps three threads in flight, and agt_bconv
+       converts a group when its fourth task arrives, so the first group of
+       a phase never closes and the job hangs.
+     - high
+     - agt_ksw sets the last-of-group flag on every third output thread and
+       on the last one, so groups are of three outputs.
+     - Top-level tests ksw_digits and ksw_sliced on both builds.
+   * - D4
+     - A demand miss evicts a landed slot and hands it to its stream from
+       lookup, one cycle before allocate clears the old landing, so the
+       stream reads the evicted block's data as its own. It became frequent
+       when the per-stream slot limits changed.
+     - high
+     - agt_strm_rd_port reports a slot in allocate as not landed.
+     - Top-level tests ksw_digits and ksw_levels on the small build, where
+       the read port's assertion fired. No unit test reproduces it.
 
 The first review also reasoned through the following and found that they
 hold, without a run: a kill in the cycle a commit completes (a commit implies a

@@ -644,7 +644,9 @@ writes a converted or inverse-transformed limb to memory.
 
 KEYSWITCH fails FIELD when LIMBS is 0 or above Q, when ALPHA is 0 or above K,
 when ceil(Q/ALPHA) is above 4, or when FLAGS or GALOIS is not zero, and ALIGN
-for any of ADDR0 to ADDR5. It never fails CAPACITY.
+for any of ADDR0 to ADDR5. It never fails CAPACITY. Its scratchpad partition
+is T + F + 9 limbs of N/W rows, with F = min(K, C - T - 9) and C =
+floor(7296·W/N), and it waits for that partition like any other job.
 
 A job that passes these checks is then checked for overlapping operands,
 before any of its data is read. With LB = 4.5N bytes per limb, the operands

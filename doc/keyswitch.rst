@@ -1,14 +1,15 @@
 Key switching
 =============
 
-agt_ksw runs KEYSWITCH jobs, one at a time. It is a sequencer like the ones in
-agt_cmd. It issues limb tasks to agt_ntt, agt_bconv and agt_alu, opens read and
-write streams in agt_strm, and keeps a scoreboard of its scratchpad buffers.
-The arithmetic of the job is given in the Interface specification, section
-KEYSWITCH, and the reference model is ``dv/model/agt_model/ksw.py``. This page
-describes the order in which we run the work so that the butterflies, the
-conversion lanes and the ALU lanes stay busy, and the budget that follows from
-it.
+KEYSWITCH runs in the sequencer of a job slot, like every other opcode. The
+module agt_ksw plans its phases, and the sequencer runs each phase as threads
+that walk limb programs of tasks on agt_strm, agt_ntt, agt_bconv and agt_alu.
+Every operand of a task is a scratchpad buffer, so key and accumulator limbs
+are loaded into the scratchpad before the ALU uses them. This page describes
+that staged form as it is built, and then the streaming schedule that the
+utilization target needs, which is not built. The arithmetic of the job is
+given in the Interface specification, section KEYSWITCH, and the reference
+model is ``dv/model/agt_model/ksw.py``.
 
 The examples use the shape of the utilization target, N = 2^16, l = 48,
 dnum = 3 (α = 16) and K = 16 special limbs. A limb is then 256 scratchpad rows
@@ -32,8 +33,77 @@ product of a digit's own limb with its key limb is added into the accumulator
 during ModDown instead of during the digit, and ModDown converts with negated
 factors, so it produces -conv and adds the accumulator to it.
 
+Staged form in the RTL
+----------------------
+
+The sequencer of the job slot runs a KEYSWITCH as a list of phases, each a
+run of threads that walk a limb program, as it runs every other opcode.
+agt_ksw holds the phase state, plans each phase while the sequencer waits,
+and prepares the limb, the table indices and the operand addresses of each
+thread. agt_ksw_setup derives the operand ranges and checks their overlap
+before the first task, and agt_ksw_size sizes the partition.
+
+.. list-table:: Phases, in order
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Phase
+     - Threads
+     - Program of a thread
+   * - TABLE
+     - T table limbs
+     - load the table limb
+   * - DIN
+     - the slice's limbs t of digit j
+     - load source limb t, INTT under q_t, MULC by D̂_t^-1 from record b
+   * - DOUT
+     - every extended limb m outside digit j, three in flight
+     - BCONV of the slice into A (groups of three outputs), NTT of A, then for
+       each component c load key limb (j, c, m) into B, load accumulator
+       limb m into C unless this is its first write, MAC or MUL into C, and
+       store C to the workspace
+   * - DOWN
+     - the own limbs t of digit j, three in flight
+     - load source limb t into A, then per component as in DOUT
+   * - MIN
+     - the slice's special limbs k of component c
+     - load accumulator limb l + k, INTT under p_k, MULC by (P/p_k)^-1
+   * - MOUT
+     - every ciphertext limb i, three in flight
+     - BCONV with the negated factors into A (-conv), NTT of A, load
+       accumulator limb i into C, then MODSWITCH with c0 = P^-1 and
+       c2 = q_i - 1 into the destination limb on the last slice, or ADD back
+       into the accumulator on an earlier one
+
+Each digit runs DIN and DOUT once per input slice and then DOWN, and each
+component runs MIN and MOUT once per slice of the special limbs. The first
+write of an accumulator limb is a MUL (digit 0, slice 0 in DOUT, and digit 0
+in DOWN), every later one a MAC, so the workspace needs no initial contents.
+Every source limb is read in the digit phases, before any destination limb is
+written, so a destination may equal the source.
+
+The partition holds T table buffers, F input buffers and three output threads
+of three buffers each, with F = min(max(α, K), C - T - 9) and C = floor(7296/R)
+limb buffers of R rows. A digit or the special limbs with more than F limbs
+run in slices of at most F limbs. At N = 2^16 (full build) and N = 2^14 (small
+build) C is 28, so F is 18 with a one-limb table, and the target shape runs
+unsliced.
+
+Key, accumulator and source limbs reach the ALU through the scratchpad, one
+load at a time per job slot, so the job is bound by its loads. The measured
+figures are in the README and under Budget below. The streaming schedule of
+the next section removes those loads.
+
+Streaming schedule
+------------------
+
+The rest of this page is the schedule that reaches the utilization target.
+It needs agt_alu to take operands from memory streams and agt_strm to serve
+several streams per job slot, neither of which is built, so the RTL runs the
+staged form above instead.
+
 Phases
-------
+~~~~~~
 
 A job runs dnum digit phases and then two ModDown phases. Each phase has an
 input stage and a conversion stage.
@@ -91,7 +161,7 @@ ADDR2 first unless ADDR2 equals ADDR0, in which case it runs the ModDown of
 ADDR3 first, and ADDR2 and ADDR3 must not overlap each other.
 
 Overlap rules
--------------
+~~~~~~~~~~~~~
 
 The NTT has the most work of any unit, 1,310,720 cycles, so the schedule is
 built to keep it busy. The other units then have some slack in every phase.
@@ -129,7 +199,7 @@ built to keep it busy. The other units then have some slack in every phase.
    as soon as that digit's inputs are released.
 
 Streams
--------
+~~~~~~~
 
 agt_ksw opens every stream of a pass in agt_strm, reads and writes alike,
 with the job slot, a stream id, the first address, the block count and, for
@@ -157,7 +227,7 @@ selectors in ``agt_task_t``. Neither is in the package yet, so agt_ksw cannot
 be built before that change.
 
 Buffers
--------
+~~~~~~~
 
 The job's scratchpad partition holds the inputs of one phase, up to four spare
 input buffers, the conversion ring and the constant table. With C =
@@ -206,7 +276,7 @@ reservation of one input buffer fewer would leave room for a smaller job at
 little cost.
 
 Slices
-------
+~~~~~~
 
 A phase keeps at most F = C - 10 - T inputs resident. When a digit's α limbs
 or the K special limbs exceed F, we split them into ceil(inputs/F) slices of
@@ -227,14 +297,14 @@ with l = 48 it applies to dnum 1 (three slices of 16) and dnum 2 (two slices of
 12), and in the small build at N = 2^14 to dnum 1.
 
 Constant table
---------------
+~~~~~~~~~~~~~~
 
 agt_ksw takes every constant from the job's table at ADDR1, which it loads
 into its own limb buffers before the first phase. The record layout is
 specified in the Interface specification, section KEYSWITCH.
 
 Memory traffic
---------------
+~~~~~~~~~~~~~~
 
 .. list-table:: Limb transfers at N = 2^16, l = 48, dnum 3, K = 16
    :header-rows: 1
@@ -263,7 +333,7 @@ A limb takes 1152 cycles at 256 bytes per cycle, so the reads need 941,184
 cycles and the writes 442,368.
 
 Budget
-------
+~~~~~~
 
 ``dv/model/ksw_budget.py`` builds the task graph of this schedule for a shape
 and a build, and list-schedules it over the NTT, agt_bconv, the ALU and the
@@ -427,7 +497,7 @@ shape. With fewer than 32 slots per port, for example if other job slots kept
 some of them, the pass caps shrink and the target shape falls below 70%.
 
 What the RTL must provide
--------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The budget holds only if the units behave as the script assumes.
 

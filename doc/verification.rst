@@ -263,6 +263,46 @@ random memory profile.
        WRITE with the block address in FAULT_ADDR while another context's
        jobs stay exact, and the same job then runs again exactly.
 
+Key switching jobs
+------------------
+
+``dv/tests/ksw_tests.py`` runs KEYSWITCH on both builds from
+``test_top_<build>_ops_ksw.py`` against the block model. The tests generate
+the secret keys and the switching key themselves, and every KEYSWITCH that
+completes is also checked by decryption: (d0 + d1·s') - c·s must lie within
+the noise bound of hybrid key switching, by big-integer CRT. That check
+catches an error that the model and the RTL share.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it runs
+   * - ksw_digits
+     - dnum 1 to 4 at N = 2^12 with l = Q on two contexts, behind and in
+       front of a third context's jobs
+   * - ksw_levels
+     - l below Q with a short last digit and one short digit, ADDR2 = ADDR0
+       and ADDR3 = ADDR0 (full build only with ``AGT_KSW_LONG=1``)
+   * - ksw_sliced
+     - ALPHA = K = 24 at the largest N of the build, so the special limbs
+       convert in slices, while a context runs NTT jobs
+   * - ksw_field_faults
+     - every FIELD rule, ALIGN of each address, each forbidden overlap in
+       both directions, touching ranges that pass, and the order of the
+       checks
+   * - ksw_kill, ksw_key_error
+     - a kill and an SLVERR on a key block in mid job while another context
+       runs NTT, ADD and MUL jobs, which must stay exact (full build only
+       with ``AGT_KSW_LONG=1``)
+
+``make ksw-rate`` runs one KEYSWITCH per build at 200-cycle latency and
+reports its cycles, the multiplier utilization defined in the Architecture
+document's budgets, the cycles of each phase from the testbench probe of
+agt_ksw's phase register, and prefetch efficiency from counters of
+prefetched and claimed blocks at the testbench top.
+
 Cover points
 ------------
 
@@ -340,10 +380,12 @@ Design review findings
        four entries that wraps around twice. bad_descriptors also wraps its
        ring.
    * - R3, R6
-     - Not covered. Prefetch traffic and key-switch utilization are not
-       measured at the top level yet.
+     - ``make ksw-rate`` reports prefetch efficiency on a KEYSWITCH and its
+       multiplier utilization at the top level. Added traffic on short
+       streams is measured in the agt_strm unit only.
    * - R4, R5
-     - Not covered yet. KEYSWITCH is not built.
+     - ksw_digits, ksw_levels and ksw_sliced against the model and the
+       decryption check, both builds.
    * - R7
      - ring_degree_switch shows that a job in flight keeps its slot across a
        rebind. The throughput loss of other contexts is not measured yet.
@@ -355,9 +397,9 @@ Design review findings
    * - R10
      - reset_in_traffic.
    * - S1
-     - Planned: KEYSWITCH with LIMBS below the slot's Q limbs (Q = 48,
-       ALPHA = 16, LIMBS = 40) against the model. Not run, KEYSWITCH is not
-       built.
+     - ksw_levels: Q = 12, ALPHA = 4 with LIMBS 10, 11, 6 and 3, against the
+       model and the decryption check. The shape Q = 48, LIMBS = 40 is not
+       run.
    * - S2
      - agt_strm unit tests read_waits_for_write_response and T4, and the
        responders' check that no read is issued over a range whose write
@@ -366,14 +408,15 @@ Design review findings
      - mixed_set_refused, and the agt_csr unit test of refused shadow
        writes.
    * - S4
-     - Planned: KEYSWITCH in place (ADDR2 equal to ADDR0) with the workspace
-       at ADDR5, against the model. Not run.
+     - ksw_levels with ADDR2 = ADDR0 and with ADDR3 = ADDR0, and
+       ksw_field_faults with every overlap the specification forbids.
    * - S5
-     - Planned: KEYSWITCH at N = 2^16 with 48 limbs at dnum 1 and 2, and at
-       N = 2^14 with 24 limbs at dnum 1 in the small build, against the
-       model. Not run.
+     - ksw_sliced at the largest N of each build (ALPHA = K = 24, LIMBS = 2).
+       The shapes with 48 limbs at dnum 1 and 2 (N = 2^16) and 24 limbs at
+       dnum 1 (N = 2^14) are not run.
    * - S6
-     - Planned with R6: key-switch multiplier utilization. Not run.
+     - ``make ksw-rate`` on the staged form; the streaming schedule is not
+       built.
 
 Mutants
 -------
