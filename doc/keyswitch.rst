@@ -89,10 +89,14 @@ run in slices of at most F limbs. At N = 2^16 (full build) and N = 2^14 (small
 build) C is 28, so F is 18 with a one-limb table, and the target shape runs
 unsliced.
 
-Key, accumulator and source limbs reach the ALU through the scratchpad, one
-load at a time per job slot, so the job is bound by its loads. The measured
-figures are in the README and under Budget below. The streaming schedule of
-the next section removes those loads.
+Key, accumulator and source limbs reach the ALU through the scratchpad, at
+most two loads per job slot at a time, so the job is bound by its loads. ``make
+ksw-rate`` measured the small build at N = 2^14, l = Q = 24, α = 8 and K = 8
+with 200-cycle latency, before the sequencer kept a second load in flight:
+1,550,512 cycles and 24.0% multiplier utilization, against 679,046 cycles and
+54.8% in the streaming budget. Each DOUT phase took 237,000 to 298,000 cycles
+and each MOUT 195,000, most of the job. The README gives the full build's
+figure. The streaming schedule of the next section removes those loads.
 
 Streaming schedule
 ------------------
@@ -353,7 +357,7 @@ builds. Run it with
 
 The figures below are a schedule budget, the executable arithmetic of this
 schedule under the stated unit rates. They are not a measurement of the RTL,
-which is not built yet.
+which runs the staged form.
 
 .. list-table:: Budget at N = 2^16, l = 48, dnum 3, K = 16, 200-cycle latency (busy cycles per unit)
    :header-rows: 1
