@@ -326,7 +326,9 @@ module agt_cmd_seq
   logic [1:0] loads_q;
   logic load_busy;
 
-  assign load_busy = (loads_q == 2'd2);
+  // One load at a time. agt_strm takes a second, but a read error of the
+  // second load then reports the first load's address.
+  assign load_busy = (loads_q != 2'd0);
   logic store_busy_q;
 
   agt_cmd_step_t [THREADS-1:0] slot_step;
@@ -553,7 +555,7 @@ module agt_cmd_seq
       if (strm_done_valid_i && strm_is_store) begin
         store_busy_q <= 1'b0;
       end
-      // Loads in flight, two at most, which agt_strm accepts per job slot
+      // Loads in flight
       loads_q <= loads_q + 2'(issue_valid && (slot_q[issue_slot].step.unit == UNIT_LOAD)) -
           2'(strm_done_valid_i && !strm_is_store);
 
