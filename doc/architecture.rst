@@ -392,8 +392,9 @@ slots, each slot with its own limb buffers. One limb therefore loads while
 older limbs are computed and stored, and the unit of a step never waits for a
 limb that another unit is still working on. A phase starts when every thread
 of the phase before has ended. Each cycle the oldest thread whose step is
-ready issues one task. A job slot keeps at most two loads and one store in
-flight in agt_strm, which takes a second load while the first drains. Each thread asks agt_param for the constants of one slot limb
+ready issues one task. A job slot keeps one load and one store in flight in
+agt_strm. agt_strm can take a second load while the first drains, but the
+sequencer does not use that yet (README, known issues). Each thread asks agt_param for the constants of one slot limb
 when it starts.
 
 .. list-table:: Limb programs, with A, B and C the thread's buffers

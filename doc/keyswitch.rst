@@ -89,11 +89,10 @@ run in slices of at most F limbs. At N = 2^16 (full build) and N = 2^14 (small
 build) C is 28, so F is 18 with a one-limb table, and the target shape runs
 unsliced.
 
-Key, accumulator and source limbs reach the ALU through the scratchpad, at
-most two loads per job slot at a time, so the job is bound by its loads. ``make
+Key, accumulator and source limbs reach the ALU through the scratchpad, one
+load per job slot at a time, so the job is bound by its loads. ``make
 ksw-rate`` measured the small build at N = 2^14, l = Q = 24, α = 8 and K = 8
-with 200-cycle latency, before the sequencer kept a second load in flight:
-1,550,512 cycles and 24.0% multiplier utilization, against 679,046 cycles and
+with 200-cycle latency: 1,550,512 cycles and 24.0% multiplier utilization, against 679,046 cycles and
 54.8% in the streaming budget. Each DOUT phase took 237,000 to 298,000 cycles
 and each MOUT 195,000, most of the job. The README gives the full build's
 figure. The streaming schedule of the next section removes those loads.

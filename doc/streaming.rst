@@ -39,8 +39,11 @@ completes the current task and the queued one killed, in that order. After a
 read error only the current task completes with the error, and the queued task
 starts over from its first block, because a block faults only the task that
 consumes it. For the same reason a read error in a block of the queued task
-shows once that task is current. The sequencer may hand over a second LOAD of
-its job slot before the first one completes, and never more than two.
+shows once that task is current. A sequencer may hand over a second LOAD of
+its job slot before the first one completes, and never more than two. The
+sequencers of this build hand over one at a time: with two outstanding, a
+top-level read error in the second task reported the first task's end
+address as the fault address, which the unit tests here do not catch.
 
 The unit testbench measures one stream of back-to-back whole limbs in
 adaptive mode (``dv/unit/strm/test_strm_rate_full.py`` and

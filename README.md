@@ -66,8 +66,9 @@ as well.
 - agt_csr: the register map, doorbells, kill and clear, fault records,
   completion counts and interrupts, and the C header `include/agt_regs.h`
 - agt_strm: AXI4 masters, 32 read landing slots and 32 writes per port,
-  demand and prefetch (off, degree one, adaptive), two loads in flight per
-  job slot with one stream's slot limit lifted at a time, the slot ownership
+  demand and prefetch (off, degree one, adaptive), one stream's slot limit
+  lifted at a time, a second load accepted per job slot (used only by its
+  unit tests, see known issues), the slot ownership
   and write ordering rules, pack and unpack, descriptor fetch and status
   write-back
 - agt_ntt, agt_twid, agt_perm: 128 butterflies (32 small) with the
@@ -134,7 +135,7 @@ development machine (8 cores), most of them while other builds shared it.
 | NTT butterfly utilization of 8 jobs of 8 limbs from 4 contexts back to back, N = 2^16 full, 2^14 small | at least 90% | 95.30% full, 95.28% small | `make tenants` |
 | NTT butterfly utilization of one 48-limb job from doorbell to status, full build N = 2^16 | at least 90% | 95.79% forward, 95.58% inverse | `make ntt-rate` (top level) |
 | Multiplier utilization in KEYSWITCH, N = 2^16, 48 limbs, dnum 3, 200-cycle latency | at least 70% | KSW_FULL_FIGURE | `make ksw-rate` |
-| Same, small build at N = 2^14, 24 limbs, α = 8, K = 8 (no target of its own) | none stated | 24.0% (1,550,512 cycles; the streaming schedule's budget gives 54.8%), measured before the sequencer kept two loads in flight | `make ksw-rate` |
+| Same, small build at N = 2^14, 24 limbs, α = 8, K = 8 (no target of its own) | none stated | 24.0% (1,550,512 cycles; the streaming schedule's budget gives 54.8%) | `make ksw-rate` |
 | Multiplier utilization of the streaming schedule (not built) at the target shape | at least 70% | 73.9% | `make ksw-budget` (a list schedule, not a simulation) |
 | Prefetch efficiency on key-switching streams | at least 90% | 99.9% small (11,546 of 11,558 prefetched blocks claimed); KSW_PF_FULL | `make ksw-rate` |
 | One job slot's load stream, back-to-back limbs, 200-cycle latency, share of the read bandwidth | none stated | 99.6% full (N = 2^16), 99.6% small (N = 2^14); 75.4% and 60.5% at 400 cycles | `make strm-rate` |
@@ -144,7 +145,7 @@ development machine (8 cores), most of them while other builds shared it.
 | Loss of four load-mix contexts while a BCONV of 7168 rows waits for space and runs | at most 5% | 93.8% full, 87.7% small over the window (missed); 16.7% full over the wait alone | `make tenants` |
 | Commit after the drain, from the holding job's last data B response | N/32 + 200 cycles | 10 cycles at every N of both builds | `make tenants` |
 | Loss of other contexts while three contexts wait on a pending commit | at most 5% | 0.00% both builds | `make tenants` |
-| ADD or MUL job of 8 limbs at N = 2^16, share of the ports' read bound per limb | none stated | 94.0% with no memory latency, 52.4% with 200 cycles (full); 95.9% and 84.8% at N = 2^14 (small), measured before agt_strm took a second load per job slot and not rerun since | `make alu-rate` |
+| ADD or MUL job of 8 limbs at N = 2^16, share of the ports' read bound per limb | none stated | 94.0% with no memory latency, 52.4% with 200 cycles (full); 95.9% and 84.8% at N = 2^14 (small), measured before the agt_strm slot-limit change and not rerun since | `make alu-rate` |
 | agt_alu sustained coefficients per cycle, back-to-back tasks | none stated | 32.00 full, 8.00 small | `make test` (agt_alu unit, rate_add and rate_modswitch) |
 | agt_bconv sustained MACs per cycle, back-to-back groups | none stated | 253.5 of 256 full, 63.8 of 64 small | `make test` (agt_bconv unit) |
 | AUTOMORPHISM cycles per limb, back-to-back | none stated | 553 coefficient, 551 evaluation at N = 2^16 full; 822 both at N = 2^14 small | `make test` (agt_perm_auto unit, cycles_per_limb) |
@@ -206,8 +207,13 @@ Missed targets and open risks:
   is not in the design. BCONV would need slices like KEYSWITCH. The long-form
   checks are expected failures.
 - ADD and MUL at 200-cycle latency were measured at 52% of the read bound per
-  limb (full) before agt_strm took a second load per job slot, and have not
-  been measured since.
+  limb (full) before agt_strm lifted one stream's slot limit, and have not
+  been measured since. The sequencer issues one load per job slot at a time.
+  agt_strm accepts a second one while the first drains, but with two in
+  flight a read error of the second load reported the first load's end
+  address as the fault address (top-level test ops_data_errors, full
+  build), so the sequencer does not use it. The agt_strm unit tests of the
+  second load pass and did not catch this.
 - In the full build at N = 2^12, deriving a limb's twiddle tables takes about
   300 cycles against about 200 for the limb, so small-N transforms run below
   the rate of the largest N. It was not measured.
