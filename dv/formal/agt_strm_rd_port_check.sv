@@ -55,6 +55,8 @@ module agt_strm_rd_port_check
   logic [RSLOTS-1:0] err;
   logic [STREAMS-1:0] stream_busy;
   logic [AGT_CFG.job_slots-1:0] job_busy;
+  logic pf_issue;
+  logic pf_claim;
   logic ar_valid;
   agt_axi_ax_t ar;
   logic r_valid;
@@ -98,6 +100,8 @@ module agt_strm_rd_port_check
       .err_o          (err),
       .stream_busy_o  (stream_busy),
       .job_busy_o     (job_busy),
+      .pf_issue_o     (pf_issue),
+      .pf_claim_o     (pf_claim),
       .ar_valid_o     (ar_valid),
       .ar_ready_i     (ar_ready_i),
       .ar_o           (ar),
@@ -108,7 +112,7 @@ module agt_strm_rd_port_check
   logic unused_outputs;
   assign unused_outputs = ^{
       dm_entry, pf_ready, miss_valid, miss, raw_blk, df_raw_blk, df_ar_ready, ur_data, err,
-      stream_busy, job_busy, ar
+      stream_busy, job_busy, pf_issue, pf_claim, ar
   };
 
   // Demands held while stalled
