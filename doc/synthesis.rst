@@ -136,6 +136,7 @@ agt_twid (full)            287,094    42,050   none                       +1380 
 agt_alu (full)             1,328,740  182,480  none                       +1152  ``u_fetch/feed_q[0]``               ``u_fetch`` operand RAM ``rd_data_o``
 agt_cmd (full)             213,517    30,395   7 x 128x64                 +452   ``ctx_cfg_i[769]``                  ``u_ring/pick_base_q[0]``
 agt_strm (full)            448,119    126,725  128 x 128x64, 415 x 32x46  -30    ``axi_rsp_i[1601]`` (``aw_ready``)  ``g_stream[2].u_load/req_blk_q[34]``
+agt_strm (full, AW fix)    486,539    131,211  128 x 128x64, 415 x 32x46  +80    ``job_abort_i[2]``                  ``g_stream[1].u_load/pend_q[100]``
 agt_strm_wr_port (full)    16,080     6,081    48 x 32x46                 +1015  ``q_blk_i[39]``                     ``q_hit_o[1]``
 agt_strm_wr_port (old AW)  15,991     6,081    48 x 32x46                 +991   ``aw_ready_i``                      ``q_hit_o[0]``
 agt_bconv_intake (full)    1,972      292      none                       +1240  ``task_valid_i[1]``                 ``task_ready_o[3]``
@@ -151,8 +152,8 @@ agt_perm_lanes (full)      83,319     8,917    none                       +1072 
 The multiplier lane was mapped with ABC's speed script, the other rows with
 its area script. The ``agt_csr``, ``agt_twid`` and ``agt_alu`` rows were timed
 in OpenSTA without the buffer trees, and ``agt_twid`` and ``agt_alu`` hold
-their multiplier lanes as black boxes. The ``agt_strm`` row is of the RTL
-before the AW change.
+their multiplier lanes as black boxes. The first ``agt_strm`` row is of the RTL
+before the AW change, the second after it.
 
 Each run of the full build took the time and memory below, on a machine shared
 with other jobs, where the flow got about 45% of one core. Memory is the
@@ -211,9 +212,14 @@ the issue, the drop or the read engine. The cost is one idle cycle on AW per
 address, which the 16 W beats of a burst hide. In ``agt_strm_wr_port`` alone
 the latest drop output arrives at 878 ps before the change (from ``aw_ready``)
 and at 753 ps after it (from ``job_abort_i``), 125 ps earlier. Added to the
-read engine and load shares above, this gives about +95 ps on the path. That
-figure is a sum of the two runs, because a new run of the whole ``agt_strm``
-did not fit in the time we had.
+read engine and load shares above, this gives about +95 ps on the path. A new
+run of the whole ``agt_strm`` on the RTL with this change and with the second
+load and per-port limits of agt_strm_load (``syn/run.sh agt_strm full``, 20
+minutes of synthesis and 13 of timing) has no failing endpoint: 486,539 cells,
+131,211 um², worst slack +80 ps from ``job_abort_i[2]`` to a
+``pend_q`` bit of ``agt_strm_load`` in stream 1. Every ``g_stream`` group is
+within +80 to +93 ps, so the load stream's request logic is the tightest part
+of the unit.
 
 The named paths of the first ``agt_strm`` timing run (``SYN_THROUGH`` on
 ``*u_rd/dm_ready_o*`` and ``*u_load/dm_ready_i*``) did not come out, because

@@ -134,10 +134,10 @@ development machine (8 cores), most of them while other builds shared it.
 | Same, small build N = 2^14 | at least 90% | 87.72% forward, 87.13% inverse (missed) | `make ntt-rate` (top level) |
 | NTT butterfly utilization of 8 jobs of 8 limbs from 4 contexts back to back, N = 2^16 full, 2^14 small | at least 90% | 95.30% full, 95.28% small | `make tenants` |
 | NTT butterfly utilization of one 48-limb job from doorbell to status, full build N = 2^16 | at least 90% | 95.79% forward, 95.58% inverse | `make ntt-rate` (top level) |
-| Multiplier utilization in KEYSWITCH, N = 2^16, 48 limbs, dnum 3, 200-cycle latency | at least 70% | KSW_FULL_FIGURE | `make ksw-rate` |
+| Multiplier utilization in KEYSWITCH, N = 2^16, 48 limbs, dnum 3, 200-cycle latency | at least 70% | not measured: the full-build run of `make ksw-rate` did not finish before this landing. The staged form is expected to miss, as the small build does (row below) | `make ksw-rate` |
 | Same, small build at N = 2^14, 24 limbs, α = 8, K = 8 (no target of its own) | none stated | 24.0% (1,550,512 cycles; the streaming schedule's budget gives 54.8%) | `make ksw-rate` |
 | Multiplier utilization of the streaming schedule (not built) at the target shape | at least 70% | 73.9% | `make ksw-budget` (a list schedule, not a simulation) |
-| Prefetch efficiency on key-switching streams | at least 90% | 99.9% small (11,546 of 11,558 prefetched blocks claimed); KSW_PF_FULL | `make ksw-rate` |
+| Prefetch efficiency on key-switching streams | at least 90% | 99.9% small (11,546 of 11,558 prefetched blocks claimed); full build not measured | `make ksw-rate` |
 | One job slot's load stream, back-to-back limbs, 200-cycle latency, share of the read bandwidth | none stated | 99.6% full (N = 2^16), 99.6% small (N = 2^14); 75.4% and 60.5% at 400 cycles | `make strm-rate` |
 | Added read traffic over degree one, interleaved short streams | at most 10% | +1.8% full, +1.4% small | `make test` (agt_strm unit) |
 | Throughput loss of four contexts running the load mix (NTT, MUL, AUTOMORPHISM, INTT, ADD, MAC, RESCALE) while a fifth context's slot is rewritten and committed again and again | at most 5% | 8.52% full, 5.29% small (missed) | `make tenants` |
@@ -151,7 +151,7 @@ development machine (8 cores), most of them while other builds shared it.
 | AUTOMORPHISM cycles per limb, back-to-back | none stated | 553 coefficient, 551 evaluation at N = 2^16 full; 822 both at N = 2^14 small | `make test` (agt_perm_auto unit, cycles_per_limb) |
 | Butterfly lane with Barrett multiplier, ASAP7 slow corner, 2.5 ns, after clock tree synthesis | no negative slack | +316 ps | `make synth-unit` |
 | Twiddle lane (Barrett multiplier), same conditions | no negative slack | +612 ps | `make synth-unit` |
-| Units synthesized and timed before placement, slow corner, 2.5 ns (full build) | no negative slack | agt_alu +1152 ps, agt_perm_auto +1074 ps, agt_cmd +452 ps, agt_param +1171 ps, agt_csr +1280 ps, agt_twid +1380 ps; agt_strm -29.5 ps before the AXI write-address fix (agt_strm_wr_port alone after it +1015 ps, agt_strm not rerun); submodules of agt_bconv, agt_spad, agt_ntt and agt_perm in the Synthesis document; agt_bconv_mac, agt_bconv_red, agt_spad, agt_ntt_ring and the small-build top did not finish | `make synth` |
+| Units synthesized and timed before placement, slow corner, 2.5 ns (full build) | no negative slack | agt_alu +1152 ps, agt_perm_auto +1074 ps, agt_cmd +452 ps, agt_param +1171 ps, agt_csr +1280 ps, agt_twid +1380 ps; agt_strm +80 ps after the AXI write-address fix (-29.5 ps before); submodules of agt_bconv, agt_spad, agt_ntt and agt_perm in the Synthesis document; agt_bconv_mac, agt_bconv_red, agt_spad, agt_ntt_ring and the small-build top did not finish | `make synth` |
 
 The mutant table holds 42 deliberate one-line test bugs, 30 from the first
 draw and 12 for agt_alu, agt_bconv and the automorphism path. Rows whose
@@ -190,7 +190,7 @@ Missed targets and open risks:
   as an expected failure. Jobs of several contexts back to back reach 95.3%.
 - KEYSWITCH multiplier utilization is 24.0% in the small build against the
   70% target (the staged form is bound by its loads, one per thread step),
-  and the full build's figure at the target shape is KSW_FULL_SHORT. The
+  and the full build's figure at the target shape is not yet measured. The
   streaming schedule's budget of 73.9% holds only if a KEYSWITCH owns all 32
   landing slots per port while its passes run; with caps of 12, 12 and 8 it
   falls to 69.5%, at 400-cycle latency to 54.7%. agt_strm now gives four
@@ -230,12 +230,12 @@ Known weaknesses:
 - agt_strm test T7 (all slots holding in-flight prefetches before a demand
   miss) cannot fill a port through the unit's ports and stays an expected
   failure.
-- The agt_strm ready path failed by 29.5 ps at 2.5 ns. It starts at the AXI
+- The agt_strm ready path failed by 29.5 ps at 2.5 ns before a fix. It starts at the AXI
   aw_ready input and runs through the write drop, the read lookup and
   dm_ready into the load stream's request counter. The write engine now
   issues an address only into an empty AW register, which takes aw_ready off
-  the path. agt_strm_wr_port alone gains 125 ps, so the path should close
-  with about +95 ps, but agt_strm has not been synthesized again.
+  the path. A new run of agt_strm has no failing endpoint (+80 ps, the
+  load stream's request logic); the margin is small.
 - A demand miss that evicted a landed slot could hand the slot to its stream
   one cycle before its old landing was cleared, so the stream could take the
   evicted block's data. The top-level KEYSWITCH tests found it after the
@@ -294,8 +294,15 @@ Known weaknesses:
   reset to zero before the first evaluation.
 - agt_twid, agt_perm_auto and agt_cmd_seq are longer than 600 lines.
 - The per-landing checks take far longer than the ten minutes aimed at. A
-  clean run of `.ci/run` on the 8-core development machine took 41 minutes:
-  `make test` 22 minutes (272 passed, 2 expected failures), `make formal` 2
-  minutes and `make mutants` 16 minutes (39 killed, 1 proved equivalent, 2
-  waived). Most of it is the Verilator build of the full top level, the
-  top-level tests of the new opcodes and the mutant runs.
+  clean run of `.ci/run` (empty HOME, 8-core development machine) took 39
+  minutes and failed in `make test` (355 passed, 2 expected failures, 3
+  failed): ops_data_errors on the full build, with two loads in flight per
+  job slot, and the Verilator builds of the agt_strm_rd_port property harness,
+  which lacked the new prefetch event ports. Both were fixed (one load per
+  job slot, the ports connected), and the failing tests, the ops fault and
+  KEYSWITCH tests of both builds, `make formal` and `make mutants` were run
+  again on the fixed commits (results in the closing figures of this
+  landing); `.ci/run` as a whole was not run again. Most of the time is the
+  Verilator builds of the full top level, the top-level tests of the new
+  opcodes (the full build's sliced KEYSWITCH alone takes about 14 minutes)
+  and the mutant runs.
