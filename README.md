@@ -299,10 +299,12 @@ Known weaknesses:
   failed): ops_data_errors on the full build, with two loads in flight per
   job slot, and the Verilator builds of the agt_strm_rd_port property harness,
   which lacked the new prefetch event ports. Both were fixed (one load per
-  job slot, the ports connected), and the failing tests, the ops fault and
-  KEYSWITCH tests of both builds, `make formal` and `make mutants` were run
-  again on the fixed commits (results in the closing figures of this
-  landing); `.ci/run` as a whole was not run again. Most of the time is the
+  job slot, the ports connected). On the fixed commits the ops fault tests
+  of both builds and the small build's KEYSWITCH tests passed (18), the two
+  property-harness builds passed, `make formal` passed every proof and `make
+  mutants` gave 39 killed, 1 proved equivalent and 2 waived. `.ci/run` as a
+  whole was not run again, and the full build's KEYSWITCH tests last ran with
+  two loads in flight. Most of the time is the
   Verilator builds of the full top level, the top-level tests of the new
   opcodes (the full build's sliced KEYSWITCH alone takes about 14 minutes)
   and the mutant runs.
