@@ -13,8 +13,8 @@ from agt_model.host import (keyswitch_descriptor, keyswitch_layout, keyswitch_pl
                             make_params)
 from agt_model.keys import SwitchingCase
 from agt_model.memory import BLOCK_BYTES, limb_bytes
-from ops_tests import (RING_LOG2, Builder, background, descriptor, intended_fault_addr,
-                       outcome_failures, ring_base, settle)
+from ops_tests import Builder, background, descriptor, prepare, settle
+from ops_tests import run_phase as ops_run_phase
 
 LONG = os.environ.get("AGT_KSW_LONG") == "1"
 
@@ -335,53 +335,9 @@ def run_on_model(build, plan):
 # Running a plan on the design
 
 
-async def prepare(env, plan):
-    await env.write(b.REG_GLOBAL_IRQ_ENABLE, 0)
-    for slot, params in plan.slots.items():
-        await env.program_slot(slot, params)
-        await env.wait_commit(slot, 4000)
-    contexts = sorted({job.ctx for phase in plan.phases for job in phase.jobs})
-    for ctx in contexts:
-        await env.setup_ring(ctx, ring_base(ctx), log2=RING_LOG2, bind=0)
-    for address, limbs in plan.placements:
-        env.place_limbs(address, limbs)
-
-
 async def run_phase(env, plan, phase, label):
-    build = env.build
-    env.error_ranges[:] = phase.errors
-    for ctx, slot in phase.binds.items():
-        await env.write(b.ctx_reg(ctx, b.CTX_BIND), slot)
-    ends_before = len(env.ends)
-    tails = {}
-    for ctx in sorted({job.ctx for job in phase.jobs}):
-        tails[ctx] = env.queue_jobs(ctx, [job.descriptor for job in phase.jobs if job.ctx == ctx])
-    for ctx, tail in tails.items():
-        await env.write(b.ctx_reg(ctx, b.CTX_TAIL), tail)
-    budget = phase_cycles(build, plan, phase)
-    start = env.cycle
-    while True:
-        await settle(env, budget, label)
-        faulted = [ctx for ctx in tails if env.model.contexts[ctx].faulted]
-        if not faulted:
-            break
-        await env.check_registers()
-        for ctx in faulted:
-            low = await env.read(b.ctx_reg(ctx, b.CTX_FAULT_ADDR_LO))
-            high = await env.read(b.ctx_reg(ctx, b.CTX_FAULT_ADDR_HI))
-            intended = intended_fault_addr(phase, ctx)
-            if low | high << 32 != intended:
-                env.error(f"{label}: context {ctx} FAULT_ADDR 0x{low | high << 32:x}, "
-                          f"intended {intended}")
-            await env.write(b.ctx_reg(ctx, b.CTX_IRQ_STATUS), b.IRQ_FAULT | b.IRQ_DONE)
-            await env.write(b.ctx_reg(ctx, b.CTX_CTRL), b.CTRL_ENABLE | b.CTRL_CLEAR_FAULT)
-    env.log.info("%s: %d jobs in %d cycles", label, len(phase.jobs), env.cycle - start)
-    ends = [(end[0], end[1].entry, end[2] if end[2] is not None else end[1].status)
-            for end in env.ends[ends_before:]]
-    for failure in outcome_failures(phase, ends, tails, env.memory):
-        env.error(f"{label}: {failure}")
-    await env.check_registers()
-    env.error_ranges.clear()
+    """A phase of ops_tests, with this file's budget, stopping at its first error."""
+    await ops_run_phase(env, phase, phase_cycles(env.build, plan, phase), label)
     if env.errors:
         raise AssertionError(f"{label}: {env.errors[0]}")
 

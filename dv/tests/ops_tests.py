@@ -666,11 +666,8 @@ async def settle(env, budget, label):
         raise AssertionError(f"{label}: {env.errors[errors]}")
 
 
-async def run_on_design(dut, name, seed, profile=None):
-    env = Env(dut, seed)
-    await env.start(profile if profile is not None else AxiProfile.random())
-    build = env.build
-    plan = PLANS[name](build)
+async def prepare(env, plan):
+    """Programs the plan's slots, sets up its contexts' rings and places its operands."""
     await env.write(b.REG_GLOBAL_IRQ_ENABLE, 0)
     for slot, params in plan.slots.items():
         await env.program_slot(slot, params)
@@ -681,42 +678,51 @@ async def run_on_design(dut, name, seed, profile=None):
     for address, limbs in plan.placements:
         env.place_limbs(address, limbs)
 
-    for number, phase in enumerate(plan.phases):
-        env.error_ranges[:] = phase.errors
-        for ctx, slot in phase.binds.items():
-            await env.write(b.ctx_reg(ctx, b.CTX_BIND), slot)
-        ends_before = len(env.ends)
-        tails = {}
-        for ctx in sorted({job.ctx for job in phase.jobs}):
-            tails[ctx] = env.queue_jobs(ctx, [job.descriptor for job in phase.jobs
-                                              if job.ctx == ctx])
-        for ctx, tail in tails.items():
-            await env.write(b.ctx_reg(ctx, b.CTX_TAIL), tail)
-        budget = phase_cycles(build, plan, phase)
-        start = env.cycle
-        while True:
-            await settle(env, budget, f"phase {number} of {name}")
-            faulted = [ctx for ctx in tails if env.model.contexts[ctx].faulted]
-            if not faulted:
-                break
-            await env.check_registers()
-            for ctx in faulted:
-                low = await env.read(b.ctx_reg(ctx, b.CTX_FAULT_ADDR_LO))
-                high = await env.read(b.ctx_reg(ctx, b.CTX_FAULT_ADDR_HI))
-                intended = intended_fault_addr(phase, ctx)
-                if low | high << 32 != intended:
-                    env.error(f"context {ctx} FAULT_ADDR 0x{low | high << 32:x}, "
-                              f"intended {intended}")
-                await env.write(b.ctx_reg(ctx, b.CTX_IRQ_STATUS), b.IRQ_FAULT | b.IRQ_DONE)
-                await env.write(b.ctx_reg(ctx, b.CTX_CTRL), b.CTRL_ENABLE | b.CTRL_CLEAR_FAULT)
-        env.log.info("phase %d of %s: %d jobs in %d cycles", number, name, len(phase.jobs),
-                     env.cycle - start)
-        ends = [(end[0], end[1].entry, end[2] if end[2] is not None else end[1].status)
-                for end in env.ends[ends_before:]]
-        for failure in outcome_failures(phase, ends, tails, env.memory):
-            env.error(failure)
+
+async def run_phase(env, phase, budget, label):
+    """Queues a phase's jobs, clears each fault it intends, and checks its outcome."""
+    env.error_ranges[:] = phase.errors
+    for ctx, slot in phase.binds.items():
+        await env.write(b.ctx_reg(ctx, b.CTX_BIND), slot)
+    ends_before = len(env.ends)
+    tails = {}
+    for ctx in sorted({job.ctx for job in phase.jobs}):
+        tails[ctx] = env.queue_jobs(ctx, [job.descriptor for job in phase.jobs if job.ctx == ctx])
+    for ctx, tail in tails.items():
+        await env.write(b.ctx_reg(ctx, b.CTX_TAIL), tail)
+    start = env.cycle
+    while True:
+        await settle(env, budget, label)
+        faulted = [ctx for ctx in tails if env.model.contexts[ctx].faulted]
+        if not faulted:
+            break
         await env.check_registers()
-        env.error_ranges.clear()
+        for ctx in faulted:
+            low = await env.read(b.ctx_reg(ctx, b.CTX_FAULT_ADDR_LO))
+            high = await env.read(b.ctx_reg(ctx, b.CTX_FAULT_ADDR_HI))
+            intended = intended_fault_addr(phase, ctx)
+            if low | high << 32 != intended:
+                env.error(f"{label}: context {ctx} FAULT_ADDR 0x{low | high << 32:x}, "
+                          f"intended {intended}")
+            await env.write(b.ctx_reg(ctx, b.CTX_IRQ_STATUS), b.IRQ_FAULT | b.IRQ_DONE)
+            await env.write(b.ctx_reg(ctx, b.CTX_CTRL), b.CTRL_ENABLE | b.CTRL_CLEAR_FAULT)
+    env.log.info("%s: %d jobs in %d cycles", label, len(phase.jobs), env.cycle - start)
+    ends = [(end[0], end[1].entry, end[2] if end[2] is not None else end[1].status)
+            for end in env.ends[ends_before:]]
+    for failure in outcome_failures(phase, ends, tails, env.memory):
+        env.error(f"{label}: {failure}")
+    await env.check_registers()
+    env.error_ranges.clear()
+
+
+async def run_on_design(dut, name, seed, profile=None):
+    env = Env(dut, seed)
+    await env.start(profile if profile is not None else AxiProfile.random())
+    build = env.build
+    plan = PLANS[name](build)
+    await prepare(env, plan)
+    for number, phase in enumerate(plan.phases):
+        await run_phase(env, phase, phase_cycles(build, plan, phase), f"phase {number} of {name}")
     await env.finish()
 
 
