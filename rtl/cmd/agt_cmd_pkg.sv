@@ -40,6 +40,14 @@ package agt_cmd_pkg;
   // Limb counts and strides of a key switch, up to 2·dnum·(Q + K)
   localparam int unsigned KSW_NUM_W = 12;
 
+  // Bytes of count limbs, 4.5N each, as a shift and an add
+  function automatic logic [SPAN_W-1:0] limb_span(input logic [KSW_NUM_W-1:0] count,
+                                                  input agt_logn_t log_n);
+    logic [KSW_NUM_W+3:0] times9;
+    times9 = {count, 3'b000} + (KSW_NUM_W + 4)'(count);
+    return SPAN_W'(times9) << (log_n - 1'b1);
+  endfunction
+
   // Operands of a key switch, in the order of the overlap check
   localparam int unsigned KSW_OPERANDS = 6;
 

@@ -37,7 +37,6 @@ module agt_cmd_plan
     output logic                             last_o
 );
 
-  localparam int unsigned CNT9_W = COUNT_W + 4;
 
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [BUF_IDX_W-1:0] buf_idx_t;
@@ -67,11 +66,6 @@ module agt_cmd_plan
   assign log_rows_o = job_i.log_n - LOGN_W'(LOG_ROW_COEFS);
   assign limbs_less_one = job_i.limbs - 1'b1;
 
-  function automatic logic [SPAN_W-1:0] limb_span(input count_t count, input agt_logn_t log_n);
-    logic [CNT9_W-1:0] times9;
-    times9 = {count, 3'b000} + CNT9_W'(count);
-    return SPAN_W'(times9) << (log_n - 1'b1);
-  endfunction
 
   // Phase parameters
   logic last_phase_q;
@@ -198,10 +192,10 @@ module agt_cmd_plan
   always_ff @(posedge clk_i) begin
     if (span_i) begin
       limb_bytes_q <= LIMB_BYTES_W'(9) << (job_i.log_n - 1'b1);
-      span0_q <= limb_span(job_i.limbs, job_i.log_n);
-      span1_q <= limb_span(span1_count, job_i.log_n);
-      span2_q <= limb_span(span2_count, job_i.log_n);
-      last_off_q <= limb_span(limbs_less_one, job_i.log_n);
+      span0_q <= limb_span(KSW_NUM_W'(job_i.limbs), job_i.log_n);
+      span1_q <= limb_span(KSW_NUM_W'(span1_count), job_i.log_n);
+      span2_q <= limb_span(KSW_NUM_W'(span2_count), job_i.log_n);
+      last_off_q <= limb_span(KSW_NUM_W'(limbs_less_one), job_i.log_n);
       row_table_q <= job_i.part_base;
       row_last_q <= buf_row(job_i.part_base, buf_idx_t'(1), log_rows_o);
       row_source_q <= buf_row(job_i.part_base, buf_idx_t'(job_i.table_limbs), log_rows_o);

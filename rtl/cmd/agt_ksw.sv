@@ -70,11 +70,6 @@ module agt_ksw
   ksw_state_e state_q;
   logic [3:0] wait_q;
 
-  function automatic logic [SPAN_W-1:0] limb_span(input num_t count, input agt_logn_t log_n);
-    num_t times9;
-    times9 = (count << 3) + count;
-    return SPAN_W'(times9) << (log_n - 1'b1);
-  endfunction
 
   // Job constants
   count_t limbs;

@@ -31,11 +31,6 @@ module agt_ksw_setup
   typedef logic [NUM_W-1:0] num_t;
   typedef logic [END_W-1:0] end_t;
 
-  function automatic logic [SPAN_W-1:0] limb_span(input num_t count, input agt_logn_t log_n);
-    num_t times9;
-    times9 = (count << 3) + count;
-    return SPAN_W'(times9) << (log_n - 1'b1);
-  endfunction
 
   count_t limbs;
   count_t alpha;
