@@ -255,6 +255,9 @@ Known weaknesses:
   the job never reads causes, whether key limbs l to Q - 1 may be read (by
   the prefetcher), or whether a job that fails its checks may write its
   workspace. The model assumes no, no and no.
+- The KEYSWITCH overlap check computed operand lengths with a 12-bit limb
+  count times 9, which truncated keys above 455 limbs (2·dnum·(Q + K) reaches
+  768). It is fixed, but no test uses a key that large.
 - `dv/model/ksw_budget.py` deadlocks on some small shapes that the RTL runs
   (l = 4 with α = 4 or 2, and Q = 12, α = 4, l = 3).
 - Synthesis timing is before placement with ABC's area script, which is
