@@ -39,7 +39,9 @@ netlist's hierarchy for such a run, and a pattern that matches no pin stops
 the run before the long reports. A kept module is named after its instance
 path (``g_port[2].u_rd``), so a pattern such as ``*u_rd/dm_ready_o*`` finds
 it, and a module under 1,000 gates is flattened into its parent and has no
-pins of its own.
+pins of its own. ``SYN_BLACK_BOXES`` adds module name patterns to the black
+boxes of a run. ``syn/config.mk`` sets it for ``agt_ntt_ring``
+(``agt_ntt_bfly*``) and for the full ``agt_spad`` (``agt_spad_bank*``).
 
 RAM macros
 ----------
@@ -86,12 +88,24 @@ its submodules are synthesized on their own instead. A submodule run uses the
 submodule's own default parameters, which can differ from those of its
 instance, and it leaves out the logic of the unit around it.
 
-The Barrett multiplier ``agt_mulred`` is synthesized and timed once, as one
-lane, and is a black box in every other run. Its lanes are identical, and a
-run with all of them (44 lanes in ``agt_ntt`` and ``agt_twid`` of the small
-build and 164 in the full one, about 23,500 cells each) does not finish here
-in the time we have. Paths into and out of the black boxes are not timed, and
-their cells and area are not in the other runs' figures.
+The Barrett multiplier ``agt_mulred`` and the digit product
+``agt_bconv_prod`` are synthesized and timed once, as one lane each and with
+ABC's speed script, and are black boxes in every other run. Their lanes are
+identical, and a run with all of them (44 Barrett lanes in ``agt_ntt`` and
+``agt_twid`` of the small build and 164 in the full one, about 23,500 cells
+each) does not finish here in the time we have. ``agt_bconv_prod`` is one
+registered 18 x 18 product. ``agt_bconv_mac`` builds each 36 x 36 product from
+four of them and ``agt_bconv_red`` uses twelve per position, 1,024 and 768 in
+the full build, with the same register stages as the inline products they
+replace.
+
+For timing, each black box is replaced by a register shell written by
+``syn/shell.py``: one library flip-flop on ``clk_i`` drives each output bit,
+and one ends each data input bit. Every lane registers its outputs, so the
+paths out of a box start as they do in the real lane, and a path into a box
+is timed up to its boundary. The logic inside a lane is timed only in the
+lane's own run. The shells hold library cells only, so OpenROAD links every
+netlist and builds its buffer trees.
 
 ================  ===========================================================
 Unit (full)       How it was synthesized
@@ -105,13 +119,16 @@ agt_perm          submodule ``agt_perm_lanes``, with the corner-turn networks
                   timed as the ``u_gather`` and ``u_scatter`` groups of
                   ``agt_perm_auto`` (the whole unit was stopped)
 agt_bconv         submodules ``agt_bconv_intake``, ``agt_bconv_wbuf`` and
-                  ``agt_bconv_recip`` (the whole unit and ``agt_bconv_mac``
-                  did not finish, and ``agt_bconv_red`` was stopped)
-agt_spad          submodule ``agt_spad_bank`` (the whole unit did not finish)
-agt_ntt           submodule ``agt_ntt_addr`` (``agt_ntt_ring``, which holds
-                  the butterflies, did not finish, and the whole unit was not
-                  run)
-agt_top (small)   not run
+                  ``agt_bconv_recip``, and the lane ``agt_bconv_prod``. With
+                  the products boxed, the whole unit did not finish in the
+                  time left, ABC was killed on ``agt_bconv_red``, and
+                  ``agt_bconv_mac`` alone was not run.
+agt_spad          submodule ``agt_spad_bank``. The whole unit with its banks
+                  boxed did not finish (see Misses).
+agt_ntt           ``agt_ntt_ring`` with its butterfly lanes boxed, the lane
+                  ``agt_ntt_bfly`` alone, and the submodule ``agt_ntt_addr``.
+                  The whole unit was not run.
+agt_top (small)   whole, did not finish in 90 minutes
 ================  ===========================================================
 
 Results
@@ -120,66 +137,86 @@ Results
 The figures below were measured with ``syn/run.sh`` and read with
 ``syn/report.py``. Slack is at the slow corner in picoseconds, area is the
 Liberty cell area in square microns with the macros included, and the cells
-include the macros. The old arbiter row gives ``agt_param`` before the
+include the macros but not the black boxes. The way a unit was done is
+explained in the section above, and a boxed lane's own figures are in its
+one-lane row. The old arbiter row gives ``agt_param`` before the
 ``agt_rr_arb`` change described under Limits, and the old AW row gives
-``agt_strm_wr_port`` before the change described under the ready path.
+``agt_strm_wr_port`` before the change described under the ready path. Wall
+time covers synthesis and timing.
 
-=========================  =========  =======  =========================  =====  ==================================  =====================================
-Design (build)             Cells      Area     Macros                     Slack  Worst path start                    Worst path end
-=========================  =========  =======  =========================  =====  ==================================  =====================================
-agt_mulred (one lane)      23,524     3,039    none                       +628   ``a_i[0]``                          ``prod_part_q[0][71]``
-agt_param (full)           30,250     36,872   120 x 128x64               +1171  ``acquire_slot_i[0]``               ``g_slot[12].epoch[4]``
-agt_param (old arbiter)    34,622     37,393   120 x 128x64               -1749  ``acquire_valid_i``                 ``g_slot[15].epoch[11]``
-agt_strm_rd_port (full)    25,153     12,238   32 x 128x64                +211   ``wdrop_blk_i[32]``                 ``dm_ready_o[3]``
-agt_csr (full)             68,546     9,253    none                       +1280  ``addr_q[6]``                       ``u_ctx.u_tail_ram`` array
-agt_twid (full)            287,094    42,050   none                       +1380  ``job_i[122]``                      ``job_ready_o``
-agt_alu (full)             1,328,740  182,480  none                       +1152  ``u_fetch/feed_q[0]``               ``u_fetch`` operand RAM ``rd_data_o``
-agt_cmd (full)             213,517    30,395   7 x 128x64                 +452   ``ctx_cfg_i[769]``                  ``u_ring/pick_base_q[0]``
-agt_strm (full)            448,119    126,725  128 x 128x64, 415 x 32x46  -30    ``axi_rsp_i[1601]`` (``aw_ready``)  ``g_stream[2].u_load/req_blk_q[34]``
-agt_strm (full, AW fix)    486,539    131,211  128 x 128x64, 415 x 32x46  +80    ``job_abort_i[2]``                  ``g_stream[1].u_load/pend_q[100]``
-agt_strm_wr_port (full)    16,080     6,081    48 x 32x46                 +1015  ``q_blk_i[39]``                     ``q_hit_o[1]``
-agt_strm_wr_port (old AW)  15,991     6,081    48 x 32x46                 +991   ``aw_ready_i``                      ``q_hit_o[0]``
-agt_bconv_intake (full)    1,972      292      none                       +1240  ``task_valid_i[1]``                 ``task_ready_o[3]``
-agt_bconv_wbuf (full)      2,081      17,027   204 x 32x46                +1698  ``wr_req_ready_i``                  ``g_rows[0].u_row`` macro
-agt_bconv_recip (full)     1,089      141      none                       +1394  ``modulus_i[3]``                    ``rem_q[19]``
-agt_spad_bank (full)       20,852     49,227   171 x 128x64               +1232  ``wr_data_i[86]``                   ``u_ram`` macro
-agt_perm_auto (full)       1,086,992  158,946  408 x 32x46                +1074  ``r_ctx_q``                         ``rd_req_o[251]``
-agt_ntt_addr (full)        10,608     1,054    none                       +326   ``group_i[6]``                      ``req_o[718]``
-agt_perm_auto_addr (full)  4,768      517      none                       +468   ``log_n_i[0]``                      ``addr_o[337]``
-agt_perm_lanes (full)      83,319     8,917    none                       +1072  ``map_i[2]``                        ``blk_o[3065]``
-=========================  =========  =======  =========================  =====  ==================================  =====================================
+=========================  =======================================  =========  =======  =========================  =====  ========================================================  ============
+Unit (build)               Way done                                 Cells      Area     Macros                     Slack  Worst path                                                Wall time
+=========================  =======================================  =========  =======  =========================  =====  ========================================================  ============
+agt_mulred (one lane)      alone                                    23,524     3,039    none                       +628   ``a_i[0]`` to ``prod_part_q[0][71]``                      not recorded
+agt_param (full)           whole                                    30,250     36,872   120 x 128x64               +1171  ``acquire_slot_i[0]`` to ``g_slot[12].epoch[4]``          not recorded
+agt_param (old arbiter)    whole                                    34,622     37,393   120 x 128x64               -1749  ``acquire_valid_i`` to ``g_slot[15].epoch[11]``           not recorded
+agt_strm_rd_port (full)    submodule                                25,153     12,238   32 x 128x64                +211   ``wdrop_blk_i[32]`` to ``dm_ready_o[3]``                  not recorded
+agt_csr (full)             whole                                    68,546     9,253    none                       +1280  ``addr_q[6]`` to the ``u_ctx.u_tail_ram`` array           not recorded
+agt_twid (full)            whole, Barrett lanes boxed               287,094    42,050   none                       +1380  ``job_i[122]`` to ``job_ready_o``                         not recorded
+agt_alu (full)             whole, Barrett lanes boxed               1,328,740  182,480  none                       +1152  ``u_fetch/feed_q[0]`` to the ``u_fetch`` operand RAM      62.2 min
+agt_cmd (full)             whole                                    213,517    30,395   7 x 128x64                 +452   ``ctx_cfg_i[769]`` to ``u_ring/pick_base_q[0]``           22.3 min
+agt_strm (full)            whole                                    448,119    126,725  128 x 128x64, 415 x 32x46  -30    ``aw_ready`` to ``g_stream[2].u_load/req_blk_q[34]``      61.2 min
+agt_strm (full, AW fix)    whole                                    486,539    131,211  128 x 128x64, 415 x 32x46  +80    ``job_abort_i[2]`` to ``g_stream[1].u_load/pend_q[100]``  33 min
+agt_strm_wr_port (full)    submodule                                16,080     6,081    48 x 32x46                 +1015  ``q_blk_i[39]`` to ``q_hit_o[1]``                         3.6 min
+agt_strm_wr_port (old AW)  submodule                                15,991     6,081    48 x 32x46                 +991   ``aw_ready_i`` to ``q_hit_o[0]``                          not recorded
+agt_bconv_intake (full)    submodule                                1,972      292      none                       +1240  ``task_valid_i[1]`` to ``task_ready_o[3]``                1.4 min
+agt_bconv_wbuf (full)      submodule                                2,081      17,027   204 x 32x46                +1698  ``wr_req_ready_i`` to a ``g_rows[0].u_row`` macro         1.4 min
+agt_bconv_recip (full)     submodule                                1,089      141      none                       +1394  ``modulus_i[3]`` to ``rem_q[19]``                         1.4 min
+agt_spad_bank (full)       submodule                                20,852     49,227   171 x 128x64               +1232  ``wr_data_i[86]`` to the ``u_ram`` macros                 3.5 min
+agt_perm_auto (full)       whole                                    1,086,992  158,946  408 x 32x46                +1074  ``r_ctx_q`` to ``rd_req_o[251]``                          113.3 min
+agt_ntt_addr (full)        submodule                                10,608     1,054    none                       +326   ``group_i[6]`` to ``req_o[718]``                          2.8 min
+agt_perm_auto_addr (full)  submodule                                4,768      517      none                       +468   ``log_n_i[0]`` to ``addr_o[337]``                         2.1 min
+agt_perm_lanes (full)      submodule                                83,319     8,917    none                       +1072  ``map_i[2]`` to ``blk_o[3065]``                           15.8 min
+agt_bconv_prod (one lane)  alone, speed script                      1,975      244      none                       +877   ``b_i[4]`` to ``prod_o[33]``                              1.5 min
+agt_ntt_bfly (one lane)    alone, speed script, Barrett lane boxed  3,783      558      none                       +594   ``b_i[0]`` to ``pre_diff_q[4]``                           1.5 min
+agt_ntt_ring (full)        whole, butterfly lanes boxed             110,721    26,311   200 x 32x46                +677   ``blk_info_i[6]`` to ``set_ready_o``                      43.0 min
+=========================  =======================================  =========  =======  =========================  =====  ========================================================  ============
 
-The multiplier lane was mapped with ABC's speed script, the other rows with
+The one-lane rows were mapped with ABC's speed script, the other rows with
 its area script. The ``agt_csr``, ``agt_twid`` and ``agt_alu`` rows were timed
-in OpenSTA without the buffer trees, and ``agt_twid`` and ``agt_alu`` hold
-their multiplier lanes as black boxes. The first ``agt_strm`` row is of the RTL
-before the AW change, the second after it.
+in OpenSTA without the buffer trees, the other rows in OpenROAD with them. The
+first ``agt_strm`` row is of the RTL before the AW change, the second after
+it. The ring row leaves out its 128 butterfly lanes, one ``agt_ntt_bfly`` of
+128 lanes with its Barrett lanes, which are timed in the two one-lane rows.
+Its first timing, in OpenSTA alone, gave -37.9 ns on the phase counter's
+unbuffered fanout to the lanes, and the timing with buffer trees has no
+failing endpoint.
 
-Each run of the full build took the time and memory below, on a machine shared
-with other jobs, where the flow got about 45% of one core. Memory is the
-largest resident size of Yosys with ABC, or of the timer. A run that did not
-finish was stopped at the time given.
+Each run took the time and memory below, on a machine shared with other jobs,
+where the flow got about 45% of one core. Memory is the largest resident size
+of Yosys with ABC, or of the timer. A run that did not finish was stopped at
+the time given. The runs from ``agt_bconv_prod`` down are of the RTL with the
+digit products.
 
-================================  =============================  ============================================  ===========
-Design (full)                     Outcome                        Wall time                                     Peak memory
-================================  =============================  ============================================  ===========
-agt_alu                           finished                       52.6 min synthesis, 9.6 min timing            4.0 GB
-agt_cmd                           finished                       22.3 min                                      1.2 GB
-agt_strm                          finished, timed twice          35.4 min synthesis, 25.8 and 20.6 min timing  2.9 GB
-agt_perm_auto                     finished                       65.5 min synthesis, 47.8 min timing           4.4 GB
-agt_perm_auto_tag                 stopped in ABC                 12.0 min                                      0.9 GB
-agt_bconv                         stopped in coarse synthesis    26.9 min                                      3.9 GB
-agt_bconv_mac                     stopped in coarse synthesis    20.0 min                                      3.7 GB
-agt_bconv_red                     stopped by hand                4.2 min                                       0.3 GB
-agt_spad                          stopped in ABC, bank 17 of 64  45.0 min                                      3.0 GB
-agt_perm                          stopped by hand                4.0 min                                       0.2 GB
-agt_perm_lanes                    finished                       15.8 min                                      1.4 GB
-agt_ntt_ring                      stopped in ABC                 43.9 min                                      3.0 GB
-agt_spad_bank                     finished                       3.5 min                                       0.3 GB
-agt_strm_wr_port                  finished                       3.6 min                                       0.3 GB
-agt_bconv_intake, wbuf, recip     finished                       1.4 min each                                  0.3 GB
-agt_ntt_addr, agt_perm_auto_addr  finished                       2.8 and 2.1 min                               0.4 GB
-================================  =============================  ============================================  ===========
+================================  ============================================  ============================================  ===========
+Design (full unless named)        Outcome                                       Wall time                                     Peak memory
+================================  ============================================  ============================================  ===========
+agt_alu                           finished                                      52.6 min synthesis, 9.6 min timing            4.0 GB
+agt_cmd                           finished                                      22.3 min                                      1.2 GB
+agt_strm                          finished, timed twice                         35.4 min synthesis, 25.8 and 20.6 min timing  2.9 GB
+agt_perm_auto                     finished                                      65.5 min synthesis, 47.8 min timing           4.4 GB
+agt_perm_auto_tag                 stopped in ABC                                12.0 min                                      0.9 GB
+agt_bconv                         stopped in coarse synthesis                   26.9 min                                      3.9 GB
+agt_bconv_mac                     stopped in coarse synthesis                   20.0 min                                      3.7 GB
+agt_bconv_red                     stopped by hand                               4.2 min                                       0.3 GB
+agt_spad                          stopped in ABC, bank 17 of 64                 45.0 min                                      3.0 GB
+agt_perm                          stopped by hand                               4.0 min                                       0.2 GB
+agt_perm_lanes                    finished                                      15.8 min                                      1.4 GB
+agt_ntt_ring                      stopped in ABC                                43.9 min                                      3.0 GB
+agt_spad_bank                     finished                                      3.5 min                                       0.3 GB
+agt_strm_wr_port                  finished                                      3.6 min                                       0.3 GB
+agt_bconv_intake, wbuf, recip     finished                                      1.4 min each                                  0.3 GB
+agt_ntt_addr, agt_perm_auto_addr  finished                                      2.8 and 2.1 min                               0.4 GB
+agt_bconv_prod                    finished                                      1.1 min synthesis, 0.4 min timing             0.2 GB
+agt_ntt_bfly                      finished                                      1.1 min synthesis, 0.4 min timing             0.2 GB
+agt_ntt_ring, lanes boxed         finished, timed twice                         6.2 min synthesis, 10.1 and 36.8 min timing   1.8 GB
+agt_bconv, unpacked arrays        stopped by hand in coarse synthesis           20.2 min                                      not recorded
+agt_bconv_red, unpacked arrays    stopped by hand in coarse synthesis           7 min                                         not recorded
+agt_bconv, products boxed         stopped at its limit in ABC of ``u_mac``      48 min                                        3.7 GB
+agt_bconv_red, products boxed     ABC killed by the system                      12.3 min                                      5.2 GB
+agt_spad, banks boxed             ABC killed by the system on the top module    19.2 min                                      7.2 GB
+agt_top (small)                   stopped at its 90 min limit in ABC            90.0 min                                      3.5 GB
+================================  ============================================  ============================================  ===========
 
 Ready path of agt_strm
 ----------------------
@@ -233,17 +270,19 @@ Misses
 
 Paths with negative slack that are not fixed, and runs that give no figure:
 
-=================================  ====================  =====================================================
+=================================  ====================  ==============================================================
 Path or run                        Figure                Cause
-=================================  ====================  =====================================================
+=================================  ====================  ==============================================================
 ``aw_ready`` to ``agt_strm_load``  -30 ps, 20 endpoints  AW issue waited on ``aw_ready`` (fixed, see above)
-``agt_bconv``, ``agt_bconv_mac``   no figure             1,024 inline 18 x 18 multipliers in ``agt_bconv_mac``
-``agt_bconv_red``                  no figure             inline digit multipliers as in ``agt_bconv_mac``
-``agt_spad``                       no figure             ABC maps each of the 64 banks apart
+``agt_bconv``                      no figure             ABC of ``u_mac`` did not end in the time we had
+``agt_bconv_red``                  no figure             ABC killed by the system, Yosys at 5.2 GB
+``agt_bconv_mac``                  no figure             not run (its products are timed in ``agt_bconv_prod``)
+``agt_spad`` (full)                no figure             ABC killed on the top module, Yosys at 7.2 GB
+``agt_spad`` (small)               no figure             stopped at its start to leave memory to the other runs
 ``agt_perm``                       no figure             stopped for the submodule runs
-``agt_ntt``, ``agt_ntt_ring``      no figure             ABC of 128 butterfly lanes in one flat module
-``agt_top`` (small)                no figure             not run in the time we had
-=================================  ====================  =====================================================
+``agt_ntt``                        no figure             not run whole (``agt_ntt_ring`` and its lane are timed)
+``agt_top`` (small)                no figure             90 min limit reached in ABC, at ``agt_twid``'s set FIFO
+=================================  ====================  ==============================================================
 
 Limits
 ------
@@ -263,8 +302,17 @@ small build and 4 x 9180 in the full one), the two-entry output FIFOs of
 multiplier. ``SYNTH_MEMORY_MAX_BITS`` is raised to 65,536 so that they pass the
 flow's check, and ``syn/report.py`` lists each of them per run.
 
+The pipeline arrays of ``agt_bconv_mac`` and ``agt_bconv_red`` were unpacked
+arrays written in loops, and Yosys read each of them as a memory with one
+write port per lane (256 in ``agt_bconv_mac``). With them, a run of
+``agt_bconv`` stayed in the check pass at the start of coarse synthesis for
+15 minutes, and with packed arrays the same run went through coarse synthesis
+to ABC. The arrays are packed now, and the logic is unchanged.
+
 The timing is before placement, with ideal clocks and no wire load, and with
-ABC's area script, whose paths are slower than those of its speed script. A
-design with black boxes is timed in OpenSTA alone, because OpenROAD links only
-cells with a LEF view, so its high-fanout nets have no buffer trees, and a
-stage of more than a nanosecond on such a path is that and not logic depth.
+ABC's area script, whose paths are slower than those of its speed script.
+Runs before the register shells timed a design with black boxes in OpenSTA
+alone, because OpenROAD links only cells with a LEF view. Such a run has no
+buffer trees on its high-fanout nets, and a stage of more than a nanosecond
+on such a path is that and not logic depth. This applies to the ``agt_csr``,
+``agt_twid`` and ``agt_alu`` rows.

@@ -39,6 +39,7 @@ perm/agt_perm_auto_tag.sv
 perm/agt_perm_auto.sv
 bconv/agt_bconv_pkg.sv
 bconv/agt_bconv_intake.sv
+bconv/agt_bconv_prod.sv
 bconv/agt_bconv_mac.sv
 bconv/agt_bconv_recip.sv
 bconv/agt_bconv_red.sv

@@ -23,7 +23,11 @@ export SYNTH_HIERARCHICAL = 1
 
 # ABC's single-pass area script maps in a fraction of the time of its speed
 # script, at the cost of slower paths, so its slack figures are pessimistic.
-# ABC_AREA=0 selects the speed script.
+# ABC_AREA=0 selects the speed script, which the one-lane runs use.
+LANE_DESIGNS := agt_mulred agt_bconv_prod
+ifneq ($(filter $(DESIGN),$(LANE_DESIGNS) agt_ntt_bfly),)
+export ABC_AREA ?= 0
+endif
 export ABC_AREA ?= 1
 
 # Arrays outside agt_ram_1r1w (pipeline stages and FIFOs in flip-flops) are
@@ -31,12 +35,26 @@ export ABC_AREA ?= 1
 # over 4,096 bits.
 export SYNTH_MEMORY_MAX_BITS = 65536
 
-# The Barrett multiplier is synthesized and timed once on its own, as the
-# design agt_mulred, and is a black box everywhere else, to keep the runs
-# within this machine's time. Paths into and out of it are not timed there.
-ifneq ($(DESIGN),agt_mulred)
+# The Barrett multiplier agt_mulred and the digit product agt_bconv_prod are
+# synthesized and timed once on their own and are black boxes everywhere else,
+# to keep the runs within this machine's time. Paths into and out of them are
+# not timed there.
+ifeq ($(filter $(DESIGN),$(LANE_DESIGNS)),)
 export SYNTH_CANONICALIZE_TCL = $(SYN_HOME)/blackbox.tcl
 endif
+
+# Replicated modules that are timed on their own and are black boxes in the
+# unit around them, as module name patterns. The butterfly lanes of the ring
+# are one instance of 128 lanes, timed as one lane in the run agt_ntt_bfly.
+# The 64 banks of the full scratchpad are mapped by ABC one by one, so they
+# are timed in the run agt_spad_bank.
+ifeq ($(DESIGN),agt_ntt_ring)
+SYN_BLACK_BOXES ?= agt_ntt_bfly*
+endif
+ifeq ($(DESIGN)_$(BUILD),agt_spad_full)
+SYN_BLACK_BOXES ?= agt_spad_bank*
+endif
+export SYN_BLACK_BOXES ?=
 
 export CORNER = WC
 export CORNERS = WC BC

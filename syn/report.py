@@ -8,7 +8,6 @@ import sys
 from pathlib import Path
 
 MACRO_PREFIX = "fake"
-BLACK_BOX_PREFIX = "agt_mulred$"
 WIDE_ARRAY_BITS = 4096
 NUMBER = r"[\d.]+(?:E[+-]\d+)?"
 
@@ -24,7 +23,12 @@ def one_file(folder, pattern):
     return found[0]
 
 
-def read_stat(path):
+def read_black_boxes(path):
+    """Names of the black-box modules that syn/run.sh wrote for the timer."""
+    return set(re.findall(r"^module\s+\\?(\S+)", path.read_text(), re.M))
+
+
+def read_stat(path, black_box_names):
     """Cell counts and area of the top module, and of each kept module, from synth_stat.txt."""
     text = path.read_text()
     if "=== design hierarchy ===" in text:
@@ -48,12 +52,12 @@ def read_stat(path):
         macros[match.group(2)] = int(match.group(1))
     black_boxes = 0
     for match in re.finditer(r"^\s+(\d+)\s+-?\s+(\S+)\s*$", totals, re.M):
-        if match.group(2).startswith(BLACK_BOX_PREFIX):
+        if match.group(2).lstrip("\\") in black_box_names:
             black_boxes += int(match.group(1))
     unknown = [
         name
         for name in re.findall(r"Area for cell type \\?(\S+) is unknown", totals)
-        if not name.startswith(BLACK_BOX_PREFIX)
+        if name not in black_box_names
     ]
     if unknown:
         raise ReportError(f"{path}: cells without a Liberty area: {', '.join(sorted(set(unknown)))}")
@@ -136,9 +140,12 @@ def read_wide_arrays(path):
 def read_run(folder):
     reports = one_file(folder, "reports/asap7/*/base")
     logs = one_file(folder, "logs/asap7/*/base")
-    run = read_stat(reports / "synth_stat.txt")
+    results = one_file(folder, "results/asap7/*/base")
+    black_box_names = read_black_boxes(results / "syn_black_boxes.v")
+    run = read_stat(reports / "synth_stat.txt", black_box_names)
+    run["black_box_names"] = black_box_names
     run["timing"] = read_timing(reports / "syn_timing.rpt")
-    run["wide"] = read_wide_arrays(one_file(folder, "results/asap7/*/base") / "mem.json")
+    run["wide"] = read_wide_arrays(results / "mem.json")
     yosys_log = (logs / "1_2_yosys.log").read_text()
     scripts = re.findall(r"Using ABC (area|speed) script", yosys_log)
     if len(set(scripts)) != 1:
@@ -155,7 +162,7 @@ def read_run(folder):
     if len(steps) != 5 or steps[0] != "syn_steps":
         raise ReportError(f"{folder}: no steps.txt with the timing step")
     run["steps"]["time"] = int(steps[4])
-    run["name"] = folder.name.removeprefix("syn_")
+    run["name"] = re.sub(r"^(?:[a-z0-9]+_)?syn_", "", folder.name)
     return run
 
 
@@ -209,12 +216,12 @@ def main():
         steps = ", ".join(f"{step} {seconds} s" for step, seconds in run["steps"].items())
         print(
             f"\n{run['name']}: ABC {run['abc']} script, {steps}, "
-            f"{run['black_boxes']} multiplier black boxes"
+            f"{run['black_boxes']} black boxes"
         )
         units = [
             [name.split("$")[-1], cells, f"{area:.0f}"]
             for name, (cells, area) in run["modules"].items()
-            if name.count(".") == 1 and not name.startswith(BLACK_BOX_PREFIX)
+            if name.count(".") == 1 and name not in run["black_box_names"]
         ]
         if units:
             print_table(units, ["instance", "cells", "area"])

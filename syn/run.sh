@@ -16,21 +16,24 @@ start=$(date +%s)
 "${flow[@]}" "results/$base/1_2_yosys.v"
 middle=$(date +%s)
 
-# Port lists of the black-box multipliers, so the netlist links
-yosys -q -p "read_rtlil results/$base/1_1_yosys_canonicalize.rtlil; select =agt_mulred*;
-  write_verilog -blackboxes -selected results/$base/syn_black_boxes.v"
-# OpenROAD links only cells with a LEF view, so a netlist with black boxes is
-# timed in OpenSTA alone, without the buffer trees
-timer=(openroad -no_init -no_splash -threads "$NUM_CORES" -exit)
-if grep -q '^module' "results/$base/syn_black_boxes.v"; then
-  timer=(sta -no_init -no_splash -exit)
-fi
+# Port lists of the black-box lanes, so the netlist links
 flow_value() {
   "${flow[@]}" --no-print-directory "print-$1" | sed "s/^$1: //"
 }
+black_boxes="=agt_mulred* =agt_bconv_prod*"
+read -r -a patterns <<<"$(flow_value SYN_BLACK_BOXES)"
+for pattern in "${patterns[@]}"; do
+  black_boxes+=" =$pattern"
+done
+yosys -q -p "read_rtlil results/$base/1_1_yosys_canonicalize.rtlil; select $black_boxes;
+  write_verilog -blackboxes -selected results/$base/syn_black_boxes.v"
+python3 "$here/shell.py" "results/$base/syn_black_boxes.v" "results/$base/syn_shells.v"
+# The shells hold library flip-flops only, so OpenROAD links the netlist and
+# builds the buffer trees
+timer=(openroad -no_init -no_splash -threads "$NUM_CORES" -exit)
 SYN_LEFS="$(flow_value TECH_LEF) $(flow_value SC_LEF) $(flow_value ADDITIONAL_LEFS)" \
   SYN_LIBS=$(flow_value WC_LIB_FILES) \
-  SYN_NETLIST="results/$base/syn_black_boxes.v results/$base/1_2_yosys.v" \
+  SYN_NETLIST="results/$base/syn_shells.v results/$base/1_2_yosys.v" \
   SYN_REPORT=reports/$base/syn_timing.rpt SYN_PATHS=${SYN_PATHS:-10} SYN_THROUGH=${SYN_THROUGH:-} \
   DESIGN_NAME=$design SDC_FILE=$here/constraint.sdc \
   "${timer[@]}" "$here/sta.tcl" >"logs/$base/syn_timing.log" 2>&1

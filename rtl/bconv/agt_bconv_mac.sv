@@ -71,7 +71,7 @@ module agt_bconv_mac
   end
 
   // Operands: factors at issue, input chunk one cycle later
-  agt_coef_t [OUTS-1:0] factor_q[2];
+  agt_coef_t [1:0][OUTS-1:0] factor_q;
   agt_bconv_coefs_t input_q;
 
   always_ff @(posedge clk_i) begin
@@ -80,26 +80,26 @@ module agt_bconv_mac
     input_q <= input_i;
   end
 
-  // Lanes
-  part_t [3:0] part_q[OUTS][POSITIONS];
-  mid_t mid_q[OUTS][POSITIONS];
-  prod_t outer_q[OUTS][POSITIONS];
-  prod_t prod_q[OUTS][POSITIONS];
-  agt_bconv_acc_t sum_q[OUTS][POSITIONS];
+  // Lanes. The arrays are packed because Yosys reads an unpacked array
+  // written in a loop as a memory with one write port per lane.
+  part_t [OUTS-1:0][POSITIONS-1:0][3:0] part_q;
+  mid_t [OUTS-1:0][POSITIONS-1:0] mid_q;
+  prod_t [OUTS-1:0][POSITIONS-1:0] outer_q;
+  prod_t [OUTS-1:0][POSITIONS-1:0] prod_q;
+  agt_bconv_acc_t [OUTS-1:0][POSITIONS-1:0] sum_q;
   agt_bconv_sums_t [OUTS-1:0] acc_rd;
   agt_bconv_sums_t [OUTS-1:0] sums;
 
   // Partial products of 18-bit digits
-  always_ff @(posedge clk_i) begin
-    for (int unsigned j = 0; j < OUTS; j++) begin
-      for (int unsigned k = 0; k < POSITIONS; k++) begin
-        part_q[j][k][0] <= part_t'(input_q[k][DIGIT_W-1:0]) * part_t'(factor_q[1][j][DIGIT_W-1:0]);
-        part_q[j][k][1] <= part_t'(input_q[k][DIGIT_W-1:0])
-            * part_t'(factor_q[1][j][COEF_W-1:DIGIT_W]);
-        part_q[j][k][2] <= part_t'(input_q[k][COEF_W-1:DIGIT_W])
-            * part_t'(factor_q[1][j][DIGIT_W-1:0]);
-        part_q[j][k][3] <= part_t'(input_q[k][COEF_W-1:DIGIT_W])
-            * part_t'(factor_q[1][j][COEF_W-1:DIGIT_W]);
+  for (genvar j = 0; j < OUTS; j++) begin : g_out
+    for (genvar k = 0; k < POSITIONS; k++) begin : g_position
+      for (genvar d = 0; d < 4; d++) begin : g_part
+        agt_bconv_prod u_prod (
+            .clk_i (clk_i),
+            .a_i   (input_q[k][(d>>1)*DIGIT_W+:DIGIT_W]),
+            .b_i   (factor_q[1][j][(d&1)*DIGIT_W+:DIGIT_W]),
+            .prod_o(part_q[j][k][d])
+        );
       end
     end
   end

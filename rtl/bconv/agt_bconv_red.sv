@@ -67,18 +67,21 @@ module agt_bconv_red
   assign valid_o = valid_q[STAGES-1];
   assign side_o  = side_q[STAGES-1];
 
-  // Lanes
-  agt_bconv_acc_t sum_q[POSITIONS];
-  quot_t shifted_q[POSITIONS];
-  rem_t [STAGES-1:2] low_q[POSITIONS];
-  part_t [DIGITS-1:0][DIGITS-1:0] est_part_q[POSITIONS];
-  diag_t [2*DIGITS-2:0] diag_q[POSITIONS];
-  low_t est_low_q[POSITIONS];
-  low_t est_high_q[POSITIONS];
-  quot_t quot_q[POSITIONS];
-  rem_t [3:0] back_q[POSITIONS];
-  rem_t rem_q[POSITIONS];
-  agt_coef_t result_q[POSITIONS];
+  // Lanes. The arrays are packed because Yosys reads an unpacked array
+  // written in a loop as a memory with one write port per lane.
+  agt_bconv_acc_t [POSITIONS-1:0] sum_q;
+  quot_t [POSITIONS-1:0] shifted_q;
+  rem_t [POSITIONS-1:0][STAGES-1:2] low_q;
+  part_t [POSITIONS-1:0][DIGITS-1:0][DIGITS-1:0] est_part_q;
+  diag_t [POSITIONS-1:0][2*DIGITS-2:0] diag_q;
+  low_t [POSITIONS-1:0] est_low_q;
+  low_t [POSITIONS-1:0] est_high_q;
+  quot_t [POSITIONS-1:0] quot_q;
+  part_t [POSITIONS-1:0][2:0] back_part_q;
+  rem_t [POSITIONS-1:0] back_top_q;
+  rem_t [POSITIONS-1:0][3:0] back;
+  rem_t [POSITIONS-1:0] rem_q;
+  agt_coef_t [POSITIONS-1:0] result_q;
 
   // Input
   always_ff @(posedge clk_i) begin
@@ -96,13 +99,15 @@ module agt_bconv_red
   end
 
   // Estimate times reciprocal, in 18-bit digits
-  always_ff @(posedge clk_i) begin
-    for (int unsigned k = 0; k < POSITIONS; k++) begin
-      for (int unsigned a = 0; a < DIGITS; a++) begin
-        for (int unsigned b = 0; b < DIGITS; b++) begin
-          est_part_q[k][a][b] <=
-              part_t'(quot_digit(shifted_q[k], a) * recip_digit(const_q[1].recip, b));
-        end
+  for (genvar k = 0; k < POSITIONS; k++) begin : g_estimate
+    for (genvar a = 0; a < DIGITS; a++) begin : g_quot
+      for (genvar b = 0; b < DIGITS; b++) begin : g_recip
+        agt_bconv_prod u_prod (
+            .clk_i (clk_i),
+            .a_i   (DIGIT_W'(quot_digit(shifted_q[k], a))),
+            .b_i   (DIGIT_W'(recip_digit(const_q[1].recip, b))),
+            .prod_o(est_part_q[k][a][b])
+        );
       end
     end
   end
@@ -138,22 +143,46 @@ module agt_bconv_red
   end
 
   // Low bits of the estimate times p; the remainder is below 2^38
-  always_ff @(posedge clk_i) begin
-    for (int unsigned k = 0; k < POSITIONS; k++) begin
-      agt_coef_t p;
-      p = const_q[5].modulus;
-      back_q[k][0] <= rem_t'(quot_q[k][DIGIT_W-1:0]) * rem_t'(p[DIGIT_W-1:0]);
-      back_q[k][1] <= (rem_t'(quot_q[k][DIGIT_W-1:0]) * rem_t'(p[COEF_W-1:DIGIT_W])) << DIGIT_W;
-      back_q[k][2] <= (rem_t'(quot_q[k][2*DIGIT_W-1:DIGIT_W]) * rem_t'(p[DIGIT_W-1:0])) << DIGIT_W;
-      back_q[k][3] <= rem_t'(quot_q[k][DIGIT_W+TOP_W-1:DIGIT_W] * p[DIGIT_W+TOP_W-1:DIGIT_W]
+  for (genvar k = 0; k < POSITIONS; k++) begin : g_back
+    agt_coef_t p;
+    assign p = const_q[5].modulus;
+
+    agt_bconv_prod u_low (
+        .clk_i (clk_i),
+        .a_i   (quot_q[k][DIGIT_W-1:0]),
+        .b_i   (p[DIGIT_W-1:0]),
+        .prod_o(back_part_q[k][0])
+    );
+
+    agt_bconv_prod u_cross_low (
+        .clk_i (clk_i),
+        .a_i   (quot_q[k][DIGIT_W-1:0]),
+        .b_i   (p[COEF_W-1:DIGIT_W]),
+        .prod_o(back_part_q[k][1])
+    );
+
+    agt_bconv_prod u_cross_high (
+        .clk_i (clk_i),
+        .a_i   (quot_q[k][2*DIGIT_W-1:DIGIT_W]),
+        .b_i   (p[DIGIT_W-1:0]),
+        .prod_o(back_part_q[k][2])
+    );
+
+    always_ff @(posedge clk_i) begin
+      back_top_q[k] <= rem_t'(quot_q[k][DIGIT_W+TOP_W-1:DIGIT_W] * p[DIGIT_W+TOP_W-1:DIGIT_W]
           + quot_q[k][2*DIGIT_W+TOP_W-1:2*DIGIT_W] * p[TOP_W-1:0]) << (2 * DIGIT_W);
     end
+
+    assign back[k][0] = rem_t'(back_part_q[k][0]);
+    assign back[k][1] = rem_t'(back_part_q[k][1]) << DIGIT_W;
+    assign back[k][2] = rem_t'(back_part_q[k][2]) << DIGIT_W;
+    assign back[k][3] = back_top_q[k];
   end
 
   // Remainder below 3p
   always_ff @(posedge clk_i) begin
     for (int unsigned k = 0; k < POSITIONS; k++) begin
-      rem_q[k] <= low_q[k][7] - back_q[k][0] - back_q[k][1] - back_q[k][2] - back_q[k][3];
+      rem_q[k] <= low_q[k][7] - back[k][0] - back[k][1] - back[k][2] - back[k][3];
     end
   end
 

@@ -14,6 +14,7 @@ SOURCES = unit_bench.sources([
     "bconv/agt_bconv_pkg.sv",
     "bconv/agt_bconv_intake.sv",
     "bconv/agt_bconv_recip.sv",
+    "bconv/agt_bconv_prod.sv",
     "bconv/agt_bconv_mac.sv",
     "bconv/agt_bconv_red.sv",
     "bconv/agt_bconv_wbuf.sv",

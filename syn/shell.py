@@ -1,0 +1,80 @@
+#!/usr/bin/env python3
+"""Register shells for the black-box lanes, so the timer sees their outputs launch."""
+
+import re
+import sys
+from pathlib import Path
+
+# Every black-box lane registers its outputs, so each output bit is modelled
+# as one flip-flop on clk_i, and each data input bit ends at one flip-flop
+# with no logic in between. A path into the box then ends at the box boundary,
+# and the inside of the lane is timed in the lane's own run.
+FLOP = "DFFHQNx1_ASAP7_75t_R"
+CLOCK = "clk_i"
+NOT_DATA = {CLOCK, "rst_ni"}
+PORT = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?\\?(\S+);")
+
+
+class ShellError(Exception):
+    pass
+
+
+def bits(low, high, name):
+    if high is None:
+        return [name]
+    return [f"{name}[{index}]" for index in range(min(low, high), max(low, high) + 1)]
+
+
+def shell(header, ports):
+    inputs = [bit for direction, bit in ports if direction == "input"]
+    outputs = [bit for direction, bit in ports if direction == "output"]
+    data = [bit for bit in inputs if bit.split("[")[0] not in NOT_DATA]
+    if CLOCK not in inputs or not data:
+        raise ShellError(f"{header.split()[1]}: no {CLOCK} or no data input")
+    lines = [header]
+    for direction, bit in ports:
+        name, _, index = bit.partition("[")
+        if not index:
+            lines.append(f"  {direction} {name};")
+    declared = {}
+    for direction, bit in ports:
+        name, _, index = bit.partition("[")
+        if index:
+            declared.setdefault((direction, name), []).append(int(index.rstrip("]")))
+    for (direction, name), indices in declared.items():
+        lines.append(f"  {direction} [{max(indices)}:{min(indices)}] {name};")
+    for number, bit in enumerate(data):
+        lines.append(f"  {FLOP} capture_{number} (.CLK({CLOCK}), .D({bit}), .QN());")
+    for number, bit in enumerate(outputs):
+        lines.append(f"  {FLOP} launch_{number} (.CLK({CLOCK}), .D({data[0]}), .QN({bit}));")
+    lines.append("endmodule")
+    return "\n".join(lines)
+
+
+def main():
+    if len(sys.argv) != 3:
+        print("usage: shell.py BLACK_BOXES.v SHELLS.v", file=sys.stderr)
+        return 2
+    text = Path(sys.argv[1]).read_text()
+    modules = []
+    try:
+        for block in re.findall(r"^module .*?^endmodule", text, re.M | re.S):
+            header = block.splitlines()[0]
+            ports = []
+            for line in block.splitlines()[1:]:
+                match = PORT.match(line)
+                if match:
+                    direction, high, low, name = match.groups()
+                    high = None if high is None else int(high)
+                    low = None if low is None else int(low)
+                    ports.extend((direction, bit) for bit in bits(low, high, name))
+            modules.append(shell(header, ports))
+    except ShellError as error:
+        print(f"error: {error}", file=sys.stderr)
+        return 1
+    Path(sys.argv[2]).write_text("\n\n".join(["// Register shells of the black-box lanes"] + modules) + "\n")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
