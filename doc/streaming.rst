@@ -39,15 +39,20 @@ completes the current task and the queued one killed, in that order. After a
 read error only the current task completes with the error, and the queued task
 starts over from its first block, because a block faults only the task that
 consumes it. For the same reason a read error in a block of the queued task
-shows once that task is current. A sequencer may hand over a second LOAD of
-its job slot before the first one completes, and never more than two. The
-sequencers of this build hand over one at a time: with two outstanding, a
-top-level read error in the second task reported the first task's end
-address as the fault address, which the unit tests here do not catch.
+shows once that task is current, and its completion carries the address of
+that block, as the Faults and kill section of the interface specification
+requires. A sequencer may hand over a second LOAD of its job slot before the
+first one completes, and never more than two.
+
+Note that once the current task has handed its last pair to the unpacker,
+the stream's window of landed blocks already lies on the first blocks of the
+queued task. The stream therefore checks the window for read errors only
+while the current task still has a pair to hand out, and a failed block
+there is left to the queued task.
 
 The unit testbench measures one stream of back-to-back whole limbs in
 adaptive mode (``dv/unit/strm/test_strm_rate_full.py`` and
-``test_strm_rate_small.py``, run with ``python3 -m pytest -s``). The figure is
+``test_strm_rate_small.py``, run by ``make strm-rate``). The figure is
 bytes per cycle between the first and the last of four completions, as a share
 of the read ports' bandwidth (256 B per cycle full, 64 B small). The memory
 model either returns the oldest due burst first or picks a random due burst
@@ -142,6 +147,17 @@ the boost, and that at most one stream is above the base limit on a port.
      - Another job ends every 97 cycles while one stream runs four queued
        loads of one polynomial with adaptive prefetch. All complete in order
        and exactly.
+   * - second_load_fault_address
+     - Two adjacent limbs at N = 2^12 loaded as two tasks, SLVERR on the
+       first, fourth, middle or last block of the second, in both prefetch
+       modes and at 1 to 40 and 150 to 250 cycles of latency. The first load
+       is exact, the second completes with READ and the failing block's
+       address, and no slot is left.
+   * - kill_second_load
+     - The same two loads, aborted from 60 cycles before to 30 cycles after
+       the first completion. Both complete in order, the first exact or killed
+       and the second killed, after the last beat of the job, no slot is left, and the next job loads both
+       limbs exactly.
 
 Read slot protocol
 ------------------
@@ -478,8 +494,8 @@ the same context is in one of its two later stages, because the table word of
 that context is being rewritten. A miss is only a hint, so two cases drop one
 without any other effect:
 
-* A miss that finds its port's queue full is dropped. It issues no prefetch and
-  does not touch the table.
+* A miss that finds its port's queue full is dropped. It issues no prefetch,
+  does not touch the table, and raises ``pf_drop_evt`` for its port.
 * A job end or the first cycle of a job abort empties every queue and the
   pipeline, whichever job the queued misses belong to.
 
@@ -489,12 +505,12 @@ dropped miss starts one miss later. In the full build the four ports can each
 report a miss of one sequential stream in the same cycle, which is where the
 queues fill.
 
-``dv/unit/strm/test_strm_drops.py`` counts, on the prefetch workloads of the
-unit tests, the misses offered to the queues and those refused because the
-queue was full. Misses emptied by a job end are not counted. The short
-workload is the interleaved three-limb streams at N = 2^12 of the traffic
-test, the long one a single eight-limb polynomial. To see what the drops
-cost, we also ran the same test once on a copy of the prefetcher with
+``dv/unit/strm/test_strm_drops.py`` (part of ``make test``) counts, on the
+prefetch workloads of the unit tests, the misses offered to the queues and
+the ``pf_drop_evt`` events. Misses emptied by a job end are not counted. The
+short workload is the interleaved three-limb streams at N = 2^12 of the
+traffic test, the long one a single eight-limb polynomial. To see what the
+drops cost, we also ran the same test on a copy of the prefetcher with
 16-entry queues, which is not part of the suite.
 
 .. list-table:: Short workload, misses dropped and read bursts
@@ -546,30 +562,78 @@ degree one on the short workload as built, and the deeper queues would make
 that 3.8% and 1.8%. These figures are from the two-task streams with the
 boost.
 
+The key switch of ``make ksw-rate`` drops far more misses, because its key
+and workspace streams miss on every port in turn. We ran the small build's
+measurement (N = 2^14, 24 limbs, dnum 3, 200 cycles of latency) as built and
+on a copy of the same tree with 16-entry queues, also outside the suite.
+
+.. list-table:: Key switch, small build, by miss queue depth
+   :header-rows: 1
+
+   * - Queue entries
+     - Cycles
+     - Multiplier utilization
+     - Prefetches issued
+     - Claimed
+     - Efficiency
+     - Misses dropped
+     - Largest degree
+   * - 2 (as built)
+     - 947,145
+     - 39.3%
+     - 11,652
+     - 11,636
+     - 99.9%
+     - 2,780
+     - 16
+   * - 16
+     - 946,173
+     - 39.3%
+     - 17,842
+     - 17,830
+     - 99.9%
+     - 0
+     - 16
+
+With the deeper queues the prefetcher issues 53% more prefetches, but the
+job ends only 972 cycles (0.1%) sooner and the efficiency is the same. On
+neither workload do the drops cost anything we could measure, so the queues
+keep two entries.
+
 Prefetch counters
 -----------------
 
-Two event vectors inside agt_strm let a testbench count prefetches without
-decoding the AXI traffic. Each has one bit per port and is high for one cycle
-per event.
+A few signals inside agt_strm let a testbench count prefetch events without
+decoding the AXI traffic. The event vectors have one bit per port, each high
+for one cycle per event.
 
 .. list-table::
    :header-rows: 1
    :widths: 22 78
 
    * - Signal
-     - Event on port p
+     - Meaning
    * - ``pf_issue_evt[p]``
-     - A prefetch takes a landing slot and its burst is queued for AR
+     - A prefetch takes a landing slot of port p and its burst is queued
+       for AR
    * - ``pf_claim_evt[p]``
-     - A demand request claims an unclaimed prefetched slot, landed or in
-       flight
+     - A demand request claims an unclaimed prefetched slot of port p,
+       landed or in flight
+   * - ``pf_drop_evt[p]``
+     - A miss of port p finds its miss queue full and is dropped
+   * - ``pf_hit_degree``
+     - The degree of the table entry that a miss hits, in the cycle the
+       entry is written back, and zero in every other cycle
 
 Prefetch efficiency is the sum of ``pf_claim_evt`` over the sum of
-``pf_issue_evt``. The load rate test counts both on its stream of four whole
-limbs of one polynomial (1152 blocks full, 288 small) and also records the
-largest degree used on a table hit and the misses the full miss queues
-dropped. At 200 cycles of latency, oldest burst first, it found the following.
+``pf_issue_evt``. The top-level testbench sums the three event vectors in its
+probes ``pf_issued``, ``pf_claimed`` and ``pf_dropped`` and keeps the largest
+``pf_hit_degree`` since reset in ``pf_degree_max``.
+
+The load rate test of ``make strm-rate`` counts the events on its stream of
+four whole limbs of one polynomial (1152 blocks full, 288 small), together
+with the largest degree of a table hit. At 200 cycles of latency, oldest burst
+first, it found the following.
 
 .. list-table:: Adaptive prefetch on one long sequential stream
    :header-rows: 1
@@ -598,4 +662,11 @@ dropped. At 200 cycles of latency, oldest burst first, it found the following.
 
 The test fails if the stream is below 90% of the read bandwidth, if the degree
 never reaches its cap of 16, or if the efficiency is below 90%.
+
+The key-switch test of ``make ksw-rate`` reads the top-level probes over its
+one job and prints them in its ``prefetch`` line (``issued``, ``claimed``,
+``efficiency``, ``dropped_misses`` and ``degree_max``). On the small build the
+degree reached its cap of 16 and 99.9% of the prefetches were claimed, as the
+table in the section on miss queues shows. The full build's key switch has not
+been run with these probes.
 

@@ -395,6 +395,8 @@ module agt_tb_top
   // Measurement probes, prefetch events and the key-switch phase
   logic [63:0] pf_issued;
   logic [63:0] pf_claimed;
+  logic [63:0] pf_dropped;
+  logic [7:0] pf_degree_max;
   logic [7:0] ksw_phase;
   logic [HookJobs-1:0][7:0] ksw_phase_job;
 
@@ -413,11 +415,17 @@ module agt_tb_top
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pf_issued  <= '0;
+      pf_issued <= '0;
       pf_claimed <= '0;
+      pf_dropped <= '0;
+      pf_degree_max <= '0;
     end else begin
       pf_issued  <= pf_issued + 64'($countones(u_top.u_strm.pf_issue_evt));
       pf_claimed <= pf_claimed + 64'($countones(u_top.u_strm.pf_claim_evt));
+      pf_dropped <= pf_dropped + 64'($countones(u_top.u_strm.pf_drop_evt));
+      if (8'(u_top.u_strm.pf_hit_degree) > pf_degree_max) begin
+        pf_degree_max <= 8'(u_top.u_strm.pf_hit_degree);
+      end
     end
   end
 

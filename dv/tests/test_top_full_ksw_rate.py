@@ -23,6 +23,7 @@ DATA_BASE = 0x0000_3A00_0000_0000
 RING_BASE = 0x0000_3B00_0000_0000
 UTILIZATION_TARGET = 0.70
 PREFETCH_TARGET = 0.90
+DEGREE_CAP = 16
 
 # Shapes of the measurement, (log N, l = Q, alpha, K)
 SHAPES = {"full": (16, 48, 16, 16), "small": (14, 24, 8, 8)}
@@ -97,6 +98,7 @@ async def ksw_rate(dut):
     # Probes of the testbench top; a missing probe fails the test
     issued_before = int(dut.pf_issued.value)
     claimed_before = int(dut.pf_claimed.value)
+    dropped_before = int(dut.pf_dropped.value)
     segments = []
     watcher = cocotb.start_soon(watch_phases(dut, env, segments))
 
@@ -107,6 +109,9 @@ async def ksw_rate(dut):
     watcher.cancel()
     issued = int(dut.pf_issued.value) - issued_before
     claimed = int(dut.pf_claimed.value) - claimed_before
+    dropped = int(dut.pf_dropped.value) - dropped_before
+    # Largest degree of a table hit since reset, and the job is the first one
+    degree_max = int(dut.pf_degree_max.value)
     cycles = end - doorbell
 
     budget_build = ksw_budget.BUILDS[build.name]
@@ -125,7 +130,8 @@ async def ksw_rate(dut):
         f"useful_products={useful} lanes={budget_build.lanes} "
         f"budget_utilization={100 * budget['utilization']:.1f}%",
         f"{tag} prefetch issued={issued} claimed={claimed} efficiency={100 * efficiency:.1f}% "
-        f"target={100 * PREFETCH_TARGET:.0f}%",
+        f"target={100 * PREFETCH_TARGET:.0f}% dropped_misses={dropped} "
+        f"degree_max={degree_max} degree_cap={DEGREE_CAP}",
     ]
     for label, count in phase_rows(segments, doorbell, end).items():
         lines.append(f"{tag} measured_phase={label!r} cycles={count}")

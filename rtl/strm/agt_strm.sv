@@ -186,13 +186,16 @@ module agt_strm
 
   agt_ctx_t [AGT_CFG.job_slots-1:0] job_ctx;
 
-  // Prefetch events per port, a prefetch burst issued and a prefetched slot
-  // claimed by a demand request. Only testbenches read them.
+  // Prefetch events per port, a prefetch burst issued, a prefetched slot
+  // claimed by a demand request and a miss dropped at a full miss queue, and
+  // the degree of a table hit. Only testbenches read them.
   logic [PORTS-1:0] pf_issue_evt;
   logic [PORTS-1:0] pf_claim_evt;
+  logic [PORTS-1:0] pf_drop_evt;
+  degree_t pf_hit_degree;
   logic unused_pf_evt;
 
-  assign unused_pf_evt = ^{pf_issue_evt, pf_claim_evt};
+  assign unused_pf_evt = ^{pf_issue_evt, pf_claim_evt, pf_drop_evt, pf_hit_degree};
 
   // Transposes between stream-major and port-major signals
   for (genvar s = 0; s < STREAMS; s++) begin : g_transpose_stream
@@ -489,7 +492,9 @@ module agt_strm
       .job_ctx_i      (job_ctx),
       .pf_valid_o     (pf_valid),
       .pf_ready_i     (pf_ready),
-      .pf_o           (pf)
+      .pf_o           (pf),
+      .drop_o         (pf_drop_evt),
+      .hit_degree_o   (pf_hit_degree)
   );
 
   agt_strm_dfetch #(

@@ -238,12 +238,18 @@ module agt_strm_load
     end
   end
 
+  // Once the last pair is handed out, the window lies past the task's end and
+  // its entries belong to the queued task, so an error there is not this task's.
+  logic win_open;
+  logic win_bad;
+  assign win_open = (started_q != cur_q.npairs);
+  assign win_bad = win_open && (|bad);
+
   assign win_o.job = cur_q.job;
   assign win_o.dst_row = cur_q.dst_row;
   assign win_o.pair = started_q;
   assign win_o.offset = offset;
-  assign win_valid_o = (state_q == LD_RUN) && !abort && (started_q != cur_q.npairs) &&
-      (&ready) && !(|bad);
+  assign win_valid_o = (state_q == LD_RUN) && !abort && win_open && (&ready) && !(|bad);
 
   // Completion
   always_comb begin
@@ -351,7 +357,7 @@ module agt_strm_load
           if (abort) begin
             killed_q <= 1'b1;
             state_q  <= LD_DRAIN;
-          end else if (|bad) begin
+          end else if (win_bad) begin
             read_err_q <= 1'b1;
             err_blk_q <= bad_blk;
             state_q <= LD_DRAIN;
@@ -467,6 +473,9 @@ module agt_strm_load
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    promote && !stopped |-> con_seq_q == cur_seq_q + seq_t'(cur_q.nblk))
   else $error("agt_strm_load task ended with blocks left");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   win_bad |-> bad_blk - cur_q.base < blk_t'(cur_q.nblk))
+  else $error("agt_strm_load read error charged to a block outside the current task");
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(dm_valid_o))
   else $error("agt_strm_load request to two ports");
   assert property (@(posedge clk_i) disable iff (!rst_ni) (slot_back & ~pend_q) == '0)

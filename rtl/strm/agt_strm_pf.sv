@@ -25,7 +25,10 @@ module agt_strm_pf
     // Prefetch requests to every port
     output logic         [            PORTS-1:0] pf_valid_o,
     input  logic         [            PORTS-1:0] pf_ready_i,
-    output pf_req_t      [            PORTS-1:0] pf_o
+    output pf_req_t      [            PORTS-1:0] pf_o,
+    // Measurement events
+    output logic         [            PORTS-1:0] drop_o,
+    output degree_t                              hit_degree_o
 );
 
   localparam int unsigned CONTEXTS = AGT_CFG.contexts;
@@ -65,8 +68,13 @@ module agt_strm_pf
   logic [PORTS-1:0] mq_valid;
   miss_t [PORTS-1:0] mq_head;
   logic [PORTS-1:0] mq_pop;
-  logic [PORTS-1:0] unused_mq_ready;
+  logic [PORTS-1:0] mq_push;
+  logic [PORTS-1:0] mq_ready;
   logic [PORTS-1:0][1:0] unused_mq_count;
+
+  // A miss that finds its queue full is dropped
+  assign mq_push = (mode_i != PF_OFF) ? miss_valid_i : '0;
+  assign drop_o  = mq_push & ~mq_ready;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_miss_queue
     agt_fifo #(
@@ -76,8 +84,8 @@ module agt_strm_pf
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .flush_i    (cancel),
-        .in_valid_i (miss_valid_i[p] && mode_i != PF_OFF),
-        .in_ready_o (unused_mq_ready[p]),
+        .in_valid_i (mq_push[p]),
+        .in_ready_o (mq_ready[p]),
         .in_i       (miss_i[p]),
         .out_valid_o(mq_valid[p]),
         .out_ready_i(mq_pop[p]),
@@ -327,6 +335,7 @@ module agt_strm_pf
       };
   assign s2_stall = s2_valid_q && (count != '0) && !range_ready;
   assign wr_en = s2_valid_q && s2_adaptive_q && !s2_stall && !cancel;
+  assign hit_degree_o = (wr_en && s2_hit_q) ? degree : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -18,17 +18,15 @@ def popcount(value):
 async def prefetch_drops(dut):
     """Misses offered to the prefetcher and misses its queues dropped, per mode and workload."""
     env = await start(dut, 10, PF_OFF)
-    prefetcher = dut.u_dut.u_pf
+    strm = dut.u_dut
     counters = {"misses": 0, "drops": 0}
 
-    # Sampled on the falling edge, so a valid miss without ready is lost at the next rising edge
+    # Misses offered to the queues, and the drop events of full queues
     def count(_env):
-        if int(prefetcher.mode_i.value) == PF_OFF:
+        if int(strm.u_pf.mode_i.value) == PF_OFF:
             return
-        valid = int(prefetcher.miss_valid_i.value)
-        ready = int(prefetcher.unused_mq_ready.value)
-        counters["misses"] += popcount(valid)
-        counters["drops"] += popcount(valid & ~ready)
+        counters["misses"] += popcount(int(strm.u_pf.miss_valid_i.value))
+        counters["drops"] += popcount(int(strm.pf_drop_evt.value))
 
     env.checks.append(count)
     build = os.environ.get("AGT_STRM_BUILD", "full")

@@ -8,7 +8,8 @@ from cocotb.triggers import ClockCycles
 from strm_env import boosted_limit
 from strm_model import BLOCK
 from strm_tests import (CAUSE_KILL, CAUSE_READ, PF_ADAPTIVE, PF_DEGREE_ONE, Limb, check_done,
-                        check_rows, load_task, start, wait_dones, wait_quiet, wait_until)
+                        check_rows, load_task, restart, start, wait_dones, wait_quiet,
+                        wait_until)
 
 SLOTS = 32
 
@@ -240,3 +241,109 @@ async def job_end_mid_stream(dut):
     env.job_end = 0
     await ClockCycles(dut.clk_i, 1)
     await wait_quiet(env)
+
+
+@cocotb.test()
+async def second_load_fault_address(dut):
+    """SLVERR in a block of the second of two loads in flight reports that block's address."""
+    env = await start(dut, 46, PF_ADAPTIVE)
+    watch_limits(env)
+    base = 0x100000
+    probe = Limb(env, 12, base)
+    positions = (0, 3, probe.blocks // 2, probe.blocks - 1)
+    tag = 0
+    for mode in (PF_DEGREE_ONE, PF_ADAPTIVE):
+        for latency in ((1, 40), (150, 250)):
+            for position in positions:
+                await restart(env, mode)
+                env.knobs.read_latency = latency
+                first = Limb(env, 12, base)
+                second = Limb(env, 12, base + first.blocks * BLOCK)
+                for limb in (first, second):
+                    limb.place(env)
+                bad = second.addr + position * BLOCK
+                env.mem.read_errors.add(bad >> 10)
+                env.spad.expect(0, len(first.rows))
+                env.task_queues[0].append(load_task(first, 0, oper_end=second.end, tag=tag))
+                env.task_queues[0].append(load_task(second, 1024, oper_end=second.end,
+                                                    tag=tag + 1))
+                await wait_dones(env, 2, 50000)
+                assert accepted_before_done(env, tag, tag + 1), "second load not queued"
+                check_done(env.dones[0], tag)
+                check_rows(env, first, 0)
+                check_done(env.dones[1], tag + 1, 1, CAUSE_READ, bad)
+                env.mem.read_errors.clear()
+                env.job_end = 0
+                await ClockCycles(dut.clk_i, 1)
+                await wait_quiet(env)
+                assert env.busy()[0] == 0, "slots left after the read error"
+                tag += 2
+
+
+@cocotb.test()
+async def kill_second_load(dut):
+    """An abort around the first completion of two loads in flight kills what is left."""
+    env = await start(dut, 47, PF_ADAPTIVE)
+    watch_limits(env)
+    base = 0x100000
+    first = Limb(env, 12, base)
+    second = Limb(env, 12, base + first.blocks * BLOCK)
+    for limb in (first, second):
+        limb.place(env)
+
+    async def offer(tag):
+        await restart(env, PF_ADAPTIVE)
+        env.knobs.read_latency = (20, 80)
+        env.knobs.done_ready = 1.0
+        accepted = len(env.accept_log)
+        env.spad.expect(0, len(first.rows))
+        env.spad.expect(1024, len(second.rows))
+        env.task_queues[0].append(load_task(first, 0, oper_end=second.end, tag=tag))
+        env.task_queues[0].append(load_task(second, 1024, oper_end=second.end, tag=tag + 1))
+        await wait_until(env, lambda: len(env.accept_log) >= accepted + 2, 20000, "queued task")
+        return env.cycle
+
+    # Time from the queued task's acceptance to the first completion, undisturbed
+    accepted = await offer(0)
+    await wait_dones(env, 2, 50000)
+    first_done = env.dones[0].cycle - accepted
+    env.job_end = 0
+    await ClockCycles(dut.clk_i, 1)
+    await wait_quiet(env)
+
+    tag = 2
+    # Cycles from the first completion to the abort, negative for before it
+    for offset in (-60, -20, -1, 0, 1, 30):
+        await offer(tag)
+        if offset < 0:
+            await ClockCycles(dut.clk_i, first_done + offset)
+        else:
+            await wait_dones(env, 1, 20000)
+            await ClockCycles(dut.clk_i, offset)
+        env.abort = 1
+        await wait_dones(env, 2, 20000)
+        assert [d.tag for d in env.dones] == [tag, tag + 1], "completions out of order"
+        if env.dones[0].err:
+            check_done(env.dones[0], tag, 1, CAUSE_KILL)
+        check_done(env.dones[1], tag + 1, 1, CAUSE_KILL)
+        last_beat = max(cycle for cycle, *_ in env.r_done_log)
+        assert env.dones[-1].cycle > last_beat, "kill completion before the last beat"
+        assert env.busy()[0] == 0, "slots left after the kill"
+        env.abort = 0
+        env.job_end = 0
+        await ClockCycles(dut.clk_i, 1)
+        await wait_quiet(env)
+        dut._log.info("KILL_SECOND_LOAD offset=%d first_err=%d", offset, env.dones[0].err)
+
+        # The next job loads both limbs exactly
+        env.task_queues[0].append(load_task(first, 0, oper_end=second.end, tag=tag + 2))
+        env.task_queues[0].append(load_task(second, 1024, oper_end=second.end, tag=tag + 3))
+        await wait_dones(env, 4, 50000)
+        for done in env.dones[2:]:
+            check_done(done, done.tag)
+        check_rows(env, first, 0)
+        check_rows(env, second, 1024)
+        env.job_end = 0
+        await ClockCycles(dut.clk_i, 1)
+        await wait_quiet(env)
+        tag += 4

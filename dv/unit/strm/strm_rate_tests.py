@@ -35,21 +35,17 @@ def fast_knobs(env, latency, oldest=True):
 def watch_prefetcher(env):
     """Prefetch events, misses offered to and dropped by the miss queues, and the top degree."""
     dut = env.dut
-    prefetcher = dut.u_dut.u_pf
+    strm = dut.u_dut
     counters = {"issued": 0, "claimed": 0, "misses": 0, "dropped": 0, "degree": 0}
 
     def sample(_env):
-        issue = int(dut.u_dut.pf_issue_evt.value)
-        claim = int(dut.u_dut.pf_claim_evt.value)
-        counters["issued"] += popcount(issue)
-        counters["claimed"] += popcount(claim)
-        valid = int(prefetcher.miss_valid_i.value)
-        if valid and int(prefetcher.mode_i.value) != 0:
-            ready = int(prefetcher.unused_mq_ready.value)
+        counters["issued"] += popcount(int(strm.pf_issue_evt.value))
+        counters["claimed"] += popcount(int(strm.pf_claim_evt.value))
+        counters["dropped"] += popcount(int(strm.pf_drop_evt.value))
+        valid = int(strm.u_pf.miss_valid_i.value)
+        if valid and int(strm.u_pf.mode_i.value) != 0:
             counters["misses"] += popcount(valid)
-            counters["dropped"] += popcount(valid & ~ready)
-        if int(prefetcher.wr_en.value):
-            counters["degree"] = max(counters["degree"], int(prefetcher.degree.value))
+        counters["degree"] = max(counters["degree"], int(strm.pf_hit_degree.value))
 
     env.checks.append(sample)
     return counters
