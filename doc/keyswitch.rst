@@ -57,23 +57,23 @@ before the first task, and agt_ksw_size sizes the partition.
      - the slice's limbs t of digit j
      - load source limb t, INTT under q_t, MULC by D̂_t^-1 from record b
    * - DOUT
-     - every extended limb m outside digit j, three in flight
-     - BCONV of the slice into A (groups of three outputs), NTT of A, then for
-       each component c load key limb (j, c, m) into B, load accumulator
-       limb m into C unless this is its first write, MAC or MUL into C, and
-       store C to the workspace
+     - every extended limb m outside digit j, W in flight
+     - BCONV of the slice into A, NTT of A, then for each component c load
+       key limb (j, c, m) into B, load accumulator limb m into C unless this
+       is its first write, MAC or MUL into C, and store C to the workspace.
+       The loads of component 0 run ahead, during BCONV and NTT
    * - DOWN
-     - the own limbs t of digit j, three in flight
+     - the own limbs t of digit j, W in flight
      - load source limb t into A, then per component as in DOUT
    * - MIN
      - the slice's special limbs k of component c
      - load accumulator limb l + k, INTT under p_k, MULC by (P/p_k)^-1
    * - MOUT
-     - every ciphertext limb i, three in flight
-     - BCONV with the negated factors into A (-conv), NTT of A, load
-       accumulator limb i into C, then MODSWITCH with c0 = P^-1 and
-       c2 = q_i - 1 into the destination limb on the last slice, or ADD back
-       into the accumulator on an earlier one
+     - every ciphertext limb i, W in flight
+     - BCONV with the negated factors into A (-conv), NTT of A, then
+       MODSWITCH with c0 = P^-1 and c2 = q_i - 1 into the destination limb on
+       the last slice, or ADD back into the accumulator on an earlier one.
+       Accumulator limb i loads into C ahead, during BCONV and NTT
 
 Each digit runs DIN and DOUT once per input slice and then DOWN, and each
 component runs MIN and MOUT once per slice of the special limbs. The first
@@ -82,20 +82,71 @@ in DOWN), every later one a MAC, so the workspace needs no initial contents.
 Every source limb is read in the digit phases, before any destination limb is
 written, so a destination may equal the source.
 
-The partition holds T table buffers, F input buffers and three output threads
-of three buffers each, with F = min(max(α, K), C - T - 9) and C = floor(7296/R)
-limb buffers of R rows. A digit or the special limbs with more than F limbs
-run in slices of at most F limbs. At N = 2^16 (full build) and N = 2^14 (small
-build) C is 28, so F is 18 with a one-limb table, and the target shape runs
-unsliced.
+The partition holds T table buffers, F input buffers and W output threads of
+three buffers each, with F = min(K, C - T - 9) and C = floor(7296/R) limb
+buffers of R rows. A digit or the special limbs with more than F limbs run in
+slices of at most F limbs.
+The output threads take what is left, W = 3 + floor((C - T - 9 - F)/3), at
+most eight, so a larger partition never costs a slice. The price is
+scratchpad that jobs of other contexts cannot use while the key switch runs,
+up to 15 limb buffers more than three threads take. At N = 2^16 (full
+build) and N = 2^14 (small build) C is 28, so the target shape (T = 1,
+F = 16) runs unsliced with W = 3, and the small build's shape of ``make
+ksw-rate`` (F = 8) gets W = 6. A conversion group closes on every third
+thread, or every fourth when W is eight, so that two groups are in flight
+whenever W is six or more and agt_bconv converts the next group while the
+threads of the one before transform, load and multiply.
 
-Key, accumulator and source limbs reach the ALU through the scratchpad, one
-load per job slot at a time, so the job is bound by its loads. ``make
-ksw-rate`` measured the small build at N = 2^14, l = Q = 24, α = 8 and K = 8
-with 200-cycle latency: 1,550,512 cycles and 24.0% multiplier utilization, against 679,046 cycles and
-54.8% in the streaming budget. Each DOUT phase took 237,000 to 298,000 cycles
-and each MOUT 195,000, most of the job. The README gives the full build's
-figure. The streaming schedule of the next section removes those loads.
+Key, accumulator and source limbs reach the ALU through the scratchpad, so
+most phases are bound by their loads. Three things keep the read port busy.
+The sequencer keeps two loads in flight, which agt_strm queues per job slot,
+so the 200-cycle latency of the second load hides behind the data of the
+first. An output thread of DOUT or MOUT loads its first key and accumulator
+limbs into B and C as soon as it starts, because those loads depend on
+neither its conversion nor its transform. Its ALU pass waits for them. And
+the DIN or MIN phase after a DOWN starts as soon as DOWN has started its last
+thread, without waiting for its threads to end. DOWN writes neither the input
+buffers nor the special limbs of the accumulator, so the two cannot meet, and
+DIN is bound by the NTT while DOWN is bound by its loads. The operand ends of
+DIN and MIN stay those of DOWN for this reason, and MIN loads the workspace
+through the same operand address as DOWN. Every other phase still waits for
+all threads of the phase before, DOUT in particular, because it adds into
+the accumulator limbs that DOWN writes.
+
+``make ksw-rate`` measured the small build at N = 2^14, l = Q = 24, α = 8 and
+K = 8 with 200-cycle latency. Each row adds one mechanism to the one above.
+
+.. list-table:: Small build, ``make ksw-rate``
+   :header-rows: 1
+   :widths: 52 16 14
+
+   * - Sequencer
+     - Cycles
+     - Utilization
+   * - Three output threads, one load at a time, barrier after every phase
+     - 1,550,512
+     - 24.0%
+   * - Output threads from the spare buffers (W = 6)
+     - 1,008,523
+     - 36.9%
+   * - Loads of component 0 ahead of conversion and transform
+     - 947,145
+     - 39.3%
+   * - Two loads in flight, DIN and MIN started behind DOWN
+     - 905,633
+     - 41.1%
+
+The streaming budget for this shape is 679,046 cycles and 54.8%. In the last
+row a DOUT phase that adds into the accumulator takes 141,000 cycles for 96
+limb loads and 48 ALU passes of 2048 cycles, the first DOUT 129,000 cycles,
+each MOUT 103,000 cycles against 86,000 of NTT work, and a DOWN together with
+the DIN or MIN behind it 65,000 to 77,000 cycles. The README gives the full
+build's figure. The target shape gets only the loads ahead, the two loads in
+flight and the DOWN overlap, because its 16 input buffers leave no room for
+more than three output threads. With three threads a conversion group of 16
+inputs (16,384 cycles) cannot overlap the loads and products of the group
+before. The streaming schedule of the next section removes the key and
+accumulator loads.
 
 Streaming schedule
 ------------------

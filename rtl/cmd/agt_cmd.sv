@@ -213,9 +213,10 @@ module agt_cmd
   // Sequencers, one per job slot
   for (genvar j = 0; j < JOBS; j++) begin : g_seq
     agt_cmd_seq #(
-        .task_t(task_t),
-        .done_t(done_t),
-        .JOB   (j)
+        .task_t    (task_t),
+        .done_t    (done_t),
+        .JOB       (j),
+        .SPAD_PAGES(SPAD_ROWS / PAGE_ROWS)
     ) u_seq (
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),

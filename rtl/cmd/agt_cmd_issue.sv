@@ -1,11 +1,13 @@
 // Task issue of one sequencer
 //
 // Each cycle the oldest thread whose next step is ready and whose unit has a
-// free task register issues one task. The task payload is built from the
-// thread's buffers, operand addresses and constants and held in the unit's
-// register until the unit takes it. A load or a store is issued only while
-// the sequencer's load or store stream in agt_strm is idle, so the shared
-// stream register never waits behind the other kind.
+// free task register issues one task. A thread offers its program step and,
+// when it has one, a load that runs ahead of its program, and the program step
+// goes first. The task payload is built from the thread's buffers, operand
+// addresses and constants and held in the unit's register until the unit
+// takes it. A load or a store is issued only while the sequencer's load or
+// store stream in agt_strm has room, so the shared stream register never waits
+// behind the other kind.
 module agt_cmd_issue
   import agt_pkg::*;
   import agt_cmd_pkg::*;
@@ -16,6 +18,9 @@ module agt_cmd_issue
     input  logic                                            clk_i,
     input  logic                                            rst_ni,
     input  logic            [ THREADS-1:0]                  ready_i,
+    input  logic            [ THREADS-1:0]                  early_ready_i,
+    input  agt_cmd_step_t   [ THREADS-1:0]                  early_step_i,
+    input  logic            [ THREADS-1:0][       PC_W-1:0] early_pc_i,
     input  logic            [THREAD_W-1:0]                  oldest_i,
     input  logic                                            load_busy_i,
     input  logic                                            store_busy_i,
@@ -44,6 +49,7 @@ module agt_cmd_issue
     input  agt_addr_t       [    MEMS-1:0]                  end_i,
     output logic                                            issue_valid_o,
     output logic            [THREAD_W-1:0]                  issue_slot_o,
+    output logic                                            issue_early_o,
     output logic                                            strm_task_valid_o,
     input  logic                                            strm_task_ready_i,
     output task_t                                           strm_task_o,
@@ -76,6 +82,8 @@ module agt_cmd_issue
   task_t bconv_q;
 
   // Oldest eligible thread
+  logic [THREADS-1:0] main_eligible;
+  logic [THREADS-1:0] early_eligible;
   logic [THREADS-1:0] eligible;
   logic pick_any;
   thread_t pick;
@@ -83,14 +91,16 @@ module agt_cmd_issue
   always_comb begin
     for (int unsigned s = 0; s < THREADS; s++) begin
       unique case (step_i[s].unit)
-        UNIT_LOAD: eligible[s] = ready_i[s] && !strm_valid_q && !load_busy_i;
-        UNIT_STORE: eligible[s] = ready_i[s] && !strm_valid_q && !store_busy_i;
-        UNIT_NTT: eligible[s] = ready_i[s] && !ntt_valid_q;
-        UNIT_ALU: eligible[s] = ready_i[s] && !alu_valid_q;
-        UNIT_PERM: eligible[s] = ready_i[s] && !perm_valid_q;
-        UNIT_BCONV: eligible[s] = ready_i[s] && !bconv_valid_q;
-        default: eligible[s] = 1'b0;
+        UNIT_LOAD: main_eligible[s] = ready_i[s] && !strm_valid_q && !load_busy_i;
+        UNIT_STORE: main_eligible[s] = ready_i[s] && !strm_valid_q && !store_busy_i;
+        UNIT_NTT: main_eligible[s] = ready_i[s] && !ntt_valid_q;
+        UNIT_ALU: main_eligible[s] = ready_i[s] && !alu_valid_q;
+        UNIT_PERM: main_eligible[s] = ready_i[s] && !perm_valid_q;
+        UNIT_BCONV: main_eligible[s] = ready_i[s] && !bconv_valid_q;
+        default: main_eligible[s] = 1'b0;
       endcase
+      early_eligible[s] = early_ready_i[s] && !strm_valid_q && !load_busy_i;
+      eligible[s] = main_eligible[s] || early_eligible[s];
     end
   end
 
@@ -107,12 +117,15 @@ module agt_cmd_issue
 
   assign issue_valid_o = pick_any;
   assign issue_slot_o  = pick;
+  assign issue_early_o = !main_eligible[pick];
 
   // Payload of the picked thread's step
   agt_cmd_step_t step;
+  logic [PC_W-1:0] step_pc;
   task_t payload;
 
-  assign step = step_i[pick];
+  assign step = main_eligible[pick] ? step_i[pick] : early_step_i[pick];
+  assign step_pc = main_eligible[pick] ? pc_i[pick] : early_pc_i[pick];
 
   function automatic agt_row_t pick_row(
       input agt_cmd_buf_e sel, input agt_row_t row_a, input agt_row_t row_b, input agt_row_t row_c,
@@ -132,7 +145,7 @@ module agt_cmd_issue
     payload.job = agt_job_t'(JOB);
     payload.ctx = ctx_i;
     payload.epoch = epoch_i;
-    payload.tag = {(step.unit == UNIT_STORE), pick, pc_i[pick]};
+    payload.tag = {(step.unit == UNIT_STORE), pick, step_pc};
     payload.op = step.op;
     payload.log_n = log_n_i;
     payload.limb = limb_i[pick];
@@ -267,6 +280,10 @@ module agt_cmd_issue
       bconv_task_o
   ))
   else $error("agt_cmd_issue %0d conversion task changed while stalled", JOB);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   issue_valid_o && issue_early_o |->
+                   early_ready_i[issue_slot_o] && (early_step_i[issue_slot_o].unit == UNIT_LOAD))
+  else $error("agt_cmd_issue %0d early step that is not a load", JOB);
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {take_strm, take_ntt, take_alu, take_perm, take_bconv}
   ))

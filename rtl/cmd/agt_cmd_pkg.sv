@@ -34,11 +34,27 @@ package agt_cmd_pkg;
   localparam int unsigned PHASE_W = 2;
 
   // Cycles of the key switch partition sizing in dispatch and of the job setup
-  localparam int unsigned KSW_SIZE_CYCLES = 9;
+  localparam int unsigned KSW_SIZE_CYCLES = 10;
   localparam int unsigned KSW_SETUP_CYCLES = 7;
 
   // Limb counts and strides of a key switch, up to 2·dnum·(Q + K)
   localparam int unsigned KSW_NUM_W = 12;
+
+  // Output threads of a key switch, three buffers each
+  localparam int unsigned KSW_RING_THREADS = 3;
+  localparam int unsigned KSW_RING_BUFS = 3 * KSW_RING_THREADS;
+
+  // Three output threads, and one more for every three buffers the partition has spare
+  function automatic logic [THREAD_W:0] ksw_out_threads(input logic [KSW_NUM_W-1:0] spare);
+    logic [THREAD_W:0] threads;
+    threads = (THREAD_W + 1)'(KSW_RING_THREADS);
+    for (int unsigned t = KSW_RING_THREADS + 1; t <= THREADS; t++) begin
+      if (spare >= KSW_NUM_W'(3 * (t - KSW_RING_THREADS))) begin
+        threads = (THREAD_W + 1)'(t);
+      end
+    end
+    return threads;
+  endfunction
 
   // Bytes of count limbs, 4.5N each, as a shift and an add
   function automatic logic [SPAN_W-1:0] limb_span(input logic [KSW_NUM_W-1:0] count,
@@ -80,7 +96,8 @@ package agt_cmd_pkg;
     PROG_KS_DOWN_MUL,
     PROG_KS_DOWN_MAC,
     PROG_KS_MOD_ADD,
-    PROG_KS_MOD_LAST
+    PROG_KS_MOD_LAST,
+    PROG_KS_MIN
   } agt_cmd_prog_e;
 
   // Where a step's task goes
@@ -348,9 +365,9 @@ package agt_cmd_pkg;
           default: step = STEP_END;
         endcase
       end
-      PROG_KS_IN: begin
+      PROG_KS_IN, PROG_KS_MIN: begin
         unique case (pc)
-          4'd0: step = step_load(MEM_0, BUF_A);
+          4'd0: step = step_load((prog == PROG_KS_MIN) ? MEM_2 : MEM_0, BUF_A);
           4'd1: step = step_transform(TASK_INTT, BUF_A);
           4'd2: step = step_alu(SUB_FIXED, ALU_MULC, BUF_A, BUF_A, BUF_A, BUF_A);
           default: step = STEP_END;
@@ -362,10 +379,12 @@ package agt_cmd_pkg;
         end else if (pc == 4'd1) begin
           step = step_transform(TASK_NTT, BUF_A);
         end else if (prog == PROG_KS_OUT_MAC) begin
-          step = (pc < 4'd10) ? step_key(pc >= 4'd6, 1'b1, 2'(pc - 4'd2)) : STEP_END;
+          // Loads of component 0 run ahead
+          step = (pc < 4'd8) ? step_key(pc >= 4'd4, 1'b1, (pc >= 4'd4) ? 2'(pc - 4'd4) : 2'(pc)) :
+              STEP_END;
         end else begin
-          step = (pc < 4'd8) ?
-              step_key(pc >= 4'd5, 1'b0, (pc >= 4'd5) ? 2'(pc - 4'd5) : 2'(pc - 4'd2)) : STEP_END;
+          step = (pc < 4'd7) ?
+              step_key(pc >= 4'd4, 1'b0, (pc >= 4'd4) ? 2'(pc - 4'd4) : 2'(pc - 4'd1)) : STEP_END;
         end
       end
       PROG_KS_DOWN_MUL, PROG_KS_DOWN_MAC: begin
@@ -379,11 +398,11 @@ package agt_cmd_pkg;
         end
       end
       PROG_KS_MOD_ADD, PROG_KS_MOD_LAST: begin
+        // The accumulator load runs ahead
         unique case (pc)
           4'd0: step = step_bconv(BUF_A);
           4'd1: step = step_transform(TASK_NTT, BUF_A);
-          4'd2: step = step_load(MEM_2, BUF_C);
-          4'd3: begin
+          4'd2: begin
             if (prog == PROG_KS_MOD_LAST) begin
               step = step_alu(SUB_FIXED, ALU_MODSWITCH, BUF_C, BUF_A, BUF_C, BUF_C);
               step.table2 = 1'b1;
@@ -391,7 +410,7 @@ package agt_cmd_pkg;
               step = step_alu(SUB_FIXED, ALU_ADD, BUF_C, BUF_A, BUF_C, BUF_C);
             end
           end
-          4'd4:
+          4'd3:
           step = (prog == PROG_KS_MOD_LAST) ? step_store_to(MEM_1, BUF_C) :
               step_store_to(MEM_2, BUF_C);
           default: step = STEP_END;
@@ -400,6 +419,34 @@ package agt_cmd_pkg;
       default: step = STEP_END;
     endcase
     return step;
+  endfunction
+
+  // Loads that run ahead of a thread's program
+  //
+  // A key switch output thread loads its first key and accumulator limbs into
+  // B and C while its conversion and transform run, since those loads depend
+  // on neither. The loads issue in order from thread start and carry the pcs
+  // from EARLY_PC up, and the program's step at the gate waits for all of them.
+  localparam logic [PC_W-1:0] EARLY_PC = 4'd12;
+  localparam int unsigned EARLY_MAX = 2;
+
+  function automatic logic [1:0] prog_early_count(input agt_cmd_prog_e prog);
+    unique case (prog)
+      PROG_KS_OUT_MAC: return 2'd2;
+      PROG_KS_OUT_MUL, PROG_KS_MOD_ADD, PROG_KS_MOD_LAST: return 2'd1;
+      default: return 2'd0;
+    endcase
+  endfunction
+
+  // The first step that needs the early loads
+  localparam logic [PC_W-1:0] EARLY_GATE = 4'd2;
+
+  function automatic agt_cmd_step_t prog_early_step(input agt_cmd_prog_e prog,
+                                                    input logic [PC_W-1:0] pc);
+    if (prog inside {PROG_KS_MOD_ADD, PROG_KS_MOD_LAST}) begin
+      return step_load(MEM_2, BUF_C);
+    end
+    return (pc == EARLY_PC) ? step_load(MEM_1, BUF_B) : step_load(MEM_2, BUF_C);
   endfunction
 
   // Buffers in a job's partition

@@ -6,8 +6,11 @@
 // switch takes many, planned by agt_ksw. Up to THREADS threads are in flight
 // in a ring of slots, each with its own buffers, and a thread issues its next
 // task only when the one before has completed, so one limb loads while older
-// ones compute and store. A phase starts when every thread of the phase before
-// has ended. A fault or kill stops issue, waits for every issued task and then
+// ones compute and store. A key switch output thread also loads its first
+// operands ahead of its program. A phase starts when every thread of the phase
+// before has ended, except that agt_ksw may let the next phase start once the
+// current one has started its last thread, with a barrier after that phase.
+// A fault or kill stops issue, waits for every issued task and then
 // ends the job.
 module agt_cmd_seq
   import agt_pkg::*;
@@ -15,7 +18,8 @@ module agt_cmd_seq
 #(
     parameter type task_t = agt_task_t,
     parameter type done_t = agt_done_t,
-    parameter int unsigned JOB = 0
+    parameter int unsigned JOB = 0,
+    parameter int unsigned SPAD_PAGES = PAGES
 ) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
@@ -98,6 +102,10 @@ module agt_cmd_seq
     logic const_need;
     logic const_asked;
     logic const_ok;
+    logic [1:0] early_left;
+    logic early_busy;
+    logic [PC_W-1:0] early_pc;
+    logic older;
   } slot_ctl_t;
 
   seq_state_e state_q;
@@ -144,6 +152,7 @@ module agt_cmd_seq
   buf_idx_t plan_buf_base;
   logic ksw_ready;
   logic ksw_overlap;
+  logic ksw_chain;
   logic ksw_last;
   agt_cmd_prog_e ksw_prog;
   count_t ksw_count;
@@ -204,7 +213,8 @@ module agt_cmd_seq
   );
 
   agt_ksw #(
-      .JOB(JOB)
+      .JOB       (JOB),
+      .SPAD_PAGES(SPAD_PAGES)
   ) u_ksw (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -215,6 +225,7 @@ module agt_cmd_seq
       .thread_go_i      (thread_go && ksw_job),
       .ready_o          (ksw_ready),
       .overlap_o        (ksw_overlap),
+      .chain_o          (ksw_chain),
       .prog_o           (ksw_prog),
       .count_o          (ksw_count),
       .width_o          (ksw_width),
@@ -247,6 +258,8 @@ module agt_cmd_seq
   // Thread start
   count_t started_q;
   count_t ended_q;
+  count_t old_left_q;
+  logic phase_step;
   thread_t tail_q;
   agt_addr_t ptr0_q;
   agt_addr_t ptr1_q;
@@ -287,22 +300,31 @@ module agt_cmd_seq
   done_t [UNITS-1:0] unit_done_data;
   thread_t [UNITS-1:0] unit_slot;
   thread_set_t slot_done;
+  thread_set_t early_done;
   thread_set_t slot_ends;
   logic [DONE_CNT_W-1:0] end_count;
+  logic [DONE_CNT_W-1:0] end_old_count;
   logic strm_is_store;
+  logic strm_is_early;
 
   assign unit_done = {
     bconv_done_valid_i, perm_done_valid_i, alu_done_valid_i, ntt_done_valid_i, strm_done_valid_i
   };
   assign unit_done_data = {bconv_done_i, perm_done_i, alu_done_i, ntt_done_i, strm_done_i};
   assign strm_is_store = strm_done_i.tag[TAG_W-1];
+  assign strm_is_early = (strm_done_i.tag[PC_W-1:0] >= EARLY_PC);
 
   always_comb begin
-    slot_done = '0;
+    slot_done  = '0;
+    early_done = '0;
     for (int unsigned u = 0; u < UNITS; u++) begin
       unit_slot[u] = unit_done_data[u].tag[PC_W+THREAD_W-1:PC_W];
       if (unit_done[u]) begin
-        slot_done[unit_slot[u]] = 1'b1;
+        if ((u == 0) && strm_is_early) begin
+          early_done[unit_slot[u]] = 1'b1;
+        end else begin
+          slot_done[unit_slot[u]] = 1'b1;
+        end
       end
     end
   end
@@ -312,36 +334,57 @@ module agt_cmd_seq
 
   always_comb begin
     end_count = '0;
+    end_old_count = '0;
     for (int unsigned s = 0; s < THREADS; s++) begin
       next_step[s] = prog_step(slot_q[s].prog, slot_q[s].pc + 1'b1);
       slot_ends[s] = slot_done[s] && (next_step[s].unit == UNIT_NONE);
-      end_count = end_count + DONE_CNT_W'(slot_ends[s]);
+      if (slot_q[s].older) begin
+        end_old_count = end_old_count + DONE_CNT_W'(slot_ends[s]);
+      end else begin
+        end_count = end_count + DONE_CNT_W'(slot_ends[s]);
+      end
     end
   end
 
   // Task issue
   thread_set_t slot_ready;
+  thread_set_t early_ready;
+  agt_cmd_step_t [THREADS-1:0] early_step;
+  logic [THREADS-1:0][PC_W-1:0] early_pc;
   logic issue_valid;
   thread_t issue_slot;
+  logic issue_early;
+  logic issue_load;
   logic [1:0] loads_q;
   logic load_busy;
 
-  // One load at a time. agt_strm takes a second, but a read error of the
-  // second load then reports the first load's address.
-  assign load_busy = (loads_q != 2'd0);
+  // Two loads in flight, the second queued in agt_strm while the first drains
+  localparam logic [1:0] LOADS_MAX = 2'd2;
+
+  assign load_busy = (loads_q == LOADS_MAX);
   logic store_busy_q;
 
   agt_cmd_step_t [THREADS-1:0] slot_step;
   logic [THREADS-1:0][PC_W-1:0] slot_pc;
   thread_set_t slot_busy;
+  thread_set_t slot_early_busy;
 
   for (genvar s = 0; s < THREADS; s++) begin : g_ready
     assign slot_step[s] = slot_q[s].step;
     assign slot_pc[s] = slot_q[s].pc;
     assign slot_busy[s] = slot_q[s].busy;
+    assign slot_early_busy[s] = slot_q[s].early_busy;
+    // The gate step waits for the loads that ran ahead
     assign slot_ready[s] = running && slot_q[s].active && !slot_q[s].busy &&
-        (slot_q[s].step.unit != UNIT_NONE) && (!slot_q[s].step.consts || slot_q[s].const_ok);
+        (slot_q[s].step.unit != UNIT_NONE) && (!slot_q[s].step.consts || slot_q[s].const_ok) &&
+        ((slot_q[s].pc != EARLY_GATE) || (slot_q[s].early_left == '0));
+    assign early_ready[s] = running && slot_q[s].active && (slot_q[s].early_left != '0) &&
+        !slot_q[s].early_busy;
+    assign early_step[s] = prog_early_step(slot_q[s].prog, slot_q[s].early_pc);
+    assign early_pc[s] = slot_q[s].early_pc;
   end
+
+  assign issue_load = issue_early || (slot_q[issue_slot].step.unit == UNIT_LOAD);
 
   agt_cmd_issue #(
       .task_t(task_t),
@@ -350,6 +393,9 @@ module agt_cmd_seq
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .ready_i           (slot_ready),
+      .early_ready_i     (early_ready),
+      .early_step_i      (early_step),
+      .early_pc_i        (early_pc),
       .oldest_i          (tail_q),
       .load_busy_i       (load_busy),
       .store_busy_i      (store_busy_q),
@@ -378,6 +424,7 @@ module agt_cmd_seq
       .end_i             (end_addr),
       .issue_valid_o     (issue_valid),
       .issue_slot_o      (issue_slot),
+      .issue_early_o     (issue_early),
       .strm_task_valid_o (strm_task_valid_o),
       .strm_task_ready_i (strm_task_ready_i),
       .strm_task_o       (strm_task_o),
@@ -527,18 +574,18 @@ module agt_cmd_seq
       slot_q <= '0;
       started_q <= '0;
       ended_q <= '0;
+      old_left_q <= '0;
       tail_q <= '0;
       loads_q <= '0;
       store_busy_q <= 1'b0;
-    end else if (start_i || (state_q == S_PHASE)) begin
+    end else if (start_i) begin
       slot_q <= '0;
       started_q <= '0;
       ended_q <= '0;
+      old_left_q <= '0;
       tail_q <= '0;
-      if (start_i) begin
-        loads_q <= '0;
-        store_busy_q <= 1'b0;
-      end
+      loads_q <= '0;
+      store_busy_q <= 1'b0;
     end else begin
       // Completions
       for (int unsigned s = 0; s < THREADS; s++) begin
@@ -550,14 +597,19 @@ module agt_cmd_seq
         if (slot_ends[s]) begin
           slot_q[s].active <= 1'b0;
         end
+        if (early_done[s]) begin
+          slot_q[s].early_busy <= 1'b0;
+          slot_q[s].early_left <= slot_q[s].early_left - 1'b1;
+          slot_q[s].early_pc   <= slot_q[s].early_pc + 1'b1;
+        end
       end
       ended_q <= ended_q + count_t'(end_count);
+      old_left_q <= old_left_q - count_t'(end_old_count);
       if (strm_done_valid_i && strm_is_store) begin
         store_busy_q <= 1'b0;
       end
       // Loads in flight
-      loads_q <= loads_q + 2'(issue_valid && (slot_q[issue_slot].step.unit == UNIT_LOAD)) -
-          2'(strm_done_valid_i && !strm_is_store);
+      loads_q <= loads_q + 2'(issue_valid && issue_load) - 2'(strm_done_valid_i && !strm_is_store);
 
       // Constants
       if (const_gnt_i) begin
@@ -568,7 +620,9 @@ module agt_cmd_seq
       end
 
       // Issue
-      if (issue_valid) begin
+      if (issue_valid && issue_early) begin
+        slot_q[issue_slot].early_busy <= 1'b1;
+      end else if (issue_valid) begin
         slot_q[issue_slot].busy <= 1'b1;
         if (slot_q[issue_slot].step.unit == UNIT_STORE) begin
           store_busy_q <= 1'b1;
@@ -585,10 +639,27 @@ module agt_cmd_seq
             step: prog_step(new_prog, '0),
             const_need: (new_prog != PROG_BC_TABLE),
             const_asked: 1'b0,
-            const_ok: 1'b0
+            const_ok: 1'b0,
+            early_left: prog_early_count(new_prog),
+            early_busy: 1'b0,
+            early_pc: EARLY_PC,
+            older: 1'b0
         };
         started_q <= started_q + 1'b1;
         tail_q <= (32'(tail_q) + 1 == 32'(phase_width)) ? '0 : tail_q + 1'b1;
+      end
+
+      // Next phase; threads still running finish as older ones
+      if (phase_step) begin
+        started_q  <= '0;
+        ended_q    <= '0;
+        old_left_q <= started_q - ended_q - count_t'(end_count);
+        if (started_q - ended_q == count_t'(end_count)) begin
+          tail_q <= '0;
+        end
+        for (int unsigned s = 0; s < THREADS; s++) begin
+          slot_q[s].older <= slot_q[s].active && !slot_ends[s];
+        end
       end
     end
   end
@@ -641,9 +712,13 @@ module agt_cmd_seq
   logic outstanding;
   logic phase_done;
 
-  assign outstanding = (slot_busy != '0) || const_pending;
-  assign phase_done  = (started_q == phase_count) && (ended_q == phase_count);
-  assign ksw_advance = (state_q == S_RUN) && !abort_q && phase_done && !phase_last && ksw_job;
+  assign outstanding = (slot_busy != '0) || (slot_early_busy != '0) || const_pending;
+  logic phase_chain;
+
+  assign phase_done  = (started_q == phase_count) && (ended_q == phase_count) && (old_left_q == '0);
+  assign phase_chain = ksw_job && ksw_chain && (started_q == phase_count) && (old_left_q == '0);
+  assign phase_step  = (state_q == S_RUN) && !abort_q && (phase_done || phase_chain) && !phase_last;
+  assign ksw_advance = phase_step && ksw_job;
 
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -677,13 +752,11 @@ module agt_cmd_seq
             if (!outstanding) begin
               state_q <= S_END;
             end
-          end else if (phase_done) begin
-            if (phase_last) begin
-              state_q <= S_END;
-            end else begin
-              state_q <= S_PHASE;
-              phase_q <= phase_q + 1'b1;
-            end
+          end else if (phase_done && phase_last) begin
+            state_q <= S_END;
+          end else if (phase_step) begin
+            state_q <= S_PHASE;
+            phase_q <= phase_q + 1'b1;
           end
         end
         S_END: begin
@@ -738,16 +811,27 @@ module agt_cmd_seq
   // Completions match issued tasks
   for (genvar u = 0; u < UNITS; u++) begin : g_done_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     unit_done[u] |->
+                     unit_done[u] && !((u == 0) && strm_is_early) |->
                      slot_q[unit_slot[u]].busy &&
                      (unit_done_data[u].tag[PC_W-1:0] == slot_q[unit_slot[u]].pc) &&
                      (unit_done_data[u].job == agt_job_t'(JOB)))
     else $error("agt_cmd_seq %0d completion of unit %0d without its task", JOB, u);
   end
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   strm_done_valid_i |->
+                   strm_done_valid_i && strm_is_early |->
+                   slot_q[unit_slot[0]].early_busy && !strm_is_store &&
+                   (strm_done_i.tag[PC_W-1:0] == slot_q[unit_slot[0]].early_pc) &&
+                   (strm_done_i.job == agt_job_t'(JOB)))
+  else $error("agt_cmd_seq %0d early load completion without its task", JOB);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   strm_done_valid_i && !strm_is_early |->
                    (slot_q[unit_slot[0]].step.unit == (strm_is_store ? UNIT_STORE : UNIT_LOAD)))
   else $error("agt_cmd_seq %0d stream completion of the wrong kind", JOB);
+  for (genvar s = 0; s < THREADS; s++) begin : g_early_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     slot_ends[s] |-> (slot_q[s].early_left == '0) && !slot_q[s].early_busy)
+    else $error("agt_cmd_seq %0d thread %0d ended with loads ahead outstanding", JOB, s);
+  end
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ntt_done_valid_i |-> (slot_q[unit_slot[1]].step.unit == UNIT_NTT))
   else $error("agt_cmd_seq %0d transform completion for another step", JOB);
@@ -763,11 +847,16 @@ module agt_cmd_seq
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    const_rsp_valid_i |-> const_pending && slot_q[const_rsp_slot].const_asked)
   else $error("agt_cmd_seq %0d constants without a request", JOB);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_valid |-> slot_ready[issue_slot])
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   issue_valid |-> (issue_early ? early_ready[issue_slot] : slot_ready[issue_slot]))
   else $error("agt_cmd_seq %0d issue from a thread that is not ready", JOB);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (state_q == S_RUN) |-> (started_q <= phase_count) && (ended_q <= started_q))
   else $error("agt_cmd_seq %0d thread counts out of range", JOB);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) loads_q <= LOADS_MAX)
+  else $error("agt_cmd_seq %0d more loads in flight than agt_strm takes", JOB);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(old_left_q) <= THREADS)
+  else $error("agt_cmd_seq %0d older threads out of range", JOB);
 
   // Sequence
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> free_o)

@@ -11,7 +11,8 @@ module agt_ksw
   import agt_pkg::*;
   import agt_cmd_pkg::*;
 #(
-    parameter int unsigned JOB = 0
+    parameter int unsigned JOB = 0,
+    parameter int unsigned SPAD_PAGES = PAGES
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
@@ -22,6 +23,7 @@ module agt_ksw
     input  logic                            thread_go_i,
     output logic                            ready_o,
     output logic                            overlap_o,
+    output logic                            chain_o,
     output agt_cmd_prog_e                   prog_o,
     output logic          [    COUNT_W-1:0] count_o,
     output logic          [     THREAD_W:0] width_o,
@@ -42,8 +44,9 @@ module agt_ksw
   localparam int unsigned NUM_W = KSW_NUM_W;
   localparam int unsigned PREP_CYCLES = 2;
   localparam int unsigned GEN_STAGES = 4;
-  localparam int unsigned RING_WIDTH = 3;
   localparam int unsigned INPUT_WIDTH = 4;
+  localparam int unsigned SPAD_ROWS = SPAD_PAGES * PAGE_ROWS;
+  localparam int unsigned ROWS_W = 18;
 
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [NUM_W-1:0] num_t;
@@ -108,6 +111,21 @@ module agt_ksw
       .last_o       (last_q),
       .overlap_o    (overlap_q)
   );
+
+  // Output threads, as agt_ksw_size reserved them from the spare buffers
+  num_t cap_q;
+  num_t room_q;
+  num_t spare_q;
+  logic [THREAD_W:0] out_width_q;
+  logic [1:0] group_end_q;
+
+  always_ff @(posedge clk_i) begin
+    cap_q <= num_t'(ROWS_W'(SPAD_ROWS) >> (job_i.log_n - agt_logn_t'(LOG_ROW_COEFS)));
+    room_q <= cap_q - num_t'(KSW_RING_BUFS) - num_t'(job_i.table_limbs);
+    spare_q <= room_q - num_t'(in_bufs);
+    out_width_q <= ksw_out_threads(spare_q);
+    group_end_q <= (out_width_q == (THREAD_W + 1)'(THREADS)) ? 2'd3 : 2'd2;
+  end
 
   // Phase state
   kind_e kind_q;
@@ -196,7 +214,7 @@ module agt_ksw
 
   always_ff @(posedge clk_i) begin
     if (load_plan) begin
-      width_q <= (THREAD_W + 1)'(RING_WIDTH);
+      width_q <= out_width_q;
       per_q <= 2'd3;
       by_index_q <= 1'b0;
       buf_base_q <= BUF_IDX_W'(job_i.table_limbs) + BUF_IDX_W'(in_bufs);
@@ -223,7 +241,6 @@ module agt_ksw
           oper_end_q[MEM_1] <= last_q[KSW_OPER_TABLE];
         end
         KIND_DIN, KIND_MIN: begin
-          prog_q <= PROG_KS_IN;
           count_q <= slice_n;
           n_in_q <= slice_n;
           width_q <= (THREAD_W + 1)'(INPUT_WIDTH);
@@ -231,15 +248,21 @@ module agt_ksw
           by_index_q <= 1'b1;
           buf_base_q <= BUF_IDX_W'(job_i.table_limbs);
           shift_index_q <= 1'b0;
+          // DOWN threads may still run, so the operand ends stay those of DOWN
+          oper_end_q[MEM_0] <= last_q[KSW_OPER_SOURCE];
+          oper_end_q[MEM_1] <= last_q[KSW_OPER_KEY];
+          oper_end_q[MEM_2] <= last_q[KSW_OPER_WORK];
+          oper_end_q[MEM_3] <= last_q[KSW_OPER_KEY];
+          oper_end_q[MEM_4] <= last_q[KSW_OPER_WORK];
           if (kind_q == KIND_DIN) begin
+            prog_q <= PROG_KS_IN;
             m_start_q <= t0_q;
             base_q[MEM_0] <= job_i.addr0;
-            oper_end_q[MEM_0] <= last_q[KSW_OPER_SOURCE];
           end else begin
+            prog_q <= PROG_KS_MIN;
             m_start_q <= min_start_q;
-            base_q[MEM_0] <= job_i.addr5;
-            unit_base_q[MEM_0] <= comp_q ? lk_q : '0;
-            oper_end_q[MEM_0] <= last_q[KSW_OPER_WORK];
+            base_q[MEM_2] <= job_i.addr5;
+            unit_base_q[MEM_2] <= comp_q ? lk_q : '0;
           end
         end
         KIND_DOUT, KIND_DOWN: begin
@@ -450,13 +473,14 @@ module agt_ksw
       group_q  <= '0;
     end else if (gen_start) begin
       cursor_q <= cursor_next;
-      group_q  <= (group_q == 2'd2) ? 2'd0 : group_q + 1'b1;
+      group_q  <= (group_q == group_end_q) ? 2'd0 : group_q + 1'b1;
     end
   end
 
   // Generation stage 1: special limbs map to slot limbs Q + k
-  // A conversion group closes on every third thread, because only three output
-  // threads are in flight and a fourth could not start until a group ended.
+  // A conversion group closes on every third thread, or every fourth with eight
+  // output threads, so that two groups are in flight. The next group converts
+  // while the threads of the one before transform, load and multiply.
   count_t g1_limb_q;
   num_t   g1_slot_alt_q;
   logic   g1_special_q;
@@ -467,7 +491,7 @@ module agt_ksw
       g1_limb_q <= cursor_q;
       g1_slot_alt_q <= num_t'(cursor_q) + q_less_l_q;
       g1_special_q <= (cursor_q >= limbs);
-      g1_group_last_q <= (group_q == 2'd2) || (gen_count_q + 1'b1 == count_q);
+      g1_group_last_q <= (group_q == group_end_q) || (gen_count_q + 1'b1 == count_q);
     end
   end
 
@@ -530,6 +554,10 @@ module agt_ksw
   // Outputs
   assign ready_o = (state_q == K_READY) || (state_q == K_FAULT);
   assign overlap_o = (state_q == K_FAULT);
+
+  // DOWN touches neither the input buffers nor the special accumulator limbs,
+  // so the next DIN or MIN may start while its last threads run
+  assign chain_o = (state_q == K_READY) && (kind_q == KIND_DOWN);
   assign prog_o = prog_q;
   assign count_o = count_q;
   assign width_o = width_q;
