@@ -804,8 +804,26 @@ Concurrency
        job. Only contexts bound to the pending slot wait.
    * - A job whose scratchpad partition does not fit yet, and jobs of other
        contexts
-     - No job is dispatched until the partition fits, so the large job cannot
-       starve. An NTT or INTT job always fits.
+     - The first such job becomes the waiting job. For 1024 cycles from its
+       first refusal, a job of any other context is dispatched if its own
+       partition fits. After that, another context's job is dispatched only
+       if its partition ends at or below the waiting job's reserved start, and
+       only while a second job slot is free. Partitions are whole multiples
+       of 16 rows, and the reserved start is 7296 rows minus the waiting
+       job's partition, rounded down to a multiple of 64 rows. The waiting
+       job is dispatched when it fits and its context's turn comes in the
+       round robin, so it waits at most 1024 cycles plus the time for the
+       partitions above its reserved start to end. It stops being the
+       waiting job when it is dispatched or its context is killed, faulted or
+       disabled.
+   * - An NTT or INTT job and the last free job slot, while every other job
+       slot runs an NTT or INTT
+     - The job waits while the round robin goes once over the other ready
+       contexts, and any job of another opcode, or one that fails its checks,
+       is dispatched first. Transforms leave the AXI ports idle, so this keeps
+       them busy. Other transforms picked meanwhile wait too, and if no other
+       job is dispatched, the first transform that waited takes the slot when
+       its context's turn comes again.
    * - BIND write while the context's job is in flight
      - The job keeps its slot. The next dispatch uses the new binding.
    * - An event that sets an IRQ_STATUS bit and a write of one that clears it

@@ -6,7 +6,7 @@ and commit its parameter slot, wait for a commit, queue a job that needs most
 of the scratchpad, fault or be killed. In each test four load contexts (two in
 the short form), bound to slots of their own, keep their rings full of jobs
 that chain through their own buffers, so every result is also the next job's
-source. Every status word, register and result block is compared with the
+source. Where a test says so, a fifth load context runs KEYSWITCH. Every status word, register and result block is compared with the
 reference model, so a fault that leaks into another context shows up as a
 wrong result, a wrong status or a missing completion.
 
@@ -64,14 +64,19 @@ the load's limb count, because RESCALE takes that extra limb and drops it.
    * - RESCALE
      - l + 1 limbs of the MAC result, coefficient domain, l limbs out
 
+The KEYSWITCH load runs at N = 2^12 on a slot of Q = 3 and K = 2 limbs, with
+l = 3 and ALPHA = 2, so each job has two digits. Its first destination is
+its source (ADDR2 = ADDR0), so each job switches the result of the one before
+it. Its table, key and workspace lie outside the result buffers, so only the
+two destinations count as results. The model checks every job exactly like
+the other loads.
+
 Every opcode writes its own destination buffer, so the address of a result
-block names its opcode. The rate of the load contexts is their result-block
-work per cycle, and a block counts the cycles it takes at the peak rate of
-its bottleneck, the butterflies for a transform and the AXI ports for every
-other opcode. We weight blocks rather than count jobs, because a window then
-holds no partly counted job, and we weight them by cost, because a window that
-happens to hold more cheap blocks would otherwise look faster. A 1 KiB block
-holds 8192/36 coefficients, and with B butterflies and P ports the costs are:
+block names its opcode. A result block counts the cycles it takes at the peak
+rate of its bottleneck, the butterflies for a transform and the AXI ports for
+every other opcode. We weight blocks by cost, because a window that happens
+to hold more cheap blocks would otherwise look faster. A 1 KiB block holds
+8192/36 coefficients, and with B butterflies and P ports the costs are:
 
 .. list-table:: Cycles of one result block
    :header-rows: 1
@@ -89,12 +94,20 @@ holds 8192/36 coefficients, and with B butterflies and P ports the costs are:
      - 2·16/P
    * - RESCALE of l limbs
      - 2l·16/((l - 1)·P), l limbs and the table read and l - 1 limbs written
+   * - KEYSWITCH
+     - 16/P times the blocks the job moves per destination block, counting
+       its reads, its destinations and its workspace twice (written and read
+       again), from the operand ranges of the Interface specification
 
-A transform block is butterfly bound at every N of both builds, so a
-transform-only rate is proportional to the butterfly count that earlier
-versions of this document used, and its losses compare directly. A
-throughput loss compares two phases of the same run with the same jobs, loss =
-1 - rate(test phase) / rate(baseline phase).
+A job's work is the sum of its result blocks' costs. The blocks of a job
+arrive in a burst at its end, so a count of blocks in a window holds whole
+jobs only, and in the small build's reconfiguration window each load context
+ends only seven jobs. We therefore spread each job's work evenly from the end
+of its context's previous job to its own end, and the rate of the load
+contexts over a window is the spread work inside it per cycle. The block count
+is still printed as ``block_loss``. A throughput loss compares two phases of
+the same run with the same jobs, loss = 1 - rate(test phase) / rate(baseline
+phase).
 
 Reconfiguration
 ~~~~~~~~~~~~~~~
@@ -108,8 +121,13 @@ The baseline phase runs the same jobs of both contexts from slots committed
 beforehand, and writes the same shadow registers of an unbound slot without a
 commit. The window is the fifth context's job sequence. The test checks that
 the holding job reports the old epoch and the queued jobs the new one. The
-load contexts run the load mix. ``reconfig_transforms`` repeats the test with
-transform loads, in the long form only.
+load contexts run the load mix. ``reconfig_keyswitch`` adds the KEYSWITCH
+load, and ``reconfig_transforms`` repeats the test with transform loads, both
+in the long form only. The test also prints, for each context and opcode, the
+mean wait of its jobs (from the end of the context's previous job to the
+job's first read) and their mean run (from there to the status write) in both
+phases, the share of the window in which every job slot runs a transform, and
+how busy the AXI ports are.
 
 Commit latency
 ~~~~~~~~~~~~~~
@@ -135,11 +153,12 @@ three contexts idle.
 Jobs waiting for space
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A job whose partition does not fit holds dispatch until it fits, and jobs of
-other contexts wait behind it (Interface specification, section
-Concurrency). Only a BCONV can take most of the
-scratchpad, but in the load mix every opcode except NTT and INTT takes more
-than four limb buffers, so a load job can wait for space too.
+A job whose partition does not fit becomes the waiting job, and jobs of
+other contexts that fit pass it for 1024 cycles. After that they pass only
+below the top range it needs and while another job slot is free, so that
+range drains (Interface specification, section Concurrency). Only a BCONV can
+take most of the scratchpad, but in the load mix every opcode except NTT and
+INTT takes more than four limb buffers, so a load job can wait for space too.
 
 ``large_job_waiting`` queues a BCONV of the most source limbs that pass
 CAPACITY at the build's largest N, 19 limbs into 8 outputs, which takes 7168
@@ -174,7 +193,8 @@ Fault containment
 ~~~~~~~~~~~~~~~~~
 
 ``fault_containment``: a victim context runs two-limb NTT jobs at N = 2^13
-(2^12 in the short form) among load contexts that run the load mix. Each fault hits the
+(2^12 in the short form) among load contexts that run the load mix and the
+KEYSWITCH load. Each fault hits the
 victim's job at points given as a fraction of its active length (0, 0.45
 and 0.8, only 0.45 in the short form). The active length is the shortest
 victim job of a baseline phase, from BUSY to its status B, less two memory
@@ -226,15 +246,11 @@ job must run under the new epoch.
 Results
 -------
 
-The figures below come from the long form (``AGT_TENANTS=1``) on both
-builds, with rates in result-block work per cycle as defined above. The
-reconfiguration with the load mix and the two waiting jobs were measured on
-the current design, and so were the small build's transform-only
-reconfiguration and its fault containment with the load mix. The full build's transform-only
-reconfiguration was measured just before the dispatch rule for waiting jobs
-was added. The rows for the pending commit, job overlap, kill at commit and
-fault containment with transform loads come from the last run before the
-load mix and were not run again in the long form.
+The figures below come from the long form (``AGT_TENANTS=1``), with rates in
+spread result-block work per cycle as defined above, and each row says which
+design it was measured on. Rows marked "earlier" come from the last long run
+before this revision, with rates from the block count, and were not run
+again.
 
 .. list-table::
    :header-rows: 1
@@ -244,78 +260,98 @@ load mix and were not run again in the long form.
      - Full build
      - Small build
      - Target
-   * - Throughput loss during reconfiguration, load mix
-     - 8.52% (0.7287 to 0.6666), 10 commits
-     - 5.29% (0.6128 to 0.5803), 6 commits
-     - at most 5%, missed
-   * - Throughput loss during reconfiguration, transforms only
-     - -0.01% (0.5154 both), 10 commits
-     - 0.00% (0.5666 both), 6 commits
+   * - Reconfiguration, load mix, before the transform rule
+     - 8.52% (earlier, block count)
+     - 4.74% (0.6526 to 0.6217), 6 commits
+     - at most 5%
+   * - Reconfiguration, load mix, with the transform rule
+     - -3.58%, a gain (0.7035 to 0.7287), 10 commits
+     - -5.18%, a gain (0.7566 to 0.7957), 6 commits
+     - at most 5%
+   * - Reconfiguration, load mix and KEYSWITCH load
+     - not run
+     - 0.16% (0.5560 to 0.5551), 6 commits, with the transform rule
+     - at most 5%
+   * - Reconfiguration, transforms only
+     - -0.01% (earlier)
+     - 0.00% (earlier)
      - at most 5%, met
    * - Commit latency after the last data B, load mix
-     - 10 cycles at every N from 2^12 to 2^16 (10 of 10 commits waited for
-       the holding job)
-     - 10 cycles at 2^12, 2^13 and 2^14 (6 of 6)
+     - 10 cycles at every N (earlier)
+     - 10 cycles at 2^12, 2^13 and 2^14, 6 of 6 commits waited
      - N/32 + 200, met
    * - Large job, BCONV of 19 limbs at the largest N, 7168 rows
      - wait 7252 cycles, loss 93.8% over the window, 16.7% over the wait
-     - wait 12150 cycles, loss 87.7% over the window, a gain over the wait
+       (earlier, block count, before the waiting rule)
+     - before the waiting rule: wait 12269 cycles, loss 80.2% over the
+       window, 27.5% over the wait. With it, before the transform rule: wait
+       15655 cycles, 76.9% and 16.0%
      - completes (met), loss at most 5% (missed)
    * - Medium job, BCONV of 7 limbs at the largest N, 4096 rows
-     - wait 1463 cycles, loss 31.8% over the window, 2.9% over the wait
-     - wait 9148 cycles, loss 38.2% over the window, -6.0% over the wait
-       (a gain)
-     - completes (met), loss at most 5% (missed)
-   * - Throughput loss while three contexts wait for a pending commit
-     - 0.00%, window 20339 cycles
-     - 0.00%, window 11214 cycles
+     - 31.8% over the window (earlier)
+     - 38.2% over the window (earlier)
+     - loss at most 5% (missed)
+   * - Pending commit, three contexts waiting
+     - 0.00% (earlier)
+     - 0.00% (earlier)
      - at most 5%, met
-   * - Butterfly utilization, 8 jobs of 8 limbs at the largest N from 4
-       contexts
-     - 95.30% at 2^16, 7 of 7 jobs loading before the previous one's end
-     - 95.28% at 2^14, 7 of 7
+   * - Butterfly utilization, 8 jobs of 8 limbs at the largest N
+     - 95.30% at 2^16 (earlier)
+     - 95.28% at 2^14 (earlier)
      - at least 90% (full build), met
-   * - Kill completion minus commit visible, over the trials
-     - -3 to +6 cycles, 11 trials, all exact
-     - -2 to +7 cycles, 11 trials, all exact
+   * - Kill completion minus commit visible
+     - -3 to +6 cycles, 11 trials (earlier)
+     - -2 to +7 cycles, 11 trials (earlier)
      - both take effect, met
-   * - Fault containment, 15 faults in the victim, transform loads
-     - every fault reported with its cause and address, others exact, loss
-       -1.7% (a gain)
-     - same, loss -6.2% (a gain)
-     - other contexts exact, met
-   * - Fault containment, 15 faults in the victim, load mix
+   * - Fault containment, load mix
      - not run
-     - every fault reported with its cause and address, others exact, loss
-       3.0%
-     - other contexts exact, met (small build)
+     - 3.0% (earlier, without the KEYSWITCH load)
+     - other contexts exact, met
 
-The load mix costs the load contexts 8.5% (full) and 5.3% (small) during
-reconfiguration, where transform loads lose nothing, and the cause is not yet
-found. In the small build both phases ran exactly the same jobs of every
-context, and the reconfiguration phase took 5.6% more cycles (144906 against
-137242). In the full build the reconfigured context finished its sequence
-5.1% sooner than in the baseline, and the result rate of all contexts
-together fell by 3%. The loss is spread over all four load contexts, from 2%
-(N = 2^13) to 19% (N = 2^12, four limbs) in the full build. Both tests stay in the suite with the loss
-check marked as an expected failure.
+The reconfiguration loss with the load mix came from how the job slots were
+shared, not from the commit itself. The commit holds the fifth context's next
+NTT and the sixth context's INTT until the holding job ends, and then releases
+both at once. In the small build, with its two job slots, every slot ran a
+transform for 47.2% of the reconfiguration window against 37.3% of the
+baseline window. Transforms are butterfly bound, so the AXI port was busy
+for 76.4% of the window against 80.3%, and the load mix, which needs the
+port, lost 4.7%, the same ratio. The per-job figures agree: the two held
+transforms ran shorter in the reconfiguration phase (10812 and 7065 cycles
+against 11938 and 7873), and most load jobs ran longer. Counting whole jobs
+hid nothing here, because the spread and the block count gave 4.74% and
+4.79%. The waiting rule alone changed no cycle of this test, because no load
+job waited for space.
+
+The fix is a dispatch rule for transforms (Interface specification, section
+Concurrency). An NTT or INTT does not take the last free job slot while every
+other slot runs one, until the round robin has gone once over the other
+ready contexts, so a job of another opcode takes that slot first. In the
+small build the share of the window with every slot on a transform fell to
+28.9% and 28.5%, the port was busy 81.3% and 83.6% of the time, and the load
+contexts gained 5.2% during reconfiguration. In the full build, with the
+rule, every slot ran a transform for 6.4% and 7.8% of the two windows, the
+ports were busy 87.0% and 91.1%, and the load contexts gained 3.6%. Their rate in the baseline rose
+from 0.6526 to 0.7566. The transform-only contexts pay for it: the fifth
+context's sequence took 230120 cycles in the baseline instead of 136665,
+because its NTT jobs now wait for slots that the load mix used to leave them.
+With the KEYSWITCH load beside the mix, the small build lost 0.16% and every
+result matched the model. Each KEYSWITCH job of that load ran for about
+69000 cycles, so the window held only two or three of them. These figures
+were measured before a correction to the end of the deferral,
+which matters only when the first deferred transform also waits for space,
+and were not measured again.
 
 A waiting job's own run decides most of the loss of the other contexts. The
 large job leaves 128 rows free. In the small build no load partition of the
 long form fits there. In the full build only the N = 2^12 load's NTT, MUL,
 ADD and AUTOMORPHISM jobs (64 and 96 rows) would fit, and its MAC (144 rows)
 would not, so each load chain stops within a few jobs and the load contexts
-lose nearly all their work during the run under any dispatch order. The
-medium job leaves room but takes a job slot and its share of the ports. Only
-the wait depends on the dispatch rule. The large job's wait costs the full
-build 16.7%, because the job slots empty while the partitions drain. A trial
-rule that let fitting jobs of other contexts pass for 64 cycles brought that
-to 6.0% with the job dispatched in the same cycle, and in the small build it
-made the large job wait 15418 cycles instead of 12150. It is not in the
-design, because it did not change the loss over the window, which the large
-job's own run decides. In the small build, with two job slots, the wait costs
-nothing. The medium job's figures did not change under the trial rule. The loss over
-the window is checked against 5% as an expected failure.
+lose nearly all their work during the run under any dispatch order. Only the
+wait depends on the dispatch rule. With jobs that fit passing the waiting
+job for 1024 cycles, the small build's loss over the wait fell from 27.5% to
+16.0%, and the large job waited 15655 cycles instead of 12269. Over the
+window the loss stays near 77%, far above the target, because the large
+job's own run takes 86467 cycles with nothing beside it.
 
 A fault or a kill in the middle of a job does not end it at once. The job ends
 when the transform tasks it has already issued are done, and these wait for
@@ -330,12 +366,15 @@ Make target
 
 ``make tenants`` runs both builds' tenant tests with ``AGT_TENANTS=1`` and
 prints one ``TENANT_*`` line per measurement, for example
-``TENANT_RECONFIG build=full long=1 loss=0.0852 target=0.05``. The
-transform-only reconfiguration prints ``TENANT_RECONFIG_TRANSFORMS`` and the
-waiting jobs print ``TENANT_LARGE_JOB`` and ``TENANT_MEDIUM_JOB`` with their
-wait, run and losses. The whole long form has not been timed since the load
-mix was added. On a loaded shared machine the mixed reconfiguration took
-about 12 minutes (full) and 4 (small), and the two waiting jobs together 15
-(full) and 6 (small). The prefetch miss
-counts of the Memory streaming document, section Prefetch miss queues, come
-from ``dv/unit/strm/test_strm_drops.py``, which ``make test`` runs.
+``TENANT_RECONFIG build=small long=1 loss=-0.0518 target=0.05``. The other
+reconfigurations print ``TENANT_RECONFIG_KEYSWITCH`` and
+``TENANT_RECONFIG_TRANSFORMS``, each reconfiguration also prints
+``TENANT_JOB_TIMES`` per context and opcode and ``TENANT_OCCUPANCY`` per
+phase, and the waiting jobs print ``TENANT_LARGE_JOB`` and
+``TENANT_MEDIUM_JOB`` with their wait, run and losses. The figures above
+came from the same tests with ``AGT_TENANTS=1``, run one at a time through
+the tests' runner rather than the whole target. On a loaded shared
+machine the mixed reconfiguration took about 8 minutes (small) with the
+transform rule, and the large job about 6 (small). The prefetch miss counts of
+the Memory streaming document, section Prefetch miss queues, come from
+``dv/unit/strm/test_strm_drops.py``, which ``make test`` runs.

@@ -1,5 +1,7 @@
 """Top-level tests of tenants under load: reconfiguration, waiting jobs, overlap and faults."""
 
+import bisect
+import copy
 import json
 import os
 from pathlib import Path
@@ -11,8 +13,11 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from agt_env import AxiProfile, Env
 from agt_model import block as b
 from agt_model import desc as d
-from agt_model.host import (bconv_limbs, bconv_table, galois_rotation, make_params, random_limbs,
-                            rescale_table, slot_writes)
+from agt_model.block import operand_ranges
+from agt_model.host import (bconv_limbs, bconv_table, galois_rotation, keyswitch_descriptor,
+                            keyswitch_placements, make_params, random_limbs, rescale_table,
+                            slot_writes)
+from agt_model.keys import SwitchingCase
 from agt_model.memory import BLOCK_BYTES, limb_bytes
 
 LONG = os.environ.get("AGT_TENANTS") == "1"
@@ -31,6 +36,9 @@ WATCHDOG_US = 40000 if LONG else 4000
 
 # Targets of the requirements
 LOSS_TARGET = 0.05
+
+# Slot of the KEYSWITCH load, above those of the other loads and the tests' own
+KEYSWITCH_SLOT = 10
 OVERLAP_TARGET = 0.90
 
 _params = {}
@@ -81,6 +89,23 @@ def block_cost(build, opcode, log_n, limbs):
     return port_cycles
 
 
+# KEYSWITCH load, (log N, Q, K, alpha, l): two digits of l = Q = 3 limbs
+KEYSWITCH_SHAPE = (12, 3, 2, 2, 3)
+
+
+def keyswitch_cost(build, job, shape):
+    """Cycles of one result block of a KEYSWITCH at the peak of the AXI ports.
+
+    The job moves its reads, its two destinations and its workspace, written and read
+    again, and the moves are shared out over the destination blocks.
+    """
+    ranges = operand_ranges(job, shape)
+    moved = sum(length for _, length in ranges["read"] + ranges["write"])
+    moved += 2 * sum(length for _, length in ranges["work"])
+    written = sum(length for _, length in ranges["write"])
+    return moved / written * BEATS_PER_BLOCK / build.axi_ports
+
+
 def commit_bound(log_n):
     return (1 << log_n) // 32 + 200
 
@@ -101,9 +126,11 @@ class Tenants:
         self.feeders = []
         self.output = []
         self.reads = []
+        self.read_sizes = []
         self.irq_rises = []
         self.responses = []
         self.plan = {}
+        self.load_starts = []
         memory_write = env.memory.write
         read_response = env.read_response
 
@@ -115,6 +142,7 @@ class Tenants:
 
         def logged_read(address, size):
             self.reads.append((env.cycle, address))
+            self.read_sizes.append((env.cycle, size))
             return read_response(address, size)
 
         env.memory.write = logged_write
@@ -137,6 +165,21 @@ class Tenants:
                 env.model.ignore += env.model.destination_ranges(job)
 
         env.model.dispatch = planned_dispatch
+
+        # Ends with their opcode and the read ranges of their job, for job timing
+        self.jobs = []
+        job_end = env.model.job_end
+
+        def logged_end(ctx, write_error=False):
+            job = env.model.contexts[ctx].job
+            ranges = operand_ranges(job.descriptor, job.params)
+            written = sum(length for _, length in ranges["write"]) // BLOCK_BYTES
+            work = written * self.block_work(ranges["write"][0][0]) if ranges["write"] else 0
+            self.jobs.append({"ctx": ctx, "opcode": job.descriptor.opcode,
+                              "ranges": ranges["read"], "end": env.cycle, "work": work})
+            return job_end(ctx, write_error)
+
+        env.model.job_end = logged_end
         cocotb.start_soon(self._watch_irq())
 
     def _log_responses(self, port):
@@ -190,6 +233,35 @@ class Tenants:
         self.loads.append(entry)
         return entry
 
+    async def add_keyswitch_load(self, ctx, slot, index):
+        """A context that runs KEYSWITCH in place, each job switching the last result.
+
+        ADDR2 equals ADDR0, so the first destination is the next job's source. The
+        table, key and workspace sit in the load's first region and the destinations in
+        the next, so only destination blocks count as results.
+        """
+        env = self.env
+        log_n, q_limbs, p_limbs, alpha, limbs = KEYSWITCH_SHAPE
+        shape = make_params(self.build, log_n, q_limbs, p_limbs, skip=index)
+        await env.program_slot(slot, shape)
+        await env.wait_commit(slot, 4000)
+        base = 4 * len(self.loads) + 100
+        source = region(base + 1)
+        addresses = [source, region(base), source, source + BUFFER, region(base) + BUFFER,
+                     region(base) + 2 * BUFFER]
+        case = SwitchingCase(shape, alpha, int(self.rng.integers(1 << 30)))
+        for address, values in keyswitch_placements(shape, limbs, alpha, addresses,
+                                                    random_limbs(self.rng, shape, limbs),
+                                                    case.key):
+            env.place_limbs(address, values)
+        job = keyswitch_descriptor(limbs, alpha, addresses)
+        entry = {"ctx": ctx, "log_n": log_n, "limbs": limbs, "base": base, "step": 0,
+                 "mixed": False, "keyswitch": job,
+                 "cost": keyswitch_cost(self.build, job, shape)}
+        await env.setup_ring(ctx, ring_base(ctx), log2=RING_LOG2, bind=slot)
+        self.loads.append(entry)
+        return entry
+
     # Buffers of a mixed load: source and operand in its first region, destinations
     # in the next two
     @staticmethod
@@ -227,6 +299,9 @@ class Tenants:
         return d.Descriptor(opcode=opcode, limbs=limbs, addr=addr)
 
     def _next_load_job(self, load):
+        if "keyswitch" in load:
+            load["step"] += 1
+            return copy.deepcopy(load["keyswitch"])
         if load["mixed"]:
             return self._next_mixed_job(load)
         base, step = load["base"], load["step"]
@@ -249,6 +324,7 @@ class Tenants:
 
     def start_loads(self):
         self.running = True
+        self.load_starts.append(self.env.cycle)
         self.feeders = [cocotb.start_soon(self._feed(load)) for load in self.loads]
 
     async def stop_loads(self, max_cycles):
@@ -263,6 +339,8 @@ class Tenants:
         for load in self.loads:
             if not region(load["base"] + 1) <= address < region(load["base"] + 3):
                 continue
+            if "keyswitch" in load:
+                return load["cost"]
             if not load["mixed"]:
                 return block_cost(self.build, d.OP_NTT, load["log_n"], load["limbs"])
             opcode = MIX[(address - region(load["base"] + 1)) // BUFFER]
@@ -281,11 +359,94 @@ class Tenants:
                 if start <= cycle < end and low <= address < high:
                     opcode = MIX[(address - low) // BUFFER] if load["mixed"] else d.OP_NTT
                     name = d.OPCODE_NAMES[opcode] if load["mixed"] else "NTT/INTT"
+                    if "keyswitch" in load:
+                        name = "KEYSWITCH"
                     blocks[name] = blocks.get(name, 0) + 1
                     work += self.block_work(address)
             figures.append({"ctx": load["ctx"], "log_n": load["log_n"], "work": work,
                             "blocks": blocks})
         return figures
+
+    def job_times(self, start, end):
+        """Mean wait and run of the jobs of each context and opcode that ended in [start, end).
+
+        A context runs one job at a time, so a job's wait runs from the end of the
+        context's previous job to the job's first operand read, and its run from there
+        to its status write.
+        """
+        reads = sorted(self.reads)
+        cycles = [cycle for cycle, _ in reads]
+        previous = {}
+        table = {}
+        for job in self.jobs:
+            ctx, ended = job["ctx"], job["end"]
+            before = previous.get(ctx)
+            previous[ctx] = ended
+            if before is None or not start <= ended < end:
+                continue
+            first = None
+            for index in range(bisect.bisect_left(cycles, before), len(reads)):
+                cycle, address = reads[index]
+                if cycle > ended:
+                    break
+                if any(low <= address < low + length for low, length in job["ranges"]):
+                    first = cycle
+                    break
+            if first is None:
+                continue
+            job["first"] = first
+            key = f"{ctx}/{d.OPCODE_NAMES[job['opcode']]}"
+            entry = table.setdefault(key, {"jobs": 0, "wait": 0, "run": 0})
+            entry["jobs"] += 1
+            entry["wait"] += first - before
+            entry["run"] += ended - first
+        for entry in table.values():
+            entry["wait"] /= entry["jobs"]
+            entry["run"] /= entry["jobs"]
+        return table
+
+    def occupancy(self, start, end):
+        """Cycles in [start, end) with every job slot running a transform, and port use.
+
+        Transforms are butterfly bound, so while they hold every job slot the ports
+        idle and the load jobs that need the ports wait for a slot.
+        """
+        events = []
+        for job in self.jobs:
+            if "first" in job and job["opcode"] in TRANSFORMS:
+                events += [(max(start, job["first"]), 1), (min(end, job["end"]), -1)]
+        events.sort()
+        running, last, full = 0, start, 0
+        for cycle, step in events:
+            if running >= self.build.job_slots:
+                full += max(0, cycle - last)
+            running += step
+            last = max(last, cycle)
+        beats = sum(size for cycle, size in self.read_sizes if start <= cycle < end) / 64
+        beats += BEATS_PER_BLOCK * sum(1 for cycle, _ in self.output if start <= cycle < end)
+        return {"all_transform": full / max(1, end - start),
+                "port_busy": beats / (self.build.axi_ports * max(1, end - start))}
+
+    def spread_rate(self, start, end):
+        """Work of the load contexts per cycle in [start, end), each job's work spread evenly.
+
+        A job's work is spread from the end of its context's previous job, or the last
+        start of the loads, to its own end. Result blocks arrive in bursts at the end of
+        each job, so counting them quantizes a window to whole jobs. Call it after the
+        loads have stopped, so the jobs running at the end of the window have ended.
+        """
+        previous = {}
+        work = 0.0
+        for job in self.jobs:
+            ctx, ended = job["ctx"], job["end"]
+            started = max(cycle for cycle in self.load_starts + [0] if cycle <= ended)
+            before = max(previous.get(ctx, 0), started)
+            previous[ctx] = ended
+            if job["work"] and ended > before:
+                overlap = min(end, ended) - max(start, before)
+                if overlap > 0:
+                    work += job["work"] * overlap / (ended - before)
+        return work / max(1, end - start)
 
     def load_work(self, start, end):
         """Work of the result blocks the load contexts wrote in [start, end)."""
@@ -362,9 +523,13 @@ def load_shapes(build):
     return [(top, 1), (13, 2), (12, 2), (12, 4)]
 
 
-async def setup_loads(env, tenants, first_ctx=1, mixed=False):
-    for index, (log_n, limbs) in enumerate(load_shapes(env.build)):
+async def setup_loads(env, tenants, first_ctx=1, mixed=False, keyswitch=False):
+    shapes = load_shapes(env.build)
+    for index, (log_n, limbs) in enumerate(shapes):
         await tenants.add_load(first_ctx + 2 * index, 1 + index, log_n, limbs, index, mixed)
+    if keyswitch:
+        await tenants.add_keyswitch_load(first_ctx + 2 * len(shapes), KEYSWITCH_SLOT,
+                                         len(shapes))
 
 
 @cocotb.test(timeout_time=WATCHDOG_US * 2, timeout_unit="us")
@@ -379,7 +544,13 @@ async def reconfig_transforms(dut):
     await reconfig(dut, mixed=False)
 
 
-async def reconfig(dut, mixed):
+@cocotb.test(timeout_time=WATCHDOG_US * 2, timeout_unit="us")
+async def reconfig_keyswitch(dut):
+    """The load mix and a fifth load context that runs KEYSWITCH."""
+    await reconfig(dut, mixed=True, keyswitch=True)
+
+
+async def reconfig(dut, mixed, keyswitch=False):
     """A fifth context's slot is rewritten and committed while four contexts stream.
 
     The baseline phase runs the same jobs of the fifth context from slots committed
@@ -390,7 +561,7 @@ async def reconfig(dut, mixed):
     env = await start_env(dut, 31)
     build = env.build
     tenants = Tenants(env)
-    await setup_loads(env, tenants, mixed=mixed)
+    await setup_loads(env, tenants, mixed=mixed, keyswitch=keyswitch)
     degrees = list(range(build.log_n_min, build.log_n_max + 1)) if LONG else [12, 13]
     sets = [(log_n, variant) for log_n in degrees for variant in (1, 2)]
     limbs = 2
@@ -477,23 +648,45 @@ async def reconfig(dut, mixed):
         figures["phases"][phase] = {"cycles": end - start,
                                     "work": tenants.load_work(start, end),
                                     "rate": tenants.rate(start, end),
-                                    "loads": tenants.breakdown(start, end)}
+                                    "loads": tenants.breakdown(start, end),
+                                    "jobs": tenants.job_times(start, end)}
         await tenants.stop_loads(400000)
+        figures["phases"][phase]["spread_rate"] = tenants.spread_rate(start, end)
+        figures["phases"][phase].update(tenants.occupancy(start, end))
+        print(f"TENANT_OCCUPANCY build={build.name} phase={phase} "
+              f"all_slots_transform={figures['phases'][phase]['all_transform']:.4f} "
+              f"port_busy={figures['phases'][phase]['port_busy']:.4f}")
 
-    base_rate = figures["phases"]["baseline"]["rate"]
-    loss = 1 - figures["phases"]["reconfig"]["rate"] / base_rate
+    # Job wait and run of each context and opcode, baseline against reconfiguration
+    phases = figures["phases"]
+    for key in sorted(phases["reconfig"]["jobs"], key=lambda k: (int(k.split("/")[0]), k)):
+        base = phases["baseline"]["jobs"].get(key)
+        test = phases["reconfig"]["jobs"][key]
+        if base is not None:
+            print(f"TENANT_JOB_TIMES build={build.name} job={key} "
+                  f"jobs={base['jobs']}/{test['jobs']} wait={base['wait']:.0f}/{test['wait']:.0f} "
+                  f"run={base['run']:.0f}/{test['run']:.0f}")
+
+    # The loss of the spread rate is checked, the loss of the block count is reported
+    base_rate = phases["baseline"]["spread_rate"]
+    loss = 1 - phases["reconfig"]["spread_rate"] / base_rate
+    block_loss = 1 - phases["reconfig"]["rate"] / phases["baseline"]["rate"]
     figures["loss"] = loss
-    name = "RECONFIG" if mixed else "RECONFIG_TRANSFORMS"
+    figures["block_loss"] = block_loss
+    name = "RECONFIG_KEYSWITCH" if keyswitch else "RECONFIG" if mixed else "RECONFIG_TRANSFORMS"
     print(f"TENANT_{name} build={build.name} long={int(LONG)} loss={loss:.4f} "
           f"target={LOSS_TARGET} baseline_rate={base_rate:.4f} "
-          f"reconfig_rate={figures['phases']['reconfig']['rate']:.4f} commits={len(sets)}")
+          f"reconfig_rate={phases['reconfig']['spread_rate']:.4f} block_loss={block_loss:.4f} "
+          f"cycles={phases['baseline']['cycles']}/{phases['reconfig']['cycles']} "
+          f"commits={len(sets)}")
     for log_n in degrees:
         samples = [c for c in figures["commits"] if c["log_n"] == log_n and c["drained"]]
         worst = max((c["latency"] for c in samples), default=None)
         print(f"TENANT_COMMIT build={build.name} log_n={log_n} drained={len(samples)} "
               f"worst_latency={worst} bound={commit_bound(log_n)}")
     await env.finish()
-    save("reconfig_under_load" if mixed else "reconfig_transforms", figures)
+    save("reconfig_keyswitch" if keyswitch else "reconfig_under_load" if mixed
+         else "reconfig_transforms", figures)
 
 
 
@@ -633,23 +826,33 @@ async def job_waiting(dut, medium):
                         "wait_rate": tenants.rate(start, dispatched),
                         "run_rate": tenants.rate(dispatched, end)}
     await tenants.stop_loads(400000)
+    large = figures["large"]
+    for name, low, high in (("", start, end), ("wait_", start, dispatched),
+                            ("run_", dispatched, end)):
+        large[f"{name}spread_rate"] = tenants.spread_rate(low, high)
 
     tenants.start_loads()
     await ClockCycles(dut.clk_i, 3000)
     start = env.cycle
-    await ClockCycles(dut.clk_i, figures["large"]["window"])
-    figures["baseline"] = {"rate": tenants.rate(start, env.cycle),
-                           "loads": tenants.breakdown(start, env.cycle)}
+    await ClockCycles(dut.clk_i, large["window"])
+    end = env.cycle
+    figures["baseline"] = {"rate": tenants.rate(start, end),
+                           "loads": tenants.breakdown(start, end)}
     await tenants.stop_loads(400000)
+    figures["baseline"]["spread_rate"] = tenants.spread_rate(start, end)
 
-    large, base_rate = figures["large"], figures["baseline"]["rate"]
+    # Losses of the spread rate, and of the block count for comparison
+    base_rate = figures["baseline"]["spread_rate"]
     for name in ("", "wait_", "run_"):
-        figures[f"{name}loss"] = 1 - large[f"{name}rate"] / base_rate
+        figures[f"{name}loss"] = 1 - large[f"{name}spread_rate"] / base_rate
+        figures[f"{name}block_loss"] = 1 - large[f"{name}rate"] / figures["baseline"]["rate"]
     name = "MEDIUM_JOB" if medium else "LARGE_JOB"
     print(f"TENANT_{name} build={build.name} long={int(LONG)} N={1 << log_n} limbs={limbs} "
           f"rows={rows} loss={figures['loss']:.4f} target={LOSS_TARGET} "
           f"wait={large['wait']} wait_loss={figures['wait_loss']:.4f} run={large['run']} "
-          f"run_loss={figures['run_loss']:.4f} baseline_rate={base_rate:.4f}")
+          f"run_loss={figures['run_loss']:.4f} baseline_rate={base_rate:.4f} "
+          f"block_loss={figures['block_loss']:.4f} "
+          f"wait_block_loss={figures['wait_block_loss']:.4f}")
     await env.finish()
     save("medium_job_waiting" if medium else "large_job_waiting", figures)
 
@@ -680,7 +883,7 @@ async def fault_containment(dut):
     env = await start_env(dut, 32)
     build = env.build
     tenants = Tenants(env)
-    await setup_loads(env, tenants, mixed=True)
+    await setup_loads(env, tenants, mixed=True, keyswitch=True)
     victim = 0
     log_n, limbs = victim_shape(build)
     shape = params(build, log_n, limbs, skip=7)
@@ -701,7 +904,7 @@ async def fault_containment(dut):
     lengths = [await clean_job(env, tenants, victim, job) for _ in range(2 * len(points))]
     # The status write and the last data B take two memory latencies at the end
     length = max(1, min(lengths) - 2 * LATENCY)
-    baseline = tenants.rate(start, env.cycle)
+    baseline_window = (start, env.cycle)
 
     start = env.cycle
     for kind in ("read", "write", "ecc", "bounds", "kill"):
@@ -774,8 +977,10 @@ async def fault_containment(dut):
                                 b.CTRL_ENABLE | b.CTRL_CLEAR_FAULT)
             if point == points[-1]:
                 await clean_job(env, tenants, victim, job)
-    faulted = tenants.rate(start, env.cycle)
+    fault_window = (start, env.cycle)
     await tenants.stop_loads(400000)
+    baseline = tenants.spread_rate(*baseline_window)
+    faulted = tenants.spread_rate(*fault_window)
     for port in env.ports:
         if port.reads or port.pending_b:
             env.error(f"port {port.port} has bursts outstanding after the run")

@@ -42,10 +42,8 @@ def test_reconfig_under_load(built):
         assert commit["latency"] <= commit["bound"], commit
 
 
-RECONFIG_REASON = ("with the load mix the load contexts lose 8.5% (the transform-only "
-                   "load loses nothing) and the whole block's result rate falls by 3%, "
-                   "and letting fitting jobs pass a waiting one changed no cycle of the "
-                   "test, so the cause is not yet found")
+KEYSWITCH_REASON = ("the load mix with the KEYSWITCH load has not been measured on the "
+                    "full build; the mix alone gained 3.6% with the transform dispatch rule")
 
 WINDOW_REASON = ("while the job runs it takes its partition, a job slot and its share of "
                  "the ports, which the baseline leaves to the load contexts, and the "
@@ -59,13 +57,21 @@ def test_large_job_waiting(built):
 
 # The loss targets, the transform-only load and the medium job in the long form only
 if LONG:
-    @pytest.mark.xfail(strict=False, reason=RECONFIG_REASON)
     def test_reconfig_loss():
         figures = earlier_figures("reconfig_under_load")
         assert figures["loss"] <= tenant_tests.LOSS_TARGET, figures["phases"]
 
     def test_reconfig_transforms(built):
         figures = figures_of("reconfig_transforms")
+        assert figures["loss"] <= tenant_tests.LOSS_TARGET, figures["phases"]
+
+    def test_reconfig_keyswitch(built):
+        figures = figures_of("reconfig_keyswitch")
+        assert figures["commits"], figures
+
+    @pytest.mark.xfail(strict=False, reason=KEYSWITCH_REASON)
+    def test_reconfig_keyswitch_loss():
+        figures = earlier_figures("reconfig_keyswitch")
         assert figures["loss"] <= tenant_tests.LOSS_TARGET, figures["phases"]
 
     def test_medium_job_waiting(built):

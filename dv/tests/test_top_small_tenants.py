@@ -42,10 +42,6 @@ def test_reconfig_under_load(built):
         assert commit["latency"] <= commit["bound"], commit
 
 
-RECONFIG_REASON = ("with the load mix the load contexts lose 5.3%, because the "
-                   "reconfiguration phase takes 5.6% more cycles for the same jobs of "
-                   "every context, and the cause is not yet found")
-
 WINDOW_REASON = ("while the job runs it takes its partition, a job slot and its share of "
                  "the ports, which the baseline leaves to the load contexts, and the "
                  "dispatch order only changes the wait")
@@ -58,13 +54,20 @@ def test_large_job_waiting(built):
 
 # The loss targets, the transform-only load and the medium job in the long form only
 if LONG:
-    @pytest.mark.xfail(strict=False, reason=RECONFIG_REASON)
     def test_reconfig_loss():
         figures = earlier_figures("reconfig_under_load")
         assert figures["loss"] <= tenant_tests.LOSS_TARGET, figures["phases"]
 
     def test_reconfig_transforms(built):
         figures = figures_of("reconfig_transforms")
+        assert figures["loss"] <= tenant_tests.LOSS_TARGET, figures["phases"]
+
+    def test_reconfig_keyswitch(built):
+        figures = figures_of("reconfig_keyswitch")
+        assert figures["commits"], figures
+
+    def test_reconfig_keyswitch_loss():
+        figures = earlier_figures("reconfig_keyswitch")
         assert figures["loss"] <= tenant_tests.LOSS_TARGET, figures["phases"]
 
     def test_medium_job_waiting(built):

@@ -4,8 +4,10 @@
 // read the descriptor, run the job checks and then issue the job to a free job
 // slot. Issue takes the slot reference, the slot epoch and a scratchpad
 // partition in one cycle, after checking again that nothing changed. A job
-// whose partition does not fit holds the dispatcher, so contexts behind it
-// wait and the large job cannot starve.
+// whose partition does not fit goes back to the pick, and the first such job
+// becomes the waiting job. Jobs of other contexts pass it while they fit, and
+// once it has waited WAIT_AGE_MAX cycles they pass only below its reserved top
+// range and with a second job slot free, so the range drains and it cannot starve.
 module agt_cmd_disp
   import agt_pkg::*;
   import agt_cmd_pkg::*;
@@ -47,6 +49,9 @@ module agt_cmd_disp
   localparam int unsigned ENTRY_W = 12;
   localparam int unsigned ROWS_W = 36;
   localparam int unsigned TOTAL_W = 9;
+  localparam int unsigned WAIT_AGE_MAX = 1024;
+  localparam int unsigned AGE_W = $clog2(WAIT_AGE_MAX + 1);
+  localparam int unsigned ALIGN_PAGES = 1 << ALIGN_LOG2_MAX;
 
   typedef enum logic [2:0] {
     D_PICK,
@@ -314,7 +319,81 @@ module agt_cmd_disp
       (ctx_cfg_i[ctx_q].slot == slot_q) && !slot_info_i[slot_q].pending &&
       (slot_info_i[slot_q].valid == info_valid_q) && (slot_info_i[slot_q].epoch == info_epoch_q);
   assign runs = (cause_q == CAUSE_NONE);
-  assign issue = (state_q == D_ISSUE) && still_valid && (!runs || alloc_fit_i);
+
+  // Waiting job and its reserved range
+  logic wait_valid_q;
+  agt_ctx_t wait_ctx_q;
+  logic [AGE_W-1:0] wait_age_q;
+  logic [PAGE_W-1:0] wait_limit_q;
+  logic wait_aged;
+  logic wait_own;
+  logic reserved;
+  logic spare_job;
+  logic [PAGE_W-1:0] room;
+  logic below_limit;
+  logic fits;
+  logic refused;
+  logic wait_start;
+  logic wait_done;
+  logic [PAGE_W-1:0] limit;
+
+  assign wait_aged = wait_valid_q && (wait_age_q == AGE_W'(WAIT_AGE_MAX));
+  assign wait_own = wait_valid_q && (ctx_q == wait_ctx_q);
+  assign reserved = wait_aged && !wait_own;
+  assign spare_job = (job_free_i & (job_free_i - 1'b1)) != '0;
+  assign room = wait_limit_q - pages_q;
+  assign below_limit = (pages_q <= wait_limit_q) && (PAGE_W'(alloc_base_i >> PAGE_SHIFT) <= room);
+  assign fits = alloc_fit_i && (!reserved || below_limit);
+
+  // Transforms leave the ports idle, so when every other job slot runs one, a
+  // transform does not take the last free slot until the pick has gone once
+  // round the contexts without finding another kind of job.
+  logic [JOBS-1:0] xform_q;
+  logic is_xform;
+  logic last_free;
+  logic others_xform;
+  logic defer_valid_q;
+  agt_ctx_t defer_ctx_q;
+  logic defer;
+
+  assign is_xform = (opcode_q == OP_NTT) || (opcode_q == OP_INTT);
+  assign last_free = (job_free_i != '0) && !spare_job;
+  assign others_xform = (~job_free_i & ~xform_q) == '0;
+  assign defer = (JOBS > 1) && runs && is_xform && last_free && others_xform &&
+      !(defer_valid_q && (ctx_q == defer_ctx_q));
+
+  assign issue = (state_q == D_ISSUE) && still_valid && (!reserved || spare_job) && !defer &&
+      (!runs || fits);
+  assign refused = (state_q == D_ISSUE) && still_valid && !issue;
+
+  // Top range the waiting job needs, its lower end aligned for any partition
+  assign limit = (PAGE_W'(SPAD_PAGES) - pages_q) & ~PAGE_W'(ALIGN_PAGES - 1);
+  assign wait_start = refused && runs && !alloc_fit_i && !wait_valid_q;
+  assign wait_done = wait_valid_q && ((issue && wait_own) || !ctx_ready_i[wait_ctx_q]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_valid_q <= 1'b0;
+      wait_ctx_q   <= '0;
+      wait_age_q   <= '0;
+      wait_limit_q <= '0;
+    end else if (wait_done) begin
+      wait_valid_q <= 1'b0;
+      wait_age_q   <= '0;
+    end else if (wait_start) begin
+      wait_valid_q <= 1'b1;
+      wait_ctx_q   <= ctx_q;
+      wait_age_q   <= '0;
+      wait_limit_q <= limit;
+    end else begin
+      if (wait_valid_q && !wait_aged) begin
+        wait_age_q <= wait_age_q + 1'b1;
+      end
+      if (refused && wait_own) begin
+        wait_limit_q <= limit;
+      end
+    end
+  end
 
   // Lowest free job slot
   always_comb begin
@@ -336,6 +415,31 @@ module agt_cmd_disp
   end
 
   assign start_o = issue ? job_pick : '0;
+
+  // Kind of each slot's job, and the first deferred context
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xform_q <= '0;
+      defer_valid_q <= 1'b0;
+      defer_ctx_q <= '0;
+    end else begin
+      for (int unsigned j = 0; j < JOBS; j++) begin
+        if (start_o[j]) begin
+          xform_q[j] <= is_xform;
+        end
+      end
+
+      // The lap ends at the first deferred context's next turn, issued or not
+      if (issue || !last_free || (defer_valid_q && (state_q == D_ISSUE) && (ctx_q == defer_ctx_q)) ||
+          (defer_valid_q && !ctx_ready_i[defer_ctx_q])) begin
+        defer_valid_q <= 1'b0;
+      end else if ((state_q == D_ISSUE) && still_valid && defer && !defer_valid_q) begin
+        defer_valid_q <= 1'b1;
+        defer_ctx_q   <= ctx_q;
+      end
+    end
+  end
+
   assign dispatch_valid_o = issue;
   assign dispatch_ctx_o = ctx_q;
   assign acquire_valid_o = issue;
@@ -393,9 +497,7 @@ module agt_cmd_disp
           end
         end
         D_ISSUE: begin
-          if (issue || !still_valid) begin
-            state_q <= D_PICK;
-          end
+          state_q <= D_PICK;
         end
         default: begin
           state_q <= D_PICK;
@@ -454,6 +556,15 @@ module agt_cmd_disp
   else $error("agt_cmd_disp acquire on a pending slot");
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> (job_free_i != '0))
   else $error("agt_cmd_disp issue without a free job slot");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue && reserved |-> spare_job)
+  else $error("agt_cmd_disp took the job slot kept for the waiting job");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   alloc_valid_o && reserved |->
+                   32'(alloc_base_i >> PAGE_SHIFT) + 32'(pages_q) <= 32'(wait_limit_q))
+  else $error("agt_cmd_disp allocated in the range kept for the waiting job");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   wait_valid_q |-> (wait_limit_q & PAGE_W'(ALIGN_PAGES - 1)) == '0)
+  else $error("agt_cmd_disp reserved range not aligned");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (state_q == D_ISSUE) && runs |-> 32'(pages_q) <= SPAD_PAGES)
   else $error("agt_cmd_disp partition larger than the scratchpad passed the checks");

@@ -496,7 +496,7 @@ async def sequencer_feeds_transform(dut):
 
 @cocotb.test(**TIMEOUT)
 async def partition_wait_and_capacity(dut):
-    """A job whose partition does not fit waits, holds later contexts, and never overlaps."""
+    """A job whose partition does not fit waits, a job that fits passes it, and none overlap."""
     env = await setup(dut, 12)
     g = env.geo
     assert g.spad_rows < NBUF * g.rows(g.log_n_max), "needs the build with a reduced scratchpad"
@@ -524,11 +524,121 @@ async def partition_wait_and_capacity(dut):
     assert len(env.acquires) == 2 and env.statuses(1) == []
     env.put(3, ntt(2))
     await env.wait_for(lambda: len(env.statuses(3)) == 1, 40000, "small job")
+    await env.wait_for(lambda: len(env.statuses(2)) == 1, 40000, "second large job")
     start = {c: min(t[0] for t in env.tasks if t[3]["ctx"] == c) for c in (1, 2, 3)}
     end_of_first = min(cycle for cycle, _ in env.job_ends if cycle > start[1])
-    assert end_of_first < start[2] < start[3], (end_of_first, start)
-    await env.wait_for(lambda: len(env.statuses(2)) == 1, 40000, "second large job")
+    # The small job fits beside the first large job, so it passes the waiting one
+    assert start[3] < start[2] and end_of_first < start[2], (end_of_first, start)
     assert all(s["code"] == CODE_DONE for c in (1, 2, 3) for s in env.statuses(c))
+    env.check()
+
+
+# Cycles a waiting job lets fitting jobs pass before it keeps its range
+WAIT_AGE_MAX = 1024
+
+
+@cocotb.test(**TIMEOUT)
+async def waiting_job_age_bound(dut):
+    """Jobs that fit pass a waiting job until its age bound, and then its range drains.
+
+    Three contexts keep jobs of a quarter of the scratchpad's rows queued, so without
+    the bound a job of two thirds of it could wait for ever. It must start within the
+    bound plus two of the others' jobs, after at least one of them passed it.
+    """
+    env = await setup(dut, 13)
+    g = env.geo
+    big = g.log_n_max - 1
+    assert g.spad_rows == 3 * NBUF * g.rows(big - 1) == 3 * NBUF * g.rows(big) // 2, \
+        "needs the build with a reduced scratchpad"
+    await commit(env, 0, big, 8)
+    await commit(env, 1, big - 1, 8)
+    others = (1, 2, 3)
+    for c in others:
+        env.set_ring(c, 0x70_0000 + 0x1_0000 * c, 3, 1)
+    env.set_ring(4, 0x74_0000, 2, 0)
+    env.task_delay = (20, 40)
+    put = {c: 0 for c in others}
+    state = {"running": True}
+
+    async def feed():
+        while state["running"]:
+            for c in others:
+                while put[c] - len(env.statuses(c)) < 2:
+                    env.put(c, ntt(2, src=SRC + 0x10_0000 * c, dst=DST + 0x10_0000 * c))
+                    put[c] += 1
+            await env.cycles(8)
+
+    feeder = cocotb.start_soon(feed())
+    await env.cycles(400)
+    env.put(4, ntt(8))
+    await env.wait_for(lambda: [f for f in env.fetches if f[1] == 4], 500, "fetch of the large job")
+    fetched = max(f[0] for f in env.fetches if f[1] == 4)
+    await env.wait_for(lambda: [t for t in env.tasks if t[3]["ctx"] == 4], 40000,
+                       "start of the large job")
+    started = min(t[0] for t in env.tasks if t[3]["ctx"] == 4)
+    await env.wait_for(lambda: len(env.statuses(4)) == 1, 40000, "end of the large job")
+    state["running"] = False
+    await feeder
+    await env.wait_for(lambda: env.idle(), 40000, "the other jobs")
+    await env.cycles(5)
+
+    # Passing jobs, and the longest job of the others from its first task to its end
+    passed = [t for t in env.tasks if t[3]["ctx"] in others and fetched < t[0] < started]
+    longest = 0
+    for c in others:
+        previous = 0
+        for ended in sorted(status["cycle"] for status in env.statuses(c)):
+            first = min(t[0] for t in env.tasks if t[3]["ctx"] == c and t[0] >= previous)
+            longest = max(longest, ended - first)
+            previous = ended
+    dut._log.info(f"CMD_WAIT_AGE build={g.build} wait={started - fetched} longest_job={longest} "
+                  f"passed_tasks={len(passed)}")
+    assert passed, "no job passed the waiting job"
+    assert started - fetched <= WAIT_AGE_MAX + 2 * longest + 400, (started, fetched, longest)
+    assert env.statuses(4)[0]["code"] == CODE_DONE, env.statuses(4)
+    assert all(s["code"] == CODE_DONE for c in others for s in env.statuses(c))
+    env.check()
+
+
+@cocotb.test(**TIMEOUT)
+async def transform_defers_last_slot(dut):
+    """A transform leaves the last free job slot to another kind of job while the others transform.
+
+    Every job slot runs a long NTT while a context whose turn comes first queues an
+    NTT and the next one an ADD. When a slot frees, the ADD must start first. With no
+    other kind of job the next NTT still starts once the pick has gone round.
+    """
+    env = await setup(dut, 16)
+    g = env.geo
+    await commit(env, 0, 12, 8)
+    env.ntt_delay = (400, 400)
+    env.task_delay = (10, 20)
+    holders = list(range(1, g.jobs + 1))
+    later, other = g.jobs + 1, g.jobs + 2
+    for c in holders + [later, other]:
+        env.set_ring(c, 0x90_0000 + 0x1_0000 * c, 2, 0)
+    for c in holders:
+        env.put(c, ntt(8, src=SRC + 0x10_0000 * c, dst=DST + 0x10_0000 * c))
+    await env.wait_for(lambda: len({t[3]["ctx"] for t in env.tasks}) == len(holders), 2000,
+                       "the holding transforms")
+    env.put(later, ntt(1, src=SRC + 0x10_0000 * later, dst=DST + 0x10_0000 * later))
+    env.put(other, op(OP_ADD, 1))
+    await env.wait_for(lambda: {f[1] for f in env.fetches} >= {later, other}, 500,
+                       "fetch of the two queued jobs")
+    assert not env.job_ends, "a holding transform ended before the queued jobs were fetched"
+    await env.wait_for(lambda: all(len(env.statuses(c)) == 1 for c in (later, other)), 40000,
+                       "the two queued jobs")
+    start = {c: min(t[0] for t in env.tasks if t[3]["ctx"] == c) for c in (later, other)}
+    assert start[other] < start[later], start
+
+    # Transforms only: the last slot still fills
+    env.put(later, ntt(1, src=SRC + 0x10_0000 * later, dst=DST + 0x10_0000 * later))
+    for c in holders:
+        env.put(c, ntt(8, src=SRC + 0x10_0000 * c, dst=DST + 0x10_0000 * c))
+    await env.wait_for(lambda: all(len(env.statuses(c)) == 2 for c in holders + [later]), 80000,
+                       "transforms only")
+    assert all(s["code"] == CODE_DONE for s in env.status_writes), env.status_writes
+    await env.wait_for(lambda: env.idle(), 40000, "idle")
     env.check()
 
 

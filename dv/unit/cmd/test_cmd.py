@@ -54,6 +54,7 @@ UNIT_TESTS = [
     "reset_mid_traffic",
     "random_mix",
     "sequencer_feeds_transform",
+    "transform_defers_last_slot",
 ]
 
 # The shared arguments with two compile jobs, as the build rules allow
@@ -67,9 +68,9 @@ CONFIGS = {
     "full": dict(build="full", spad_rows=None, tests=UNIT_TESTS, seed=21),
     "small": dict(build="small", spad_rows=None, tests=UNIT_TESTS, seed=22),
     "full_narrow": dict(build="full", spad_rows=NARROW_SPAD_ROWS,
-                        tests=["partition_wait_and_capacity"], seed=23),
+                        tests=["partition_wait_and_capacity", "waiting_job_age_bound"], seed=23),
     "small_narrow": dict(build="small", spad_rows=NARROW_SPAD_ROWS,
-                         tests=["partition_wait_and_capacity"], seed=24),
+                         tests=["partition_wait_and_capacity", "waiting_job_age_bound"], seed=24),
     # Runs on the small build after its own tests, in the same worker under --dist loadfile
     "small_kill_scan": dict(build="small", spad_rows=None, tests=["kill_around_dispatch"], seed=25,
                             name="cmd_small"),
