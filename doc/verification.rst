@@ -291,11 +291,65 @@ catches an error that the model and the RTL share.
    * - ksw_field_faults
      - every FIELD rule, ALIGN of each address, each forbidden overlap in
        both directions, touching ranges that pass, and the order of the
-       checks
+       checks. Its last job is a KEYSWITCH with l = 4 below Q = 6 that must
+       complete, so the full build's default set runs l below Q too
    * - ksw_kill, ksw_key_error
      - a kill and an SLVERR on a key block in mid job while another context
        runs NTT, ADD and MUL jobs, which must stay exact (full build only
        with ``AGT_KSW_LONG=1``)
+   * - ksw_work_write_error, ksw_ecc_error, ksw_bounds_error
+     - an SLVERR on a workspace store, a double-bit error in a stored
+       scratchpad word and an emptied partition, each injected twice on
+       entry to a phase of agt_ksw (see below) while another context keeps
+       its ring filled with NTT, ADD and MUL jobs. The KEYSWITCH must end with
+       WRITE (FAULT_ADDR the block), ECC or BOUNDS, the other context's jobs
+       and all memory outside the job's destinations and workspace must
+       match the model, and the same KEYSWITCH must then run exactly. The
+       other context's result blocks per cycle are printed against a clean
+       run as ``KSW_MID_FAULT`` lines (full build only with
+       ``AGT_KSW_LONG=1``)
+   * - ksw_largest_dnum1, ksw_largest_dnum2
+     - N = 2^16 and l = Q = 48 at dnum 1 (α = K = 48) and dnum 2 (α = K =
+       24), both converted in slices, against the model and the decryption
+       check. They take hours, so ``test_top_full_ksw_largest.py`` holds
+       them only with ``AGT_KSW_LARGEST=1``. Each writes the cycle and wall
+       time of every phase it enters to ``<name>_phases.txt`` in the build
+       folder, so a run that is cut short still shows how far it got
+
+Neither largest shape has finished on the RTL yet. On a shared machine the
+testbench ran at about 320 cycles a second. The dnum 1 job took 660,000 and
+781,000 cycles for the first two of its three DOUT slices and was stopped in
+the third, at 1.66 million cycles after 88 minutes, so one whole job takes
+several hours.
+
+The mid-job faults are timed by the testbench probe ``ksw_phase`` of
+agt_ksw's phase register. At the shape N = 2^12, Q = l = 4, α = K = 2 they
+land on entry to these phases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Fault
+     - First point
+     - Second point
+   * - Workspace store error
+     - first DOUT, on the accumulator limb of component 1 for the last
+       special limb
+     - DOWN of the last digit, on the accumulator limb of component 0 for
+       the digit's first own limb
+   * - Double-bit error
+     - first DOUT, the next word the job stores in bank 0
+     - MOUT of component 1, likewise
+   * - Bounds
+     - first DOUT
+     - MOUT of component 0
+
+We expect WRITE for the workspace store because the staged form stores
+every accumulator limb it updates, as the Key switching document describes.
+The interface specification lets the job keep accumulators elsewhere, so a
+design that never stores those blocks would fail this test without breaking
+the specification.
 
 ``make ksw-rate`` runs one KEYSWITCH per build at 200-cycle latency and
 reports its cycles, the multiplier utilization defined in the Architecture

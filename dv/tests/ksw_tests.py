@@ -1,10 +1,12 @@
 """Top-level tests of KEYSWITCH against the model, with the independent decryption check."""
 
 import os
+import time
+from pathlib import Path
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, Lock
 
 from agt_env import AxiProfile, Env
 from agt_model import block as b
@@ -13,10 +15,13 @@ from agt_model.host import (keyswitch_descriptor, keyswitch_layout, keyswitch_pl
                             make_params)
 from agt_model.keys import SwitchingCase
 from agt_model.memory import BLOCK_BYTES, limb_bytes
-from ops_tests import Builder, background, descriptor, prepare, settle
+from ops_tests import RING_LOG2, Builder, background, descriptor, prepare, ring_base, settle
 from ops_tests import run_phase as ops_run_phase
 
 LONG = os.environ.get("AGT_KSW_LONG") == "1"
+LARGEST = os.environ.get("AGT_KSW_LARGEST") == "1"
+RESULTS = Path(os.environ.get("AGT_RESULTS_DIR", "."))
+LOADED = time.monotonic()
 
 # Simulated-time backstop; each phase has its own watchdog in cycles
 TIMEOUT_US = 4_000_000
@@ -361,6 +366,77 @@ def make_test(name, profile=None):
     return cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")(test)
 
 
+# The largest shapes of the full build, N = 2^16 and l = Q = 48, both sliced
+
+
+LARGEST_SHAPES = {"ksw_largest_dnum1": (16, 48, 48, 48, 48),
+                  "ksw_largest_dnum2": (16, 48, 24, 24, 48)}
+
+# Probe ksw_phase: [2:0] kind, [4:3] digit or component, [7:5] slice
+PHASE_KINDS = {0: "TABLE", 1: "DIN", 2: "DOUT", 3: "DOWN", 4: "MIN", 5: "MOUT", 7: "idle"}
+
+
+def phase_label(value):
+    kind = PHASE_KINDS.get(value & 7, f"kind{value & 7}")
+    if kind in ("TABLE", "idle"):
+        return kind
+    return f"{kind} {(value >> 3) & 3} slice {(value >> 5) & 7}"
+
+
+def largest_plan(build, name):
+    """One KEYSWITCH of l = Q = 48 at N = 2^16 with the decryption check."""
+    builder = KeyBuilder(build, 405 + sorted(LARGEST_SHAPES).index(name))
+    log_n, q_limbs, p_limbs, alpha, limbs = LARGEST_SHAPES[name]
+    params = builder.shape_params(log_n, q_limbs, p_limbs)
+    builder.new_phase({1: builder.slot(params)})
+    builder.keyswitch(1, params, alpha, limbs,
+                      name=f"l=Q={limbs} alpha={alpha} K={p_limbs} dnum={-(-q_limbs // alpha)}")
+    return builder.plan
+
+
+async def log_phases(dut, env, path, start):
+    """Writes each change of ksw_phase with its cycle and wall time, for runs cut short."""
+    probe = dut.ksw_phase
+    with open(path, "w") as log:
+        while True:
+            log.write(f"cycle={env.cycle - start} wall_s={time.monotonic() - LOADED:.0f} "
+                      f"phase={phase_label(int(probe.value))!r}\n")
+            log.flush()
+            await probe.value_change
+
+
+async def run_largest(dut, name, profile):
+    env = Env(dut, 700 + sorted(LARGEST_SHAPES).index(name))
+    await env.start(profile)
+    plan = largest_plan(env.build, name)
+    await prepare(env, plan)
+    start = env.cycle
+    started = time.monotonic()
+    watcher = cocotb.start_soon(log_phases(dut, env, RESULTS / f"{name}_phases.txt", start))
+    await run_phase(env, plan, plan.phases[0], name)
+    watcher.cancel()
+    cycles = env.cycle - start
+    line = (f"KSW_LARGEST build={env.build.name} {plan.phases[0].jobs[0].name} cycles={cycles} "
+            f"job_wall_s={time.monotonic() - started:.0f} "
+            f"test_wall_s={time.monotonic() - LOADED:.0f}")
+    print(line)
+    (RESULTS / f"{name}.txt").write_text(line + "\n")
+    await env.finish()
+
+
+if LARGEST:
+
+    @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+    async def ksw_largest_dnum1(dut):
+        """dnum 1, alpha = K = 48, at 200-cycle memory latency."""
+        await run_largest(dut, "ksw_largest_dnum1", AxiProfile.fixed(200))
+
+    @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+    async def ksw_largest_dnum2(dut):
+        """dnum 2, alpha = K = 24, with random latency and stalls."""
+        await run_largest(dut, "ksw_largest_dnum2", AxiProfile.random())
+
+
 ksw_digits = make_test("ksw_digits")
 ksw_levels = make_test("ksw_levels")
 ksw_sliced = make_test("ksw_sliced", AxiProfile.fixed(200))
@@ -402,7 +478,8 @@ async def mid_job(dut, seed, kind):
         stream.append(descriptor(opcode, 2, first, second, builder.reserve(12, 2)))
     plan = builder.plan
     await prepare(env, plan)
-    await env.write(b.ctx_reg(2, b.CTX_BIND), plain_slot)
+    # The plan holds no job of the streaming context, so prepare leaves its ring alone
+    await env.setup_ring(2, ring_base(2), log2=RING_LOG2, bind=plain_slot)
     victim = 1
     budget = keyswitch_cycles(build, params, plan.phases[0].jobs[0])
 
@@ -474,3 +551,277 @@ async def ksw_kill(dut):
 async def ksw_key_error(dut):
     """SLVERR on a key read in mid KEYSWITCH while another context streams NTT and ADD jobs."""
     await mid_job(dut, 612, "read")
+
+
+# Faults at two points of a KEYSWITCH, timed by the phase probe, while another context streams
+
+
+MID_KINDS = {"ksw_work_write_error": "write", "ksw_ecc_error": "ecc",
+             "ksw_bounds_error": "bounds"}
+
+# Phase codes of ksw_phase for MID_JOB_SHAPE, whose second digit is its last
+PHASE_DOUT_FIRST = 2
+PHASE_DOWN_LAST = 3 | 1 << 3
+PHASE_MOUT_FIRST = 5
+PHASE_MOUT_LAST = 5 | 1 << 3
+FAULT_POINTS = {"write": (PHASE_DOUT_FIRST, PHASE_DOWN_LAST),
+                "ecc": (PHASE_DOUT_FIRST, PHASE_MOUT_LAST),
+                "bounds": (PHASE_DOUT_FIRST, PHASE_MOUT_FIRST)}
+FAULT_CAUSES = {"write": d.CAUSE_WRITE, "ecc": d.CAUSE_ECC, "bounds": d.CAUSE_BOUNDS}
+GLOBAL_IRQ_ECC_UNCORRECTABLE = 1 << 2
+STREAM_DEPTH = 6
+STREAM_JOBS = 1024
+
+
+def plusargs(testcase):
+    """The testbench's fault hooks are on only for the tests that inject with them."""
+    return ["+agt_fault_hooks"] if testcase in MID_KINDS else []
+
+
+def work_block(params, job, point):
+    """A workspace block that the staged form stores at the given point and not before.
+
+    In the first DOUT the accumulator of component 1 takes the last special limb. In
+    the DOWN of the last digit, the accumulator of component 0 takes the digit's
+    first own limb, which only DOUT of the first digit wrote before.
+    """
+    limbs, alpha = job.limbs, job.alpha
+    extended = limbs + params.p_limbs
+    if point == PHASE_DOUT_FIRST:
+        limb = 2 * extended - 1
+    else:
+        limb = (-(-limbs // alpha) - 1) * alpha
+    return job.addr[5] + limb * limb_bytes(params.log_n) + 3 * BLOCK_BYTES
+
+
+class Stream:
+    """NTT, ADD and MUL jobs that keep another context's ring filled.
+
+    Each job writes its own destination, so every result is compared with the
+    model, and the result blocks written are counted by cycle for the rate.
+    """
+
+    def __init__(self, env, builder, params, ctx):
+        self.env = env
+        self.ctx = ctx
+        self.first = builder.place(builder.residues(params, 2))
+        self.second = builder.place(builder.residues(params, 2))
+        self.step = 2 * limb_bytes(params.log_n)
+        self.low = builder.reserve(params.log_n, 2 * STREAM_JOBS)
+        self.high = self.low + STREAM_JOBS * self.step
+        self.count = 0
+        self.blocks = []
+        self.task = None
+        memory_write = env.memory.write
+
+        def logged_write(address, data):
+            if self.low <= address < self.high:
+                self.blocks.append(env.cycle)
+            memory_write(address, data)
+
+        env.memory.write = logged_write
+
+    def next_job(self):
+        if self.count == STREAM_JOBS:
+            raise AssertionError("the stream ran out of destinations")
+        opcode = (d.OP_NTT, d.OP_ADD, d.OP_MUL)[self.count % 3]
+        job = descriptor(opcode, 2, self.first, self.second, self.low + self.count * self.step)
+        self.count += 1
+        return job
+
+    async def _feed(self):
+        while True:
+            context = self.env.model.contexts[self.ctx]
+            if (context.tail - context.head) & 0xFFFF < STREAM_DEPTH:
+                await self.env.submit(self.ctx, [self.next_job() for _ in range(STREAM_DEPTH)])
+            await ClockCycles(self.env.dut.clk_i, 64)
+
+    def start(self):
+        self.task = cocotb.start_soon(self._feed())
+
+    def stop(self):
+        self.task.cancel()
+
+    def rate(self, start, end):
+        """Result blocks per cycle between two cycles."""
+        return sum(start <= cycle < end for cycle in self.blocks) / max(1, end - start)
+
+
+def serialize_apb(env):
+    """The stream's feeder and the test share one APB master, so accesses take a lock."""
+    lock = Lock()
+    write, read = env.write, env.read
+
+    async def locked_write(*args, **kwargs):
+        async with lock:
+            return await write(*args, **kwargs)
+
+    async def locked_read(*args, **kwargs):
+        async with lock:
+            return await read(*args, **kwargs)
+
+    env.write = locked_write
+    env.read = locked_read
+
+
+async def wait_phase(env, value, max_cycles):
+    probe = env.dut.ksw_phase
+    start = env.cycle
+    while int(probe.value) != value:
+        if env.cycle - start > max_cycles:
+            raise AssertionError(f"ksw_phase never showed 0x{value:02x}, last "
+                                 f"{phase_label(int(probe.value))}")
+        await probe.value_change
+    return env.cycle
+
+
+async def mid_job_points(dut, seed, kind):
+    """A write error on a workspace store, a double-bit scratchpad error or a bounds fault.
+
+    Each hits the KEYSWITCH at two points, on entry to a phase, while another
+    context streams NTT, ADD and MUL jobs. The job must end with the cause the
+    specification gives, every job of the other context must match the model,
+    and the memory outside the job's destinations and workspace too. A clean run
+    gives the other context's rate without the fault, and the same job must run
+    exactly after the last fault.
+    """
+    dut.tb_ecc_arm_i.value = 0
+    dut.tb_bounds_arm_i.value = 0
+    dut.tb_fault_ctx_i.value = 0
+    env = Env(dut, seed)
+    await env.start(AxiProfile.random())
+    serialize_apb(env)
+    build = env.build
+    builder = KeyBuilder(build, seed)
+    log_n, q_limbs, p_limbs, alpha, limbs = MID_JOB_SHAPE
+    params = builder.shape_params(log_n, q_limbs, p_limbs, skip=1)
+    slot = builder.slot(params)
+    plain = builder.shape_params(12, 2, 0, skip=9)
+    plain_slot = builder.slot(plain)
+    builder.new_phase({1: slot})
+    job = builder.keyswitch(1, params, alpha, limbs)
+    stream = Stream(env, builder, plain, 2)
+    plan = builder.plan
+    await prepare(env, plan)
+    await env.setup_ring(2, ring_base(2), log2=RING_LOG2, bind=plain_slot)
+    victim = 1
+    dut.tb_fault_ctx_i.value = victim
+    await env.write(b.ctx_reg(victim, b.CTX_BIND), slot)
+    budget = keyswitch_cycles(build, params, plan.phases[0].jobs[0])
+    stream.start()
+    await ClockCycles(dut.clk_i, 2000)
+
+    async def run_victim():
+        doorbell = env.cycle
+        ends = len(env.ends)
+        await env.submit(victim, [job])
+        return doorbell, ends
+
+    async def wait_victim(ends, label):
+        start = env.cycle
+        while not [entry for entry in env.ends[ends:] if entry[0] == victim]:
+            if env.errors:
+                raise AssertionError(f"{label}: {env.errors[0]}")
+            if env.cycle - start > budget:
+                raise AssertionError(f"{label}: the KEYSWITCH did not end within {budget} cycles")
+            await ClockCycles(dut.clk_i, 16)
+        return [entry for entry in env.ends[ends:] if entry[0] == victim][0]
+
+    # Clean run, for the other context's rate
+    doorbell, ends = await run_victim()
+    end = await wait_victim(ends, "clean run")
+    clean = {"doorbell": doorbell, "cycles": end[3] - doorbell,
+             "rate": stream.rate(doorbell, end[3])}
+    env.log.info("clean KEYSWITCH: %d cycles, other context %.4f blocks per cycle",
+                 clean["cycles"], clean["rate"])
+
+    figures = []
+    for point in FAULT_POINTS[kind]:
+        label = f"{kind} at {phase_label(point)}"
+        doorbell, ends = await run_victim()
+        await wait_phase(env, point, budget)
+        model_job = env.model.contexts[victim].job
+        if model_job is None:
+            raise AssertionError(f"{label}: the KEYSWITCH ended before the fault")
+        fault_addr = 0
+        if kind == "write":
+            fault_addr = work_block(params, job, point)
+            env.error_ranges.append((fault_addr, fault_addr + BLOCK_BYTES, "write"))
+        elif kind == "ecc":
+            dut.tb_ecc_arm_i.value = 1
+        else:
+            dut.tb_bounds_arm_i.value = 1
+        # The model cannot foresee these, so the test sets the cause it intends
+        model_job.cause, model_job.fault_addr = FAULT_CAUSES[kind], fault_addr
+        env.model.ignore += env.model.destination_ranges(model_job)
+        injected = env.cycle - doorbell
+        end = await wait_victim(ends, label)
+        fired = {"ecc": dut.tb_ecc_fired_o, "bounds": dut.tb_bounds_fired_o}.get(kind)
+        if fired is not None and int(fired.value) != 1:
+            env.error(f"{label}: the {kind} hook did not fire in the KEYSWITCH")
+        dut.tb_ecc_arm_i.value = 0
+        dut.tb_bounds_arm_i.value = 0
+        env.error_ranges.clear()
+        status = d.decode_status(end[1].status)
+        if (status["code"], status["cause"]) != (d.CODE_FAULT, FAULT_CAUSES[kind]):
+            env.error(f"{label}: status {status}, intended cause {FAULT_CAUSES[kind]}")
+        rate = stream.rate(doorbell, end[3])
+        figures.append((label, injected, end[3] - doorbell, rate))
+        env.log.info("%s: injected at %d, ended at %d, other context %.4f blocks per cycle",
+                     label, injected, end[3] - doorbell, rate)
+
+        # Fault record, then recovery
+        low = await env.read(b.ctx_reg(victim, b.CTX_FAULT_ADDR_LO))
+        high = await env.read(b.ctx_reg(victim, b.CTX_FAULT_ADDR_HI))
+        if low | high << 32 != fault_addr:
+            env.error(f"{label}: FAULT_ADDR 0x{low | high << 32:x}, intended 0x{fault_addr:x}")
+        await env.read(b.ctx_reg(victim, b.CTX_STATUS))
+        if kind == "ecc":
+            env.model.global_irq_status |= GLOBAL_IRQ_ECC_UNCORRECTABLE
+            count = await env.read(b.REG_ECC_UNCORRECTABLE, check=False)
+            if count < 1:
+                env.error(f"{label}: ECC_UNCORRECTABLE did not count the injected word")
+            await env.write(b.REG_ECC_UNCORRECTABLE, 0)
+            await env.write(b.REG_GLOBAL_IRQ_STATUS, GLOBAL_IRQ_ECC_UNCORRECTABLE)
+        await env.write(b.ctx_reg(victim, b.CTX_IRQ_STATUS), b.IRQ_FAULT | b.IRQ_DONE)
+        await env.write(b.ctx_reg(victim, b.CTX_CTRL), b.CTRL_ENABLE | b.CTRL_CLEAR_FAULT)
+        if env.errors:
+            raise AssertionError(f"{label}: {env.errors[0]}")
+
+    # The same job again, exact, with the stream still running
+    doorbell, ends = await run_victim()
+    await wait_victim(ends, "the job after the faults")
+    stream.stop()
+    await settle(env, 400000, "the stream's last jobs")
+    message = plan.phases[0].jobs[0].check(env.memory)
+    if message:
+        env.error(message)
+    for address in job.addr[2:4]:
+        seen = env.memory.read_limbs(address, log_n, limbs)
+        if not np.array_equal(seen, env.model.memory.read_limbs(address, log_n, limbs)):
+            env.error(f"destination 0x{address:x} of the job after the faults differs from "
+                      f"the model")
+    # Loss against the clean run over the same cycles from the doorbell
+    for label, injected, length, rate in figures:
+        same = stream.rate(clean["doorbell"], clean["doorbell"] + length)
+        loss = 1 - rate / same if same else float("nan")
+        print(f"KSW_MID_FAULT build={build.name} fault={label!r} injected={injected} "
+              f"ended={length} clean_cycles={clean['cycles']} other_rate={rate:.4f} "
+              f"clean_rate_same_window={same:.4f} clean_rate_whole={clean['rate']:.4f} "
+              f"loss={loss:.4f}")
+    await env.check_registers()
+    await env.finish()
+
+
+def make_mid_test(name, seed):
+    async def test(dut):
+        await mid_job_points(dut, seed, MID_KINDS[name])
+    test.__name__ = name
+    test.__qualname__ = name
+    test.__doc__ = f"A {MID_KINDS[name]} fault at two points of a KEYSWITCH beside a stream."
+    return cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")(test)
+
+
+ksw_work_write_error = make_mid_test("ksw_work_write_error", 613)
+ksw_ecc_error = make_mid_test("ksw_ecc_error", 614)
+ksw_bounds_error = make_mid_test("ksw_bounds_error", 615)

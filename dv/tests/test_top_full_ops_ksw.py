@@ -13,7 +13,8 @@ BUILD = "full"
 # The sliced shape alone takes about 14 minutes here, so the tests that the small
 # build runs in make test wait for AGT_KSW_LONG=1 on this build
 TESTS = ["ksw_sliced", "ksw_field_faults", "ksw_digits"]
-LONG_TESTS = ["ksw_levels", "ksw_kill", "ksw_key_error", "ksw_sliced_long"]
+LONG_TESTS = ["ksw_levels", "ksw_kill", "ksw_key_error", "ksw_work_write_error",
+              "ksw_ecc_error", "ksw_bounds_error", "ksw_sliced_long"]
 PLANS = ["ksw_field_faults", "ksw_digits", "ksw_levels", "ksw_sliced"]
 if ksw_tests.LONG:
     TESTS += LONG_TESTS
@@ -27,7 +28,7 @@ def built():
 
 @pytest.mark.parametrize("testcase", top_runner.cases(BUILD, TESTS))
 def test_top(built, testcase):
-    top_runner.run(BUILD, testcase, module="ksw_tests")
+    top_runner.run(BUILD, testcase, module="ksw_tests", plusargs=ksw_tests.plusargs(testcase))
 
 
 @pytest.mark.parametrize("testcase", PLANS)

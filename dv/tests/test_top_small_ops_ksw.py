@@ -11,7 +11,7 @@ import ksw_tests  # after top_runner, which puts the model on the path
 
 BUILD = "small"
 TESTS = ["ksw_field_faults", "ksw_digits", "ksw_levels", "ksw_sliced", "ksw_kill",
-         "ksw_key_error"]
+         "ksw_key_error", "ksw_work_write_error", "ksw_ecc_error", "ksw_bounds_error"]
 LONG_TESTS = ["ksw_sliced_long"]
 PLANS = ["ksw_field_faults", "ksw_digits", "ksw_levels", "ksw_sliced"]
 if ksw_tests.LONG:
@@ -26,7 +26,7 @@ def built():
 
 @pytest.mark.parametrize("testcase", top_runner.cases(BUILD, TESTS))
 def test_top(built, testcase):
-    top_runner.run(BUILD, testcase, module="ksw_tests")
+    top_runner.run(BUILD, testcase, module="ksw_tests", plusargs=ksw_tests.plusargs(testcase))
 
 
 @pytest.mark.parametrize("testcase", PLANS)
