@@ -413,6 +413,16 @@ async def random_mix(dut):
         return None
 
     env.task_err = maybe_error
+
+    # Each context has operands of its own, because a job that reads a block
+    # another context's running job writes sees undefined data
+    def own(c, opcode, limbs, **fields):
+        offset = 0x0100_0000 * (1 + contexts.index(c))
+        fields["addr0"] = SRC + offset
+        fields["addr1"] = offset + (SRC1 if opcode in (OP_ADD, OP_SUB, OP_MUL, OP_MAC) else TABLE)
+        fields["addr2"] = DST + offset
+        return desc_word(opcode, limbs, **fields)
+
     for _ in range(60):
         c = rng.choice(contexts)
         state = env.state(c)
@@ -432,15 +442,15 @@ async def random_mix(dut):
             kind = rng.choice([OP_NTT, OP_INTT, OP_ADD, OP_MAC, OP_AUTO, OP_RESCALE, OP_MODSWITCH,
                                OP_BCONV])
             if kind in (OP_NTT, OP_INTT):
-                env.put(c, ntt(limbs, opcode=kind))
+                env.put(c, own(c, kind, limbs))
             elif kind == OP_AUTO:
-                env.put(c, op(kind, limbs, galois=rng.choice([1, 3, 5, 2 * 4096 - 1]), flags=rng.randint(0, 1)))
+                env.put(c, own(c, kind, limbs, galois=rng.choice([1, 3, 5, 2 * 4096 - 1]), flags=rng.randint(0, 1)))
             elif kind == OP_BCONV:
-                env.put(c, bconv(limbs, rng.randint(1, 3), 0, limbs))
+                env.put(c, own(c, OP_BCONV, limbs, alpha=rng.randint(1, 3), galois=limbs << 8))
             elif kind in (OP_RESCALE, OP_MODSWITCH):
-                env.put(c, op(kind, limbs, flags=rng.randint(0, 1)))
+                env.put(c, own(c, kind, limbs, flags=rng.randint(0, 1)))
             else:
-                env.put(c, op(kind, limbs))
+                env.put(c, own(c, kind, limbs))
         await env.cycles(rng.randint(5, 150))
 
     # Let everything settle, then clear what faulted
