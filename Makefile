@@ -24,7 +24,7 @@ PYTEST := python3 -m pytest -ra
 need = command -v $(1) >/dev/null || { echo "error: $(1) is not installed or not on PATH" >&2; exit 1; }
 need_python = python3 -c 'import $(1)' 2>/dev/null || { echo "error: python3 lacks $(1); install dv/requirements.txt" >&2; exit 1; }
 
-.PHONY: all lint elab test mutants formal model synth synth-unit ntt-rate alu-rate strm-rate tenants ksw-budget ksw-rate format format-check clean \
+.PHONY: all lint elab test mutants formal model synth synth-unit ntt-rate alu-rate strm-rate tenants ksw-budget ksw-rate ksw-largest format format-check clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -168,6 +168,11 @@ ksw-rate:
 	rm -f $(BUILD)/reports/ksw_rate.txt
 	AGT_KSW_RATE=1 $(PYTEST) -s dv/tests/test_top_full_ksw_rate.py dv/tests/test_top_small_ksw_rate.py | tee $(BUILD)/reports/ksw_rate.log
 	@grep -h 'KSW_RATE .*' $(BUILD)/reports/ksw_rate.txt || { echo "error: no KSW_RATE line" >&2; exit 1; }
+
+ksw-largest:
+	@$(call need_python,pytest)
+	@$(call need,verilator)
+	AGT_KSW_LARGEST=1 $(PYTEST) -s dv/tests/test_top_full_ksw_largest.py
 
 strm-rate:
 	@$(call need_python,pytest)

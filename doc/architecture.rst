@@ -289,8 +289,9 @@ and counted. A double-bit error faults the job that read the word.
 agt_cmd gives each dispatched job one contiguous partition and frees it when
 the job ends. The allocator keeps at most four live ranges in address order
 and takes the first gap that fits, so it compares four entries instead of
-searching a memory. A job that does not fit waits, and the jobs behind it wait
-too, so a large job cannot be starved by smaller ones. agt_spad checks each
+searching a memory. A job that does not fit becomes the waiting job. Jobs
+that fit pass it for 1024 cycles and then only below the range it needs, so
+that range drains and the large job cannot be starved. agt_spad checks each
 access against the partition of its job slot. An access outside it is not
 performed and faults the job. Partitions of live jobs do not overlap.
 
@@ -392,10 +393,10 @@ slots, each slot with its own limb buffers. One limb therefore loads while
 older limbs are computed and stored, and the unit of a step never waits for a
 limb that another unit is still working on. A phase starts when every thread
 of the phase before has ended. Each cycle the oldest thread whose step is
-ready issues one task. A job slot keeps one load and one store in flight in
-agt_strm. agt_strm can take a second load while the first drains, but the
-sequencer does not use that yet (README, known issues). Each thread asks agt_param for the constants of one slot limb
-when it starts.
+ready issues one task. A job slot keeps two loads and one store in flight in
+agt_strm, which queues the second load behind the first, so the latency of
+the second hides behind the data of the first. Each thread asks agt_param
+for the constants of one slot limb when it starts.
 
 .. list-table:: Limb programs, with A, B and C the thread's buffers
    :header-rows: 1

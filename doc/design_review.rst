@@ -95,8 +95,9 @@ known issues.
      - ModDown after the last digit with its traffic counted (817 limb reads
        and 384 writes). See S6 for the recomputed figure.
      - ``make ksw-budget`` (schedule budget, 73.9%, test_budget_of_target_shape).
-       ``make ksw-rate`` measures the staged form built instead: 24.0% in the
-       small build, a missed target listed in the README.
+       ``make ksw-rate`` measures the staged form built instead: 41.1% in the
+       small build, and 28.2% at the target shape with the sequencer before
+       the second attempt, a missed target listed in the README.
    * - R7
      - Contexts A and B share slot 5. A commit of slot 5 for A holds B's
        dispatches for the whole of A's 1.4 M-cycle key switch.
@@ -116,7 +117,9 @@ known issues.
        Kill or fault handling ends with the B response whatever its code.
      - Top-level test status_write_error, an error response on the status
        write-back during a kill and during a fault, each ending with the
-       right record.
+       right record. ksw_work_write_error, ksw_ecc_error and
+       ksw_bounds_error fault a KEYSWITCH at two phases each while another
+       context streams, whose jobs must match the model exactly.
    * - R9
      - Small build with 8 twiddle lanes: a row pass needs about 69 products
        per 6 laps, so the NTT runs at 84 to 88% at N = 2^14.
@@ -191,10 +194,12 @@ known issues.
        Interface specification, section KEYSWITCH.
      - Model test test_schedule_arithmetic_matches_model with sliced shapes,
        clean and dirty workspace. Top-level test ksw_sliced on both builds
-       (α = K = 24 at the largest N, the special limbs in two slices). The
-       shapes named in the failing case (48 limbs at dnum 1 and 2 at
-       N = 2^16, 24 limbs at dnum 1 at N = 2^14) have not been run on the
-       RTL.
+       (α = K = 24 at the largest N, the special limbs in two slices), which
+       in the small build is the 24-limb dnum 1 shape. ``make ksw-largest``
+       runs 48 limbs at dnum 1 and 2 at N = 2^16 (ksw_largest_dnum1 and
+       ksw_largest_dnum2). Neither has finished: dnum 1 reached the last of
+       its three DOUT slices at 1.66 million cycles after 88 minutes, and a
+       whole job is estimated at 5 to 6 million cycles.
    * - S6
      - The 77% utilization figure ignored the serial phases. The schedule as
        described gives about 69.9%.

@@ -122,6 +122,11 @@ Ordering rules the block keeps:
   that write was issued.
 * Descriptor fetches and status write-backs never use prefetched data.
 
+Prefetch reads are hints, and their number is not specified. The block may
+skip a prefetch, or drop the demand miss that would have started one when the
+prefetcher's queue for that port is full. This changes only how far the block
+reads ahead, never the data a job reads or its outcome.
+
 The memory system must respond to every request with the OKAY, SLVERR or
 DECERR code. EXOKAY is not expected. The block does not interpret read data of
 an erroneous beat.
@@ -682,6 +687,11 @@ The job ends with a fault of cause FIELD and fault address zero when the
 workspace overlaps the source, the table, the key or a destination, when the
 two destinations overlap, or when a destination overlaps the key or the
 table. A destination equal to the source passes.
+
+The workspace is read and written like any other operand. An SLVERR or DECERR
+on a store to the workspace ends the job with cause WRITE and that block's
+address in FAULT_ADDR, as one on a destination does, and one on a read of a
+key or workspace limb ends it with cause READ.
 
 Parameter constants
 ~~~~~~~~~~~~~~~~~~~

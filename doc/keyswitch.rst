@@ -140,8 +140,10 @@ The streaming budget for this shape is 679,046 cycles and 54.8%. In the last
 row a DOUT phase that adds into the accumulator takes 141,000 cycles for 96
 limb loads and 48 ALU passes of 2048 cycles, the first DOUT 129,000 cycles,
 each MOUT 103,000 cycles against 86,000 of NTT work, and a DOWN together with
-the DIN or MIN behind it 65,000 to 77,000 cycles. The README gives the full
-build's figure. The target shape gets only the loads ahead, the two loads in
+the DIN or MIN behind it 65,000 to 77,000 cycles. With the first sequencer
+(the top row) the full build took 3,891,081 cycles at the target shape, 28.2%
+utilization, with DOUT phases of 627,000 to 751,000 cycles and MOUT phases of
+549,000, each DIN and MIN 71,000 (``make ksw-rate``). The target shape gets only the loads ahead, the two loads in
 flight and the DOWN overlap, because its 16 input buffers leave no room for
 more than three output threads. With three threads a conversion group of 16
 inputs (16,384 cycles) cannot overlap the loads and products of the group
