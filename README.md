@@ -328,7 +328,8 @@ Known weaknesses:
   that another context's running job writes is undefined. The test now gives
   each context operands of its own, and the agt_cmd unit tests passed on both
   builds (5 configurations). `make formal` then passed every proof, and
-  MUTANT_RESULT `.ci/run` as a whole was not run again. Most of the
+  `make mutants` gave 42 killed, 1 proved equivalent and 2 waived (20
+  minutes). `.ci/run` as a whole was not run again. Most of the
   time is the Verilator builds of the full top level, the top-level tests of
   the new opcodes (the full build's sliced KEYSWITCH alone takes about 14
   minutes, the small build's mid-job KEYSWITCH faults about 17) and the
