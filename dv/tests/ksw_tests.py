@@ -451,6 +451,17 @@ KILL_POINT = 0.4
 MID_JOB_SHAPE = (12, 4, 2, 2, 4)
 
 
+def mid_job_keyswitch(builder):
+    """The KEYSWITCH of MID_JOB_SHAPE for context 1, and the slot of the streaming context."""
+    log_n, q_limbs, p_limbs, alpha, limbs = MID_JOB_SHAPE
+    params = builder.shape_params(log_n, q_limbs, p_limbs, skip=1)
+    slot = builder.slot(params)
+    plain = builder.shape_params(12, 2, 0, skip=9)
+    plain_slot = builder.slot(plain)
+    builder.new_phase({1: slot})
+    return params, slot, plain, plain_slot, builder.keyswitch(1, params, alpha, limbs)
+
+
 async def mid_job(dut, seed, kind):
     """A KEYSWITCH killed, or hit by SLVERR on a key read, while another context streams.
 
@@ -464,12 +475,7 @@ async def mid_job(dut, seed, kind):
     build = env.build
     builder = KeyBuilder(build, seed)
     log_n, q_limbs, p_limbs, alpha, limbs = MID_JOB_SHAPE
-    params = builder.shape_params(log_n, q_limbs, p_limbs, skip=1)
-    slot = builder.slot(params)
-    plain = builder.shape_params(12, 2, 0, skip=9)
-    plain_slot = builder.slot(plain)
-    builder.new_phase({1: slot})
-    job = builder.keyswitch(1, params, alpha, limbs)
+    params, slot, plain, plain_slot, job = mid_job_keyswitch(builder)
     first = builder.place(builder.residues(plain, 2))
     second = builder.place(builder.residues(plain, 2))
     stream = []
@@ -693,13 +699,8 @@ async def mid_job_points(dut, seed, kind):
     serialize_apb(env)
     build = env.build
     builder = KeyBuilder(build, seed)
-    log_n, q_limbs, p_limbs, alpha, limbs = MID_JOB_SHAPE
-    params = builder.shape_params(log_n, q_limbs, p_limbs, skip=1)
-    slot = builder.slot(params)
-    plain = builder.shape_params(12, 2, 0, skip=9)
-    plain_slot = builder.slot(plain)
-    builder.new_phase({1: slot})
-    job = builder.keyswitch(1, params, alpha, limbs)
+    log_n, _, _, _, limbs = MID_JOB_SHAPE
+    params, slot, plain, plain_slot, job = mid_job_keyswitch(builder)
     stream = Stream(env, builder, plain, 2)
     plan = builder.plan
     await prepare(env, plan)

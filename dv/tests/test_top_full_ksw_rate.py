@@ -28,17 +28,6 @@ DEGREE_CAP = 16
 # Shapes of the measurement, (log N, l = Q, alpha, K)
 SHAPES = {"full": (16, 48, 16, 16), "small": (14, 24, 8, 8)}
 
-# Probe ksw_phase: [2:0] kind, [4:3] digit or component, [7:5] slice
-PHASE_KINDS = {0: "TABLE", 1: "DIN", 2: "DOUT", 3: "DOWN", 4: "MIN", 5: "MOUT", 7: "idle"}
-
-
-def phase_label(value):
-    kind = PHASE_KINDS.get(value & 7, f"kind{value & 7}")
-    if kind in ("TABLE", "idle"):
-        return kind
-    return f"{kind} {(value >> 3) & 3} slice {(value >> 5) & 7}"
-
-
 async def watch_phases(dut, env, segments):
     """Appends (cycle, value) at every change of ksw_phase."""
     probe = dut.ksw_phase
@@ -50,6 +39,8 @@ async def watch_phases(dut, env, segments):
 
 def phase_rows(segments, start, end):
     """Cycles spent under each probe value between start and end, in order of first entry."""
+    from ksw_tests import phase_label
+
     rows = {}
     marks = [(max(cycle, start), value) for cycle, value in segments if cycle < end]
     marks.append((end, None))
