@@ -85,7 +85,8 @@ module agt_bconv_intake
 
   assign unused_task = ^{picked.ctx, picked.epoch, picked.limb, picked.consts.mu, picked.consts.psi,
       picked.consts.psi_inv, picked.consts.n_inv, picked.src1_row, picked.src2_row, picked.galois,
-      picked.mem_addr, picked.oper_end};
+      picked.mem_addr, picked.oper_end, picked.src_sel, picked.src1_sel, picked.src2_sel,
+      picked.dst_sel};
   assign closing = picked.subop[SUBOP_GROUP_LAST] || (count_q == OUT_W'(OUTS - 1));
 
   // Group state

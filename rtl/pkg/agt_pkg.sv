@@ -257,6 +257,20 @@ package agt_pkg;
   localparam int unsigned SUBOP_EVAL = 0;
   localparam int unsigned SUBOP_GROUP_LAST = 0;
 
+  // Pass streams of a job slot, two read streams and one write stream for each
+  // of two open ALU passes
+  localparam int unsigned PASS_STREAMS = 6;
+  localparam int unsigned SID_W = 3;
+  localparam int unsigned STREAM_BLOCKS_W = 16;
+  localparam int unsigned STREAM_CAP_W = 6;
+  typedef logic [SID_W-1:0] agt_sid_t;
+
+  // Operand or result of a task from a pass stream instead of a scratchpad row
+  typedef struct packed {
+    logic on;
+    agt_sid_t sid;
+  } agt_sel_t;
+
   typedef struct packed {
     agt_job_t job;
     agt_ctx_t ctx;
@@ -277,6 +291,10 @@ package agt_pkg;
     logic [31:0] galois;
     agt_addr_t mem_addr;
     agt_addr_t oper_end;
+    agt_sel_t src_sel;
+    agt_sel_t src1_sel;
+    agt_sel_t src2_sel;
+    agt_sel_t dst_sel;
   } agt_task_t;
 
   typedef struct packed {
@@ -319,9 +337,31 @@ package agt_pkg;
   // Streams between agt_strm and agt_alu
   typedef struct packed {
     agt_job_t job;
+    agt_sid_t sid;
     agt_coef_t [AGT_CFG.alu_lanes-1:0] data;
     logic last;
+    logic err;
   } agt_stream_t;
+
+  // Pull of the next vector of one read stream by agt_alu
+  typedef struct packed {
+    agt_job_t job;
+    agt_sid_t sid;
+  } agt_stream_pull_t;
+
+  // Opening of a pass stream by agt_ksw. A stream covers blocks consecutive
+  // 1 KiB blocks from addr, and a read stream holds at most cap landing slots
+  // per port.
+  typedef struct packed {
+    agt_job_t job;
+    agt_ctx_t ctx;
+    agt_epoch_t epoch;
+    agt_sid_t sid;
+    logic write;
+    agt_addr_t addr;
+    logic [STREAM_BLOCKS_W-1:0] blocks;
+    logic [STREAM_CAP_W-1:0] cap;
+  } agt_stream_open_t;
 
   // Descriptor fetch and status write-back between agt_cmd and agt_strm
   typedef struct packed {

@@ -115,7 +115,8 @@ module agt_strm_load
   assign unused_task = ^{task_i.op, task_i.subop, task_i.limb, task_i.consts, task_i.src_row,
                          task_i.src1_row, task_i.src2_row, task_i.table_row, task_i.table_idx,
                          task_i.count, task_i.galois, task_i.mem_addr[BLOCK_SHIFT-1:0],
-                         task_i.oper_end[BLOCK_SHIFT-1:0]};
+                         task_i.oper_end[BLOCK_SHIFT-1:0], task_i.src_sel, task_i.src1_sel,
+                         task_i.src2_sel, task_i.dst_sel};
 
   // New task record
   logic [LOGN_W-1:0] blk_shift;

@@ -114,7 +114,8 @@ class Geometry:
                            ("consts", self.consts.width), ("src_row", ROW_W), ("src1_row", ROW_W),
                            ("src2_row", ROW_W), ("dst_row", ROW_W), ("table_row", ROW_W),
                            ("table_idx", 16), ("count", 8), ("galois", 32), ("mem_addr", 48),
-                           ("oper_end", 48))
+                           ("oper_end", 48), ("src_sel", 4), ("src1_sel", 4), ("src2_sel", 4),
+                           ("dst_sel", 4))
         self.done = Struct(("job", job_w), ("tag", 8), ("err", 1), ("cause", 8), ("err_addr", 48))
         self.part = Struct(("base", ROW_W), ("limit", ROW_W))
         self.spad_fault = Struct(("job", job_w), ("cause", 8))
