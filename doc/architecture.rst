@@ -609,15 +609,17 @@ Budgets
        200-cycle latency
      - at least 70%
      - 456 M useful products on 416 lanes (128 butterflies, 256 MAC lanes,
-       32 ALU lanes) in 1.48 M cycles, 73.9%, from a list schedule of the
+       32 ALU lanes) in 1.47 M cycles, 74.4%, from a list schedule of the
        tasks with their dependencies and the job's 32 landing slots per
-       port. The NTT alone needs 1.31 M cycles (88.4%). This is a schedule
-       budget, not a measurement of the RTL. The schedule and its per-phase
-       budget are in the Key switching document.
+       port, with each unit at the rate its testbench measured (transforms
+       95.4%, ``make ntt-rate``). With transforms at 98% it gives 75.1%. The
+       NTT alone needs 1.37 M cycles (93.3%). This is a schedule budget
+       (``make ksw-budget``), not a measurement of the RTL. The schedule and
+       its per-phase budget are in the Key switching document.
    * - Key-switch memory traffic
      - fits the ports
      - 817 limb reads (0.94 M cycles) and 384 limb writes (0.44 M cycles)
-       within the 1.48 M cycles of the job
+       within the 1.47 M cycles of the job
    * - Prefetch efficiency on key-switching streams
      - at least 90%
      - Key and accumulator streams are each one contiguous run per

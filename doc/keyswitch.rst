@@ -136,7 +136,7 @@ K = 8 with 200-cycle latency. Each row adds one mechanism to the one above.
      - 905,633
      - 41.1%
 
-The streaming budget for this shape is 679,046 cycles and 54.8%. In the last
+The streaming budget for this shape is 670,307 cycles and 55.5%. In the last
 row a DOUT phase that adds into the accumulator takes 141,000 cycles for 96
 limb loads and 48 ALU passes of 2048 cycles, the first DOUT 129,000 cycles,
 each MOUT 103,000 cycles against 86,000 of NTT work, and a DOWN together with
@@ -219,8 +219,9 @@ ADDR3 first, and ADDR2 and ADDR3 must not overlap each other.
 Overlap rules
 ~~~~~~~~~~~~~
 
-The NTT has the most work of any unit, 1,310,720 cycles, so the schedule is
-built to keep it busy. The other units then have some slack in every phase.
+The NTT has the most work of any unit, 1,374,679 cycles at its measured rate,
+so the schedule is built to keep it busy. The other units then have some
+slack in every phase.
 
 1. Inputs are released when the last conversion group of a phase ends. The
    next phase's limbs load into them at once, and up to four spare input
@@ -234,7 +235,11 @@ built to keep it busy. The other units then have some slack in every phase.
    Slices count as windows of their own.
 2. The transforms of a phase's last conversion group wait for the next phase's
    inverse transforms. They run while agt_bconv converts the next phase's first
-   group, which would otherwise leave the NTT idle for 16,384 cycles.
+   group, which would otherwise leave the NTT idle for 16,384 cycles. A group
+   that holds a limb the next phase loads does not wait, because that load
+   waits for the group's passes. This happens when the last digit has so few
+   outputs that its last group holds special limbs, for example at l = 4 with
+   α = 4 or 2 and at l = 3 with α = 4.
 3. Conversion outputs live in a ring of ten limb buffers. A buffer is released
    when the last ALU pass that reads it has completed, not when it starts, so
    a pass that stalls on a late stream never has its rows overwritten. With
@@ -247,7 +252,14 @@ built to keep it busy. The other units then have some slack in every phase.
    when the task that produces the pass's scratchpad operand starts and at
    most one other pass of the job is open. A pass is open from its streams'
    opening until it completes, so at most two passes hold slots.
-5. Stream reads of ALU passes go ahead of limb loads on the read ports.
+5. In the full build, limb loads go ahead of the stream reads of ALU passes on
+   the read ports. The loads of a phase's inputs start when the last group of
+   the phase before ends, while that phase's last passes still stream, and the
+   NTT waits for those loads. The load stream's cap of four slots per port
+   holds it to about 76 bytes per cycle of the ports' 256 at 200 cycles of
+   latency, so the passes keep the rest. In the small build the stream reads
+   go first. There the digits are bound by the ALU, whose passes would lose a
+   third of the one port to the loads.
 6. In every digit but the last, outputs whose accumulator limb must be read
    are spread evenly among those without one. A pass with two streams needs
    288 bytes per cycle against the ports' 256, so these passes are kept apart.
@@ -320,7 +332,7 @@ destination limbs never enter the scratchpad. They stream between memory and
 the ALU.
 
 A KEYSWITCH at N = 2^16 holds 7168 of the 7296 rows for its whole run, about
-1.48 M cycles at the target shape. No NTT of another context at N = 2^16
+1.47 M cycles at the target shape. No NTT of another context at N = 2^16
 (1024 rows) can dispatch meanwhile, and since the allocator serves jobs in
 order, every job behind it waits too. Together with the landing slots of rule
 4, which leave no read slot to other job slots while the passes run, other
@@ -394,24 +406,71 @@ Budget
 ``dv/model/ksw_budget.py`` builds the task graph of this schedule for a shape
 and a build, and list-schedules it over the NTT, agt_bconv, the ALU and the
 read and write ports. Each unit starts its ready task of highest priority
-whenever it is free. Tasks carry their latencies (200 cycles for memory), ALU
-passes wait for their streams in 64 chunks per limb, limb loads run in 16
-chunks, and buffers and landing slots are taken from shared pools with the
-caps of rule 4. The script stops with an error if the slot pool is ever
-over-committed or if the schedule deadlocks, and
-``test_budget_slot_pool_never_deadlocks`` runs it for dnum 1 to 4 on both
-builds. Run it with
+whenever it is free. Tasks carry their latencies (200 cycles for memory), and
+buffers and landing slots are taken from shared pools with the caps of rule
+4. Every read and write stream moves in chunks of one 1 KiB block on every
+port, the grain at which landing slots are taken and freed, so a limb at
+N = 2^16 is 72 chunks. An ALU pass works chunk by chunk as its streams land.
+Times are kept as fractions of a cycle, so a rate below peak is not rounded
+up chunk by chunk. The script stops with an error if the slot pool is ever
+over-committed or if the schedule deadlocks. Run it with
 
 .. code-block:: text
 
    python3 dv/model/ksw_budget.py --build full --dnum 3
    python3 dv/model/ksw_budget.py --all
+   python3 dv/model/ksw_budget.py --build full --log-n 12 --limbs 3 --alpha 4
+
+Each unit runs at the rate its own testbench measured on the RTL. The rates
+are the script's defaults and can be set on the command line (``--ntt-rate``,
+``--bconv-rate``, ``--alu-rate``, ``--load-rate``, in percent of peak).
+
+.. list-table:: Unit rates of the budget
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Rate
+     - Full build
+     - Small build
+     - Make target
+   * - Transform, consecutive limbs at the largest N, forward and inverse
+     - 95.41%, 95.16%
+     - 95.93%, 95.09%
+     - ``make ntt-rate`` (agt_ntt unit)
+   * - Conversion, back-to-back groups of four outputs
+     - 253.5 of 256 MACs per cycle
+     - 63.8 of 64
+     - ``make test`` (agt_bconv unit, rate)
+   * - ALU pass, back-to-back tasks
+     - 32.00 coefficients per cycle
+     - 8.00
+     - ``make test`` (agt_alu unit, rate_add and rate_modswitch)
+   * - Read ports, one load stream, 200-cycle latency (400 cycles)
+     - 99.6% (75.4%)
+     - 99.6% (60.5%)
+     - ``make strm-rate``
+
+The read rate applies to limb loads and to the read streams of ALU passes
+alike, because agt_strm has no pass streams yet to measure. Writes run at the
+full 256 bytes per cycle, which no testbench has measured. At 400 cycles the
+measured load rate is already bound by the boost's 80 blocks, and the script
+counts the latency against the schedule's own slot caps on top, so its
+figures at 400 cycles are low rather than high. Pipeline latencies (128
+cycles for the NTT, 64 for agt_bconv and 24 for the ALU) are design values,
+not measurements.
+
+``test_budget_slot_pool_never_deadlocks`` runs the largest shapes of both
+builds for dnum 1 to 4, and ``test_budget_small_shapes_never_deadlock`` runs
+the small shapes of the top-level tests, among them l = 4 with α = 4 or 2 and
+l = 3 with α = 4, on both builds. Both check that every task starts and that
+every buffer and slot is returned. ``test_budget_at_measured_rates`` checks
+the target shape at the measured rates and with the transform at 98%.
 
 The figures below are a schedule budget, the executable arithmetic of this
-schedule under the stated unit rates. They are not a measurement of the RTL,
-which runs the staged form.
+schedule under the measured unit rates. They are not a measurement of a
+KEYSWITCH on the RTL, which runs the staged form.
 
-.. list-table:: Budget at N = 2^16, l = 48, dnum 3, K = 16, 200-cycle latency (busy cycles per unit)
+.. list-table:: Budget at N = 2^16, l = 48, dnum 3, K = 16, 200-cycle latency, measured rates (busy cycles per unit)
    :header-rows: 1
    :widths: 16 14 12 14 12 14 12
 
@@ -423,62 +482,141 @@ which runs the staged form.
      - Read ports
      - Write ports
    * - Digit 0
-     - 356,602
-     - 262,144
-     - 196,608
+     - 366,926
+     - 274,936
+     - 198,547
      - 229,376
-     - 130,176
+     - 130,699
      - 110,592
    * - Digit 1
-     - 298,632
-     - 262,144
-     - 196,608
+     - 293,265
+     - 274,936
+     - 198,547
      - 229,376
-     - 202,752
+     - 203,566
      - 110,592
    * - Digit 2
-     - 312,344
-     - 262,144
-     - 196,608
+     - 305,384
+     - 274,936
+     - 198,547
      - 229,376
-     - 239,616
+     - 240,578
      - 110,592
    * - ModDown 0
-     - 288,470
-     - 262,144
-     - 196,608
+     - 285,695
+     - 274,936
+     - 198,547
      - 229,376
-     - 184,320
+     - 185,060
      - 55,296
    * - ModDown 1
-     - 227,232
-     - 262,144
-     - 196,608
+     - 221,979
+     - 274,936
+     - 198,547
      - 229,376
-     - 184,320
+     - 185,060
      - 55,296
    * - Total
-     - 1,483,280
-     - 1,310,720
-     - 983,040
+     - 1,473,249
+     - 1,374,679
+     - 992,735
      - 1,146,880
-     - 941,184
+     - 944,964
      - 442,368
 
 The job performs 456.1 M useful products (167.8 M butterfly multiplications,
 251.7 M conversion MACs and 36.7 M ALU products) on 416 lanes, so the budget
-shows a utilization of 456.1 M / (416 × 1,483,280) = 73.9%, against a target
-of 70%. The NTT alone needs 1,310,720 cycles (88.4% of the job). Most of the
-172,560 cycles beyond it are ALU passes that wait on their streams, because
-a pass with two streams needs more data in flight than 14 slots per port
-hold at 200 cycles of latency. The rest are the first conversion group of
-the job, the phase changes and the last group's tail. The first phase's
-"cycles added" includes the start-up. The scratchpad ports are 37.3% busy
-for reads and 19.6% for writes.
+shows a utilization of 456.1 M / (416 × 1,473,249) = 74.4%, against a target
+of 70%. The NTT alone needs 1,374,679 cycles (93.3% of the job). Of the
+98,570 cycles beyond it, about 19,000 are the start of the job (the first
+load and the first conversion group, which the NTT cannot overlap), about
+19,000 are phase changes where the NTT waits for the next phase's first
+loads, and about 13,000 are the last group's tail. The other 48,000 are gaps
+of up to 3,300 cycles before a conversion group, where agt_bconv waits for a
+ring buffer because an ALU pass still waits on its streams. Digit 2 has the
+most of these, since every one of its 96 passes reads two streams. The first phase's
+"cycles added" includes the start-up. The scratchpad ports are 37.5% busy
+for reads and 19.8% for writes.
 
-.. list-table:: Largest shapes of each build, 200-cycle latency, K = α
+The first two rows of the next table show what rule 5 gains. With the stream
+reads first in the full build, as in the small build, the phase changes take
+about 45,000 cycles instead of 19,000.
+
+.. list-table:: Target shape under other rates, read orders and slot caps
    :header-rows: 1
-   :widths: 12 12 10 10 20 18 18
+   :widths: 34 12 18 18 18
+
+   * - Read order and caps per port (passes, passes, loads)
+     - Latency
+     - Transform rate
+     - Cycles
+     - Utilization
+   * - Loads first, 14, 14, 4 (the schedule)
+     - 200
+     - measured
+     - 1,473,249
+     - 74.4%
+   * - Streams first, 14, 14, 4
+     - 200
+     - measured
+     - 1,496,158
+     - 73.3%
+   * - Loads first, 14, 14, 4 (the schedule)
+     - 200
+     - 98%
+     - 1,459,932
+     - 75.1%
+   * - Streams first, 14, 14, 4
+     - 200
+     - 98%
+     - 1,483,942
+     - 73.9%
+   * - Loads first, 12, 12, 8
+     - 200
+     - measured
+     - 1,535,339
+     - 71.4%
+   * - Loads first, 12, 12, 8
+     - 200
+     - 98%
+     - 1,519,984
+     - 72.1%
+   * - Loads first, 12, 12, 4 (4 left to another job slot)
+     - 200
+     - measured
+     - 1,542,223
+     - 71.1%
+   * - Loads first, 14, 14, 4 (the schedule)
+     - 400
+     - measured
+     - 2,021,317
+     - 54.2%
+   * - Loads first, 14, 14, 4 (the schedule)
+     - 400
+     - 98%
+     - 2,016,645
+     - 54.4%
+   * - Loads first, 12, 12, 8
+     - 400
+     - measured
+     - 2,226,797
+     - 49.2%
+   * - Loads first, 12, 12, 4
+     - 400
+     - measured
+     - 2,234,434
+     - 49.1%
+
+The budget is sensitive to memory latency and to the landing slots. A pass
+with two streams needs 288 bytes per cycle, and 14 slots per port hold just
+enough data for that at 200 cycles of latency. With 12 slots per pass, for
+example when other job slots keep some of the 32, the target shape still
+meets 70% at 200 cycles but keeps less than two points for the RTL's own
+losses. At 400 cycles every cap falls far short.
+
+.. list-table:: Largest shapes of each build, 200-cycle latency, K = α, measured rates
+   :header-rows: 1
+   :widths: 10 9 7 8 16 16 14 16
 
    * - Build
      - N
@@ -487,70 +625,77 @@ for reads and 19.6% for writes.
      - Inputs
      - Cycles
      - Utilization
+     - Transform at 98%
    * - full
      - 2^16
      - 48
      - 1
      - 3 slices
-     - 2,587,794
-     - 58.7%
+     - 2,611,332
+     - 58.2%
+     - 58.8%
    * - full
      - 2^16
      - 48
      - 2
      - 2 slices
-     - 2,197,110
-     - 53.0%
+     - 2,215,429
+     - 52.6%
+     - 53.3%
    * - full
      - 2^16
      - 48
      - 3
      - resident
-     - 1,483,280
-     - 73.9%
+     - 1,473,249
+     - 74.4%
+     - 75.1%
    * - full
      - 2^16
      - 48
      - 4
      - resident
-     - 1,626,382
-     - 67.7%
+     - 1,631,557
+     - 67.4%
+     - 67.8%
    * - small
      - 2^14
      - 24
      - 1
      - 2 slices
-     - 889,384
-     - 52.3%
+     - 928,981
+     - 50.1%
+     - 51.5%
    * - small
      - 2^14
      - 24
      - 2
      - resident
-     - 590,674
-     - 64.0%
+     - 585,510
+     - 64.6%
+     - 64.9%
    * - small
      - 2^14
      - 24
      - 3
      - resident
-     - 679,046
-     - 54.8%
+     - 670,307
+     - 55.5%
+     - 55.8%
    * - small
      - 2^14
      - 24
      - 4
      - resident
-     - 794,982
-     - 48.5%
+     - 778,261
+     - 49.6%
+     - 49.6%
 
 Only the target shape is held to 70%. The small build's ALU has a quarter of
 the full build's lanes while its transforms at N = 2^14 are shorter, so the
-ALU bounds its digits. Sliced shapes count only the products of the unsliced
-algorithm as useful. The budget is sensitive to memory latency through the
-landing slots. At 400 cycles the same script gives 54.7% for the target
-shape. With fewer than 32 slots per port, for example if other job slots kept
-some of them, the pass caps shrink and the target shape falls below 70%.
+ALU bounds its digits. With the loads first, as in the full build, the small
+build's dnum 3 shape falls from 55.5% to 53.5%. Sliced shapes count only the
+products of the unsliced algorithm as useful.
 
 What the RTL must provide
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -562,17 +707,24 @@ The budget holds only if the units behave as the script assumes.
   write stream. It runs passes back to back without a bubble, stalls, not
   drops, when a stream is late, and ends a pass whose stream closed or failed
   as the Streams section says.
-* agt_strm opens a stream when agt_ksw asks, serves the streams of ALU passes
-  ahead of limb loads, gives each open pass a cap of 14 landing slots per port
-  and the load stream 4, and lets a KEYSWITCH hold all 32 slots of every port
-  while its passes run.
+* agt_strm opens a stream when agt_ksw asks, gives each open pass a cap of
+  14 landing slots per port and the load stream 4, and lets a KEYSWITCH hold
+  all 32 slots of every port while its passes run. On each read port it
+  serves a KEYSWITCH job slot's limb loads ahead of its pass streams in the
+  full build and behind them in the small build (rule 5), so the order is set
+  per build in the configuration struct. It reads pass streams at the 99.6%
+  of the port bandwidth measured for one load stream at 200 cycles of
+  latency, and writes at the full port rate.
 * agt_bconv converts a group of four outputs from n inputs in
-  max(n, 4)·N/64 cycles in the full build, runs groups back to back, takes
-  factor i from value ``table_idx + i``, and honours negated factors from the
-  table like any others.
-* agt_ntt overlaps consecutive limbs and takes the limbs of the next phase
-  ahead of the last group's outputs, in the order agt_ksw issues them.
+  max(n, 4)·N/64 cycles at peak in the full build, and within the measured
+  253.5 of 256 MACs per cycle when groups run back to back. It takes factor i
+  from value ``table_idx + i`` and honours negated factors from the table
+  like any others.
+* agt_ntt overlaps consecutive limbs at the measured 95.4% of peak or better
+  and takes the limbs of the next phase ahead of the last group's outputs, in
+  the order agt_ksw issues them.
 * agt_ksw issues a task as soon as its inputs are complete, in the priority
   order of the overlap rules, never holds a unit for a task that is not
   ready, and releases a ring buffer only when the last pass that reads it has
-  completed.
+  completed. It marks a conversion group of the last digit that holds a
+  special limb as one that does not wait for the next phase (rule 2).

@@ -2,6 +2,7 @@
 """Key-switch budget as a list schedule of agt_ksw's tasks, not a simulation of the RTL."""
 
 import argparse
+import dataclasses
 import heapq
 import math
 import sys
@@ -18,6 +19,8 @@ class Build:
     spad_rows: int
     log_n_max: int
     q_limbs: int
+    # Limb loads go ahead of pass streams on the read ports where the NTT bounds the job
+    loads_first: bool
     read_slots: int = 32
     beat_bytes: int = 64
     block_bytes: int = 1024
@@ -39,19 +42,39 @@ class Build:
         return self.axi_ports * self.read_slots * self.block_bytes
 
 
+@dataclass(frozen=True)
+class Rates:
+    """Unit rates as a share of each unit's peak, measured on the RTL unit benches."""
+    ntt_forward: float
+    ntt_inverse: float
+    bconv: float
+    alu: float
+    # Share of the read bandwidth of one load stream, by memory latency
+    load: dict
+
+
+# Transform rates from make ntt-rate (agt_ntt unit), conversion from the agt_bconv unit
+# test rate (253.5 of 256 and 63.8 of 64 MACs per cycle), ALU from the agt_alu unit tests
+# rate_add and rate_modswitch, and load streams from make strm-rate (two tasks and boost,
+# oldest first)
+MEASURED = {
+    "full": Rates(ntt_forward=0.9541, ntt_inverse=0.9516, bconv=253.5 / 256, alu=32.00 / 32,
+                  load={0: 0.996, 200: 0.996, 400: 0.754}),
+    "small": Rates(ntt_forward=0.9593, ntt_inverse=0.9509, bconv=63.8 / 64, alu=8.00 / 8,
+                   load={0: 0.996, 200: 0.996, 400: 0.605}),
+}
+
 BUILDS = {
     "full": Build("full", butterflies=128, bconv_lanes=256, alu_lanes=32, axi_ports=4,
-                  spad_rows=7296, log_n_max=16, q_limbs=48),
+                  spad_rows=7296, log_n_max=16, q_limbs=48, loads_first=True),
     "small": Build("small", butterflies=32, bconv_lanes=64, alu_lanes=8, axi_ports=1,
-                   spad_rows=7296, log_n_max=14, q_limbs=24),
+                   spad_rows=7296, log_n_max=14, q_limbs=24, loads_first=False),
 }
 
 # Pipeline latencies in cycles, rounded up
 NTT_LATENCY = 128
 BCONV_LATENCY = 64
 ALU_LATENCY = 24
-CHUNKS = 64
-LOAD_CHUNKS = 16
 GROUP_OUTPUTS = 4
 RING_BUFFERS = 10
 # Landing slots per port that a KEYSWITCH owns while its passes run: each of the
@@ -66,7 +89,7 @@ class Task:
     index: int
     name: str
     unit: str
-    busy: int
+    busy: float
     latency: int
     phase: int
     priority: tuple
@@ -97,7 +120,7 @@ class Schedule:
         self.lock_count = 0
 
     def add(self, name, unit, busy, phase, priority, deps=(), latency=0, **extra):
-        task = Task(len(self.tasks), name, unit, int(math.ceil(busy)), latency, phase, priority,
+        task = Task(len(self.tasks), name, unit, busy, latency, phase, priority,
                     [d for d in deps if d is not None], **extra)
         self.tasks.append(task)
         return task
@@ -226,16 +249,25 @@ class Shape:
 class KeySwitchPlan:
     """Builds the task graph of one KEYSWITCH from its shape and the build's units."""
 
-    def __init__(self, build, shape, late_groups=1):
+    def __init__(self, build, shape, late_groups=1, rates=None, pass_slots=PASS_SLOTS,
+                 load_slots=LOAD_SLOTS, loads_first=None):
         self.build = build
+        self.loads_first = build.loads_first if loads_first is None else loads_first
         self.shape = shape
         self.late_groups = late_groups
+        self.pass_slots = pass_slots
+        self.load_slots = load_slots
+        if OPEN_PASSES * pass_slots + load_slots > build.read_slots:
+            raise ValueError("slot caps exceed the landing slots of a port")
+        self.rates = rates or MEASURED[build.name]
+        if shape.latency not in self.rates.load:
+            raise ValueError(f"no load stream rate at {shape.latency} cycles of latency")
+        self.read_rate = self.rates.load[shape.latency]
         size = shape.size
         self.rows = size // build.row_coefs
         self.limb_bytes = size * 9 // 2
-        self.load_cycles = self.limb_bytes / build.port_bytes
         self.transform_cycles = size // 2 * shape.log_n // build.butterflies
-        self.alu_cycles = size / build.alu_lanes
+        self.alu_cycles = size / build.alu_lanes / self.rates.alu
         self.table_limbs = self._table_limbs()
         capacity = build.spad_rows // self.rows
         self.resident = capacity - RING_BUFFERS - self.table_limbs
@@ -244,10 +276,13 @@ class KeySwitchPlan:
         widest = max(shape.alpha, shape.special)
         self.preload = max(0, min(self.resident - widest, 4))
         self.input_buffers = min(self.resident, widest) + self.preload
+        # A chunk of a stream is one block on every port, the grain of the landing slots
         self.slot_bytes = build.axi_ports * build.block_bytes
+        self.chunks = math.ceil(self.limb_bytes / self.slot_bytes)
         pools = {"input": self.input_buffers, "ring": RING_BUFFERS,
                  "slots": build.read_slots * self.slot_bytes}
         self.open_passes = []
+        self.next_inputs = set()
         self.windows = 0
         self.late_transforms = []
         self.schedule = Schedule(pools)
@@ -271,20 +306,21 @@ class KeySwitchPlan:
     def load(self, name, phase, priority, deps=(), acquire=None):
         """A limb load into the scratchpad, in chunks that hold landing slots until they land.
 
-        The load stream has a cap of LOAD_SLOTS per port, and buffers of a pool are
+        The load stream has a cap of load_slots per port, and buffers of a pool are
         taken in program order.
         """
         self.counts["limb_reads"] += 1
         self.counts["spad_writes"] += self.rows
-        chunk_bytes = self.limb_bytes / LOAD_CHUNKS
-        window = max(1, int(LOAD_SLOTS * self.slot_bytes // chunk_bytes))
-        held = ("slots", int(math.ceil(chunk_bytes)))
+        chunk_bytes = self.limb_bytes / self.chunks
+        window = self.load_slots
+        held = ("slots", self.slot_bytes)
+        priority = ((-2,) if self.loads_first else ()) + tuple(priority)
         chunks = []
-        for chunk in range(LOAD_CHUNKS):
+        for chunk in range(self.chunks):
             chunk_deps = list(deps) if chunk == 0 else []
             if chunk >= window:
                 chunk_deps.append(chunks[chunk - window])
-            task = self.schedule.add(f"{name}.{chunk}", "rd", chunk_bytes / self.build.port_bytes,
+            task = self.schedule.add(f"{name}.{chunk}", "rd", self.read_cycles(chunk_bytes),
                                      phase, priority, chunk_deps, latency=self.shape.latency,
                                      start_deps=[chunks[-1]] if chunks else [],
                                      release_on_end=[held])
@@ -293,6 +329,9 @@ class KeySwitchPlan:
                 self._acquire(task, acquire, 1)
             chunks.append(task)
         return chunks[-1]
+
+    def read_cycles(self, count):
+        return count / self.build.port_bytes / self.read_rate
 
     def _acquire(self, task, pool, count, chain=None):
         """Buffers of one chain are taken in program order."""
@@ -305,12 +344,13 @@ class KeySwitchPlan:
         task.acquire.append((pool, count))
         self.last_acquire[chain] = task
 
-    def transform(self, name, phase, priority, deps):
+    def transform(self, name, phase, priority, deps, inverse=False):
         passes = math.ceil(self.shape.log_n / math.log2(self.build.row_coefs))
         self.counts["spad_reads"] += passes * self.rows
         self.counts["spad_writes"] += passes * self.rows
-        return self.schedule.add(name, "ntt", self.transform_cycles, phase, priority, deps,
-                                 latency=NTT_LATENCY)
+        rate = self.rates.ntt_inverse if inverse else self.rates.ntt_forward
+        return self.schedule.add(name, "ntt", self.transform_cycles / rate, phase, priority,
+                                 deps, latency=NTT_LATENCY)
 
     def alu(self, name, phase, priority, deps, spad_in, spad_out, streams_in=(),
             stream_out=None, release_on_start=(), release_on_end=()):
@@ -330,17 +370,20 @@ class KeySwitchPlan:
                                 release_on_end=list(release_on_end))
 
         lock = schedule.new_lock()
-        chunk_bytes = self.limb_bytes / CHUNKS
-        # A pass holds at most PASS_SLOTS per port for all its read streams
-        held = ("slots", int(math.ceil(len(streams_in) * chunk_bytes)))
-        window = max(1, int(PASS_SLOTS * self.slot_bytes // held[1])) if streams_in else 0
+        chunk_bytes = self.limb_bytes / self.chunks
+        last = self.chunks - 1
+        # A pass holds at most pass_slots per port for all its read streams
+        held = ("slots", len(streams_in) * self.slot_bytes)
+        window = self.pass_slots // len(streams_in) if streams_in else 0
+        if streams_in and window < 1:
+            raise ValueError("a chunk of the pass's streams exceeds its slot cap")
         stream_deps = [d for _, d in streams_in if d is not None]
         self.counts["limb_reads"] += len(streams_in)
         # The pass OPEN_PASSES before this one must have completed
         closing = self.open_passes[-OPEN_PASSES] if len(self.open_passes) >= OPEN_PASSES else None
         reads = []
         chunks = []
-        for chunk in range(CHUNKS):
+        for chunk in range(self.chunks):
             read = None
             if streams_in:
                 # Streams open when the producer of the scratchpad operand starts and at
@@ -350,12 +393,12 @@ class KeySwitchPlan:
                     start_deps.append(chunks[chunk - window])
                 else:
                     start_deps.extend(deps[:1])
-                # Streams feed a running ALU task, so they go ahead of limb loads
+                # Streams go ahead of limb loads unless the build puts loads first
                 read_deps = []
                 if chunk == 0:
                     read_deps = stream_deps + ([closing] if closing is not None else [])
                 read = schedule.add(f"{name}.rd{chunk}", "rd",
-                                    len(streams_in) * chunk_bytes / self.build.port_bytes,
+                                    self.read_cycles(len(streams_in) * chunk_bytes),
                                     phase, (-1,) + tuple(priority), read_deps,
                                     latency=self.shape.latency, start_deps=start_deps)
                 read.acquire.append(held)
@@ -367,12 +410,12 @@ class KeySwitchPlan:
             if read is not None:
                 # A chunk frees its landing slots as the ALU takes it
                 starting.append(held)
-            work = schedule.add(f"{name}.alu{chunk}", "alu", busy / CHUNKS, phase, priority,
+            work = schedule.add(f"{name}.alu{chunk}", "alu", busy / self.chunks, phase, priority,
                                 work_deps, latency=ALU_LATENCY, lock=lock,
                                 start_deps=[chunks[-1]] if chunks else [],
-                                lock_last=chunk == CHUNKS - 1,
+                                lock_last=chunk == last,
                                 release_on_start=starting,
-                                release_on_end=list(release_on_end) if chunk == CHUNKS - 1 else [])
+                                release_on_end=list(release_on_end) if chunk == last else [])
             chunks.append(work)
         if streams_in or stream_out is not None:
             self.open_passes.append(chunks[-1])
@@ -385,7 +428,7 @@ class KeySwitchPlan:
             write = schedule.add(f"{name}.wr{chunk}", "wr",
                                  chunk_bytes / self.build.port_bytes, phase, priority,
                                  [work], start_deps=[write] if write is not None else [],
-                                 latency=self.shape.latency if chunk == CHUNKS - 1 else 0)
+                                 latency=self.shape.latency if chunk == last else 0)
         self.last_write[stream_out] = write
         return chunks[-1]
 
@@ -394,7 +437,7 @@ class KeySwitchPlan:
         self.counts["spad_writes"] += len(outputs) * self.rows
         # A row position takes 4 cycles per input, or per output when outputs are more
         per_row = self.build.row_coefs / (self.build.bconv_lanes / GROUP_OUTPUTS)
-        busy = self.rows * per_row * max(len(inputs), len(outputs))
+        busy = self.rows * per_row * max(len(inputs), len(outputs)) / self.rates.bconv
         task = self.schedule.add(name, "bconv", busy, phase, priority, deps,
                                  latency=BCONV_LATENCY)
         self._acquire(task, "ring", len(outputs))
@@ -421,6 +464,7 @@ class KeySwitchPlan:
             if j == len(digits) - 1:
                 # ModDown starts with the special limbs, so the last digit finishes them first
                 outputs = special + others
+                self.next_inputs = set(special)
             else:
                 # Outputs with an accumulator to read in between those without one
                 touched = [m for m in special + others
@@ -428,6 +472,7 @@ class KeySwitchPlan:
                 fresh = [m for m in special + others if m not in touched]
                 outputs = spread(touched, fresh)
             self.digit(j, phases, own, outputs)
+        self.next_inputs = set()
         for component in range(2):
             self.phase_names.append(f"ModDown acc{component}")
             self.mod_down(len(digits) + component, phases, component, special, ciphertext)
@@ -448,7 +493,8 @@ class KeySwitchPlan:
             priority = (2 * phase, order)
             deps = [load_deps(limb)]
             loaded = self.load(f"P{phase} load {limb}", phase, priority, deps, acquire="input")
-            inverse = self.transform(f"P{phase} intt {limb}", phase, priority, [loaded])
+            inverse = self.transform(f"P{phase} intt {limb}", phase, priority, [loaded],
+                                     inverse=True)
             self.last_inverse = inverse
             # The scaling constants come from the table
             scaled.append(self.alu(f"P{phase} scale {limb}", phase, priority,
@@ -468,7 +514,9 @@ class KeySwitchPlan:
         count = math.ceil(len(outputs) / GROUP_OUTPUTS)
         for g in range(count):
             members = outputs[g * GROUP_OUTPUTS:(g + 1) * GROUP_OUTPUTS]
-            late = g >= count - self.late_groups and phase < phases - 1
+            # A group whose outputs the next phase loads cannot wait for that phase
+            late = (g >= count - self.late_groups and phase < phases - 1
+                    and not self.next_inputs.intersection(members))
             yield g, members, late
 
     def digit(self, phase, phases, own, outputs):
@@ -560,8 +608,9 @@ def useful_products(build, shape):
     return {"butterfly": transforms * butterfly, "bconv": macs, "alu": alu}
 
 
-def evaluate(build, shape, late_groups=1):
-    plan = KeySwitchPlan(build, shape, late_groups)
+def evaluate(build, shape, late_groups=1, rates=None, pass_slots=PASS_SLOTS,
+             load_slots=LOAD_SLOTS, loads_first=None):
+    plan = KeySwitchPlan(build, shape, late_groups, rates, pass_slots, load_slots, loads_first)
     schedule = plan.build_plan()
     total = schedule.run()
     phases = []
@@ -591,6 +640,10 @@ def report(build, shape, result, out=sys.stdout):
     print(f"KSW_BUDGET build={build.name} N=2^{shape.log_n} l={shape.limbs} "
           f"dnum={len(shape.digits)} alpha={shape.alpha} K={shape.special} "
           f"latency={shape.latency}", file=out)
+    rates = plan.rates
+    print(f"  unit rates: transform {100 * rates.ntt_forward:.2f}% forward, "
+          f"{100 * rates.ntt_inverse:.2f}% inverse, conversion {100 * rates.bconv:.2f}%, "
+          f"ALU {100 * rates.alu:.2f}%, reads {100 * plan.read_rate:.1f}%", file=out)
     print(f"  scratchpad: {rows_used} of {build.spad_rows} rows "
           f"(inputs {plan.input_buffers}, conversion ring {RING_BUFFERS}, "
           f"table {plan.table_limbs} limbs of {plan.rows} rows), "
@@ -600,10 +653,10 @@ def report(build, shape, result, out=sys.stdout):
         f"{unit:>9}" for unit in Schedule.UNITS)
     print(header, file=out)
     for phase in result["phases"]:
-        print(f"  {phase['name']:<14}{phase['advance']:>10}{phase['end']:>10}" + "".join(
-            f"{phase['busy'][unit]:>9}" for unit in Schedule.UNITS), file=out)
-    print(f"  {'total':<14}{total:>10}{'':>10}" + "".join(
-        f"{result['unit_busy'][unit]:>9}" for unit in Schedule.UNITS), file=out)
+        print(f"  {phase['name']:<14}{phase['advance']:>10.0f}{phase['end']:>10.0f}" + "".join(
+            f"{phase['busy'][unit]:>9.0f}" for unit in Schedule.UNITS), file=out)
+    print(f"  {'total':<14}{total:>10.0f}{'':>10}" + "".join(
+        f"{result['unit_busy'][unit]:>9.0f}" for unit in Schedule.UNITS), file=out)
     products = result["products"]
     counts = plan.counts
     print(f"  useful products: {products['butterfly'] / 1e6:.1f} M butterfly, "
@@ -612,14 +665,22 @@ def report(build, shape, result, out=sys.stdout):
     print(f"  memory: {counts['limb_reads']} limb reads, {counts['limb_writes']} limb writes",
           file=out)
     slots = plan.schedule
-    print(f"  landing slots: {OPEN_PASSES} open passes of {PASS_SLOTS} and loads of {LOAD_SLOTS} "
-          f"per port, of {build.read_slots}, lowest free "
-          f"{slots.low['slots'] // plan.slot_bytes} per port", file=out)
+    print(f"  landing slots: {OPEN_PASSES} open passes of {plan.pass_slots} and loads of "
+          f"{plan.load_slots} per port, of {build.read_slots}, lowest free "
+          f"{slots.low['slots'] // plan.slot_bytes} per port, "
+          f"{'loads' if plan.loads_first else 'streams'} first", file=out)
     print(f"  scratchpad ports: read {100 * counts['spad_reads'] / total:.1f}%, "
           f"write {100 * counts['spad_writes'] / total:.1f}%", file=out)
     print(f"KSW_UTILIZATION build={build.name} N=2^{shape.log_n} l={shape.limbs} "
-          f"dnum={len(shape.digits)} cycles={total} utilization={100 * result['utilization']:.1f}%",
-          file=out)
+          f"dnum={len(shape.digits)} cycles={total:.0f} "
+          f"utilization={100 * result['utilization']:.1f}%", file=out)
+
+
+def percent(text):
+    value = float(text)
+    if not 0 < value <= 100:
+        raise argparse.ArgumentTypeError(f"{text} is not a percentage above 0")
+    return value / 100
 
 
 def main(argv=None):
@@ -628,10 +689,26 @@ def main(argv=None):
     parser.add_argument("--log-n", type=int)
     parser.add_argument("--limbs", type=int)
     parser.add_argument("--dnum", type=int, nargs="*", default=[3])
+    parser.add_argument("--alpha", type=int, help="digit size (default ceil(l/dnum))")
     parser.add_argument("--special", type=int, help="K, at least alpha (default alpha)")
     parser.add_argument("--latency", type=int, default=200)
     parser.add_argument("--late-groups", type=int, default=1,
                         help="conversion groups whose transforms yield to the next phase")
+    parser.add_argument("--pass-slots", type=int, default=PASS_SLOTS,
+                        help="landing slots per port of each open pass")
+    parser.add_argument("--load-slots", type=int, default=LOAD_SLOTS,
+                        help="landing slots per port of the load stream")
+    parser.add_argument("--read-order", choices=("loads", "streams"),
+                        help="which goes first on the read ports (default by build)")
+    rates = parser.add_argument_group("unit rates in percent of peak, measured by default")
+    rates.add_argument("--ntt-rate", type=percent,
+                       help="transform rate of consecutive limbs, both directions")
+    rates.add_argument("--ntt-forward-rate", type=percent)
+    rates.add_argument("--ntt-inverse-rate", type=percent)
+    rates.add_argument("--bconv-rate", type=percent)
+    rates.add_argument("--alu-rate", type=percent)
+    rates.add_argument("--load-rate", type=percent,
+                       help="one load stream's share of the read bandwidth at --latency")
     parser.add_argument("--all", action="store_true",
                         help="dnum 1 to 4 at the largest shape of both builds")
     args = parser.parse_args(argv)
@@ -640,16 +717,32 @@ def main(argv=None):
     if args.all:
         for build in BUILDS.values():
             for dnum in range(1, 5):
-                runs.append((build, build.log_n_max, build.q_limbs, dnum, None))
+                runs.append((build, build.log_n_max, build.q_limbs, dnum, None, None))
     else:
         build = BUILDS[args.build]
         for dnum in args.dnum:
             runs.append((build, args.log_n or build.log_n_max, args.limbs or build.q_limbs,
-                         dnum, args.special))
-    for build, log_n, limbs, dnum, special in runs:
-        alpha = math.ceil(limbs / dnum)
+                         dnum, args.alpha, args.special))
+    for build, log_n, limbs, dnum, alpha, special in runs:
+        alpha = alpha or math.ceil(limbs / dnum)
         shape = Shape(log_n, limbs, alpha, special or alpha, args.latency)
-        report(build, shape, evaluate(build, shape, args.late_groups))
+        loads_first = None if args.read_order is None else args.read_order == "loads"
+        report(build, shape, evaluate(build, shape, args.late_groups, chosen_rates(build, args),
+                                      args.pass_slots, args.load_slots, loads_first))
+
+
+def chosen_rates(build, args):
+    rates = MEASURED[build.name]
+    changes = {}
+    if args.ntt_rate is not None:
+        changes.update(ntt_forward=args.ntt_rate, ntt_inverse=args.ntt_rate)
+    for name in ("ntt_forward", "ntt_inverse", "bconv", "alu"):
+        value = getattr(args, f"{name}_rate")
+        if value is not None:
+            changes[name] = value
+    if args.load_rate is not None:
+        changes["load"] = {args.latency: args.load_rate}
+    return dataclasses.replace(rates, **changes)
 
 
 if __name__ == "__main__":

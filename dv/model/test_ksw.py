@@ -306,15 +306,41 @@ def test_budget_of_target_shape():
 
     build = ksw_budget.BUILDS["full"]
     shape = ksw_budget.Shape(log_n=16, limbs=48, alpha=16, special=16, latency=200)
-    result = ksw_budget.evaluate(build, shape)
+    peak = ksw_budget.Rates(ntt_forward=1, ntt_inverse=1, bconv=1, alu=1, load={200: 1})
+    result = ksw_budget.evaluate(build, shape, rates=peak)
     busy = result["unit_busy"]
-    assert busy["ntt"] == 320 * 4096
-    assert busy["bconv"] == 5 * 12 * 16 * 1024
-    assert busy["alu"] == (3 * (96 + 16) + 2 * (16 + 96)) * 2048
+    assert busy["ntt"] == pytest.approx(320 * 4096)
+    assert busy["bconv"] == pytest.approx(5 * 12 * 16 * 1024)
+    assert busy["alu"] == pytest.approx((3 * (96 + 16) + 2 * (16 + 96)) * 2048)
     # 816 limbs of data and the one-limb constant table
     assert result["plan"].counts["limb_reads"] == 817
+    assert busy["rd"] == pytest.approx(817 * 1152)
     assert sum(result["products"].values()) == 456_130_560
-    print(f"KSW_BUDGET_UTILIZATION {100 * result['utilization']:.1f}%")
+    print(f"KSW_BUDGET_UTILIZATION rates=peak {100 * result['utilization']:.1f}%")
+    assert result["utilization"] >= 0.70
+
+
+@pytest.mark.parametrize("transform_rate", [None, 0.98])
+def test_budget_at_measured_rates(transform_rate):
+    """The target shape at the measured unit rates, and with a faster transform datapath."""
+    import dataclasses
+
+    import ksw_budget
+
+    build = ksw_budget.BUILDS["full"]
+    shape = ksw_budget.Shape(log_n=16, limbs=48, alpha=16, special=16, latency=200)
+    rates = ksw_budget.MEASURED["full"]
+    if transform_rate is not None:
+        rates = dataclasses.replace(rates, ntt_forward=transform_rate, ntt_inverse=transform_rate)
+    result = ksw_budget.evaluate(build, shape, rates=rates)
+    busy = result["unit_busy"]
+    # Every phase inverse transforms 16 inputs and forward transforms 48 outputs
+    assert busy["ntt"] == pytest.approx(80 * 4096 / rates.ntt_inverse
+                                        + 240 * 4096 / rates.ntt_forward)
+    assert busy["bconv"] == pytest.approx(5 * 12 * 16 * 1024 / rates.bconv)
+    assert busy["rd"] == pytest.approx(817 * 1152 / rates.load[200])
+    print(f"KSW_BUDGET_UTILIZATION transform={100 * rates.ntt_forward:.2f}% "
+          f"{100 * result['utilization']:.1f}%")
     assert result["utilization"] >= 0.70
 
 
@@ -339,6 +365,27 @@ def test_budget_slot_pool_never_deadlocks(build_name, dnum):
     caps = 2 * ksw_budget.PASS_SLOTS + ksw_budget.LOAD_SLOTS
     assert caps <= build.read_slots
     assert all(t.start is not None for t in schedule.tasks)
+
+
+# Shapes of the top-level KEYSWITCH tests where the last digit's only conversion
+# groups hold special limbs (l = 4 with alpha 4 or 2, l = 3 with alpha 4 of Q = 12)
+SMALL_SHAPES = [(12, 4, 4, 4), (12, 4, 2, 2), (12, 3, 4, 4), (12, 8, 8, 8), (12, 8, 4, 4),
+                (13, 4, 4, 4), (14, 4, 2, 2), (14, 24, 8, 8)]
+
+
+@pytest.mark.parametrize("build_name", ["full", "small"])
+@pytest.mark.parametrize("log_n, limbs, alpha, special", SMALL_SHAPES)
+def test_budget_small_shapes_never_deadlock(build_name, log_n, limbs, alpha, special):
+    """Small shapes schedule to the end, and every buffer and slot is returned."""
+    import ksw_budget
+
+    build = ksw_budget.BUILDS[build_name]
+    shape = ksw_budget.Shape(log_n, limbs, alpha, special, 200)
+    result = ksw_budget.evaluate(build, shape)
+    schedule = result["plan"].schedule
+    assert all(t.start is not None for t in schedule.tasks)
+    assert schedule.pools == schedule.capacity
+    assert schedule.low["slots"] >= 0
 
 
 # KEYSWITCH in the block model
