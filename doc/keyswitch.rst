@@ -136,7 +136,7 @@ K = 8 with 200-cycle latency. Each row adds one mechanism to the one above.
      - 905,633
      - 41.1%
 
-The streaming budget for this shape is 670,307 cycles and 55.5%. In the last
+The streaming budget for this shape is 670,319 cycles and 55.5%. In the last
 row a DOUT phase that adds into the accumulator takes 141,000 cycles for 96
 limb loads and 48 ALU passes of 2048 cycles, the first DOUT 129,000 cycles,
 each MOUT 103,000 cycles against 86,000 of NTT work, and a DOWN together with
@@ -437,11 +437,12 @@ are the script's defaults and can be set on the command line (``--ntt-rate``,
      - 95.41%, 95.16%
      - 95.93%, 95.09%
      - ``make ntt-rate`` (agt_ntt unit)
-   * - Conversion, back-to-back groups of four outputs
+   * - Conversion, back-to-back groups of four outputs (N = 2^13 full, 2^12
+       small)
      - 253.5 of 256 MACs per cycle
      - 63.8 of 64
      - ``make test`` (agt_bconv unit, rate)
-   * - ALU pass, back-to-back tasks
+   * - ALU pass, back-to-back tasks (N = 2^12)
      - 32.00 coefficients per cycle
      - 8.00
      - ``make test`` (agt_alu unit, rate_add and rate_modswitch)
@@ -455,14 +456,15 @@ alike, because agt_strm has no pass streams yet to measure. Writes run at the
 full 256 bytes per cycle, which no testbench has measured. At 400 cycles the
 measured load rate is already bound by the boost's 80 blocks, and the script
 counts the latency against the schedule's own slot caps on top, so its
-figures at 400 cycles are low rather than high. Pipeline latencies (128
-cycles for the NTT, 64 for agt_bconv and 24 for the ALU) are design values,
-not measurements.
+figures at 400 cycles are low rather than high. The pipeline latencies of
+agt_bconv (70 cycles after its MACs) and of an ALU pass (33 cycles beyond its
+rows) are those its unit testbench measured, as the Base conversion and ALU
+documents give them. The NTT's 128 cycles are a design value.
 
 ``test_budget_slot_pool_never_deadlocks`` runs the largest shapes of both
 builds for dnum 1 to 4, and ``test_budget_small_shapes_never_deadlock`` runs
-the small shapes of the top-level tests, among them l = 4 with α = 4 or 2 and
-l = 3 with α = 4, on both builds. Both check that every task starts and that
+the shapes of the top-level KEYSWITCH tests on both builds, among them l = 4
+with α = 4 or 2 and l = 3 with α = 4, and l = 8 with α = 8. Both check that every task starts and that
 every buffer and slot is returned. ``test_budget_at_measured_rates`` checks
 the target shape at the measured rates and with the transform at 98%.
 
@@ -482,42 +484,42 @@ KEYSWITCH on the RTL, which runs the staged form.
      - Read ports
      - Write ports
    * - Digit 0
-     - 366,926
+     - 366,950
      - 274,936
      - 198,547
      - 229,376
      - 130,699
      - 110,592
    * - Digit 1
-     - 293,265
+     - 293,294
      - 274,936
      - 198,547
      - 229,376
      - 203,566
      - 110,592
    * - Digit 2
-     - 305,384
+     - 305,390
      - 274,936
      - 198,547
      - 229,376
      - 240,578
      - 110,592
    * - ModDown 0
-     - 285,695
+     - 285,711
      - 274,936
      - 198,547
      - 229,376
      - 185,060
      - 55,296
    * - ModDown 1
-     - 221,979
+     - 221,994
      - 274,936
      - 198,547
      - 229,376
      - 185,060
      - 55,296
    * - Total
-     - 1,473,249
+     - 1,473,339
      - 1,374,679
      - 992,735
      - 1,146,880
@@ -526,9 +528,9 @@ KEYSWITCH on the RTL, which runs the staged form.
 
 The job performs 456.1 M useful products (167.8 M butterfly multiplications,
 251.7 M conversion MACs and 36.7 M ALU products) on 416 lanes, so the budget
-shows a utilization of 456.1 M / (416 × 1,473,249) = 74.4%, against a target
+shows a utilization of 456.1 M / (416 × 1,473,339) = 74.4%, against a target
 of 70%. The NTT alone needs 1,374,679 cycles (93.3% of the job). Of the
-98,570 cycles beyond it, about 19,000 are the start of the job (the first
+98,660 cycles beyond it, about 19,000 are the start of the job (the first
 load and the first conversion group, which the NTT cannot overlap), about
 19,000 are phase changes where the NTT waits for the next phase's first
 loads, and about 13,000 are the last group's tail. The other 48,000 are gaps
@@ -554,57 +556,57 @@ about 45,000 cycles instead of 19,000.
    * - Loads first, 14, 14, 4 (the schedule)
      - 200
      - measured
-     - 1,473,249
+     - 1,473,339
      - 74.4%
    * - Streams first, 14, 14, 4
      - 200
      - measured
-     - 1,496,158
+     - 1,496,212
      - 73.3%
    * - Loads first, 14, 14, 4 (the schedule)
      - 200
      - 98%
-     - 1,459,932
+     - 1,460,027
      - 75.1%
    * - Streams first, 14, 14, 4
      - 200
      - 98%
-     - 1,483,942
+     - 1,484,028
      - 73.9%
    * - Loads first, 12, 12, 8
      - 200
      - measured
-     - 1,535,339
+     - 1,535,420
      - 71.4%
    * - Loads first, 12, 12, 8
      - 200
      - 98%
-     - 1,519,984
+     - 1,520,070
      - 72.1%
    * - Loads first, 12, 12, 4 (4 left to another job slot)
      - 200
      - measured
-     - 1,542,223
+     - 1,542,304
      - 71.1%
    * - Loads first, 14, 14, 4 (the schedule)
      - 400
      - measured
-     - 2,021,317
+     - 2,021,822
      - 54.2%
    * - Loads first, 14, 14, 4 (the schedule)
      - 400
      - 98%
-     - 2,016,645
+     - 2,017,150
      - 54.4%
    * - Loads first, 12, 12, 8
      - 400
      - measured
-     - 2,226,797
+     - 2,227,186
      - 49.2%
    * - Loads first, 12, 12, 4
      - 400
      - measured
-     - 2,234,434
+     - 2,234,824
      - 49.1%
 
 The budget is sensitive to memory latency and to the landing slots. A pass
@@ -631,7 +633,7 @@ losses. At 400 cycles every cap falls far short.
      - 48
      - 1
      - 3 slices
-     - 2,611,332
+     - 2,611,507
      - 58.2%
      - 58.8%
    * - full
@@ -639,7 +641,7 @@ losses. At 400 cycles every cap falls far short.
      - 48
      - 2
      - 2 slices
-     - 2,215,429
+     - 2,215,248
      - 52.6%
      - 53.3%
    * - full
@@ -647,7 +649,7 @@ losses. At 400 cycles every cap falls far short.
      - 48
      - 3
      - resident
-     - 1,473,249
+     - 1,473,339
      - 74.4%
      - 75.1%
    * - full
@@ -655,7 +657,7 @@ losses. At 400 cycles every cap falls far short.
      - 48
      - 4
      - resident
-     - 1,631,557
+     - 1,631,575
      - 67.4%
      - 67.8%
    * - small
@@ -663,23 +665,23 @@ losses. At 400 cycles every cap falls far short.
      - 24
      - 1
      - 2 slices
-     - 928,981
-     - 50.1%
+     - 916,806
+     - 50.7%
      - 51.5%
    * - small
      - 2^14
      - 24
      - 2
      - resident
-     - 585,510
-     - 64.6%
+     - 585,838
+     - 64.5%
      - 64.9%
    * - small
      - 2^14
      - 24
      - 3
      - resident
-     - 670,307
+     - 670,319
      - 55.5%
      - 55.8%
    * - small
@@ -687,7 +689,7 @@ losses. At 400 cycles every cap falls far short.
      - 24
      - 4
      - resident
-     - 778,261
+     - 778,273
      - 49.6%
      - 49.6%
 

@@ -71,10 +71,11 @@ BUILDS = {
                    spad_rows=7296, log_n_max=14, q_limbs=24, loads_first=False),
 }
 
-# Pipeline latencies in cycles, rounded up
+# Pipeline latencies in cycles. Conversion and ALU are the unit testbenches' figures
+# (69 cycles after the MACs, and 8R + 33 for MODSWITCH), the NTT's is a design value.
 NTT_LATENCY = 128
-BCONV_LATENCY = 64
-ALU_LATENCY = 24
+BCONV_LATENCY = 70
+ALU_LATENCY = 33
 GROUP_OUTPUTS = 4
 RING_BUFFERS = 10
 # Landing slots per port that a KEYSWITCH owns while its passes run: each of the

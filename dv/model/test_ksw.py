@@ -367,10 +367,12 @@ def test_budget_slot_pool_never_deadlocks(build_name, dnum):
     assert all(t.start is not None for t in schedule.tasks)
 
 
-# Shapes of the top-level KEYSWITCH tests where the last digit's only conversion
-# groups hold special limbs (l = 4 with alpha 4 or 2, l = 3 with alpha 4 of Q = 12)
-SMALL_SHAPES = [(12, 4, 4, 4), (12, 4, 2, 2), (12, 3, 4, 4), (12, 8, 8, 8), (12, 8, 4, 4),
-                (13, 4, 4, 4), (14, 4, 2, 2), (14, 24, 8, 8)]
+# The KEYSWITCH shapes of the top-level tests and l = 8 at dnum 1, (log N, l, alpha, K),
+# with None for the build's largest N. The first four deadlocked while the last digit's
+# last group, which holds special limbs, waited for ModDown.
+SMALL_SHAPES = [(12, 4, 4, 4), (12, 4, 2, 2), (12, 3, 4, 4), (12, 8, 8, 8), (12, 6, 2, 3),
+                (12, 8, 2, 2), (12, 4, 2, 3), (12, 10, 4, 4), (12, 6, 4, 4), (12, 12, 3, 4),
+                (12, 5, 4, 4), (12, 11, 4, 4), (None, 2, 24, 24)]
 
 
 @pytest.mark.parametrize("build_name", ["full", "small"])
@@ -380,7 +382,7 @@ def test_budget_small_shapes_never_deadlock(build_name, log_n, limbs, alpha, spe
     import ksw_budget
 
     build = ksw_budget.BUILDS[build_name]
-    shape = ksw_budget.Shape(log_n, limbs, alpha, special, 200)
+    shape = ksw_budget.Shape(log_n or build.log_n_max, limbs, alpha, special, 200)
     result = ksw_budget.evaluate(build, shape)
     schedule = result["plan"].schedule
     assert all(t.start is not None for t in schedule.tasks)
