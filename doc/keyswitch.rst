@@ -13,8 +13,9 @@ model is ``dv/model/agt_model/ksw.py``.
 
 The examples use the shape of the utilization target, N = 2^16, l = 48,
 dnum = 3 (α = 16) and K = 16 special limbs. A limb is then 256 scratchpad rows
-and 294,912 bytes, one limb transform takes 4096 butterfly cycles, and one ALU
-pass over a limb takes 2048 cycles.
+and 294,912 bytes, one limb transform takes 4096 butterfly cycles (about 4293
+at the measured rate of consecutive limbs), and one ALU pass over a limb takes
+2048 cycles.
 
 Arithmetic
 ----------
@@ -258,8 +259,8 @@ slack in every phase.
    NTT waits for those loads. The load stream's cap of four slots per port
    holds it to about 76 bytes per cycle of the ports' 256 at 200 cycles of
    latency, so the passes keep the rest. In the small build the stream reads
-   go first. There the digits are bound by the ALU, whose passes would lose a
-   third of the one port to the loads.
+   go first. There the digits are bound by the ALU, whose passes would lose
+   nearly a third of the one port to the loads.
 6. In every digit but the last, outputs whose accumulator limb must be read
    are spread evenly among those without one. A pass with two streams needs
    288 bytes per cycle against the ports' 256, so these passes are kept apart.
@@ -453,7 +454,7 @@ are the script's defaults and can be set on the command line (``--ntt-rate``,
 
 The read rate applies to limb loads and to the read streams of ALU passes
 alike, because agt_strm has no pass streams yet to measure. Writes run at the
-full 256 bytes per cycle, which no testbench has measured. At 400 cycles the
+full port rate, which no testbench has measured. At 400 cycles the
 measured load rate is already bound by the boost's 80 blocks, and the script
 counts the latency against the schedule's own slot caps on top, so its
 figures at 400 cycles are low rather than high. The pipeline latencies of
@@ -464,8 +465,8 @@ documents give them. The NTT's 128 cycles are a design value.
 ``test_budget_slot_pool_never_deadlocks`` runs the largest shapes of both
 builds for dnum 1 to 4, and ``test_budget_small_shapes_never_deadlock`` runs
 the shapes of the top-level KEYSWITCH tests on both builds, among them l = 4
-with α = 4 or 2 and l = 3 with α = 4, and l = 8 with α = 8. Both check that every task starts and that
-every buffer and slot is returned. ``test_budget_at_measured_rates`` checks
+with α = 4 or 2, l = 3 with α = 4 and l = 8 with α = 8. Both check that every
+task starts and that every buffer and slot is returned. ``test_budget_at_measured_rates`` checks
 the target shape at the measured rates and with the transform at 98%.
 
 The figures below are a schedule budget, the executable arithmetic of this
@@ -536,9 +537,9 @@ load and the first conversion group, which the NTT cannot overlap), about
 loads, and about 13,000 are the last group's tail. The other 48,000 are gaps
 of up to 3,300 cycles before a conversion group, where agt_bconv waits for a
 ring buffer because an ALU pass still waits on its streams. Digit 2 has the
-most of these, since every one of its 96 passes reads two streams. The first phase's
-"cycles added" includes the start-up. The scratchpad ports are 37.5% busy
-for reads and 19.8% for writes.
+most of these, since every one of its 96 passes reads two streams. The first
+phase's "cycles added" includes the start-up. The scratchpad ports are 37.5%
+busy for reads and 19.8% for writes.
 
 The first two rows of the next table show what rule 5 gains. With the stream
 reads first in the full build, as in the small build, the phase changes take
