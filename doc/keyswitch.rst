@@ -465,9 +465,10 @@ documents give them. The NTT's 128 cycles are a design value.
 ``test_budget_slot_pool_never_deadlocks`` runs the largest shapes of both
 builds for dnum 1 to 4, and ``test_budget_small_shapes_never_deadlock`` runs
 the shapes of the top-level KEYSWITCH tests on both builds, among them l = 4
-with α = 4 or 2, l = 3 with α = 4 and l = 8 with α = 8. Both check that every
-task starts and that every buffer and slot is returned. ``test_budget_at_measured_rates`` checks
-the target shape at the measured rates and with the transform at 98%.
+with α = 4 or 2 and l = 3 with α = 4, and also l = 8 with α = 8. Both check
+that every task starts and that every buffer and slot is returned.
+``test_budget_at_measured_rates`` checks the target shape at the measured
+rates and with the transform at 98%.
 
 The figures below are a schedule budget, the executable arithmetic of this
 schedule under the measured unit rates. They are not a measurement of a
