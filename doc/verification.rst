@@ -357,6 +357,65 @@ document's budgets, the cycles of each phase from the testbench probe of
 agt_ksw's phase register, and prefetch efficiency from counters of
 prefetched and claimed blocks at the testbench top.
 
+Use case acceptance
+-------------------
+
+``dv/tests/usecase_tests.py`` holds the acceptance tests of relinearization
+and rotation and of fault containment, run from
+``test_top_<build>_usecases.py``. The first two submit whole job sequences
+on one ring, at N = 2^12 with Q = l = 8, α = K = 3 (dnum 3) and 200-cycle
+memory latency. Every job is compared with the model as in every other
+top-level test. The test also encrypts its own messages under a ternary
+secret s that it generates, as software would: c0 = -a·s + Δ·m + e with a
+uniform, e at most 4 in magnitude, Δ = 2^30 and message coefficients in
+[-8, 8]. The switching keys are built with ``agt_model.keys.make_key`` from
+s^2 (relinearization) or s(X^g) (rotation) to s. The result of each
+sequence is then decrypted by big-integer CRT. Its phase c0 + c1·s must be
+within the key-switch noise bound of the exact phase, and the phase divided
+by the scale and rounded must be the expected message. For rotations, the
+decoded message's values at the roots ζ^(5^j) must also be the message's
+values rotated by k, or conjugated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it runs
+   * - uc1_relinearize
+     - MUL, MUL, MAC and MUL form the tensor product (d0, d1, d2) of two
+       ciphertexts, KEYSWITCH takes d2 under the relinearization key, and
+       two ADD jobs add the result into (d0, d1). The result must decrypt to
+       Δ^2 times the negacyclic product of the messages.
+   * - uc1_rotate
+     - For g = 5^k with k = 1, 2, 7, -1 and -3, and g = 2N - 1, one sequence
+       each: AUTOMORPHISM (EVAL) of c0 and c1, KEYSWITCH of the rotated c1
+       under the Galois key of g, and ADD of the rotated c0 and the first
+       KEYSWITCH output. The result must decrypt to m(X^g).
+   * - uc3_key_error, uc3_kill
+     - The KEYSWITCH of ksw_kill and ksw_key_error, with the same SLVERR on
+       a key block or a kill at the same point, while another context keeps
+       its ring filled with NTT, ADD and MUL jobs (full build only with
+       ``AGT_KSW_LONG=1``). At the job's status write no read or write of
+       its operands may be outstanding. After it, none may be issued until
+       the same KEYSWITCH is submitted again, and no read of the context's
+       ring until software enables it again. A killed job may issue no
+       request of its operands later than 16 cycles after the kill write.
+       A BCONV of 19 limbs at the largest N of the build, whose working set
+       is the largest partition any job can have (7168 of the 7296 rows),
+       then runs on a third context and must complete. The KEYSWITCH must
+       then run exactly, with the decryption check, and the other context's
+       jobs must match the model throughout.
+
+Each use case 1 sequence prints a ``UC1_UTILIZATION`` line with its cycles
+from the doorbell to the last status write and its multiplier utilization as
+the Architecture document's budgets define it. Useful products are those of
+``dv/model/ksw_budget.py`` for the KEYSWITCH and l·N for every MUL and MAC,
+and ADD and AUTOMORPHISM have none. The figure is reported, not checked,
+because the target is stated for N = 2^16 only. The ports show no
+difference between a prefetch and a demand read, so the containment tests
+check that no read at all of the job's operands follows its status write.
+
 Cover points
 ------------
 

@@ -153,7 +153,8 @@ class AxiPort:
             data = env.memory.read(address, size)
             self.read_ids.add(ident)
             self.reads.append({"id": ident, "data": data, "beat": 0, "due": self._latency(),
-                               "beats": size // BEAT_BYTES, "resp": response})
+                               "beats": size // BEAT_BYTES, "resp": response,
+                               "range": (address, address + size)})
             self.read_event.set()
 
     async def _send_reads(self):
