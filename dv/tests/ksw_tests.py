@@ -462,6 +462,14 @@ def mid_job_keyswitch(builder):
     return params, slot, plain, plain_slot, builder.keyswitch(1, params, alpha, limbs)
 
 
+def key_error_block(params, job):
+    """The key block that the mid-job SLVERR hits, in the last digit's second key polynomial."""
+    step = limb_bytes(params.log_n)
+    digit = -(-job.limbs // job.alpha) - 1
+    return (job.addr[4] + (2 * digit + 1) * (params.q_limbs + params.p_limbs) * step + step
+            + 5 * BLOCK_BYTES)
+
+
 async def mid_job(dut, seed, kind):
     """A KEYSWITCH killed, or hit by SLVERR on a key read, while another context streams.
 
@@ -474,7 +482,7 @@ async def mid_job(dut, seed, kind):
     await env.start(AxiProfile.random())
     build = env.build
     builder = KeyBuilder(build, seed)
-    log_n, q_limbs, p_limbs, alpha, limbs = MID_JOB_SHAPE
+    log_n, _, _, _, limbs = MID_JOB_SHAPE
     params, slot, plain, plain_slot, job = mid_job_keyswitch(builder)
     first = builder.place(builder.residues(plain, 2))
     second = builder.place(builder.residues(plain, 2))
@@ -499,10 +507,8 @@ async def mid_job(dut, seed, kind):
 
     # The same job with the fault, the stream alongside it
     await env.submit(2, stream[:4])
-    step = limb_bytes(log_n)
     if kind == "read":
-        digit = -(-limbs // alpha) - 1
-        block = job.addr[4] + (2 * digit + 1) * (q_limbs + p_limbs) * step + step + 5 * BLOCK_BYTES
+        block = key_error_block(params, job)
         env.error_ranges.append((block, block + BLOCK_BYTES, "read"))
     await env.submit(victim, [job])
     if kind == "kill":

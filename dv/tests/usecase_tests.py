@@ -15,8 +15,8 @@ from agt_model.host import (bconv_table, galois_conjugation, keyswitch_descripto
 from agt_model.keys import crt_centred, evaluate, make_key, noise_bound, small_error, ternary
 from agt_model.memory import BLOCK_BYTES, limb_bytes
 from agt_model.ring import intt, mul_mod
-from ksw_tests import (KILL_POINT, KeyBuilder, Stream, keyswitch_cycles, mid_job_keyswitch,
-                       phase_cycles, serialize_apb, spec_lengths)
+from ksw_tests import (KILL_POINT, KeyBuilder, Stream, key_error_block, keyswitch_cycles,
+                       mid_job_keyswitch, phase_cycles, serialize_apb, spec_lengths)
 from ops_tests import RING_LOG2, descriptor, outcome_failures, prepare, ring_base, settle
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -470,12 +470,9 @@ async def containment(dut, seed, kind):
             snapshot["outstanding"] = outstanding(env, operands)
     requests.on_write = on_write
 
-    step = limb_bytes(log_n)
     block = 0
     if kind == "read":
-        digit = -(-limbs // alpha) - 1
-        block = (job.addr[4] + (2 * digit + 1) * (params.q_limbs + params.p_limbs) * step
-                 + step + 5 * BLOCK_BYTES)
+        block = key_error_block(params, job)
         env.error_ranges.append((block, block + BLOCK_BYTES, "read"))
     ends = len(env.ends)
     await env.submit(victim, [job])
@@ -499,6 +496,11 @@ async def containment(dut, seed, kind):
     for entry in snapshot.get("outstanding", []):
         env.error(f"{kind}: {entry[0]} of 0x{entry[2]:x} on port {entry[1]} still outstanding "
                   f"at the status write")
+    # The monitor must have seen the job's own requests and its descriptor fetch
+    if not requests.touching(operands, doorbell, status_cycle):
+        env.error(f"{kind}: no request of the job's operands was seen before its status write")
+    if not requests.touching(ring, 0, status_cycle):
+        env.error(f"{kind}: no read of the victim's ring was seen")
     after_kill = []
     if kind == "kill":
         after_kill = requests.touching(operands, killed + KILL_SLACK, status_cycle)
