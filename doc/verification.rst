@@ -393,14 +393,15 @@ values rotated by k, or conjugated.
        under the Galois key of g, and ADD of the rotated c0 and the first
        KEYSWITCH output. The result must decrypt to m(X^g).
    * - uc3_key_error, uc3_kill
-     - The KEYSWITCH of ksw_kill and ksw_key_error, with the same SLVERR on
-       a key block or a kill at the same point, while another context keeps
-       its ring filled with NTT, ADD and MUL jobs (full build only with
-       ``AGT_KSW_LONG=1``). At the job's status write no read or write of
-       its operands may be outstanding. After it, none may be issued until
-       the same KEYSWITCH is submitted again, and no read of the context's
-       ring until software enables it again. A killed job may issue no
-       request of its operands later than 16 cycles after the kill write.
+     - The KEYSWITCH of ksw_kill and ksw_key_error, with the same SLVERR on a
+       key block, or a kill at the same point and a second kill 200 cycles
+       after entry to the first DOUT, while another context keeps its ring
+       filled with NTT, ADD and MUL jobs (full build only with
+       ``AGT_KSW_LONG=1``). After each, at the job's status write no read or
+       write of its operands may be outstanding. After it, none may be issued
+       until the same KEYSWITCH is submitted again, and no read of the
+       context's ring until software enables it again. A killed job may issue
+       no request of its operands later than 16 cycles after the kill write.
        A BCONV of 19 limbs at the largest N of the build, whose working set
        is the largest partition any job can have (7168 of the 7296 rows),
        then runs on a third context and must complete. The KEYSWITCH must

@@ -15,8 +15,9 @@ from agt_model.host import (bconv_table, galois_conjugation, keyswitch_descripto
 from agt_model.keys import crt_centred, evaluate, make_key, noise_bound, small_error, ternary
 from agt_model.memory import BLOCK_BYTES, limb_bytes
 from agt_model.ring import intt, mul_mod
-from ksw_tests import (KILL_POINT, KeyBuilder, Stream, key_error_block, keyswitch_cycles,
-                       mid_job_keyswitch, phase_cycles, serialize_apb, spec_lengths)
+from ksw_tests import (KILL_POINT, PHASE_DOUT_FIRST, KeyBuilder, Stream, key_error_block,
+                       keyswitch_cycles, mid_job_keyswitch, phase_cycles, serialize_apb,
+                       spec_lengths, wait_phase)
 from ops_tests import RING_LOG2, descriptor, outcome_failures, prepare, ring_base, settle
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -137,8 +138,7 @@ def check_decryption(keys, addresses, expected_phase, scale, message, element=No
     def run(memory):
         first = memory.read_limbs(addresses[0], params.log_n, keys.limbs)
         second = memory.read_limbs(addresses[1], params.log_n, keys.limbs)
-        expected_eval = expected_phase
-        error = max(abs(v) for v in keys.phase(first, second, expected_eval))
+        error = max(abs(v) for v in keys.phase(first, second, expected_phase))
         if error > keys.bound():
             return f"decryption error {error} above the noise bound {keys.bound()}"
         decoded = np.array([round_div(v, scale) for v in keys.phase(first, second)],
@@ -344,6 +344,11 @@ RECOVERY_BUDGET = 400000
 # Cycles after the kill write for a request the block had already raised
 KILL_SLACK = 16
 
+# Kills at a fraction of the clean run, as ksw_kill, and while the first DOUT streams keys
+DOUT_DELAY = 200
+KILL_POINTS = [(f"{KILL_POINT} of the job", KILL_POINT, None),
+               ("first DOUT", None, PHASE_DOUT_FIRST)]
+
 
 class Requests:
     """Every AR and AW that the memory accepts, with its cycle, on every port."""
@@ -434,7 +439,7 @@ async def containment(dut, seed, kind):
     params, slot, plain, plain_slot, job = mid_job_keyswitch(builder)
     log_n, limbs, alpha = params.log_n, job.limbs, job.alpha
     stream = Stream(env, builder, plain, 2)
-    large, large_slot, large_job = largest_partition_job(builder, build)
+    _, large_slot, large_job = largest_partition_job(builder, build)
     plan = builder.plan
     await prepare(env, plan)
     await env.setup_ring(2, ring_base(2), log2=RING_LOG2, bind=plain_slot)
@@ -448,6 +453,9 @@ async def containment(dut, seed, kind):
     operands = [(address, address + length + 16 * BLOCK_BYTES)
                 for address, length in zip(job.addr, lengths)]
     ring = [(ring_base(victim), ring_base(victim) + (64 << RING_LOG2))]
+    case = {"params": params, "job": job, "victim": victim, "operands": operands,
+            "ring": ring, "budget": budget, "large_job": large_job,
+            "check": plan.phases[0].jobs[0].check}
     stream.start()
     await ClockCycles(dut.clk_i, 2000)
 
@@ -459,7 +467,33 @@ async def containment(dut, seed, kind):
     length = end[3] - doorbell
     env.log.info("clean KEYSWITCH: %d cycles", length)
 
-    # The faulted or killed run; the status write of its entry takes a snapshot
+    points = KILL_POINTS if kind == "kill" else [("key read", None, None)]
+    for label, fraction, phase in points:
+        await contained_run(env, requests, case, kind, label, (fraction, phase), length)
+    stream.stop()
+    await settle(env, RECOVERY_BUDGET, "the stream's last jobs")
+    for port in env.ports:
+        if port.reads or port.pending_b:
+            env.error(f"port {port.port} has bursts outstanding after the run")
+    await env.check_registers()
+    await env.finish()
+
+
+async def contained_run(env, requests, case, kind, label, point, length):
+    """One faulted or killed KEYSWITCH, the checks after it, and the same job again.
+
+    A kill lands at a fraction of the clean run's length, or a few cycles after
+    entry to a phase of the ksw_phase probe.
+    """
+    dut = env.dut
+    fraction, phase = point
+    params, job, victim, operands, ring = (case["params"], case["job"], case["victim"],
+                                           case["operands"], case["ring"])
+    log_n, limbs = params.log_n, job.limbs
+    budget = case["budget"]
+    name = f"{kind} at {label}"
+
+    # The status write of the job's entry takes a snapshot of what is outstanding
     context = env.model.contexts[victim]
     status_line = context.entry_address(context.tail)
     snapshot = {}
@@ -478,34 +512,38 @@ async def containment(dut, seed, kind):
     await env.submit(victim, [job])
     doorbell = env.cycle
     if kind == "kill":
-        await env.wait_busy(victim)
-        await ClockCycles(dut.clk_i, max(1, int(KILL_POINT * length)))
+        if phase is not None:
+            await wait_phase(env, phase, budget)
+            await ClockCycles(dut.clk_i, DOUT_DELAY)
+        else:
+            await env.wait_busy(victim)
+            await ClockCycles(dut.clk_i, max(1, int(fraction * length)))
         if env.model.contexts[victim].job is None:
-            env.error("the KEYSWITCH ended before the kill")
+            env.error(f"{name}: the KEYSWITCH ended before the kill")
         await env.write(b.ctx_reg(victim, b.CTX_CTRL), b.CTRL_KILL)
         killed = env.cycle
-    end = await wait_end(env, victim, ends, budget + RECOVERY_BUDGET, f"{kind} in mid-job")
+    end = await wait_end(env, victim, ends, budget + RECOVERY_BUDGET, name)
     requests.on_write = None
     status = d.decode_status(end[1].status)
     intended = (d.CODE_KILLED, d.CAUSE_KILL) if kind == "kill" else (d.CODE_FAULT, d.CAUSE_READ)
     if (status["code"], status["cause"]) != intended:
-        env.error(f"{kind}: status {status}, intended code and cause {intended}")
+        env.error(f"{name}: status {status}, intended code and cause {intended}")
     if "cycle" not in snapshot:
-        env.error(f"{kind}: no status write of the victim's entry was seen")
+        env.error(f"{name}: no status write of the victim's entry was seen")
     status_cycle = snapshot.get("cycle", end[3])
     for entry in snapshot.get("outstanding", []):
-        env.error(f"{kind}: {entry[0]} of 0x{entry[2]:x} on port {entry[1]} still outstanding "
+        env.error(f"{name}: {entry[0]} of 0x{entry[2]:x} on port {entry[1]} still outstanding "
                   f"at the status write")
     # The monitor must have seen the job's own requests and its descriptor fetch
     if not requests.touching(operands, doorbell, status_cycle):
-        env.error(f"{kind}: no request of the job's operands was seen before its status write")
-    if not requests.touching(ring, 0, status_cycle):
-        env.error(f"{kind}: no read of the victim's ring was seen")
+        env.error(f"{name}: no request of the job's operands was seen before its status write")
+    if not requests.touching(ring, doorbell, status_cycle):
+        env.error(f"{name}: no read of the victim's ring was seen")
     after_kill = []
     if kind == "kill":
         after_kill = requests.touching(operands, killed + KILL_SLACK, status_cycle)
         for entry in after_kill[:8]:
-            env.error(f"kill: {entry[1]} of 0x{entry[3]:x} on port {entry[2]} issued "
+            env.error(f"{name}: {entry[1]} of 0x{entry[3]:x} on port {entry[2]} issued "
                       f"{entry[0] - killed} cycles after the kill write")
     await ClockCycles(dut.clk_i, 64)
     await env.check_registers()
@@ -513,22 +551,22 @@ async def containment(dut, seed, kind):
         low = await env.read(b.ctx_reg(victim, b.CTX_FAULT_ADDR_LO))
         high = await env.read(b.ctx_reg(victim, b.CTX_FAULT_ADDR_HI))
         if low | high << 32 != block:
-            env.error(f"FAULT_ADDR 0x{low | high << 32:x}, intended 0x{block:x}")
+            env.error(f"{name}: FAULT_ADDR 0x{low | high << 32:x}, intended 0x{block:x}")
         env.error_ranges.clear()
 
     # The largest partition, on a third context, with the stream still running
     ends = len(env.ends)
-    await env.submit(3, [large_job])
+    await env.submit(3, [case["large_job"]])
     large_submit = env.cycle
-    large_end = await wait_end(env, 3, ends, RECOVERY_BUDGET, "largest partition")
+    large_end = await wait_end(env, 3, ends, RECOVERY_BUDGET, f"largest partition after {name}")
     large_status = d.decode_status(large_end[1].status)
     if large_status["code"] != d.CODE_DONE:
-        env.error(f"largest partition BCONV after the {kind}: status {large_status}")
+        env.error(f"largest partition BCONV after the {name}: status {large_status}")
 
     # Nothing of the victim between its status write and its re-enable
     enabled = env.cycle
     for entry in requests.touching(ring, status_cycle + 1, enabled):
-        env.error(f"{kind}: {entry[1]} of the victim's ring 0x{entry[3]:x} at cycle "
+        env.error(f"{name}: {entry[1]} of the victim's ring 0x{entry[3]:x} at cycle "
                   f"{entry[0] - status_cycle} after its status write")
     if kind == "read":
         await env.write(b.ctx_reg(victim, b.CTX_IRQ_STATUS), b.IRQ_FAULT | b.IRQ_DONE)
@@ -539,34 +577,28 @@ async def containment(dut, seed, kind):
     resubmit = env.cycle
     late = requests.touching(operands, status_cycle + 1, resubmit)
     for entry in late[:8]:
-        env.error(f"{kind}: {entry[1]} of 0x{entry[3]:x} on port {entry[2]} at cycle "
+        env.error(f"{name}: {entry[1]} of 0x{entry[3]:x} on port {entry[2]} at cycle "
                   f"{entry[0] - status_cycle} after the status write")
 
     # The same job again, exact, with the stream still running
     ends = len(env.ends)
     await env.submit(victim, [job])
-    await wait_end(env, victim, ends, 2 * budget, "the job after the fault")
-    stream.stop()
-    await settle(env, RECOVERY_BUDGET, "the stream's last jobs")
-    message = plan.phases[0].jobs[0].check(env.memory)
+    await wait_end(env, victim, ends, 2 * budget, f"the job after the {name}")
+    message = case["check"](env.memory)
     if message:
-        env.error(message)
+        env.error(f"the job after the {name}: {message}")
     for address in job.addr[2:4]:
         seen = env.memory.read_limbs(address, log_n, limbs)
         if not np.array_equal(seen, env.model.memory.read_limbs(address, log_n, limbs)):
-            env.error(f"destination 0x{address:x} of the job after the {kind} differs from "
+            env.error(f"destination 0x{address:x} of the job after the {name} differs from "
                       f"the model")
-    for port in env.ports:
-        if port.reads or port.pending_b:
-            env.error(f"port {port.port} has bursts outstanding after the run")
-    print(f"UC3_CONTAINMENT build={build.name} kind={kind} clean_cycles={length} "
-          f"status_after={status_cycle - doorbell} outstanding_at_status="
-          f"{len(snapshot.get('outstanding', []))} after_kill={len(after_kill)} "
-          f"late_requests={len(late)} "
-          f"largest_partition_cycles={large_end[3] - large_submit} "
-          f"stream_jobs={stream.count}")
-    await env.check_registers()
-    await env.finish()
+    print(f"UC3_CONTAINMENT build={env.build.name} kind={kind} point={label!r} "
+          f"clean_cycles={length} status_after={status_cycle - doorbell} "
+          f"outstanding_at_status={len(snapshot.get('outstanding', []))} "
+          f"after_kill={len(after_kill)} late_requests={len(late)} "
+          f"largest_partition_cycles={large_end[3] - large_submit}")
+    if env.errors:
+        raise AssertionError(f"{name}: {env.errors[0]}")
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
