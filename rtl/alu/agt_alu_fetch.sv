@@ -6,31 +6,40 @@
 // operand row lands in a row slot that was reserved when its first read was
 // issued, which is the credit that lets read responses arrive unstalled. A
 // slot is fed to the lanes one chunk per cycle once all its operands landed.
+// Operands that come from a read stream take no row reads. Their vectors are
+// pulled only for the task at the head of the feeder, and a chunk goes only
+// when every stream operand of it has arrived.
 module agt_alu_fetch
   import agt_pkg::*;
   import agt_alu_pkg::*;
 #(
     parameter type rd_req_t = agt_vrd_req_t,
-    parameter type rd_rsp_t = agt_vrd_rsp_t
+    parameter type rd_rsp_t = agt_vrd_rsp_t,
+    parameter type pull_t   = agt_stream_pull_t,
+    parameter type stream_t = agt_stream_t
 ) (
-    input  logic        clk_i,
-    input  logic        rst_ni,
-    input  logic        task_valid_i,
-    output logic        task_ready_o,
-    input  task_entry_t task_i,
-    output logic        rd_req_valid_o,
-    input  logic        rd_req_ready_i,
-    output rd_req_t     rd_req_o,
-    input  logic        rd_rsp_valid_i,
-    input  rd_rsp_t     rd_rsp_i,
-    output logic        row_valid_o,
-    input  logic        row_ready_i,
-    output row_wr_t     row_o,
-    output logic        valid_o,
-    output arith_t      arith_o,
-    output lane_vec_t   a_o,
-    output lane_vec_t   b_o,
-    output lane_vec_t   c_o
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    task_valid_i,
+    output logic                    task_ready_o,
+    input  task_entry_t             task_i,
+    output logic                    rd_req_valid_o,
+    input  logic                    rd_req_ready_i,
+    output rd_req_t                 rd_req_o,
+    input  logic                    rd_rsp_valid_i,
+    input  rd_rsp_t                 rd_rsp_i,
+    output logic        [PULLS-1:0] pull_valid_o,
+    output pull_t       [PULLS-1:0] pull_o,
+    input  logic        [PULLS-1:0] vector_valid_i,
+    input  stream_t     [PULLS-1:0] vector_i,
+    output logic                    row_valid_o,
+    input  logic                    row_ready_i,
+    output row_wr_t                 row_o,
+    output logic                    valid_o,
+    output arith_t                  arith_o,
+    output lane_vec_t               a_o,
+    output lane_vec_t               b_o,
+    output lane_vec_t               c_o
 );
 
   localparam int unsigned RECORD_SHIFT = $clog2(TABLE_RECORD);
@@ -97,7 +106,12 @@ module agt_alu_fetch
   logic row_first;
   logic row_last;
   logic task_last;
+  logic row_empty;
+  logic empty_wait;
+  logic const_inflight;
   logic load;
+  logic load_read;
+  logic load_empty;
 
   // Row slots
   logic [IN_ROWS-1:0] slot_ready_q;
@@ -119,15 +133,21 @@ module agt_alu_fetch
   assign issue_entry = issue_info_q[task_idx_t'(issue_q)];
   assign row_mask = agt_row_t'((ROW_W + 1)'(1) << (issue_entry.log_n - agt_logn_t'(LOG_ROW_COEFS)))
       - 1'b1;
-  assign oper_all = operand_mask(issue_entry.op);
+  assign oper_all = operand_mask(issue_entry.op) & ~issue_entry.streamed;
   assign issue_start = !issue_active_q && (issue_q != tail_q);
   assign want_const = (const_left_q != '0);
   assign pick = want_const ? lowest_index(const_left_q) : lowest_index(oper_left_q);
   assign row_first = (oper_left_q == oper_all);
-  assign row_last = (oper_left_q == (OPERANDS'(1) << pick));
+  assign row_last = ((oper_left_q & ~(OPERANDS'(1) << pick)) == '0);
+  assign row_empty = (oper_all == '0);
   assign task_last = row_last && (row_q == row_mask);
-  assign want = issue_active_q && (want_const || !row_first || (used_q < (IN_ROW_W + 1)'(IN_ROWS)));
+  // A row without reads must not get ahead of its task's table values
+  assign empty_wait = !want_const && row_empty && const_inflight;
+  assign want = issue_active_q && !empty_wait
+      && (want_const || !row_first || (used_q < (IN_ROW_W + 1)'(IN_ROWS)));
   assign load = want && (!rq_valid_q || rd_req_ready_i);
+  assign load_empty = load && !want_const && row_empty;
+  assign load_read = load && !load_empty;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -140,7 +160,7 @@ module agt_alu_fetch
     end else if (issue_start) begin
       issue_active_q <= 1'b1;
       const_left_q <= const_mask(issue_entry.op);
-      oper_left_q <= operand_mask(issue_entry.op);
+      oper_left_q <= oper_all;
       row_q <= '0;
     end else if (load && want_const) begin
       const_left_q[pick] <= 1'b0;
@@ -192,7 +212,7 @@ module agt_alu_fetch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rq_valid_q <= 1'b0;
-    end else if (load) begin
+    end else if (load_read) begin
       rq_valid_q <= 1'b1;
     end else if (rd_req_ready_i) begin
       rq_valid_q <= 1'b0;
@@ -200,7 +220,7 @@ module agt_alu_fetch
   end
 
   always_ff @(posedge clk_i) begin
-    if (load) begin
+    if (load_read) begin
       rq_q <= next_req;
       rq_tag_q <= next_tag;
     end
@@ -233,6 +253,15 @@ module agt_alu_fetch
 
   assign land_valid = line_valid_q[SPAD_RD_LATENCY-1];
   assign land = line_q[SPAD_RD_LATENCY-1];
+
+  // Table values requested and not yet landed
+  always_comb begin
+    const_inflight = rq_valid_q && rq_tag_q.constant;
+    for (int unsigned i = 0; i < SPAD_RD_LATENCY; i++) begin
+      const_inflight = const_inflight || (line_valid_q[i] && line_q[i].constant);
+    end
+  end
+
   // A row that failed its ECC or bounds check faults the job; we carry zeros
   // instead so the lanes never see an unreduced word
   always_comb begin
@@ -256,22 +285,86 @@ module agt_alu_fetch
   logic feed_start;
   logic feed_go;
   logic feed_end;
+  logic head_valid;
   feed_info_t head_entry;
 
+  // Pull ports. A port asks for the next vector of its stream while the head
+  // task uses it and its hold register is empty, so a request stays up until
+  // its transfer. A vector that arrives while the feeder waits is held.
+  logic [PULLS-1:0] hold_q;
+  lane_vec_t [PULLS-1:0] hold_data_q;
+  logic [PULLS-1:0] hold_err_q;
+  logic [PULLS-1:0] pull_take;
+  logic [PULLS-1:0] vector_here;
+  logic [PULLS-1:0] vector_err;
+  lane_vec_t [PULLS-1:0] vector_data;
+  logic streams_here;
+  logic chunk_err;
+  logic pass_err_q;
+
+  assign head_valid = (head_q != tail_q);
   assign head_entry = feed_info_q[task_idx_t'(head_q)];
-  assign row_valid_o = (chunk_q == '0) && slot_ready_q[feed_q];
+
+  for (genvar p = 0; p < PULLS; p++) begin : g_pull
+    always_comb begin
+      pull_o[p] = '0;
+      pull_o[p].job = head_entry.job;
+      pull_o[p].sid = head_entry.pull[p].sid;
+    end
+
+    assign pull_valid_o[p] = head_valid && head_entry.pull[p].on && !hold_q[p];
+    assign pull_take[p] = pull_valid_o[p] && vector_valid_i[p];
+    assign vector_here[p] = !head_entry.pull[p].on || hold_q[p] || pull_take[p];
+    assign vector_data[p] = hold_q[p] ? hold_data_q[p] : lane_vec_t'(vector_i[p].data);
+    assign vector_err[p] = head_entry.pull[p].on && (hold_q[p] ? hold_err_q[p] : vector_i[p].err);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        hold_q[p] <= 1'b0;
+      end else if (pull_take[p] && !feed_go) begin
+        hold_q[p] <= 1'b1;
+      end else if (feed_go) begin
+        hold_q[p] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (pull_take[p] && !feed_go) begin
+        hold_data_q[p] <= lane_vec_t'(vector_i[p].data);
+        hold_err_q[p]  <= vector_i[p].err;
+      end
+    end
+  end
+
+  assign streams_here = &vector_here;
+  assign chunk_err = |vector_err;
+
+  assign row_valid_o = (chunk_q == '0) && slot_ready_q[feed_q] && streams_here;
   assign feed_start = row_valid_o && row_ready_i;
-  assign feed_go = feed_start || (chunk_q != '0);
+  assign feed_go = feed_start || ((chunk_q != '0) && streams_here);
   assign feed_end = feed_go && (chunk_q == CHUNK_IDX_W'(CHUNKS - 1));
   assign head_pop = feed_end && slot_last_q[feed_q];
   assign slot_free = feed_end;
 
   always_comb begin
-    row_o.job  = head_entry.job;
-    row_o.tag  = head_entry.tag;
+    row_o.job = head_entry.job;
+    row_o.tag = head_entry.tag;
     row_o.addr = head_entry.dst_row + slot_row_q[feed_q];
-    row_o.rot  = agt_row_skew(slot_row_q[feed_q]);
+    row_o.rot = agt_row_skew(slot_row_q[feed_q]);
+    row_o.stream = head_entry.dst_sel.on;
+    row_o.sid = head_entry.dst_sel.sid;
     row_o.last = slot_last_q[feed_q];
+  end
+
+  // A stream vector with err drops this chunk and every later chunk of the task
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_err_q <= 1'b0;
+    end else if (head_pop) begin
+      pass_err_q <= 1'b0;
+    end else if (feed_go && chunk_err) begin
+      pass_err_q <= 1'b1;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -291,6 +384,8 @@ module agt_alu_fetch
       for (int unsigned s = 0; s < IN_ROWS; s++) begin
         if (land_valid && !land.constant && land.row_last && land.slot == in_row_t'(s)) begin
           slot_ready_q[s] <= 1'b1;
+        end else if (load_empty && alloc_q == in_row_t'(s)) begin
+          slot_ready_q[s] <= 1'b1;
         end else if (feed_end && feed_q == in_row_t'(s)) begin
           slot_ready_q[s] <= 1'b0;
         end
@@ -303,7 +398,7 @@ module agt_alu_fetch
   part_t [OPERANDS-1:0][CHUNKS-1:0][RAM_PARTS-1:0] ram_data;
   lane_vec_t [OPERANDS-1:0] feed_data;
 
-  assign head_opers = operand_mask(head_entry.op);
+  assign head_opers = operand_mask(head_entry.op) & ~head_entry.streamed;
 
   for (genvar o = 0; o < OPERANDS; o++) begin : g_oper
     for (genvar k = 0; k < CHUNKS; k++) begin : g_chunk
@@ -324,10 +419,14 @@ module agt_alu_fetch
     end
   end
 
-  // The chunk leaves the RAMs one cycle after the feed
+  // The chunk leaves the RAMs one cycle after the feed, and the stream
+  // vectors are registered beside it
   logic go1_q;
   logic [CHUNK_IDX_W-1:0] chunk1_q;
   arith_t arith1_q;
+  lane_vec_t [PULLS-1:0] vector1_q;
+  logic [OPERANDS-1:0] streamed1_q;
+  logic [OPERANDS-1:0] on_b1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -346,11 +445,19 @@ module agt_alu_fetch
     arith1_q.mu <= head_entry.mu;
     arith1_q.qbits <= head_entry.qbits;
     arith1_q.consts <= const_q[task_idx_t'(head_q)];
+    arith1_q.drop <= pass_err_q || chunk_err;
+    vector1_q <= vector_data;
+    streamed1_q <= head_entry.streamed;
+    on_b1_q <= head_entry.on_b;
   end
 
   always_comb begin
     for (int unsigned o = 0; o < OPERANDS; o++) begin
-      feed_data[o] = lane_vec_t'(ram_data[o][chunk1_q]);
+      if (streamed1_q[o]) begin
+        feed_data[o] = vector1_q[on_b1_q[o]];
+      end else begin
+        feed_data[o] = lane_vec_t'(ram_data[o][chunk1_q]);
+      end
     end
   end
 
@@ -390,6 +497,19 @@ module agt_alu_fetch
       row_o
   ))
   else $error("agt_alu_fetch row descriptor changed while stalled");
+  for (genvar p = 0; p < PULLS; p++) begin : g_pull_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     pull_valid_o[p] && !vector_valid_i[p] |=> pull_valid_o[p] && $stable(
+        pull_o[p]
+    ))
+    else $error("agt_alu_fetch pull withdrawn before its transfer");
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pull_take[p] |-> !$isunknown(
+        vector_i[p]
+    ))
+    else $error("agt_alu_fetch stream vector unknown");
+    assert property (@(posedge clk_i) disable iff (!rst_ni) head_pop |=> !hold_q[p])
+    else $error("agt_alu_fetch stream vector left over at the end of a task");
+  end
 `endif
 
 endmodule

@@ -6,6 +6,7 @@
 // a subop does not need adds zero or multiplies by one. RED splits its input
 // at bit s - 1 of the modulus, brings the upper part below q with the two adds
 // and folds it back as a multiply by 2^(s-1) plus the lower part less c1.
+// The drop mark of a chunk whose stream data failed travels alongside.
 module agt_alu_lanes
   import agt_pkg::*;
   import agt_alu_pkg::*;
@@ -18,6 +19,7 @@ module agt_alu_lanes
     input  lane_vec_t b_i,
     input  lane_vec_t c_i,
     output logic      valid_o,
+    output logic      drop_o,
     output lane_vec_t r_o
 );
 
@@ -143,6 +145,7 @@ module agt_alu_lanes
     late2_q.mu <= arith1_q.mu;
     late2_q.qbits <= arith1_q.qbits;
     late2_q.factor <= (arith1_q.op == ALU_MODSWITCH) ? arith1_q.consts[0] : agt_coef_t'(1);
+    late2_q.drop <= arith1_q.drop;
     factor2_q <= factor1_q;
     for (int unsigned l = 0; l < LANES; l++) begin
       sum2_q[l] <= mod_add_sub(sum1_q[l], '0, 1'b0, arith1_q.q);
@@ -188,6 +191,7 @@ module agt_alu_lanes
   agt_mu_t mu3_q;
   qbits_t qbits3_q;
   agt_coef_t factor3_q;
+  logic drop3_q;
   lane_vec_t sum3_q;
   lane_vec_t factor3;
 
@@ -204,6 +208,7 @@ module agt_alu_lanes
     mu3_q <= first_side_out.ctl.mu;
     qbits3_q <= first_side_out.ctl.qbits;
     factor3_q <= first_side_out.ctl.factor;
+    drop3_q <= first_side_out.ctl.drop;
     for (int unsigned l = 0; l < LANES; l++) begin
       agt_coef_t x;
       agt_coef_t y;
@@ -220,22 +225,20 @@ module agt_alu_lanes
   end
 
   // Second multiply
-  logic unused_second_side;
-
   agt_mulred #(
       .LANES(LANES)
   ) u_second (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(valid3_q),
-      .side_i (1'b0),
+      .side_i (drop3_q),
       .q_i    (q3_q),
       .mu_i   (mu3_q),
       .qbits_i(qbits3_q),
       .a_i    (sum3_q),
       .b_i    (factor3),
       .valid_o(valid_o),
-      .side_o (unused_second_side),
+      .side_o (drop_o),
       .r_o    (r_o)
   );
 

@@ -33,6 +33,11 @@ package agt_alu_pkg;
   localparam int unsigned OPER_C = 2;
   localparam int unsigned TABLE_SUM_W = TABLE_IDX_W + 1;
 
+  // Pull ports of the read streams
+  localparam int unsigned PULLS = 2;
+  localparam int unsigned PULL_A = 0;
+  localparam int unsigned PULL_B = 1;
+
   typedef agt_coef_t [LANES-1:0] lane_vec_t;
   typedef logic [PART_W-1:0] part_t;
   typedef logic [TASK_PTR_W-2:0] task_idx_t;
@@ -45,6 +50,7 @@ package agt_alu_pkg;
     agt_alu_op_e op;
     agt_logn_t log_n;
     agt_row_t [OPERANDS-1:0] src_row;
+    logic [OPERANDS-1:0] streamed;
     agt_row_t table_row;
     logic [TABLE_IDX_W-1:0] table_idx;
   } issue_info_t;
@@ -57,6 +63,10 @@ package agt_alu_pkg;
     agt_mu_t mu;
     qbits_t qbits;
     agt_row_t dst_row;
+    agt_sel_t dst_sel;
+    agt_sel_t [PULLS-1:0] pull;
+    logic [OPERANDS-1:0] streamed;
+    logic [OPERANDS-1:0] on_b;
   } feed_info_t;
 
   typedef struct packed {
@@ -71,6 +81,7 @@ package agt_alu_pkg;
     agt_mu_t mu;
     qbits_t qbits;
     agt_coef_t [CONSTS-1:0] consts;
+    logic drop;
   } arith_t;
 
   // Control left after the first multiply
@@ -80,6 +91,7 @@ package agt_alu_pkg;
     agt_mu_t mu;
     qbits_t qbits;
     agt_coef_t factor;
+    logic drop;
   } arith_late_t;
 
   typedef struct packed {
@@ -93,6 +105,8 @@ package agt_alu_pkg;
     agt_tag_t tag;
     agt_row_t addr;
     agt_rot_t rot;
+    logic stream;
+    agt_sid_t sid;
     logic last;
   } row_wr_t;
 

@@ -427,6 +427,16 @@ module agt_top
       .whdr_i        (ntt_whdr)
   );
 
+  // The ALU's pass streams are not connected to agt_strm yet. The sequencers
+  // never select a stream, so the pull ports stay idle and nothing is sent.
+  logic [agt_alu_pkg::PULLS-1:0] alu_pull_valid;
+  agt_stream_pull_t [agt_alu_pkg::PULLS-1:0] alu_pull;
+  logic alu_stream_valid;
+  agt_stream_t alu_stream;
+  logic unused_alu_streams;
+
+  assign unused_alu_streams = ^{alu_pull_valid, alu_pull, alu_stream_valid, alu_stream};
+
   // Element-wise, automorphism and conversion units
   agt_alu u_alu (
       .clk_i         (clk_i),
@@ -444,7 +454,14 @@ module agt_top
       .rd_rsp_i      (spad_rd_rsp),
       .wr_req_valid_o(spad_wr_req_valid[SPAD_WR_ALU]),
       .wr_req_ready_i(spad_wr_req_ready[SPAD_WR_ALU]),
-      .wr_req_o      (spad_wr_req[SPAD_WR_ALU])
+      .wr_req_o      (spad_wr_req[SPAD_WR_ALU]),
+      .pull_valid_o  (alu_pull_valid),
+      .pull_o        (alu_pull),
+      .vector_valid_i('0),
+      .vector_i      ('0),
+      .stream_valid_o(alu_stream_valid),
+      .stream_ready_i(1'b0),
+      .stream_o      (alu_stream)
   );
 
   agt_perm_auto u_perm_auto (

@@ -1,6 +1,7 @@
 // Element-wise unit on the real scratchpad, behind the shared scratchpad host
 module agt_alu_tb
   import agt_pkg::*;
+  import agt_alu_pkg::*;
 (
     input  logic                      clk_i,
     input  logic                      rst_ni,
@@ -17,11 +18,30 @@ module agt_alu_tb
     input  logic     [SEQS-1:0][15:0] task_dst_i,
     input  logic     [SEQS-1:0][15:0] task_table_row_i,
     input  logic     [SEQS-1:0][15:0] task_table_idx_i,
+    input  logic     [SEQS-1:0][ 3:0] task_src_sel_i,
+    input  logic     [SEQS-1:0][ 3:0] task_src1_sel_i,
+    input  logic     [SEQS-1:0][ 3:0] task_src2_sel_i,
+    input  logic     [SEQS-1:0][ 3:0] task_dst_sel_i,
     output logic                      done_valid_o,
     input  logic                      done_ready_i,
     output agt_tag_t                  done_tag_o,
     output agt_job_t                  done_job_o,
     output logic                      done_err_o,
+    output logic     [ 7:0]           done_cause_o,
+    output logic     [PULLS-1:0]      pull_valid_o,
+    output agt_job_t [PULLS-1:0]      pull_job_o,
+    output agt_sid_t [PULLS-1:0]      pull_sid_o,
+    input  logic     [PULLS-1:0]      vector_valid_i,
+    input  lane_vec_t [PULLS-1:0]     vector_data_i,
+    input  logic     [PULLS-1:0]      vector_last_i,
+    input  logic     [PULLS-1:0]      vector_err_i,
+    output logic                      stream_valid_o,
+    input  logic                      stream_ready_i,
+    output agt_job_t                  stream_job_o,
+    output agt_sid_t                  stream_sid_o,
+    output lane_vec_t                 stream_data_o,
+    output logic                      stream_last_o,
+    output logic                      stream_err_o,
     input  logic                      rd_stall_i,
     input  logic                      wr_stall_i,
     output logic                      alu_rd_fire_o,
@@ -63,8 +83,36 @@ module agt_alu_tb
       task_bus[s].dst_row = agt_row_t'(task_dst_i[s]);
       task_bus[s].table_row = agt_row_t'(task_table_row_i[s]);
       task_bus[s].table_idx = task_table_idx_i[s];
+      task_bus[s].src_sel = agt_sel_t'(task_src_sel_i[s]);
+      task_bus[s].src1_sel = agt_sel_t'(task_src1_sel_i[s]);
+      task_bus[s].src2_sel = agt_sel_t'(task_src2_sel_i[s]);
+      task_bus[s].dst_sel = agt_sel_t'(task_dst_sel_i[s]);
     end
   end
+
+  // Pass streams, split into fields for the testbench
+  agt_stream_pull_t [PULLS-1:0] pull;
+  agt_stream_t [PULLS-1:0] vector;
+  agt_stream_t stream;
+
+  always_comb begin
+    for (int unsigned p = 0; p < PULLS; p++) begin
+      pull_job_o[p] = pull[p].job;
+      pull_sid_o[p] = pull[p].sid;
+      vector[p] = '0;
+      vector[p].job = pull[p].job;
+      vector[p].sid = pull[p].sid;
+      vector[p].data = vector_data_i[p];
+      vector[p].last = vector_last_i[p];
+      vector[p].err = vector_err_i[p];
+    end
+  end
+
+  assign stream_job_o  = stream.job;
+  assign stream_sid_o  = stream.sid;
+  assign stream_data_o = stream.data;
+  assign stream_last_o = stream.last;
+  assign stream_err_o  = stream.err;
 
   // The ports carry the tag, job and error of a completion
   /* verilator lint_off UNUSEDSIGNAL */
@@ -74,6 +122,7 @@ module agt_alu_tb
   assign done_tag_o = done.tag;
   assign done_job_o = done.job;
   assign done_err_o = done.err;
+  assign done_cause_o = done.cause;
 
   // Unit port
   logic unit_rd_valid;
@@ -112,7 +161,14 @@ module agt_alu_tb
       .rd_rsp_i      (unit_rd_rsp),
       .wr_req_valid_o(unit_wr_valid),
       .wr_req_ready_i(unit_wr_ready),
-      .wr_req_o      (unit_wr_req)
+      .wr_req_o      (unit_wr_req),
+      .pull_valid_o  (pull_valid_o),
+      .pull_o        (pull),
+      .vector_valid_i(vector_valid_i),
+      .vector_i      (vector),
+      .stream_valid_o(stream_valid_o),
+      .stream_ready_i(stream_ready_i),
+      .stream_o      (stream)
   );
 
   assign alu_rd_fire_o = unit_rd_ready;

@@ -1,5 +1,6 @@
 """Build and run of the element-wise unit testbench, shared by both builds."""
 
+import os
 import sys
 from pathlib import Path
 
@@ -28,9 +29,18 @@ TESTS = [
     "latency_single",
     "rate_add",
     "rate_modswitch",
+    "stream_operands",
+    "stream_degrees_and_moduli",
+    "stream_mixed_traffic",
+    "stream_err_mid_pass",
+    "stalled_pass_bound",
+    "stream_reset_in_traffic",
+    "rate_stream",
+    "rate_stream_mixed",
 ]
 
 
 def run_build(build, testcases):
+    # AGT_BUILD_JOBS, when set, caps the compile jobs of this bench
     unit_bench.run_build("alu", build, testcases, SOURCES, "agt_alu_tb", "alu_tests", seed=7,
-                         test_dir=HERE)
+                         test_dir=HERE, jobs=os.environ.get("AGT_BUILD_JOBS"))
