@@ -99,8 +99,10 @@ stream stalls only its own pass. The task table still takes new tasks while
 the head task waits, up to its four entries.
 
 Note that the feeder decides in the same cycle as the transfer, so
-``vector_valid_i`` reaches the feed enables through two gates. agt_strm drives
-it from a multiplexer of registered stream heads, which leaves the path short.
+``vector_valid_i`` reaches the feed enables through a few gates and their
+fan-out. agt_strm drives it from a multiplexer of registered stream heads,
+so the path holds no arithmetic, but it has not been timed since the stream
+ports were added.
 
 The store sends the rows of a task with ``dst_sel.on`` to the write stream
 instead of the scratchpad, one vector per cycle in the same order, with the
