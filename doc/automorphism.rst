@@ -222,6 +222,11 @@ Pipeline and throughput
 
 The unit holds two tasks. One is read while the other finishes its writes,
 and the inverse of g for an evaluation task is formed while the task waits.
+The code follows that split. ``agt_perm_auto_intake`` takes the tasks into
+the two task contexts and forms the inverse of g, ``agt_perm_auto`` holds the
+read sequencer, the gather corner turn, the tag stage and the network, and
+``agt_perm_auto_wr`` holds the scatter corner turn, the write sequencer and
+the completions.
 The tag table of a pass is filled as soon as the last block of the previous
 pass has left the table stage. The reads of the second and third pass start
 only when every write of the previous pass has been accepted, because they

@@ -36,6 +36,8 @@ perm/agt_perm_auto_pkg.sv
 perm/agt_perm_omega.sv
 perm/agt_perm_auto_addr.sv
 perm/agt_perm_auto_tag.sv
+perm/agt_perm_auto_intake.sv
+perm/agt_perm_auto_wr.sv
 perm/agt_perm_auto.sv
 bconv/agt_bconv_pkg.sv
 bconv/agt_bconv_intake.sv

@@ -35,42 +35,13 @@ module agt_perm_auto
     output wr_req_t            wr_req_o
 );
 
-  localparam int unsigned SEQ_W = (SEQS > 1) ? $clog2(SEQS) : 1;
   localparam int unsigned GATHER_SLOTS = 16;
   localparam int unsigned SCATTER_SLOTS = 32;
   localparam int unsigned GATHER_W = $clog2(GATHER_SLOTS);
   localparam int unsigned SCATTER_W = $clog2(SCATTER_SLOTS);
-  localparam int unsigned OUT_DEPTH = 2;
-  localparam int unsigned FINISH_DEPTH = 2;
   localparam int unsigned DELAY = SPAD_RD_LATENCY;
 
   typedef logic [GATHER_W-1:0] gslot_t;
-  typedef logic [SCATTER_W-1:0] sslot_t;
-
-  typedef struct packed {
-    sslot_t     base;
-    logic [1:0] log_g;
-  } sgroup_t;
-
-  typedef struct packed {
-    agt_job_t       job;
-    agt_bank_addr_t addr;
-    agt_rot_t       rot;
-    logic           task_last;
-    agt_tag_t       tag;
-    twist_e         twist;
-  } header_t;
-
-  typedef struct packed {
-    header_t  header;
-    agt_vec_t data;
-  } out_t;
-
-  typedef struct packed {
-    agt_job_t job;
-    agt_tag_t tag;
-  } finish_t;
-
 
   typedef enum logic [1:0] {
     READ_IDLE  = 2'd0,
@@ -96,123 +67,31 @@ module agt_perm_auto
     sum_t       base_term;
   } ggroup_t;
 
-  // Ports open in the cycle after reset
-  logic accept_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      accept_q <= 1'b0;
-    end else begin
-      accept_q <= 1'b1;
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Task intake and the inverse of g
 
   ctx_t [1:0] ctx_q;
   logic [1:0] ctx_valid_q;
   logic [1:0] ctx_ready_q;
-  logic tail_q;
-  logic [SEQS-1:0] task_gnt;
-  logic [SEQ_W-1:0] task_idx;
-  logic task_any;
-  logic task_take;
-  agt_task_op_e chosen_op;
-  logic [31:0] chosen_galois;
-  logic chosen_eval;
-  agt_logn_t chosen_log_n;
-  logic prep_busy_q;
-  logic prep_ctx_q;
-  sum_t prep_galois_q;
-  sum_t prep_inverse_q;
-  sum_t prep_product_q;
-  shift_t prep_bit_q;
-  sum_t prep_inverse;
-  sum_t prep_product;
-  logic prep_done;
   logic writer_finish;
   logic w_ctx_q;
+  pass_idx_t w_pass_q;
+  logic w_idle;
 
-  agt_rr_arb #(
-      .N(SEQS)
-  ) u_task_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (task_valid_i & {SEQS{accept_q}}),
-      .advance_i(task_take),
-      .gnt_o    (task_gnt),
-      .gnt_idx_o(task_idx),
-      .valid_o  (task_any)
+  agt_perm_auto_intake #(
+      .task_t(task_t)
+  ) u_intake (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .task_valid_i(task_valid_i),
+      .task_ready_o(task_ready_o),
+      .task_i      (task_i),
+      .finish_i    (writer_finish),
+      .finish_ctx_i(w_ctx_q),
+      .ctx_o       (ctx_q),
+      .ctx_valid_o (ctx_valid_q),
+      .ctx_ready_o (ctx_ready_q)
   );
-
-  assign chosen_op = task_i[task_idx].op;
-  assign chosen_galois = task_i[task_idx].galois;
-  assign chosen_eval = task_i[task_idx].subop[SUBOP_EVAL];
-  assign chosen_log_n = task_i[task_idx].log_n;
-  assign task_take = task_any && accept_q && !ctx_valid_q[tail_q] && !prep_busy_q;
-  assign task_ready_o = task_take ? task_gnt : '0;
-
-  // Bit-serial inverse modulo 2^17, where bit k of the product decides bit k
-  assign prep_inverse = prep_product_q[prep_bit_q] ? prep_inverse_q | (sum_t'(1) << prep_bit_q)
-                                                   : prep_inverse_q;
-  assign prep_product = prep_product_q[prep_bit_q] ? prep_product_q + (prep_galois_q << prep_bit_q)
-                                                   : prep_product_q;
-  assign prep_done = prep_busy_q && 32'(prep_bit_q) == SUM_W - 1;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ctx_valid_q <= '0;
-      ctx_ready_q <= '0;
-      tail_q <= 1'b0;
-      prep_busy_q <= 1'b0;
-      prep_ctx_q <= 1'b0;
-      prep_bit_q <= '0;
-    end else begin
-      if (task_take) begin
-        ctx_valid_q[tail_q] <= 1'b1;
-        ctx_ready_q[tail_q] <= !chosen_eval;
-        tail_q <= !tail_q;
-        prep_busy_q <= chosen_eval;
-        prep_ctx_q <= tail_q;
-        prep_bit_q <= 5'd1;
-      end else if (prep_busy_q) begin
-        prep_bit_q <= prep_bit_q + 5'd1;
-        if (prep_done) begin
-          prep_busy_q <= 1'b0;
-          ctx_ready_q[prep_ctx_q] <= 1'b1;
-        end
-      end
-      if (writer_finish) begin
-        ctx_valid_q[w_ctx_q] <= 1'b0;
-        ctx_ready_q[w_ctx_q] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (task_take) begin
-      ctx_q[tail_q].job <= task_i[task_idx].job;
-      ctx_q[tail_q].tag <= task_i[task_idx].tag;
-      ctx_q[tail_q].eval <= chosen_eval;
-      ctx_q[tail_q].log_n <= chosen_log_n;
-      ctx_q[tail_q].q <= task_i[task_idx].consts.q;
-      ctx_q[tail_q].src_row <= task_i[task_idx].src_row;
-      ctx_q[tail_q].dst_row <= task_i[task_idx].dst_row;
-      ctx_q[tail_q].multiplier <= sum_t'(chosen_galois);
-      ctx_q[tail_q].offset <= '0;
-      prep_galois_q <= sum_t'(chosen_galois);
-      prep_inverse_q <= sum_t'(1);
-      prep_product_q <= sum_t'(chosen_galois);
-    end else if (prep_busy_q) begin
-      prep_inverse_q <= prep_inverse;
-      prep_product_q <= prep_product;
-      if (prep_done) begin
-        ctx_q[prep_ctx_q].multiplier <= prep_inverse;
-        ctx_q[prep_ctx_q].offset <= (prep_inverse - sum_t'(1)) >> 1;
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Read sequencer
@@ -545,231 +424,42 @@ module agt_perm_auto
     end
   end
 
-  // Scatter corner turn
-  sslot_t s_base_q;
-  sgroup_t sgroup_in;
-  sgroup_t sgroup;
-  logic sgroup_valid;
-  logic sgroup_in_ready;
-  logic sgroup_pop;
-  logic [$clog2(SCATTER_SLOTS+1)-1:0] sgroup_count;
-  logic s_group_end;
-  beta_t s_index_q;
-  logic s_issue_q;
-  logic s_space;
-  lanes_t scatter_data;
-  logic out_valid;
-  logic out_in_ready;
-  logic out_pop;
-  logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
-  out_t out_in;
-  out_t out_head;
-
-  assign s_group_end = net_valid && (net_side.blk.beta == beta_t'((3'd1 << net_side.blk.log_g) - 3'd1));
-  assign sgroup_in.base = s_base_q;
-  assign sgroup_in.log_g = net_side.blk.log_g;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s_base_q <= '0;
-    end else if (s_group_end) begin
-      s_base_q <= s_base_q + (sslot_t'(1) << net_side.blk.log_g);
-    end
-  end
-
-  agt_fifo #(
-      .T    (sgroup_t),
-      .DEPTH(SCATTER_SLOTS)
-  ) u_sgroups (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (s_group_end),
-      .in_ready_o (sgroup_in_ready),
-      .in_i       (sgroup_in),
-      .out_valid_o(sgroup_valid),
-      .out_ready_i(sgroup_pop),
-      .out_o      (sgroup),
-      .count_o    (sgroup_count)
+  // Scatter corner turn, write sequencer and completions
+  agt_perm_auto_wr #(
+      .done_t       (done_t),
+      .wr_req_t     (wr_req_t),
+      .SCATTER_SLOTS(SCATTER_SLOTS)
+  ) u_wr (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .ctx_i         (ctx_q),
+      .ctx_valid_i   (ctx_valid_q),
+      .net_valid_i   (net_valid),
+      .net_side_i    (net_side.blk),
+      .net_data_i    (scatter_in),
+      .issue_o       (s_issue),
+      .finish_o      (writer_finish),
+      .ctx_sel_o     (w_ctx_q),
+      .pass_o        (w_pass_q),
+      .idle_o        (w_idle),
+      .wr_req_valid_o(wr_req_valid_o),
+      .wr_req_ready_i(wr_req_ready_i),
+      .wr_req_o      (wr_req_o),
+      .done_valid_o  (done_valid_o),
+      .done_ready_i  (done_ready_i),
+      .done_o        (done_o)
   );
 
-  agt_perm_turn #(
-      .SCATTER(1'b1),
-      .SLOTS  (SCATTER_SLOTS)
-  ) u_scatter (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .wr_en_i   (net_valid),
-      .wr_base_i (s_base_q),
-      .wr_index_i(net_side.blk.beta),
-      .wr_log_g_i(net_side.blk.log_g),
-      .wr_data_i (scatter_in),
-      .rd_en_i   (s_issue),
-      .rd_base_i (sgroup.base),
-      .rd_index_i(s_index_q),
-      .rd_log_g_i(sgroup.log_g),
-      .rd_data_o (scatter_data)
-  );
-
-  assign s_space = (32'(out_count) + 32'(s_issue_q)) < OUT_DEPTH + 32'(out_pop);
-  assign s_issue = sgroup_valid && s_space;
-  assign sgroup_pop = s_issue && (s_index_q == beta_t'((3'd1 << sgroup.log_g) - 3'd1));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s_index_q <= '0;
-      s_issue_q <= 1'b0;
-    end else begin
-      s_issue_q <= s_issue;
-      if (s_issue) begin
-        s_index_q <= sgroup_pop ? '0 : s_index_q + 1'b1;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Write sequencer, one header per vector in read order
-
-  pass_idx_t w_pass_q;
-  index_t w_index_q;
-  ctx_t w_ctx;
-  kind_e w_kind;
-  logic w_pass_end;
-  logic w_task_end;
-  agt_bank_addr_t w_addr;
-  agt_rot_t w_rot;
-  span_t unused_w_span;
-  header_t header_q;
-
-  assign w_ctx = ctx_q[w_ctx_q];
-  assign w_kind = pass_kind(w_ctx.log_n, w_ctx.eval, w_pass_q);
-  assign w_pass_end = (w_index_q == last_index(w_ctx.log_n));
-  assign w_task_end = w_pass_end && (w_pass_q == pass_count(w_ctx.log_n) - 2'd1);
-  assign writer_finish = s_issue && w_task_end;
-
-  agt_perm_auto_addr u_wr_addr (
-      .kind_i (w_kind),
-      .log_n_i(w_ctx.log_n),
-      .base_i (w_ctx.dst_row),
-      .index_i(w_index_q),
-      .addr_o (w_addr),
-      .rot_o  (w_rot),
-      .span_o (unused_w_span)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      w_ctx_q   <= 1'b0;
-      w_pass_q  <= '0;
-      w_index_q <= '0;
-    end else if (s_issue) begin
-      w_index_q <= w_index_q + 1'b1;
-      if (w_task_end) begin
-        w_ctx_q   <= !w_ctx_q;
-        w_pass_q  <= '0;
-        w_index_q <= '0;
-      end else if (w_pass_end) begin
-        w_pass_q  <= w_pass_q + 1'b1;
-        w_index_q <= '0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (s_issue) begin
-      header_q.job <= w_ctx.job;
-      header_q.addr <= w_addr;
-      header_q.rot <= w_rot;
-      header_q.task_last <= w_task_end;
-      header_q.tag <= w_ctx.tag;
-      header_q.twist <= pass_twist(w_kind, w_ctx.log_n);
-    end
-  end
-
-  assign drained = (w_ctx_q == r_ctx_q) && (w_pass_q == r_pass_q) && (w_index_q == '0)
-      && !s_issue_q && (out_count == '0);
-
-  assign out_in.header = header_q;
-  assign out_in.data = retwist(agt_vec_t'(scatter_data), header_q.twist);
-
-  agt_fifo #(
-      .T    (out_t),
-      .DEPTH(OUT_DEPTH)
-  ) u_out (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (s_issue_q),
-      .in_ready_o (out_in_ready),
-      .in_i       (out_in),
-      .out_valid_o(out_valid),
-      .out_ready_i(out_pop),
-      .out_o      (out_head),
-      .count_o    (out_count)
-  );
-
-  // Completions, one per task after its last write
-  logic finish_in_ready;
-  logic [$clog2(FINISH_DEPTH+1)-1:0] finish_count;
-  finish_t finish_in;
-  finish_t finish;
-
-  assign wr_req_valid_o = out_valid && !(out_head.header.task_last && !finish_in_ready);
-  assign out_pop = wr_req_valid_o && wr_req_ready_i;
-
-  always_comb begin
-    wr_req_o.job  = out_head.header.job;
-    wr_req_o.addr = out_head.header.addr;
-    wr_req_o.rot  = out_head.header.rot;
-    wr_req_o.data = out_head.data;
-  end
-
-  assign finish_in.job = out_head.header.job;
-  assign finish_in.tag = out_head.header.tag;
-
-  agt_fifo #(
-      .T    (finish_t),
-      .DEPTH(FINISH_DEPTH)
-  ) u_finish (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (out_pop && out_head.header.task_last),
-      .in_ready_o (finish_in_ready),
-      .in_i       (finish_in),
-      .out_valid_o(done_valid_o),
-      .out_ready_i(done_ready_i),
-      .out_o      (finish),
-      .count_o    (finish_count)
-  );
-
-  always_comb begin
-    done_o     = '0;
-    done_o.job = finish.job;
-    done_o.tag = finish.tag;
-  end
+  assign drained = (w_ctx_q == r_ctx_q) && (w_pass_q == r_pass_q) && w_idle;
 
   // An uncorrectable word is faulted by the scratchpad, which ends the job
   logic unused_rsp_err;
   logic unused_fields;
 
   assign unused_rsp_err = rd_rsp_i.err;
-  assign unused_fields = ^{r_ctx.tag, rsp_side.base_index, w_ctx.q, w_ctx.src_row, w_ctx.multiplier,
-                           w_ctx.offset, chosen_op};
+  assign unused_fields  = ^{r_ctx.tag, rsp_side.base_index};
 
 `ifndef SYNTHESIS
-  for (genvar s = 0; s < SEQS; s++) begin : g_task_stable
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     task_valid_i[s] && !task_ready_o[s] |=> task_valid_i[s] && $stable(
-        task_i[s]
-    ))
-    else $error("agt_perm_auto task changed while stalled");
-  end
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   task_take |-> chosen_op == TASK_PERM && chosen_galois[0]
-                   && (chosen_galois >> (chosen_log_n + 5'd1)) == '0
-                   && chosen_log_n >= 5'(AGT_CFG.log_n_min) && chosen_log_n <= 5'(AGT_CFG.log_n_max))
-  else $error("agt_perm_auto task outside its range");
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_rsp_valid_i == sb_valid_q[DELAY-1])
   else $error("agt_perm_auto read response out of step with its request");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -778,25 +468,7 @@ module agt_perm_auto
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    rd_rsp_valid_i && rsp_side.group_last |-> ggroup_in_ready)
   else $error("agt_perm_auto gather group queue overflow");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s_group_end |-> sgroup_in_ready)
-  else $error("agt_perm_auto scatter group queue overflow");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s_issue_q |-> out_in_ready)
-  else $error("agt_perm_auto write queue overflow");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   wr_req_valid_o && !wr_req_ready_i |=> wr_req_valid_o && $stable(
-      wr_req_o
-  ))
-  else $error("agt_perm_auto write request changed while stalled");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   done_valid_o && !done_ready_i |=> done_valid_o && $stable(
-      done_o
-  ))
-  else $error("agt_perm_auto completion changed while stalled");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s_issue |-> ctx_valid_q[w_ctx_q])
-  else $error("agt_perm_auto write without a task");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   32'(ggroup_count) <= GATHER_SLOTS && 32'(sgroup_count) <= SCATTER_SLOTS
-                   && 32'(finish_count) <= FINISH_DEPTH)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(ggroup_count) <= GATHER_SLOTS)
   else $error("agt_perm_auto queue count past depth");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(

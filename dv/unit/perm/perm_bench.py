@@ -25,6 +25,8 @@ UNIT_SOURCES = unit_bench.sources([
     "perm/agt_perm_omega.sv",
     "perm/agt_perm_auto_addr.sv",
     "perm/agt_perm_auto_tag.sv",
+    "perm/agt_perm_auto_intake.sv",
+    "perm/agt_perm_auto_wr.sv",
     "perm/agt_perm_auto.sv",
 ], HERE / "agt_perm_auto_tb.sv")
 
