@@ -21,6 +21,8 @@ ntt/agt_ntt_bfly.sv
 ntt/agt_ntt_ring.sv
 ntt/agt_ntt_addr.sv
 ntt/agt_ntt.sv
+ntt/agt_twid_derive.sv
+ntt/agt_twid_seed.sv
 ntt/agt_twid.sv
 perm/agt_perm_lanes.sv
 perm/agt_perm_turn.sv

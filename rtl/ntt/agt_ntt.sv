@@ -2,11 +2,11 @@
 //
 // Tasks come through a round-robin arbiter into one of two limb contexts, so
 // the next limb is taken while the current one finishes. The read sequencer
-// walks the passes of each limb in order and issues every vector of a pass
-// through agt_perm, holding a pass until all writes of the previous pass of
-// its limb are accepted. The write sequencer supplies the headers of the
-// vectors leaving the ring in the same order and reports a limb done after its
-// last write.
+// issues every vector of a pass through agt_perm, taking passes of both limbs
+// in the order agt_twid makes their sets, and holds a pass until all writes of
+// the previous pass of its limb are accepted. The write sequencer supplies the
+// headers of the vectors leaving the ring in the same order and reports a limb
+// done after its last write.
 module agt_ntt
   import agt_pkg::*;
   import agt_ntt_pkg::*;
@@ -25,6 +25,9 @@ module agt_ntt
     output logic                       twid_valid_o,
     input  logic                       twid_ready_i,
     output twid_job_t                  twid_o,
+    input  logic                       order_valid_i,
+    output logic                       order_ready_o,
+    input  pass_job_t                  order_i,
     input  logic                       set_valid_i,
     output logic                       set_ready_o,
     input  set_t                       set_i,
@@ -59,11 +62,6 @@ module agt_ntt
     agt_row_t src_row;
     agt_row_t dst_row;
   } ctx_t;
-
-  typedef struct packed {
-    logic ctx;
-    logic [PASS_IDX_W-1:0] pass;
-  } pass_job_t;
 
   ctx_t [1:0] ctx_q;
   logic [1:0] ctx_valid_q;
@@ -141,9 +139,13 @@ module agt_ntt
   assign rd_last_index = (rd_index_q == 2'((3'd1 << rd_log_g) - 3'd1));
   assign rd_last_group = (rd_group_q == 8'((9'd1 << rd_log_groups) - 9'd1));
 
-  // A pass starts once its limb has written every earlier pass
-  assign rd_pass_ready = ctx_valid_q[rd_ctx_q] && (ctx_written_q[rd_ctx_q] == rd_pass_q);
+  // Passes come in the order agt_twid makes their sets. A pass starts once
+  // its limb has written every earlier pass, and the other limb's passes fill
+  // the ring while it waits.
+  assign rd_pass_ready = order_valid_i && ctx_valid_q[order_i.ctx]
+      && (ctx_written_q[order_i.ctx] == order_i.pass);
   assign rd_start = !rd_active_q && rd_pass_ready && pass_queue_ready;
+  assign order_ready_o = rd_start;
   assign cmd_valid_o = rd_active_q;
   assign rd_take = cmd_valid_o && cmd_ready_i;
 
@@ -156,6 +158,8 @@ module agt_ntt
       rd_index_q  <= '0;
     end else if (rd_start) begin
       rd_active_q <= 1'b1;
+      rd_ctx_q    <= order_i.ctx;
+      rd_pass_q   <= order_i.pass;
     end else if (rd_take) begin
       if (!rd_last_index) begin
         rd_index_q <= rd_index_q + 1'b1;
@@ -166,12 +170,6 @@ module agt_ntt
         rd_index_q  <= '0;
         rd_group_q  <= '0;
         rd_active_q <= 1'b0;
-        if (rd_pass_q == pass_count(ctx_q[rd_ctx_q].log_n) - 1'b1) begin
-          rd_pass_q <= '0;
-          rd_ctx_q  <= !rd_ctx_q;
-        end else begin
-          rd_pass_q <= rd_pass_q + 1'b1;
-        end
       end
     end
   end
@@ -213,8 +211,7 @@ module agt_ntt
   logic wr_last_pass;
   logic wr_take;
 
-  assign pass_in.ctx  = rd_ctx_q;
-  assign pass_in.pass = rd_pass_q;
+  assign pass_in = order_i;
 
   agt_fifo #(
       .T    (pass_job_t),
@@ -388,6 +385,11 @@ module agt_ntt
       twid_o
   ))
   else $error("agt_ntt twiddle job changed while stalled");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   order_valid_i && !order_ready_o |=> order_valid_i && $stable(
+      order_i
+  ))
+  else $error("agt_ntt pass order changed while stalled");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    cmd_valid_o && !cmd_ready_i |=> cmd_valid_o && $stable(
       cmd_o

@@ -14,6 +14,10 @@ package agt_ntt_pkg;
   localparam int unsigned MAP_W = 3;
   localparam int unsigned LOG_G_W = 2;
 
+  // Twiddle unit
+  localparam int unsigned TWID_ROOTS = AGT_CFG.log_n_max + 1;
+  localparam int unsigned TWID_PARITIES = 4;
+
   // Block buffers of agt_perm, in blocks
   localparam int unsigned GATHER_SLOTS = 16;
   localparam int unsigned SCATTER_SLOTS = 16;
@@ -55,6 +59,25 @@ package agt_ntt_pkg;
 
   typedef agt_coef_t [ROW_COEFS-1:0] blk_t;
   typedef agt_coef_t [SET_COEFS-1:0] set_t;
+
+  // Kind of product on a twiddle lane
+  typedef enum logic [1:0] {
+    TWID_NONE  = 2'd0,
+    TWID_SET   = 2'd1,
+    TWID_SEED  = 2'd2,
+    TWID_TABLE = 2'd3
+  } twid_op_e;
+
+  typedef struct packed {
+    twid_op_e   op;
+    logic [7:0] index;
+  } twid_side_t;
+
+  // Pass of one limb context, in the order agt_twid generates its sets
+  typedef struct packed {
+    logic ctx;
+    logic [PASS_IDX_W-1:0] pass;
+  } pass_job_t;
 
   // Limb job from agt_ntt to agt_twid
   typedef struct packed {
@@ -217,5 +240,52 @@ package agt_ntt_pkg;
     end
     return reversed;
   endfunction
+
+  // Lap and lane table index of every twiddle set entry
+  function automatic int unsigned entry_lap(input int unsigned entry);
+    int unsigned lap;
+    lap = 0;
+    for (int unsigned k = 0; k < LAPS_MAX; k++) begin
+      if (entry + 1 >= (1 << k)) begin
+        lap = k;
+      end
+    end
+    return lap;
+  endfunction
+
+  function automatic int unsigned entry_table(input int unsigned entry);
+    int unsigned lap;
+    int unsigned low;
+    int unsigned reversed;
+    lap = entry_lap(entry);
+    low = entry + 1 - (1 << lap);
+    reversed = 0;
+    for (int unsigned i = 0; i + 1 < LAPS_MAX; i++) begin
+      reversed |= ((low >> i) & 1) << (LAPS_MAX - 2 - i);
+    end
+    return reversed;
+  endfunction
+
+  typedef logic [SET_COEFS-1:0][2:0] entry_laps_t;
+  typedef logic [SET_COEFS-1:0][6:0] entry_tables_t;
+
+  function automatic entry_laps_t entry_laps();
+    entry_laps_t laps;
+    for (int unsigned i = 0; i < SET_COEFS; i++) begin
+      laps[i] = 3'(entry_lap(i));
+    end
+    return laps;
+  endfunction
+
+  function automatic entry_tables_t entry_tables();
+    entry_tables_t tables;
+    for (int unsigned i = 0; i < SET_COEFS; i++) begin
+      tables[i] = 7'(entry_table(i));
+    end
+    return tables;
+  endfunction
+
+  localparam entry_laps_t TWID_ENTRY_LAP = entry_laps();
+  localparam entry_tables_t TWID_ENTRY_TABLE = entry_tables();
 
 endpackage

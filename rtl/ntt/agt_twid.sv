@@ -2,11 +2,10 @@
 //
 // Lap k of a block with high index x uses the factor f(k) = a_k^(2x+1), a_k a
 // power of the task's root, times the lane table T[m] = Psi^brv(m) for the low
-// index m below 2^k, Psi being the root of order W. Per limb we derive the
-// squares of the root and the lane table (scaled by 1/2 for the inverse) into
-// one of two table slots, then every block gets a set of its 2^P - 1 products
-// f(k) * T[m] from the product lanes, a chunk per cycle. A seed lane keeps the
-// factors of four consecutive x ahead and steps each by a_k^8.
+// index m below 2^k, Psi being the root of order W. agt_twid_derive builds the
+// root squares and the lane table of each limb, agt_twid_seed keeps the
+// factors, and every block gets a set of its 2^P - 1 products f(k) * T[m]
+// from the product lanes, a chunk per cycle, in the pass order we choose here.
 module agt_twid
   import agt_pkg::*;
   import agt_ntt_pkg::*;
@@ -16,6 +15,9 @@ module agt_twid
     input  logic      job_valid_i,
     output logic      job_ready_o,
     input  twid_job_t job_i,
+    output logic      order_valid_o,
+    input  logic      order_ready_i,
+    output pass_job_t order_o,
     output logic      set_valid_o,
     input  logic      set_ready_i,
     output set_t      set_o
@@ -26,76 +28,22 @@ module agt_twid
   localparam int unsigned PRODUCT_LANES = (SET_COEFS + L - 1) / L;
   localparam int unsigned CHUNKS = (SET_COEFS + PRODUCT_LANES - 1) / PRODUCT_LANES;
   localparam int unsigned SEED_LANE = PRODUCT_LANES;
-  localparam bit PRE_OWN_LANE = (LANES > PRODUCT_LANES + 1);
-  localparam int unsigned PRE_LANE = PRE_OWN_LANE ? LANES - 1 : PRODUCT_LANES - 1;
-  localparam int unsigned ROOTS = AGT_CFG.log_n_max + 1;
-  localparam int unsigned TABLE = ROW_COEFS / 2;
+  localparam bit DERIVE_OWN_LANES = (LANES > PRODUCT_LANES + 1);
+  localparam int unsigned DERIVE_LANES = DERIVE_OWN_LANES ? LANES - PRODUCT_LANES - 1 : 1;
   localparam int unsigned SET_DEPTH = (BANKS > 16) ? 4 : 12;
   localparam int unsigned MUL_LATENCY = 8;
-  localparam int unsigned PARITIES = 4;
+  localparam int unsigned PARITIES = TWID_PARITIES;
   localparam int unsigned CHUNK_W = $clog2(CHUNKS + 1);
+  localparam int unsigned ORDER_DEPTH = 2;
 
-  typedef enum logic [1:0] {
-    OP_NONE  = 2'd0,
-    OP_SET   = 2'd1,
-    OP_SEED  = 2'd2,
-    OP_TABLE = 2'd3
-  } op_e;
-
-  typedef struct packed {
-    op_e op;
-    logic [7:0] index;
-  } side_t;
-
-  // Lap and table index of every set entry
-  function automatic int unsigned entry_lap(input int unsigned entry);
-    int unsigned lap;
-    lap = 0;
-    for (int unsigned k = 0; k < L; k++) begin
-      if (entry + 1 >= (1 << k)) begin
-        lap = k;
-      end
-    end
-    return lap;
+  // Lane of each derivation port. Without lanes of its own the derivation
+  // borrows the top product lane.
+  function automatic int unsigned derive_lane(input int unsigned port);
+    return DERIVE_OWN_LANES ? PRODUCT_LANES + 1 + port : PRODUCT_LANES - 1;
   endfunction
-
-  function automatic int unsigned entry_table(input int unsigned entry);
-    int unsigned lap;
-    int unsigned low;
-    int unsigned reversed;
-    lap = entry_lap(entry);
-    low = entry + 1 - (1 << lap);
-    reversed = 0;
-    for (int unsigned i = 0; i + 1 < L; i++) begin
-      reversed |= ((low >> i) & 1) << (L - 2 - i);
-    end
-    return reversed;
-  endfunction
-
-  typedef logic [SET_COEFS-1:0][2:0] entry_laps_t;
-  typedef logic [SET_COEFS-1:0][6:0] entry_tables_t;
-
-  function automatic entry_laps_t entry_laps();
-    entry_laps_t laps;
-    for (int unsigned i = 0; i < SET_COEFS; i++) begin
-      laps[i] = 3'(entry_lap(i));
-    end
-    return laps;
-  endfunction
-
-  function automatic entry_tables_t entry_tables();
-    entry_tables_t tables;
-    for (int unsigned i = 0; i < SET_COEFS; i++) begin
-      tables[i] = 7'(entry_table(i));
-    end
-    return tables;
-  endfunction
-
-  localparam entry_laps_t ENTRY_LAP = entry_laps();
-  localparam entry_tables_t ENTRY_TABLE = entry_tables();
 
   // ---------------------------------------------------------------------------
-  // Limb table slots
+  // Limb slots
 
   typedef struct packed {
     logic inverse;
@@ -106,32 +54,38 @@ module agt_twid
   } limb_t;
 
   limb_t [1:0] limb_q;
-  agt_coef_t [1:0][ROOTS-1:0] root_q;
-  agt_coef_t [1:0][SET_COEFS-1:0] lane_table_q;
-  logic [1:0] job_pending_q;
-  logic [1:0] table_ready_q;
   logic [1:0] slot_busy_q;
   logic job_take;
 
   assign job_ready_o = !slot_busy_q[job_i.ctx];
   assign job_take = job_valid_i && job_ready_o;
 
+  always_ff @(posedge clk_i) begin
+    if (job_take) begin
+      limb_q[job_i.ctx].inverse <= job_i.inverse;
+      limb_q[job_i.ctx].log_n <= job_i.log_n;
+      limb_q[job_i.ctx].q <= job_i.q;
+      limb_q[job_i.ctx].mu <= job_i.mu;
+      limb_q[job_i.ctx].qbits <= job_i.qbits;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Lane pool
 
   logic [LANES-1:0] lane_valid;
-  side_t [LANES-1:0] lane_side;
+  twid_side_t [LANES-1:0] lane_side;
   logic [LANES-1:0] lane_slot;
   agt_coef_t [LANES-1:0] lane_a;
   agt_coef_t [LANES-1:0] lane_b;
   logic [LANES-1:0] lane_out_valid;
-  side_t [LANES-1:0] lane_out_side;
+  twid_side_t [LANES-1:0] lane_out_side;
   agt_coef_t [LANES-1:0] lane_out;
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     agt_mulred #(
         .LANES (1),
-        .side_t(side_t)
+        .side_t(twid_side_t)
     ) u_mulred (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -149,154 +103,57 @@ module agt_twid
   end
 
   // ---------------------------------------------------------------------------
-  // Per-limb derivation: squares of the root, then the lane table by doubling
+  // Per-limb derivation
 
-  typedef enum logic [1:0] {
-    PRE_IDLE  = 2'd0,
-    PRE_ROOTS = 2'd1,
-    PRE_TABLE = 2'd2
-  } pre_state_e;
+  logic [DERIVE_LANES-1:0] derive_free;
+  logic derive_active;
+  logic [DERIVE_LANES-1:0] derive_issue;
+  logic derive_slot;
+  twid_side_t [DERIVE_LANES-1:0] derive_side;
+  agt_coef_t [DERIVE_LANES-1:0] derive_a;
+  agt_coef_t [DERIVE_LANES-1:0] derive_b;
+  logic [DERIVE_LANES-1:0] derive_result_valid;
+  logic [DERIVE_LANES-1:0][7:0] derive_result_index;
+  agt_coef_t [DERIVE_LANES-1:0] derive_result;
+  logic [1:0] table_ready;
+  agt_coef_t [1:0][TWID_ROOTS-1:0] roots;
+  agt_coef_t [1:0][SET_COEFS-1:0] lane_table;
 
-  pre_state_e pre_state_q;
-  logic pre_slot_q;
-  logic [4:0] pre_step_q;
-  logic [2:0] pre_round_q;
-  logic [6:0] pre_entry_q;
-  logic [7:0] pre_outstanding_q;
-  logic pre_lane_free;
-  logic pre_issue;
-  logic pre_round_done;
-  logic [6:0] pre_round_size;
-  agt_coef_t pre_a;
-  agt_coef_t pre_b;
-  side_t pre_side;
-  agt_coef_t table_init;
-
-  assign pre_round_size = 7'd1 << pre_round_q;
-
-  always_comb begin
-    pre_issue = 1'b0;
-    pre_a = root_q[pre_slot_q][pre_step_q-1'b1];
-    pre_b = root_q[pre_slot_q][pre_step_q-1'b1];
-    pre_side = '{op: OP_TABLE, index: '0};
-    case (pre_state_q)
-      PRE_ROOTS: begin
-        pre_issue = pre_lane_free && (pre_outstanding_q == '0);
-        pre_side.index = 8'(pre_step_q);
-        pre_side.op = OP_TABLE;
-      end
-      PRE_TABLE: begin
-        pre_issue = pre_lane_free && (pre_entry_q < pre_round_size);
-        pre_a = lane_table_q[pre_slot_q][TABLE-1+32'(bit_reverse(8'(pre_entry_q), 5'(L-1)))];
-        pre_b = root_q[pre_slot_q][limb_q[pre_slot_q].log_n+5'd1-5'(L)+5'(pre_round_q)];
-        pre_side.index = 8'(pre_entry_q + pre_round_size) | 8'h80;
-      end
-      default: ;
-    endcase
+  for (genvar p = 0; p < DERIVE_LANES; p++) begin : g_derive_port
+    assign derive_result_valid[p] = lane_out_valid[derive_lane(
+        p
+    )] && (lane_out_side[derive_lane(
+        p
+    )].op == TWID_TABLE);
+    assign derive_result_index[p] = lane_out_side[derive_lane(p)].index;
+    assign derive_result[p] = lane_out[derive_lane(p)];
   end
 
-  assign pre_round_done = (pre_state_q == PRE_TABLE) && (pre_entry_q == pre_round_size)
-      && (pre_outstanding_q == '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pre_state_q <= PRE_IDLE;
-      pre_slot_q <= 1'b0;
-      pre_step_q <= '0;
-      pre_round_q <= '0;
-      pre_entry_q <= '0;
-      pre_outstanding_q <= '0;
-      table_ready_q <= '0;
-      job_pending_q <= '0;
-    end else begin
-      if (job_take) begin
-        job_pending_q[job_i.ctx] <= 1'b1;
-        table_ready_q[job_i.ctx] <= 1'b0;
-      end
-      pre_outstanding_q <= pre_outstanding_q + 8'(pre_issue)
-          - 8'(lane_out_valid[PRE_LANE] && lane_out_side[PRE_LANE].op == OP_TABLE);
-      case (pre_state_q)
-        PRE_IDLE: begin
-          if (job_pending_q[pre_slot_q]) begin
-            job_pending_q[pre_slot_q] <= 1'b0;
-            pre_state_q <= PRE_ROOTS;
-            pre_step_q <= 5'd1;
-          end
-        end
-        PRE_ROOTS: begin
-          if (lane_out_valid[PRE_LANE] && lane_out_side[PRE_LANE].op == OP_TABLE) begin
-            if (pre_step_q == limb_q[pre_slot_q].log_n) begin
-              pre_state_q <= PRE_TABLE;
-              pre_round_q <= '0;
-              pre_entry_q <= '0;
-            end else begin
-              pre_step_q <= pre_step_q + 1'b1;
-            end
-          end
-        end
-        PRE_TABLE: begin
-          if (pre_issue) begin
-            pre_entry_q <= pre_entry_q + 1'b1;
-          end
-          if (pre_round_done) begin
-            pre_entry_q <= '0;
-            if (pre_round_q == 3'(L - 2)) begin
-              pre_state_q <= PRE_IDLE;
-              table_ready_q[pre_slot_q] <= 1'b1;
-              pre_slot_q <= !pre_slot_q;
-            end else begin
-              pre_round_q <= pre_round_q + 1'b1;
-            end
-          end
-        end
-        default: pre_state_q <= PRE_IDLE;
-      endcase
-    end
-  end
-
-  // Root squares and lane table entries
-  assign table_init = job_i.inverse ? (job_i.q >> 1) + 1'b1 : agt_coef_t'(1);
-
-  always_ff @(posedge clk_i) begin
-    if (job_take) begin
-      limb_q[job_i.ctx].inverse <= job_i.inverse;
-      limb_q[job_i.ctx].log_n <= job_i.log_n;
-      limb_q[job_i.ctx].q <= job_i.q;
-      limb_q[job_i.ctx].mu <= job_i.mu;
-      limb_q[job_i.ctx].qbits <= job_i.qbits;
-      root_q[job_i.ctx][0] <= job_i.root;
-    end
-    if (pre_state_q == PRE_ROOTS && lane_out_valid[PRE_LANE]
-        && lane_out_side[PRE_LANE].op == OP_TABLE) begin
-      root_q[pre_slot_q][pre_step_q] <= lane_out[PRE_LANE];
-    end
-  end
-
-  // Lane table entries, written per slot. Writing them from one process with a
-  // variable slot index made elaboration tools crawl over the whole table.
-  logic table_result;
-
-  assign table_result = (pre_state_q == PRE_TABLE) && lane_out_valid[PRE_LANE]
-      && (lane_out_side[PRE_LANE].op == OP_TABLE);
-
-  for (genvar s = 0; s < 2; s++) begin : g_table_slot
-    logic init_here;
-    logic result_here;
-
-    assign init_here   = job_take && (job_i.ctx == 1'(s));
-    assign result_here = table_result && (pre_slot_q == 1'(s));
-
-    always_ff @(posedge clk_i) begin
-      for (int unsigned i = 0; i < SET_COEFS; i++) begin
-        if (init_here && (ENTRY_TABLE[i] == '0)) begin
-          lane_table_q[s][i] <= table_init;
-        end
-        if (result_here && (lane_out_side[PRE_LANE].index == {1'b1, ENTRY_TABLE[i]})) begin
-          lane_table_q[s][i] <= lane_out[PRE_LANE];
-        end
-      end
-    end
-  end
+  agt_twid_derive #(
+      .LANES(DERIVE_LANES)
+  ) u_derive (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .job_take_i    (job_take),
+      .job_ctx_i     (job_i.ctx),
+      .job_inverse_i (job_i.inverse),
+      .job_log_n_i   (job_i.log_n),
+      .job_q_i       (job_i.q),
+      .job_root_i    (job_i.root),
+      .lane_free_i   (derive_free),
+      .active_o      (derive_active),
+      .issue_o       (derive_issue),
+      .slot_o        (derive_slot),
+      .side_o        (derive_side),
+      .a_o           (derive_a),
+      .b_o           (derive_b),
+      .result_valid_i(derive_result_valid),
+      .result_index_i(derive_result_index),
+      .result_i      (derive_result),
+      .table_ready_o (table_ready),
+      .roots_o       (roots),
+      .lane_table_o  (lane_table)
+  );
 
   // ---------------------------------------------------------------------------
   // Set generator
@@ -309,7 +166,8 @@ module agt_twid
 
   gen_state_e gen_state_q;
   logic gen_slot_q;
-  logic [PASS_IDX_W-1:0] gen_pass_q;
+  logic gen_head_q;
+  logic [1:0][PASS_IDX_W-1:0] gen_pass_q;
   logic [7:0] gen_x_q;
   logic [7:0] gen_block_q;
   logic [CHUNK_W-1:0] gen_chunk_q;
@@ -324,6 +182,13 @@ module agt_twid
   logic gen_block_end;
   logic gen_x_end;
   logic gen_pass_end;
+  logic [1:0] gen_last_pass;
+  logic [1:0] gen_eligible;
+  logic gen_pick;
+  logic gen_pick_valid;
+  logic order_in_ready;
+  pass_job_t order_in;
+  logic [$clog2(ORDER_DEPTH+1)-1:0] order_count;
   logic [$clog2(SET_DEPTH+1)-1:0] set_count;
   logic [$clog2(SET_DEPTH+1)-1:0] sets_in_flight_q;
   logic set_push;
@@ -331,9 +196,12 @@ module agt_twid
   logic seed_idle;
   logic [PARITIES-1:0] seed_ready;
   logic seed_start;
+  logic seed_step;
   logic [1:0] gen_parity;
 
-  assign gen_info = pass_info(limb_q[gen_slot_q].log_n, limb_q[gen_slot_q].inverse, gen_pass_q);
+  assign gen_info = pass_info(
+      limb_q[gen_slot_q].log_n, limb_q[gen_slot_q].inverse, gen_pass_q[gen_slot_q]
+  );
   assign gen_laps = gen_info.laps;
   assign gen_high_bits = gen_info.high_bits;
   assign gen_x_last = 8'((9'd1 << gen_high_bits) - 9'd1);
@@ -342,18 +210,50 @@ module agt_twid
   assign gen_chunk_last = CHUNK_W'((32'(gen_entries) + PRODUCT_LANES - 1) / PRODUCT_LANES - 1);
   assign gen_parity = gen_x_q[1:0];
 
+  // Pass order. We switch limbs at every pass where the other limb has one
+  // ready, so the ring fills with one limb while the other drains a pass. The
+  // younger limb keeps its last pass back until the older limb has made all
+  // of its own, so limbs complete in task order.
+  for (genvar c = 0; c < 2; c++) begin : g_eligible
+    assign gen_last_pass[c] = (gen_pass_q[c] == pass_count(limb_q[c].log_n) - 1'b1);
+    assign gen_eligible[c]  = slot_busy_q[c] && ((gen_head_q == 1'(c)) || !gen_last_pass[c]);
+  end
+
+  // The other limb waits for its tables only when this one has no pass left
+  assign gen_pick = (gen_eligible[!gen_slot_q]
+      && (table_ready[!gen_slot_q] || !gen_eligible[gen_slot_q])) ? !gen_slot_q : gen_slot_q;
+  assign gen_pick_valid = (gen_state_q == GEN_IDLE) && gen_eligible[gen_pick] && order_in_ready;
+  assign order_in = '{ctx: gen_pick, pass: gen_pass_q[gen_pick]};
+
+  agt_fifo #(
+      .T    (pass_job_t),
+      .DEPTH(ORDER_DEPTH)
+  ) u_order (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (gen_pick_valid),
+      .in_ready_o (order_in_ready),
+      .in_i       (order_in),
+      .out_valid_o(order_valid_o),
+      .out_ready_i(order_ready_i),
+      .out_o      (order_o),
+      .count_o    (order_count)
+  );
+
   // A block starts only with its factors ready and room for its set
   assign gen_issue = (gen_state_q == GEN_RUN) && ((gen_chunk_q != '0)
       || (seed_ready[gen_parity] && (32'(set_count) + 32'(sets_in_flight_q) < SET_DEPTH)));
   assign gen_block_end = gen_issue && (gen_chunk_q == gen_chunk_last);
   assign gen_x_end = gen_block_end && (gen_block_q == gen_block_last);
   assign gen_pass_end = gen_x_end && (gen_x_q == gen_x_last);
-  assign seed_start = (gen_state_q == GEN_START) && seed_idle;
+  assign seed_start = (gen_state_q == GEN_START) && table_ready[gen_slot_q] && seed_idle;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gen_state_q <= GEN_IDLE;
       gen_slot_q <= 1'b0;
+      gen_head_q <= 1'b0;
       gen_pass_q <= '0;
       gen_x_q <= '0;
       gen_block_q <= '0;
@@ -365,9 +265,9 @@ module agt_twid
       end
       case (gen_state_q)
         GEN_IDLE: begin
-          if (table_ready_q[gen_slot_q] && slot_busy_q[gen_slot_q]) begin
+          if (gen_pick_valid) begin
             gen_state_q <= GEN_START;
-            gen_pass_q  <= '0;
+            gen_slot_q  <= gen_pick;
           end
         end
         GEN_START: begin
@@ -389,13 +289,13 @@ module agt_twid
             gen_x_q <= gen_x_q + 1'b1;
           end
           if (gen_pass_end) begin
-            if (gen_pass_q == pass_count(limb_q[gen_slot_q].log_n) - 1'b1) begin
-              gen_state_q <= GEN_IDLE;
+            gen_state_q <= GEN_IDLE;
+            if (gen_last_pass[gen_slot_q]) begin
+              gen_pass_q[gen_slot_q] <= '0;
               slot_busy_q[gen_slot_q] <= 1'b0;
-              gen_slot_q <= !gen_slot_q;
+              gen_head_q <= !gen_slot_q;
             end else begin
-              gen_state_q <= GEN_START;
-              gen_pass_q  <= gen_pass_q + 1'b1;
+              gen_pass_q[gen_slot_q] <= gen_pass_q[gen_slot_q] + 1'b1;
             end
           end
         end
@@ -405,177 +305,39 @@ module agt_twid
   end
 
   // ---------------------------------------------------------------------------
-  // Seed lane: per-block factors of four consecutive x
+  // Seed lane
 
-  typedef enum logic [1:0] {
-    SEED_IDLE = 2'd0,
-    SEED_LOAD = 2'd1,
-    SEED_INIT = 2'd2,
-    SEED_STEP = 2'd3
-  } seed_state_e;
-
-  seed_state_e seed_state_q;
-  logic [1:0] seed_phase_q;
-  logic [2:0] seed_k_q;
-  logic [1:0] seed_parity_q;
-  logic [PARITIES-1:0] seed_step_pending_q;
-  logic [PARITIES-1:0][3:0] seed_outstanding_q;
-  logic [PARITIES-1:0] seed_busy;
-  agt_coef_t [PARITIES-1:0][L-1:0] factor_q;
-  agt_coef_t [L-1:0] step_q;
-  agt_coef_t [L-1:0] base_q;
+  agt_coef_t [PARITIES-1:0][L-1:0] factor;
   logic seed_issue;
-  logic seed_last_k;
-  logic seed_multi;
-  logic [5:0] seed_n_minus_h;
+  twid_side_t seed_side;
   agt_coef_t seed_a;
   agt_coef_t seed_b;
-  logic [1:0] seed_target;
 
-  function automatic agt_coef_t root_power(input logic slot, input logic [5:0] index,
-                                           input agt_logn_t log_n);
-    if (index > 6'(log_n)) begin
-      return agt_coef_t'(1);
-    end
-    return root_q[slot][index[4:0]];
-  endfunction
+  // A finished x steps its parity when x + 4 is still in the pass
+  assign seed_step = gen_x_end && (9'(gen_x_q) + 9'd4 <= 9'(gen_x_last));
 
-  assign seed_multi = (gen_high_bits != '0);
-  assign seed_n_minus_h = 6'(limb_q[gen_slot_q].log_n) - 6'(gen_high_bits);
-  assign seed_last_k = (seed_k_q == 3'(gen_laps - 1'b1));
-  assign seed_idle = (seed_state_q == SEED_IDLE) && (seed_step_pending_q == '0);
-
-  // Steps are served in x order, which is cyclic over the parities
-  logic [1:0] seed_next;
-  logic seed_others_pending;
-
-  always_comb begin
-    seed_next = seed_parity_q;
-    seed_others_pending = 1'b0;
-    for (int unsigned i = PARITIES; i >= 1; i--) begin
-      if (seed_step_pending_q[2'(seed_parity_q+2'(i))] && 2'(i) != 2'd0) begin
-        seed_next = 2'(seed_parity_q + 2'(i));
-        seed_others_pending = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned s = 0; s < PARITIES; s++) begin
-      seed_busy[s] = (seed_outstanding_q[s] != '0) || seed_step_pending_q[s]
-          || (seed_state_q == SEED_STEP && seed_parity_q == 2'(s))
-          || (seed_state_q != SEED_IDLE && seed_state_q != SEED_STEP && s != 0)
-          || (seed_state_q == SEED_LOAD);
-      seed_ready[s] = !seed_busy[s] && (gen_state_q == GEN_RUN);
-    end
-  end
-
-  // Operands: a^3 = a * a^2, a^5 = a * a^4, a^7 = a^3 * a^4, next = f * a^8
-  always_comb begin
-    seed_issue = 1'b0;
-    seed_a = base_q[seed_k_q];
-    seed_b = root_power(gen_slot_q, seed_n_minus_h - 6'(seed_k_q), limb_q[gen_slot_q].log_n);
-    seed_target = 2'd1;
-    case (seed_state_q)
-      SEED_INIT: begin
-        seed_issue  = 1'b1;
-        seed_target = seed_phase_q;
-        if (seed_phase_q != 2'd1) begin
-          seed_b = root_power(gen_slot_q, seed_n_minus_h + 6'd1 - 6'(seed_k_q),
-                              limb_q[gen_slot_q].log_n);
-        end
-        if (seed_phase_q == 2'd3) begin
-          seed_a = factor_q[1][seed_k_q];
-        end
-      end
-      SEED_STEP: begin
-        seed_issue = 1'b1;
-        seed_target = seed_parity_q;
-        seed_a = factor_q[seed_parity_q][seed_k_q];
-        seed_b = step_q[seed_k_q];
-      end
-      default: ;
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      seed_state_q <= SEED_IDLE;
-      seed_phase_q <= '0;
-      seed_k_q <= '0;
-      seed_parity_q <= '0;
-      seed_step_pending_q <= '0;
-      seed_outstanding_q <= '0;
-    end else begin
-      for (int unsigned s = 0; s < PARITIES; s++) begin
-        seed_outstanding_q[s] <= seed_outstanding_q[s]
-            + 4'(seed_issue && seed_target == 2'(s))
-            - 4'(lane_out_valid[SEED_LANE] && lane_out_side[SEED_LANE].index[1:0] == 2'(s));
-      end
-      // A finished x steps its parity when x + 4 is still in the pass
-      if (gen_x_end && (9'(gen_x_q) + 9'd4 <= 9'(gen_x_last))) begin
-        seed_step_pending_q[gen_parity] <= 1'b1;
-      end
-      case (seed_state_q)
-        SEED_IDLE: begin
-          if (seed_start) begin
-            seed_state_q <= SEED_LOAD;
-            seed_k_q <= '0;
-          end else if (seed_step_pending_q != '0) begin
-            seed_state_q  <= SEED_STEP;
-            seed_k_q      <= '0;
-            seed_parity_q <= seed_next;
-          end
-        end
-        SEED_LOAD: begin
-          seed_k_q <= seed_last_k ? '0 : seed_k_q + 1'b1;
-          if (seed_last_k) begin
-            seed_state_q <= seed_multi ? SEED_INIT : SEED_IDLE;
-            seed_phase_q <= 2'd1;
-          end
-        end
-        SEED_INIT: begin
-          seed_k_q <= seed_last_k ? '0 : seed_k_q + 1'b1;
-          if (seed_last_k) begin
-            seed_phase_q <= seed_phase_q + 1'b1;
-            if (seed_phase_q == 2'd3) begin
-              seed_state_q <= SEED_IDLE;
-            end
-          end
-        end
-        SEED_STEP: begin
-          seed_k_q <= seed_last_k ? '0 : seed_k_q + 1'b1;
-          if (seed_last_k) begin
-            seed_step_pending_q[seed_parity_q] <= 1'b0;
-            if (seed_others_pending) begin
-              seed_parity_q <= seed_next;
-            end else begin
-              seed_state_q <= SEED_IDLE;
-            end
-          end
-        end
-        default: seed_state_q <= SEED_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (seed_state_q == SEED_LOAD) begin
-      base_q[seed_k_q] <= root_power(
-          gen_slot_q, seed_n_minus_h - 6'd1 - 6'(seed_k_q), limb_q[gen_slot_q].log_n
-      );
-      factor_q[0][seed_k_q] <= root_power(
-          gen_slot_q, seed_n_minus_h - 6'd1 - 6'(seed_k_q), limb_q[gen_slot_q].log_n
-      );
-      step_q[seed_k_q] <= root_power(
-          gen_slot_q, seed_n_minus_h + 6'd2 - 6'(seed_k_q), limb_q[gen_slot_q].log_n
-      );
-    end
-    if (lane_out_valid[SEED_LANE]) begin
-      factor_q[lane_out_side[SEED_LANE].index[1:0]][lane_out_side[SEED_LANE].index[4:2]] <=
-          lane_out[SEED_LANE];
-    end
-  end
+  agt_twid_seed u_seed (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (seed_start),
+      .run_i         (gen_state_q == GEN_RUN),
+      .log_n_i       (limb_q[gen_slot_q].log_n),
+      .laps_i        (gen_laps),
+      .high_bits_i   (gen_high_bits),
+      .roots_i       (roots[gen_slot_q]),
+      .step_i        (seed_step),
+      .step_parity_i (gen_parity),
+      .idle_o        (seed_idle),
+      .ready_o       (seed_ready),
+      .factors_o     (factor),
+      .issue_o       (seed_issue),
+      .side_o        (seed_side),
+      .a_o           (seed_a),
+      .b_o           (seed_b),
+      .result_valid_i(lane_out_valid[SEED_LANE]),
+      .result_index_i(lane_out_side[SEED_LANE].index[4:0]),
+      .result_i      (lane_out[SEED_LANE])
+  );
 
   // ---------------------------------------------------------------------------
   // Lane operands
@@ -590,31 +352,33 @@ module agt_twid
     for (int unsigned l = 0; l < PRODUCT_LANES; l++) begin
       for (int unsigned c = 0; c < CHUNKS; c++) begin
         if (gen_chunk_q == CHUNK_W'(c) && c * PRODUCT_LANES + l < SET_COEFS) begin
-          lane_a[l] = factor_q[gen_parity][ENTRY_LAP[c*PRODUCT_LANES+l]];
-          lane_b[l] = lane_table_q[gen_slot_q][c*PRODUCT_LANES+l];
+          lane_a[l] = factor[gen_parity][TWID_ENTRY_LAP[c*PRODUCT_LANES+l]];
+          lane_b[l] = lane_table[gen_slot_q][c*PRODUCT_LANES+l];
           lane_valid[l] = gen_issue && (9'(c * PRODUCT_LANES + l) < gen_entries);
         end
       end
-      lane_side[l] = '{op: OP_SET, index: '0};
+      lane_side[l] = '{op: TWID_SET, index: '0};
     end
 
     lane_valid[SEED_LANE] = seed_issue;
-    lane_side[SEED_LANE] = '{op: OP_SEED, index: {3'd0, seed_k_q, seed_target}};
+    lane_side[SEED_LANE] = seed_side;
     lane_a[SEED_LANE] = seed_a;
     lane_b[SEED_LANE] = seed_b;
 
-    // The derivation borrows the top product lane when the set leaves it idle
-    if (pre_state_q != PRE_IDLE && !lane_valid[PRE_LANE]) begin
-      lane_valid[PRE_LANE] = pre_issue;
-      lane_side[PRE_LANE] = pre_side;
-      lane_slot[PRE_LANE] = pre_slot_q;
-      lane_a[PRE_LANE] = pre_a;
-      lane_b[PRE_LANE] = pre_b;
+    for (int unsigned p = 0; p < DERIVE_LANES; p++) begin
+      if (derive_active && derive_free[p]) begin
+        lane_valid[derive_lane(p)] = derive_issue[p];
+        lane_side[derive_lane(p)] = derive_side[p];
+        lane_slot[derive_lane(p)] = derive_slot;
+        lane_a[derive_lane(p)] = derive_a[p];
+        lane_b[derive_lane(p)] = derive_b[p];
+      end
     end
   end
 
-  assign pre_lane_free = PRE_OWN_LANE || !(gen_issue
-      && (9'((32'(gen_chunk_q) * PRODUCT_LANES) + PRODUCT_LANES - 1) < gen_entries));
+  // A borrowed lane is free when the chunk leaves it idle
+  assign derive_free = {DERIVE_LANES{DERIVE_OWN_LANES || !(gen_issue
+      && (9'((32'(gen_chunk_q) * PRODUCT_LANES) + PRODUCT_LANES - 1) < gen_entries))}};
 
   // ---------------------------------------------------------------------------
   // Set assembly and queue
@@ -649,7 +413,7 @@ module agt_twid
       for (int unsigned l = 0; l < PRODUCT_LANES; l++) begin
         for (int unsigned c = 0; c < CHUNKS; c++) begin
           if (chunk_index_q[MUL_LATENCY-1] == CHUNK_W'(c) && c * PRODUCT_LANES + l < SET_COEFS
-              && lane_out_side[l].op == OP_SET) begin
+              && lane_out_side[l].op == TWID_SET) begin
             set_stage_q[c*PRODUCT_LANES+l] <= lane_out[l];
           end
         end
@@ -679,6 +443,16 @@ module agt_twid
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    gen_state_q == GEN_RUN && gen_info.kind == PASS_ROW |-> gen_laps == LAP_W'(L))
   else $error("agt_twid row pass shorter than a row");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(order_count) <= ORDER_DEPTH)
+  else $error("agt_twid pass order count past depth");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   order_valid_o && !order_ready_i |=> order_valid_o && $stable(
+      order_o
+  ))
+  else $error("agt_twid pass order changed while stalled");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   gen_state_q == GEN_RUN |-> slot_busy_q[gen_slot_q])
+  else $error("agt_twid sets for a slot without a limb");
   assert property (@(posedge clk_i) disable iff (!rst_ni) set_push |-> set_in_ready)
   else $error("agt_twid set queue overflow");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -692,10 +466,11 @@ module agt_twid
   ))
   else $error("agt_twid job changed while stalled");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   lane_out_valid[SEED_LANE] |-> lane_out_side[SEED_LANE].op == OP_SEED)
+                   lane_out_valid[SEED_LANE] |-> lane_out_side[SEED_LANE].op == TWID_SEED)
   else $error("agt_twid seed lane result of another kind");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_take |-> !job_pending_q[job_i.ctx])
-  else $error("agt_twid job for a slot still pending");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   gen_state_q == GEN_RUN |-> table_ready[gen_slot_q])
+  else $error("agt_twid sets from a table still building");
 `endif
 
 endmodule

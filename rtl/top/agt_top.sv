@@ -337,6 +337,9 @@ module agt_top
   logic ntt_twid_valid;
   logic ntt_twid_ready;
   agt_ntt_pkg::twid_job_t ntt_twid_job;
+  logic ntt_order_valid;
+  logic ntt_order_ready;
+  agt_ntt_pkg::pass_job_t ntt_order;
   logic ntt_set_valid;
   logic ntt_set_ready;
   agt_ntt_pkg::set_t ntt_set;
@@ -357,46 +360,52 @@ module agt_top
   agt_vrd_req_t ntt_whdr;
 
   agt_ntt u_ntt (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .task_valid_i(ntt_task_valid),
-      .task_ready_o(ntt_task_ready),
-      .task_i      (ntt_task),
-      .done_valid_o(ntt_done_valid),
-      .done_ready_i(ntt_done_ready),
-      .done_o      (ntt_done),
-      .twid_valid_o(ntt_twid_valid),
-      .twid_ready_i(ntt_twid_ready),
-      .twid_o      (ntt_twid_job),
-      .set_valid_i (ntt_set_valid),
-      .set_ready_o (ntt_set_ready),
-      .set_i       (ntt_set),
-      .cmd_valid_o (ntt_cmd_valid),
-      .cmd_ready_i (ntt_cmd_ready),
-      .cmd_o       (ntt_cmd),
-      .blk_valid_i (ntt_blk_valid),
-      .blk_ready_o (ntt_blk_ready),
-      .blk_i       (ntt_blk),
-      .blk_info_i  (ntt_blk_info),
-      .exit_valid_o(ntt_exit_valid),
-      .exit_o      (ntt_exit),
-      .exit_wmap_o (ntt_exit_wmap),
-      .exit_log_g_o(ntt_exit_log_g),
-      .slot_free_i (ntt_slot_free),
-      .whdr_valid_o(ntt_whdr_valid),
-      .whdr_ready_i(ntt_whdr_ready),
-      .whdr_o      (ntt_whdr)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .task_valid_i (ntt_task_valid),
+      .task_ready_o (ntt_task_ready),
+      .task_i       (ntt_task),
+      .done_valid_o (ntt_done_valid),
+      .done_ready_i (ntt_done_ready),
+      .done_o       (ntt_done),
+      .twid_valid_o (ntt_twid_valid),
+      .twid_ready_i (ntt_twid_ready),
+      .twid_o       (ntt_twid_job),
+      .order_valid_i(ntt_order_valid),
+      .order_ready_o(ntt_order_ready),
+      .order_i      (ntt_order),
+      .set_valid_i  (ntt_set_valid),
+      .set_ready_o  (ntt_set_ready),
+      .set_i        (ntt_set),
+      .cmd_valid_o  (ntt_cmd_valid),
+      .cmd_ready_i  (ntt_cmd_ready),
+      .cmd_o        (ntt_cmd),
+      .blk_valid_i  (ntt_blk_valid),
+      .blk_ready_o  (ntt_blk_ready),
+      .blk_i        (ntt_blk),
+      .blk_info_i   (ntt_blk_info),
+      .exit_valid_o (ntt_exit_valid),
+      .exit_o       (ntt_exit),
+      .exit_wmap_o  (ntt_exit_wmap),
+      .exit_log_g_o (ntt_exit_log_g),
+      .slot_free_i  (ntt_slot_free),
+      .whdr_valid_o (ntt_whdr_valid),
+      .whdr_ready_i (ntt_whdr_ready),
+      .whdr_o       (ntt_whdr)
   );
 
   agt_twid u_twid (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .job_valid_i(ntt_twid_valid),
-      .job_ready_o(ntt_twid_ready),
-      .job_i      (ntt_twid_job),
-      .set_valid_o(ntt_set_valid),
-      .set_ready_i(ntt_set_ready),
-      .set_o      (ntt_set)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .job_valid_i  (ntt_twid_valid),
+      .job_ready_o  (ntt_twid_ready),
+      .job_i        (ntt_twid_job),
+      .order_valid_o(ntt_order_valid),
+      .order_ready_i(ntt_order_ready),
+      .order_o      (ntt_order),
+      .set_valid_o  (ntt_set_valid),
+      .set_ready_i  (ntt_set_ready),
+      .set_o        (ntt_set)
   );
 
   agt_perm u_perm (

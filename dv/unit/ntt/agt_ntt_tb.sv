@@ -22,6 +22,7 @@ module agt_ntt_tb
     output agt_tag_t             done_tag_o,
     output agt_job_t             done_job_o,
     output logic                 done_err_o,
+    output logic                 twid_deriving_o,
     input  logic                 tb_wr_valid_i,
     output logic                 tb_wr_ready_o,
     input  agt_row_t             tb_wr_row_i,
@@ -69,6 +70,9 @@ module agt_ntt_tb
   assign done_job_o   = done.job;
   assign done_err_o   = done.err;
 
+  // Table derivation in progress, for the rate measurement
+  assign twid_deriving_o = u_twid.derive_active;
+
   // Transform port
   logic unit_rd_valid;
   logic unit_rd_ready;
@@ -90,6 +94,9 @@ module agt_ntt_tb
   logic twid_valid;
   logic twid_ready;
   twid_job_t twid_job;
+  logic order_valid;
+  logic order_ready;
+  pass_job_t order;
   logic set_valid;
   logic set_ready;
   set_t set;
@@ -110,46 +117,52 @@ module agt_ntt_tb
   agt_vrd_req_t whdr;
 
   agt_ntt u_ntt (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .task_valid_i(task_valid),
-      .task_ready_o(task_ready),
-      .task_i      (task_bus),
-      .done_valid_o(done_valid_o),
-      .done_ready_i(done_ready_i),
-      .done_o      (done),
-      .twid_valid_o(twid_valid),
-      .twid_ready_i(twid_ready),
-      .twid_o      (twid_job),
-      .set_valid_i (set_valid),
-      .set_ready_o (set_ready),
-      .set_i       (set),
-      .cmd_valid_o (cmd_valid),
-      .cmd_ready_i (cmd_ready),
-      .cmd_o       (cmd),
-      .blk_valid_i (blk_valid),
-      .blk_ready_o (blk_ready),
-      .blk_i       (blk),
-      .blk_info_i  (blk_info),
-      .exit_valid_o(exit_valid),
-      .exit_o      (exit_blk),
-      .exit_wmap_o (exit_wmap),
-      .exit_log_g_o(exit_log_g),
-      .slot_free_i (slot_free),
-      .whdr_valid_o(whdr_valid),
-      .whdr_ready_i(whdr_ready),
-      .whdr_o      (whdr)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .task_valid_i (task_valid),
+      .task_ready_o (task_ready),
+      .task_i       (task_bus),
+      .done_valid_o (done_valid_o),
+      .done_ready_i (done_ready_i),
+      .done_o       (done),
+      .twid_valid_o (twid_valid),
+      .twid_ready_i (twid_ready),
+      .twid_o       (twid_job),
+      .order_valid_i(order_valid),
+      .order_ready_o(order_ready),
+      .order_i      (order),
+      .set_valid_i  (set_valid),
+      .set_ready_o  (set_ready),
+      .set_i        (set),
+      .cmd_valid_o  (cmd_valid),
+      .cmd_ready_i  (cmd_ready),
+      .cmd_o        (cmd),
+      .blk_valid_i  (blk_valid),
+      .blk_ready_o  (blk_ready),
+      .blk_i        (blk),
+      .blk_info_i   (blk_info),
+      .exit_valid_o (exit_valid),
+      .exit_o       (exit_blk),
+      .exit_wmap_o  (exit_wmap),
+      .exit_log_g_o (exit_log_g),
+      .slot_free_i  (slot_free),
+      .whdr_valid_o (whdr_valid),
+      .whdr_ready_i (whdr_ready),
+      .whdr_o       (whdr)
   );
 
   agt_twid u_twid (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .job_valid_i(twid_valid),
-      .job_ready_o(twid_ready),
-      .job_i      (twid_job),
-      .set_valid_o(set_valid),
-      .set_ready_i(set_ready),
-      .set_o      (set)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .job_valid_i  (twid_valid),
+      .job_ready_o  (twid_ready),
+      .job_i        (twid_job),
+      .order_valid_o(order_valid),
+      .order_ready_i(order_ready),
+      .order_o      (order),
+      .set_valid_o  (set_valid),
+      .set_ready_i  (set_ready),
+      .set_o        (set)
   );
 
   agt_perm u_perm (

@@ -16,6 +16,8 @@ SOURCES = unit_bench.sources([
     "ntt/agt_ntt_ring.sv",
     "ntt/agt_ntt_addr.sv",
     "ntt/agt_ntt.sv",
+    "ntt/agt_twid_derive.sv",
+    "ntt/agt_twid_seed.sv",
     "ntt/agt_twid.sv",
     "perm/agt_perm_lanes.sv",
     "perm/agt_perm_turn.sv",
@@ -29,7 +31,7 @@ TRANSFORM_TESTS = [
     "backpressure_and_contention",
     "reset_in_traffic",
 ]
-RATE_TESTS = ["rate_forward", "rate_inverse"]
+RATE_TESTS = ["rate_forward", "rate_inverse", "rate_forward_smallest", "rate_inverse_smallest"]
 
 
 def run_build(build, testcases):

@@ -4,7 +4,7 @@ import os
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 import ntt_ref
 import unit_bench
@@ -134,7 +134,7 @@ async def run_limbs(bench, limbs, back_to_back=True, definition_upto=12):
             f"N=2^{limb.log_n} {'inverse' if limb.inverse else 'forward'}: "
             f"{len(bad)} wrong, first at {bad[0]}: {got[bad[0]]} != {expected[bad[0]]}"
         )
-    return first, dones[-1][1]
+    return first, [cycle for _, cycle in dones]
 
 
 @cocotb.test()
@@ -182,39 +182,78 @@ async def mixed_degrees_back_to_back(dut):
     await run_limbs(bench, limbs)
 
 
-async def rate(dut, inverse):
-    rng = random.Random(4 + int(inverse))
+async def count_derivations(dut, lengths):
+    """Append the length in cycles of every table derivation of agt_twid."""
+    length = 0
+    while True:
+        await RisingEdge(dut.clk_i)
+        if dut.twid_deriving_o.value == 1:
+            length += 1
+        elif length:
+            lengths.append(length)
+            length = 0
+
+
+async def rate(dut, inverse, log_n, count=6, floor=None):
+    """Back-to-back limbs of one direction, each under its own modulus, as KEYSWITCH issues them.
+
+    The whole figure counts every limb from the first task taken to the last
+    completion. The steady figure counts the limbs that complete after the
+    second completion, from it to the last, which leaves out the first limb's
+    tables and is the cadence of a long run. Limbs complete in pairs when the
+    passes of two limbs alternate, so the count of limbs is even. The tables
+    figure is the longest derivation of a limb's tables in agt_twid.
+    """
+    rng = random.Random(4 + int(inverse) + 2 * log_n)
     bench = Bench(dut)
-    await bench.start(200000)
-    log_n = LOG_N_MAX
-    count = 4
-    # Every limb gets the same input, so one reference result checks all of them
-    data = Limb(rng, log_n, inverse, base=0).data
+    await bench.start(40000 * count)
+    moduli = set()
+    while len(moduli) < count:
+        moduli.add(ntt_ref.ntt_prime_random(log_n, rng))
     limbs = [
-        Limb(rng, log_n, inverse, base=i * buffer_rows(log_n), values=data) for i in range(count)
+        Limb(rng, log_n, inverse, base=i * buffer_rows(log_n), q=q)
+        for i, q in enumerate(sorted(moduli, key=lambda _: rng.random()))
     ]
-    first, last = await run_limbs(bench, limbs)
-    cycles = last - first
-    butterflies = count * (1 << (log_n - 1)) * log_n
-    utilization = 100.0 * butterflies / (BUTTERFLIES * cycles)
+    derivations = []
+    cocotb.start_soon(count_derivations(dut, derivations))
+    first, dones = await run_limbs(bench, limbs)
+    last = dones[-1]
+    per_limb = (1 << (log_n - 1)) * log_n
+    whole = 100.0 * count * per_limb / (BUTTERFLIES * (last - first))
+    steady = 100.0 * (count - 2) * per_limb / (BUTTERFLIES * (dones[-1] - dones[1]))
     direction = "inv" if inverse else "fwd"
-    dut._log.info(
-        f"NTT_RATE build={BUILD} dir={direction} N={1 << log_n} utilization={utilization:.2f}%"
-    )
-    print(f"NTT_RATE build={BUILD} dir={direction} N={1 << log_n} utilization={utilization:.2f}%")
-    assert utilization >= 90.0, f"utilization {utilization:.2f}% below 90%"
+    derive = max(derivations)
+    line = (f"NTT_RATE build={BUILD} dir={direction} N={1 << log_n} limbs={count} moduli={count} "
+            f"utilization={whole:.2f}% steady={steady:.2f}% tables={derive} cycles")
+    dut._log.info(line)
+    dut._log.info(f"first task taken at {first}, completions at {dones}")
+    print(line)
+    if floor is not None:
+        assert whole >= floor, f"utilization {whole:.2f}% below {floor}%"
 
 
 @cocotb.test()
 async def rate_forward(dut):
     """Butterfly utilization on back-to-back forward limbs at the largest N."""
-    await rate(dut, False)
+    await rate(dut, False, LOG_N_MAX, floor=90.0)
 
 
 @cocotb.test()
 async def rate_inverse(dut):
     """Butterfly utilization on back-to-back inverse limbs at the largest N."""
-    await rate(dut, True)
+    await rate(dut, True, LOG_N_MAX, floor=90.0)
+
+
+@cocotb.test()
+async def rate_forward_smallest(dut):
+    """Butterfly utilization on back-to-back forward limbs at N = 2^12, which has no target."""
+    await rate(dut, False, 12, count=8)
+
+
+@cocotb.test()
+async def rate_inverse_smallest(dut):
+    """Butterfly utilization on back-to-back inverse limbs at N = 2^12, which has no target."""
+    await rate(dut, True, 12, count=8)
 
 
 @cocotb.test()
