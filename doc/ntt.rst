@@ -1,8 +1,8 @@
 Transform datapath
 ==================
 
-The transform datapath runs one limb task at a time through three units. The
-corner turn (``agt_perm``) reads a limb from the scratchpad in blocks of
+The transform datapath runs limb tasks through three units, two limbs at a
+time. The corner turn (``agt_perm``) reads a limb from the scratchpad in blocks of
 ``W = 2B`` coefficients, the butterfly ring (``agt_ntt``) applies up to
 ``log2 W`` stages to each block, and the corner turn writes the block back.
 The twiddle unit (``agt_twid``) derives every twiddle from the task's root.
@@ -41,6 +41,25 @@ small  13, 14  column A (n-12), column B (6), row (6)    top n-12, low 6, none
 
 The inverse runs the same passes backwards. A pass of a limb starts only when
 every write of the previous pass of that limb has been accepted.
+
+Pass order
+----------
+
+The ring holds two limbs at a time, and we alternate their passes so that the
+wait between two passes of one limb is filled by a pass of the other. For two
+back-to-back limbs ``X`` and ``Y`` of two passes each the order is ``X0``,
+``Y0``, ``X1``, ``Y1``. By the time ``X1`` is read, ``X0`` has been written
+for a whole pass of ``Y``, and ``X`` completes during ``Y1``, so the next
+limb takes its place before ``Y1`` ends.
+
+``agt_twid`` picks the order, because it has to make the sets in the order
+the blocks enter the ring. When it starts a pass it switches to the other limb
+if that limb has a pass left, and stays with the current limb otherwise. The
+other limb is taken only once its tables are built, unless the current limb
+has nothing left. The younger limb's last pass waits until the older limb has
+started its own last pass, so limbs complete in task order. ``agt_ntt`` reads
+the passes in the order it gets them and holds each until the writes of the
+previous pass of its limb have been accepted.
 
 Block shapes
 ------------
@@ -136,23 +155,36 @@ block's set in a RAM by phase and gives pair ``p`` of lap ``k`` the entry
 ``psi^-1`` and a lane table scaled by ``1/2``, and runs ``k`` from ``P - 1``
 down to 0.
 
-``agt_twid`` has three kinds of lane work.
+``agt_twid`` has three kinds of lane work, each in a module of its own under
+``agt_twid``, which holds the lanes, the pass order, the set generator and
+the set queue.
 
-============  ===========  ==================================================
-Work          Lanes        What
-============  ===========  ==================================================
-Set products  32 / 11      ``ceil((W - 1) / L)`` lanes, one chunk per cycle
-Seed          1            ``f(k)`` of four consecutive ``x``, stepped by
-                           ``a_k^8``
-Derivation    3 / shared   squares ``psi^(2^j)``, then ``T`` by doubling
-============  ===========  ==================================================
+============  ===========  ====================  ================================
+Work          Lanes        Module                What
+============  ===========  ====================  ================================
+Set products  32 / 11      ``agt_twid``          ``ceil((W - 1) / L)`` lanes, one
+                                                 chunk per cycle
+Seed          1            ``agt_twid_seed``     ``f(k)`` of four consecutive
+                                                 ``x``, stepped by ``a_k^8``
+Derivation    3 / shared   ``agt_twid_derive``   squares ``psi^(2^j)`` and the
+                                                 lane table ``T``
+============  ===========  ====================  ================================
 
 A full row set takes 8 chunks of 32 products and a small one 6 chunks of 11,
 so a set is ready every ``L`` cycles, the rate of a ring running only row
-blocks. The derivation works per limb into one of two table slots, one for
-the limb being generated and one for the next. The small build has no spare
-lane, so the derivation borrows the top product lane whenever a chunk leaves
-it idle. Sets wait in a queue of 4 (full) or 12 (small) entries.
+blocks. Sets wait in a queue of 4 (full) or 12 (small) entries.
+
+The derivation works per limb into one of two table slots, one for the limb
+being generated and one for the next. The squares form a chain of ``n``
+products on the first derivation lane, each waiting for the one before. The
+powers ``P[j] = Psi^j`` behind the lane table (``T[m] = P[brv(m)]``) are made
+in index order as ``P[2^r + e] = P[e] x Psi^(2^r)``, starting from ``P[0]``
+equal to 1, or ``1/2`` for the inverse, which scales the whole table.
+``Psi^(2^r)`` is one of the squares, so entry ``2^r + e`` issues as soon as
+``P[e]`` is back and that square is made. The table therefore runs alongside
+the chain and uses every derivation lane the chain leaves free. The full build
+has three derivation lanes of its own. The small build has no spare lane, so
+the derivation borrows the top product lane whenever a chunk leaves it idle.
 
 Ports between the units
 -----------------------
@@ -165,6 +197,8 @@ Signals                                  From, to     Meaning
 =======================================  ===========  ==========================================
 ``twid_valid_o``, ``twid_o``             ntt, twid    Limb job: context, direction, n, q, mu,
                                                       bit length of q, root
+``order_valid``, ``order``               twid, ntt    One pass to read: context and pass index,
+                                                      in the order of the sets
 ``set_valid``, ``set``                   twid, ntt    One twiddle set per block, in block order
 ``cmd_valid_o``, ``cmd_o``               ntt, perm    One vector read: request, group size,
                                                       read map, block side-band
@@ -190,23 +224,35 @@ The lanes of one instance share ``q``, ``mu`` and ``s``.
 Measured results
 ----------------
 
-Utilization counts ``limbs x N/2 x log2 N`` butterflies against ``B`` times the
-cycles from the first task taken to the last completion, for four
-back-to-back limbs of the largest ``N`` of the build (``make ntt-rate``).
+Utilization counts ``N/2 x log2 N`` butterflies per limb against ``B``
+butterflies per cycle (``make ntt-rate``, unit part). Each run issues
+back-to-back limbs of one direction, each under its own random NTT-friendly
+modulus, as a key switch issues them, and checks every limb against galois.
+The whole figure counts every limb from the first task taken to the last
+completion, so it includes the first limb's tables and the drain of the last
+limb. The steady figure counts the limbs that complete after the second
+completion, from it to the last, which is the cadence of a long run. The
+tables column is the longest derivation of one limb's tables, in cycles.
 
-=====  =========  =======  ===========
-Build  Direction  N        Utilization
-=====  =========  =======  ===========
-full   forward    65536    95.41%
-full   inverse    65536    95.16%
-small  forward    16384    95.93%
-small  inverse    16384    95.09%
-=====  =========  =======  ===========
+=====  =========  =====  =====  ======  ======  ======
+Build  Direction  N      Limbs  Whole   Steady  Tables
+=====  =========  =====  =====  ======  ======  ======
+full   forward    65536  6      98.09%  99.13%  168
+full   inverse    65536  6      98.08%  99.13%  168
+full   forward    4096   8      68.15%  74.42%  132
+full   inverse    4096   8      62.87%  64.54%  132
+small  forward    16384  6      98.05%  98.83%  332
+small  inverse    16384  6      98.00%  98.86%  328
+=====  =========  =====  =====  ======  ======  ======
 
-The loss is the derivation of the first limb's tables, the drain between the
-passes of a limb (the next pass must see every write of the previous one) and,
-in the small build, the wait of column A behind the row pass of the previous
-limb.
+At the largest ``N`` what is left of the loss is the first limb's tables, the
+fill and drain of the ring at the start and end of the run, and about 36
+cycles per limb in the steady run, which has not been broken down further.
+In the small build column A also waits 40 cycles behind the row pass of the
+other limb once per pair of limbs, because blocks leave the ring in the order
+they entered. The small build's tables take longer than the full build's
+because their only lane is borrowed and a row pass leaves it free one cycle
+in six. They still finish well inside a pass of the other limb.
 
 Both lanes were synthesized, placed and clock-tree synthesized on ASAP7 at
 the slow corner with a 2.5 ns clock, 500 ps maximum and 50 ps minimum input
@@ -225,9 +271,10 @@ stage, which holds three 37-bit sums and a selection.
 Limits
 ------
 
-Below the largest ``N`` the rate was not measured and is lower. In the full
-build at ``N = 2^12`` a limb takes about 200 ring cycles, less than the
-derivation of its tables (about 300 cycles), and its short column pass waits
-40 cycles behind the previous limb's row pass. The full build instantiates 36
-twiddle lanes but uses 34 (32 product lanes, the seed lane and the derivation
-lane).
+At ``N = 2^12`` in the full build a limb takes 192 ring cycles and its
+tables 132. The next limb can only be taken, and its tables started, once a
+limb has completed, because the ring holds two limbs, so the tables, the
+drain of the completing limb and the first blocks of the next one are no
+longer hidden. The short column pass also waits 40 cycles behind a row pass
+of the other limb. This holds the rate at ``N = 2^12`` to the figures above.
+There is no target below the largest ``N``.

@@ -495,7 +495,10 @@ first run. Rows left the table only when their fault did not build (M05, M34,
 M37, M39 and M43, each an out-of-range select or a width change that
 Verilator stops on) or their line was gone (M17 and M25, in the old
 sequencer), and a row was drawn in place of each. A row whose line moved is
-found again by its text.
+found again by its text. When ``agt_twid`` was split, M02 and M18 moved with
+their lines into ``agt_twid_derive`` and M30 into ``agt_twid_seed``, and the
+text of M18 follows the derivation's operand select, which is now made per
+lane.
 
 Survivors are resolved as follows:
 
