@@ -132,8 +132,9 @@ development machine (8 cores), most of them while other builds shared it.
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
-| NTT butterfly utilization, back-to-back limbs through the transform datapath, full build N = 2^16 | at least 90% | 95.41% forward, 95.16% inverse | `make ntt-rate` (agt_ntt unit) |
-| Same, small build N = 2^14 | at least 90% | 95.93% forward, 95.09% inverse | `make ntt-rate` (agt_ntt unit) |
+| NTT butterfly utilization, 6 back-to-back limbs under different moduli through the transform datapath, full build N = 2^16 | at least 90% | 98.09% forward, 98.08% inverse (99.13% each in steady state) | `make ntt-rate` (agt_ntt unit) |
+| Same, small build N = 2^14 | at least 90% | 98.05% forward, 98.00% inverse (98.83% and 98.86% in steady state) | `make ntt-rate` (agt_ntt unit) |
+| Same, 8 limbs, full build N = 2^12 (no target of its own) | none stated | 68.15% forward, 62.87% inverse | `make ntt-rate` (agt_ntt unit) |
 | NTT butterfly utilization of one 8-limb job from doorbell to status, full build N = 2^16 | at least 90% | 86.75% forward, 86.57% inverse (missed) | `make ntt-rate` (top level) |
 | Same, small build N = 2^14 | at least 90% | 87.72% forward, 87.13% inverse (missed) | `make ntt-rate` (top level) |
 | NTT butterfly utilization of 8 jobs of 8 limbs from 4 contexts back to back, N = 2^16 full, 2^14 small | at least 90% | 96.21% full, 95.47% small | `make tenants` |
