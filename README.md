@@ -136,7 +136,7 @@ development machine (8 cores), most of them while other builds shared it.
 | Same, small build N = 2^14 | at least 90% | 98.05% forward, 98.00% inverse (98.83% and 98.86% in steady state) | `make ntt-rate` (agt_ntt unit) |
 | Same, 8 limbs, full build N = 2^12 (no target of its own) | none stated | 68.15% forward, 62.87% inverse | `make ntt-rate` (agt_ntt unit) |
 | NTT butterfly utilization of one 8-limb job from doorbell to status, full build N = 2^16 | at least 90% | 86.75% forward, 86.57% inverse (missed) | `make ntt-rate` (top level) |
-| Same, small build N = 2^14 | at least 90% | 87.72% forward, 87.13% inverse (missed) | `make ntt-rate` (top level) |
+| Same, small build N = 2^14 | at least 90% | 88.70% forward, 86.71% inverse (missed) | `make ntt-rate` (top level) |
 | NTT butterfly utilization of 8 jobs of 8 limbs from 4 contexts back to back, N = 2^16 full, 2^14 small | at least 90% | 96.21% full, 95.47% small | `make tenants` |
 | NTT butterfly utilization of one 48-limb job from doorbell to status, full build N = 2^16 | at least 90% | 95.79% forward, 95.58% inverse | `make ntt-rate` (top level) |
 | Multiplier utilization in KEYSWITCH, N = 2^16, 48 limbs, dnum 3, 200-cycle latency | at least 70% | 28.2% (3,891,081 cycles, missed) on the sequencer before the second attempt; the current sequencer was not measured at this shape | `make ksw-rate` |
