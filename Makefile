@@ -79,7 +79,7 @@ ntt-rate:
 	@mkdir -p $(BUILD)/ntt_rate
 	$(PYTEST) -s -k rate dv/unit/ntt | tee $(BUILD)/ntt_rate/pytest.log
 	AGT_NTT_RATE=1 $(PYTEST) -s -k ntt_rate dv/tests | tee -a $(BUILD)/ntt_rate/pytest.log
-	AGT_NTT_RATE=1 AGT_NTT_RATE_LIMBS=48 $(PYTEST) -s -k ntt_rate dv/tests | tee -a $(BUILD)/ntt_rate/pytest.log
+	AGT_NTT_RATE=1 AGT_NTT_RATE_LIMBS=48 $(PYTEST) -s -k ntt_rate dv/tests/test_top_full_commit.py | tee -a $(BUILD)/ntt_rate/pytest.log
 	@grep -ho 'NTT_RATE[A-Z_]* .*' $(BUILD)/ntt_rate/pytest.log || { echo "error: no NTT_RATE line" >&2; exit 1; }
 
 # Mutants: deliberate one-line test bugs, each run on a copy of the committed tree

@@ -386,6 +386,10 @@ async def ntt_rate(dut):
         await env.submit(0, [ntt_job(opcode, limbs, region(source), region(destination))])
         doorbell = env.cycle
         await env.wait_idle(job_cycles(env, limbs), settle=4)
+        # A job that faulted or was refused measures nothing
+        status = env.ends[-1][2]
+        assert status is not None and status & 0xFF == d.CODE_DONE, \
+            f"{direction} job of {limbs} limbs did not complete: {status}"
         cycles = env.ends[-1][3] - doorbell
         size = 1 << log_n
         utilization = limbs * size // 2 * log_n / (build.butterflies * cycles)
