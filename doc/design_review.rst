@@ -361,3 +361,128 @@ AXI latency cover, the commit bound, the scratchpad capacities of 8.02 and
 the Omega network and the partition allocator. Of these, the Barrett
 multiplier's timing has since been measured (``make synth-unit``, see the
 README), and the other units' timing has not been run.
+
+The streaming schedule of the Key switching document then went through a
+fourth review, which worked from the requirements, the plan and the
+specification of the streaming schedule (the Key switching, Memory streaming
+and Interface documents) with the budget script as the schedule's executable
+form. It found the faults T1 to T6 below, and each fix is now part of the
+schedule in the Key switching document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 9 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - T1
+     - Digit 1, first MAC pass. The key and accumulator streams shared the
+       pass's 14 slots per port. The key stream claims all 14 on port 0
+       (its blocks 0, 4, ..., 52) before the accumulator stream asks for its
+       block 0, agt_alu needs both vectors 0 together, and the pass hangs
+       with the ALU tasks of every job slot behind it (counterexample C1 of
+       the Memory streaming document inside one pass).
+     - high
+     - Each read stream of a pass has its own cap, the pass's cap divided by
+       its number of read streams (7 and 7, or 14), which the open record's
+       per-stream cap carries. The budget already gave each stream its
+       share.
+     - Top-level KEYSWITCH with the accumulator stream's first reads delayed
+       by 1,000 cycles: not yet written (agt_ksw's streaming form not built).
+   * - T2
+     - Target shape while contexts on the other three job slots run NTT jobs.
+       The KEYSWITCH held 14, 14 and 4 slots per port, and the Memory
+       streaming limits still gave every other load stream its base limit of
+       4 and one stream the boost to 20, so the limits on a port reached 44 to
+       60 of 32. In the small build, whose base limit is 8, they reached 36
+       with the job's own load stream alone and 40 to 48 beside the other job
+       slot. The read slot
+       protocol then no longer guarantees a slot to a stream below its limit,
+       and nothing said which side yields.
+     - high
+     - No boost while a KEYSWITCH pass is open. Other job slots with a load
+       task keep their base limits, and each pass gets an equal share of the
+       rest, 14, 12, 10 or 8 per port with none to three of them streaming
+       (14 or 10 small), set when its streams open. The target shape then
+       gives 74.4%, 71.1%, 65.8% and 59.2%, so 70% holds while at most one
+       other job slot streams.
+     - test_budget_caps_beside_other_job_slots and ``ksw_budget.py
+       --other-streams``. Top-level KEYSWITCH beside NTT jobs of three
+       contexts with agt_strm's slot limit assertions: not yet written.
+   * - T3
+     - Kill in the first cycle of a KEYSWITCH pass, with the second open pass
+       and two scaling passes of the next phase behind it in agt_alu's
+       four-entry task table. An ADD of another context waits for all four,
+       8192 cycles at N = 2^16, where the Streams section promised 2048.
+     - low
+     - The Streams section gives the bound as four tasks of the KEYSWITCH,
+       8192 cycles plus the pipeline latency at the largest N of either
+       build.
+     - Top-level kill of a streaming KEYSWITCH that measures another
+       context's ALU wait: not yet written.
+   * - T4
+     - SLVERR on one key block in digit 0's first MAC pass. The job must end
+       with READ and that block's address in FAULT_ADDR, but the ALU
+       completion carries only ``err``, which a scratchpad error also sets,
+       and the stream end record only {job, sid, err}. agt_ksw could give
+       neither the cause for certain nor the address.
+     - medium
+     - The stream end record carries the address of the first failed block.
+       agt_ksw takes READ or WRITE and the address from the end records of
+       the pass's streams and the scratchpad's cause only when none failed.
+     - Model test test_block_model_key_read_error. Top-level test
+       ksw_key_error on the streaming form: not yet run (not built).
+   * - T5
+     - A pass completes at cycle t, and the pass two after it opens its
+       streams at t, reusing the write stream id whose last block waits
+       about 200 cycles more for its B response. The stream interface
+       reuses an id only after its stream has ended.
+     - low
+     - A pass stays open until its write stream has ended. The budget models
+       it, +33 cycles at the target shape.
+     - test_budget_pass_open_until_write_stream_ends.
+   * - T6
+     - ModDown at the target shape. The NTT runs ahead of the ALU, so
+       agt_ksw, issuing a pass as soon as its scratchpad operand was ready,
+       put own(i + 1) into agt_alu's in-order table ahead of finish(i) while
+       own(i) and finish(i) were open. own(i + 1) then held the ALU head for a
+       memory latency waiting for its streams, with finish(i)'s data landed
+       behind it. The budget let its ALU take tasks out of order and missed
+       the 19,692 cycles this costs (74.4% to 73.4%).
+     - medium (target)
+     - agt_ksw issues a pass with streams only once its streams are open
+       (rule 8). The budget now holds the ALU from a pass's issue to its last
+       chunk.
+     - test_budget_issue_waits_for_open_streams. Assertion in agt_ksw that a
+       pass is issued with its streams open: not yet written.
+
+We also worked through the following and found that they hold. The memory
+traffic (817 limb reads and 384 writes, 941,184 and 442,368 cycles) and the
+unit totals of the budget (NTT 1,374,679, conversion 992,735 and ALU
+1,146,880 cycles, 456.1 M useful products) agree with a count by hand. With
+limbs ahead of pass streams (rule 5), the load stream's cap of 4 per port
+keeps it near 76 bytes per cycle, and with the limits on a port within 32 a
+pass at the head of the ALU always gets a slot once the load stream's blocks
+are unpacked, so no pass starves. Unclaimed prefetched slots are evicted by
+any demand miss and count against no cap, so open passes never wait on slots
+held by prefetch, and the ring cannot deadlock because passes open and
+complete in order. The budget runs to its end with every buffer and slot
+returned for every l and α up to 16 with at most four digits and K = α,
+α + 1 and 16 at N = 2^12 on both builds (1,328 shapes), and for l = 48 at N = 2^16 with α = 12, 16, 20, 24 and 48 and
+K = α or 48, and l = 24 at N = 2^14 in the small build, sliced or not. The
+first write of every accumulator limb stores in each digit order, in sliced
+digits and in dnum 1, where the first ModDown slice stores -conv
+(test_schedule_arithmetic_matches_model with a dirty workspace). Slice
+offsets stay inside their records (s + n ≤ 48 < 64), and ``table_idx``
+covers the 440 records of the largest table. In place, each ModDown reads
+source limb i before it writes destination limb i, and the second ModDown
+writes limb i only after the first has read it, since passes open in order.
+After a kill or an SLVERR the other open pass ends with ``err``, the
+conversion group in flight finishes, partial write blocks are dropped and
+the next job never reads workspace it has not written. The prefetch
+efficiency of key-switching streams against 90% and the added traffic of
+prefetches evicted by pass streams were not worked out, because the budget
+does not model the prefetcher.

@@ -137,7 +137,7 @@ K = 8 with 200-cycle latency. Each row adds one mechanism to the one above.
      - 905,633
      - 41.1%
 
-The streaming budget for this shape is 670,319 cycles and 55.5%. In the last
+The streaming budget for this shape is 670,245 cycles and 55.5%. In the last
 row a DOUT phase that adds into the accumulator takes 141,000 cycles for 96
 limb loads and 48 ALU passes of 2048 cycles, the first DOUT 129,000 cycles,
 each MOUT 103,000 cycles against 86,000 of NTT work, and a DOWN together with
@@ -246,13 +246,30 @@ slack in every phase.
    a pass that stalls on a late stream never has its rows overwritten. With
    n inputs and m outputs in a group the conversion writes a row every
    4·max(n, m) cycles and the ALU reads one every 8.
-4. A KEYSWITCH owns all 32 landing slots of every port while its passes run.
-   They are split into fixed caps: 14 per port for each of two open ALU passes
-   and 4 for the limb load stream, 32 in all, as the Memory streaming rule on
-   slot limits requires. A pass's read streams share its cap, and they open
-   when the task that produces the pass's scratchpad operand starts and at
-   most one other pass of the job is open. A pass is open from its streams'
-   opening until it completes, so at most two passes hold slots.
+4. A KEYSWITCH takes the landing slots that the load streams of the other job
+   slots leave on each port, so that the limits on a port add up to at most 32,
+   as the Memory streaming rule on slot limits requires. While its passes are
+   open, no load stream holds the boost, and every other job slot with a load
+   task keeps its base limit (4 per port in the full build, 8 in the small
+   build). The job's limb load stream has a cap of 4 per port in both builds,
+   below the small build's base limit, and each of its two open ALU passes gets
+   an equal share of the rest, at most 14. With no, one, two or three other job
+   slots streaming that is 14, 12, 10 or 8 per pass in the full build, and 14
+   or 10 in the small build. agt_ksw sets a pass's caps when it opens the
+   pass's streams, from the other job slots whose load stream has a task at
+   that moment. A load stream of another job slot that gets its first task
+   while the open passes hold larger caps starts requesting once those passes
+   have ended, which takes two passes of the KEYSWITCH at most.
+
+   Each read stream of a pass has its own cap, the pass's cap divided by the
+   number of its read streams (7 and 7, or 14). agt_alu takes the two streams
+   of a pass in step, so a stream that held the whole cap would leave the
+   other no slot and the pass would hang. A pass's streams open when the task
+   that produces the pass's scratchpad operand starts and at most one other
+   pass of the job is open. A pass is open from its streams' opening until it
+   has completed and its write stream has ended with its last B response,
+   because a stream id is reused only after its stream has ended. At most two
+   passes hold slots, and the six stream ids of a job slot are enough.
 5. In the full build, limb loads go ahead of the stream reads of ALU passes on
    the read ports. The loads of a phase's inputs start when the last group of
    the phase before ends, while that phase's last passes still stream, and the
@@ -266,6 +283,13 @@ slack in every phase.
    288 bytes per cycle against the ports' 256, so these passes are kept apart.
 7. The last digit converts the special limbs first, so ModDown can load them
    as soon as that digit's inputs are released.
+8. agt_ksw issues a pass with streams to agt_alu only once its streams are
+   open. agt_alu runs its tasks in order and stalls the pass at its head while
+   a stream is empty. A pass issued as soon as its scratchpad operand is ready
+   can reach the head while its streams still wait for the pass two before it
+   to end, and it then holds the ALU for a memory latency in front of a pass
+   whose data has landed. In ModDown this would happen to nearly every limb,
+   because the NTT runs ahead of the ALU there.
 
 Streams
 ~~~~~~~
@@ -288,8 +312,20 @@ runs the pass to its end at full rate, drops its results, and reports the
 pass with ``err`` in its completion, as it does for a scratchpad read error.
 A write stream that is closed drops the vectors it is given and takes them at
 full rate. A fault or kill in the middle of a pass therefore ends the pass
-within 2048 cycles at N = 2^16, and the ALU tasks of other job slots behind it
-run as usual.
+within 2048 cycles at N = 2^16. agt_alu finishes every task of the job that
+is already in its task table, which holds four tasks, and these can be both
+open passes and two scaling passes of the next phase. An ALU task of another
+job slot therefore waits at most four tasks of the KEYSWITCH, 8192 cycles plus
+the pipeline latency at the largest N of either build, and then runs as
+usual.
+
+agt_strm's stream end record carries the address of the first block of the
+stream that failed. A pass whose read stream failed ends the job with cause
+READ and a failed write stream with cause WRITE, with that block's address in
+FAULT_ADDR, as the Interface specification requires. agt_ksw therefore waits
+for the end records of a pass's streams before it takes the cause from an ALU
+completion with ``err``. If no stream of the pass failed, the error came from
+the scratchpad, and the cause is the one any other task would report.
 
 This needs a stream id and an ``err`` bit in ``agt_stream_t``, and stream
 selectors in ``agt_task_t``. Neither is in the package yet, so agt_ksw cannot
@@ -335,12 +371,14 @@ the ALU.
 A KEYSWITCH at N = 2^16 holds 7168 of the 7296 rows for its whole run, about
 1.47 M cycles at the target shape. No NTT of another context at N = 2^16
 (1024 rows) can dispatch meanwhile, and since the allocator serves jobs in
-order, every job behind it waits too. Together with the landing slots of rule
-4, which leave no read slot to other job slots while the passes run, other
-contexts make almost no progress during a large KEYSWITCH. The budget below
-does not count this. The Verification document should cover it with a run in
-the style of use case 2 that places one KEYSWITCH at N = 2^16 among NTT jobs
-of other contexts and reports their throughput with and without it. A
+order, every job behind it waits too. Jobs of other contexts that were
+dispatched before it, or that fit beside it, keep the base limit of landing
+slots of their load streams (rule 4), and each of them that streams lowers
+the caps of the KEYSWITCH's passes. The budget below gives the KEYSWITCH's
+cycles with those caps but not the other jobs' throughput. The Verification
+document should cover it with a run in the style of use case 2 that places
+one KEYSWITCH at N = 2^16 among NTT jobs of other contexts and reports their
+throughput with and without it. A
 reservation of one input buffer fewer would leave room for a smaller job at
 little cost.
 
@@ -412,7 +450,9 @@ buffers and landing slots are taken from shared pools with the caps of rule
 4. Every read and write stream moves in chunks of one 1 KiB block on every
 port, the grain at which landing slots are taken and freed, so a limb at
 N = 2^16 is 72 chunks. An ALU pass works chunk by chunk as its streams land.
-Times are kept as fractions of a cycle, so a rate below peak is not rounded
+A pass with streams holds the ALU from its issue (rule 8) to its last chunk,
+as the ALU's in-order task table does, and it stays open until its write
+stream's last B response has returned. Times are kept as fractions of a cycle, so a rate below peak is not rounded
 up chunk by chunk. The script stops with an error if the slot pool is ever
 over-committed or if the schedule deadlocks. Run it with
 
@@ -421,6 +461,7 @@ over-committed or if the schedule deadlocks. Run it with
    python3 dv/model/ksw_budget.py --build full --dnum 3
    python3 dv/model/ksw_budget.py --all
    python3 dv/model/ksw_budget.py --build full --log-n 12 --limbs 3 --alpha 4
+   python3 dv/model/ksw_budget.py --build full --dnum 3 --other-streams 1
 
 Each unit runs at the rate its own testbench measured on the RTL. The rates
 are the script's defaults and can be set on the command line (``--ntt-rate``,
@@ -500,7 +541,7 @@ KEYSWITCH on the RTL, which runs the staged form.
      - 203,566
      - 110,592
    * - Digit 2
-     - 305,390
+     - 305,423
      - 274,936
      - 198,547
      - 229,376
@@ -521,7 +562,7 @@ KEYSWITCH on the RTL, which runs the staged form.
      - 185,060
      - 55,296
    * - Total
-     - 1,473,339
+     - 1,473,372
      - 1,374,679
      - 992,735
      - 1,146,880
@@ -530,9 +571,9 @@ KEYSWITCH on the RTL, which runs the staged form.
 
 The job performs 456.1 M useful products (167.8 M butterfly multiplications,
 251.7 M conversion MACs and 36.7 M ALU products) on 416 lanes, so the budget
-shows a utilization of 456.1 M / (416 × 1,473,339) = 74.4%, against a target
+shows a utilization of 456.1 M / (416 × 1,473,372) = 74.4%, against a target
 of 70%. The NTT alone needs 1,374,679 cycles (93.3% of the job). Of the
-98,660 cycles beyond it, about 19,000 are the start of the job (the first
+98,693 cycles beyond it, about 19,000 are the start of the job (the first
 load and the first conversion group, which the NTT cannot overlap), about
 19,000 are phase changes where the NTT waits for the next phase's first
 loads, and about 13,000 are the last group's tail. The other 48,000 are gaps
@@ -558,65 +599,96 @@ about 45,000 cycles instead of 19,000.
    * - Loads first, 14, 14, 4 (the schedule)
      - 200
      - measured
-     - 1,473,339
+     - 1,473,372
      - 74.4%
    * - Streams first, 14, 14, 4
      - 200
      - measured
-     - 1,496,212
+     - 1,496,732
      - 73.3%
    * - Loads first, 14, 14, 4 (the schedule)
      - 200
      - 98%
-     - 1,460,027
+     - 1,459,962
      - 75.1%
    * - Streams first, 14, 14, 4
      - 200
      - 98%
-     - 1,484,028
+     - 1,484,339
      - 73.9%
    * - Loads first, 12, 12, 8
      - 200
      - measured
-     - 1,535,420
+     - 1,535,466
      - 71.4%
    * - Loads first, 12, 12, 8
      - 200
      - 98%
-     - 1,520,070
+     - 1,520,075
      - 72.1%
-   * - Loads first, 12, 12, 4 (4 left to another job slot)
+   * - Loads first, 12, 12, 4 (one other job slot streaming)
      - 200
      - measured
-     - 1,542,304
+     - 1,542,366
      - 71.1%
    * - Loads first, 14, 14, 4 (the schedule)
      - 400
      - measured
-     - 2,021,822
+     - 2,021,896
      - 54.2%
    * - Loads first, 14, 14, 4 (the schedule)
      - 400
      - 98%
-     - 2,017,150
+     - 2,017,224
      - 54.4%
    * - Loads first, 12, 12, 8
      - 400
      - measured
-     - 2,227,186
+     - 2,227,387
      - 49.2%
    * - Loads first, 12, 12, 4
      - 400
      - measured
-     - 2,234,824
+     - 2,234,945
      - 49.1%
 
 The budget is sensitive to memory latency and to the landing slots. A pass
 with two streams needs 288 bytes per cycle, and 14 slots per port hold just
-enough data for that at 200 cycles of latency. With 12 slots per pass, for
-example when other job slots keep some of the 32, the target shape still
-meets 70% at 200 cycles but keeps less than two points for the RTL's own
-losses. At 400 cycles every cap falls far short.
+enough data for that at 200 cycles of latency. With 12 slots per pass, when
+one other job slot streams beside the KEYSWITCH, the target shape still meets
+70% at 200 cycles but keeps less than two points for the RTL's own losses.
+At 400 cycles every cap falls far short.
+
+.. list-table:: Target shape beside load streams of other job slots (rule 4), 200-cycle latency, measured rates
+   :header-rows: 1
+   :widths: 30 22 24 24
+
+   * - Other job slots streaming
+     - Caps per port (passes, passes, loads)
+     - Cycles
+     - Utilization
+   * - none
+     - 14, 14, 4
+     - 1,473,372
+     - 74.4%
+   * - one
+     - 12, 12, 4
+     - 1,542,366
+     - 71.1%
+   * - two
+     - 10, 10, 4
+     - 1,667,228
+     - 65.8%
+   * - three
+     - 8, 8, 4
+     - 1,852,485
+     - 59.2%
+
+The target is therefore met while at most one other job slot has a load
+stream on the ports during the KEYSWITCH. In the small build, where the other
+job slot keeps 8 slots, the dnum 3 shape falls from 55.5% to 48.0% (10, 10,
+4). ``test_budget_caps_beside_other_job_slots`` checks these caps against the
+32 slots and runs each case to its end.
 
 .. list-table:: Largest shapes of each build, 200-cycle latency, K = α, measured rates
    :header-rows: 1
@@ -635,7 +707,7 @@ losses. At 400 cycles every cap falls far short.
      - 48
      - 1
      - 3 slices
-     - 2,611,507
+     - 2,611,514
      - 58.2%
      - 58.8%
    * - full
@@ -643,15 +715,15 @@ losses. At 400 cycles every cap falls far short.
      - 48
      - 2
      - 2 slices
-     - 2,215,248
-     - 52.6%
-     - 53.3%
+     - 2,216,281
+     - 52.5%
+     - 53.2%
    * - full
      - 2^16
      - 48
      - 3
      - resident
-     - 1,473,339
+     - 1,473,372
      - 74.4%
      - 75.1%
    * - full
@@ -659,7 +731,7 @@ losses. At 400 cycles every cap falls far short.
      - 48
      - 4
      - resident
-     - 1,631,575
+     - 1,631,586
      - 67.4%
      - 67.8%
    * - small
@@ -667,23 +739,23 @@ losses. At 400 cycles every cap falls far short.
      - 24
      - 1
      - 2 slices
-     - 916,806
+     - 917,120
      - 50.7%
-     - 51.5%
+     - 51.4%
    * - small
      - 2^14
      - 24
      - 2
      - resident
-     - 585,838
-     - 64.5%
+     - 585,427
+     - 64.6%
      - 64.9%
    * - small
      - 2^14
      - 24
      - 3
      - resident
-     - 670,319
+     - 670,245
      - 55.5%
      - 55.8%
    * - small
@@ -691,7 +763,7 @@ losses. At 400 cycles every cap falls far short.
      - 24
      - 4
      - resident
-     - 778,273
+     - 778,196
      - 49.6%
      - 49.6%
 
@@ -711,9 +783,12 @@ The budget holds only if the units behave as the script assumes.
   write stream. It runs passes back to back without a bubble, stalls, not
   drops, when a stream is late, and ends a pass whose stream closed or failed
   as the Streams section says.
-* agt_strm opens a stream when agt_ksw asks, gives each open pass a cap of
-  14 landing slots per port and the load stream 4, and lets a KEYSWITCH hold
-  all 32 slots of every port while its passes run. On each read port it
+* agt_strm opens a stream when agt_ksw asks and gives each read stream the
+  cap agt_ksw names. It tells agt_ksw which other job slots' load streams
+  have a task, holds back one that gets its first task until the open passes'
+  caps leave room for its base limit (rule 4), grants no boost while a
+  KEYSWITCH has a pass open, and puts the address of the first failed block
+  in a stream's end record. On each read port it
   serves a KEYSWITCH job slot's limb loads ahead of its pass streams in the
   full build and behind them in the small build (rule 5), so the order is set
   per build in the configuration struct. It reads pass streams at the 99.6%
@@ -727,8 +802,9 @@ The budget holds only if the units behave as the script assumes.
 * agt_ntt overlaps consecutive limbs at the measured 95.4% of peak or better
   and takes the limbs of the next phase ahead of the last group's outputs, in
   the order agt_ksw issues them.
-* agt_ksw issues a task as soon as its inputs are complete, in the priority
-  order of the overlap rules, never holds a unit for a task that is not
-  ready, and releases a ring buffer only when the last pass that reads it has
+* agt_ksw issues a task as soon as its inputs are complete, and a pass with
+  streams only once its streams are open (rule 8), in the priority order of
+  the overlap rules. It never holds a unit for a task that is not ready, and
+  releases a ring buffer only when the last pass that reads it has
   completed. It marks a conversion group of the last digit that holds a
   special limb as one that does not wait for the next phase (rule 2).

@@ -21,6 +21,9 @@ class Build:
     q_limbs: int
     # Limb loads go ahead of pass streams on the read ports where the NTT bounds the job
     loads_first: bool
+    # Job slots, and the base limit per port of a load stream of another job slot
+    job_slots: int = 4
+    base_limit: int = 4
     read_slots: int = 32
     beat_bytes: int = 64
     block_bytes: int = 1024
@@ -68,7 +71,8 @@ BUILDS = {
     "full": Build("full", butterflies=128, bconv_lanes=256, alu_lanes=32, axi_ports=4,
                   spad_rows=7296, log_n_max=16, q_limbs=48, loads_first=True),
     "small": Build("small", butterflies=32, bconv_lanes=64, alu_lanes=8, axi_ports=1,
-                   spad_rows=7296, log_n_max=14, q_limbs=24, loads_first=False),
+                   spad_rows=7296, log_n_max=14, q_limbs=24, loads_first=False, job_slots=2,
+                   base_limit=8),
 }
 
 # Pipeline latencies in cycles. Conversion and ALU are the unit testbenches' figures
@@ -83,6 +87,18 @@ RING_BUFFERS = 10
 PASS_SLOTS = 14
 LOAD_SLOTS = 4
 OPEN_PASSES = 2
+
+
+def pass_slots_beside(build, other_streams):
+    """Cap of each open pass while other job slots have a load stream on the ports.
+
+    Every other job slot with a load task keeps its base limit, and no stream holds
+    the boost, so the KEYSWITCH's caps are what is left of the port's slots.
+    """
+    if not 0 <= other_streams < build.job_slots:
+        raise ValueError(f"{other_streams} other job slots in a build of {build.job_slots}")
+    left = build.read_slots - other_streams * build.base_limit - LOAD_SLOTS
+    return min(PASS_SLOTS, left // OPEN_PASSES)
 
 
 @dataclass
@@ -251,8 +267,9 @@ class KeySwitchPlan:
     """Builds the task graph of one KEYSWITCH from its shape and the build's units."""
 
     def __init__(self, build, shape, late_groups=1, rates=None, pass_slots=PASS_SLOTS,
-                 load_slots=LOAD_SLOTS, loads_first=None):
+                 load_slots=LOAD_SLOTS, loads_first=None, issue_on_inputs=False):
         self.build = build
+        self.issue_on_inputs = issue_on_inputs
         self.loads_first = build.loads_first if loads_first is None else loads_first
         self.shape = shape
         self.late_groups = late_groups
@@ -283,6 +300,8 @@ class KeySwitchPlan:
         pools = {"input": self.input_buffers, "ring": RING_BUFFERS,
                  "slots": build.read_slots * self.slot_bytes}
         self.open_passes = []
+        # First read of each streamed pass with its closing task, in opening order
+        self.pass_spans = []
         self.next_inputs = set()
         self.windows = 0
         self.late_transforms = []
@@ -373,15 +392,22 @@ class KeySwitchPlan:
         lock = schedule.new_lock()
         chunk_bytes = self.limb_bytes / self.chunks
         last = self.chunks - 1
-        # A pass holds at most pass_slots per port for all its read streams
+        # Each read stream of a pass has its own cap, an equal share of the pass's
         held = ("slots", len(streams_in) * self.slot_bytes)
         window = self.pass_slots // len(streams_in) if streams_in else 0
         if streams_in and window < 1:
             raise ValueError("a chunk of the pass's streams exceeds its slot cap")
         stream_deps = [d for _, d in streams_in if d is not None]
         self.counts["limb_reads"] += len(streams_in)
-        # The pass OPEN_PASSES before this one must have completed
+        # The pass OPEN_PASSES before this one must have completed and ended its streams
         closing = self.open_passes[-OPEN_PASSES] if len(self.open_passes) >= OPEN_PASSES else None
+        # agt_alu runs its tasks in order and stalls the pass at its head while a stream
+        # is empty, so a pass holds the ALU from its issue. The issue waits for the
+        # pass's streams to open, or with issue_on_inputs only for its scratchpad operand.
+        issue_deps = list(deps)
+        if closing is not None and not self.issue_on_inputs:
+            issue_deps.append(closing)
+        issue = schedule.add(f"{name}.issue", "alu", 0, phase, priority, issue_deps, lock=lock)
         reads = []
         chunks = []
         for chunk in range(self.chunks):
@@ -413,15 +439,15 @@ class KeySwitchPlan:
                 starting.append(held)
             work = schedule.add(f"{name}.alu{chunk}", "alu", busy / self.chunks, phase, priority,
                                 work_deps, latency=ALU_LATENCY, lock=lock,
-                                start_deps=[chunks[-1]] if chunks else [],
+                                start_deps=[chunks[-1]] if chunks else [issue],
                                 lock_last=chunk == last,
                                 release_on_start=starting,
                                 release_on_end=list(release_on_end) if chunk == last else [])
             chunks.append(work)
-        if streams_in or stream_out is not None:
-            self.open_passes.append(chunks[-1])
-
         if stream_out is None:
+            if streams_in:
+                self.open_passes.append(chunks[-1])
+                self.pass_spans.append((reads[0], chunks[-1]))
             return chunks[-1]
         self.counts["limb_writes"] += 1
         write = None
@@ -431,6 +457,10 @@ class KeySwitchPlan:
                                  [work], start_deps=[write] if write is not None else [],
                                  latency=self.shape.latency if chunk == last else 0)
         self.last_write[stream_out] = write
+        # A pass stays open until its write stream has ended with its last B response,
+        # because its stream id is reused only then
+        self.open_passes.append(write)
+        self.pass_spans.append((reads[0] if reads else None, write))
         return chunks[-1]
 
     def convert(self, name, phase, priority, inputs, outputs, deps):
@@ -610,8 +640,9 @@ def useful_products(build, shape):
 
 
 def evaluate(build, shape, late_groups=1, rates=None, pass_slots=PASS_SLOTS,
-             load_slots=LOAD_SLOTS, loads_first=None):
-    plan = KeySwitchPlan(build, shape, late_groups, rates, pass_slots, load_slots, loads_first)
+             load_slots=LOAD_SLOTS, loads_first=None, issue_on_inputs=False):
+    plan = KeySwitchPlan(build, shape, late_groups, rates, pass_slots, load_slots, loads_first,
+                         issue_on_inputs)
     schedule = plan.build_plan()
     total = schedule.run()
     phases = []
@@ -695,8 +726,11 @@ def main(argv=None):
     parser.add_argument("--latency", type=int, default=200)
     parser.add_argument("--late-groups", type=int, default=1,
                         help="conversion groups whose transforms yield to the next phase")
-    parser.add_argument("--pass-slots", type=int, default=PASS_SLOTS,
-                        help="landing slots per port of each open pass")
+    parser.add_argument("--pass-slots", type=int,
+                        help="landing slots per port of each open pass (default from "
+                        "--other-streams)")
+    parser.add_argument("--other-streams", type=int, default=0,
+                        help="other job slots with a load stream on the same ports")
     parser.add_argument("--load-slots", type=int, default=LOAD_SLOTS,
                         help="landing slots per port of the load stream")
     parser.add_argument("--read-order", choices=("loads", "streams"),
@@ -728,8 +762,9 @@ def main(argv=None):
         alpha = alpha or math.ceil(limbs / dnum)
         shape = Shape(log_n, limbs, alpha, special or alpha, args.latency)
         loads_first = None if args.read_order is None else args.read_order == "loads"
+        pass_slots = args.pass_slots or pass_slots_beside(build, args.other_streams)
         report(build, shape, evaluate(build, shape, args.late_groups, chosen_rates(build, args),
-                                      args.pass_slots, args.load_slots, loads_first))
+                                      pass_slots, args.load_slots, loads_first))
 
 
 def chosen_rates(build, args):

@@ -367,6 +367,70 @@ def test_budget_slot_pool_never_deadlocks(build_name, dnum):
     assert all(t.start is not None for t in schedule.tasks)
 
 
+def test_budget_pass_open_until_write_stream_ends():
+    """A pass's streams open only after the pass two before it has ended its write stream.
+
+    A job slot has stream ids for two open passes, and a write stream's id is free
+    only once its last B response has returned, after the pass has completed.
+    """
+    import ksw_budget
+
+    build = ksw_budget.BUILDS["full"]
+    shape = ksw_budget.Shape(log_n=16, limbs=48, alpha=16, special=16, latency=200)
+    plan = ksw_budget.evaluate(build, shape)["plan"]
+    spans = plan.pass_spans
+    assert len(spans) == 3 * 96 + 2 * 96
+    for (first_read, _), (_, closing) in zip(spans[2:], spans):
+        if first_read is not None:
+            assert first_read.start >= closing.end
+
+
+def test_budget_issue_waits_for_open_streams():
+    """A pass issued to the in-order ALU before its streams open costs the target shape.
+
+    In ModDown the NTT runs ahead of the ALU, so a pass whose scratchpad operand is
+    ready would reach the head of agt_alu while its streams wait for the pass two
+    before it, ahead of a pass whose data has landed.
+    """
+    import ksw_budget
+
+    build = ksw_budget.BUILDS["full"]
+    shape = ksw_budget.Shape(log_n=16, limbs=48, alpha=16, special=16, latency=200)
+    fixed = ksw_budget.evaluate(build, shape)
+    early = ksw_budget.evaluate(build, shape, issue_on_inputs=True)
+    print(f"KSW_BUDGET_ISSUE open={fixed['total']:.0f} inputs={early['total']:.0f}")
+    assert early["total"] > fixed["total"] + 10_000
+    assert fixed["utilization"] >= 0.70
+
+
+@pytest.mark.parametrize("build_name, others", [("full", 0), ("full", 1), ("full", 2),
+                                                ("full", 3), ("small", 0), ("small", 1)])
+def test_budget_caps_beside_other_job_slots(build_name, others):
+    """The KEYSWITCH's caps leave every other job slot's load stream its base limit.
+
+    The limits on a port add up to at most its 32 slots, as the read slot protocol
+    requires, and the schedule still runs to its end. The target shape meets 70%
+    only while at most one other job slot streams.
+    """
+    import ksw_budget
+
+    build = ksw_budget.BUILDS[build_name]
+    pass_slots = ksw_budget.pass_slots_beside(build, others)
+    limits = (ksw_budget.OPEN_PASSES * pass_slots + ksw_budget.LOAD_SLOTS
+              + others * build.base_limit)
+    assert limits <= build.read_slots
+    alpha = -(-build.q_limbs // 3)
+    shape = ksw_budget.Shape(build.log_n_max, build.q_limbs, alpha, alpha, 200)
+    result = ksw_budget.evaluate(build, shape, pass_slots=pass_slots)
+    schedule = result["plan"].schedule
+    assert all(t.start is not None for t in schedule.tasks)
+    assert schedule.pools == schedule.capacity
+    print(f"KSW_BUDGET_BESIDE build={build_name} others={others} caps={pass_slots} "
+          f"{100 * result['utilization']:.1f}%")
+    if build_name == "full":
+        assert (result["utilization"] >= 0.70) == (others <= 1)
+
+
 # The KEYSWITCH shapes of the top-level tests and l = 8 at dnum 1, (log N, l, alpha, K),
 # with None for the build's largest N. The first four deadlocked while the last digit's
 # last group, which holds special limbs, waited for ModDown.
