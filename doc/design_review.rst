@@ -366,7 +366,7 @@ The streaming schedule of the Key switching document then went through a
 fourth review, which worked from the requirements, the plan and the
 specification of the streaming schedule (the Key switching, Memory streaming
 and Interface documents) with the budget script as the schedule's executable
-form. It found the faults T1 to T6 below, and each fix is now part of the
+form. It found the faults T1 to T7 below, and each fix is now part of the
 schedule in the Key switching document.
 
 .. list-table::
@@ -458,6 +458,22 @@ schedule in the Key switching document.
        chunk.
      - test_budget_issue_waits_for_open_streams. Assertion in agt_ksw that a
        pass is issued with its streams open: not yet written.
+   * - T7
+     - Kill while the NTT transforms output m of a digit. The streams of both
+       of m's passes opened when that transform started, but agt_ksw issues
+       nothing after the kill, so no pass pulls their err vectors or feeds
+       their write streams. They never end, the job end waits for its
+       streams, and the kill never completes. In the budget's schedule every
+       one of the 480 passes has such a window, and together they cover 59%
+       of the job.
+     - high
+     - On a kill or fault agt_ksw asks agt_strm to discard the streams of
+       every open pass it has not issued. A discarded stream ends at once
+       with ``err``, delivers nothing and drops its partial block. The stream
+       interface needs this request.
+     - test_budget_streams_open_before_pass_issue (the window exists).
+       Top-level kill of a streaming KEYSWITCH in mid-transform, followed by
+       an exact job of the same context: not yet written.
 
 We also worked through the following and found that they hold. The memory
 traffic (817 limb reads and 384 writes, 941,184 and 442,368 cycles) and the
@@ -480,9 +496,10 @@ offsets stay inside their records (s + n ≤ 48 < 64), and ``table_idx``
 covers the 440 records of the largest table. In place, each ModDown reads
 source limb i before it writes destination limb i, and the second ModDown
 writes limb i only after the first has read it, since passes open in order.
-After a kill or an SLVERR the other open pass ends with ``err``, the
-conversion group in flight finishes, partial write blocks are dropped and
-the next job never reads workspace it has not written. The prefetch
+After a kill or an SLVERR, and with the discard of T7, every issued pass
+ends with ``err``, the conversion group in flight finishes, partial write
+blocks are dropped, and the next job never reads workspace it has not
+written. The prefetch
 efficiency of key-switching streams against 90% and the added traffic of
 prefetches evicted by pass streams were not worked out, because the budget
 does not model the prefetcher.

@@ -311,8 +311,15 @@ the context, on SLVERR or DECERR of a block and on a job end. agt_alu then
 runs the pass to its end at full rate, drops its results, and reports the
 pass with ``err`` in its completion, as it does for a scratchpad read error.
 A write stream that is closed drops the vectors it is given and takes them at
-full rate. A fault or kill in the middle of a pass therefore ends the pass
-within 2048 cycles at N = 2^16. agt_alu finishes every task of the job that
+full rate. A pass's streams open while its producer still runs (rule 4), so
+on a kill or fault some open streams usually belong to passes that agt_ksw
+has not issued and never will, and nothing would pull or feed them. agt_ksw
+therefore asks agt_strm to discard the streams of every open pass it has not
+issued. A discarded stream ends at once with ``err`` and delivers no vector,
+and a discarded write stream drops its partial block. Every stream of the
+job then ends, the job end can follow its last B response, and the next job
+of the job slot finds its stream ids free. A fault or kill in the middle of
+a pass ends the pass within 2048 cycles at N = 2^16. agt_alu finishes every task of the job that
 is already in its task table, which holds four tasks, and these can be both
 open passes and two scaling passes of the next phase. An ALU task of another
 job slot therefore waits at most four tasks of the KEYSWITCH, 8192 cycles plus
@@ -787,8 +794,9 @@ The budget holds only if the units behave as the script assumes.
   cap agt_ksw names. It tells agt_ksw which other job slots' load streams
   have a task, holds back one that gets its first task until the open passes'
   caps leave room for its base limit (rule 4), grants no boost while a
-  KEYSWITCH has a pass open, and puts the address of the first failed block
-  in a stream's end record. On each read port it
+  KEYSWITCH has a pass open, puts the address of the first failed block in a
+  stream's end record, and discards a stream on agt_ksw's request. On each
+  read port it
   serves a KEYSWITCH job slot's limb loads ahead of its pass streams in the
   full build and behind them in the small build (rule 5), so the order is set
   per build in the configuration struct. It reads pass streams at the 99.6%

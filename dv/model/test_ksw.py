@@ -403,6 +403,35 @@ def test_budget_issue_waits_for_open_streams():
     assert fixed["utilization"] >= 0.70
 
 
+def test_budget_streams_open_before_pass_issue():
+    """The streams of a pass open while its producer runs, before the pass is issued.
+
+    A kill or fault in that window leaves streams that no pass will pull, which is
+    why agt_ksw discards the streams of open passes it has not issued. Every pass
+    of the target shape has such a window, and together they cover most of the job.
+    """
+    import ksw_budget
+
+    build = ksw_budget.BUILDS["full"]
+    shape = ksw_budget.Shape(log_n=16, limbs=48, alpha=16, special=16, latency=200)
+    result = ksw_budget.evaluate(build, shape)
+    tasks = {task.name: task for task in result["plan"].schedule.tasks}
+    windows = []
+    for name, task in tasks.items():
+        if name.endswith(".issue"):
+            first_read = tasks.get(name[:-len("issue")] + "rd0")
+            if first_read is not None and first_read.start < task.start:
+                windows.append((first_read.start, task.start))
+    assert len(windows) == 3 * 96 + 2 * 96
+    covered = 0
+    reach = 0
+    for start, end in sorted(windows):
+        covered += max(0, end - max(start, reach))
+        reach = max(reach, end)
+    print(f"KSW_BUDGET_KILL_WINDOW {100 * covered / result['total']:.1f}%")
+    assert covered > result["total"] / 2
+
+
 @pytest.mark.parametrize("build_name, others", [("full", 0), ("full", 1), ("full", 2),
                                                 ("full", 3), ("small", 0), ("small", 1)])
 def test_budget_caps_beside_other_job_slots(build_name, others):
