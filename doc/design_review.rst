@@ -397,9 +397,9 @@ schedule in the Key switching document.
        The KEYSWITCH held 14, 14 and 4 slots per port, and the Memory
        streaming limits still gave every other load stream its base limit of
        4 and one stream the boost to 20, so the limits on a port reached 44 to
-       60 of 32. In the small build, whose base limit is 8, they reached 36
-       with the job's own load stream alone and 40 to 48 beside the other job
-       slot. The read slot
+       60 of 32. In the small build, whose base limit is 8, the job's own
+       load stream at that limit already made 36, and the other job slot's
+       stream added 8 more, or 16 with the boost. The read slot
        protocol then no longer guarantees a slot to a stream below its limit,
        and nothing said which side yields.
      - high
@@ -477,29 +477,28 @@ schedule in the Key switching document.
 
 We also worked through the following and found that they hold. The memory
 traffic (817 limb reads and 384 writes, 941,184 and 442,368 cycles) and the
-unit totals of the budget (NTT 1,374,679, conversion 992,735 and ALU
-1,146,880 cycles, 456.1 M useful products) agree with a count by hand. With
-limbs ahead of pass streams (rule 5), the load stream's cap of 4 per port
-keeps it near 76 bytes per cycle, and with the limits on a port within 32 a
-pass at the head of the ALU always gets a slot once the load stream's blocks
-are unpacked, so no pass starves. Unclaimed prefetched slots are evicted by
-any demand miss and count against no cap, so open passes never wait on slots
-held by prefetch, and the ring cannot deadlock because passes open and
-complete in order. The budget runs to its end with every buffer and slot
-returned for every l and α up to 16 with at most four digits and K = α,
-α + 1 and 16 at N = 2^12 on both builds (1,328 shapes), and for l = 48 at N = 2^16 with α = 12, 16, 20, 24 and 48 and
-K = α or 48, and l = 24 at N = 2^14 in the small build, sliced or not. The
-first write of every accumulator limb stores in each digit order, in sliced
-digits and in dnum 1, where the first ModDown slice stores -conv
-(test_schedule_arithmetic_matches_model with a dirty workspace). Slice
-offsets stay inside their records (s + n ≤ 48 < 64), and ``table_idx``
-covers the 440 records of the largest table. In place, each ModDown reads
-source limb i before it writes destination limb i, and the second ModDown
-writes limb i only after the first has read it, since passes open in order.
-After a kill or an SLVERR, and with the discard of T7, every issued pass
-ends with ``err``, the conversion group in flight finishes, partial write
-blocks are dropped, and the next job never reads workspace it has not
-written. The prefetch
-efficiency of key-switching streams against 90% and the added traffic of
-prefetches evicted by pass streams were not worked out, because the budget
-does not model the prefetcher.
+unit totals of the budget (NTT 1,374,679, conversion 992,735 and ALU 1,146,880
+cycles, 456.1 M useful products) agree with a count by hand. With limb loads
+ahead of pass streams (rule 5), the load stream's cap of 4 per port keeps it
+near 76 bytes per cycle, and with the limits on a port within 32 a pass at the
+head of the ALU always gets a slot once the load stream's blocks are unpacked,
+so no pass starves. Unclaimed prefetched slots are evicted by any demand miss
+and count against no cap, so open passes never wait on slots held by prefetch,
+and the ring cannot deadlock because passes open and complete in order. The
+budget runs to its end with every buffer and slot returned for every l and α
+up to 16 with at most four digits and K = α, α + 1 and 16 at N = 2^12 on both
+builds (1,328 shapes), and for l = 48 at N = 2^16 with α = 12, 16, 20, 24 and
+48 and K = α or 48, and l = 24 at N = 2^14 in the small build, sliced or not.
+The first write of every accumulator limb stores in each digit order, in
+sliced digits and in dnum 1, where the first ModDown slice stores -conv
+(test_schedule_arithmetic_matches_model with a dirty workspace). Slice offsets
+stay inside their records (s + n ≤ 48 < 64), and ``table_idx`` covers the 440
+records of the largest table. In place, each ModDown reads source limb i
+before it writes destination limb i, and the second ModDown writes limb i only
+after the first has read it, since passes open in order. After a kill or an
+SLVERR, and with the discard of T7, every issued pass ends with ``err``, the
+conversion group in flight finishes, partial write blocks are dropped, and the
+next job never reads workspace it has not written. The prefetch efficiency of
+key-switching streams against 90% and the added traffic of prefetches evicted
+by pass streams were not worked out, because the budget does not model the
+prefetcher.
