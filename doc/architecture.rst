@@ -610,9 +610,12 @@ Budgets
      - at least 70%
      - 456 M useful products on 416 lanes (128 butterflies, 256 MAC lanes,
        32 ALU lanes) in 1.47 M cycles, 74.4%, from a list schedule of the
-       tasks with their dependencies and the job's 32 landing slots per
-       port, with each unit at the rate its testbench measured (transforms
-       95.4%, ``make ntt-rate``). With transforms at 98% it gives 75.1%. The
+       tasks with their dependencies and the landing-slot caps of the Key
+       switching document's rule 4 (14 per open pass and 4 for limb loads
+       per port while no other job slot streams), with each unit at the rate
+       its testbench measured (transforms 95.4%). With transforms at the 98%
+       that the current datapath measures (``make ntt-rate``) it gives 75.1%,
+       and 71.1% while one other job slot streams. The
        NTT alone needs 1.37 M cycles (93.3%). This is a schedule budget
        (``make ksw-budget``), not a measurement of the RTL. The schedule and
        its per-phase budget are in the Key switching document.

@@ -94,7 +94,8 @@ known issues.
      - high (target)
      - ModDown after the last digit with its traffic counted (817 limb reads
        and 384 writes). See S6 for the recomputed figure.
-     - ``make ksw-budget`` (schedule budget, 73.9%, test_budget_of_target_shape).
+     - ``make ksw-budget`` (schedule budget, 74.4% at the earlier transform
+       rate and 75.1% at the current 98%, test_budget_at_measured_rates).
        ``make ksw-rate`` measures the staged form built instead: 41.1% in the
        small build, and 28.2% at the target shape with the sequencer before
        the second attempt, a missed target listed in the README.
@@ -208,8 +209,9 @@ known issues.
        dependencies (Key switching document). Digits were ALU-bound (295 k ALU
        cycles against 262 k NTT cycles). Own-limb products moved into
        ModDown, ModDown finishes in one ALU pass, and phases overlap under
-       the document's rules. The schedule gives 73.9% at the target shape
-       when a KEYSWITCH owns all 32 landing slots per port.
+       the document's rules. The schedule gives 74.4% at the target shape
+       at the measured unit rates (75.1% with transforms at 98%), with the
+       landing-slot caps of rule 4 (see T2).
      - ``make ksw-budget``. The streaming schedule is not built. ``make
        ksw-rate`` measures the staged form: 24.0% in the small build.
 
@@ -301,7 +303,7 @@ Interface specification or agt_bconv.
      - Documented in the Key switching document.
      - Throughput of other contexts beside a KEYSWITCH: not yet run.
 
-Two more faults of the plan and the specification were found while the
+Four more faults of the plan and the specification were found while the
 units were designed and verified, outside a review.
 
 .. list-table::

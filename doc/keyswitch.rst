@@ -474,7 +474,13 @@ over-committed or if the schedule deadlocks. Run it with
 
 Each unit runs at the rate its own testbench measured on the RTL. The rates
 are the script's defaults and can be set on the command line (``--ntt-rate``,
-``--bconv-rate``, ``--alu-rate``, ``--load-rate``, in percent of peak).
+``--bconv-rate``, ``--alu-rate``, ``--load-rate``, in percent of peak). The
+defaults and the "measured" rows below use the transform rate of the earlier
+transform datapath. The current one, which lets the next limb's pass fill the
+drain of the current one, measures 98.09% forward and 98.08% inverse in the
+full build and 98.05% and 98.00% in the small build, on consecutive limbs
+under different moduli (``make ntt-rate``, agt_ntt unit), so the rows at 98%
+are the ones that describe the current RTL.
 
 .. list-table:: Unit rates of the budget
    :header-rows: 1
@@ -809,7 +815,7 @@ The budget holds only if the units behave as the script assumes.
   253.5 of 256 MACs per cycle when groups run back to back. It takes factor i
   from value ``table_idx + i`` and honours negated factors from the table
   like any others.
-* agt_ntt overlaps consecutive limbs at the measured 95.4% of peak or better
+* agt_ntt overlaps consecutive limbs at the measured 98% of peak or better
   and takes the limbs of the next phase ahead of the last group's outputs, in
   the order agt_ksw issues them.
 * agt_ksw issues a task as soon as its inputs are complete, and a pass with
