@@ -115,6 +115,49 @@ hands over a LOAD only after the previous one completed, as it does with one
 load outstanding, the two-task stream still gains from the boost but keeps the
 gap between limbs (84.0% full and 87.1% small at 200 cycles, oldest first).
 
+At the job level the load stream is not what limits an ADD or MUL job of
+``make alu-rate``. That test prints two figures, the whole job from doorbell
+to status against the read bound (``of_read_bound``), and the difference
+between the 8-limb and the 6-limb job (``steady_of_read_bound``). We ran it on
+the small build on the tree before the queued loads (one load at a time) and
+on the current one.
+
+.. list-table:: ADD and MUL of 8 limbs at N = 2^14, small build, ``make alu-rate``
+   :header-rows: 1
+
+   * - Loads in flight
+     - Whole job, no latency
+     - Steady, no latency
+     - Whole job, 200 cycles
+     - Steady, 200 cycles
+   * - One
+     - 81.5%
+     - 95.9%
+     - 72.9%
+     - 84.8%
+   * - Two
+     - 80.3%
+     - 87.8%
+     - 77.5%
+     - 107.5%
+
+The earlier figures quoted for this job (95.9% and 84.8%) are steady figures,
+while the later ones (80.3% and 77.5%) are whole-job figures. Compared like
+with like, two loads in flight cost 1.2 points of the whole job with no
+latency and gain 4.6 points at 200 cycles. A trace of the AXI ports of the
+8-limb ADD, taken outside the suite, shows the read port busy in nearly every
+cycle until the last limb has landed, with both load depths. The job then
+still waits for its last ALU passes (N/8 = 2,048 cycles per limb at N = 2^14
+with 8 lanes, against 2,304 cycles of reads per limb pair) and its last STORE,
+which no load can hide. With two loads in flight the sequencer fills the second
+place in the load stream with the next thread's first operand, so the loads
+run A0, A1, B0, B1, A2, B2 and so on, and each ALU pass starts one limb load
+later than with one load in flight. Where the order slips (A5, A6, B5, B6) the
+ALU idles for about one limb load, and the job ends later although its reads
+end earlier. The steady figure is a difference of two jobs and follows such
+slips, which is why it moves by several points either way (107.5% at 200
+cycles).
+
 Queued loads have directed tests of their own in
 ``dv/unit/strm/strm_queue_tests.py``, run on both builds. Each also checks in
 every cycle that no stream claims more slots of a port than the base limit and
