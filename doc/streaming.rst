@@ -202,6 +202,98 @@ the boost, and that at most one stream is above the base limit on a port.
        and the second killed, after the last beat of the job, no slot is left, and the next job loads both
        limbs exactly.
 
+Pass write streams
+------------------
+
+An ALU pass can send its results straight to memory through a pass write
+stream instead of the scratchpad. The sequencer opens the stream with an
+``agt_stream_open_t`` record whose ``write`` bit is set: its job slot, its
+stream id, the first block and the number of blocks. Stream ids are per job
+slot (six each), and a (job, sid) is opened again only after its end. The
+length must be a multiple of nine blocks, which holds for every limb (nine
+blocks carry 64 vectors of 32 coefficients in the full build and 256 of 8 in
+the small one), because nine blocks are the smallest run that holds whole
+rows and whole vectors.
+
+agt_alu hands over the vectors of one pass in order, each tagged with its job
+slot and stream id. agt_strm collects eight vectors into a row, which is the
+row of a LOAD or STORE (vector k of a row holds the coefficients from 32k, or
+8k in the small build). With the first vector of a stream the stream asks the
+packer for a run, and the packer then writes the rows of that stream as whole
+16-beat bursts in block order, exactly like a STORE, until the last block.
+The length given at the opening decides which vector is the last one, and
+the ``last`` bit of a write vector is not used.
+Since the ALU runs passes back to back, the vectors of one stream never
+interleave with those of another, and rows follow each other in the order the
+packer needs them. The blocks go through the write ports like those of a
+STORE, so the AW of a stream block drops the unclaimed landing slots of that
+block and holds reads of it until its B response.
+
+The packer serves one store or write stream at a time, so a store of another
+job slot waits while a write stream's run is in progress. A run lasts as long
+as its pass, which stays bounded because the pass does not wait for anything
+the store could free. Note that the packer does not interrupt a run at block
+boundaries.
+
+A write stream ends when the B response of its last block has returned. The
+end record (``agt_stream_end_t``) carries the job slot, the stream id and
+``err``, which is set if any block of the stream returned SLVERR or DECERR.
+Blocks after a failed one are still written.
+
+Three events close a write stream before its end: a kill or fault of its job
+(``job_abort``), a job end of its job, and a vector with ``err`` set. A closed
+stream drops every vector it is given, with ready high, so the ALU can finish
+its pass at full rate. The packer stops the stream's run, drops its partly
+filled block and skips its committed blocks that have no AW yet if the job is
+aborted, as for a STORE. The stream ends once its blocks in flight have their
+B responses, with ``err`` set. A vector that arrives for a stream that is not
+open, or beyond the stream's length, is dropped, and the second case sets the
+stream's ``err``.
+
+The read side of the pass streams, with its pull ports, caps and prefetch, is
+not built. agt_strm holds an opening without the ``write`` bit (ready stays
+low), and the top level ties the stream ports off.
+
+``dv/unit/strm/strm_pass_tests.py`` runs on both builds with the memory model
+of the unit testbench, which answers with random latency, random B order and
+AXI backpressure unless a test says otherwise. Every test compares memory
+with the bytes the specification's memory format gives for the stream's
+coefficients.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Stimulus and expected outcome
+   * - write_streams_exact
+     - Six streams of 9 to 72 blocks on two job slots, one after another as
+       passes run, with gaps between vectors. All blocks are exact, and every
+       stream ends exactly once, after its last B response.
+   * - write_stream_beside_stores
+     - A 144-block stream fed at half rate while three STOREs of another job
+       slot wait for the packer. The stores and the stream are exact.
+   * - write_stream_slverr
+     - SLVERR on one block of a stream. That stream ends with ``err`` after
+       all its B responses, its other blocks and a stream of the other job
+       slot are exact.
+   * - write_stream_kill
+     - A kill a third into a 72-block stream. The stream takes every further
+       vector in the cycle it is offered, no AW of the stream follows its end,
+       which has ``err`` set, no write entry is left, and the same stream id
+       then writes a new stream exactly.
+   * - write_stream_job_end
+     - The same with a job end instead of the kill.
+   * - write_stream_err_vector
+     - A vector with ``err`` in the middle of one of two streams of a job
+       slot. That stream drops the rest and ends with ``err``, the other is
+       exact.
+   * - write_streams_random
+     - Three fixed seeds of eight streams with random lengths, job slots,
+       stream ids, vector rates, memory latency and write backpressure, and
+       a STORE beside them. Everything is exact and every stream ends once
+       without ``err``.
+
 Read slot protocol
 ------------------
 

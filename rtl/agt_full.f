@@ -60,6 +60,7 @@ strm/agt_strm_load.sv
 strm/agt_strm_store.sv
 strm/agt_strm_dfetch.sv
 strm/agt_strm_swb.sv
+strm/agt_strm_wstream.sv
 strm/agt_strm.sv
 
 // Command, parameter slots and registers

@@ -363,6 +363,14 @@ package agt_pkg;
     logic [STREAM_CAP_W-1:0] cap;
   } agt_stream_open_t;
 
+  // End of a pass stream, after a read stream's last vector or a write
+  // stream's last B response
+  typedef struct packed {
+    agt_job_t job;
+    agt_sid_t sid;
+    logic err;
+  } agt_stream_end_t;
+
   // Descriptor fetch and status write-back between agt_cmd and agt_strm
   typedef struct packed {
     agt_ctx_t  ctx;

@@ -5,6 +5,8 @@
 // slots, and the unpacker turns landed blocks into scratchpad rows. Store
 // streams go through the packer into the write engines. Descriptor fetches and
 // status write-backs use the same ports without touching the landing slots.
+// Pass write streams take ALU result vectors and share the packer with the
+// store streams.
 module agt_strm
   import agt_pkg::*;
   import agt_strm_pkg::*;
@@ -19,7 +21,10 @@ module agt_strm
     parameter type swb_rsp_t = agt_swb_rsp_t,
     parameter type vrd_req_t = agt_vrd_req_t,
     parameter type vrd_rsp_t = agt_vrd_rsp_t,
-    parameter type vwr_req_t = agt_vwr_req_t
+    parameter type vwr_req_t = agt_vwr_req_t,
+    parameter type open_t = agt_stream_open_t,
+    parameter type vec_t = agt_stream_t,
+    parameter type end_t = agt_stream_end_t
 ) (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
@@ -59,7 +64,16 @@ module agt_strm
     input  vrd_rsp_t                             rd_rsp_i,
     output logic                                 wr_req_valid_o,
     input  logic                                 wr_req_ready_i,
-    output vwr_req_t                             wr_req_o
+    output vwr_req_t                             wr_req_o,
+    // Pass streams
+    input  logic                                 open_valid_i,
+    output logic                                 open_ready_o,
+    input  open_t                                open_i,
+    input  logic                                 wr_vec_valid_i,
+    output logic                                 wr_vec_ready_o,
+    input  vec_t                                 wr_vec_i,
+    output logic                                 stream_end_valid_o,
+    output end_t                                 stream_end_o
 );
 
   // AXI channels per port
@@ -176,13 +190,26 @@ module agt_strm
   logic [PORTS-1:0] swb_beat_ready;
   swb_beat_t swb_beat;
   logic [PORTS-1:0] wb_valid;
-  stream_t [PORTS-1:0] wb_stream;
+  writer_t [PORTS-1:0] wb_writer;
+  agt_job_t [PORTS-1:0] wb_job;
   logic [PORTS-1:0] wb_err;
   blk_t [PORTS-1:0] wb_blk;
   logic [PORTS-1:0] skip_valid;
-  stream_t [PORTS-1:0] skip_stream;
+  writer_t [PORTS-1:0] skip_writer;
+  agt_job_t [PORTS-1:0] skip_job;
   logic [PORTS-1:0] swb_done_valid;
   logic [PORTS-1:0] swb_done_err;
+
+  // Pass write streams into the packer
+  logic srun_valid;
+  srun_t srun;
+  logic srun_start;
+  logic srun_stop;
+  logic srow_valid;
+  row_t srow;
+  logic srow_ready;
+  logic s_commit;
+  logic s_finish;
 
   agt_ctx_t [AGT_CFG.job_slots-1:0] job_ctx;
 
@@ -204,8 +231,10 @@ module agt_strm
       assign dm_ready[s][p] = dm_ready_port[p][s];
       assign dm_slot_valid[s][p] = dm_slot_valid_port[p][s];
       assign busy[s][p] = busy_port[p][s];
-      assign store_b_valid[s][p] = wb_valid[p] && wb_stream[p] == stream_t'(s);
-      assign store_skip_valid[s][p] = skip_valid[p] && skip_stream[p] == stream_t'(s);
+      assign store_b_valid[s][p] = wb_valid[p] && !wb_writer[p].pass &&
+          wb_writer[p].stream == stream_t'(s);
+      assign store_skip_valid[s][p] = skip_valid[p] && !skip_writer[p].pass &&
+          skip_writer[p].stream == stream_t'(s);
     end
   end
 
@@ -422,11 +451,13 @@ module agt_strm
         .wdrop_valid_o    (wdrop_valid[p]),
         .wdrop_blk_o      (wdrop_blk[p]),
         .b_valid_o        (wb_valid[p]),
-        .b_stream_o       (wb_stream[p]),
+        .b_writer_o       (wb_writer[p]),
+        .b_job_o          (wb_job[p]),
         .b_err_o          (wb_err[p]),
         .b_blk_o          (wb_blk[p]),
         .skip_valid_o     (skip_valid[p]),
-        .skip_stream_o    (skip_stream[p]),
+        .skip_writer_o    (skip_writer[p]),
+        .skip_job_o       (skip_job[p]),
         .swb_done_valid_o (swb_done_valid[p]),
         .swb_done_err_o   (swb_done_err[p]),
         .aw_valid_o       (aw_valid[p]),
@@ -467,6 +498,15 @@ module agt_strm
       .start_o          (pack_start),
       .commit_o         (pack_commit),
       .finish_o         (pack_finish),
+      .srun_valid_i     (srun_valid),
+      .srun_i           (srun),
+      .srun_start_o     (srun_start),
+      .srun_stop_i      (srun_stop),
+      .srow_valid_i     (srow_valid),
+      .srow_i           (srow),
+      .srow_ready_o     (srow_ready),
+      .s_commit_o       (s_commit),
+      .s_finish_o       (s_finish),
       .job_abort_i      (job_abort_i),
       .rd_req_valid_o   (rd_req_valid_o),
       .rd_req_ready_i   (rd_req_ready_i),
@@ -479,6 +519,43 @@ module agt_strm
       .pk_wr_data_o     (pk_wr_data),
       .pk_commit_valid_o(pk_commit_valid),
       .pk_commit_o      (pk_commit)
+  );
+
+  // Pass write streams
+  agt_strm_wstream #(
+      .open_t(open_t),
+      .vec_t (vec_t),
+      .end_t (end_t)
+  ) u_wstream (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .open_valid_i   (open_valid_i),
+      .open_ready_o   (open_ready_o),
+      .open_i         (open_i),
+      .vec_valid_i    (wr_vec_valid_i),
+      .vec_ready_o    (wr_vec_ready_o),
+      .vec_i          (wr_vec_i),
+      .job_abort_i    (job_abort_i),
+      .job_end_valid_i(job_end_valid_i),
+      .job_end_i      (job_end_i),
+      .srun_valid_o   (srun_valid),
+      .srun_o         (srun),
+      .srun_start_i   (srun_start),
+      .srun_stop_o    (srun_stop),
+      .srow_valid_o   (srow_valid),
+      .srow_o         (srow),
+      .srow_ready_i   (srow_ready),
+      .s_commit_i     (s_commit),
+      .s_finish_i     (s_finish),
+      .b_valid_i      (wb_valid),
+      .b_err_i        (wb_err),
+      .b_writer_i     (wb_writer),
+      .b_job_i        (wb_job),
+      .skip_valid_i   (skip_valid),
+      .skip_writer_i  (skip_writer),
+      .skip_job_i     (skip_job),
+      .end_valid_o    (stream_end_valid_o),
+      .end_o          (stream_end_o)
   );
 
   agt_strm_pf u_pf (

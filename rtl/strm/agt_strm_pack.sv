@@ -1,11 +1,13 @@
 // Packer for store streams
 //
-// Serves one store stream at a time. Rows are read from the scratchpad into a
-// row FIFO, with reads issued only against free FIFO space because responses
-// cannot be held off. The gearbox cuts the limb into chunks of CHUNK_BEATS
-// beats, which go to the write buffer of their block's port, and the last
-// chunk of a block commits it. On abort the packer stops reading, waits for
-// its reads to return and drops the partly filled block.
+// Serves one store stream or one pass write stream at a time. A store's rows
+// are read from the scratchpad into a row FIFO, with reads issued only against
+// free FIFO space because responses cannot be held off, and a write stream's
+// rows come from its vector assembler. The gearbox cuts the rows into chunks
+// of CHUNK_BEATS beats, which go to the write buffer of their block's port, and
+// the last chunk of a block commits it. On abort, or when a write stream
+// closes, the packer stops, waits for its reads to return and drops the partly
+// filled block.
 module agt_strm_pack
   import agt_pkg::*;
   import agt_strm_pkg::*;
@@ -18,6 +20,16 @@ module agt_strm_pack
     output logic         [          STREAMS-1:0] start_o,
     output logic         [          STREAMS-1:0] commit_o,
     output logic         [          STREAMS-1:0] finish_o,
+    // Pass write streams
+    input  logic                                 srun_valid_i,
+    input  srun_t                                srun_i,
+    output logic                                 srun_start_o,
+    input  logic                                 srun_stop_i,
+    input  logic                                 srow_valid_i,
+    input  row_t                                 srow_i,
+    output logic                                 srow_ready_o,
+    output logic                                 s_commit_o,
+    output logic                                 s_finish_o,
     input  logic         [AGT_CFG.job_slots-1:0] job_abort_i,
     // Scratchpad reads
     output logic                                 rd_req_valid_o,
@@ -38,6 +50,7 @@ module agt_strm_pack
   localparam int unsigned RB_CNT_W = $clog2(RB_DEPTH + 2);
   localparam int unsigned ROW_CNT_W = $clog2(ROWS_MAX + 1);
   localparam int unsigned OUT_W = $clog2(RB_DEPTH + 2);
+  localparam int unsigned RUN_CNT_W = (CHUNK_CNT_W > SCHUNK_W) ? CHUNK_CNT_W : SCHUNK_W;
 
   typedef enum logic [1:0] {
     PK_IDLE,
@@ -46,22 +59,27 @@ module agt_strm_pack
   } pk_state_e;
 
   pk_state_e state_q;
+  logic pass_q;
+  agt_sid_t sid_q;
   stream_t stream_q;
   agt_job_t job_q;
   agt_row_t src_row_q;
   logic [ROW_CNT_W-1:0] rows_q;
   logic [ROW_CNT_W-1:0] rd_row_q;
-  logic [CHUNK_CNT_W-1:0] chunks_q;
-  logic [CHUNK_CNT_W-1:0] chunk_q;
+  logic [RUN_CNT_W-1:0] chunks_q;
+  logic [RUN_CNT_W-1:0] chunk_q;
   blk_t blk_q;
   logic [OUT_W-1:0] outstanding_q;
   logic abort;
 
-  assign abort = job_abort_i[job_q];
+  assign abort = job_abort_i[job_q] || (pass_q && srun_stop_i);
 
-  // Stream selection
-  logic [STREAMS-1:0] sel_gnt;
-  logic [STREAM_W-1:0] sel_idx;
+  // Stream selection, the pass write stream as the last requester
+  localparam int unsigned SEL_N = STREAMS + 1;
+  localparam int unsigned SEL_W = $clog2(SEL_N);
+  logic [SEL_N-1:0] sel_gnt;
+  logic [SEL_W-1:0] sel_idx;
+  logic sel_pass;
   logic sel_valid;
   logic take;
   pack_req_t sel_task;
@@ -70,11 +88,11 @@ module agt_strm_pack
   logic [CHUNK_CNT_W-1:0] sel_chunks;
 
   agt_rr_arb #(
-      .N(STREAMS)
+      .N(SEL_N)
   ) u_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (req_valid_i),
+      .req_i    ({srun_valid_i, req_valid_i}),
       .advance_i(take),
       .gnt_o    (sel_gnt),
       .gnt_idx_o(sel_idx),
@@ -82,11 +100,17 @@ module agt_strm_pack
   );
 
   assign take = (state_q == PK_IDLE) && sel_valid;
-  assign sel_task = req_i[sel_idx];
+  assign sel_pass = sel_gnt[STREAMS];
+
+  // The pass write stream is told apart by its grant bit
+  logic unused_sel_idx;
+  assign unused_sel_idx = ^sel_idx;
+  assign sel_task = req_i[stream_t'(sel_idx)];
   assign row_shift = sel_task.log_n - LOGN_W'(LOG_ROW_COEFS);
   assign sel_rows = ROW_CNT_W'(1) << row_shift;
   assign sel_chunks = CHUNK_CNT_W'(sel_rows >> 1) * CHUNK_CNT_W'(PAIR_CHUNKS);
-  assign start_o = take ? sel_gnt : '0;
+  assign start_o = take ? sel_gnt[STREAMS-1:0] : '0;
+  assign srun_start_o = take && sel_pass;
 
   // Scratchpad read requests, held in a register until accepted
   logic [RB_CNT_W-1:0] rb_count;
@@ -94,7 +118,7 @@ module agt_strm_pack
   logic rd_issue;
 
   assign rd_load = !rd_req_valid_o || rd_req_ready_i;
-  assign rd_issue = rd_load && (state_q == PK_RUN) && !abort && (rd_row_q != rows_q) &&
+  assign rd_issue = rd_load && (state_q == PK_RUN) && !pass_q && !abort && (rd_row_q != rows_q) &&
       (32'(outstanding_q) + 32'(rb_count) < RB_DEPTH + 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -118,8 +142,13 @@ module agt_strm_pack
   logic rb_ready;
   row_t rb_row;
   logic flush;
+  logic srow_fire;
 
   assign flush = (state_q == PK_FLUSH);
+
+  // A write stream's rows take the FIFO space that scratchpad reads would
+  assign srow_ready_o = (state_q == PK_RUN) && pass_q && !abort && (32'(rb_count) < RB_DEPTH + 1);
+  assign srow_fire = srow_valid_i && srow_ready_o;
 
   agt_strm_row_buf #(
       .WIDTH(ROW_BITS),
@@ -128,8 +157,8 @@ module agt_strm_pack
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (flush),
-      .in_valid_i (rd_rsp_valid_i && !flush),
-      .in_i       (rd_rsp_i.data),
+      .in_valid_i ((rd_rsp_valid_i || srow_fire) && !flush),
+      .in_i       (pass_q ? srow_i : rd_rsp_i.data),
       .out_valid_o(rb_valid),
       .out_ready_i(rb_ready),
       .out_o      (rb_row),
@@ -174,25 +203,34 @@ module agt_strm_pack
   assign limb_end = (chunk_q == chunks_q - 1'b1);
   assign pk_wr_cib_o = cib;
   assign pk_wr_data_o = gb_chunk;
-  assign pk_commit_o = '{blk: blk_q, stream: stream_q, job: job_q};
+  assign pk_commit_o = '{
+          blk: blk_q,
+          writer: '{pass: pass_q, stream: stream_q, sid: sid_q},
+          job: job_q
+      };
 
   always_comb begin
     pk_wr_valid_o = '0;
     pk_commit_valid_o = '0;
     commit_o = '0;
     finish_o = '0;
+    s_commit_o = 1'b0;
+    s_finish_o = 1'b0;
     if (chunk_fire) begin
       pk_wr_valid_o[port] = 1'b1;
       if (block_end) begin
         pk_commit_valid_o[port] = 1'b1;
-        commit_o[stream_q] = 1'b1;
+        commit_o[stream_q] = !pass_q;
+        s_commit_o = pass_q;
       end
       if (limb_end) begin
-        finish_o[stream_q] = 1'b1;
+        finish_o[stream_q] = !pass_q;
+        s_finish_o = pass_q;
       end
     end
     if (flush && outstanding_q == '0 && !rd_req_valid_o) begin
-      finish_o[stream_q] = 1'b1;
+      finish_o[stream_q] = !pass_q;
+      s_finish_o = pass_q;
     end
   end
 
@@ -200,6 +238,8 @@ module agt_strm_pack
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= PK_IDLE;
+      pass_q <= 1'b0;
+      sid_q <= '0;
       stream_q <= '0;
       job_q <= '0;
       src_row_q <= '0;
@@ -224,14 +264,22 @@ module agt_strm_pack
         PK_IDLE: begin
           if (take) begin
             state_q <= PK_RUN;
+            pass_q <= sel_pass;
+            sid_q <= srun_i.sid;
             stream_q <= stream_t'(sel_idx);
-            job_q <= sel_task.job;
             src_row_q <= sel_task.src_row;
             rows_q <= sel_rows;
-            chunks_q <= sel_chunks;
             rd_row_q <= '0;
             chunk_q <= '0;
-            blk_q <= sel_task.blk;
+            if (sel_pass) begin
+              job_q <= srun_i.job;
+              chunks_q <= RUN_CNT_W'(srun_i.chunks);
+              blk_q <= srun_i.blk;
+            end else begin
+              job_q <= sel_task.job;
+              chunks_q <= RUN_CNT_W'(sel_chunks);
+              blk_q <= sel_task.blk;
+            end
           end
         end
         PK_RUN: begin
@@ -264,6 +312,8 @@ module agt_strm_pack
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (state_q == PK_IDLE) |-> outstanding_q == '0)
   else $error("agt_strm_pack idle with scratchpad reads outstanding");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_q |-> outstanding_q == '0)
+  else $error("agt_strm_pack scratchpad read during a write stream run");
 `endif
 
 endmodule

@@ -60,6 +60,19 @@ package agt_strm_pkg;
   localparam int unsigned WBUF_BLOCKS = 4;
   localparam int unsigned WBUF_W = $clog2(WBUF_BLOCKS);
 
+  // Pass write streams, indexed by job slot and stream id. A row holds
+  // ROW_VECS vectors, and nine blocks hold a whole number of rows and vectors.
+  localparam int unsigned VEC_BITS = AGT_CFG.alu_lanes * COEF_W;
+  localparam int unsigned ROW_VECS = ROW_BITS / VEC_BITS;
+  localparam int unsigned ROW_VEC_W = $clog2(ROW_VECS + 1);
+  localparam int unsigned PASS_ENTRIES = AGT_CFG.job_slots << SID_W;
+  localparam int unsigned PASS_W = $clog2(PASS_ENTRIES);
+  localparam int unsigned GROUP_BLOCKS = 9;
+  localparam int unsigned GROUP_VECS = GROUP_BLOCKS * (1 << BLOCK_SHIFT) * 8 / VEC_BITS;
+  localparam int unsigned GROUP_VEC_SHIFT = $clog2(GROUP_VECS);
+  localparam int unsigned SVEC_W = STREAM_BLOCKS_W + GROUP_VEC_SHIFT;
+  localparam int unsigned SCHUNK_W = STREAM_BLOCKS_W + CIB_W + 1;
+
   // Prefetch degree
   localparam int unsigned PF_DEG_MAX = AGT_CFG.prefetch_degree_max;
   localparam int unsigned PF_DEG_W = $clog2(PF_DEG_MAX + 1);
@@ -110,10 +123,17 @@ package agt_strm_pkg;
     degree_t    count;
   } pf_range_t;
 
+  // Writer of a block, a store stream or a pass write stream of the block's job
+  typedef struct packed {
+    logic     pass;
+    stream_t  stream;
+    agt_sid_t sid;
+  } writer_t;
+
   // Block handed from the packer to a write port
   typedef struct packed {
     blk_t     blk;
-    stream_t  stream;
+    writer_t  writer;
     agt_job_t job;
   } wr_block_t;
 
@@ -130,6 +150,14 @@ package agt_strm_pkg;
     agt_logn_t log_n;
     blk_t      blk;
   } pack_req_t;
+
+  // Run of a pass write stream through the packer
+  typedef struct packed {
+    agt_job_t            job;
+    agt_sid_t            sid;
+    blk_t                blk;
+    logic [SCHUNK_W-1:0] chunks;
+  } srun_t;
 
   // Blocks holding the nine chunks of a row pair
   typedef struct packed {

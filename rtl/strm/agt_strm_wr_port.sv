@@ -31,11 +31,13 @@ module agt_strm_wr_port
     output blk_t                                wdrop_blk_o,
     // Completions
     output logic                                b_valid_o,
-    output stream_t                             b_stream_o,
+    output writer_t                             b_writer_o,
+    output agt_job_t                            b_job_o,
     output logic                                b_err_o,
     output blk_t                                b_blk_o,
     output logic                                skip_valid_o,
-    output stream_t                             skip_stream_o,
+    output writer_t                             skip_writer_o,
+    output agt_job_t                            skip_job_o,
     output logic                                swb_done_valid_o,
     output logic                                swb_done_err_o,
     // AXI write channels
@@ -94,7 +96,8 @@ module agt_strm_wr_port
   logic [WSLOTS-1:0] wt_valid_q;
   logic [WSLOTS-1:0] wt_swb_q;
   blk_t [WSLOTS-1:0] wt_blk_q;
-  stream_t [WSLOTS-1:0] wt_stream_q;
+  writer_t [WSLOTS-1:0] wt_writer_q;
+  agt_job_t [WSLOTS-1:0] wt_job_q;
   logic [WSLOT_W-1:0] wt_slot;
   logic wt_has_free;
 
@@ -136,7 +139,8 @@ module agt_strm_wr_port
   assign wdrop_valid_o = issue_aw;
   assign wdrop_blk_o = issue_blk;
   assign skip_valid_o = issue_skip;
-  assign skip_stream_o = head.stream;
+  assign skip_writer_o = head.writer;
+  assign skip_job_o = head.job;
 
   always_comb begin
     if (issue_swb) begin
@@ -352,12 +356,14 @@ module agt_strm_wr_port
     if (issue_aw) begin
       wt_swb_q[wt_slot] <= issue_swb;
       wt_blk_q[wt_slot] <= issue_blk;
-      wt_stream_q[wt_slot] <= head.stream;
+      wt_writer_q[wt_slot] <= head.writer;
+      wt_job_q[wt_slot] <= head.job;
     end
   end
 
   assign b_valid_o = b_valid_i && !wt_swb_q[b_slot];
-  assign b_stream_o = wt_stream_q[b_slot];
+  assign b_writer_o = wt_writer_q[b_slot];
+  assign b_job_o = wt_job_q[b_slot];
   assign b_err_o = b_i.resp[1];
   assign b_blk_o = wt_blk_q[b_slot];
   assign swb_done_valid_o = b_valid_i && wt_swb_q[b_slot];

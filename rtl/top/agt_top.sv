@@ -275,6 +275,17 @@ module agt_top
       .spad_fault_i      (spad_fault)
   );
 
+  // Pass streams of agt_strm, not connected yet. Inputs are held at zero and
+  // outputs go to an unused-signal sink.
+  logic strm_open_ready;
+  logic strm_wr_vec_ready;
+  logic strm_stream_end_valid;
+  agt_stream_end_t strm_stream_end;
+  logic unused_strm_streams;
+
+  assign unused_strm_streams = ^{strm_open_ready, strm_wr_vec_ready, strm_stream_end_valid,
+                                 strm_stream_end};
+
   agt_strm u_strm (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
@@ -309,7 +320,15 @@ module agt_top
       .rd_rsp_i          (spad_rd_rsp),
       .wr_req_valid_o    (spad_wr_req_valid[SPAD_WR_STRM]),
       .wr_req_ready_i    (spad_wr_req_ready[SPAD_WR_STRM]),
-      .wr_req_o          (spad_wr_req[SPAD_WR_STRM])
+      .wr_req_o          (spad_wr_req[SPAD_WR_STRM]),
+      .open_valid_i      (1'b0),
+      .open_ready_o      (strm_open_ready),
+      .open_i            ('0),
+      .wr_vec_valid_i    (1'b0),
+      .wr_vec_ready_o    (strm_wr_vec_ready),
+      .wr_vec_i          ('0),
+      .stream_end_valid_o(strm_stream_end_valid),
+      .stream_end_o      (strm_stream_end)
   );
 
   agt_spad #(

@@ -95,6 +95,25 @@ module agt_strm_tb
     output logic                                         wr_req_uniform,
     output logic [       BANK_IDX_W-1:0]                 wr_req_rot,
     output logic [         ROW_BITS-1:0]                 wr_req_data,
+    // Pass streams
+    input  logic                                         sopen_valid,
+    output logic                                         sopen_ready,
+    input  logic [            JOB_W-1:0]                 sopen_job,
+    input  logic [            SID_W-1:0]                 sopen_sid,
+    input  logic                                         sopen_write,
+    input  logic [       AXI_ADDR_W-1:0]                 sopen_addr,
+    input  logic [  STREAM_BLOCKS_W-1:0]                 sopen_blocks,
+    input  logic                                         wvec_valid,
+    output logic                                         wvec_ready,
+    input  logic [            JOB_W-1:0]                 wvec_job,
+    input  logic [            SID_W-1:0]                 wvec_sid,
+    input  logic [         VEC_BITS-1:0]                 wvec_data,
+    input  logic                                         wvec_last,
+    input  logic                                         wvec_err,
+    output logic                                         send_valid,
+    output logic [            JOB_W-1:0]                 send_job,
+    output logic [            SID_W-1:0]                 send_sid,
+    output logic                                         send_err,
     // Slots and write entries in use, summed over the ports
     output logic [                 15:0]                 slots_busy,
     output logic [                 15:0]                 writes_busy,
@@ -139,6 +158,30 @@ module agt_strm_tb
   agt_vrd_req_t rd_req;
   agt_vrd_rsp_t rd_rsp;
   agt_vwr_req_t wr_req;
+  agt_stream_open_t stream_open;
+  agt_stream_t wvec;
+  agt_stream_end_t stream_end;
+
+  assign stream_open = '{
+          job: sopen_job,
+          ctx: '0,
+          epoch: '0,
+          sid: sopen_sid,
+          write: sopen_write,
+          addr: sopen_addr,
+          blocks: sopen_blocks,
+          cap: '0
+      };
+  assign wvec = '{
+          job: wvec_job,
+          sid: wvec_sid,
+          data: wvec_data,
+          last: wvec_last,
+          err: wvec_err
+      };
+  assign send_job = stream_end.job;
+  assign send_sid = stream_end.sid;
+  assign send_err = stream_end.err;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     assign ar_valid[p] = axi_req[p].ar_valid;
@@ -258,7 +301,15 @@ module agt_strm_tb
       .rd_rsp_i          (rd_rsp),
       .wr_req_valid_o    (wr_req_valid),
       .wr_req_ready_i    (wr_req_ready),
-      .wr_req_o          (wr_req)
+      .wr_req_o          (wr_req),
+      .open_valid_i      (sopen_valid),
+      .open_ready_o      (sopen_ready),
+      .open_i            (stream_open),
+      .wr_vec_valid_i    (wvec_valid),
+      .wr_vec_ready_o    (wvec_ready),
+      .wr_vec_i          (wvec),
+      .stream_end_valid_o(send_valid),
+      .stream_end_o      (stream_end)
   );
 
   // Occupancy seen from outside, for the leak checks

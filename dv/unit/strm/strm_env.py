@@ -405,7 +405,9 @@ class Env:
             "dfetch_req_ctx", "dfetch_req_addr", "dfetch_rsp_ready", "swb_req_valid",
             "swb_req_ctx", "swb_req_addr", "swb_req_status", "swb_rsp_ready", "job_abort",
             "job_end_valid", "job_end", "rd_req_ready", "rd_rsp_valid", "rd_rsp_data",
-            "wr_req_ready", "pf_mode_i",
+            "wr_req_ready", "pf_mode_i", "sopen_valid", "sopen_job", "sopen_sid", "sopen_write",
+            "sopen_addr", "sopen_blocks", "wvec_valid", "wvec_job", "wvec_sid", "wvec_data",
+            "wvec_last", "wvec_err",
         ):
             getattr(dut, name).value = 0
 

@@ -29,6 +29,7 @@ SOURCES = agt_runner.rtl(
     "strm/agt_strm_pf.sv",
     "strm/agt_strm_dfetch.sv",
     "strm/agt_strm_swb.sv",
+    "strm/agt_strm_wstream.sv",
     "strm/agt_strm_ctrl.sv",
     "strm/agt_strm.sv",
 ) + [HERE / "agt_strm_tb.sv"]
@@ -44,7 +45,7 @@ def test_strm(build, monkeypatch):
     name = f"st_strm_{build}"
     runner = agt_runner.build(name, SOURCES, "agt_strm_tb", defines=BUILDS[build])
     failures = []
-    for module in ("strm_tests", "strm_slot_tests", "strm_queue_tests"):
+    for module in ("strm_tests", "strm_slot_tests", "strm_queue_tests", "strm_pass_tests"):
         try:
             agt_runner.run(runner, name, "agt_strm_tb", module, seed=5, test_dirs=[HERE, COMMON])
         # A cocotb failure raises SystemExit, which must not stop the second module
