@@ -119,32 +119,44 @@ At the job level the load stream is not what limits an ADD or MUL job of
 ``make alu-rate``. That test prints two figures, the whole job from doorbell
 to status against the read bound (``of_read_bound``), and the difference
 between the 8-limb and the 6-limb job (``steady_of_read_bound``). We ran it on
-the small build on the tree before the queued loads (one load at a time) and
-on the current one.
+the tree before the queued loads (one load at a time) and on the current one,
+except for the full build's steady figures of the current tree, which were
+not run.
 
-.. list-table:: ADD and MUL of 8 limbs at N = 2^14, small build, ``make alu-rate``
+.. list-table:: ADD and MUL of 8 limbs, ``make alu-rate``
    :header-rows: 1
 
-   * - Loads in flight
+   * - Build, loads in flight
      - Whole job, no latency
      - Steady, no latency
      - Whole job, 200 cycles
      - Steady, 200 cycles
-   * - One
+   * - Full (N = 2^16), one
+     - 80.7%
+     - 94.0%
+     - 47.3%
+     - 52.4%
+   * - Full (N = 2^16), two
+     - 80.4%
+     - not run
+     - 77.0%
+     - not run
+   * - Small (N = 2^14), one
      - 81.5%
      - 95.9%
      - 72.9%
      - 84.8%
-   * - Two
+   * - Small (N = 2^14), two
      - 80.3%
      - 87.8%
      - 77.5%
      - 107.5%
 
-The earlier figures quoted for this job (95.9% and 84.8%) are steady figures,
-while the later ones (80.3% and 77.5%) are whole-job figures. Compared like
-with like, two loads in flight cost 1.2 points of the whole job with no
-latency and gain 4.6 points at 200 cycles. A trace of the AXI ports of the
+The earlier figures quoted for this job (94.0% and 52.4% full, 95.9% and
+84.8% small) are steady figures, while the later ones (80.4% and 77.0% full,
+80.3% and 77.5% small) are whole-job figures. Compared like with like, two
+loads in flight cost 0.3 points (full) and 1.2 points (small) of the whole job
+with no latency and gain 29.7 and 4.6 points at 200 cycles. A trace of the AXI ports of the
 8-limb ADD, taken outside the suite, shows the read port busy in nearly every
 cycle until the last limb has landed, with both load depths. The job then
 still waits for its last ALU passes (N/8 = 2,048 cycles per limb at N = 2^14
