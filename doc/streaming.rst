@@ -119,9 +119,10 @@ At the job level the load stream is not what limits an ADD or MUL job of
 ``make alu-rate``. That test prints two figures, the whole job from doorbell
 to status against the read bound (``of_read_bound``), and the difference
 between the 8-limb and the 6-limb job (``steady_of_read_bound``). We ran it on
-the tree before the queued loads (one load at a time) and on the current one,
-except for the full build's steady figures of the current tree, which were
-not run.
+the tree before the queued loads (one load at a time) and, for the small
+build, on the current one. The full build's whole-job figures with two loads
+are those measured earlier with the same test on the current sequencer, and
+their steady figures were not recorded.
 
 .. list-table:: ADD and MUL of 8 limbs, ``make alu-rate``
    :header-rows: 1
@@ -138,9 +139,9 @@ not run.
      - 52.4%
    * - Full (N = 2^16), two
      - 80.4%
-     - not run
+     - not recorded
      - 77.0%
-     - not run
+     - not recorded
    * - Small (N = 2^14), one
      - 81.5%
      - 95.9%
