@@ -115,6 +115,62 @@ hands over a LOAD only after the previous one completed, as it does with one
 load outstanding, the two-task stream still gains from the boost but keeps the
 gap between limbs (84.0% full and 87.1% small at 200 cycles, oldest first).
 
+At the job level the load stream is not what limits an ADD or MUL job of
+``make alu-rate``. That test prints two figures, the whole job from doorbell
+to status against the read bound (``of_read_bound``), and the difference
+between the 8-limb and the 6-limb job (``steady_of_read_bound``). We ran it on
+the tree before the queued loads (one load at a time) and, for the small
+build, on the current one. The full build's whole-job figures with two loads
+are those measured earlier with the same test on the current sequencer, and
+their steady figures were not recorded.
+
+.. list-table:: ADD and MUL of 8 limbs, ``make alu-rate``
+   :header-rows: 1
+
+   * - Build, loads in flight
+     - Whole job, no latency
+     - Steady, no latency
+     - Whole job, 200 cycles
+     - Steady, 200 cycles
+   * - Full (N = 2^16), one
+     - 80.7%
+     - 94.0%
+     - 47.3%
+     - 52.4%
+   * - Full (N = 2^16), two
+     - 80.4%
+     - not recorded
+     - 77.0%
+     - not recorded
+   * - Small (N = 2^14), one
+     - 81.5%
+     - 95.9%
+     - 72.9%
+     - 84.8%
+   * - Small (N = 2^14), two
+     - 80.3%
+     - 87.8%
+     - 77.5%
+     - 107.5%
+
+The earlier figures quoted for this job (94.0% and 52.4% full, 95.9% and
+84.8% small) are steady figures, while the later ones (80.4% and 77.0% full,
+80.3% and 77.5% small) are whole-job figures. Compared like with like, two
+loads in flight cost 0.3 points (full) and 1.2 points (small) of the whole job
+with no latency and gain 29.7 and 4.6 points at 200 cycles. A trace of the AXI ports of the
+8-limb ADD, taken outside the suite, shows the read port busy in nearly every
+cycle until the last limb has landed, with both load depths. The job then
+still waits for its last ALU passes (N/8 = 2,048 cycles per limb at N = 2^14
+with 8 lanes, against 2,304 cycles of reads per limb pair) and its last STORE,
+which no load can hide. With two loads in flight the sequencer fills the second
+place in the load stream with the next thread's first operand, so the loads
+run A0, A1, B0, B1, A2, B2 and so on, and each ALU pass starts one limb load
+later than with one load in flight. Where the order slips (A5, A6, B5, B6) the
+ALU idles for about one limb load, and the job ends later although its reads
+end earlier. The steady figure is a difference of two jobs and follows such
+slips, which is why it moves by several points either way (107.5% at 200
+cycles).
+
 Queued loads have directed tests of their own in
 ``dv/unit/strm/strm_queue_tests.py``, run on both builds. Each also checks in
 every cycle that no stream claims more slots of a port than the base limit and
@@ -158,6 +214,98 @@ the boost, and that at most one stream is above the base limit on a port.
        the first completion. Both complete in order, the first exact or killed
        and the second killed, after the last beat of the job, no slot is left, and the next job loads both
        limbs exactly.
+
+Pass write streams
+------------------
+
+An ALU pass can send its results straight to memory through a pass write
+stream instead of the scratchpad. The sequencer opens the stream with an
+``agt_stream_open_t`` record whose ``write`` bit is set: its job slot, its
+stream id, the first block and the number of blocks. Stream ids are per job
+slot (six each), and a (job, sid) is opened again only after its end. The
+length must be a multiple of nine blocks, which holds for every limb (nine
+blocks carry 64 vectors of 32 coefficients in the full build and 256 of 8 in
+the small one), because nine blocks are the smallest run that holds whole
+rows and whole vectors.
+
+agt_alu hands over the vectors of one pass in order, each tagged with its job
+slot and stream id. agt_strm collects eight vectors into a row, which is the
+row of a LOAD or STORE (vector k of a row holds the coefficients from 32k, or
+8k in the small build). With the first vector of a stream the stream asks the
+packer for a run, and the packer then writes the rows of that stream as whole
+16-beat bursts in block order, exactly like a STORE, until the last block.
+The length given at the opening decides which vector is the last one, and
+the ``last`` bit of a write vector is not used.
+Since the ALU runs passes back to back, the vectors of one stream never
+interleave with those of another, and rows follow each other in the order the
+packer needs them. The blocks go through the write ports like those of a
+STORE, so the AW of a stream block drops the unclaimed landing slots of that
+block and holds reads of it until its B response.
+
+The packer serves one store or write stream at a time, so a store of another
+job slot waits while a write stream's run is in progress. A run lasts as long
+as its pass, which stays bounded because the pass does not wait for anything
+the store could free. Note that the packer does not interrupt a run at block
+boundaries.
+
+A write stream ends when the B response of its last block has returned. The
+end record (``agt_stream_end_t``) carries the job slot, the stream id and
+``err``, which is set if any block of the stream returned SLVERR or DECERR.
+Blocks after a failed one are still written.
+
+Three events close a write stream before its end: a kill or fault of its job
+(``job_abort``), a job end of its job, and a vector with ``err`` set. A closed
+stream drops every vector it is given, with ready high, so the ALU can finish
+its pass at full rate. The packer stops the stream's run, drops its partly
+filled block and skips its committed blocks that have no AW yet if the job is
+aborted, as for a STORE. The stream ends once its blocks in flight have their
+B responses, with ``err`` set. A vector that arrives for a stream that is not
+open, or beyond the stream's length, is dropped, and the second case sets the
+stream's ``err``.
+
+The read side of the pass streams, with its pull ports, caps and prefetch, is
+not built. agt_strm holds an opening without the ``write`` bit (ready stays
+low), and the top level ties the stream ports off.
+
+``dv/unit/strm/strm_pass_tests.py`` runs on both builds with the memory model
+of the unit testbench, which answers with random latency, random B order and
+AXI backpressure unless a test says otherwise. Every test compares memory
+with the bytes the specification's memory format gives for the stream's
+coefficients.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Stimulus and expected outcome
+   * - write_streams_exact
+     - Six streams of 9 to 72 blocks on two job slots, one after another as
+       passes run, with gaps between vectors. All blocks are exact, and every
+       stream ends exactly once, after its last B response.
+   * - write_stream_beside_stores
+     - A 144-block stream fed at half rate while three STOREs of another job
+       slot wait for the packer. The stores and the stream are exact.
+   * - write_stream_slverr
+     - SLVERR on one block of a stream. That stream ends with ``err`` after
+       all its B responses, its other blocks and a stream of the other job
+       slot are exact.
+   * - write_stream_kill
+     - A kill a third into a 72-block stream. The stream takes every further
+       vector in the cycle it is offered, no AW of the stream follows its end,
+       which has ``err`` set, no write entry is left, and the same stream id
+       then writes a new stream exactly.
+   * - write_stream_job_end
+     - The same with a job end instead of the kill.
+   * - write_stream_err_vector
+     - A vector with ``err`` in the middle of one of two streams of a job
+       slot. That stream drops the rest and ends with ``err``, the other is
+       exact.
+   * - write_streams_random
+     - Three fixed seeds of eight streams with random lengths, job slots,
+       stream ids, vector rates, memory latency and write backpressure, and
+       a STORE beside them. Everything is exact and every stream ends once
+       without ``err``.
 
 Read slot protocol
 ------------------
