@@ -275,16 +275,17 @@ module agt_top
       .spad_fault_i      (spad_fault)
   );
 
-  // Pass streams of agt_strm, not connected yet. Inputs are held at zero and
-  // outputs go to an unused-signal sink.
+  // Pass streams. The ALU's write stream reaches agt_strm, but no sequencer
+  // opens a stream yet, so openings are held at zero and the ends go unused.
   logic strm_open_ready;
   logic strm_wr_vec_ready;
   logic strm_stream_end_valid;
   agt_stream_end_t strm_stream_end;
+  logic alu_stream_valid;
+  agt_stream_t alu_stream;
   logic unused_strm_streams;
 
-  assign unused_strm_streams = ^{strm_open_ready, strm_wr_vec_ready, strm_stream_end_valid,
-                                 strm_stream_end};
+  assign unused_strm_streams = ^{strm_open_ready, strm_stream_end_valid, strm_stream_end};
 
   agt_strm u_strm (
       .clk_i             (clk_i),
@@ -324,9 +325,9 @@ module agt_top
       .open_valid_i      (1'b0),
       .open_ready_o      (strm_open_ready),
       .open_i            ('0),
-      .wr_vec_valid_i    (1'b0),
+      .wr_vec_valid_i    (alu_stream_valid),
       .wr_vec_ready_o    (strm_wr_vec_ready),
-      .wr_vec_i          ('0),
+      .wr_vec_i          (alu_stream),
       .stream_end_valid_o(strm_stream_end_valid),
       .stream_end_o      (strm_stream_end)
   );
@@ -455,15 +456,13 @@ module agt_top
       .whdr_i        (ntt_whdr)
   );
 
-  // The ALU's pass streams are not connected to agt_strm yet. The sequencers
-  // never select a stream, so the pull ports stay idle and nothing is sent.
+  // agt_strm has no read pass streams yet. The sequencers never select a
+  // stream, so the pull ports stay idle.
   logic [agt_alu_pkg::PULLS-1:0] alu_pull_valid;
   agt_stream_pull_t [agt_alu_pkg::PULLS-1:0] alu_pull;
-  logic alu_stream_valid;
-  agt_stream_t alu_stream;
   logic unused_alu_streams;
 
-  assign unused_alu_streams = ^{alu_pull_valid, alu_pull, alu_stream_valid, alu_stream};
+  assign unused_alu_streams = ^{alu_pull_valid, alu_pull};
 
   // Element-wise, automorphism and conversion units
   agt_alu u_alu (
@@ -488,7 +487,7 @@ module agt_top
       .vector_valid_i('0),
       .vector_i      ('0),
       .stream_valid_o(alu_stream_valid),
-      .stream_ready_i(1'b0),
+      .stream_ready_i(strm_wr_vec_ready),
       .stream_o      (alu_stream)
   );
 
