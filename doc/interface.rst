@@ -127,6 +127,14 @@ skip a prefetch, or drop the demand miss that would have started one when the
 prefetcher's queue for that port is full. This changes only how far the block
 reads ahead, never the data a job reads or its outcome.
 
+A prefetch stays inside the operand whose demand miss started it, and the
+operand is the whole range of the KEYSWITCH operand ranges table. For a key
+this includes limbs l to Q - 1 of every key polynomial and the polynomials of
+digits at and above ceil(l/α), which the job itself never reads. The block
+may therefore issue reads of those blocks. An error response to a prefetch
+read faults no job unless a demand read of the same job later claims that
+block, which for those key limbs never happens.
+
 The memory system must respond to every request with the OKAY, SLVERR or
 DECERR code. EXOKAY is not expected. The block does not interpret read data of
 an erroneous beat.
@@ -267,7 +275,8 @@ descriptor.
      - Opcode unknown or not supported by this build
    * - 0x02
      - FIELD
-     - LIMBS, ALPHA, FLAGS or GALOIS out of range for the opcode and slot
+     - LIMBS, ALPHA, FLAGS or GALOIS out of range for the opcode and slot,
+       or a conversion factor of the constant table at or above its modulus
    * - 0x03
      - ALIGN
      - An address the opcode uses is not 1 KiB aligned or not below 2^48
@@ -561,6 +570,13 @@ Record 0 holds q̂_i^-1 mod q_(s+i) at value i, and record 1 + j holds q̂_i mod
 p_j at value i, for i < l and j < m. The destination must not overlap the
 source or the table.
 
+A conversion factor q̂_i mod p_j at or above p_j ends the job with cause
+FIELD and FAULT_ADDR zero. The factors of a group of up to four output limbs
+are checked as they are read, before any product of the group is formed, so
+output limbs of earlier groups may already be stored, and the destination
+contents are undefined. Record 0 is not checked, and a value there at or above
+its modulus gives undefined destination contents with no fault.
+
 KEYSWITCH
 ~~~~~~~~~
 
@@ -642,6 +658,14 @@ The table at ADDR1 has T = ceil(64·R/N) limbs with R = ceil(l/α)·(1 + l + K) 
    * - d + 4 + i, value k
      - (q_i - (P/p_k) mod q_i) mod q_i, the negated factor
 
+The conversion factors are the values of records b + 1 + m (below the modulus
+of extended limb m) and d + 4 + i (below q_i). One at or above its modulus
+ends the job with cause FIELD and FAULT_ADDR zero, as for BCONV, when the
+conversion that uses it reaches it. Earlier phases may already have stored
+workspace limbs, and the destinations and workspace are then undefined. The
+other records are not checked, and a value there at or above its modulus gives
+undefined destinations with no fault.
+
 The job fits the scratchpad at every shape. When the limbs of a digit or the
 K special limbs do not fit, it converts them in slices of consecutive limbs
 and adds the partial conversions, which gives the same result, and it never
@@ -652,6 +676,10 @@ when ceil(Q/ALPHA) is above 4, or when FLAGS or GALOIS is not zero, and ALIGN
 for any of ADDR0 to ADDR5. It never fails CAPACITY. Its scratchpad partition
 is T + F + 9 limbs of N/W rows, with F = min(K, C - T - 9) and C =
 floor(7296·W/N), and it waits for that partition like any other job.
+
+A job that fails any of these checks, or the overlap check below, reads and
+writes no operand. Its only transfer is its status write, so its workspace
+keeps its contents.
 
 A job that passes these checks is then checked for overlapping operands,
 before any of its data is read. With LB = 4.5N bytes per limb, the operands
@@ -744,6 +772,18 @@ FAULT_ADDR holds the offending operand address (its bits 47:0) for ALIGN, the bl
 for READ and WRITE, and the descriptor address for FETCH and STATUS. It is
 zero for the other causes.
 
+An uncorrectable scratchpad word faults the job whose read found it with
+cause ECC, whichever unit made the read and however late in the job, the
+reads of its last store included. A job's status is written only after every
+scratchpad access made for it has been checked, so a status of done means that
+the job read no uncorrectable word. The bad word may still have reached
+memory, and the destination contents of a job that faults with ECC are
+undefined. Every uncorrectable word, whether or not it faults a job, is counted
+in ECC_UNCORRECTABLE and sets GLOBAL_IRQ_STATUS.ECC_UNCORRECTABLE. A read made
+for a job slot that has no job in flight is recorded there only, and no
+context's FAULT_CAUSE or FAULT_ADDR changes. Corrected words count in
+ECC_CORRECTED alone.
+
 A status write-back error takes the place of the job's own outcome in the
 registers. The event is a fault with cause STATUS, so COMPLETIONS does not
 count the job and IRQ_STATUS.FAULT is set rather than DONE.
@@ -764,6 +804,133 @@ does the same without writing a status word. A TAIL write to a context that
 is being killed is ignored and answered with PSLVERR.
 
 Other contexts are not affected by a fault or a kill.
+
+Stop time
+~~~~~~~~~
+
+A fault or kill stops the job's sequencer from issuing, but the units do not
+flush. Every task the job has already handed to a unit, or left in its
+sequencer's task register, runs to its end, and tasks of other jobs queued
+ahead of it in the same unit run first. The job's status is written after the
+last of them and after the memory has answered its bursts in flight. The stop
+time, from the APB write of CTRL.KILL (or the fault) to the AW of the status
+write, is at most
+
+   T_stop = 64 + max_U (C_U + S)·L_U + L_m + 512
+
+cycles, where U runs over the units the opcode uses, S is the number of job
+slots (4 full, 2 small), L_m is the memory's longest response time to a read
+or write burst and 512 cycles cover 32 bursts of 16 beats on one port. C_U is
+the number of tasks (for agt_bconv, groups of up to four output limbs) that a
+unit holds, and L_U its longest task among the jobs in flight.
+
+.. list-table:: Unit task queues and lengths, with W the row width and P the transform passes (2, or 3 in the small build above N = 2^12)
+   :header-rows: 1
+   :widths: 16 30 20 34
+
+   * - Unit
+     - Used by
+     - C_U
+     - L_U in cycles
+   * - agt_ntt
+     - NTT, INTT, RESCALE, MODSWITCH, KEYSWITCH
+     - 2 limbs
+     - N·log2(N)/W + 64P per limb
+   * - agt_alu
+     - element-wise, RESCALE, MODSWITCH, BCONV, KEYSWITCH
+     - 4 tasks
+     - 8N/W + 64 per limb pass
+   * - agt_perm_auto
+     - AUTOMORPHISM
+     - 2 limbs
+     - P·N/W + 64 per limb
+   * - agt_bconv
+     - BCONV, KEYSWITCH
+     - 3 groups
+     - (4l + 16)·N/W + 64 per group of l inputs
+
+A KEYSWITCH streaming pass whose stream is closed by a kill receives its
+remaining vectors as errors at full rate, so it ends within one ALU pass
+(2048 cycles at N = 2^16 in the full build) and is covered by the agt_alu row.
+When every job in flight uses the same N, and conversion groups have the
+largest input count allowed at that N (LIMBS up to the CAPACITY limit for
+BCONV, max(α, K) for KEYSWITCH, at most 18 where it converts in slices), the
+bound without L_m + 512 is:
+
+.. list-table:: Stop bound in cycles before the memory term, full build
+   :header-rows: 1
+   :widths: 22 15 15 15 15 18
+
+   * - Opcode
+     - 2^12
+     - 2^13
+     - 2^14
+     - 2^15
+     - 2^16
+   * - NTT, INTT, RESCALE, MODSWITCH
+     - 1984
+     - 3328
+     - 6208
+     - 12352
+     - 25408
+   * - ADD, SUB, MUL, MAC
+     - 1600
+     - 2624
+     - 4672
+     - 8768
+     - 16960
+   * - AUTOMORPHISM
+     - 640
+     - 832
+     - 1216
+     - 1984
+     - 3520
+   * - BCONV
+     - 23808
+     - 47104
+     - 93696
+     - 186880
+     - 165376
+   * - KEYSWITCH
+     - 23808
+     - 47104
+     - 93696
+     - 186880
+     - 158208
+
+.. list-table:: Stop bound in cycles before the memory term, small build
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Opcode
+     - 2^12
+     - 2^13
+     - 2^14
+   * - NTT, INTT, RESCALE, MODSWITCH
+     - 3648
+     - 7488
+     - 15168
+   * - ADD, SUB, MUL, MAC
+     - 3520
+     - 6592
+     - 12736
+   * - AUTOMORPHISM
+     - 832
+     - 1856
+     - 3392
+   * - BCONV
+     - 66944
+     - 133504
+     - 118144
+   * - KEYSWITCH
+     - 36224
+     - 72064
+     - 113024
+
+With jobs of several ring degrees in flight, L_U is taken at the largest N
+among them. The conversion groups dominate. A BCONV of 48 source limbs at
+N = 2^15 in the full build holds agt_bconv for about 27,000 cycles per group,
+so a kill of a job queued behind it waits that long for each group ahead.
 
 Parameter slots
 ---------------

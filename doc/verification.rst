@@ -263,6 +263,62 @@ random memory profile.
        WRITE with the block address in FAULT_ADDR while another context's
        jobs stay exact, and the same job then runs again exactly.
 
+Faults at the end of a job, table factors and stop time
+--------------------------------------------------------
+
+``dv/tests/fault_tests.py`` runs from ``test_top_<build>_faults.py``. The
+small build runs every test below, the full build runs late_ecc_store.
+The ECC tests use a testbench hook that counts the reads one scratchpad read
+client makes for the armed context's job and flips two bits of the bank 0
+word of a chosen read in its handshake cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it runs
+   * - late_ecc_store
+     - An NTT job runs clean to count its store's scratchpad reads, then
+       again with the last of them hit. It must end with ECC and FAULT_ADDR
+       zero, ECC_UNCORRECTABLE must count one word, and the job then runs
+       exactly, while another context runs ADD jobs.
+   * - late_ecc_units
+     - The same for the last read of the last task of agt_ntt (INTT),
+       agt_alu (MUL), agt_bconv (BCONV) and agt_perm_auto (conjugation)
+   * - factor_bconv
+     - BCONV with a conversion factor equal to its modulus, one at
+       2^36 - 1, and one in the second group of five outputs. Each ends
+       with FIELD and is followed by the same job with the right table,
+       exact, beside another context's jobs.
+   * - factor_keyswitch
+     - KEYSWITCH (N = 2^12, Q = 6, K = 3, α = 2, l = 4) with a ModUp factor
+       of digit 0 to the first special limb at its modulus, and one with a
+       ModDown factor at q_0. Each ends with FIELD and is followed by an
+       exact KEYSWITCH that passes the decryption check.
+   * - prefetch_key_limbs
+     - A KEYSWITCH with l = 4 below Q = 6 whose key limbs l to Q - 1 and
+       unused digits answer SLVERR, adaptive and degree one. The job must
+       end done and exact. The reads of those blocks are printed as
+       ``PREFETCH_UNREAD_KEY`` lines.
+   * - checked_no_workspace
+     - KEYSWITCH jobs that fail FIELD (l above Q, α above K), ALIGN and the
+       overlap check, with the workspace filled beforehand. None may read or
+       write any of its operands, the memory must match the model, and an
+       exact KEYSWITCH follows.
+   * - stop_bound_bconv
+     - A BCONV of 19 source limbs into 8 at the largest N, killed as soon as
+       agt_bconv holds both of its conversion groups, at 200-cycle memory
+       latency. The cycles from the kill to the status write must stay within
+       the Interface specification's stop bound and are printed as a
+       ``STOP_BOUND`` line. The same job then runs exactly.
+
+``dv/unit/strm/strm_evict_tests.py`` (``test_strm_evict.py``, both builds)
+fills a port's 32 read slots with landed, unclaimed prefetches of one job,
+then starts a load of another job whose first block misses on that port. Its
+stream has nothing ahead of that block, so it reads the evicted slot as soon
+as the slot is reported landed, and its rows must hold the new block.
+
 Key switching jobs
 ------------------
 

@@ -168,7 +168,14 @@ module agt_tb_top
     input logic tb_bounds_arm_i,
     input logic [CTX_W-1:0] tb_fault_ctx_i,
     output logic tb_ecc_fired_o,
-    output logic tb_bounds_fired_o
+    output logic tb_bounds_fired_o,
+    input logic tb_ecc_read_arm_i,
+    input logic [2:0] tb_ecc_read_client_i,
+    input logic [31:0] tb_ecc_read_at_i,
+    output logic [31:0] tb_ecc_reads_o,
+    output logic tb_ecc_read_fired_o,
+    output logic [1:0] tb_bconv_groups_o,
+    output logic [1:0] tb_bconv_banks_o
 );
 
   localparam int unsigned WrapperPorts = 4;
@@ -473,6 +480,40 @@ module agt_tb_top
       end
     end
   end
+
+  // Double-bit error in a word just before a read. While armed, the hook counts
+  // the reads that one scratchpad read client makes for the armed context's job,
+  // and flips the bank 0 word of read number tb_ecc_read_at_i in its handshake
+  // cycle, so the bank reads the flipped word a cycle later. A count of zero never
+  // flips, which gives the count of a clean run.
+  logic ecc_read_hit;
+  logic [31:0] ecc_read_next;
+
+  assign ecc_read_hit = u_top.u_spad.rd_take &&
+      (32'(u_top.u_spad.rd_gnt_idx) == 32'(tb_ecc_read_client_i)) &&
+      hook_victim[u_top.u_spad.rd_req.job];
+  assign ecc_read_next = tb_ecc_reads_o + 32'd1;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tb_ecc_reads_o <= '0;
+      tb_ecc_read_fired_o <= 1'b0;
+    end else if (!tb_ecc_read_arm_i) begin
+      tb_ecc_reads_o <= '0;
+      tb_ecc_read_fired_o <= 1'b0;
+    end else if (ecc_read_hit) begin
+      tb_ecc_reads_o <= ecc_read_next;
+      if (ecc_read_next == tb_ecc_read_at_i) begin
+        tb_ecc_read_fired_o <= 1'b1;
+        u_top.u_spad.g_bank[0].u_bank.u_ram.mem[u_top.u_spad.rd_req.addr[0]] <=
+            u_top.u_spad.g_bank[0].u_bank.u_ram.mem[u_top.u_spad.rd_req.addr[0]] ^ EccFlip;
+      end
+    end
+  end
+
+  // Conversion groups held by agt_bconv, for the stop-time test
+  assign tb_bconv_banks_o = 2'($countones(u_top.u_bconv.bank_full_q));
+  assign tb_bconv_groups_o = tb_bconv_banks_o + 2'(u_top.u_bconv.u_intake.closed_q);
 
   // Empty partition
   always @(posedge clk_i or negedge rst_ni) begin

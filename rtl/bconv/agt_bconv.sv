@@ -94,8 +94,16 @@ module agt_bconv
   assign group_ready = !bank_full_q[fill_ptr_q];
   assign fill = group_valid && group_ready;
 
+  // Factor check, a cycle behind each table row
+  logic check_valid_q;
+  logic check_bank_q;
+  logic [OUT_W-1:0] check_out_q;
+  logic check_high;
+  logic [BANKS_G-1:0] factor_high_q;
+
   for (genvar b = 0; b < BANKS_G; b++) begin : g_bank_ready
-    assign bank_ready[b] = bank_full_q[b] && recip_done_q[b] && table_wait_q[b] == '0;
+    assign bank_ready[b] = bank_full_q[b] && recip_done_q[b] && table_wait_q[b] == '0 &&
+        !(check_valid_q && check_bank_q == 1'(b));
   end
 
   // Table rows of the group, counted from the start of the table
@@ -346,6 +354,31 @@ module agt_bconv
     end
   end
 
+  // A factor at or above its output modulus faults every task of the group
+  always_comb begin
+    check_high = 1'b0;
+    for (int unsigned i = 0; i < INPUTS_MAX; i++) begin
+      if (INPUT_W'(i) < group_q[check_bank_q].inputs &&
+          factor_q[check_bank_q][check_out_q][i] >= group_q[check_bank_q].out[check_out_q].modulus) begin
+        check_high = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_valid_q <= 1'b0;
+      check_bank_q  <= 1'b0;
+      check_out_q   <= '0;
+    end else begin
+      check_valid_q <= table_rsp;
+      if (table_rsp) begin
+        check_bank_q <= rsp_tag.bank;
+        check_out_q  <= rsp_tag.out;
+      end
+    end
+  end
+
   // Input rows, one RAM per chunk
   logic [IN_PTR_W-1:0] in_wr_ptr_q;
   logic [IN_PTR_W-1:0] in_rd_ptr_q;
@@ -427,9 +460,10 @@ module agt_bconv
   end
 
   always_comb begin
-    mac_desc.job  = group_q[mac_ptr_q].job;
-    mac_desc.row  = mac_row_q;
+    mac_desc.job = group_q[mac_ptr_q].job;
+    mac_desc.row = mac_row_q;
     mac_desc.last = mac_last_row;
+    mac_desc.factor_high = factor_high_q[mac_ptr_q];
     mac_desc.outs = group_q[mac_ptr_q].outs;
     for (int unsigned j = 0; j < OUTS; j++) begin
       mac_desc.dst_row[j] = group_q[mac_ptr_q].out[j].dst_row;
@@ -472,6 +506,7 @@ module agt_bconv
       table_pending_q <= '0;
       input_pending_q <= '0;
       table_wait_q <= '0;
+      factor_high_q <= '0;
       mac_ptr_q <= 1'b0;
       mac_row_q <= '0;
       mac_idx_q <= '0;
@@ -484,7 +519,11 @@ module agt_bconv
       drain_chunk_q <= '0;
     end else begin
       // Bank fill
+      if (check_valid_q && check_high) begin
+        factor_high_q[check_bank_q] <= 1'b1;
+      end
       if (fill) begin
+        factor_high_q[fill_ptr_q] <= 1'b0;
         fill_ptr_q <= !fill_ptr_q;
         bank_full_q[fill_ptr_q] <= 1'b1;
         table_pending_q[fill_ptr_q] <= 1'b1;
@@ -619,11 +658,12 @@ module agt_bconv
 
   // Output rows and completions
   always_comb begin
-    alloc_dest.job  = drain_desc.job;
-    alloc_dest.row  = drain_desc.dst_row[drain_out_q] + drain_desc.row;
-    alloc_dest.rot  = agt_row_skew(drain_desc.row);
+    alloc_dest.job = drain_desc.job;
+    alloc_dest.row = drain_desc.dst_row[drain_out_q] + drain_desc.row;
+    alloc_dest.rot = agt_row_skew(drain_desc.row);
     alloc_dest.done = drain_desc.last;
-    alloc_dest.tag  = drain_desc.tag[drain_out_q];
+    alloc_dest.factor_high = drain_desc.factor_high;
+    alloc_dest.tag = drain_desc.tag[drain_out_q];
   end
 
   agt_bconv_wbuf #(
@@ -649,23 +689,12 @@ module agt_bconv
   );
 
 `ifndef SYNTHESIS
-  logic factors_reduced;
-
-  always_comb begin
-    factors_reduced = 1'b1;
-    for (int unsigned i = 0; i < INPUTS_MAX; i++) begin
-      if (INPUT_W'(i) < group_q[rsp_tag.bank].inputs) begin
-        factors_reduced = factors_reduced && rotated_lanes[i]
-            < group_q[rsp_tag.bank].out[rsp_tag.out].modulus;
-      end
-    end
-  end
-
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    rd_rsp_valid_i == tag_valid_q[SPAD_RD_LATENCY-1])
   else $error("agt_bconv read response without a request");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) table_rsp |-> factors_reduced)
-  else $error("agt_bconv table factor not below its modulus");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   mac_issue |-> !(check_valid_q && check_bank_q == mac_ptr_q))
+  else $error("agt_bconv group issued before its factors were checked");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(
       rd_req_o
@@ -684,6 +713,7 @@ module agt_bconv
   else $error("agt_bconv drain past the group's outputs");
   cover property (@(posedge clk_i) disable iff (!rst_ni) mac_issue && bank_full_q == 2'b11);
   cover property (@(posedge clk_i) disable iff (!rst_ni) buffer_busy_q == 2'b11);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) check_valid_q && check_high);
 `endif
 
 endmodule

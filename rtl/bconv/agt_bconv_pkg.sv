@@ -73,6 +73,7 @@ package agt_bconv_pkg;
     agt_row_t row;
     agt_rot_t rot;
     logic done;
+    logic factor_high;
     agt_tag_t tag;
   } agt_bconv_dest_t;
 
@@ -81,6 +82,7 @@ package agt_bconv_pkg;
     agt_job_t job;
     agt_row_t row;
     logic last;
+    logic factor_high;
     agt_bconv_outs_t outs;
     agt_row_t [OUTS-1:0] dst_row;
     agt_tag_t [OUTS-1:0] tag;

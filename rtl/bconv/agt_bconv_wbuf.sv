@@ -134,6 +134,10 @@ module agt_bconv_wbuf
     done_in = '0;
     done_in.job = out_dest_q.job;
     done_in.tag = out_dest_q.tag;
+    if (out_dest_q.factor_high) begin
+      done_in.err   = 1'b1;
+      done_in.cause = 8'(CAUSE_FIELD);
+    end
   end
 
   agt_fifo #(

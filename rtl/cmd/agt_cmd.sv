@@ -90,7 +90,8 @@ module agt_cmd
     output agt_job_t                          job_end_o,
     output agt_part_t       [       JOBS-1:0] part_o,
     input  logic                              spad_fault_valid_i,
-    input  agt_spad_fault_t                   spad_fault_i
+    input  agt_spad_fault_t                   spad_fault_i,
+    input  logic            [       JOBS-1:0] spad_busy_i
 );
 
   // Context table and dispatch
@@ -230,6 +231,7 @@ module agt_cmd
         .kill_ctx_i        (kill_ctx_i),
         .spad_fault_valid_i(spad_fault_valid_i && (spad_fault_i.job == agt_job_t'(j))),
         .spad_cause_i      (spad_fault_i.cause),
+        .spad_busy_i       (spad_busy_i[j]),
         .const_req_o       (const_req[j]),
         .const_slot_o      (const_slot[j]),
         .const_limb_o      (const_limb[j]),

@@ -11,7 +11,8 @@
 // before has ended, except that agt_ksw may let the next phase start once the
 // current one has started its last thread, with a barrier after that phase.
 // A fault or kill stops issue, waits for every issued task and then
-// ends the job.
+// ends the job. A job ends only once agt_spad holds no access of its slot, so a
+// scratchpad fault of its last read reaches it before the status.
 module agt_cmd_seq
   import agt_pkg::*;
   import agt_cmd_pkg::*;
@@ -33,6 +34,7 @@ module agt_cmd_seq
     input  agt_ctx_t              kill_ctx_i,
     input  logic                  spad_fault_valid_i,
     input  logic            [7:0] spad_cause_i,
+    input  logic                  spad_busy_i,
     output logic                  const_req_o,
     output agt_slot_t             const_slot_o,
     output agt_limb_t             const_limb_o,
@@ -749,10 +751,10 @@ module agt_cmd_seq
         end
         S_RUN: begin
           if (abort_q) begin
-            if (!outstanding) begin
+            if (!outstanding && !spad_busy_i) begin
               state_q <= S_END;
             end
-          end else if (phase_done && phase_last) begin
+          end else if (phase_done && phase_last && !spad_busy_i) begin
             state_q <= S_END;
           end else if (phase_step) begin
             state_q <= S_PHASE;
@@ -869,6 +871,8 @@ module agt_cmd_seq
   else $error("agt_cmd_seq %0d constant grant without a request", JOB);
   assert property (@(posedge clk_i) disable iff (!rst_ni) end_req_o |-> !outstanding)
   else $error("agt_cmd_seq %0d ends with tasks outstanding", JOB);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) end_req_o |-> !spad_busy_i)
+  else $error("agt_cmd_seq %0d ends with scratchpad accesses in flight", JOB);
 `endif
 
 endmodule

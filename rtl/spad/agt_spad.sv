@@ -32,6 +32,7 @@ module agt_spad
     input  agt_part_t       [AGT_CFG.job_slots-1:0] part_i,
     output logic                                    fault_valid_o,
     output agt_spad_fault_t                         fault_o,
+    output logic            [AGT_CFG.job_slots-1:0] busy_o,
     output logic                                    ecc_corrected_o,
     output logic                                    ecc_uncorrected_o
 );
@@ -115,6 +116,7 @@ module agt_spad
   logic           [RD_CLIENTS-1:0] rd1_client_q;
   logic           [RD_CLIENTS-1:0] rd2_client_q;
   logic           [RD_CLIENTS-1:0] rd3_client_q;
+  logic                            rd2_live;
   agt_job_t                        rd1_job_q;
   agt_job_t                        rd2_job_q;
   agt_job_t                        rd3_job_q;
@@ -162,6 +164,7 @@ module agt_spad
   end
 
   assign rd1_live   = |rd1_client_q;
+  assign rd2_live   = |rd2_client_q;
   assign rd3_live   = |rd3_client_q;
   assign rd_bank_en = rd1_live && rd1_ok_q;
 
@@ -338,6 +341,23 @@ module agt_spad
         fault_o <= fault;
       end
     end
+  end
+
+  // Accesses of a job that can still fault it
+  //
+  // A job slot is busy from the cycle after an access is granted until its fault,
+  // if any, has been reported. The sequencer ends its job only when the slot is
+  // not busy, so a double-bit error on the job's last read still faults the job.
+  for (genvar j = 0; j < JOBS; j++) begin : g_busy
+    logic in_pipe;
+    logic in_fault;
+
+    assign in_pipe = (rd1_live && (rd1_job_q == agt_job_t'(j))) ||
+        (rd2_live && (rd2_job_q == agt_job_t'(j))) || (rd3_live && (rd3_job_q == agt_job_t'(j))) ||
+        (wr1_valid_q && (wr1_job_q == agt_job_t'(j)));
+    assign in_fault = (|fault_pending_q[{agt_job_t'(j), 1'b0}+:2]) ||
+        (fault_valid_o && (fault_o.job == agt_job_t'(j)));
+    assign busy_o[j] = in_pipe || in_fault;
   end
 
 `ifndef SYNTHESIS

@@ -133,6 +133,7 @@ module agt_top
   agt_part_t [JOBS-1:0] part;
   logic spad_fault_valid;
   agt_spad_fault_t spad_fault;
+  logic [AGT_CFG.job_slots-1:0] spad_busy;
   logic ecc_corrected;
   logic ecc_uncorrected;
 
@@ -272,7 +273,8 @@ module agt_top
       .job_end_o         (job_end),
       .part_o            (part),
       .spad_fault_valid_i(spad_fault_valid),
-      .spad_fault_i      (spad_fault)
+      .spad_fault_i      (spad_fault),
+      .spad_busy_i       (spad_busy)
   );
 
   agt_strm u_strm (
@@ -329,6 +331,7 @@ module agt_top
       .part_i           (part),
       .fault_valid_o    (spad_fault_valid),
       .fault_o          (spad_fault),
+      .busy_o           (spad_busy),
       .ecc_corrected_o  (ecc_corrected),
       .ecc_uncorrected_o(ecc_uncorrected)
   );

@@ -529,6 +529,8 @@ class BlockModel:
         ignore = []
         if not context.killing and not job.cause:
             job.cause, job.fault_addr = self.data_fault(job)
+            if not job.cause and factor_high(job.descriptor, job.params, self.memory):
+                job.cause, job.fault_addr = d.CAUSE_FIELD, 0
             if job.cause:
                 ignore = self.destination_ranges(job)
             else:
@@ -753,6 +755,55 @@ def read_key(memory, address, params, limbs, alpha):
             key[digit, component, q_limbs:] = memory.read_limbs(start + q_limbs * step,
                                                                 params.log_n, p_limbs)
     return key
+
+
+def conversion_factors(descriptor, params):
+    """(table value index, modulus) of every factor that base conversion multiplies by.
+
+    These are the values that the conversion unit checks against their output
+    modulus. BCONV uses record 1 + j for output j. KEYSWITCH uses record b + 1 + m
+    of each digit for every extended limb m outside the digit, and record d + 4 + i
+    of ModDown for every ciphertext limb i.
+    """
+    consts = params.consts
+    limbs, alpha = descriptor.limbs, descriptor.alpha
+    if descriptor.opcode == d.OP_BCONV:
+        first_destination = (descriptor.galois >> 8) & 0xFF
+        return [(TABLE_RECORD * (1 + j) + i, consts[first_destination + j]["q"])
+                for j in range(alpha) for i in range(limbs)]
+    if descriptor.opcode != d.OP_KEYSWITCH:
+        return []
+    q_limbs, p_limbs = params.q_limbs, params.p_limbs
+    extended = limbs + p_limbs
+    digits = -(-limbs // alpha)
+
+    def modulus(m):
+        return consts[m]["q"] if m < limbs else consts[q_limbs + m - limbs]["q"]
+
+    factors = []
+    for digit in range(digits):
+        base = digit * (1 + extended)
+        own = range(digit * alpha, min((digit + 1) * alpha, limbs))
+        for m in range(extended):
+            if m in own:
+                continue
+            factors += [(TABLE_RECORD * (base + 1 + m) + t - digit * alpha, modulus(m))
+                        for t in own]
+    down = digits * (1 + extended)
+    factors += [(TABLE_RECORD * (down + 4 + i) + k, consts[i]["q"])
+                for i in range(limbs) for k in range(p_limbs)]
+    return factors
+
+
+def factor_high(descriptor, params, memory):
+    """Whether a conversion factor of the job's table is at or above its modulus."""
+    factors = conversion_factors(descriptor, params)
+    if not factors:
+        return False
+    size = 1 << params.log_n
+    last = max(index for index, _ in factors)
+    table = memory.read_limbs(descriptor.addr[1], params.log_n, last // size + 1).reshape(-1)
+    return any(int(table[index]) >= modulus for index, modulus in factors)
 
 
 def execute_job(descriptor, params, memory):

@@ -172,7 +172,8 @@ module tb_cmd
       .job_end_o         (job_end_o),
       .part_o            (part_o),
       .spad_fault_valid_i(spad_fault_valid_i),
-      .spad_fault_i      (spad_fault_i)
+      .spad_fault_i      (spad_fault_i),
+      .spad_busy_i       ('0)
   );
 
 endmodule

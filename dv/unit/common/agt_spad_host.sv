@@ -125,6 +125,7 @@ module agt_spad_host
       .part_i           (part_i),
       .fault_valid_o    (spad_fault_valid),
       .fault_o          (spad_fault),
+      .busy_o           (),
       .ecc_corrected_o  (ecc_corrected),
       .ecc_uncorrected_o(ecc_uncorrected)
   );

@@ -1,0 +1,18 @@
+"""Late scratchpad faults, table factors and the stop bound on the full build."""
+
+import pytest
+
+import top_runner
+
+BUILD = "full"
+TESTS = ["late_ecc_store"]
+
+
+@pytest.fixture(scope="module")
+def built():
+    top_runner.build(BUILD)
+
+
+@pytest.mark.parametrize("testcase", top_runner.cases(BUILD, TESTS))
+def test_top(built, testcase):
+    top_runner.run(BUILD, testcase, module="fault_tests", plusargs=["+agt_fault_hooks"])

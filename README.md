@@ -254,10 +254,7 @@ Known weaknesses:
   meanwhile. A KEYSWITCH takes up to 15 more limb buffers for output threads
   when the scratchpad has room, which other contexts then cannot use.
 - The model does not predict ECC, BOUNDS or workspace WRITE faults, so the
-  mid-job fault tests set the expected cause on the model themselves. The
-  specification does not say whether key limbs l to Q - 1 may be read by
-  the prefetcher beyond saying that prefetch reads are hints, or whether a
-  job that fails its checks may write its workspace. The model assumes no.
+  mid-job fault tests set the expected cause on the model themselves.
 - The other context's loss in the mid-job KEYSWITCH fault tests is within 5%
   over long windows, and swings from -50% to 26% over windows of a few
   thousand cycles, which hold only one to three of its jobs.
@@ -277,7 +274,7 @@ Known weaknesses:
   (+80 ps, the load stream's request logic); the margin is small.
 - A demand miss that evicted a landed slot could hand the slot to its stream
   one cycle before its old landing was cleared. It is fixed in
-  agt_strm_rd_port, and no unit test reproduces it.
+  agt_strm_rd_port, and the agt_strm unit test strm_evict_tests covers it.
 - agt_strm_load grew from 6,534 to 16,667 cells per stream with the second
   load and the per-port limits (about 40,000 cells for four streams).
 - The KEYSWITCH overlap check computed operand lengths with a 12-bit limb
@@ -296,9 +293,13 @@ Known weaknesses:
   queues was 0.1% faster on that key switch with the same 99.9% efficiency,
   and read 3.8% more than degree one on short streams against 3.1% as built.
 - A fault or kill in mid-job ends the job only after its queued unit tasks
-  finish (up to 3384 cycles measured); the specification sets no bound.
-- A scratchpad fault that arrives after every task of its job has completed
-  is dropped rather than reported.
+  finish. The Interface specification bounds it, and conversion groups
+  dominate the bound (about 118,000 cycles for a BCONV at N = 2^14 in the
+  small build, 186,880 at N = 2^15 in the full build, before the memory
+  term), because agt_bconv finishes every group it holds.
+- Table values that agt_bconv does not multiply by (record 0 of BCONV, and
+  the KEYSWITCH records other than the conversion factors) are not checked
+  against their modulus, and such a value gives wrong results with no fault.
 - The reference model commits a slot at the holding job's status write
   response, while the block commits at job end, about 200 cycles earlier. A
   very short job queued behind a commit could then be reported wrongly by
@@ -309,9 +310,9 @@ Known weaknesses:
   because Yosys takes over half an hour on the flattened full build. The
   small build has the same modules with smaller parameters. `make elab-full`
   runs outside CI.
-- agt_bconv reports no error for a factor at or above its modulus (an
-  assertion catches it in simulation), and its accumulate stage holds a RAM
-  read and a 78-bit add, which has not been timed.
+- agt_bconv's accumulate stage holds a RAM read and a 78-bit add, which has
+  not been timed, and its factor check (36-bit compares of up to 48 factors
+  of one output) has not been synthesized.
 - `agt_fifo` drops a push accepted in the same cycle as a flush.
 - The proof of agt_strm_rd_port is bounded at 12 cycles; landing, frees and
   eviction are checked only in simulation. The k-induction proofs read unit
