@@ -103,8 +103,11 @@ With ``x < 48 · 2^36 · p`` and ``p > 2^(s-1)`` we have:
 The remainder ``x - u·p`` is then below ``3p < 2^38``, so only its low 38
 bits are computed, and two trial subtractions of ``2p`` and ``p`` finish it.
 The bound assumes that every factor is below its modulus, as the
-specification requires of table values. The unit asserts this when a table
-row lands, and the reduction asserts its intermediate bounds.
+specification requires of table values. The unit compares the factors of each
+output with its modulus in the cycle after their table row lands, and holds
+the group from the MAC array for that cycle. A group with a factor at or above
+its modulus still runs, but every completion of the group carries ``err`` and
+cause FIELD, so the job faults. The reduction asserts its intermediate bounds.
 
 =====  ==============================================
 Stage  Work of the reduction
@@ -176,10 +179,11 @@ Rules for the sequencer
   sequencer from the first task of a group until its last.
 * ``table_idx`` is 64r + o with o + ``count`` ≤ 64, so a task's factors lie in
   record r.
-* ``count`` is 1 to 48, every factor is below its output modulus, and every
-  output modulus is odd and between ``2^17`` and ``2^36``.
+* ``count`` is 1 to 48, and every output modulus is odd and between
+  ``2^17`` and ``2^36``.
 * Completions come in task order, after the last row of the output limb has
-  been written. The unit reports no errors of its own. A read error or
+  been written. A factor at or above its output modulus gives every task of
+  its group a completion with ``err`` and cause FIELD. A read error or
   partition fault is reported by agt_spad.
 
 Ports

@@ -34,6 +34,7 @@ Port                   Direction  Meaning
 ``part_i[j]``          in         Partition of job slot ``j``: rows ``base`` to ``limit - 1``
 ``fault_valid_o``      out        One fault report
 ``fault_o``            out        ``agt_spad_fault_t``: job and cause
+``busy_o[j]``          out        Job slot ``j`` has an access in flight or a fault not yet reported
 ``ecc_corrected_o``    out        One-cycle pulse per read vector with a corrected word
 ``ecc_uncorrected_o``  out        One-cycle pulse per read vector with a double error
 =====================  =========  ====================================================
@@ -84,6 +85,13 @@ reported and a repeat of a pending fault is merged with it. A bounds fault is
 reported at the earliest 3 cycles after the handshake and an ECC fault 5
 cycles after it. With all flags pending a report waits at most
 ``2 * 2**JOB_W - 1`` further cycles.
+
+``busy_o[j]`` is high from the cycle after an access of job slot ``j`` is
+granted until its last fault report has left, and it covers the reads in the
+three pipeline stages, the write in its write stage, the pending flags and the
+fault register. agt_cmd_seq ends a job only while its slot is not busy, so a
+fault of the job's last read reaches the job before its status is written, and
+no fault of a job can reach the next job of the same slot.
 
 The scratchpad contents are not reset. A reset drops the reads in flight (no
 response follows), a write granted in the cycle before reset is asserted, and

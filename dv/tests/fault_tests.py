@@ -373,6 +373,16 @@ async def prefetch_key_limbs(dut):
         await ops_run_phase(env, phase, ksw_tests.phase_cycles(env.build, plan, phase), label)
         job = phase.jobs[0].descriptor
         unread = unread_key_spans(params, job)
+        log_n, q_limbs, p_limbs, alpha, limbs = ksw_tests.FAULT_SHAPE
+        spans = keyswitch_spans(job, ksw_tests.spec_lengths(log_n, q_limbs, p_limbs, alpha,
+                                                            limbs))
+        ring = (ring_base(VICTIM), ring_base(VICTIM) + (64 << RING_LOG2))
+        for cycle, kind, address, size in log[first:]:
+            inside = any(start <= address and address + size <= end
+                         for start, end in spans + [ring])
+            if kind == "read" and not inside:
+                env.error(f"{label}: read of 0x{address:x} at cycle {cycle} outside the "
+                          f"job's operands")
         hits = [entry for entry in log[first:] if entry[1] == "read" and any(
             start < entry[2] + entry[3] and entry[2] < end for start, end in unread)]
         env.log.info("%s: PF_MODE %d, %d reads of unread key limbs", label, phase.pf_mode,
