@@ -299,8 +299,10 @@ word of a chosen read in its handshake cycle.
    * - prefetch_key_limbs
      - A KEYSWITCH with l = 4 below Q = 6 whose key limbs l to Q - 1 and
        unused digits answer SLVERR, adaptive and degree one. The job must
-       end done and exact. The reads of those blocks are printed as
-       ``PREFETCH_UNREAD_KEY`` lines.
+       end done and exact, and every read must lie inside one of its
+       operands. The reads of those blocks are printed as
+       ``PREFETCH_UNREAD_KEY`` lines: 6 bursts adaptive and 4 at degree one
+       in the small build.
    * - checked_no_workspace
      - KEYSWITCH jobs that fail FIELD (l above Q, α above K), ALIGN and the
        overlap check, with the workspace filled beforehand. None may read or
@@ -311,7 +313,8 @@ word of a chosen read in its handshake cycle.
        agt_bconv holds both of its conversion groups, at 200-cycle memory
        latency. The cycles from the kill to the status write must stay within
        the Interface specification's stop bound and are printed as a
-       ``STOP_BOUND`` line. The same job then runs exactly.
+       ``STOP_BOUND`` line (38,984 cycles against 118,856 in the small
+       build). The same job then runs exactly.
 
 ``dv/unit/strm/strm_evict_tests.py`` (``test_strm_evict.py``, both builds)
 fills a port's 32 read slots with landed, unclaimed prefetches of one job,
