@@ -4,6 +4,7 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from strm_model import BLOCK
+from strm_env import boosted_limit
 from strm_slot_tests import HOLD, release
 from strm_tests import (PF_ADAPTIVE, Limb, check_done, check_rows, load_task, start, wait_dones,
                         wait_until)
@@ -40,8 +41,11 @@ async def evict_landed_to_idle_stream(dut):
     Its rows must hold the new block's data and never the evicted block's.
     """
     env = await start(dut, 31, PF_ADAPTIVE)
+    held = Limb(env, 13, 0x1000000)
+    # Leftovers needed on one port so that the held load's claims fill it
+    target_spares = SLOTS - min(boosted_limit(env), held.blocks // env.ports)
     count = 0
-    for index in range(24):
+    for index in range(40):
         limb = Limb(env, 12, 0x100000 + index * 0x20000)
         limb.place(env)
         env.spad.expect(256 * (index % 2), len(limb.rows))
@@ -54,11 +58,10 @@ async def evict_landed_to_idle_stream(dut):
         await ClockCycles(dut.clk_i, 400)
         spares = [spare_slots(env, port) for port in range(env.ports)]
         dut._log.info("fill %d: landed unclaimed slots per port %s", index, spares)
-        if min(spares) >= SLOTS // 2:
+        if max(spares) >= target_spares:
             break
 
     # A load whose bursts the memory holds claims slots until a port is full
-    held = Limb(env, 12, 0x1000000)
     held.place(env)
     env.read_delay = lambda port, addr, beats: (
         HOLD if held.addr <= addr < held.addr + held.blocks * BLOCK else 0)
