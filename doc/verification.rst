@@ -320,7 +320,12 @@ word of a chosen read in its handshake cycle.
 fills a port's 32 read slots with landed, unclaimed prefetches of one job,
 then starts a load of another job whose first block misses on that port. Its
 stream has nothing ahead of that block, so it reads the evicted slot as soon
-as the slot is reported landed, and its rows must hold the new block.
+as the slot is reported landed, and its rows must hold the new block. A load
+whose bursts the memory holds takes the port's remaining slots first. With the
+read port's landed output reporting the slot in allocate as landed, the small
+build's run stops at the read port's assertion against an unpacker read of a
+slot that has not landed, while the full build's run passes, so only the small
+build reproduces that race.
 
 Key switching jobs
 ------------------
