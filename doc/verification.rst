@@ -286,7 +286,12 @@ word of a chosen read in its handshake cycle.
        exactly, while another context runs ADD jobs.
    * - late_ecc_units
      - The same for the last read of the last task of agt_ntt (INTT),
-       agt_alu (MUL), agt_bconv (BCONV) and agt_perm_auto (conjugation)
+       agt_alu (MUL), agt_bconv (BCONV) and agt_perm_auto (conjugation).
+       Both tests also pass on the RTL before the sequencer waited for
+       ``busy_o`` (small build), because every unit completes a task well
+       over the five cycles an ECC fault takes after its last read. The wait
+       makes that order hold by design, and agt_cmd_seq asserts that no job
+       ends while its slot is busy.
    * - factor_bconv
      - BCONV with a conversion factor equal to its modulus, one at
        2^36 - 1, and one in the second group of five outputs. Each ends
