@@ -5,7 +5,7 @@ import pytest
 import top_runner
 
 BUILD = "full"
-TESTS = ["late_ecc_store", "factor_bconv"]
+TESTS = ["late_ecc_store", "factor_bconv", "factor_keyswitch"]
 
 
 @pytest.fixture(scope="module")
