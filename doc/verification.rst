@@ -267,8 +267,8 @@ Faults at the end of a job, table factors and stop time
 --------------------------------------------------------
 
 ``dv/tests/fault_tests.py`` runs from ``test_top_<build>_faults.py``. The
-small build runs every test below, the full build runs late_ecc_store,
-factor_bconv and factor_keyswitch.
+small build runs every test below, and the full build every test but
+prefetch_key_limbs and stop_bound_bconv.
 The ECC tests use a testbench hook that counts the reads one scratchpad read
 client makes for the armed context's job and flips two bits of the bank 0
 word of a chosen read in its handshake cycle.

@@ -5,7 +5,8 @@ import pytest
 import top_runner
 
 BUILD = "full"
-TESTS = ["late_ecc_store", "factor_bconv", "factor_keyswitch"]
+TESTS = ["late_ecc_store", "late_ecc_units", "factor_bconv", "factor_keyswitch",
+         "checked_no_workspace"]
 
 
 @pytest.fixture(scope="module")
