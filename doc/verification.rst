@@ -267,8 +267,7 @@ Faults at the end of a job, table factors and stop time
 --------------------------------------------------------
 
 ``dv/tests/fault_tests.py`` runs from ``test_top_<build>_faults.py``. The
-small build runs every test below, and the full build every test but
-prefetch_key_limbs and stop_bound_bconv.
+Both builds run every test below.
 The ECC tests use a testbench hook that counts the reads one scratchpad read
 client makes for the armed context's job and flips two bits of the bank 0
 word of a chosen read in its handshake cycle.
@@ -308,7 +307,7 @@ word of a chosen read in its handshake cycle.
        end done and exact, and every read must lie inside one of its
        operands. The reads of those blocks are printed as
        ``PREFETCH_UNREAD_KEY`` lines: 6 bursts adaptive and 4 at degree one
-       in the small build.
+       in the small build, 3 and 5 in the full build.
    * - checked_no_workspace
      - KEYSWITCH jobs that fail FIELD (l above Q, α above K), ALIGN and the
        overlap check, with the workspace filled beforehand. None may read or
@@ -320,7 +319,8 @@ word of a chosen read in its handshake cycle.
        latency. The cycles from the kill to the status write must stay within
        the Interface specification's stop bound and are printed as a
        ``STOP_BOUND`` line (38,984 cycles against 118,856 in the small
-       build). The same job then runs exactly.
+       build at N = 2^14, and 38,984 against 166,088 in the full build at
+       N = 2^16, where a limb has as many rows). The same job then runs exactly.
 
 ``dv/unit/strm/strm_evict_tests.py`` (``test_strm_evict.py``, both builds)
 fills a port's 32 read slots with landed, unclaimed prefetches of one job,

@@ -6,7 +6,7 @@ import top_runner
 
 BUILD = "full"
 TESTS = ["late_ecc_store", "late_ecc_units", "factor_bconv", "factor_keyswitch",
-         "checked_no_workspace"]
+         "prefetch_key_limbs", "checked_no_workspace", "stop_bound_bconv"]
 
 
 @pytest.fixture(scope="module")
