@@ -149,7 +149,7 @@ development machine (8 cores), most of them while other builds shared it.
 | Same with transform loads only | at most 5% | -0.01% full, 0.00% small | `make tenants` |
 | Loss of four load-mix contexts while a BCONV of 7168 rows waits for space and runs | at most 5% | 76.9% small over the window, 16.0% over the wait alone (missed; 80.2% and 27.5% before the waiting-job rule, run before the transform rule); full build 93.8% and 16.7% before the rule, not rerun | `make tenants` |
 | Commit after the drain, from the holding job's last data B response | N/32 + 200 cycles | 10 cycles at every N of both builds | `make tenants` |
-| Kill of a BCONV of 19 source limbs into 8 at N = 2^14 while agt_bconv holds both its conversion groups, 200-cycle latency, kill to status write | the Interface specification's stop bound, 118,856 cycles small, 166,088 full (N = 2^16) | 38,984 cycles small, 38,984 full at N = 2^16 | `make test` (fault_tests stop_bound_bconv) |
+| Kill of a BCONV of 19 source limbs into 8 at the build's largest N while agt_bconv holds both its conversion groups, 200-cycle latency, kill to status write | the Interface specification's stop bound, 118,856 cycles small, 166,088 full (N = 2^16) | 38,984 cycles in both builds | `make test` (fault_tests stop_bound_bconv) |
 | Loss of other contexts while three contexts wait on a pending commit | at most 5% | 0.00% both builds | `make tenants` |
 | ADD or MUL job of 8 limbs at N = 2^16, share of the ports' read bound per limb | none stated | 80.4% with no memory latency, 77.0% with 200 cycles (full); 80.3% and 77.5% at N = 2^14 (small). Before the slot-limit change and two loads: 94.0% and 52.4% (full), 95.9% and 84.8% (small) | `make alu-rate` |
 | agt_alu sustained coefficients per cycle, back-to-back tasks | none stated | 32.00 full, 8.00 small | `make test` (agt_alu unit, rate_add and rate_modswitch) |
