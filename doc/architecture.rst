@@ -257,8 +257,8 @@ limbs in consecutive buffers from ``src_row``, which the sequencer has already
 scaled by q̂_i^-1 with MULC. ``consts`` holds p_j, and the factor of input i is
 value ``table_idx`` + i of the table. ``table_idx`` is 64r + o for record r
 with o + ``count`` ≤ 64, so the factors lie in one record. BCONV uses
-record 1 + j with o = 0, and a slice of a key switch that starts at input s
-uses o = s. agt_bconv gathers up to four consecutive tasks of one job into a
+record 1 + j, and a slice of a BCONV or of a key switch that starts at input
+s uses o = s. agt_bconv gathers up to four consecutive tasks of one job into a
 group, closed by bit SUBOP_GROUP_LAST of ``subop``, and reads each input row
 once per group.
 
@@ -436,21 +436,31 @@ for the constants of one slot limb when it starts.
      - T
      - load table limb i into buffer i
      - T
-   * - BCONV, second phase
-     - l, 4 in flight
-     - load a_i into buffer T + i, MULC it in place with value i under
-       q_(s+i)
-     - l
-   * - BCONV, third phase
+   * - BCONV, second phase, per slice
+     - n, 4 in flight
+     - load a_(b+i) into buffer T + i, MULC it in place with value b + i
+       under q_(s+b+i)
+     - n
+   * - BCONV, third phase, first slice
      - m, 8 in flight
-     - TASK_BCONV of output i from the l scaled limbs into its slot's
-       buffer, store it to limb i of the destination
+     - TASK_BCONV of output i from the n scaled limbs into its slot's
+       buffer A, store A to limb i of the destination
      - 8
+   * - BCONV, third phase, later slices
+     - m, 8 in flight
+     - TASK_BCONV of output i into A, load limb i of the destination into
+       shared buffer B of the slot's parity, ALU ADD (A, B) to A, store A
+     - 8 + 2
 
 The buffers of a job are consecutive limb buffers of N/W rows from the start
 of its partition, and the partition holds exactly the buffers in the last
 column. The BCONV outputs use eight buffers, so one group of four is stored
-while the next is converted. The tasks of a group reach agt_bconv in output
+while the next is converted. A BCONV of l > 16 source limbs repeats its
+second and third phases for slices of n = 16 source limbs starting at limb
+b = 0, 16, 32, the last slice shorter, and holds 16 + 10 + T buffers. The
+two shared buffers of the later slices are enough because the ALU adds one
+output at a time. A thread loads into its shared buffer only after the thread
+before it has finished adding from it, which agt_cmd_issue tracks. The tasks of a group reach agt_bconv in output
 order, and SUBOP_GROUP_LAST marks outputs 3, 7 and so on and the last
 output. For example, an ADD of 48 limbs at N = 2^16 takes a partition of
 6·256 rows, and while limb i is added, limb i + 1 loads and limb i - 1 is

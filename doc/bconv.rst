@@ -182,6 +182,40 @@ Rules for the sequencer
   been written. The unit reports no errors of its own. A read error or
   partition fault is reported by agt_spad.
 
+BCONV jobs in slices
+--------------------
+
+A BCONV job of l source limbs first scales every source limb by q̂_i^-1 with
+an ALU MULC into its own buffer, then converts groups of four outputs from
+all of them. Keeping every source limb resident would take (l + 8 + T) limb
+buffers, which at the largest N of each build (256 rows per limb, 28 buffers)
+stops at l = 19, and a job that large leaves no room for other contexts. A
+job of more than 16 source limbs therefore runs in slices of 16 source limbs,
+the last one shorter, and repeats the scale and convert phases per slice. The
+TASK_BCONVs of slice k use ``table_idx`` = 64(1 + j) + 16k and ``count`` the
+slice's size, so agt_bconv sees ordinary groups. The first slice stores its
+partial sums, and every later slice loads the destination limb into one of
+two shared buffers, adds its own partial sum with an ALU ADD and stores the
+result. The interface specification (section BCONV) gives the rule, and
+because every term is exact modulo p_j the result equals the unsliced one
+bit for bit.
+
+A sliced job holds 16 + 8 + 2 + T buffers, 6912 rows at the largest N of
+either build, against 7168 rows that a 19-limb job took before.
+
+The slice size follows from the rates. The ALU scales or adds one limb in N/A
+cycles (A = 32 lanes in the full build and 8 in the small one, 2048 cycles at
+the largest N of each), and agt_bconv converts a group of four outputs in
+4n·N/W cycles for a slice of n limbs. The adds of one group hide behind the
+conversion of the next as long as 4·N/A ≤ 4n·N/W, that is n ≥ W/A = 8 in
+both builds. A slice then costs only the tail of its last group, four adds
+and a load and store of one limb, about 11,000 cycles at the largest N. With
+n = 16 an l = 48 job has two extra tails against about 196,000 cycles of
+scaling and conversion for m = 8, so it runs at about 89% of the unsliced
+rate, and closer for more outputs. A smaller slice would leave room for more
+of the other contexts' buffers but add a tail per slice and, below 8 limbs,
+make the adds the bottleneck.
+
 Ports
 -----
 

@@ -354,8 +354,8 @@ Job checks
 
 A job is checked when it is dispatched. A job that fails a check ends with a
 fault before any of its data is read, in this order of precedence: OPCODE,
-SLOT, FIELD, ALIGN, CAPACITY, and for KEYSWITCH the overlap of its operands
-(cause FIELD, see KEYSWITCH). Q and P below are the slot's Q and P limb
+SLOT, FIELD, ALIGN, CAPACITY, and for KEYSWITCH and BCONV the overlap of
+their operands (cause FIELD, see KEYSWITCH and BCONV). Q and P below are the slot's Q and P limb
 counts.
 
 .. list-table::
@@ -387,14 +387,16 @@ counts.
        zero
      - ADDR0 to ADDR5
 
-Only BCONV can fail the CAPACITY check. Its working set is the source, two
-groups of four output limbs and its constant table, (LIMBS + 8 + T)·N/W
-scratchpad rows, where T = ceil(64(ALPHA + 1)/N) is the table's length in
-limbs and W is the row width (256 coefficients in the full build, 64 in the
-small one). A BCONV whose working set exceeds the 7296 rows of the scratchpad
-faults with cause CAPACITY. At the largest ring degree of each build this
-allows up to 19 source limbs. Every other opcode fits at every ring degree
-and limb count.
+Only BCONV has a working set that grows with its limb count. With at most 16
+source limbs it holds the source, two groups of four output limbs and its
+constant table, (LIMBS + 8 + T)·N/W scratchpad rows, where T =
+ceil(64(ALPHA + 1)/N) is the table's length in limbs and W is the row width
+(256 coefficients in the full build, 64 in the small one). A larger BCONV
+runs in slices of 16 source limbs (see BCONV) and holds one slice, the output
+limbs and two partial sums, (26 + T)·N/W rows. A job whose working set exceeds
+the 7296 rows of the scratchpad faults with cause CAPACITY. No shape reaches
+that: at the largest ring degree of each build a sliced BCONV takes 6912 rows,
+and every other opcode fits at every ring degree and limb count.
 
 Job semantics
 -------------
@@ -558,8 +560,22 @@ of the destination is
 so that z_j[k] = x[k] + u·Q' mod p_j for the CRT value x[k] of the source and
 some integer u in [0, l). The table at ADDR1 has T = ceil(64(m + 1)/N) limbs.
 Record 0 holds q̂_i^-1 mod q_(s+i) at value i, and record 1 + j holds q̂_i mod
-p_j at value i, for i < l and j < m. The destination must not overlap the
-source or the table.
+p_j at value i, for i < l and j < m.
+
+A BCONV of more than 16 source limbs runs in slices of 16 source limbs, the
+last one shorter. For example, l = 40 runs as limbs 0-15, 16-31 and 32-39.
+The first slice writes its partial sums Σ y_i·(q̂_i mod p_j) mod p_j over its
+own limbs to the destination, and each later slice reads the destination limb
+back, adds its own partial sum modulo p_j and writes it again. The
+destination therefore needs no initial contents. Every y_i uses q̂_i of the
+whole source, and the sum has no rounding or correction term, so the result is
+exactly the one-pass result above, with the same u.
+
+The destination must not overlap the source or the table, because a later
+slice reads source limbs after the first partial sums are written. A job
+whose destination range (m limbs at ADDR2) meets the source range (l limbs at
+ADDR0) or the table range (T limbs at ADDR1) fails with cause FIELD after the
+CAPACITY check.
 
 KEYSWITCH
 ~~~~~~~~~
@@ -778,8 +794,15 @@ bound to it is dispatched, jobs already dispatched finish on the active
 copy, and every write to the slot's shadow registers is refused with PSLVERR
 and has no effect. When the last job holding the slot ends, the two copies
 swap, EPOCH increments, the slot becomes valid and the pending bit clears.
-This takes at most N/32 + 200 cycles after the last holding job ends.
-COMMIT_DONE and GLOBAL_IRQ_STATUS.COMMIT are then set.
+This takes at most N/32 + 200 cycles after the last holding job ends, where N
+is the smaller ring degree of the old and the new set. COMMIT_DONE and
+GLOBAL_IRQ_STATUS.COMMIT are then set.
+
+A job ends after the B response of its last data write and before its status
+write is issued (see Job completion), so the commit does not wait for the
+status write or its response. The holding job's status word still carries
+the old epoch, and jobs of the slot dispatched after the commit, even while
+that status write is outstanding, run under the new one.
 
 After the swap, the shadow copy holds the previous active set. A later commit
 therefore needs a complete new set to be written first. A COMMIT write to a
@@ -802,8 +825,8 @@ Concurrency
      - Both take effect. The killed job, if any, had already released the
        slot, so the commit is not delayed by it.
    * - Kill while a commit of the slot is pending
-     - The kill releases the slot when its status write ends, which may let
-       the commit complete.
+     - The killed job releases the slot when it ends, before its status
+       write, which may let the commit complete.
    * - TAIL write and the block's fetch of the same context
      - Order is free. A fetch sees either the old or the new TAIL.
    * - Two contexts bound to one slot, commit pending

@@ -160,9 +160,10 @@ range drains (Interface specification, section Concurrency). Only a BCONV can
 take most of the scratchpad, but in the load mix every opcode except NTT and
 INTT takes more than four limb buffers, so a load job can wait for space too.
 
-``large_job_waiting`` queues a BCONV of the most source limbs that pass
-CAPACITY at the build's largest N, 19 limbs into 8 outputs, which takes 7168
-of the 7296 rows (28 limb buffers of 256 rows in either build).
+``large_job_waiting`` queues a BCONV of 19 source limbs into 8 outputs at the
+build's largest N, the most that fitted before BCONV ran in slices. It now
+runs as slices of 16 and 3 limbs and takes 6912 of the 7296 rows (27 limb
+buffers of 256 rows in either build) instead of 7168.
 ``medium_job_waiting`` (long form only) queues a BCONV of 7 limbs into 8
 outputs, 4096 rows, which is more than the load contexts leave free at their
 peak but leaves room for them while it runs. The load contexts run the load

@@ -115,6 +115,14 @@ reads and writes on the testbench port, and random backpressure.
        within N/32 + 200 cycles of its end, the next job runs on exactly the
        committed set with the new epoch, and the shadow then holds the
        previous active set.
+   * - short_job_behind_commit
+     - fixed 200
+     - The holding job's status B is held back 3000 cycles. The commit is
+       visible on ``global_irq_o`` within N/32 + 200 cycles of the job's last
+       data B and before that status B, and SLOT_COMMIT, EPOCH and the
+       active N agree with the model meanwhile. A one-limb ADD of another
+       context queued behind the commit runs under the new epoch, and a
+       second commit written at once waits for that job only.
    * - kill_contexts
      - random
      - Kill of an idle context and of one with a running job and a queued
@@ -157,7 +165,8 @@ Element-wise, automorphism and conversion jobs
 
 The model runs ADD, SUB, MUL, MAC, AUTOMORPHISM, RESCALE, MODSWITCH and BCONV
 as the interface specification defines them, with every job check of the Job
-checks table in its order of precedence, including the BCONV capacity rule.
+checks table in its order of precedence, including the BCONV working set and
+operand overlap rules.
 RESCALE, MODSWITCH and BCONV take their constants from the table in the
 model's memory image, as the block does, so a wrong table gives the same
 wrong result in both. ``agt_model.host`` builds the tables from a parameter
@@ -202,9 +211,9 @@ We do not trust the model's formulas for these jobs on their own, so
 ``dv/model/test_model_ops.py`` runs these checks on the model at N = 2^12
 and 2^13, rescale and mod-switch in both domains with the centred-remainder
 edges 0, h, h + 1 and r - 1, and BCONV with shifted source and destination
-ranges. It also checks every row of the Job checks table, the capacity
-boundary (19 source limbs fit at the largest N of each build and 20 do not),
-and that a MODSWITCH of 48 limbs and a BCONV of 19 limbs at N = 2^16 run in a
+ranges. It also checks every row of the Job checks table, that every source
+count up to 48 passes CAPACITY at the largest N of each build, the working set
+formula with and without slices, and that a MODSWITCH of 48 limbs and a BCONV of 19 limbs at N = 2^16 run in a
 few seconds.
 
 The top-level tests of these jobs are in ``dv/tests/ops_tests.py``. Each is a
@@ -245,13 +254,15 @@ random memory profile.
        place. Results up to N = 2^13 get the independent check.
    * - bconv_shapes
      - Three source and destination ranges at every N with one and two
-       source limbs, 19 source limbs into 8 at the largest N, and 48 source
-       limbs (44 in the small build) at N = 2^12, the last with the
-       independent check.
+       source limbs, the build's Q source limbs (48 full, 24 small) into 8
+       at the largest N in slices of 16 with the q - 1 coefficient, and 48
+       source limbs (44 in the small build) at N = 2^12, the last two with
+       the independent check.
    * - ops_field_faults
      - FIELD for RESCALE of one limb, MODSWITCH above the slot's Q, ADD above
        Q + P, even g, g = 2N + 1 and FLAGS 2 on AUTOMORPHISM, and overlapping
-       BCONV ranges. CAPACITY for BCONV of 20 limbs at the largest N. ALIGN
+       BCONV ranges. FIELD for a sliced BCONV of 20 limbs whose destination
+       meets its source or its table. ALIGN
        for a misaligned ADDR1 of ADD, RESCALE and BCONV, with FAULT_ADDR.
        Each fault is followed by an exact job after CLEAR_FAULT, while
        another context runs its own jobs.
@@ -410,7 +421,8 @@ Cover points
      - alu_wide_and_top
    * - Destination equal to a source
      - alu_wide_and_top, rescale_both_domains, modswitch_both_domains
-   * - Largest BCONV that passes the capacity rule, and the first that fails
+   * - Largest BCONV at the largest N, in slices, and a sliced BCONV whose
+       destination meets an operand it reads
      - bconv_shapes, ops_field_faults
    * - FIELD, ALIGN and CAPACITY of the new opcodes with another context busy
      - ops_field_faults

@@ -270,12 +270,11 @@ def test_check_precedence_and_slot():
 
 @pytest.mark.parametrize("build", [FULL, SMALL], ids=["full", "small"])
 def test_bconv_capacity(build):
+    """Every source count passes CAPACITY at the largest N, because large ones run in slices."""
     model = b.BlockModel(build)
     largest = valid_slot(build, build.log_n_max, build.q_limbs, build.p_limbs)
-    assert model._check(bconv(19, 8), largest)[0] == d.CAUSE_NONE
-    widest = bconv(19, build.limbs_max - 19)
-    assert model._check(widest, largest)[0] == d.CAUSE_NONE
-    assert model._check(bconv(20, 1), largest)[0] == d.CAUSE_CAPACITY
+    for limbs in (19, 20, build.q_limbs, min(48, build.limbs_max - 1)):
+        assert model._check(bconv(limbs, build.limbs_max - limbs), largest)[0] == d.CAUSE_NONE
     # At N = 2^12 a table of two limbs still fits with the largest source
     smallest = valid_slot(build, 12, build.q_limbs, build.p_limbs)
     total = build.limbs_max
@@ -286,10 +285,10 @@ def test_bconv_capacity(build):
 
 
 def test_bconv_rows_formula():
-    descriptor = bconv(19, 8)
-    assert b.bconv_rows(descriptor, 16, FULL) == (19 + 8 + 1) * 256
-    assert b.bconv_rows(descriptor, 14, SMALL) == (19 + 8 + 1) * 256
-    assert b.bconv_rows(bconv(48, 95 - 48), 12, FULL) == (48 + 8 + 1) * 16
+    assert b.bconv_rows(bconv(16, 8), 16, FULL) == (16 + 8 + 1) * 256
+    assert b.bconv_rows(bconv(19, 8), 16, FULL) == (16 + 10 + 1) * 256
+    assert b.bconv_rows(bconv(19, 8), 14, SMALL) == (16 + 10 + 1) * 256
+    assert b.bconv_rows(bconv(48, 95 - 48), 12, FULL) == (16 + 10 + 1) * 16
 
 
 # Whole jobs through the block model

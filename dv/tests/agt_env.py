@@ -213,7 +213,9 @@ class AxiPort:
             response = env.write_response(address, size)
             if response == RESP_OKAY:
                 env.memory.write(address, bytes(data))
-            due = max(self._latency(), self.b_due.get(ident, 0))
+            if status_write:
+                env.status_sent(address + 56)
+            due = max(self._latency() + env.write_delay(address, size), self.b_due.get(ident, 0))
             self.b_due[ident] = due
             self.pending_b.append({"id": ident, "due": due, "resp": response, "cycle": env.cycle,
                                    "range": (address, address + size),
@@ -244,6 +246,8 @@ class AxiPort:
             self.b.send_nowait(response)
             pending.remove(entry)
             self.writes.remove(entry["range"])
+            if env.b_watch is not None:
+                env.b_watch(*entry["range"])
             self.write_count -= 1
             if entry["status"] is not None:
                 env.status_written(entry["status"], entry["resp"], entry["cycle"])
@@ -262,6 +266,10 @@ class Env:
         self.stats = {"read_bursts": 0, "read_beats": 0, "write_bursts": 0}
         self.ends = []
         self.error_ranges = []
+        # Extra B latency in cycles for writes that meet a range, (start, end, cycles)
+        self.delay_ranges = []
+        # Called with the range of every write whose B response is sent
+        self.b_watch = None
         # The model decides READ and WRITE faults from the same ranges
         self.model.data_errors = self.error_ranges
         self.contexts_used = set()
@@ -289,6 +297,17 @@ class Env:
             if kind == "write" and start < address + size and address < end:
                 return RESP_SLVERR
         return RESP_OKAY
+
+    def write_delay(self, address, size):
+        return sum(cycles for start, end, cycles in self.delay_ranges
+                   if start < address + size and address < end)
+
+    def status_sent(self, address):
+        """A status write has arrived, so its job has ended and released its slot."""
+        for ctx, context in enumerate(self.model.contexts):
+            if context.job is not None and context.job.address + d.STATUS_OFFSET == address:
+                self.model.job_release(ctx)
+                return
 
     def status_written(self, address, response, cycle):
         model = self.model

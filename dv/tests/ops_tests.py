@@ -332,7 +332,7 @@ def rescale_plan(build, modswitch):
 
 
 def bconv_plan(build):
-    """l = 1 and 2 at every N, the largest l that fits at the largest N, and l = 48 at 2^12."""
+    """l = 1 and 2 at every N, the build's Q source limbs at the largest N, and l = 48 at 2^12."""
     builder = Builder(build, 107)
     total = build.limbs_max
     for index, log_n in enumerate(degrees(build)):
@@ -355,16 +355,19 @@ def bconv_plan(build):
                                    alpha=outputs),
                         check=check)
 
-    # 19 source limbs at the largest N, the most that the capacity rule allows
+    # Every Q limb of the build at the largest N, in slices of the specification's size
     large = make_params(build, build.log_n_max, build.q_limbs, build.p_limbs, skip=1)
     slot = builder.slot(large)
     builder.new_phase({8: slot})
-    source_values = builder.residues(large, 19)
+    limbs = build.q_limbs
+    source_values = builder.residues(large, limbs)
+    source_values[:, 1] = [large.consts[i]["q"] - 1 for i in range(limbs)]
     source = builder.place(source_values)
-    table = builder.place(bconv_table(large, 0, 19, build.q_limbs, 8))
-    builder.add(8, descriptor(d.OP_BCONV, 19, source, table,
-                              builder.reserve(build.log_n_max, 8),
-                              galois=d.bconv_galois(0, build.q_limbs), alpha=8))
+    table = builder.place(bconv_table(large, 0, limbs, limbs, 8))
+    destination = builder.reserve(build.log_n_max, 8)
+    builder.add(8, descriptor(d.OP_BCONV, limbs, source, table, destination,
+                              galois=d.bconv_galois(0, limbs), alpha=8),
+                check=check_bconv(large, source_values, destination, 0, limbs, 8))
 
     # 48 source limbs at N = 2^12, with the outputs that still fit the slot
     wide = make_params(build, 12, build.q_limbs, build.p_limbs, skip=2)
@@ -395,17 +398,23 @@ def background(builder, params, ctx, count):
 
 
 def field_plan(build):
-    """FIELD, ALIGN and CAPACITY with their causes, each followed by an exact job."""
+    """FIELD and ALIGN with their causes, each followed by an exact job.
+
+    No job fails CAPACITY at the supported sizes, since a large BCONV runs in
+    slices. A sliced BCONV whose destination meets its source or table fails the
+    overlap check instead.
+    """
     builder = Builder(build, 108)
     params = make_params(build, 13, 3, 2, plain_t=PLAIN_T)
     slot = builder.slot(params)
-    large = make_params(build, build.log_n_max, 4, 20, skip=1)
-    large_slot = builder.slot(large)
+    wide = make_params(build, 12, build.q_limbs, build.p_limbs, skip=1)
+    wide_slot = builder.slot(wide)
     source = builder.place(builder.residues(params, 5))
     table = builder.place(rescale_table(params, 3))
     conv = builder.place(bconv_table(params, 0, 2, 2, 2))
-    big_source = builder.place(builder.residues(large, 20))
-    big_table = builder.place(bconv_table(large, 0, 20, 20, 1))
+    wide_source = builder.place(builder.residues(wide, 20))
+    wide_table = builder.place(bconv_table(wide, 0, 20, 20, 4))
+    wide_step = limb_bytes(12)
     two_n = 2 << 13
     cases = [
         ("rescale_one_limb", slot, descriptor(d.OP_RESCALE, 1, source, table, 0), d.CAUSE_FIELD),
@@ -420,9 +429,12 @@ def field_plan(build):
          d.CAUSE_FIELD),
         ("bconv_overlap", slot, descriptor(d.OP_BCONV, 2, source, conv, 0, alpha=2,
                                            galois=d.bconv_galois(0, 1)), d.CAUSE_FIELD),
-        ("bconv_capacity", large_slot,
-         descriptor(d.OP_BCONV, 20, big_source, big_table, 0, alpha=1,
-                    galois=d.bconv_galois(0, 20)), d.CAUSE_CAPACITY),
+        ("bconv_dst_on_source", wide_slot,
+         descriptor(d.OP_BCONV, 20, wide_source, wide_table, wide_source + 19 * wide_step,
+                    alpha=4, galois=d.bconv_galois(0, 20)), d.CAUSE_FIELD),
+        ("bconv_dst_on_table", wide_slot,
+         descriptor(d.OP_BCONV, 20, wide_source, wide_table, wide_table - 3 * wide_step,
+                    alpha=4, galois=d.bconv_galois(0, 20)), d.CAUSE_FIELD),
         ("add_align1", slot, descriptor(d.OP_ADD, 1, source, source + 0x200, 0), d.CAUSE_ALIGN),
         ("rescale_align1", slot, descriptor(d.OP_RESCALE, 2, source, table + 0x40, 0),
          d.CAUSE_ALIGN),
@@ -434,15 +446,12 @@ def field_plan(build):
         fault_addr = 0
         if cause == d.CAUSE_ALIGN:
             fault_addr = bad.addr[1] & ((1 << 48) - 1)
-        if cause != d.CAUSE_CAPACITY:
+        if bind != wide_slot:
             bad.addr[2] = builder.reserve(13, 5)
-        else:
-            bad.addr[2] = builder.reserve(build.log_n_max, 1)
         builder.add(10, bad, cause, fault_addr, name=name)
         good = descriptor(d.OP_SUB, 2, source, source, builder.reserve(params.log_n, 2))
-        if bind == large_slot:
-            good = descriptor(d.OP_MUL, 1, big_source, big_source,
-                              builder.reserve(large.log_n, 1))
+        if bind == wide_slot:
+            good = descriptor(d.OP_MUL, 1, wide_source, wide_source, builder.reserve(12, 1))
         builder.add(10, good, name=name + "_next")
         background(builder, params, 11, 2)
     return builder.plan

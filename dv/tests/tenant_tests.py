@@ -754,16 +754,17 @@ async def pending_head_of_line(dut):
 def large_shape(build, medium=False):
     """log2 N, source limbs and outputs of a BCONV with a large working set.
 
-    At the build's largest N the large job takes the most source limbs that pass
-    CAPACITY, (limbs + 8 + T)·N/W rows of the 7296. The medium job takes 4096 rows,
-    more than the load contexts leave free at their peak, so it waits for space but
-    leaves room for them while it runs.
+    At the build's largest N the large job has 19 source limbs, the most that
+    fitted before BCONV ran in slices. It now runs as slices of 16 and 3 limbs
+    and takes (16 + 10 + T)·N/W rows of the 7296. The medium job takes 4096
+    rows, more than the load contexts leave free at their peak, so it waits for
+    space but leaves room for them while it runs.
     """
     log_n = build.log_n_max
     outputs = 8
     rows = (1 << log_n) // build.row_width
     fixed = 8 + bconv_limbs(log_n, outputs)
-    limbs = 4096 // rows - fixed if medium else b.SPAD_ROWS // rows - fixed
+    limbs = 4096 // rows - fixed if medium else 19
     return log_n, limbs, outputs
 
 

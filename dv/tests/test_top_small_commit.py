@@ -5,7 +5,8 @@ import pytest
 import top_runner
 
 BUILD = "small"
-TESTS = ["ring_degree_switch", "mixed_set_refused", "stale_prefetch", "ntt_rate"]
+TESTS = ["ring_degree_switch", "mixed_set_refused", "short_job_behind_commit", "stale_prefetch",
+         "ntt_rate"]
 
 
 @pytest.fixture(scope="module")

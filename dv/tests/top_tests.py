@@ -326,6 +326,75 @@ async def mixed_set_refused(dut):
 
 
 @cocotb.test(timeout_time=LONG_US, timeout_unit="us")
+async def short_job_behind_commit(dut):
+    """A slot commits at the holding job's end, before that job's status write completes.
+
+    The holding job's status B is held back for 3000 cycles. The commit must be
+    visible within N/32 + 200 cycles of the job's last data B and before that
+    status B, the registers must show it, the slot can be rewritten and
+    committed again at once, and very short jobs queued behind each commit run
+    under its epoch.
+    """
+    env = await start(dut, 14, AxiProfile.fixed(200))
+    rng = rng_for(env, 14)
+    build = env.build
+    old = params_for(build, 13, 2)
+    new = params_for(build, 12, 1, skip=5)
+    newer = params_for(build, 12, 1, skip=9)
+    await ready_slot(env, 3, old)
+    await env.write(b.REG_GLOBAL_IRQ_ENABLE, b.GLOBAL_IRQ_COMMIT)
+    holder, waiter = 4, 5
+    await env.setup_ring(holder, ring_base(holder), bind=3)
+    await env.setup_ring(waiter, ring_base(waiter), bind=3)
+    env.place_limbs(region(0), random_limbs(rng, old, 2))
+    env.place_limbs(region(2), random_limbs(rng, new, 1))
+    env.place_limbs(region(3), random_limbs(rng, newer, 1))
+    hold = ntt_job(d.OP_NTT, 2, region(0), region(1))
+    status = ring_base(holder) + 64 * env.model.contexts[holder].tail + d.STATUS_OFFSET
+    env.delay_ranges.append((status, status + 8, 3000))
+    destination = (region(1), region(1) + 2 * limb_bytes(13))
+    last_data_b = []
+    env.b_watch = lambda start, end: last_data_b.append(env.cycle) \
+        if start < destination[1] and destination[0] < end else None
+    await env.submit(holder, [hold])
+    await env.wait_busy(holder)
+
+    # First commit, with a one-limb job of another context queued behind it
+    await env.write(b.REG_GLOBAL_IRQ_STATUS, b.GLOBAL_IRQ_COMMIT)
+    await env.program_slot(3, new)
+    short = d.Descriptor(opcode=d.OP_ADD, limbs=1, addr=[region(2), region(2), region(4), 0, 0, 0])
+    await env.submit(waiter, [short])
+    while int(dut.global_irq_o.value) == 0:
+        await RisingEdge(dut.clk_i)
+    committed = env.cycle
+    holder_done = any(end[0] == holder for end in env.ends)
+    bound = (1 << 12) // 32 + 200
+    env.log.info("commit visible %d cycles after the holding job's last data B",
+                 committed - last_data_b[-1] if last_data_b else -1)
+    if holder_done:
+        env.error("the commit waited for the holding job's status write")
+    if not last_data_b or committed - last_data_b[-1] > bound:
+        env.error(f"commit not within {bound} cycles of the holding job's last data B")
+
+    # The status B of the holding job is still outstanding
+    await ClockCycles(dut.clk_i, 100)
+    await env.read(b.slot_reg(3, b.SLOT_COMMIT))
+    await env.read(b.slot_reg(3, b.SLOT_EPOCH))
+    await env.read(b.slot_reg(3, b.SLOT_ACTIVE_LOG_N))
+    await env.write(b.REG_GLOBAL_IRQ_STATUS, b.GLOBAL_IRQ_COMMIT)
+    await env.program_slot(3, newer)
+    second = d.Descriptor(opcode=d.OP_ADD, limbs=1, addr=[region(3), region(3), region(5), 0, 0,
+                                                           0])
+    await env.submit(waiter, [second])
+    if any(end[0] == holder for end in env.ends):
+        env.error("the holding job's status B came before the second commit was written")
+    await env.wait_idle(job_cycles(env, 4))
+    await env.read(b.slot_reg(3, b.SLOT_EPOCH))
+    env.b_watch = None
+    await env.finish()
+
+
+@cocotb.test(timeout_time=LONG_US, timeout_unit="us")
 async def kill_contexts(dut):
     """Kill of an idle context and of one with a running job, then an exact next job."""
     env = await start(dut, 10)

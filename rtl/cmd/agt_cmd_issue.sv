@@ -7,7 +7,9 @@
 // addresses and constants and held in the unit's register until the unit
 // takes it. A load or a store is issued only while the sequencer's load or
 // store stream in agt_strm has room, so the shared stream register never waits
-// behind the other kind.
+// behind the other kind. The partial sums of a sliced BCONV go to two buffers
+// shared by the threads of each parity, and a thread loads into one only after
+// the thread before it has finished adding from it.
 module agt_cmd_issue
   import agt_pkg::*;
   import agt_cmd_pkg::*;
@@ -70,16 +72,27 @@ module agt_cmd_issue
   typedef logic [THREAD_W-1:0] thread_t;
 
   // Task registers, a new task only into an empty one
-  logic strm_valid_q;
-  logic ntt_valid_q;
-  logic alu_valid_q;
-  logic perm_valid_q;
-  logic bconv_valid_q;
+  logic  strm_valid_q;
+  logic  ntt_valid_q;
+  logic  alu_valid_q;
+  logic  perm_valid_q;
+  logic  bconv_valid_q;
   task_t strm_q;
   task_t ntt_q;
   task_t alu_q;
   task_t perm_q;
   task_t bconv_q;
+
+  // Shared partial-sum buffers, held from the load until the add completes
+  localparam int unsigned SHARED = BCONV_SUM_BUFS;
+
+  logic [SHARED-1:0] shared_busy_q;
+  thread_t [SHARED-1:0] shared_owner_q;
+  logic [THREADS-1:0] shared_wait;
+
+  for (genvar s = 0; s < THREADS; s++) begin : g_shared_wait
+    assign shared_wait[s] = step_i[s].shared && shared_busy_q[s%SHARED];
+  end
 
   // Oldest eligible thread
   logic [THREADS-1:0] main_eligible;
@@ -91,7 +104,8 @@ module agt_cmd_issue
   always_comb begin
     for (int unsigned s = 0; s < THREADS; s++) begin
       unique case (step_i[s].unit)
-        UNIT_LOAD: main_eligible[s] = ready_i[s] && !strm_valid_q && !load_busy_i;
+        UNIT_LOAD:
+        main_eligible[s] = ready_i[s] && !strm_valid_q && !load_busy_i && !shared_wait[s];
         UNIT_STORE: main_eligible[s] = ready_i[s] && !strm_valid_q && !store_busy_i;
         UNIT_NTT: main_eligible[s] = ready_i[s] && !ntt_valid_q;
         UNIT_ALU: main_eligible[s] = ready_i[s] && !alu_valid_q;
@@ -191,6 +205,27 @@ module agt_cmd_issue
     endcase
   end
 
+  // A holder releases its buffer when its step after the add is issued or its thread is gone
+  logic shared_take;
+
+  assign shared_take = pick_any && main_eligible[pick] && step.shared && (step.unit == UNIT_LOAD);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shared_busy_q  <= '0;
+      shared_owner_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < SHARED; b++) begin
+        if (shared_take && (32'(pick) % SHARED == b)) begin
+          shared_busy_q[b]  <= 1'b1;
+          shared_owner_q[b] <= pick;
+        end else if (!step_i[shared_owner_q[b]].shared) begin
+          shared_busy_q[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // Registers
   logic take_strm;
   logic take_ntt;
@@ -284,6 +319,11 @@ module agt_cmd_issue
                    issue_valid_o && issue_early_o |->
                    early_ready_i[issue_slot_o] && (early_step_i[issue_slot_o].unit == UNIT_LOAD))
   else $error("agt_cmd_issue %0d early step that is not a load", JOB);
+  for (genvar b = 0; b < SHARED; b++) begin : g_shared_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     shared_take && (32'(pick) % SHARED == b) |-> !shared_busy_q[b])
+    else $error("agt_cmd_issue %0d partial sum loaded into a held buffer", JOB);
+  end
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {take_strm, take_ntt, take_alu, take_perm, take_bconv}
   ))

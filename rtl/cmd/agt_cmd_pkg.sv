@@ -25,6 +25,12 @@ package agt_cmd_pkg;
   localparam int unsigned BCONV_LIMBS_MAX = 48;
   localparam int unsigned BCONV_OUT_BUFS = 8;
 
+  // A larger BCONV runs in slices of this many source limbs, and its output
+  // threads take the partial sum of the slices before into one of two shared
+  // buffers behind their own
+  localparam int unsigned BCONV_SLICE = 16;
+  localparam int unsigned BCONV_SUM_BUFS = 2;
+
   // Threads in flight per job, each with its own buffers
   localparam int unsigned THREADS = 8;
   localparam int unsigned THREAD_W = $clog2(THREADS);
@@ -90,6 +96,7 @@ package agt_cmd_pkg;
     PROG_BC_TABLE,
     PROG_BC_SOURCE,
     PROG_BC_OUTPUT,
+    PROG_BC_OUT_ADD,
     PROG_KS_IN,
     PROG_KS_OUT_MUL,
     PROG_KS_OUT_MAC,
@@ -151,6 +158,7 @@ package agt_cmd_pkg;
     agt_cmd_mem_e mem;
     logic consts;
     logic table2;
+    logic shared;
   } agt_cmd_step_t;
 
   localparam agt_cmd_step_t STEP_END = '{
@@ -164,7 +172,8 @@ package agt_cmd_pkg;
       dst: BUF_A,
       mem: MEM_0,
       consts: 1'b0,
-      table2: 1'b0
+      table2: 1'b0,
+      shared: 1'b0
   };
 
   function automatic agt_cmd_step_t step_load(input agt_cmd_mem_e mem, input agt_cmd_buf_e dst);
@@ -365,6 +374,21 @@ package agt_cmd_pkg;
           default: step = STEP_END;
         endcase
       end
+      PROG_BC_OUT_ADD: begin
+        unique case (pc)
+          4'd0: step = step_bconv(BUF_A);
+          4'd1: begin
+            step = step_load(MEM_2, BUF_B);
+            step.shared = 1'b1;
+          end
+          4'd2: begin
+            step = step_alu(SUB_FIXED, ALU_ADD, BUF_A, BUF_B, BUF_A, BUF_A);
+            step.shared = 1'b1;
+          end
+          4'd3: step = step_store(BUF_A);
+          default: step = STEP_END;
+        endcase
+      end
       PROG_KS_IN, PROG_KS_MIN: begin
         unique case (pc)
           4'd0: step = step_load((prog == PROG_KS_MIN) ? MEM_2 : MEM_0, BUF_A);
@@ -456,7 +480,12 @@ package agt_cmd_pkg;
       OP_ADD, OP_SUB, OP_MUL, OP_AUTOMORPH: return 9'd6;
       OP_MAC: return 9'd9;
       OP_RESCALE, OP_MODSWITCH: return 9'd8;
-      OP_BCONV: return 9'(limbs) + 9'(BCONV_OUT_BUFS) + 9'(table_limbs);
+      OP_BCONV: begin
+        if (limbs > COUNT_W'(BCONV_SLICE)) begin
+          return 9'(BCONV_SLICE + BCONV_OUT_BUFS + BCONV_SUM_BUFS) + 9'(table_limbs);
+        end
+        return 9'(limbs) + 9'(BCONV_OUT_BUFS) + 9'(table_limbs);
+      end
       default: return 9'd4;
     endcase
   endfunction

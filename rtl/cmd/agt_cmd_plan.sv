@@ -4,6 +4,9 @@
 // a limb, the last block of each operand and the rows of the shared buffers.
 // At the start of each phase the phase's program, thread count, ring width and
 // buffer layout are loaded, so the sequencer's thread start reads registers only.
+// A BCONV of more than BCONV_SLICE source limbs repeats its source and output
+// phases once per slice, and every output phase after the first adds the
+// partial sum already in the destination.
 module agt_cmd_plan
   import agt_pkg::*;
   import agt_cmd_pkg::*;
@@ -20,7 +23,7 @@ module agt_cmd_plan
     output agt_addr_t                        end0_o,
     output agt_addr_t                        end1_o,
     output agt_addr_t                        end2_o,
-    output agt_addr_t                        last0_o,
+    output agt_addr_t                        start0_o,
     output agt_row_t                         row_table_o,
     output agt_row_t                         row_last_o,
     output agt_row_t                         row_source_o,
@@ -34,6 +37,9 @@ module agt_cmd_plan
     output logic          [   BUF_IDX_W-1:0] buf_base_o,
     output logic          [     COUNT_W-1:0] limb_off_o,
     output logic          [     COUNT_W-1:0] idx_off_o,
+    output logic          [     COUNT_W-1:0] bconv_count_o,
+    output logic          [     PHASE_W-1:0] next_phase_o,
+    output logic                             overlap_o,
     output logic                             last_o
 );
 
@@ -66,6 +72,28 @@ module agt_cmd_plan
   assign log_rows_o = job_i.log_n - LOGN_W'(LOG_ROW_COEFS);
   assign limbs_less_one = job_i.limbs - 1'b1;
 
+  // Slices of a BCONV, the running one and the first limb and address of the next
+  localparam int unsigned SLICE_SHIFT = $clog2(BCONV_SLICE);
+
+  count_t slice_base_q;
+  count_t slice_next_q;
+  agt_addr_t slice_addr_q;
+  logic sliced;
+  count_t slice_left;
+  count_t slice_count;
+  count_t run_left;
+  count_t run_count;
+  logic bconv_source;
+  logic bconv_output;
+
+  assign sliced = (job_i.limbs > count_t'(BCONV_SLICE));
+  assign slice_left = job_i.limbs - slice_next_q;
+  assign slice_count = (slice_left > count_t'(BCONV_SLICE)) ? count_t'(BCONV_SLICE) : slice_left;
+  assign run_left = job_i.limbs - slice_base_q;
+  assign run_count = (run_left > count_t'(BCONV_SLICE)) ? count_t'(BCONV_SLICE) : run_left;
+  assign bconv_source = load_i && (job_i.opcode == OP_BCONV) && (phase_i == PHASE_W'(1));
+  assign bconv_output = (job_i.opcode == OP_BCONV) && (phase_i == PHASE_W'(2));
+
 
   // Phase parameters
   logic last_phase_q;
@@ -77,6 +105,7 @@ module agt_cmd_plan
   buf_idx_t buf_base_q;
   count_t limb_off_q;
   count_t idx_off_q;
+  count_t bconv_count_q;
 
   agt_cmd_prog_e phase_prog;
   count_t phase_count;
@@ -139,16 +168,21 @@ module agt_cmd_plan
           phase_last  = 1'b0;
         end else if (phase_i == PHASE_W'(1)) begin
           phase_prog = PROG_BC_SOURCE;
+          phase_count = slice_count;
           phase_buf_base = buf_idx_t'(job_i.table_limbs);
-          phase_limb_off = job_i.galois[7:0];
+          phase_limb_off = job_i.galois[7:0] + slice_next_q;
+          phase_idx_off = slice_next_q;
           phase_last = 1'b0;
         end else begin
-          phase_prog = PROG_BC_OUTPUT;
+          phase_prog = (slice_base_q == '0) ? PROG_BC_OUTPUT : PROG_BC_OUT_ADD;
           phase_count = job_i.alpha;
           phase_width = (THREAD_W + 1)'(BCONV_OUT_BUFS);
           phase_by_index = 1'b0;
-          phase_buf_base = buf_idx_t'(job_i.table_limbs) + buf_idx_t'(job_i.limbs);
+          phase_buf_base = buf_idx_t'(job_i.table_limbs) +
+              (sliced ? buf_idx_t'(BCONV_SLICE) : buf_idx_t'(job_i.limbs));
           phase_limb_off = job_i.galois[15:8];
+          phase_idx_off = slice_base_q;
+          phase_last = (run_left <= count_t'(BCONV_SLICE));
         end
       end
       default: begin
@@ -169,6 +203,42 @@ module agt_cmd_plan
       limb_off_q <= phase_limb_off;
       idx_off_q <= phase_idx_off;
       last_phase_q <= phase_last;
+      bconv_count_q <= bconv_output ? run_count : job_i.limbs;
+    end
+  end
+
+  // The next slice's first limb and source address move on as its source phase loads
+  always_ff @(posedge clk_i) begin
+    if (span_i) begin
+      slice_base_q <= '0;
+      slice_next_q <= '0;
+    end else if (bconv_source) begin
+      slice_base_q <= slice_next_q;
+      slice_next_q <= slice_next_q + count_t'(BCONV_SLICE);
+    end
+    if (bounds_i) begin
+      slice_addr_q <= job_i.addr0;
+    end else if (bconv_source) begin
+      slice_addr_q <= slice_addr_q + (AXI_ADDR_W'(limb_bytes_q) << SLICE_SHIFT);
+    end
+  end
+
+  // A BCONV destination must not meet its source or table, since slices read
+  // the source after the first partial sums are stored
+  assign overlap_o = (job_i.opcode == OP_BCONV) &&
+      (((job_i.addr2 <= end0_q) && (job_i.addr0 <= end2_q)) ||
+       ((job_i.addr2 <= end1_q) && (job_i.addr1 <= end2_q)));
+
+  // Output phases return to the source phase of the next slice
+  assign next_phase_o = bconv_output ? PHASE_W'(1) : phase_i + 1'b1;
+
+  always_comb begin
+    if ((job_i.opcode inside {OP_RESCALE, OP_MODSWITCH}) && (phase_i == '0)) begin
+      start0_o = last0_q;
+    end else if (job_i.opcode == OP_BCONV) begin
+      start0_o = slice_addr_q;
+    end else begin
+      start0_o = job_i.addr0;
     end
   end
 
@@ -230,7 +300,6 @@ module agt_cmd_plan
   assign end0_o = end0_q;
   assign end1_o = end1_q;
   assign end2_o = end2_q;
-  assign last0_o = last0_q;
   assign row_table_o = row_table_q;
   assign row_last_o = row_last_q;
   assign row_source_o = row_source_q;
@@ -244,6 +313,7 @@ module agt_cmd_plan
   assign buf_base_o = buf_base_q;
   assign limb_off_o = limb_off_q;
   assign idx_off_o = idx_off_q;
+  assign bconv_count_o = bconv_count_q;
   assign last_o = last_phase_q;
 
 endmodule

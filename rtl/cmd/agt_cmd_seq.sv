@@ -74,7 +74,6 @@ module agt_cmd_seq
 
   localparam int unsigned UNITS = 5;
   localparam int unsigned DONE_CNT_W = $clog2(UNITS + 1);
-  localparam int unsigned CONST_CNT_W = THREAD_W + 1;
 
   typedef enum logic [2:0] {
     S_FREE,
@@ -124,7 +123,7 @@ module agt_cmd_seq
   agt_addr_t end0_q;
   agt_addr_t end1_q;
   agt_addr_t end2_q;
-  agt_addr_t last0_q;
+  agt_addr_t start0;
   agt_row_t row_table_q;
   agt_row_t row_last_q;
   agt_row_t row_source_q;
@@ -133,6 +132,9 @@ module agt_cmd_seq
   logic [PHASE_W-1:0] phase_q;
   count_t limb_off_q;
   count_t idx_off_q;
+  count_t bconv_count;
+  logic [PHASE_W-1:0] next_phase;
+  logic bconv_overlap;
 
   // Phase plan, from agt_cmd_plan or for a key switch from agt_ksw
   logic ksw_job;
@@ -183,33 +185,36 @@ module agt_cmd_seq
   assign end_addr = ksw_job ? ksw_end : {end2_q, end2_q, end2_q, end1_q, end0_q};
 
   agt_cmd_plan u_plan (
-      .clk_i       (clk_i),
-      .job_i       (job_q),
-      .phase_i     (phase_q),
-      .span_i      (state_q == S_SPAN),
-      .trim_i      (state_q == S_TRIM),
-      .bounds_i    (state_q == S_BOUNDS),
-      .load_i      (state_q == S_PHASE),
-      .log_rows_o  (log_rows),
-      .limb_bytes_o(limb_bytes_q),
-      .end0_o      (end0_q),
-      .end1_o      (end1_q),
-      .end2_o      (end2_q),
-      .last0_o     (last0_q),
-      .row_table_o (row_table_q),
-      .row_last_o  (row_last_q),
-      .row_source_o(row_source_q),
-      .sub_main_o  (sub_main_q),
-      .sub_last_o  (sub_last_q),
-      .prog_o      (plan_prog),
-      .count_o     (plan_count),
-      .width_o     (plan_width),
-      .per_o       (plan_per),
-      .by_index_o  (plan_by_index),
-      .buf_base_o  (plan_buf_base),
-      .limb_off_o  (limb_off_q),
-      .idx_off_o   (idx_off_q),
-      .last_o      (plan_last)
+      .clk_i        (clk_i),
+      .job_i        (job_q),
+      .phase_i      (phase_q),
+      .span_i       (state_q == S_SPAN),
+      .trim_i       (state_q == S_TRIM),
+      .bounds_i     (state_q == S_BOUNDS),
+      .load_i       (state_q == S_PHASE),
+      .log_rows_o   (log_rows),
+      .limb_bytes_o (limb_bytes_q),
+      .end0_o       (end0_q),
+      .end1_o       (end1_q),
+      .end2_o       (end2_q),
+      .start0_o     (start0),
+      .row_table_o  (row_table_q),
+      .row_last_o   (row_last_q),
+      .row_source_o (row_source_q),
+      .sub_main_o   (sub_main_q),
+      .sub_last_o   (sub_last_q),
+      .prog_o       (plan_prog),
+      .count_o      (plan_count),
+      .width_o      (plan_width),
+      .per_o        (plan_per),
+      .by_index_o   (plan_by_index),
+      .buf_base_o   (plan_buf_base),
+      .limb_off_o   (limb_off_q),
+      .idx_off_o    (idx_off_q),
+      .bconv_count_o(bconv_count),
+      .next_phase_o (next_phase),
+      .overlap_o    (bconv_overlap),
+      .last_o       (plan_last)
   );
 
   agt_ksw #(
@@ -253,7 +258,7 @@ module agt_cmd_seq
   agt_row_t [THREADS-1:0] slot_row_b_q;
   agt_row_t [THREADS-1:0] slot_row_c_q;
   agt_addr_t [THREADS-1:0][MEMS-1:0] slot_addr_q;
-  agt_limb_const_t [THREADS-1:0] slot_consts_q;
+  agt_limb_const_t [THREADS-1:0] slot_consts;
 
   // Thread start
   count_t started_q;
@@ -409,11 +414,11 @@ module agt_cmd_seq
       .row_b_i           (slot_row_b_q),
       .row_c_i           (slot_row_c_q),
       .addr_i            (slot_addr_q),
-      .consts_i          (slot_consts_q),
+      .consts_i          (slot_consts),
       .ctx_i             (job_q.ctx),
       .epoch_i           (job_q.epoch),
       .log_n_i           (job_q.log_n),
-      .bconv_count_i     (ksw_job ? ksw_bconv_count : job_q.limbs),
+      .bconv_count_i     (ksw_job ? ksw_bconv_count : bconv_count),
       .galois_i          (job_q.galois),
       .eval_i            (job_q.eval),
       .sub_main_i        (sub_main_q),
@@ -446,10 +451,6 @@ module agt_cmd_seq
   // Constant requests go out oldest first and come back in order
   thread_set_t const_want;
   thread_t const_pick;
-  logic const_any;
-  thread_t [THREADS-1:0] const_fifo_q;
-  logic [CONST_CNT_W-1:0] const_wr_q;
-  logic [CONST_CNT_W-1:0] const_rd_q;
   thread_t const_rsp_slot;
   logic const_pending;
 
@@ -458,50 +459,30 @@ module agt_cmd_seq
         !slot_q[s].const_asked;
   end
 
-  always_comb begin
-    const_any  = 1'b0;
-    const_pick = '0;
-    for (int unsigned k = 0; k < THREADS; k++) begin
-      if (!const_any && const_want[thread_t'(tail_q+thread_t'(k))]) begin
-        const_any  = 1'b1;
-        const_pick = thread_t'(tail_q + thread_t'(k));
-      end
-    end
-  end
-
-  assign const_req_o = const_any;
-  assign const_slot_o = job_q.slot;
-  assign const_limb_o = slot_limb_q[const_pick];
-  assign const_rsp_slot = const_fifo_q[const_rd_q[THREAD_W-1:0]];
-  assign const_pending = (const_wr_q != const_rd_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      const_wr_q   <= '0;
-      const_rd_q   <= '0;
-      const_fifo_q <= '0;
-    end else if (start_i) begin
-      const_wr_q <= '0;
-      const_rd_q <= '0;
-    end else begin
-      if (const_gnt_i) begin
-        const_fifo_q[const_wr_q[THREAD_W-1:0]] <= const_pick;
-        const_wr_q <= const_wr_q + 1'b1;
-      end
-      if (const_rsp_valid_i) begin
-        const_rd_q <= const_rd_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (const_rsp_valid_i) begin
-      slot_consts_q[const_rsp_slot] <= const_rsp_i;
-    end
-  end
+  agt_cmd_seq_const #(
+      .JOB(JOB)
+  ) u_const (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .start_i          (start_i),
+      .want_i           (const_want),
+      .oldest_i         (tail_q),
+      .slot_i           (job_q.slot),
+      .limb_i           (slot_limb_q),
+      .const_req_o      (const_req_o),
+      .const_slot_o     (const_slot_o),
+      .const_limb_o     (const_limb_o),
+      .const_gnt_i      (const_gnt_i),
+      .const_rsp_valid_i(const_rsp_valid_i),
+      .const_rsp_i      (const_rsp_i),
+      .pick_o           (const_pick),
+      .rsp_thread_o     (const_rsp_slot),
+      .pending_o        (const_pending),
+      .consts_o         (slot_consts)
+  );
 
   // Faults and kill
-  logic ksw_fault;
+  logic overlap_fault;
   logic active;
   logic kill_hit;
   logic spad_hit;
@@ -513,7 +494,8 @@ module agt_cmd_seq
   assign active = (state_q != S_FREE) && (state_q != S_END) && (state_q != S_STATUS);
   assign kill_hit = active && kill_valid_i && (kill_ctx_i == job_q.ctx);
   assign spad_hit = active && spad_fault_valid_i;
-  assign ksw_fault = (state_q == S_PHASE) && ksw_job && ksw_ready && ksw_overlap;
+  assign overlap_fault = (state_q == S_PHASE) && ((ksw_job && ksw_ready && ksw_overlap) ||
+                                                  bconv_overlap);
 
   always_comb begin
     err_any   = 1'b0;
@@ -543,7 +525,7 @@ module agt_cmd_seq
       cause_q <= job_cause_i;
       fault_addr_q <= job_fault_addr_i;
     end else begin
-      if (kill_hit || err_any || spad_hit || ksw_fault) begin
+      if (kill_hit || err_any || spad_hit || overlap_fault) begin
         abort_q <= 1'b1;
       end
       if (kill_hit) begin
@@ -559,7 +541,7 @@ module agt_cmd_seq
           fault_q <= 1'b1;
           cause_q <= spad_cause_i;
           fault_addr_q <= '0;
-        end else if (ksw_fault) begin
+        end else if (overlap_fault) begin
           fault_q <= 1'b1;
           cause_q <= CAUSE_FIELD;
           fault_addr_q <= '0;
@@ -670,8 +652,9 @@ module agt_cmd_seq
       slot_limb_q[tail_q] <= new_limb;
       if (ksw_job) begin
         slot_table_idx_q[tail_q] <= ksw_next_index;
-      end else if (new_prog == PROG_BC_OUTPUT) begin
-        slot_table_idx_q[tail_q] <= (TABLE_IDX_W'(started_q) + 1'b1) << $clog2(TABLE_RECORD);
+      end else if (new_prog inside {PROG_BC_OUTPUT, PROG_BC_OUT_ADD}) begin
+        slot_table_idx_q[tail_q] <= ((TABLE_IDX_W'(started_q) + 1'b1) << $clog2(TABLE_RECORD)) +
+            TABLE_IDX_W'(idx_off_q);
       end else begin
         slot_table_idx_q[tail_q] <= TABLE_IDX_W'(started_q + idx_off_q);
       end
@@ -682,17 +665,23 @@ module agt_cmd_seq
         slot_group_last_q[tail_q] <= (started_q[1:0] == 2'd3) || (started_q + 1'b1 == phase_count);
       end
       slot_row_a_q[tail_q] <= buf_row(job_q.part_base, new_buf, log_rows);
-      slot_row_b_q[tail_q] <= buf_row(job_q.part_base, new_buf + buf_idx_t'(1), log_rows);
+      // A partial sum goes to the shared buffer of the thread's parity
+      slot_row_b_q[tail_q] <= buf_row(
+          job_q.part_base,
+          (new_prog == PROG_BC_OUT_ADD) ?
+                                      phase_buf_base + buf_idx_t'(BCONV_OUT_BUFS + 32'(tail_q[0])) :
+                                      new_buf + buf_idx_t'(1),
+          log_rows
+      );
       slot_row_c_q[tail_q] <= buf_row(job_q.part_base, new_buf + buf_idx_t'(2), log_rows);
-      slot_addr_q[tail_q]  <= ksw_job ? ksw_next_addr : {ptr2_q, ptr2_q, ptr2_q, ptr1_q, ptr0_q};
+      slot_addr_q[tail_q] <= ksw_job ? ksw_next_addr : {ptr2_q, ptr2_q, ptr2_q, ptr1_q, ptr0_q};
     end
   end
 
   // Operand pointers advance one limb per thread
   always_ff @(posedge clk_i) begin
     if (state_q == S_PHASE) begin
-      ptr0_q <= (job_q.opcode inside {OP_RESCALE, OP_MODSWITCH} && (phase_q == '0)) ? last0_q :
-          job_q.addr0;
+      ptr0_q <= start0;
       ptr1_q <= job_q.addr1;
       ptr2_q <= job_q.addr2;
     end else if (thread_go) begin
@@ -756,7 +745,7 @@ module agt_cmd_seq
             state_q <= S_END;
           end else if (phase_step) begin
             state_q <= S_PHASE;
-            phase_q <= phase_q + 1'b1;
+            phase_q <= next_phase;
           end
         end
         S_END: begin
@@ -845,7 +834,7 @@ module agt_cmd_seq
                    bconv_done_valid_i |-> (slot_q[unit_slot[4]].step.unit == UNIT_BCONV))
   else $error("agt_cmd_seq %0d conversion completion for another step", JOB);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   const_rsp_valid_i |-> const_pending && slot_q[const_rsp_slot].const_asked)
+                   const_rsp_valid_i |-> slot_q[const_rsp_slot].const_asked)
   else $error("agt_cmd_seq %0d constants without a request", JOB);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    issue_valid |-> (issue_early ? early_ready[issue_slot] : slot_ready[issue_slot]))
@@ -865,8 +854,6 @@ module agt_cmd_seq
   else $error("agt_cmd_seq %0d end granted without a request", JOB);
   assert property (@(posedge clk_i) disable iff (!rst_ni) finish_i |-> status_wait_o)
   else $error("agt_cmd_seq %0d status response without a write", JOB);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) const_gnt_i |-> const_req_o)
-  else $error("agt_cmd_seq %0d constant grant without a request", JOB);
   assert property (@(posedge clk_i) disable iff (!rst_ni) end_req_o |-> !outstanding)
   else $error("agt_cmd_seq %0d ends with tasks outstanding", JOB);
 `endif

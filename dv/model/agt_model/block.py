@@ -109,9 +109,10 @@ FIELD_BITS = {"q": 36, "mu": 38, "psi": 36, "psi_inv": 36, "n_inv": 36}
 ADDRESS_LIMIT = 1 << 48
 WORD_MASK = 0xFFFFFFFF
 
-# Scratchpad rows and the BCONV source limit of the job checks
+# Scratchpad rows, the BCONV source limit of the job checks and its slice
 SPAD_ROWS = 7296
 BCONV_LIMBS_MAX = 48
+BCONV_SLICE = 16
 TABLE_RECORD = 64
 
 # Opcodes this build runs
@@ -169,6 +170,7 @@ class Job:
     params: ParamSet
     cause: int
     fault_addr: int
+    released: bool = False
 
 
 @dataclass
@@ -488,6 +490,8 @@ class BlockModel:
             return d.CAUSE_CAPACITY, 0
         if opcode == d.OP_KEYSWITCH and keyswitch_overlap(descriptor, params):
             return d.CAUSE_FIELD, 0
+        if opcode == d.OP_BCONV and bconv_overlap(descriptor, params):
+            return d.CAUSE_FIELD, 0
         return d.CAUSE_NONE, 0
 
     def dispatch(self):
@@ -515,6 +519,22 @@ class BlockModel:
                               slot=context.bind, epoch=slot.epoch, params=slot.active.copy(),
                               cause=cause, fault_addr=fault_addr)
             self.dispatch_start = (ctx + 1) % count
+
+    def job_release(self, ctx):
+        """The job has ended and its status write is on its way.
+
+        The job's slot reference is released here, before the status write
+        completes, so a pending commit of its slot can complete and other
+        contexts' jobs can be dispatched. The context itself keeps the job until
+        job_end.
+        """
+        job = self.contexts[ctx].job
+        if job is None or job.released:
+            return
+        job.released = True
+        self.slots[job.slot].refcount -= 1
+        self._try_commit(job.slot)
+        self.dispatch()
 
     def job_end(self, ctx, write_error=False):
         """Ends the context's job as the block does and returns what it must have written.
@@ -548,8 +568,8 @@ class BlockModel:
             self.memory.write_u64(status_address, status)
         self.ignore += ignore
 
+        self.job_release(ctx)
         context.job = None
-        self.slots[job.slot].refcount -= 1
         context.head = (context.head + 1) & 0xFFFF
         if code == d.CODE_DONE:
             context.completions = (context.completions + 1) & WORD_MASK
@@ -560,7 +580,6 @@ class BlockModel:
             self._kill_done(ctx)
         if write_error and code != d.CODE_KILLED:
             self._context_fault(ctx, d.CAUSE_STATUS, job.address)
-        self._try_commit(job.slot)
         self.dispatch()
         return JobEnd(ctx, job.entry, status_address, status, ignore)
 
@@ -677,6 +696,14 @@ def keyswitch_overlap(descriptor, params):
     return found
 
 
+def bconv_overlap(descriptor, params):
+    """Whether a BCONV destination meets its source or its table."""
+    ranges = operand_ranges(descriptor, params)
+    start, length = ranges["write"][0]
+    return any(other < start + length and start < other + other_length
+               for other, other_length in ranges["read"])
+
+
 def table_limbs(opcode, outputs, log_n):
     """T, the constant table's length in limbs."""
     if opcode in (d.OP_RESCALE, d.OP_MODSWITCH):
@@ -687,9 +714,13 @@ def table_limbs(opcode, outputs, log_n):
 
 
 def bconv_rows(descriptor, log_n, build):
-    """Scratchpad rows of a BCONV's working set."""
+    """Scratchpad rows of a BCONV's working set, one slice of its source limbs."""
     table = table_limbs(d.OP_BCONV, descriptor.alpha, log_n)
-    return (descriptor.limbs + 8 + table) * (1 << log_n) // build.row_width
+    if descriptor.limbs > BCONV_SLICE:
+        buffers = BCONV_SLICE + 10 + table
+    else:
+        buffers = descriptor.limbs + 8 + table
+    return buffers * (1 << log_n) // build.row_width
 
 
 def operand_ranges(descriptor, params):

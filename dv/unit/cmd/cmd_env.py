@@ -15,6 +15,8 @@ BANK_DEPTH = 7296
 ROW_W = 13
 PAGE_ROWS = 16
 NBUF = 4
+# Source limbs of a BCONV slice
+BCONV_SLICE = 16
 
 OP_NTT, OP_INTT, OP_ADD, OP_SUB, OP_MUL, OP_MAC = 0x01, 0x02, 0x03, 0x04, 0x05, 0x06
 OP_AUTO, OP_RESCALE, OP_MODSWITCH, OP_BCONV, OP_KEYSWITCH = 0x07, 0x08, 0x09, 0x0A, 0x0B
@@ -236,10 +238,21 @@ class Job:
             final = ALU["RESCALE"] if op == OP_RESCALE else ALU["MODSWITCH"]
             return alu_symbol(final, (self.operand(0, i), reduced), i, i)
         if op == OP_BCONV:
+            # Each slice's partial sum is added to those of the slices before
             s, d = self.galois & 0xFF, (self.galois >> 8) & 0xFF
             scaled = tuple(alu_symbol(ALU["MULC"], (self.operand(0, k),), k, s + k) for k in range(l))
-            return ("bconv", scaled, 64 * (1 + i), d + i)
+            result = None
+            for base, count in bconv_slices(l):
+                partial = ("bconv", scaled[base:base + count], 64 * (1 + i) + base, d + i)
+                result = partial if result is None else alu_symbol(ALU["ADD"], (partial, result),
+                                                                   None, d + i)
+            return result
         raise ValueError(f"no semantics for opcode {op}")
+
+
+def bconv_slices(limbs):
+    """First source limb and count of each slice of a BCONV."""
+    return [(base, min(BCONV_SLICE, limbs - base)) for base in range(0, limbs, BCONV_SLICE)]
 
 
 def alu_symbol(subop, inputs, table_idx, limb):
@@ -794,7 +807,8 @@ class CmdEnv:
         elif op == TASK_BCONV:
             output = task["table_idx"] // 64 - 1
             last = output % 4 == 3 or output == job.alpha - 1
-            if task["table_idx"] % 64 or (task["subop"] & 1) != int(last) or task["count"] != job.limbs:
+            if ((task["table_idx"] % 64, task["count"]) not in bconv_slices(job.limbs)
+                    or (task["subop"] & 1) != int(last)):
                 self.fail(f"BCONV task index {task['table_idx']} subop {task['subop']} count {task['count']}")
             inputs = tuple(read(task["src_row"] + k * job.rows, "BCONV") for k in range(task["count"]))
             table_check()

@@ -28,6 +28,7 @@ SOURCES = [RTL / name for name in (
     "cmd/agt_ksw_size.sv",
     "cmd/agt_ksw_setup.sv",
     "cmd/agt_ksw.sv",
+    "cmd/agt_cmd_seq_const.sv",
     "cmd/agt_cmd_seq.sv",
     "cmd/agt_cmd_const.sv",
     "cmd/agt_cmd_end.sv",
