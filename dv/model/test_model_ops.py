@@ -8,6 +8,7 @@ from agt_model import desc as d
 from agt_model import ops
 from agt_model.host import (bconv_limbs, bconv_table, galois_conjugation, galois_rotation,
                             make_params, random_limbs, rescale_table, slot_writes, top_limbs)
+from agt_model.memory import limb_bytes
 from agt_model.ring import intt, ntt
 from ops_check import (automorphism_at_roots, automorphism_coef, bconv_mismatches, galois_params,
                        modswitch_mismatches, rescale_mismatches, to_coef, to_eval)
@@ -274,14 +275,35 @@ def test_bconv_capacity(build):
     model = b.BlockModel(build)
     largest = valid_slot(build, build.log_n_max, build.q_limbs, build.p_limbs)
     for limbs in (19, 20, build.q_limbs, min(48, build.limbs_max - 1)):
-        assert model._check(bconv(limbs, build.limbs_max - limbs), largest)[0] == d.CAUSE_NONE
+        assert model._check(apart(bconv(limbs, build.limbs_max - limbs)),
+                            largest)[0] == d.CAUSE_NONE
     # At N = 2^12 a table of two limbs still fits with the largest source
     smallest = valid_slot(build, 12, build.q_limbs, build.p_limbs)
     total = build.limbs_max
     limbs = min(48, total - 1)
-    assert model._check(bconv(limbs, total - limbs), smallest)[0] == d.CAUSE_NONE
+    assert model._check(apart(bconv(limbs, total - limbs)), smallest)[0] == d.CAUSE_NONE
     # FIELD comes before CAPACITY
-    assert model._check(bconv(20, 1, 0, 10), largest)[0] == d.CAUSE_FIELD
+    assert model._check(apart(bconv(20, 1, 0, 10)), largest)[0] == d.CAUSE_FIELD
+
+
+def apart(descriptor):
+    """The descriptor with its source, table and destination 4 GiB apart."""
+    descriptor.addr[:3] = [1 << 32, 2 << 32, 3 << 32]
+    return descriptor
+
+
+def test_bconv_overlap():
+    """A destination that meets the source or the table fails FIELD, one that touches does not."""
+    model = b.BlockModel(FULL)
+    params = valid_slot(FULL, 12, 48, 48)
+    step = limb_bytes(12)
+    source, table = 1 << 32, 2 << 32
+    cases = [(source + 19 * step, d.CAUSE_FIELD), (source + 20 * step, d.CAUSE_NONE),
+             (source - 4 * step, d.CAUSE_NONE), (source - 3 * step, d.CAUSE_FIELD),
+             (table, d.CAUSE_FIELD), (table + step, d.CAUSE_NONE)]
+    for destination, cause in cases:
+        descriptor = bconv(20, 4, addr0=source, addr1=table, addr2=destination)
+        assert model._check(descriptor, params)[0] == cause, hex(destination)
 
 
 def test_bconv_rows_formula():
