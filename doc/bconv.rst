@@ -211,10 +211,22 @@ conversion of the next as long as 4·N/A ≤ 4n·N/W, that is n ≥ W/A = 8 in
 both builds. A slice then costs only the tail of its last group, four adds
 and a load and store of one limb, about 11,000 cycles at the largest N. With
 n = 16 an l = 48 job has two extra tails against about 196,000 cycles of
-scaling and conversion for m = 8, so it runs at about 89% of the unsliced
+scaling and conversion for m = 8, so we expect about 89% of the unsliced
 rate, and closer for more outputs. A smaller slice would leave room for more
 of the other contexts' buffers but add a tail per slice and, below 8 limbs,
 make the adds the bottleneck.
+
+The table compares measured job times of ``bconv_shapes`` (random memory
+latency and stalls) with the scaling and conversion work alone,
+l·N/A + ceil(m/4)·4l·N/W cycles, which no run reaches, sliced or not. An
+unsliced run of the same shapes was not made.
+
+=====  ======================  ===========  ============  ==========
+Build  Job                     Slices       Work bound    Measured
+=====  ======================  ===========  ============  ==========
+small  l = 24, m = 8, 2^14     16, 8        98,304        124,335
+small  l = 44, m = 4, 2^12     16, 16, 12   33,792        46,543
+=====  ======================  ===========  ============  ==========
 
 Ports
 -----

@@ -567,7 +567,8 @@ last one shorter. For example, l = 40 runs as limbs 0-15, 16-31 and 32-39.
 The first slice writes its partial sums Σ y_i·(q̂_i mod p_j) mod p_j over its
 own limbs to the destination, and each later slice reads the destination limb
 back, adds its own partial sum modulo p_j and writes it again. The
-destination therefore needs no initial contents. Every y_i uses q̂_i of the
+destination therefore needs no initial contents, and a read error on it
+faults a sliced job with cause READ like one on the source. Every y_i uses q̂_i of the
 whole source, and the sum has no rounding or correction term, so the result is
 exactly the one-pass result above, with the same u.
 

@@ -698,10 +698,13 @@ def keyswitch_overlap(descriptor, params):
 
 def bconv_overlap(descriptor, params):
     """Whether a BCONV destination meets its source or its table."""
-    ranges = operand_ranges(descriptor, params)
-    start, length = ranges["write"][0]
+    step = limb_bytes(params.log_n)
+    addr = descriptor.addr
+    start, length = addr[2], step * descriptor.alpha
+    reads = [(addr[0], step * descriptor.limbs),
+             (addr[1], step * table_limbs(d.OP_BCONV, descriptor.alpha, params.log_n))]
     return any(other < start + length and start < other + other_length
-               for other, other_length in ranges["read"])
+               for other, other_length in reads)
 
 
 def table_limbs(opcode, outputs, log_n):
@@ -745,6 +748,9 @@ def operand_ranges(descriptor, params):
         outputs = limbs - 1
     elif opcode == d.OP_BCONV:
         outputs = descriptor.alpha
+        # Slices after the first read back the partial sums
+        if limbs > BCONV_SLICE:
+            reads.append((addr[2], step * outputs))
     return {"read": reads, "write": [(addr[2], step * outputs)], "work": []}
 
 
