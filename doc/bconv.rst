@@ -218,8 +218,12 @@ make the adds the bottleneck.
 
 The table compares measured job times of ``bconv_shapes`` (random memory
 latency and stalls) with the scaling and conversion work alone,
-l·N/A + ceil(m/4)·4l·N/W cycles, which no run reaches, sliced or not. An
-unsliced run of the same shapes was not made.
+l·N/A + ceil(m/4)·4l·N/W cycles, which no run reaches, sliced or not. The
+only like-for-like figure is the 19-limb job of the tenant test
+``large_job_waiting`` in the small build, which ran for 105,673 cycles as
+slices of 16 and 3 limbs against 86,467 cycles unsliced in an earlier
+revision, 82% of the unsliced rate. A short last slice is the worst case,
+because its groups still take 4·max(n, 4)·N/W cycles and it adds a tail.
 
 =====  ======================  ===========  ============  ==========
 Build  Job                     Slices       Work bound    Measured

@@ -288,6 +288,11 @@ again.
        window, 27.5% over the wait. With it, before the transform rule: wait
        15655 cycles, 76.9% and 16.0%
      - completes (met), loss at most 5% (missed)
+   * - Large job, the same BCONV in slices of 16 and 3 limbs, 6912 rows
+     - FULL_PENDING
+     - wait 12660 cycles, run 105673 cycles, loss 82.7% over the window,
+       19.9% over the wait and 90.2% over the run
+     - completes (met), loss at most 5% (missed)
    * - Medium job, BCONV of 7 limbs at the largest N, 4096 rows
      - 31.8% over the window (earlier)
      - 38.2% over the window (earlier)
