@@ -228,6 +228,7 @@ because its groups still take 4·max(n, 4)·N/W cycles and it adds a tail.
 =====  ======================  ===========  ============  ==========
 Build  Job                     Slices       Work bound    Measured
 =====  ======================  ===========  ============  ==========
+full   l = 48, m = 8, 2^16     16, 16, 16   196,608       237,103
 small  l = 24, m = 8, 2^14     16, 8        98,304        124,335
 small  l = 44, m = 4, 2^12     16, 16, 12   33,792        46,543
 =====  ======================  ===========  ============  ==========

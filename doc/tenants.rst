@@ -289,7 +289,8 @@ again.
        15655 cycles, 76.9% and 16.0%
      - completes (met), loss at most 5% (missed)
    * - Large job, the same BCONV in slices of 16 and 3 limbs, 6912 rows
-     - FULL_PENDING
+     - wait 12792 cycles, run 109145 cycles, loss 63.7% over the window,
+       16.6% over the wait and 69.2% over the run
      - wait 12660 cycles, run 105673 cycles, loss 82.7% over the window,
        19.9% over the wait and 90.2% over the run
      - completes (met), loss at most 5% (missed)
