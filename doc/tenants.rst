@@ -360,6 +360,16 @@ job for 1024 cycles, the small build's loss over the wait fell from 27.5% to
 window the loss stays near 77%, far above the target, because the large
 job's own run takes 86467 cycles with nothing beside it.
 
+Since BCONV runs in slices the same job takes 6912 rows and leaves 384 free,
+which is still less than most load partitions at the largest N, so the run
+still stops the load contexts. In the small build the sliced run took 105673
+cycles, longer than the unsliced 86467, because its second slice has only
+three limbs, and the loss over the window was 82.7%. In the full build it
+was 63.7% over the window and 16.6% over the wait. Meeting 5% would need a
+working set small enough for the load mix to run beside the job, about half
+the scratchpad, which a slice of 16 limbs with ten output and sum buffers
+does not give at the largest N.
+
 A fault or a kill in the middle of a job does not end it at once. The job ends
 when the transform tasks it has already issued are done, and these wait for
 the datapath like any other. In the long form with transform loads a kill at
