@@ -147,7 +147,7 @@ development machine (8 cores), most of them while other builds shared it.
 | Throughput loss of four contexts running the load mix (NTT, MUL, AUTOMORPHISM, INTT, ADD, MAC, RESCALE) while a fifth context's slot is rewritten and committed again and again | at most 5% | -3.58% full, -5.18% small (gains; 8.52% and 4.74% before the transform rule of the dispatcher) | `make tenants` (the two runs before a last fix of the rule's lap end) |
 | Same with a KEYSWITCH load context added | at most 5% | 0.16% small; full build not run | `make tenants` |
 | Same with transform loads only | at most 5% | -0.01% full, 0.00% small | `make tenants` |
-| Loss of four load-mix contexts while a BCONV of 7168 rows waits for space and runs | at most 5% | 76.9% small over the window, 16.0% over the wait alone (missed; 80.2% and 27.5% before the waiting-job rule, run before the transform rule); full build 93.8% and 16.7% before the rule, not rerun | `make tenants` |
+| Loss of four load-mix contexts while a BCONV of 19 limbs (6912 rows, in slices of 16 and 3) waits for space and runs | at most 5% | 82.7% small over the window, 19.9% over the wait alone; 63.7% and 16.6% full (missed; unsliced at 7168 rows it was 76.9% and 16.0% small) | `make tenants` |
 | Commit after the drain, from the holding job's last data B response | N/32 + 200 cycles | 10 cycles at every N of both builds | `make tenants` |
 | Loss of other contexts while three contexts wait on a pending commit | at most 5% | 0.00% both builds | `make tenants` |
 | ADD or MUL job of 8 limbs at N = 2^16, share of the ports' read bound per limb | none stated | 80.4% with no memory latency, 77.0% with 200 cycles (full); 80.3% and 77.5% at N = 2^14 (small). Before the slot-limit change and two loads: 94.0% and 52.4% (full), 95.9% and 84.8% (small) | `make alu-rate` |
@@ -209,12 +209,12 @@ Missed targets and open risks:
   The streaming schedule's budget of 73.9% holds only if a KEYSWITCH owns
   all 32 landing slots per port while its passes run; with caps of 12, 12
   and 8 it falls to 69.5%, at 400-cycle latency to 54.7%.
-- A BCONV that takes 7168 of the 7296 rows stops the other contexts while
-  it runs, because nothing fits beside it: 76.9% loss over its wait and run
-  in the small build. The waiting-job rule of the dispatcher lowered the loss
-  over the wait from 27.5% to 16.0% (small), still above 5%. The full build
-  was measured only before the rule (93.8% and 16.7%). BCONV would need
-  slices like KEYSWITCH. The long-form checks are expected failures.
+- A large BCONV runs in slices of 16 source limbs but still takes 6912 of
+  the 7296 rows at the largest N, so it stops the other contexts while it
+  runs: 82.7% loss over its wait and run in the small build and 63.7% in the
+  full build, 19.9% and 16.6% over the wait alone. The long-form checks are
+  expected failures. A 19-limb job runs as slices of 16 and 3 limbs, 18%
+  slower than unsliced (small build), because the last slice is short.
 - The transform rule of the dispatcher (an NTT or INTT does not take the
   last free job slot while every other slot runs a transform, until the
   round robin has gone once round) cut the reconfiguration loss of the load
@@ -233,9 +233,6 @@ Missed targets and open risks:
 - In the full build at N = 2^12, deriving a limb's twiddle tables takes about
   300 cycles against about 200 for the limb, so small-N transforms run below
   the rate of the largest N. It was not measured.
-- BCONV keeps every source limb in the scratchpad, so at the largest ring
-  degree of each build it takes at most 19 source limbs and faults CAPACITY
-  above that.
 
 Known weaknesses:
 
