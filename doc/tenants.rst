@@ -160,9 +160,10 @@ range drains (Interface specification, section Concurrency). Only a BCONV can
 take most of the scratchpad, but in the load mix every opcode except NTT and
 INTT takes more than four limb buffers, so a load job can wait for space too.
 
-``large_job_waiting`` queues a BCONV of the most source limbs that pass
-CAPACITY at the build's largest N, 19 limbs into 8 outputs, which takes 7168
-of the 7296 rows (28 limb buffers of 256 rows in either build).
+``large_job_waiting`` queues a BCONV of 19 source limbs into 8 outputs at the
+build's largest N, the most that fitted before BCONV ran in slices. It now
+runs as slices of 16 and 3 limbs and takes 6912 of the 7296 rows (27 limb
+buffers of 256 rows in either build) instead of 7168.
 ``medium_job_waiting`` (long form only) queues a BCONV of 7 limbs into 8
 outputs, 4096 rows, which is more than the load contexts leave free at their
 peak but leaves room for them while it runs. The load contexts run the load
@@ -287,6 +288,12 @@ again.
        window, 27.5% over the wait. With it, before the transform rule: wait
        15655 cycles, 76.9% and 16.0%
      - completes (met), loss at most 5% (missed)
+   * - Large job, the same BCONV in slices of 16 and 3 limbs, 6912 rows
+     - wait 12792 cycles, run 109145 cycles, loss 63.7% over the window,
+       16.6% over the wait and 69.2% over the run
+     - wait 12660 cycles, run 105673 cycles, loss 82.7% over the window,
+       19.9% over the wait and 90.2% over the run
+     - completes (met), loss at most 5% (missed)
    * - Medium job, BCONV of 7 limbs at the largest N, 4096 rows
      - 31.8% over the window (earlier)
      - 38.2% over the window (earlier)
@@ -352,6 +359,16 @@ job for 1024 cycles, the small build's loss over the wait fell from 27.5% to
 16.0%, and the large job waited 15655 cycles instead of 12269. Over the
 window the loss stays near 77%, far above the target, because the large
 job's own run takes 86467 cycles with nothing beside it.
+
+Since BCONV runs in slices the same job takes 6912 rows and leaves 384 free,
+which is still less than most load partitions at the largest N, so the run
+still stops the load contexts. In the small build the sliced run took 105673
+cycles, longer than the unsliced 86467, because its second slice has only
+three limbs, and the loss over the window was 82.7%. In the full build it
+was 63.7% over the window and 16.6% over the wait. Meeting 5% would need a
+working set small enough for the load mix to run beside the job, about half
+the scratchpad, which a slice of 16 limbs with ten output and sum buffers
+does not give at the largest N.
 
 A fault or a kill in the middle of a job does not end it at once. The job ends
 when the transform tasks it has already issued are done, and these wait for
