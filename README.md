@@ -63,7 +63,7 @@ as well.
   as a staged list of phases on the job sequencer with the scratchpad as
   staging, up to eight output threads where the partition has room, and key
   and accumulator loads issued ahead of the conversion (Key switching
-  document)
+  document). BCONV of more than 16 source limbs runs in slices the same way
 - agt_param: 16 slots with active and shadow copies, epochs, reference counts
   and commits, with shadow writes refused while a commit is pending
 - agt_csr: the register map, doorbells, kill and clear, fault records,
@@ -73,25 +73,36 @@ as well.
   lifted at a time, a second load queued per job slot (used by the
   sequencers), the slot ownership
   and write ordering rules, pack and unpack, descriptor fetch and status
-  write-back
+  write-back, and up to six pass write streams per job slot, which the ALU's
+  write stream feeds (no sequencer opens one yet)
 - agt_ntt, agt_twid, agt_perm: 128 butterflies (32 small) with the
-  eight-stage Barrett multiplier, constant-geometry recirculation, twiddles
-  derived per limb, and the corner turn
+  eight-stage Barrett multiplier, constant-geometry recirculation in which
+  the passes of two limbs alternate, twiddles derived per limb behind the
+  other limb's pass, and the corner turn
 - agt_perm_auto: Galois automorphisms X to X^g in both domains, including
   conjugation, through a self-routing Omega network with no permutation
   tables, in two passes per limb (three in the small build above N = 2^12)
 - agt_alu: 32 lanes (8 small) on the shared Barrett multiplier, with add,
   subtract, multiply, multiply-accumulate, constant operations and the
-  rescale and mod-switch corrections, reading constants from the job's table
+  rescale and mod-switch corrections, reading constants from the job's table,
+  and any operand from a read stream or the result to a write stream (the
+  read streams of agt_strm are not built)
 - agt_bconv: 256 multiply-accumulate lanes (64 small) in groups of four output
-  limbs, lazy 78-bit sums and one reduction per coefficient
+  limbs, lazy 78-bit sums and one reduction per coefficient, and a FIELD
+  fault for a conversion factor at or above its modulus
 - agt_spad: 64 banks (16 small) of 7296 words with SECDED, the conflict-free
-  bank map, vector ports for five clients and the partition check
+  bank map, vector ports for five clients and the partition check, and a
+  busy flag per job slot so that a job ends only after its last access is
+  checked
 - Formal proofs with SymbiYosys of the FIFO, the arbiter, the partition
   allocator, the parameter slots (unbounded) and the read slots (bounded)
 - The KEYSWITCH reference model, top-level tests with a decryption check under
   a key generated in the test, and the budget of the streaming schedule that
-  the utilization target needs (not built)
+  the utilization target needs (not built), with the faults of its review
+- The acceptance tests of use case 1 (relinearization and rotations by 5^k
+  and conjugation at N = 2^12, decrypted in the test) and use case 3 (an
+  SLVERR on a key read and a kill in mid-KEYSWITCH, with nothing of the
+  context left at the ports afterwards)
 
 ## Running
 
@@ -140,8 +151,9 @@ development machine (8 cores), most of them while other builds shared it.
 | NTT butterfly utilization of 8 jobs of 8 limbs from 4 contexts back to back, N = 2^16 full, 2^14 small | at least 90% | 96.21% full, 95.47% small | `make tenants` |
 | NTT butterfly utilization of one 48-limb job from doorbell to status, full build N = 2^16 | at least 90% | 95.79% forward, 95.58% inverse | `make ntt-rate` (top level) |
 | Multiplier utilization in KEYSWITCH, N = 2^16, 48 limbs, dnum 3, 200-cycle latency | at least 70% | 28.2% (3,891,081 cycles, missed) on the sequencer before the second attempt; the current sequencer was not measured at this shape | `make ksw-rate` |
-| Same, small build at N = 2^14, 24 limbs, α = 8, K = 8 (no target of its own) | none stated | 41.1% (905,633 cycles; 24.0% before the second attempt; the streaming schedule's budget gives 54.8%) | `make ksw-rate` |
-| Multiplier utilization of the streaming schedule (not built) at the target shape | at least 70% | 73.9% | `make ksw-budget` (a list schedule, not a simulation) |
+| Same, small build at N = 2^14, 24 limbs, α = 8, K = 8 (no target of its own) | none stated | 41.1% (905,633 cycles; 24.0% before the second attempt; the streaming schedule's budget gives 55.5%) | `make ksw-rate` |
+| Multiplier utilization of the streaming schedule (not built) at the target shape | at least 70% | 74.4% with the unit rates measured before the transform change (transforms at 95.4%), 75.1% with transforms at 98% as the datapath now measures; 71.1% while one other job slot streams | `make ksw-budget` (a list schedule, not a simulation) |
+| Multiplier utilization of use case 1 at N = 2^12, 8 limbs, dnum 3 (no target of its own) | none stated | relinearization 17.0% small, 8.5% full; each rotation or conjugation 20.6% small, 10.3% full | `make test` (usecase_tests, `UC1_UTILIZATION` lines) |
 | Prefetch efficiency on key-switching streams | at least 90% | 100.0% full (118,016 of 118,048 prefetched blocks claimed, sequencer before the second attempt); 99.9% small (15,991 of 16,002). In a small-build run of an earlier sequencer state (947,145 cycles) the degree reached its cap of 16 and 2,780 misses were dropped | `make ksw-rate` |
 | One job slot's load stream, back-to-back limbs, 200-cycle latency, share of the read bandwidth | none stated | 99.6% full (N = 2^16), 99.6% small (N = 2^14); 75.4% and 60.5% at 400 cycles | `make strm-rate` |
 | Added read traffic over degree one, interleaved short streams | at most 10% | +1.8% full, +1.4% small | `make test` (agt_strm unit) |
@@ -152,7 +164,9 @@ development machine (8 cores), most of them while other builds shared it.
 | Commit after the drain, from the holding job's last data B response | N/32 + 200 cycles | 10 cycles at every N of both builds | `make tenants` |
 | Kill of a BCONV of 19 source limbs into 8 at the build's largest N while agt_bconv holds both its conversion groups, 200-cycle latency, kill to status write | the Interface specification's stop bound, 118,856 cycles small, 166,088 full (N = 2^16) | 38,984 cycles in both builds | `make test` (fault_tests stop_bound_bconv) |
 | Loss of other contexts while three contexts wait on a pending commit | at most 5% | 0.00% both builds | `make tenants` |
-| ADD or MUL job of 8 limbs at N = 2^16, share of the ports' read bound per limb | none stated | 80.4% with no memory latency, 77.0% with 200 cycles (full); 80.3% and 77.5% at N = 2^14 (small). Before the slot-limit change and two loads: 94.0% and 52.4% (full), 95.9% and 84.8% (small) | `make alu-rate` |
+| ADD or MUL job of 8 limbs at N = 2^16, share of the ports' read bound per limb, whole job from doorbell to status | none stated | 80.4% with no memory latency, 77.0% with 200 cycles (full); 80.3% and 77.5% at N = 2^14 (small). With one load in flight per job slot: 80.7% and 47.3% (full), 81.5% and 72.9% (small) | `make alu-rate` |
+| Same, steady state (the 8-limb job less a 6-limb job) | none stated | 87.8% with no memory latency, 107.5% with 200 cycles (small); with one load in flight 94.0% and 52.4% (full), 95.9% and 84.8% (small) | `make alu-rate` |
+| agt_alu back-to-back stream passes, coefficients per cycle | none stated | 32.00 full, 8.00 small (32.04 and 8.00 alternating with scratchpad passes) | `make test` (agt_alu unit, rate_stream and rate_stream_mixed) |
 | agt_alu sustained coefficients per cycle, back-to-back tasks | none stated | 32.00 full, 8.00 small | `make test` (agt_alu unit, rate_add and rate_modswitch) |
 | agt_bconv sustained MACs per cycle, back-to-back groups | none stated | 253.5 of 256 full, 63.8 of 64 small | `make test` (agt_bconv unit) |
 | AUTOMORPHISM cycles per limb, back-to-back | none stated | 553 coefficient, 551 evaluation at N = 2^16 full; 822 both at N = 2^14 small | `make test` (agt_perm_auto unit, cycles_per_limb) |
@@ -181,8 +195,13 @@ Features not built yet:
 - KEYSWITCH runs in a staged form that loads key, accumulator and source
   limbs into the scratchpad before the ALU uses them. The streaming schedule
   of the Key switching document, in which they stream from memory into the
-  ALU, is not built: agt_alu has no stream ports and agt_strm no streams per
-  pass. The staged form misses the 70% utilization target (see Missed
+  ALU, is not built. agt_alu takes stream operands and agt_strm has pass
+  write streams, but agt_strm has no read pass streams (pull ports, caps per
+  stream, the prefetch path, error fill and the sharing rule) and agt_ksw no
+  streaming schedule. The review of the schedule (rows T1 to T7) needs two
+  more interface fields first: the failed block's address in the stream end
+  record and a request that discards the streams of an open pass that was
+  not issued. The staged form misses the 70% utilization target (see Missed
   targets).
 - Coverage and `make pnr` are not set up. `make synth` did not finish
   agt_bconv whole (48 minutes in ABC) and agt_bconv_red (ABC ran out of
@@ -208,9 +227,10 @@ Missed targets and open risks:
   loads in flight gained little (DOUT with accumulation from 143k to 141k
   cycles in the small build), for a reason not found. Closing the gap needs
   the streaming schedule or a shared pool of key and accumulator buffers.
-  The streaming schedule's budget of 73.9% holds only if a KEYSWITCH owns
-  all 32 landing slots per port while its passes run; with caps of 12, 12
-  and 8 it falls to 69.5%, at 400-cycle latency to 54.7%.
+  The streaming schedule's budget of 74.4% (75.1% with transforms at 98%)
+  holds with the slot caps of its rule 4 while no other job slot streams;
+  it falls to 71.1% with one other job slot streaming, 65.8% with two, and
+  to 54.2% at 400-cycle latency.
 - A large BCONV runs in slices of 16 source limbs but still takes 6912 of
   the 7296 rows at the largest N, so it stops the other contexts while it
   runs: 82.7% loss over its wait and run in the small build and 63.7% in the
@@ -227,14 +247,25 @@ Missed targets and open risks:
   build's large and medium job tests or the long-form fault containment,
   pending-commit and commit tests. The long-form job overlap was rerun on
   both builds (96.2% full, 95.5% small).
-- ADD and MUL jobs reach 80.4% of the read bound per limb with no memory
-  latency (full build), against 94.0% measured before the agt_strm slot
-  limits and two loads per job slot, while at 200 cycles they rose from
-  52.4% to 77.0%. The cause of the drop at zero latency is not found, and
-  ADD and MUL take identical cycles in every case.
-- In the full build at N = 2^12, deriving a limb's twiddle tables takes about
-  300 cycles against about 200 for the limb, so small-N transforms run below
-  the rate of the largest N. It was not measured.
+- ADD and MUL jobs reach 80.4% of the read bound per limb from doorbell to
+  status with no memory latency (full build). The 94.0% quoted earlier was a
+  steady-state figure, and measured the same way one load in flight gives
+  80.7% (full) and 81.5% (small), so two loads cost 0.3 and 1.2 points at
+  no latency and gain 29.7 and 4.6 points at 200 cycles. What remains is
+  the sequencer's load order: with two loads in flight the second place
+  takes the next thread's first operand, so each ALU pass starts one load
+  later and the ALU can idle about 1,300 cycles where the order slips. A
+  thread should load its second operand right behind its first. Not built.
+- In the full build at N = 2^12, back-to-back limbs transform at 68.2%
+  (forward) and 62.9% (inverse) of peak. Twiddle tables now take 132 cycles
+  against 192 for the limb, but the ring holds only two limbs, so the next
+  limb's tables start only when one completes, and the short column pass
+  waits about 40 cycles behind a row pass. A third limb context would fix
+  it. The small build at N = 2^12 reaches 93.5%.
+- The top-level NTT rate of a single 8-limb job in the small build rose
+  forward (87.71% to 88.70%) but fell inverse (87.12% to 86.71%) with the
+  alternating pass order, for a reason not found. The full build's
+  top-level rows were not rerun.
 
 Known weaknesses:
 
@@ -279,8 +310,19 @@ Known weaknesses:
 - The KEYSWITCH overlap check computed operand lengths with a 12-bit limb
   count times 9, which truncated keys above 455 limbs (2·dnum·(Q + K) reaches
   768). It is fixed, but no test uses a key that large.
-- `dv/model/ksw_budget.py` deadlocks on some small shapes that the RTL runs
-  (l = 4 with α = 4 or 2, and Q = 12, α = 4, l = 3).
+- The key-switch budget takes pass-stream read and write rates from one
+  load stream's measurement and the full port rate, because no pass stream
+  exists to measure, and its figures at 400 cycles count the latency twice.
+- A pass write stream holds the packer of agt_strm for its whole pass, so
+  stores of other job slots wait until it ends. A write stream's length must
+  be a multiple of 9 blocks (every limb is).
+- The late-ECC tests (late_ecc_store, late_ecc_units) also pass on the RTL
+  before the scratchpad busy flag, because every unit completes a task well
+  after the few cycles an ECC fault takes. The busy flag makes the order
+  hold by design and an assertion in agt_cmd_seq checks it. The eviction
+  test reproduces the old race on the small build only.
+- The stream-valid path of agt_alu into its feed enables and the conversion
+  factor check of agt_bconv have not been synthesized.
 - Synthesis timing is before placement, and the multiplier and product
   lanes are black boxes outside their own runs, modelled as registers at
   their edges, so logic inside a lane is timed only in the lane's run. Some
@@ -299,10 +341,11 @@ Known weaknesses:
 - Table values that agt_bconv does not multiply by (record 0 of BCONV, and
   the KEYSWITCH records other than the conversion factors) are not checked
   against their modulus, and such a value gives wrong results with no fault.
-- The reference model commits a slot at the holding job's status write
-  response, while the block commits at job end, about 200 cycles earlier. A
-  very short job queued behind a commit could then be reported wrongly by
-  the testbench. The tenant tests avoid such sizes.
+- The specification puts the commit at the holding job's end, before its
+  status write. The model releases the slot when the status write's data
+  arrives, a few cycles after the block's job end, so a register read in
+  that gap could still disagree with the block. short_job_behind_commit
+  holds the status response back 3000 cycles and passes on both builds.
 - The destination contents of a job that faults with READ or WRITE are not
   specified, and the tests leave them out of the memory comparison.
 - CI runs the elaboration check on the small build only (`make elab-small`),
@@ -319,7 +362,8 @@ Known weaknesses:
 - With Verilator's random initial state, a submodule's copy of the clock or
   reset can start at a random value, so every testbench drives clock and
   reset to zero before the first evaluation.
-- agt_twid, agt_perm_auto and agt_cmd_seq are longer than 600 lines.
+- agt_cmd_seq is 861 lines, past the split point of about 600 lines of
+  logic. agt_twid and agt_perm_auto were split.
 - The per-landing checks take far longer than the ten minutes aimed at.
   A clean run of `.ci/run` (empty HOME, 8-core development machine, with
   other runs sharing it) on this landing's tests stopped after `make test` at
