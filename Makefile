@@ -127,17 +127,20 @@ model:
 
 # Synthesis and slow-corner timing on ASAP7, the small build whole and the full build unit by unit
 
-SYNTH_RUNS ?= small:agt_mulred $(addprefix full:,agt_bconv_prod agt_ntt_bfly agt_ntt_ring agt_twid agt_param agt_csr agt_alu agt_cmd agt_strm agt_strm_wr_port agt_perm_auto agt_perm_lanes agt_bconv_intake agt_bconv_wbuf agt_bconv_recip agt_spad_bank agt_ntt_addr)
+SYNTH_RUNS ?= small:agt_mulred small:agt_bconv_mac small:agt_bconv_red $(addprefix full:,agt_bconv_prod agt_ntt_bfly agt_ntt_ring agt_twid agt_param agt_csr agt_alu agt_cmd agt_strm agt_strm_wr_port agt_perm_auto agt_perm_lanes agt_bconv_intake agt_bconv_wbuf agt_bconv_recip agt_spad_bank agt_ntt_addr)
 SYNTH_JOBS ?= 2
+# Address-space cap of each run, so ABC fails on its own instead of the machine
+SYNTH_MEMORY_CAP ?= 7000000000
 
 synth:
 	@test -n "$${FLOW_HOME:-}" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
 	@$(call need,yosys)
 	@$(call need,openroad)
 	@$(call need,sta)
+	@$(call need,prlimit)
 	@mkdir -p $(BUILD)
 	printf '%s\n' $(SYNTH_RUNS) | xargs -P $(SYNTH_JOBS) -I RUN sh -c \
-		'syn/run.sh $${0#*:} $${0%%:*} > $(BUILD)/syn_$${0%%:*}_$${0#*:}.log 2>&1 || { echo "error: synthesis of $$0 failed, see $(BUILD)/syn_$${0%%:*}_$${0#*:}.log" >&2; exit 255; }' RUN
+		'prlimit --as=$(SYNTH_MEMORY_CAP) syn/run.sh $${0#*:} $${0%%:*} > $(BUILD)/syn_$${0%%:*}_$${0#*:}.log 2>&1 || { echo "error: synthesis of $$0 failed, see $(BUILD)/syn_$${0%%:*}_$${0#*:}.log" >&2; exit 255; }' RUN
 	python3 syn/report.py $(foreach run,$(SYNTH_RUNS),$(BUILD)/syn_$(subst :,_,$(run))) | tee $(BUILD)/syn_report.txt
 
 synth-unit:

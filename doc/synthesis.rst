@@ -41,7 +41,15 @@ path (``g_port[2].u_rd``), so a pattern such as ``*u_rd/dm_ready_o*`` finds
 it, and a module under 1,000 gates is flattened into its parent and has no
 pins of its own. ``SYN_BLACK_BOXES`` adds module name patterns to the black
 boxes of a run. ``syn/config.mk`` sets it for ``agt_ntt_ring``
-(``agt_ntt_bfly*``) and for the full ``agt_spad`` (``agt_spad_bank*``).
+(``agt_ntt_bfly*``), for the full ``agt_spad`` (``agt_spad_bank*``) and for
+``agt_bconv`` (``agt_bconv_mac*`` and ``agt_bconv_red*``).
+
+Every run is started under a memory cap, one at a time, because ABC runs
+out of memory on this machine when several large runs share it:
+
+.. code-block:: sh
+
+   prlimit --as=7000000000 syn/run.sh agt_bconv_mac small > build/mac.log 2>&1 &
 
 RAM macros
 ----------
@@ -170,6 +178,8 @@ agt_perm_lanes (full)      submodule                                83,319     8
 agt_bconv_prod (one lane)  alone, speed script                      1,975      244      none                       +877   ``b_i[4]`` to ``prod_o[33]``                              1.5 min
 agt_ntt_bfly (one lane)    alone, speed script, Barrett lane boxed  3,783      558      none                       +594   ``b_i[0]`` to ``pre_diff_q[4]``                           1.5 min
 agt_ntt_ring (full)        whole, butterfly lanes boxed             110,721    26,311   200 x 32x46                +677   ``blk_info_i[6]`` to ``set_ready_o``                      43.0 min
+agt_bconv_mac (small)      submodule, products boxed                198,874    41,982   221 x 32x46                +1533  ``drain_out_q[1]`` to ``drain_sums_o[1227]``              6.9 min
+agt_bconv_red (small)      submodule, products boxed                88,383     11,682   none                       +1747  ``const_q[0]`` to ``shifted_q[531]``                      4.4 min
 =========================  =======================================  =========  =======  =========================  =====  ========================================================  ============
 
 The one-lane rows were mapped with ABC's speed script, the other rows with
@@ -181,6 +191,18 @@ it. The ring row leaves out its 128 butterfly lanes, one ``agt_ntt_bfly`` of
 Its first timing, in OpenSTA alone, gave -37.9 ns on the phase counter's
 unbuffered fanout to the lanes, and the timing with buffer trees has no
 failing endpoint.
+
+The ``agt_bconv_mac`` and ``agt_bconv_red`` rows are of the small build, with
+16 positions per output instead of 64 and the same four chunks per row. Every
+lane, and every RAM read path, is therefore the same as in the full build, and
+only the shared operands (the factors and the reduction constants) drive a
+quarter of the load. The full ``agt_bconv_mac`` was stopped in ABC (see the
+run table below). Its accumulate stage, a read of the running sums from the
+``u_acc`` macros and a 78-bit add into ``sum_q``, arrives at 664 ps, of which
+218 ps is the macro, and has a slack of +1812 ps. The worst path of
+``agt_bconv_mac`` is the drain read, from the registered output select through
+the final-sum multiplexer to the port, and that of ``agt_bconv_red`` is the
+shift of each sum by the modulus bit length.
 
 Each run took the time and memory below, on a machine shared with other jobs,
 where the flow got about 45% of one core. Memory is the largest resident size

@@ -46,13 +46,20 @@ endif
 # Replicated modules that are timed on their own and are black boxes in the
 # unit around them, as module name patterns. The butterfly lanes of the ring
 # are one instance of 128 lanes, timed as one lane in the run agt_ntt_bfly.
-# The 64 banks of the full scratchpad are mapped by ABC one by one, so they
-# are timed in the run agt_spad_bank.
+# The scratchpad banks are mapped by ABC one by one, so they are timed in the
+# run agt_spad_bank, whose parameters are the same in both builds.
 ifeq ($(DESIGN),agt_ntt_ring)
 SYN_BLACK_BOXES ?= agt_ntt_bfly*
 endif
-ifeq ($(DESIGN)_$(BUILD),agt_spad_full)
+ifeq ($(DESIGN),agt_spad)
 SYN_BLACK_BOXES ?= agt_spad_bank*
+endif
+
+# ABC maps the multiply-accumulate array and the final reduction of the
+# base-conversion unit as one netlist each, which does not finish here in the
+# whole unit. They are timed in their own runs and are black boxes in it.
+ifeq ($(DESIGN),agt_bconv)
+SYN_BLACK_BOXES ?= agt_bconv_mac* agt_bconv_red*
 endif
 export SYN_BLACK_BOXES ?=
 
