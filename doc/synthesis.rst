@@ -126,24 +126,26 @@ agt_perm_auto     whole (``agt_perm_auto_tag`` alone did not finish)
 agt_perm          submodule ``agt_perm_lanes``, with the corner-turn networks
                   timed as the ``u_gather`` and ``u_scatter`` groups of
                   ``agt_perm_auto`` (the whole unit was stopped)
-agt_bconv         submodules ``agt_bconv_intake``, ``agt_bconv_wbuf`` and
-                  ``agt_bconv_recip``, and the lane ``agt_bconv_prod``. With
-                  the products boxed, the whole unit did not finish in the
-                  time left, ABC was killed on ``agt_bconv_red``, and
-                  ``agt_bconv_mac`` alone was not run.
-agt_spad          submodule ``agt_spad_bank``. The whole unit with its banks
-                  boxed did not finish (see Misses).
+agt_bconv         whole, with ``agt_bconv_mac`` and ``agt_bconv_red`` boxed
+                  and timed alone in the small build, and the lane
+                  ``agt_bconv_prod``. The submodules ``agt_bconv_intake``,
+                  ``agt_bconv_wbuf`` and ``agt_bconv_recip`` were also run
+                  alone. The full ``agt_bconv_mac`` was stopped in ABC.
+agt_spad          submodule ``agt_spad_bank``, and the whole unit of the small
+                  build (16 banks) with its banks boxed. The whole full unit
+                  with its banks boxed did not finish (see Misses).
 agt_ntt           ``agt_ntt_ring`` with its butterfly lanes boxed, the lane
                   ``agt_ntt_bfly`` alone, and the submodule ``agt_ntt_addr``.
                   The whole unit was not run.
-agt_top (small)   whole, did not finish in 90 minutes
+agt_top (small)   whole, did not finish in 90 minutes and was not run again
 ================  ===========================================================
 
 Results
 -------
 
 The figures below were measured with ``syn/run.sh`` and read with
-``syn/report.py``. Slack is at the slow corner in picoseconds, area is the
+``syn/report.py``, and every run in the Makefile's ``SYNTH_RUNS`` is repeated
+by ``make synth``. Slack is at the slow corner in picoseconds, area is the
 Liberty cell area in square microns with the macros included, and the cells
 include the macros but not the black boxes. The way a unit was done is
 explained in the section above, and a boxed lane's own figures are in its
@@ -180,6 +182,8 @@ agt_ntt_bfly (one lane)    alone, speed script, Barrett lane boxed  3,783      5
 agt_ntt_ring (full)        whole, butterfly lanes boxed             110,721    26,311   200 x 32x46                +677   ``blk_info_i[6]`` to ``set_ready_o``                      43.0 min
 agt_bconv_mac (small)      submodule, products boxed                198,874    41,982   221 x 32x46                +1533  ``drain_out_q[1]`` to ``drain_sums_o[1227]``              6.9 min
 agt_bconv_red (small)      submodule, products boxed                88,383     11,682   none                       +1747  ``const_q[0]`` to ``shifted_q[531]``                      4.4 min
+agt_bconv (full)           whole, MAC array and reduction boxed     144,746    52,632   408 x 32x46                +1244  ``task_valid_i[1]`` to ``task_ready_o[2]``                10.5 min
+agt_spad (small)           whole, banks boxed                       64,098     6,882    none (in the banks)        +1130  ``wr_req_valid_i[0]`` to ``wr_req_ready_o[1]``            3.4 min
 =========================  =======================================  =========  =======  =========================  =====  ========================================================  ============
 
 The one-lane rows were mapped with ABC's speed script, the other rows with
@@ -229,6 +233,11 @@ agt_spad_bank                     finished                                      
 agt_strm_wr_port                  finished                                      3.6 min                                       0.3 GB
 agt_bconv_intake, wbuf, recip     finished                                      1.4 min each                                  0.3 GB
 agt_ntt_addr, agt_perm_auto_addr  finished                                      2.8 and 2.1 min                               0.4 GB
+agt_bconv_mac, products boxed     stopped in ABC, for the small-build run       9.8 min (3 min in ABC)                        2.7 GB
+agt_bconv_mac (small)             finished                                      4.5 min synthesis, 2.5 min timing             1.4 GB
+agt_bconv_red (small)             finished                                      3.0 min synthesis, 1.5 min timing             1.2 GB
+agt_bconv, mac and red boxed      finished                                      4.3 min synthesis, 6.2 min timing             1.2 GB
+agt_spad (small), banks boxed     finished                                      1.5 min synthesis, 1.9 min timing             1.3 GB
 agt_bconv_prod                    finished                                      1.1 min synthesis, 0.4 min timing             0.2 GB
 agt_ntt_bfly                      finished                                      1.1 min synthesis, 0.4 min timing             0.2 GB
 agt_ntt_ring, lanes boxed         finished, timed twice                         6.2 min synthesis, 10.1 and 36.8 min timing   1.8 GB
@@ -296,15 +305,23 @@ Paths with negative slack that are not fixed, and runs that give no figure:
 Path or run                        Figure                Cause
 =================================  ====================  ==============================================================
 ``aw_ready`` to ``agt_strm_load``  -30 ps, 20 endpoints  AW issue waited on ``aw_ready`` (fixed, see above)
-``agt_bconv``                      no figure             ABC of ``u_mac`` did not end in the time we had
-``agt_bconv_red``                  no figure             ABC killed by the system, Yosys at 5.2 GB
-``agt_bconv_mac``                  no figure             not run (its products are timed in ``agt_bconv_prod``)
-``agt_spad`` (full)                no figure             ABC killed on the top module, Yosys at 7.2 GB
-``agt_spad`` (small)               no figure             stopped at its start to leave memory to the other runs
+``agt_bconv_mac`` (full)           no figure             stopped in ABC after 3 min for the small-build run
+``agt_bconv_red`` (full)           no figure             RED_FULL_CAUSE
+``agt_spad`` (full)                no figure             ABC killed on the top module, Yosys at 7.2 GB, not run again
 ``agt_perm``                       no figure             stopped for the submodule runs
 ``agt_ntt``                        no figure             not run whole (``agt_ntt_ring`` and its lane are timed)
-``agt_top`` (small)                no figure             90 min limit reached in ABC, at ``agt_twid``'s set FIFO
+``agt_top`` (small)                no figure             90 min limit reached in ABC, at ``agt_twid``'s set FIFO, not
+                                                         run again
 =================================  ====================  ==============================================================
+
+The top module of the full ``agt_spad`` is where ABC runs out of memory.
+Each of its 64 read lanes and 64 write banks selects one 144-bit word of 64
+by its own index (``rd_bank_data[bank]`` and ``wr_lanes[lane]``), which is a
+64-way multiplexer per bit and about 16 times the multiplexer logic of the
+small build, whose ABC took 1.3 GB. One rotation of the whole vector by
+``rot``, in six stages of two-way multiplexers, would have about a tenth of
+that logic. The RTL is unchanged, because the small build has positive slack
+on these paths.
 
 Limits
 ------
@@ -320,7 +337,8 @@ minutes.
 Several arrays over 4,096 bits are not behind ``agt_ram_1r1w`` and stay in
 flip-flops: the twiddle set FIFO in ``agt_twid`` (``u_sets``, 12 x 2268 in the
 small build and 4 x 9180 in the full one), the two-entry output FIFOs of
-``agt_perm`` (``u_gout`` and ``u_sout``) and the pipeline arrays of the
+``agt_perm`` (``u_gout`` and ``u_sout``), the factors of the two group banks
+of ``agt_bconv`` (``factor_q``, 2 x 6912) and the pipeline arrays of the
 multiplier. ``SYNTH_MEMORY_MAX_BITS`` is raised to 65,536 so that they pass the
 flow's check, and ``syn/report.py`` lists each of them per run.
 
