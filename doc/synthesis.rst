@@ -44,8 +44,10 @@ boxes of a run. ``syn/config.mk`` sets it for ``agt_ntt_ring``
 (``agt_ntt_bfly*``), for the full ``agt_spad`` (``agt_spad_bank*``) and for
 ``agt_bconv`` (``agt_bconv_mac*`` and ``agt_bconv_red*``).
 
-Every run is started under a memory cap, one at a time, because ABC runs
-out of memory on this machine when several large runs share it:
+ABC has run out of memory on this machine when large runs shared it, so
+``make synth`` starts every run under an address-space cap of 7 GB
+(``SYNTH_MEMORY_CAP``), and a run that needs more fails on its own. A single
+run is started the same way:
 
 .. code-block:: sh
 
@@ -126,11 +128,12 @@ agt_perm_auto     whole (``agt_perm_auto_tag`` alone did not finish)
 agt_perm          submodule ``agt_perm_lanes``, with the corner-turn networks
                   timed as the ``u_gather`` and ``u_scatter`` groups of
                   ``agt_perm_auto`` (the whole unit was stopped)
-agt_bconv         whole, with ``agt_bconv_mac`` and ``agt_bconv_red`` boxed
-                  and timed alone in the small build, and the lane
-                  ``agt_bconv_prod``. The submodules ``agt_bconv_intake``,
-                  ``agt_bconv_wbuf`` and ``agt_bconv_recip`` were also run
-                  alone. The full ``agt_bconv_mac`` was stopped in ABC.
+agt_bconv         whole, with ``agt_bconv_mac`` and ``agt_bconv_red`` boxed,
+                  ``agt_bconv_red`` alone in both builds, ``agt_bconv_mac``
+                  alone in the small build (the full one was stopped in
+                  ABC), and the lane ``agt_bconv_prod``. The submodules
+                  ``agt_bconv_intake``, ``agt_bconv_wbuf`` and
+                  ``agt_bconv_recip`` were also run alone.
 agt_spad          submodule ``agt_spad_bank``, and the whole unit of the small
                   build (16 banks) with its banks boxed. The whole full unit
                   with its banks boxed did not finish (see Misses).
@@ -182,6 +185,7 @@ agt_ntt_bfly (one lane)    alone, speed script, Barrett lane boxed  3,783      5
 agt_ntt_ring (full)        whole, butterfly lanes boxed             110,721    26,311   200 x 32x46                +677   ``blk_info_i[6]`` to ``set_ready_o``                      43.0 min
 agt_bconv_mac (small)      submodule, products boxed                198,874    41,982   221 x 32x46                +1533  ``drain_out_q[1]`` to ``drain_sums_o[1227]``              6.9 min
 agt_bconv_red (small)      submodule, products boxed                88,383     11,682   none                       +1747  ``const_q[0]`` to ``shifted_q[531]``                      4.4 min
+agt_bconv_red (full)       submodule, products boxed                363,328    46,818   none                       +1676  ``const_q[680]`` to ``coefs_o[250]``                      14.4 min
 agt_bconv (full)           whole, MAC array and reduction boxed     144,746    52,632   408 x 32x46                +1244  ``task_valid_i[1]`` to ``task_ready_o[2]``                10.5 min
 agt_spad (small)           whole, banks boxed                       64,098     6,882    none (in the banks)        +1130  ``wr_req_valid_i[0]`` to ``wr_req_ready_o[1]``            3.4 min
 =========================  =======================================  =========  =======  =========================  =====  ========================================================  ============
@@ -196,23 +200,26 @@ Its first timing, in OpenSTA alone, gave -37.9 ns on the phase counter's
 unbuffered fanout to the lanes, and the timing with buffer trees has no
 failing endpoint.
 
-The ``agt_bconv_mac`` and ``agt_bconv_red`` rows are of the small build, with
-16 positions per output instead of 64 and the same four chunks per row. Every
-lane, and every RAM read path, is therefore the same as in the full build, and
-only the shared operands (the factors and the reduction constants) drive a
-quarter of the load. The full ``agt_bconv_mac`` was stopped in ABC (see the
-run table below). Its accumulate stage, a read of the running sums from the
-``u_acc`` macros and a 78-bit add into ``sum_q``, arrives at 664 ps, of which
-218 ps is the macro, and has a slack of +1812 ps. The worst path of
-``agt_bconv_mac`` is the drain read, from the registered output select through
-the final-sum multiplexer to the port, and that of ``agt_bconv_red`` is the
-shift of each sum by the modulus bit length.
+The small ``agt_bconv_mac`` and ``agt_bconv_red`` rows have 16 positions per
+output instead of 64 and the same four chunks per row. Every lane, and every
+RAM read path, is therefore the same as in the full build, and only the
+shared operands (the factors and the reduction constants) drive a quarter of
+the load. The full ``agt_bconv_mac`` was stopped in ABC (see the run table
+below), so its lanes are timed in the small run only. There the accumulate
+stage, a read of the running sums from the ``u_acc`` macros and a 78-bit add
+into ``sum_q``, arrives at 664 ps, of which 218 ps is the macro, and has a
+slack of +1812 ps. The worst path of that run is the drain read, from the
+registered output select through the final-sum multiplexer to the port. The
+worst path of the small ``agt_bconv_red`` is the shift of each sum by the
+modulus bit length, and in the full run it is the last subtraction of the
+modulus, 71 ps slower.
 
 Each run took the time and memory below, on a machine shared with other jobs,
 where the flow got about 45% of one core. Memory is the largest resident size
 of Yosys with ABC, or of the timer. A run that did not finish was stopped at
 the time given. The runs from ``agt_bconv_prod`` down are of the RTL with the
-digit products.
+digit products. The last six were run one at a time under the 7 GB cap, and
+Yosys got about one core in each.
 
 ================================  ============================================  ============================================  ===========
 Design (full unless named)        Outcome                                       Wall time                                     Peak memory
@@ -233,11 +240,6 @@ agt_spad_bank                     finished                                      
 agt_strm_wr_port                  finished                                      3.6 min                                       0.3 GB
 agt_bconv_intake, wbuf, recip     finished                                      1.4 min each                                  0.3 GB
 agt_ntt_addr, agt_perm_auto_addr  finished                                      2.8 and 2.1 min                               0.4 GB
-agt_bconv_mac, products boxed     stopped in ABC, for the small-build run       9.8 min (3 min in ABC)                        2.7 GB
-agt_bconv_mac (small)             finished                                      4.5 min synthesis, 2.5 min timing             1.4 GB
-agt_bconv_red (small)             finished                                      3.0 min synthesis, 1.5 min timing             1.2 GB
-agt_bconv, mac and red boxed      finished                                      4.3 min synthesis, 6.2 min timing             1.2 GB
-agt_spad (small), banks boxed     finished                                      1.5 min synthesis, 1.9 min timing             1.3 GB
 agt_bconv_prod                    finished                                      1.1 min synthesis, 0.4 min timing             0.2 GB
 agt_ntt_bfly                      finished                                      1.1 min synthesis, 0.4 min timing             0.2 GB
 agt_ntt_ring, lanes boxed         finished, timed twice                         6.2 min synthesis, 10.1 and 36.8 min timing   1.8 GB
@@ -247,6 +249,12 @@ agt_bconv, products boxed         stopped at its limit in ABC of ``u_mac``      
 agt_bconv_red, products boxed     ABC killed by the system                      12.3 min                                      5.2 GB
 agt_spad, banks boxed             ABC killed by the system on the top module    19.2 min                                      7.2 GB
 agt_top (small)                   stopped at its 90 min limit in ABC            90.0 min                                      3.5 GB
+agt_bconv_mac, products boxed     stopped in ABC, for the small-build run       9.8 min (3 min in ABC)                        2.7 GB
+agt_bconv_mac (small)             finished                                      4.5 min synthesis, 2.5 min timing             1.4 GB
+agt_bconv_red (small)             finished                                      3.0 min synthesis, 1.5 min timing             1.2 GB
+agt_bconv_red, products boxed     finished, under a 7 GB cap                    10.2 min synthesis, 4.2 min timing            5.2 GB
+agt_bconv, mac and red boxed      finished                                      4.3 min synthesis, 6.2 min timing             1.2 GB
+agt_spad (small), banks boxed     finished                                      1.5 min synthesis, 1.9 min timing             1.3 GB
 ================================  ============================================  ============================================  ===========
 
 Ready path of agt_strm
@@ -306,7 +314,6 @@ Path or run                        Figure                Cause
 =================================  ====================  ==============================================================
 ``aw_ready`` to ``agt_strm_load``  -30 ps, 20 endpoints  AW issue waited on ``aw_ready`` (fixed, see above)
 ``agt_bconv_mac`` (full)           no figure             stopped in ABC after 3 min for the small-build run
-``agt_bconv_red`` (full)           no figure             RED_FULL_CAUSE
 ``agt_spad`` (full)                no figure             ABC killed on the top module, Yosys at 7.2 GB, not run again
 ``agt_perm``                       no figure             stopped for the submodule runs
 ``agt_ntt``                        no figure             not run whole (``agt_ntt_ring`` and its lane are timed)
