@@ -24,7 +24,7 @@ PYTEST := python3 -m pytest -ra
 need = command -v $(1) >/dev/null || { echo "error: $(1) is not installed or not on PATH" >&2; exit 1; }
 need_python = python3 -c 'import $(1)' 2>/dev/null || { echo "error: python3 lacks $(1); install dv/requirements.txt" >&2; exit 1; }
 
-.PHONY: all lint elab test mutants formal model synth synth-unit ntt-rate alu-rate strm-rate tenants ksw-budget ksw-rate ksw-largest format format-check clean \
+.PHONY: all ci lint elab test test-long coverage ksw-long mutants formal model synth synth-unit ntt-rate alu-rate strm-rate tenants ksw-budget ksw-rate ksw-largest format format-check clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -64,14 +64,50 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@echo "elab $*: no latch, loop, undriven or multiply driven net"
 
 # Tests. A collection without tests exits with code 5, which fails the target.
+# make test runs the per-landing set, every test without the long marker
+# (dv/conftest.py lists the long forms). Files keep their tests on one worker
+# unless conftest.py frees them, and the longest start first.
 
-test:
+PYTEST_DIST := -n $(PYTEST_WORKERS) --dist loadgroup --no-loadscope-reorder
+PER_LANDING := -m "not long"
+LONG_FORMS := -m long
+
+define need_test_tools
 	@$(call need_python,pytest)
 	@$(call need_python,xdist)
 	@$(call need_python,cocotb)
 	@$(call need,verilator)
+endef
+
+test:
+	$(need_test_tools)
 	@mkdir -p $(BUILD)/test
-	$(PYTEST) -n $(PYTEST_WORKERS) --dist loadfile --junitxml=$(BUILD)/test/results.xml dv
+	$(PYTEST) $(PYTEST_DIST) $(PER_LANDING) --junitxml=$(BUILD)/test/results.xml dv
+
+# Every long form of make test, the long KEYSWITCH shapes included
+test-long:
+	$(need_test_tools)
+	@mkdir -p $(BUILD)/test_long
+	AGT_KSW_LONG=1 $(PYTEST) $(PYTEST_DIST) $(LONG_FORMS) --junitxml=$(BUILD)/test_long/results.xml dv
+
+ksw-long:
+	$(need_test_tools)
+	AGT_KSW_LONG=1 $(PYTEST) $(PYTEST_DIST) dv/tests/test_top_full_ops_ksw.py dv/tests/test_top_small_ops_ksw.py
+
+# Coverage. The per-landing set runs once on builds with line, branch and
+# cover property coverage, so make coverage also stands in for make test. A
+# failed test or an incomplete report fails the target, a unit below the 90%
+# target is reported as missed and does not.
+
+coverage:
+	$(need_test_tools)
+	@$(call need,verilator_coverage)
+	rm -rf $(BUILD)/coverage
+	@mkdir -p $(BUILD)/coverage
+	status=0; \
+	AGT_COVERAGE=1 $(PYTEST) $(PYTEST_DIST) $(PER_LANDING) --junitxml=$(BUILD)/coverage/results.xml dv || status=$$?; \
+	python3 dv/cover/report.py || status=1; \
+	exit $$status
 
 ntt-rate:
 	@$(call need_python,pytest)

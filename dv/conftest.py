@@ -1,6 +1,69 @@
 """Test session rules shared by every testbench."""
 
+import os
+import re
+import uuid
+from pathlib import Path
+
+import cocotb_tools.runner
 import pytest
+
+ROOT = Path(__file__).resolve().parents[1]
+
+# C++ compile jobs of a unit build: AGT_BUILD_JOBS, or the cores this process
+# may run on, at most cocotb's four
+cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = min(
+    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS,
+    int(os.environ.get("AGT_BUILD_JOBS", len(os.sched_getaffinity(0)))))
+COVERAGE = os.environ.get("AGT_COVERAGE") == "1"
+COVERAGE_DATA = ROOT / "build" / "coverage" / "data"
+
+# Long forms, left out of make test and make coverage by the marker
+# expression "not long". Each names the make target that runs it. A test can
+# also carry @pytest.mark.long itself, and then the README names its target.
+LONG_FORMS = {
+    "tests/test_top_full_ops_ksw.py::test_top[ksw_sliced]": "ksw-long",
+    "tests/test_top_small_ops_ksw.py::test_top[ksw_kill]": "ksw-long",
+    "tests/test_top_small_ops_ksw.py::test_top[ksw_key_error]": "ksw-long",
+    "tests/test_top_small_ops_ksw.py::test_top[ksw_work_write_error]": "ksw-long",
+    "tests/test_top_small_ops_ksw.py::test_top[ksw_ecc_error]": "ksw-long",
+    "tests/test_top_small_ops_ksw.py::test_top[ksw_bounds_error]": "ksw-long",
+    "unit/strm/test_strm_rate_*.py::*": "strm-rate",
+}
+
+# Items that run alone in their own simulator process, so pytest-xdist may
+# spread them over workers. Every other item stays with the rest of its file,
+# because some files share a build folder or figures between their tests.
+INDEPENDENT = ["tests/test_top_*.py::test_top[*", "tests/test_top_*.py::test_plan_on_model[*"]
+
+# Start order under --dist loadgroup, longest first: the full build's top-level
+# tests wait for the longest Verilator build, so they are handed out first
+START_ORDER = ["tests/test_top_full_*", "tests/test_top_small_*", "unit/*", "formal/*"]
+
+
+def _matches(nodeid, patterns):
+    """Node ids against patterns in which only * is special."""
+    return any(re.fullmatch(re.escape(pattern).replace(r"\*", ".*"), nodeid) for pattern in patterns)
+
+
+def pytest_configure(config):
+    config.addinivalue_line("markers", "long: a long form, run by its own make target")
+
+
+def pytest_collection_modifyitems(config, items):
+    for item in items:
+        if _matches(item.nodeid, LONG_FORMS):
+            item.add_marker(pytest.mark.long)
+        if not _matches(item.nodeid, INDEPENDENT):
+            item.add_marker(pytest.mark.xdist_group(item.nodeid.split("::")[0]))
+
+    def rank(item):
+        for index, pattern in enumerate(START_ORDER):
+            if _matches(item.nodeid, [pattern]):
+                return index
+        return len(START_ORDER)
+
+    items.sort(key=rank)
 
 
 @pytest.hookimpl(hookwrapper=True)
@@ -15,3 +78,56 @@ def pytest_runtest_makereport(item, call):
             reason = reason[2]
         report.outcome = "failed"
         report.longrepr = f"a skipped test fails: {reason}"
+
+
+# Coverage builds
+
+# Cover properties bound into a module, added to every build that compiles it
+COVER_BINDS = {
+    "alu/agt_alu_lanes.sv": "agt_cover_alu.sv",
+    "cmd/agt_cmd_disp.sv": "agt_cover_disp.sv",
+    "strm/agt_strm_pf.sv": "agt_cover_pf.sv",
+    "top/agt_top.sv": "agt_cover_top.sv",
+}
+COVER_ARGS = ["--coverage-line", "--coverage-user"]
+TOP_FILE_LISTS = ("agt_full.f", "agt_small.f")
+
+
+def cover_sources(arguments):
+    """The cover files whose bound module is among a build's sources."""
+    compiled = [str(argument) for argument in arguments]
+    whole_top = any(argument.endswith(TOP_FILE_LISTS) for argument in compiled)
+    found = []
+    for module_file, cover_file in COVER_BINDS.items():
+        if whole_top or any(argument.endswith("rtl/" + module_file) for argument in compiled):
+            found.append(str(ROOT / "dv" / "cover" / cover_file))
+    return found
+
+
+def _coverage_build_command(original):
+    def build_command(self):
+        commands = original(self)
+        verilate = commands[0]
+        verilate[1:1] = COVER_ARGS
+        verilate.extend(cover_sources(verilate))
+        return commands
+
+    return build_command
+
+
+def _coverage_test_command(original):
+    # Every simulator run writes its own data file, merged by make coverage
+    def test_command(self):
+        commands = original(self)
+        name = f"{Path(self.build_dir).name}-{self.test_module}-{uuid.uuid4().hex[:12]}.dat"
+        commands[0].append(f"+verilator+coverage+file+{COVERAGE_DATA / name}")
+        return commands
+
+    return test_command
+
+
+if COVERAGE:
+    COVERAGE_DATA.mkdir(parents=True, exist_ok=True)
+    verilator = cocotb_tools.runner.Verilator
+    verilator._build_command = _coverage_build_command(verilator._build_command)
+    verilator._test_command = _coverage_test_command(verilator._test_command)

@@ -8,6 +8,7 @@ never counted as a kill.
 import argparse
 import concurrent.futures
 import csv
+import os
 import pathlib
 import shutil
 import subprocess
@@ -35,7 +36,7 @@ def side_table(name):
     return [line.split("\t") for line in text.splitlines()[1:] if line.strip()]
 
 
-def run_one(row, timeout, proofs, archive):
+def run_one(row, timeout, proofs, archive, test=None):
     if row["id"] in proofs:
         return run_proof(row, proofs[row["id"]], timeout)
     copy = WORK / row["id"]
@@ -57,10 +58,13 @@ def run_one(row, timeout, proofs, archive):
     lines[index] = indent + row["new"] + "\n"
     source.write_text("".join(lines))
 
+    # cocotb ends the simulation at the first failed test, since one failure kills
+    env = dict(os.environ, COCOTB_MAX_FAILURES="1")
+    env.pop("AGT_COVERAGE", None)
     try:
         result = subprocess.run([sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider",
-                                 row["test"]], cwd=copy, capture_output=True, text=True,
-                                timeout=timeout)
+                                 test or row["test"]], cwd=copy, capture_output=True, text=True,
+                                timeout=timeout, env=env)
     except subprocess.TimeoutExpired:
         return row["id"], "timeout"
     (copy / "pytest.log").write_text(result.stdout + result.stderr)
@@ -79,6 +83,7 @@ def main():
     parser.add_argument("--ids", nargs="*")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--test", help="run the selected mutants against this test instead")
     args = parser.parse_args()
 
     with TABLE.open() as handle:
@@ -99,7 +104,7 @@ def main():
                              capture_output=True, check=True).stdout
     WORK.mkdir(parents=True, exist_ok=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = dict(pool.map(lambda row: run_one(row, args.timeout, proofs, archive), rows))
+        results = dict(pool.map(lambda row: run_one(row, args.timeout, proofs, archive, args.test), rows))
 
     failures = 0
     for row in rows:

@@ -26,8 +26,9 @@ BUILD_ARGS = [
 ]
 
 # Compile jobs, outside the sources stamp so a local limit does not force a rebuild
-# Verilator 5.052 compiles with two jobs when given 0, so the core count is passed
-BUILD_JOBS = os.environ.get("AGT_BUILD_JOBS", str(os.cpu_count() or 1))
+# Verilator 5.052 compiles with two jobs when given 0, so the core count is passed.
+# The count is that of the cores this process may run on, as taskset limits them.
+BUILD_JOBS = os.environ.get("AGT_BUILD_JOBS", str(len(os.sched_getaffinity(0))))
 
 # Tests that fail on the current RTL, by build, with the reason
 KNOWN_ISSUES = {}
@@ -50,6 +51,11 @@ def _sources_stamp(build):
             digest.update(path.read_bytes())
     digest.update(" ".join(BUILD_ARGS).encode())
     digest.update(_file_list(build).read_bytes())
+    # A coverage build differs from a plain one in its arguments and cover files
+    if os.environ.get("AGT_COVERAGE") == "1":
+        for path in sorted((ROOT / "dv" / "cover").glob("*.sv")):
+            digest.update(str(path).encode())
+            digest.update(path.read_bytes())
     return digest.hexdigest()
 
 
@@ -66,6 +72,10 @@ def _runner():
         def _build_command(self):
             commands = super()._build_command()
             commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
+            # The C++ compile takes the same job count, not cocotb's cap of four,
+            # because the full build's compile is the longest step of make test
+            make = commands[1]
+            make[make.index("-j") + 1] = BUILD_JOBS
             return commands
 
     return Runner()
