@@ -8,7 +8,9 @@ MAKEFLAGS += --no-builtin-rules
 TOP ?= agt_top
 BUILDS := full small
 BUILD := build
-PYTEST_WORKERS ?= auto
+# Cores this make may use, as taskset limits them
+CORES := $(shell nproc)
+PYTEST_WORKERS ?= $(CORES)
 SYNTH_UNITS ?= agt_ntt_bfly agt_mulred
 
 FLIST_full := rtl/agt_full.f
@@ -24,10 +26,19 @@ PYTEST := python3 -m pytest -ra
 need = command -v $(1) >/dev/null || { echo "error: $(1) is not installed or not on PATH" >&2; exit 1; }
 need_python = python3 -c 'import $(1)' 2>/dev/null || { echo "error: python3 lacks $(1); install dv/requirements.txt" >&2; exit 1; }
 
-.PHONY: all ci lint elab test test-long coverage ksw-long mutants formal model synth synth-unit ntt-rate alu-rate strm-rate tenants ksw-budget ksw-rate ksw-largest format format-check clean \
+.PHONY: all ci lint elab test test-long coverage ksw-long ops-long mutants formal model synth synth-unit ntt-rate alu-rate strm-rate tenants ksw-budget ksw-rate ksw-largest format format-check clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
+
+# The CI checks. make coverage runs the per-landing tests, so CI does not run
+# make test as well. The five targets run side by side, each holding its own
+# output until it ends.
+
+CI_TARGETS := lint elab-small coverage formal mutants
+
+ci:
+	$(MAKE) -j $(words $(CI_TARGETS)) --output-sync=target $(CI_TARGETS)
 
 # Lint
 
@@ -70,7 +81,6 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 
 PYTEST_DIST := -n $(PYTEST_WORKERS) --dist loadgroup --no-loadscope-reorder
 PER_LANDING := -m "not long"
-LONG_FORMS := -m long
 
 define need_test_tools
 	@$(call need_python,pytest)
@@ -84,15 +94,17 @@ test:
 	@mkdir -p $(BUILD)/test
 	$(PYTEST) $(PYTEST_DIST) $(PER_LANDING) --junitxml=$(BUILD)/test/results.xml dv
 
-# Every long form of make test, the long KEYSWITCH shapes included
-test-long:
-	$(need_test_tools)
-	@mkdir -p $(BUILD)/test_long
-	AGT_KSW_LONG=1 $(PYTEST) $(PYTEST_DIST) $(LONG_FORMS) --junitxml=$(BUILD)/test_long/results.xml dv
+# Every long form of make test: the tests that dv/conftest.py marks long and
+# the ones that AGT_KSW_LONG=1 and AGT_TENANTS=1 add, by their own targets
+test-long: ksw-long ops-long tenants strm-rate
 
 ksw-long:
 	$(need_test_tools)
 	AGT_KSW_LONG=1 $(PYTEST) $(PYTEST_DIST) dv/tests/test_top_full_ops_ksw.py dv/tests/test_top_small_ops_ksw.py
+
+ops-long:
+	$(need_test_tools)
+	$(PYTEST) $(PYTEST_DIST) dv/tests/test_top_full_ops_auto.py dv/tests/test_top_full_ops_conv.py
 
 # Coverage. The per-landing set runs once on builds with line, branch and
 # cover property coverage, so make coverage also stands in for make test. A
@@ -120,7 +132,7 @@ ntt-rate:
 
 # Mutants: deliberate one-line test bugs, each run on a copy of the committed tree
 
-MUTANT_JOBS ?= 4
+MUTANT_JOBS ?= $(shell echo $$(( $(CORES) < 4 ? $(CORES) : 4 )))
 
 mutants:
 	@$(call need_python,pytest)

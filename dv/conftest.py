@@ -19,26 +19,52 @@ COVERAGE = os.environ.get("AGT_COVERAGE") == "1"
 COVERAGE_DATA = ROOT / "build" / "coverage" / "data"
 
 # Long forms, left out of make test and make coverage by the marker
-# expression "not long". Each names the make target that runs it. A test can
+# expression "not long", each with the make target that runs it. A test can
 # also carry @pytest.mark.long itself, and then the README names its target.
+# The tests that AGT_KSW_LONG=1 or AGT_TENANTS=1 add are long forms as well.
 LONG_FORMS = {
+    # KEYSWITCH shapes and mid-job faults; the small build keeps ksw_sliced and ksw_kill
     "tests/test_top_full_ops_ksw.py::test_top[ksw_sliced]": "ksw-long",
-    "tests/test_top_small_ops_ksw.py::test_top[ksw_kill]": "ksw-long",
-    "tests/test_top_small_ops_ksw.py::test_top[ksw_key_error]": "ksw-long",
-    "tests/test_top_small_ops_ksw.py::test_top[ksw_work_write_error]": "ksw-long",
-    "tests/test_top_small_ops_ksw.py::test_top[ksw_ecc_error]": "ksw-long",
-    "tests/test_top_small_ops_ksw.py::test_top[ksw_bounds_error]": "ksw-long",
+    "tests/test_top_full_ops_ksw.py::test_top[ksw_levels]": "ksw-long",
+    "tests/test_top_full_ops_ksw.py::test_top[ksw_kill]": "ksw-long",
+    "tests/test_top_*_ops_ksw.py::test_top[ksw_key_error]": "ksw-long",
+    "tests/test_top_*_ops_ksw.py::test_top[ksw_work_write_error]": "ksw-long",
+    "tests/test_top_*_ops_ksw.py::test_top[ksw_ecc_error]": "ksw-long",
+    "tests/test_top_*_ops_ksw.py::test_top[ksw_bounds_error]": "ksw-long",
+    "tests/test_top_*_ops_ksw.py::*[ksw_sliced_long]": "ksw-long",
+    # The new opcodes at every N of the full build; the small build keeps them
+    "tests/test_top_full_ops_conv.py::test_top[rescale_both_domains]": "ops-long",
+    "tests/test_top_full_ops_conv.py::test_top[modswitch_both_domains]": "ops-long",
+    "tests/test_top_full_ops_auto.py::test_top[auto_coefficient]": "ops-long",
+    # A BCONV of 7168 rows waiting on the full build; the small build keeps it
+    "tests/test_top_full_tenants.py::test_large_job_waiting": "tenants",
     "unit/strm/test_strm_rate_*.py::*": "strm-rate",
 }
 
 # Items that run alone in their own simulator process, so pytest-xdist may
 # spread them over workers. Every other item stays with the rest of its file,
-# because some files share a build folder or figures between their tests.
+# because some files share a build folder or figures between their tests. The
+# tenant tests share figures only in their long form, and test_ntt_rate_target
+# reads the figures that test_top[ntt_rate] of its file writes.
 INDEPENDENT = ["tests/test_top_*.py::test_top[*", "tests/test_top_*.py::test_plan_on_model[*"]
+if os.environ.get("AGT_TENANTS") != "1":
+    INDEPENDENT.append("tests/test_top_*_tenants.py::test_*")
+GROUPED = ["tests/test_top_*.py::test_top[ntt_rate]"]
 
-# Start order under --dist loadgroup, longest first: the full build's top-level
-# tests wait for the longest Verilator build, so they are handed out first
-START_ORDER = ["tests/test_top_full_*", "tests/test_top_small_*", "unit/*", "formal/*"]
+# Start order under --dist loadgroup. One test of the full build starts its
+# long Verilator build at once, the longest small-build tests and the unit
+# benches keep the other workers busy meanwhile, then the rest of the full
+# build's tests follow.
+START_ORDER = [
+    "tests/test_top_full_ops_faults.py::test_top[ops_field_faults]",
+    "tests/test_top_small_ops_ksw.py::test_top[ksw_sliced]",
+    "tests/test_top_small_ops_ksw.py::test_top[ksw_kill]",
+    "tests/test_top_small_tenants.py::test_fault_containment",
+    "tests/test_top_small_*",
+    "unit/*",
+    "formal/*",
+    "tests/test_top_full_*",
+]
 
 
 def _matches(nodeid, patterns):
@@ -54,7 +80,7 @@ def pytest_collection_modifyitems(config, items):
     for item in items:
         if _matches(item.nodeid, LONG_FORMS):
             item.add_marker(pytest.mark.long)
-        if not _matches(item.nodeid, INDEPENDENT):
+        if not _matches(item.nodeid, INDEPENDENT) or _matches(item.nodeid, GROUPED):
             item.add_marker(pytest.mark.xdist_group(item.nodeid.split("::")[0]))
 
     def rank(item):
