@@ -284,10 +284,11 @@ catches an error that the model and the RTL share.
        front of a third context's jobs
    * - ksw_levels
      - l below Q with a short last digit and one short digit, ADDR2 = ADDR0
-       and ADDR3 = ADDR0 (full build only with ``AGT_KSW_LONG=1``)
+       and ADDR3 = ADDR0 (full build in ``make ksw-long`` only)
    * - ksw_sliced
      - ALPHA = K = 24 at the largest N of the build, so the special limbs
-       convert in slices, while a context runs NTT jobs
+       convert in slices, while a context runs NTT jobs (full build in
+       ``make ksw-long`` only)
    * - ksw_field_faults
      - every FIELD rule, ALIGN of each address, each forbidden overlap in
        both directions, touching ranges that pass, and the order of the
@@ -295,8 +296,8 @@ catches an error that the model and the RTL share.
        complete, so the full build's default set runs l below Q too
    * - ksw_kill, ksw_key_error
      - a kill and an SLVERR on a key block in mid job while another context
-       runs NTT, ADD and MUL jobs, which must stay exact (full build only
-       with ``AGT_KSW_LONG=1``)
+       runs NTT, ADD and MUL jobs, which must stay exact (ksw_kill of the
+       small build per landing, the others in ``make ksw-long``)
    * - ksw_work_write_error, ksw_ecc_error, ksw_bounds_error
      - an SLVERR on a workspace store, a double-bit error in a stored
        scratchpad word and an emptied partition, each injected twice on
@@ -306,8 +307,8 @@ catches an error that the model and the RTL share.
        and all memory outside the job's destinations and workspace must
        match the model, and the same KEYSWITCH must then run exactly. The
        other context's result blocks per cycle are printed against a clean
-       run as ``KSW_MID_FAULT`` lines (full build only with
-       ``AGT_KSW_LONG=1``)
+       run as ``KSW_MID_FAULT`` lines (both builds in ``make ksw-long``
+       only)
    * - ksw_largest_dnum1, ksw_largest_dnum2
      - N = 2^16 and l = Q = 48 at dnum 1 (α = K = 48) and dnum 2 (α = K =
        24), both converted in slices, against the model and the decryption
@@ -528,3 +529,155 @@ Survivors are resolved as follows:
        because the changed condition (lane bit 7 of a column pass) exists
        only where a row has 256 lanes. The small-build test cannot reach it.
 
+
+A mutant's test runs with ``COCOTB_MAX_FAILURES=1``, so a killed mutant ends
+its simulation at the first failed cocotb test instead of running the rest.
+``python3 dv/mutants/run.py --ids M50 --test <node id>`` runs a mutant
+against another test, which is how a faster killing test is tried before its
+row is changed.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the Debian and Python packages, checks the tool
+versions and runs ``make ci``. That target runs ``lint``, ``elab-small``,
+``coverage``, ``formal`` and ``mutants`` side by side
+(``make -j 5 --output-sync=target``), so each target's output appears in one
+piece when it ends. ``make coverage`` runs the per-landing tests on coverage
+builds, so CI does not run ``make test`` as well. Pytest workers default to
+the number of cores the process may use (``nproc``, which follows
+``taskset``), and ``PYTEST_WORKERS``, ``AGT_BUILD_JOBS`` and ``MUTANT_JOBS``
+override the counts of workers, compile jobs and mutant copies.
+
+The per-landing set is every test without the pytest marker ``long``.
+``dv/conftest.py`` marks the long forms in its table ``LONG_FORMS``, each with
+the make target that runs it, and a test may carry ``@pytest.mark.long``
+itself. A new test is therefore per-landing unless it is listed there. A
+test that takes more than a few minutes of simulation should get a short
+form for CI and a long form behind a marker or an environment switch, with a
+make target for the long form. The set keeps every unit bench, every opcode
+on both builds, every fault cause and both builds. The following run only
+outside CI:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 38 28
+
+   * - Long form
+     - What CI runs instead
+     - Target
+   * - ksw_sliced, ksw_levels and ksw_kill of the full build
+     - ksw_sliced, ksw_levels and ksw_kill of the small build, ksw_digits
+       and ksw_field_faults (with l below Q) of both builds
+     - ``make ksw-long``
+   * - ksw_key_error, ksw_work_write_error, ksw_ecc_error and
+       ksw_bounds_error of both builds, ksw_sliced_long
+     - ksw_kill of the small build for a fault in mid KEYSWITCH. READ,
+       WRITE, ECC, BOUNDS and kill faults of one context among four others
+       in the tenant test fault_containment of both builds, and READ and
+       WRITE on every operand stream in ops_data_errors
+     - ``make ksw-long``
+   * - rescale_both_domains, modswitch_both_domains and auto_coefficient of
+       the full build
+     - the same tests on the small build, auto_evaluation, ops_data_errors
+       (with RESCALE tables and MODSWITCH destinations) and the tenant load
+       mix (with RESCALE) on the full build
+     - ``make ops-long``
+   * - test_large_job_waiting of the full build
+     - the same test on the small build
+     - ``make tenants``
+   * - Tenant tests with their throughput targets (``AGT_TENANTS=1``)
+     - the short forms of both builds
+     - ``make tenants``
+   * - The agt_strm load-rate benches
+     - the other agt_strm unit tests
+     - ``make strm-rate``
+   * - KEYSWITCH at N = 2^16 with 48 limbs
+     - none
+     - ``make ksw-largest``
+   * - Rate measurements
+     - ntt_rate at N = 2^12 with two limbs
+     - ``make ntt-rate``, ``make alu-rate``, ``make ksw-rate``
+   * - Elaboration of the full build
+     - ``make elab-small``
+     - ``make elab-full``
+
+``make test-long`` runs ``ksw-long``, ``ops-long``, ``tenants`` and
+``strm-rate``.
+
+Tests are spread over workers with ``--dist loadgroup``. The top-level tests
+(``test_top`` and ``test_plan_on_model`` of ``dv/tests``, and the tenant
+tests in their short form) each run in their own simulator process on a
+shared build, so they go to any free worker. Every other item stays on one
+worker with the rest of its file, because some unit files share a build
+folder between their items and some long forms pass figures from one test
+to the next. The items start longest first: one full-build test, whose
+Verilator build takes longest, then the longest small-build tests, the unit
+benches, and the rest of the full build's tests. The top-level builds
+compile with as many jobs as the process has cores, because Verilator groups
+the generated C++ into that many files and the full build's compile is the
+longest single step of the run. Unit benches compile with at most four.
+
+Coverage
+--------
+
+``make coverage`` runs the per-landing tests with ``AGT_COVERAGE=1``. Every
+Verilator build then gets ``--coverage-line --coverage-user`` and every
+simulator run writes its own data file to ``build/coverage/data``.
+``dv/cover/report.py`` merges them with ``verilator_coverage``, writes
+``build/coverage/merged.info`` and prints ``build/coverage/report.txt``. A
+line is a line of the lcov output, and a branch is one of its branch records
+(both arms of each ``if`` and of each conditional operator). Each arm of a
+``case`` is a line of its own. The figures are taken per unit, one unit per
+folder of ``rtl``, and summed over both builds and every unit bench.
+
+The target is 90% of lines and 90% of branches in every unit. The report
+marks a unit below either figure as ``MISSED`` and names it in its Target
+section, and the README lists it as a missed target. Such a miss does not
+fail the target, so CI stays green while the suite grows towards the
+figure. ``make coverage`` fails when a test fails, when there is no data of
+either top-level build, when an RTL file has no data and no exclusion, when
+an exclusion has no reason or matches nothing, when a cover point has no
+counter in the data, or when a section of the report is missing.
+
+Exclusions are in ``dv/cover/exclusions.tsv``, by file and by line range,
+function name or the whole file, each with its reason. The report lists each
+with the number of points it removed. Files of the file lists whose modules
+hold only types, constants, instances and continuous assignments have no
+point that Verilator counts, and the report lists them as such.
+
+Cover points are in ``dv/cover/cover_points.tsv``. The requirements' corner
+cases and the countable rows of the Cover points table above are cover
+properties in ``dv/cover/agt_cover_*.sv``. Each of these files binds its
+checker into one RTL module (agt_alu_lanes, agt_cmd_disp, agt_strm_pf and
+agt_top), and the coverage build adds it to every build that compiles that
+module, so unit benches count too. The report reads the counters from the
+coverage data, because a covergroup's ``get_coverage()`` returns 0 in
+Verilator. The other rows of the table are taken from the JUnit results of
+the same run, as hit when every named test passed. A cover point with no hit
+is reported as ``MISSED`` and, like the line target, does not fail the
+target. The report also lists every cover property of the RTL with its
+count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requirement corner case
+     - Cover property
+   * - q - 1 squared at the largest modulus
+     - agt_cover_alu: a multiplier lane of agt_alu_lanes with both operands
+       q - 1 at q = 68718428161, the largest NTT-friendly prime below 2^36
+       at N = 2^16 and at N = 2^14
+   * - One context from N = 2^16 to N = 2^12 between back-to-back jobs
+     - agt_cover_disp: a running job dispatched at N = 2^12 whose context's
+       previous running job was at N = 2^16
+   * - Conjugation
+     - agt_cover_disp: an AUTOMORPHISM dispatched with g = 2N - 1
+   * - Two interleaved streams whose next addresses collide
+     - agt_cover_pf: a table write in adaptive mode where another entry
+       expects the same next block, after a hit (that entry is invalidated)
+       or after a new stream's insertion (that entry is taken)
+   * - A kill on the cycle a reconfiguration commits
+     - agt_cover_top: the kill strobe of agt_csr in the cycle the commit
+       arbiter of agt_param fires
