@@ -32,13 +32,13 @@ need_python = python3 -c 'import $(1)' 2>/dev/null || { echo "error: python3 lac
 all: lint elab test
 
 # The CI checks. make coverage runs the per-landing tests, so CI does not run
-# make test as well. The five targets run side by side, each holding its own
-# output until it ends.
+# make test as well. The five targets run side by side, their output kept
+# whole line by line, so a long target still shows progress.
 
 CI_TARGETS := lint elab-small coverage formal mutants
 
 ci:
-	$(MAKE) -j $(words $(CI_TARGETS)) --output-sync=target $(CI_TARGETS)
+	$(MAKE) -j $(words $(CI_TARGETS)) --output-sync=line $(CI_TARGETS)
 
 # Lint
 

@@ -542,8 +542,8 @@ Continuous integration
 ``.ci/run`` installs the Debian and Python packages, checks the tool
 versions and runs ``make ci``. That target runs ``lint``, ``elab-small``,
 ``coverage``, ``formal`` and ``mutants`` side by side
-(``make -j 5 --output-sync=target``), so each target's output appears in one
-piece when it ends. ``make coverage`` runs the per-landing tests on coverage
+(``make -j 5 --output-sync=line``), so their output lines interleave but
+each stays whole. ``make coverage`` runs the per-landing tests on coverage
 builds, so CI does not run ``make test`` as well. Pytest workers default to
 the number of cores the process may use (``nproc``, which follows
 ``taskset``), and ``PYTEST_WORKERS``, ``AGT_BUILD_JOBS`` and ``MUTANT_JOBS``
