@@ -51,18 +51,24 @@ if os.environ.get("AGT_TENANTS") != "1":
     INDEPENDENT.append("tests/test_top_*_tenants.py::test_*")
 GROUPED = ["tests/test_top_*.py::test_top[ntt_rate]"]
 
-# Start order under --dist loadgroup. One test of the full build starts its
-# long Verilator build at once, the longest small-build tests and the unit
-# benches keep the other workers busy meanwhile, then the rest of the full
-# build's tests follow.
+# Start order under --dist loadgroup, longest first as far as known. One test
+# of the full build starts its long Verilator build at once, the longest
+# small-build tests and the unit benches keep the other workers busy
+# meanwhile, and the full build's longest tests follow.
 START_ORDER = [
-    "tests/test_top_full_ops_faults.py::test_top[ops_field_faults]",
+    "tests/test_top_full_ops_alu.py::test_top[alu_every_degree]",
     "tests/test_top_small_ops_ksw.py::test_top[ksw_sliced]",
+    "tests/test_top_small_ops_alu.py::test_top[alu_wide_and_top]",
     "tests/test_top_small_ops_ksw.py::test_top[ksw_kill]",
+    "tests/test_top_small_ops_auto.py::test_top[auto_evaluation]",
     "tests/test_top_small_tenants.py::test_fault_containment",
     "tests/test_top_small_*",
     "unit/*",
     "formal/*",
+    "tests/test_top_full_ops_faults.py::test_top[*",
+    "tests/test_top_full_control.py::test_top[status_write_error]",
+    "tests/test_top_full_commit.py::test_top[mixed_set_refused]",
+    "tests/test_top_full_tenants.py::*",
     "tests/test_top_full_*",
 ]
 
