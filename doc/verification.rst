@@ -605,6 +605,65 @@ outside CI:
 ``make test-long`` runs ``ksw-long``, ``ops-long``, ``tenants`` and
 ``strm-rate``.
 
+The long forms were picked from the simulator time of each top-level test in
+a whole ``make test`` of the previous selection, on 8 workers while other
+builds shared the machine (load average about 35 on 8 cores). The figures
+are therefore two to four times those of a quiet machine, but their order
+holds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 32
+
+   * - Test
+     - Seconds
+     - Now
+   * - test_large_job_waiting, full build
+     - 2807
+     - ``make tenants``
+   * - rescale_both_domains, full build
+     - 1980
+     - ``make ops-long``
+   * - auto_coefficient, full build
+     - 1837
+     - ``make ops-long``
+   * - modswitch_both_domains, full build
+     - 1717
+     - ``make ops-long``
+   * - ksw_sliced, full build
+     - 6420
+     - ``make ksw-long``
+   * - ksw_ecc_error, ksw_work_write_error, ksw_bounds_error, small build
+     - 1289, 938, 550
+     - ``make ksw-long``
+   * - ksw_key_error, small build
+     - 467
+     - ``make ksw-long``
+   * - auto_evaluation, full build
+     - 1856
+     - CI
+   * - alu_every_degree, full build
+     - 1702
+     - CI, started first
+   * - ops_field_faults, full build
+     - 1653
+     - CI
+   * - fault_containment, full build
+     - 1447
+     - CI
+   * - ksw_sliced, small build
+     - 1431
+     - CI, started second
+   * - alu_wide_and_top, small build
+     - 1284
+     - CI
+   * - ksw_kill, small build
+     - 611
+     - CI
+
+The full build's Verilator build took 1035 seconds in that run, with four
+compile jobs.
+
 Tests are spread over workers with ``--dist loadgroup``. The top-level tests
 (``test_top`` and ``test_plan_on_model`` of ``dv/tests``, and the tenant
 tests in their short form) each run in their own simulator process on a
