@@ -740,3 +740,72 @@ count.
    * - A kill on the cycle a reconfiguration commits
      - agt_cover_top: the kill strobe of agt_csr in the cycle the commit
        arbiter of agt_param fires
+
+``make coverage`` has not yet completed on this selection, because the
+whole-suite runs of this branch were stopped while the machine was short of
+memory. The unit benches and the property wrappers alone, run as
+``make coverage`` runs them (``AGT_COVERAGE=1 pytest -m "not long" dv/unit
+dv/formal/sim``, 41 simulator runs on both builds), gave the following. The
+top-level tests add to every unit, and the cover points that only they reach
+are missing from this run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Unit
+     - Lines
+     - Branches
+     - Target
+   * - alu
+     - 308 of 323, 95.4%
+     - 104 of 105, 99.0%
+     - met
+   * - bconv
+     - 424 of 424, 100%
+     - 189 of 189, 100%
+     - met
+   * - cmd
+     - 1161 of 1418, 81.9%
+     - 901 of 1163, 77.5%
+     - missed
+   * - common
+     - 50 of 50, 100%
+     - 62 of 62, 100%
+     - met
+   * - csr
+     - 344 of 349, 98.6%
+     - 103 of 107, 96.3%
+     - met
+   * - ntt
+     - 585 of 672, 87.1%
+     - 330 of 358, 92.2%
+     - missed
+   * - param
+     - 132 of 134, 98.5%
+     - 148 of 150, 98.7%
+     - met
+   * - perm
+     - 551 of 587, 93.9%
+     - 257 of 275, 93.5%
+     - met
+   * - spad
+     - 80 of 80, 100%
+     - 92 of 92, 100%
+     - met
+   * - strm
+     - 963 of 981, 98.2%
+     - 662 of 670, 98.8%
+     - met
+
+In that run the unit benches hit conjugation, the prefetch table's
+next-address collision (738 times), q - 1 squared (not at the largest
+modulus) and every dispatch fault cause. q - 1 squared at the largest
+modulus, the switch from N = 2^16 to N = 2^12 and the kill on a commit
+cycle are reached only at the top level. agt_top is not in the unit benches,
+so its cover point had no counter there.
+
+The cost of coverage could not be separated from the machine's load. The
+agt_cmd unit bench of the small build ran its 20 tests in 106 and 117
+seconds without coverage and in 73 and 114 seconds with it, alternating
+between the two builds.
