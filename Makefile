@@ -8,7 +8,9 @@ MAKEFLAGS += --no-builtin-rules
 TOP ?= agt_top
 BUILDS := full small
 BUILD := build
-PYTEST_WORKERS ?= auto
+# Cores this make may use, as taskset limits them
+CORES := $(shell nproc)
+PYTEST_WORKERS ?= $(CORES)
 SYNTH_UNITS ?= agt_ntt_bfly agt_mulred
 
 FLIST_full := rtl/agt_full.f
@@ -24,10 +26,19 @@ PYTEST := python3 -m pytest -ra
 need = command -v $(1) >/dev/null || { echo "error: $(1) is not installed or not on PATH" >&2; exit 1; }
 need_python = python3 -c 'import $(1)' 2>/dev/null || { echo "error: python3 lacks $(1); install dv/requirements.txt" >&2; exit 1; }
 
-.PHONY: all lint elab test mutants formal model synth synth-unit ntt-rate alu-rate strm-rate tenants ksw-budget ksw-rate ksw-largest format format-check clean \
+.PHONY: all ci lint elab test test-long coverage ksw-long ops-long mutants formal model synth synth-unit ntt-rate alu-rate strm-rate tenants ksw-budget ksw-rate ksw-largest format format-check clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
+
+# The CI checks. make coverage runs the per-landing tests, so CI does not run
+# make test as well. The five targets run side by side, their output kept
+# whole line by line, so a long target still shows progress.
+
+CI_TARGETS := lint elab-small coverage formal mutants
+
+ci:
+	$(MAKE) -j $(words $(CI_TARGETS)) --output-sync=line $(CI_TARGETS)
 
 # Lint
 
@@ -64,14 +75,51 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@echo "elab $*: no latch, loop, undriven or multiply driven net"
 
 # Tests. A collection without tests exits with code 5, which fails the target.
+# make test runs the per-landing set, every test without the long marker
+# (dv/conftest.py lists the long forms). Files keep their tests on one worker
+# unless conftest.py frees them, and the longest start first.
 
-test:
+PYTEST_DIST := -n $(PYTEST_WORKERS) --dist loadgroup --no-loadscope-reorder
+PER_LANDING := -m "not long"
+
+define need_test_tools
 	@$(call need_python,pytest)
 	@$(call need_python,xdist)
 	@$(call need_python,cocotb)
 	@$(call need,verilator)
+endef
+
+test:
+	$(need_test_tools)
 	@mkdir -p $(BUILD)/test
-	$(PYTEST) -n $(PYTEST_WORKERS) --dist loadfile --junitxml=$(BUILD)/test/results.xml dv
+	$(PYTEST) $(PYTEST_DIST) $(PER_LANDING) --junitxml=$(BUILD)/test/results.xml dv
+
+# Every long form of make test: the tests that dv/conftest.py marks long and
+# the ones that AGT_KSW_LONG=1 and AGT_TENANTS=1 add, by their own targets
+test-long: ksw-long ops-long tenants strm-rate
+
+ksw-long:
+	$(need_test_tools)
+	AGT_KSW_LONG=1 $(PYTEST) $(PYTEST_DIST) dv/tests/test_top_full_ops_ksw.py dv/tests/test_top_small_ops_ksw.py
+
+ops-long:
+	$(need_test_tools)
+	$(PYTEST) $(PYTEST_DIST) dv/tests/test_top_full_ops_auto.py dv/tests/test_top_full_ops_conv.py
+
+# Coverage. The per-landing set runs once on builds with line, branch and
+# cover property coverage, so make coverage also stands in for make test. A
+# failed test or an incomplete report fails the target, a unit below the 90%
+# target is reported as missed and does not.
+
+coverage:
+	$(need_test_tools)
+	@$(call need,verilator_coverage)
+	rm -rf $(BUILD)/coverage
+	@mkdir -p $(BUILD)/coverage
+	status=0; \
+	AGT_COVERAGE=1 $(PYTEST) $(PYTEST_DIST) $(PER_LANDING) --junitxml=$(BUILD)/coverage/results.xml dv || status=$$?; \
+	python3 dv/cover/report.py || status=1; \
+	exit $$status
 
 ntt-rate:
 	@$(call need_python,pytest)
@@ -84,7 +132,7 @@ ntt-rate:
 
 # Mutants: deliberate one-line test bugs, each run on a copy of the committed tree
 
-MUTANT_JOBS ?= 4
+MUTANT_JOBS ?= $(shell echo $$(( $(CORES) < 4 ? $(CORES) : 4 )))
 
 mutants:
 	@$(call need_python,pytest)

@@ -365,10 +365,11 @@ catches an error that the model and the RTL share.
        front of a third context's jobs
    * - ksw_levels
      - l below Q with a short last digit and one short digit, ADDR2 = ADDR0
-       and ADDR3 = ADDR0 (full build only with ``AGT_KSW_LONG=1``)
+       and ADDR3 = ADDR0 (full build in ``make ksw-long`` only)
    * - ksw_sliced
      - ALPHA = K = 24 at the largest N of the build, so the special limbs
-       convert in slices, while a context runs NTT jobs
+       convert in slices, while a context runs NTT jobs (full build in
+       ``make ksw-long`` only)
    * - ksw_field_faults
      - every FIELD rule, ALIGN of each address, each forbidden overlap in
        both directions, touching ranges that pass, and the order of the
@@ -376,8 +377,8 @@ catches an error that the model and the RTL share.
        complete, so the full build's default set runs l below Q too
    * - ksw_kill, ksw_key_error
      - a kill and an SLVERR on a key block in mid job while another context
-       runs NTT, ADD and MUL jobs, which must stay exact (full build only
-       with ``AGT_KSW_LONG=1``)
+       runs NTT, ADD and MUL jobs, which must stay exact (ksw_kill of the
+       small build per landing, the others in ``make ksw-long``)
    * - ksw_work_write_error, ksw_ecc_error, ksw_bounds_error
      - an SLVERR on a workspace store, a double-bit error in a stored
        scratchpad word and an emptied partition, each injected twice on
@@ -387,8 +388,8 @@ catches an error that the model and the RTL share.
        and all memory outside the job's destinations and workspace must
        match the model, and the same KEYSWITCH must then run exactly. The
        other context's result blocks per cycle are printed against a clean
-       run as ``KSW_MID_FAULT`` lines (full build only with
-       ``AGT_KSW_LONG=1``)
+       run as ``KSW_MID_FAULT`` lines (both builds in ``make ksw-long``
+       only)
    * - ksw_largest_dnum1, ksw_largest_dnum2
      - N = 2^16 and l = Q = 48 at dnum 1 (α = K = 48) and dnum 2 (α = K =
        24), both converted in slices, against the model and the decryption
@@ -673,3 +674,283 @@ Survivors are resolved as follows:
        because the changed condition (lane bit 7 of a column pass) exists
        only where a row has 256 lanes. The small-build test cannot reach it.
 
+
+A mutant's test runs with ``COCOTB_MAX_FAILURES=1``, so a killed mutant ends
+its simulation at the first failed cocotb test instead of running the rest.
+``python3 dv/mutants/run.py --ids M50 --test <node id>`` runs a mutant
+against another test, which is how a faster killing test is tried before its
+row is changed.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the Debian and Python packages, checks the tool
+versions and runs ``make ci``. That target runs ``lint``, ``elab-small``,
+``coverage``, ``formal`` and ``mutants`` side by side
+(``make -j 5 --output-sync=line``), so their output lines interleave but
+each stays whole. ``make coverage`` runs the per-landing tests on coverage
+builds, so CI does not run ``make test`` as well. Pytest workers default to
+the number of cores the process may use (``nproc``, which follows
+``taskset``), and ``PYTEST_WORKERS``, ``AGT_BUILD_JOBS`` and ``MUTANT_JOBS``
+override the counts of workers, compile jobs and mutant copies.
+
+The per-landing set is every test without the pytest marker ``long``.
+``dv/conftest.py`` marks the long forms in its table ``LONG_FORMS``, each with
+the make target that runs it, and a test may carry ``@pytest.mark.long``
+itself. A new test is therefore per-landing unless it is listed there. A
+test that takes more than a few minutes of simulation should get a short
+form for CI and a long form behind a marker or an environment switch, with a
+make target for the long form. The set keeps every unit bench, every opcode
+on both builds, every fault cause and both builds. The following run only
+outside CI:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 38 28
+
+   * - Long form
+     - What CI runs instead
+     - Target
+   * - ksw_sliced, ksw_levels and ksw_kill of the full build
+     - ksw_sliced, ksw_levels and ksw_kill of the small build, ksw_digits
+       and ksw_field_faults (with l below Q) of both builds
+     - ``make ksw-long``
+   * - ksw_key_error, ksw_work_write_error, ksw_ecc_error and
+       ksw_bounds_error of both builds, ksw_sliced_long
+     - ksw_kill of the small build for a fault in mid KEYSWITCH. READ,
+       WRITE, ECC, BOUNDS and kill faults of one context among four others
+       in the tenant test fault_containment of both builds, and READ and
+       WRITE on every operand stream in ops_data_errors
+     - ``make ksw-long``
+   * - rescale_both_domains, modswitch_both_domains and auto_coefficient of
+       the full build
+     - the same tests on the small build, auto_evaluation, ops_data_errors
+       (with RESCALE tables and MODSWITCH destinations) and the tenant load
+       mix (with RESCALE) on the full build
+     - ``make ops-long``
+   * - test_large_job_waiting of the full build
+     - the same test on the small build
+     - ``make tenants``
+   * - Tenant tests with their throughput targets (``AGT_TENANTS=1``)
+     - the short forms of both builds
+     - ``make tenants``
+   * - The agt_strm load-rate benches
+     - the other agt_strm unit tests
+     - ``make strm-rate``
+   * - KEYSWITCH at N = 2^16 with 48 limbs
+     - none
+     - ``make ksw-largest``
+   * - Rate measurements
+     - ntt_rate at N = 2^12 with two limbs
+     - ``make ntt-rate``, ``make alu-rate``, ``make ksw-rate``
+   * - Elaboration of the full build
+     - ``make elab-small``
+     - ``make elab-full``
+
+``make test-long`` runs ``ksw-long``, ``ops-long``, ``tenants`` and
+``strm-rate``.
+
+The long forms were picked from the simulator time of each top-level test in
+a whole ``make test`` of the previous selection, on 8 workers while other
+builds shared the machine (load average about 35 on 8 cores). The figures
+are therefore two to four times those of a quiet machine, but their order
+holds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 32
+
+   * - Test
+     - Seconds
+     - Now
+   * - test_large_job_waiting, full build
+     - 2807
+     - ``make tenants``
+   * - rescale_both_domains, full build
+     - 1980
+     - ``make ops-long``
+   * - auto_coefficient, full build
+     - 1837
+     - ``make ops-long``
+   * - modswitch_both_domains, full build
+     - 1717
+     - ``make ops-long``
+   * - ksw_sliced, full build
+     - 6420
+     - ``make ksw-long``
+   * - ksw_ecc_error, ksw_work_write_error, ksw_bounds_error, small build
+     - 1289, 938, 550
+     - ``make ksw-long``
+   * - ksw_key_error, small build
+     - 467
+     - ``make ksw-long``
+   * - auto_evaluation, full build
+     - 1856
+     - CI
+   * - alu_every_degree, full build
+     - 1702
+     - CI, started first
+   * - ops_field_faults, full build
+     - 1653
+     - CI
+   * - fault_containment, full build
+     - 1447
+     - CI
+   * - ksw_sliced, small build
+     - 1431
+     - CI, started second
+   * - alu_wide_and_top, small build
+     - 1284
+     - CI
+   * - ksw_kill, small build
+     - 611
+     - CI
+
+The full build's Verilator build took 1035 seconds in that run, with four
+compile jobs.
+
+Tests are spread over workers with ``--dist loadgroup``. The top-level tests
+(``test_top`` and ``test_plan_on_model`` of ``dv/tests``, and the tenant
+tests in their short form) each run in their own simulator process on a
+shared build, so they go to any free worker. Every other item stays on one
+worker with the rest of its file, because some unit files share a build
+folder between their items and some long forms pass figures from one test
+to the next. The items start longest first: one full-build test, whose
+Verilator build takes longest, then the longest small-build tests, the unit
+benches, and the rest of the full build's tests. The top-level builds
+compile with as many jobs as the process has cores, because Verilator groups
+the generated C++ into that many files and the full build's compile is the
+longest single step of the run. Unit benches compile with at most four.
+
+Coverage
+--------
+
+``make coverage`` runs the per-landing tests with ``AGT_COVERAGE=1``. Every
+Verilator build then gets ``--coverage-line --coverage-user`` and every
+simulator run writes its own data file to ``build/coverage/data``.
+``dv/cover/report.py`` merges them with ``verilator_coverage``, writes
+``build/coverage/merged.info`` and prints ``build/coverage/report.txt``. A
+line is a line of the lcov output, and a branch is one of its branch records
+(both arms of each ``if`` and of each conditional operator). Each arm of a
+``case`` is a line of its own. The figures are taken per unit, one unit per
+folder of ``rtl``, and summed over both builds and every unit bench.
+
+The target is 90% of lines and 90% of branches in every unit. The report
+marks a unit below either figure as ``MISSED`` and names it in its Target
+section, and the README lists it as a missed target. Such a miss does not
+fail the target, so CI stays green while the suite grows towards the
+figure. ``make coverage`` fails when a test fails, when there is no data of
+either top-level build, when an RTL file has no data and no exclusion, when
+an exclusion has no reason or matches nothing, when a cover point has no
+counter in the data, or when a section of the report is missing.
+
+Exclusions are in ``dv/cover/exclusions.tsv``, by file and by line range,
+function name or the whole file, each with its reason. The report lists each
+with the number of points it removed. Files of the file lists whose modules
+hold only types, constants, instances and continuous assignments have no
+point that Verilator counts, and the report lists them as such.
+
+Cover points are in ``dv/cover/cover_points.tsv``. The requirements' corner
+cases and the countable rows of the Cover points table above are cover
+properties in ``dv/cover/agt_cover_*.sv``. Each of these files binds its
+checker into one RTL module (agt_alu_lanes, agt_cmd_disp, agt_strm_pf and
+agt_top), and the coverage build adds it to every build that compiles that
+module, so unit benches count too. The report reads the counters from the
+coverage data, because a covergroup's ``get_coverage()`` returns 0 in
+Verilator. The other rows of the table are taken from the JUnit results of
+the same run, as hit when every named test passed. A cover point with no hit
+is reported as ``MISSED`` and, like the line target, does not fail the
+target. The report also lists every cover property of the RTL with its
+count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requirement corner case
+     - Cover property
+   * - q - 1 squared at the largest modulus
+     - agt_cover_alu: a multiplier lane of agt_alu_lanes with both operands
+       q - 1 at q = 68718428161, the largest NTT-friendly prime below 2^36
+       at N = 2^16 and at N = 2^14
+   * - One context from N = 2^16 to N = 2^12 between back-to-back jobs
+     - agt_cover_disp: a running job dispatched at N = 2^12 whose context's
+       previous running job was at N = 2^16
+   * - Conjugation
+     - agt_cover_disp: an AUTOMORPHISM dispatched with g = 2N - 1
+   * - Two interleaved streams whose next addresses collide
+     - agt_cover_pf: a table write in adaptive mode where another entry
+       expects the same next block, after a hit (that entry is invalidated)
+       or after a new stream's insertion (that entry is taken)
+   * - A kill on the cycle a reconfiguration commits
+     - agt_cover_top: the kill strobe of agt_csr in the cycle the commit
+       arbiter of agt_param fires
+
+``make coverage`` has not yet completed on this selection, because the
+whole-suite runs of this branch were stopped while the machine was short of
+memory. The unit benches and the property wrappers alone, run as
+``make coverage`` runs them (``AGT_COVERAGE=1 pytest -m "not long" dv/unit
+dv/formal/sim``, 41 simulator runs on both builds), gave the following. The
+top-level tests add to every unit, and the cover points that only they reach
+are missing from this run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Unit
+     - Lines
+     - Branches
+     - Target
+   * - alu
+     - 308 of 323, 95.4%
+     - 104 of 105, 99.0%
+     - met
+   * - bconv
+     - 424 of 424, 100%
+     - 189 of 189, 100%
+     - met
+   * - cmd
+     - 1161 of 1418, 81.9%
+     - 901 of 1163, 77.5%
+     - missed
+   * - common
+     - 50 of 50, 100%
+     - 62 of 62, 100%
+     - met
+   * - csr
+     - 344 of 349, 98.6%
+     - 103 of 107, 96.3%
+     - met
+   * - ntt
+     - 585 of 672, 87.1%
+     - 330 of 358, 92.2%
+     - missed
+   * - param
+     - 132 of 134, 98.5%
+     - 148 of 150, 98.7%
+     - met
+   * - perm
+     - 551 of 587, 93.9%
+     - 257 of 275, 93.5%
+     - met
+   * - spad
+     - 80 of 80, 100%
+     - 92 of 92, 100%
+     - met
+   * - strm
+     - 963 of 981, 98.2%
+     - 662 of 670, 98.8%
+     - met
+
+In that run the unit benches hit conjugation, the prefetch table's
+next-address collision (738 times), q - 1 squared (not at the largest
+modulus) and every dispatch fault cause. q - 1 squared at the largest
+modulus, the switch from N = 2^16 to N = 2^12 and the kill on a commit
+cycle are reached only at the top level. agt_top is not in the unit benches,
+so its cover point had no counter there.
+
+The cost of coverage could not be separated from the machine's load. The
+agt_cmd unit bench of the small build ran its 20 tests in 106 and 117
+seconds without coverage and in 73 and 114 seconds with it, alternating
+between the two builds.
