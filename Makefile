@@ -100,7 +100,8 @@ test-long: ksw-long ops-long tenants strm-rate
 
 ksw-long:
 	$(need_test_tools)
-	AGT_KSW_LONG=1 $(PYTEST) $(PYTEST_DIST) dv/tests/test_top_full_ops_ksw.py dv/tests/test_top_small_ops_ksw.py
+	AGT_KSW_LONG=1 $(PYTEST) $(PYTEST_DIST) dv/tests/test_top_full_ops_ksw.py dv/tests/test_top_small_ops_ksw.py \
+		dv/tests/test_top_full_usecases.py
 
 ops-long:
 	$(need_test_tools)

@@ -108,10 +108,14 @@ as well.
 
 | Command | What it does |
 |---|---|
-| `make lint elab-small test formal mutants` | The CI checks: lint of both builds, elaboration of the small build, all tests, the proofs and the mutant table |
+| `make ci` | The CI checks, which `.ci/run` runs after installing the tools: `lint`, `elab-small`, `coverage`, `formal` and `mutants` side by side |
 | `make lint` | Verilator `-Wall` and slang on each build, and a Verible format check |
 | `make elab` | Yosys reads each build and fails on any latch, logic loop, undriven or multiply driven net (`elab-small`, `elab-full` for one) |
-| `make test` | pytest over `dv/`, unit tests and top-level tests, in parallel |
+| `make test` | The per-landing tests: pytest over `dv/`, unit and top-level tests in parallel, every test that `dv/conftest.py` does not mark long |
+| `make coverage` | The per-landing tests on coverage builds, with line, branch and cover-point figures per unit in `build/coverage/report.txt`. A unit below the 90% target is reported as missed and does not fail the target; a failed test or a missing report section does |
+| `make test-long` | Every long form: `ksw-long`, `ops-long`, `tenants` and `strm-rate` |
+| `make ksw-long` | The KEYSWITCH and use-case tests of both builds with `AGT_KSW_LONG=1` |
+| `make ops-long` | The full build's AUTOMORPHISM, RESCALE and MODSWITCH tests, with the sweeps over every N |
 | `make formal` | SymbiYosys proofs in `dv/formal` (the Formal proofs document lists each one) |
 | `make mutants` | The mutant table (deliberate test bugs in copies of the RTL) against its tests |
 | `make ntt-rate` | NTT rate measurement, prints `NTT_RATE` lines |
@@ -132,9 +136,22 @@ Python 3.11 with the packages of `dv/requirements.txt` (cocotb 2.1,
 cocotbext-axi, cocotbext-apb, galois, NumPy, pytest, pytest-xdist),
 SymbiYosys with yices, bitwuzla and ABC for `make formal`, OpenROAD-flow-scripts
 for the synthesis targets, and for `make model` the Debian package `rumur`. `.ci/run` installs the Python and
-Debian packages and checks the others. `make test` uses every core by
-default, and `PYTEST_WORKERS=n` limits it. Every build output goes to
-`build/`.
+Debian packages and checks the others. The test targets use as many
+workers as the cores they may run on (`nproc`, so `taskset` limits them).
+`PYTEST_WORKERS`, `AGT_BUILD_JOBS` and `MUTANT_JOBS` set the workers, compile
+jobs and mutant copies. Every build output goes to `build/`.
+
+CI does not run the following, each of which has its own target.
+
+| Not in CI | Target |
+|---|---|
+| Full build ksw_sliced, ksw_levels and ksw_kill; ksw_key_error and the three injected mid-job faults on both builds; ksw_sliced_long; the full build's use case 3 tests | `make ksw-long` |
+| Full build rescale_both_domains, modswitch_both_domains, auto_coefficient | `make ops-long` |
+| Full build large_job_waiting, and the tenant throughput targets | `make tenants` |
+| agt_strm load-rate benches | `make strm-rate` |
+| KEYSWITCH at N = 2^16 with 48 limbs | `make ksw-largest` |
+| Rate measurements at the largest shapes | `make ntt-rate`, `make alu-rate`, `make ksw-rate` |
+| Full-build elaboration | `make elab-full` |
 
 ## Measured results
 
