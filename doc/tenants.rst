@@ -12,8 +12,9 @@ wrong result, a wrong status or a missing completion.
 
 The tests live in ``dv/tests/tenant_tests.py`` and run on the top-level
 testbench of each build. ``make test`` runs them in a short form that checks
-correctness and the commit bound. ``make tenants`` runs the long form, which
-sets ``AGT_TENANTS=1`` and asserts the throughput targets.
+correctness and the commit bound, except the full build's large_job_waiting,
+which runs only in ``make tenants``. ``make tenants`` runs the long form,
+which sets ``AGT_TENANTS=1`` and asserts the throughput targets.
 
 Method
 ------
