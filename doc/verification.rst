@@ -826,14 +826,22 @@ Coverage
 --------
 
 ``make coverage`` runs the per-landing tests with ``AGT_COVERAGE=1``. Every
-Verilator build then gets ``--coverage-line --coverage-user`` and every
-simulator run writes its own data file to ``build/coverage/data``.
+Verilator build except the full build's top level then gets
+``--coverage-line --coverage-user`` and every instrumented simulator run
+writes its own data file to ``build/coverage/data``. The full build's top
+level is left plain because the C++ compile of its instrumented model had
+done a quarter of its files after 27 minutes of a CI run, which CI cannot
+afford. Its tests still run and must pass. The small build's top level runs
+the same modules with the same cover files, so every RTL line is counted,
+but cover points that only the full build reaches (a context switching from
+N = 2^16 to 2^12) are reported as missed.
 ``dv/cover/report.py`` merges them with ``verilator_coverage``, writes
 ``build/coverage/merged.info`` and prints ``build/coverage/report.txt``. A
 line is a line of the lcov output, and a branch is one of its branch records
 (both arms of each ``if`` and of each conditional operator). Each arm of a
 ``case`` is a line of its own. The figures are taken per unit, one unit per
-folder of ``rtl``, and summed over both builds and every unit bench.
+folder of ``rtl``, and summed over the small build's top level and every
+unit bench of both builds.
 
 The target is 90% of lines and 90% of branches in every unit. The report
 marks a unit below either figure as ``MISSED`` and names it in its Target

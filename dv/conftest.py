@@ -124,6 +124,11 @@ COVER_BINDS = {
 COVER_ARGS = ["--coverage-line", "--coverage-user"]
 TOP_FILE_LISTS = ("agt_full.f", "agt_small.f")
 
+# The full build's top level is built without coverage. Its instrumented model
+# took the C++ compiler over half an hour, which CI cannot afford, and the small
+# build's top level runs the same modules and the same cover files.
+UNCOVERED_BUILDS = ("top_full",)
+
 
 def cover_sources(arguments):
     """The cover files whose bound module is among a build's sources."""
@@ -139,6 +144,8 @@ def cover_sources(arguments):
 def _coverage_build_command(original):
     def build_command(self):
         commands = original(self)
+        if Path(self.build_dir).name in UNCOVERED_BUILDS:
+            return commands
         verilate = commands[0]
         verilate[1:1] = COVER_ARGS
         verilate.extend(cover_sources(verilate))
@@ -151,6 +158,8 @@ def _coverage_test_command(original):
     # Every simulator run writes its own data file, merged by make coverage
     def test_command(self):
         commands = original(self)
+        if Path(self.build_dir).name in UNCOVERED_BUILDS:
+            return commands
         name = f"{Path(self.build_dir).name}-{self.test_module}-{uuid.uuid4().hex[:12]}.dat"
         commands[0].append(f"+verilator+coverage+file+{COVERAGE_DATA / name}")
         return commands

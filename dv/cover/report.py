@@ -207,7 +207,8 @@ def main():
     # Every RTL file has data or a whole-file exclusion. A file of the file
     # lists without any point has no statement that Verilator counts (a package
     # of types, or instances and assignments only), once the top-level builds ran.
-    for build in ("top_full", "top_small"):
+    # The full build's top level is built without coverage (dv/conftest.py)
+    for build in ("top_small",):
         if not any(path.name.startswith(build + "-") for path in data_files):
             problems.append(f"no coverage data of the {build} build")
     listed = set()

@@ -52,7 +52,7 @@ def _sources_stamp(build):
     digest.update(" ".join(BUILD_ARGS).encode())
     digest.update(_file_list(build).read_bytes())
     # A coverage build differs from a plain one in its arguments and cover files
-    if os.environ.get("AGT_COVERAGE") == "1":
+    if os.environ.get("AGT_COVERAGE") == "1" and build == "small":
         for path in sorted((ROOT / "dv" / "cover").glob("*.sv")):
             digest.update(str(path).encode())
             digest.update(path.read_bytes())
