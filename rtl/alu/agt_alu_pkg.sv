@@ -34,7 +34,7 @@ package agt_alu_pkg;
   localparam int unsigned TABLE_SUM_W = TABLE_IDX_W + 1;
 
   // Pull ports of the read streams
-  localparam int unsigned PULLS = 2;
+  localparam int unsigned PULLS = PULL_PORTS;
   localparam int unsigned PULL_A = 0;
   localparam int unsigned PULL_B = 1;
 

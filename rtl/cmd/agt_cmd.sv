@@ -15,6 +15,9 @@ module agt_cmd
     parameter type swb_rsp_t = agt_swb_rsp_t,
     parameter type task_t = agt_task_t,
     parameter type done_t = agt_done_t,
+    parameter type open_t = agt_stream_open_t,
+    parameter type discard_t = agt_stream_discard_t,
+    parameter type end_t = agt_stream_end_t,
     parameter int unsigned SPAD_ROWS = AGT_CFG.bank_depth,
     localparam int unsigned CONTEXTS = AGT_CFG.contexts,
     localparam int unsigned JOBS = AGT_CFG.job_slots,
@@ -91,7 +94,16 @@ module agt_cmd
     output agt_part_t       [       JOBS-1:0] part_o,
     input  logic                              spad_fault_valid_i,
     input  agt_spad_fault_t                   spad_fault_i,
-    input  logic            [       JOBS-1:0] spad_busy_i
+    input  logic            [       JOBS-1:0] spad_busy_i,
+    output logic                              open_valid_o,
+    input  logic                              open_ready_i,
+    output open_t                             open_o,
+    output logic                              discard_valid_o,
+    input  logic                              discard_ready_i,
+    output discard_t                          discard_o,
+    input  logic                              stream_end_valid_i,
+    input  end_t                              stream_end_i,
+    input  logic            [       JOBS-1:0] load_busy_i
 );
 
   // Context table and dispatch
@@ -319,6 +331,16 @@ module agt_cmd
       .job_end_valid_o(job_end_valid_o),
       .job_end_o      (job_end_o)
   );
+
+  // Pass streams. No sequencer opens one yet.
+  logic unused_pass_streams;
+
+  assign open_valid_o = 1'b0;
+  assign open_o = '0;
+  assign discard_valid_o = 1'b0;
+  assign discard_o = '0;
+  assign unused_pass_streams = ^{open_ready_i, discard_ready_i, stream_end_valid_i, stream_end_i,
+                                 load_busy_i};
 
 `ifndef SYNTHESIS
   initial begin

@@ -20,6 +20,7 @@ package agt_pkg;
     int unsigned write_slots;
     int unsigned prefetch_entries;
     int unsigned prefetch_degree_max;
+    int unsigned loads_before_passes;
   } agt_cfg_t;
 
   localparam agt_cfg_t AGT_CFG_FULL = '{
@@ -39,7 +40,8 @@ package agt_pkg;
       read_slots: 32,
       write_slots: 32,
       prefetch_entries: 8,
-      prefetch_degree_max: 16
+      prefetch_degree_max: 16,
+      loads_before_passes: 1
   };
 
   localparam agt_cfg_t AGT_CFG_SMALL = '{
@@ -59,7 +61,8 @@ package agt_pkg;
       read_slots: 32,
       write_slots: 32,
       prefetch_entries: 8,
-      prefetch_degree_max: 16
+      prefetch_degree_max: 16,
+      loads_before_passes: 0
   };
 
 `ifdef AGT_BUILD_SMALL
@@ -260,6 +263,7 @@ package agt_pkg;
   // Pass streams of a job slot, two read streams and one write stream for each
   // of two open ALU passes
   localparam int unsigned PASS_STREAMS = 6;
+  localparam int unsigned PULL_PORTS = 2;
   localparam int unsigned SID_W = 3;
   localparam int unsigned STREAM_BLOCKS_W = 16;
   localparam int unsigned STREAM_CAP_W = 6;
@@ -364,12 +368,19 @@ package agt_pkg;
   } agt_stream_open_t;
 
   // End of a pass stream, after a read stream's last vector or a write
-  // stream's last B response
+  // stream's last B response. err_addr is the first failed block.
   typedef struct packed {
     agt_job_t job;
     agt_sid_t sid;
     logic err;
+    agt_addr_t err_addr;
   } agt_stream_end_t;
+
+  // Discard of open pass streams of one job slot that no pass will use
+  typedef struct packed {
+    agt_job_t job;
+    logic [PASS_STREAMS-1:0] sids;
+  } agt_stream_discard_t;
 
   // Descriptor fetch and status write-back between agt_cmd and agt_strm
   typedef struct packed {

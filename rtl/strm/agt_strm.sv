@@ -24,7 +24,9 @@ module agt_strm
     parameter type vwr_req_t = agt_vwr_req_t,
     parameter type open_t = agt_stream_open_t,
     parameter type vec_t = agt_stream_t,
-    parameter type end_t = agt_stream_end_t
+    parameter type end_t = agt_stream_end_t,
+    parameter type pull_t = agt_stream_pull_t,
+    parameter type discard_t = agt_stream_discard_t
 ) (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
@@ -73,7 +75,15 @@ module agt_strm
     output logic                                 wr_vec_ready_o,
     input  vec_t                                 wr_vec_i,
     output logic                                 stream_end_valid_o,
-    output end_t                                 stream_end_o
+    output end_t                                 stream_end_o,
+    input  logic         [       PULL_PORTS-1:0] pull_valid_i,
+    input  pull_t        [       PULL_PORTS-1:0] pull_i,
+    output logic         [       PULL_PORTS-1:0] vector_valid_o,
+    output vec_t         [       PULL_PORTS-1:0] vector_o,
+    input  logic                                 discard_valid_i,
+    output logic                                 discard_ready_o,
+    input  discard_t                             discard_i,
+    output logic         [AGT_CFG.job_slots-1:0] load_busy_o
 );
 
   // AXI channels per port
@@ -611,6 +621,16 @@ module agt_strm
       .b_valid_i   (swb_done_valid),
       .b_err_i     (swb_done_err)
   );
+
+  // Pass read streams are not built yet, so pulls find no vector and a
+  // discard is taken at once with nothing to discard
+  logic unused_read_streams;
+
+  assign vector_valid_o = '0;
+  assign vector_o = '0;
+  assign discard_ready_o = 1'b1;
+  assign load_busy_o = '0;
+  assign unused_read_streams = ^{pull_valid_i, pull_i, discard_valid_i, discard_i};
 
 `ifndef SYNTHESIS
   for (genvar s = 0; s < STREAMS; s++) begin : g_boost_assert

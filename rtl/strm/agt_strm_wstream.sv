@@ -219,7 +219,8 @@ module agt_strm_wstream
       end_o <= '{
           job: agt_job_t'(end_entry >> SID_W),
           sid: agt_sid_t'(end_entry),
-          err: err_q[end_entry] || closed_q[end_entry]
+          err: err_q[end_entry] || closed_q[end_entry],
+          err_addr: '0
       };
     end
   end

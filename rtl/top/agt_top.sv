@@ -202,6 +202,24 @@ module agt_top
       .const_rsp_o        (const_rsp)
   );
 
+  // Pass streams between the sequencers, agt_strm and agt_alu
+  logic stream_open_valid;
+  logic stream_open_ready;
+  agt_stream_open_t stream_open;
+  logic stream_discard_valid;
+  logic stream_discard_ready;
+  agt_stream_discard_t stream_discard;
+  logic stream_end_valid;
+  agt_stream_end_t stream_end;
+  logic [AGT_CFG.job_slots-1:0] load_busy;
+  logic [PULL_PORTS-1:0] alu_pull_valid;
+  agt_stream_pull_t [PULL_PORTS-1:0] alu_pull;
+  logic [PULL_PORTS-1:0] strm_vector_valid;
+  agt_stream_t [PULL_PORTS-1:0] strm_vector;
+  logic strm_wr_vec_ready;
+  logic alu_stream_valid;
+  agt_stream_t alu_stream;
+
   agt_cmd u_cmd (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
@@ -274,20 +292,17 @@ module agt_top
       .part_o            (part),
       .spad_fault_valid_i(spad_fault_valid),
       .spad_fault_i      (spad_fault),
-      .spad_busy_i       (spad_busy)
+      .spad_busy_i       (spad_busy),
+      .open_valid_o      (stream_open_valid),
+      .open_ready_i      (stream_open_ready),
+      .open_o            (stream_open),
+      .discard_valid_o   (stream_discard_valid),
+      .discard_ready_i   (stream_discard_ready),
+      .discard_o         (stream_discard),
+      .stream_end_valid_i(stream_end_valid),
+      .stream_end_i      (stream_end),
+      .load_busy_i       (load_busy)
   );
-
-  // Pass streams. The ALU's write stream reaches agt_strm, but no sequencer
-  // opens a stream yet, so openings are held at zero and the ends go unused.
-  logic strm_open_ready;
-  logic strm_wr_vec_ready;
-  logic strm_stream_end_valid;
-  agt_stream_end_t strm_stream_end;
-  logic alu_stream_valid;
-  agt_stream_t alu_stream;
-  logic unused_strm_streams;
-
-  assign unused_strm_streams = ^{strm_open_ready, strm_stream_end_valid, strm_stream_end};
 
   agt_strm u_strm (
       .clk_i             (clk_i),
@@ -324,14 +339,22 @@ module agt_top
       .wr_req_valid_o    (spad_wr_req_valid[SPAD_WR_STRM]),
       .wr_req_ready_i    (spad_wr_req_ready[SPAD_WR_STRM]),
       .wr_req_o          (spad_wr_req[SPAD_WR_STRM]),
-      .open_valid_i      (1'b0),
-      .open_ready_o      (strm_open_ready),
-      .open_i            ('0),
+      .open_valid_i      (stream_open_valid),
+      .open_ready_o      (stream_open_ready),
+      .open_i            (stream_open),
       .wr_vec_valid_i    (alu_stream_valid),
       .wr_vec_ready_o    (strm_wr_vec_ready),
       .wr_vec_i          (alu_stream),
-      .stream_end_valid_o(strm_stream_end_valid),
-      .stream_end_o      (strm_stream_end)
+      .stream_end_valid_o(stream_end_valid),
+      .stream_end_o      (stream_end),
+      .pull_valid_i      (alu_pull_valid),
+      .pull_i            (alu_pull),
+      .vector_valid_o    (strm_vector_valid),
+      .vector_o          (strm_vector),
+      .discard_valid_i   (stream_discard_valid),
+      .discard_ready_o   (stream_discard_ready),
+      .discard_i         (stream_discard),
+      .load_busy_o       (load_busy)
   );
 
   agt_spad #(
@@ -459,14 +482,6 @@ module agt_top
       .whdr_i        (ntt_whdr)
   );
 
-  // agt_strm has no read pass streams yet. The sequencers never select a
-  // stream, so the pull ports stay idle.
-  logic [agt_alu_pkg::PULLS-1:0] alu_pull_valid;
-  agt_stream_pull_t [agt_alu_pkg::PULLS-1:0] alu_pull;
-  logic unused_alu_streams;
-
-  assign unused_alu_streams = ^{alu_pull_valid, alu_pull};
-
   // Element-wise, automorphism and conversion units
   agt_alu u_alu (
       .clk_i         (clk_i),
@@ -487,8 +502,8 @@ module agt_top
       .wr_req_o      (spad_wr_req[SPAD_WR_ALU]),
       .pull_valid_o  (alu_pull_valid),
       .pull_o        (alu_pull),
-      .vector_valid_i('0),
-      .vector_i      ('0),
+      .vector_valid_i(strm_vector_valid),
+      .vector_i      (strm_vector),
       .stream_valid_o(alu_stream_valid),
       .stream_ready_i(strm_wr_vec_ready),
       .stream_o      (alu_stream)

@@ -173,7 +173,16 @@ module tb_cmd
       .part_o            (part_o),
       .spad_fault_valid_i(spad_fault_valid_i),
       .spad_fault_i      (spad_fault_i),
-      .spad_busy_i       ('0)
+      .spad_busy_i       ('0),
+      .open_valid_o      (),
+      .open_ready_i      (1'b1),
+      .open_o            (),
+      .discard_valid_o   (),
+      .discard_ready_i   (1'b1),
+      .discard_o         (),
+      .stream_end_valid_i(1'b0),
+      .stream_end_i      ('0),
+      .load_busy_i       ('0)
   );
 
 endmodule

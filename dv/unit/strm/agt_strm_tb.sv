@@ -309,7 +309,15 @@ module agt_strm_tb
       .wr_vec_ready_o    (wvec_ready),
       .wr_vec_i          (wvec),
       .stream_end_valid_o(send_valid),
-      .stream_end_o      (stream_end)
+      .stream_end_o      (stream_end),
+      .pull_valid_i      ('0),
+      .pull_i            ('0),
+      .vector_valid_o    (),
+      .vector_o          (),
+      .discard_valid_i   (1'b0),
+      .discard_ready_o   (),
+      .discard_i         ('0),
+      .load_busy_o       ()
   );
 
   // Occupancy seen from outside, for the leak checks
