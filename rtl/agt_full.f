@@ -65,6 +65,10 @@ strm/agt_strm_store.sv
 strm/agt_strm_dfetch.sv
 strm/agt_strm_swb.sv
 strm/agt_strm_wstream.sv
+strm/agt_strm_share.sv
+strm/agt_strm_rstream.sv
+strm/agt_strm_pull.sv
+strm/agt_strm_rpool.sv
 strm/agt_strm.sv
 
 // Command, parameter slots and registers

@@ -53,7 +53,20 @@ module agt_strm_rd_port_check
   logic free_valid;
   logic [RSLOTS-1:0] landed;
   logic [RSLOTS-1:0] err;
-  logic [STREAMS-1:0] stream_busy;
+  logic [REQS-1:0] stream_busy;
+
+  // Only the load streams request here, the pass read stream inputs stay idle
+  logic [REQS-1:0] dm_valid_all;
+  logic [REQS-1:0] dm_ready_all;
+  rd_req_t [REQS-1:0] dm_req_all;
+  logic [REQS-1:0] dm_slot_valid_all;
+  logic [REQS-1:0] sweep_all;
+
+  assign dm_valid_all = REQS'(dm_valid);
+  assign dm_req_all = {{RSTREAMS{rd_req_t'('0)}}, dm_req};
+  assign dm_ready = dm_ready_all[STREAMS-1:0];
+  assign dm_slot_valid = dm_slot_valid_all[STREAMS-1:0];
+  assign sweep_all = REQS'(sweep);
   logic [AGT_CFG.job_slots-1:0] job_busy;
   logic pf_issue;
   logic pf_claim;
@@ -65,10 +78,12 @@ module agt_strm_rd_port_check
   agt_strm_rd_port u_port (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .dm_valid_i     (dm_valid),
-      .dm_ready_o     (dm_ready),
-      .dm_req_i       (dm_req),
-      .dm_slot_valid_o(dm_slot_valid),
+      .dm_valid_i     (dm_valid_all),
+      .dm_first_i     ('0),
+      .dm_second_i    ('0),
+      .dm_ready_o     (dm_ready_all),
+      .dm_req_i       (dm_req_all),
+      .dm_slot_valid_o(dm_slot_valid_all),
       .dm_slot_o      (dm_slot),
       .dm_entry_o     (dm_entry),
       .pf_valid_i     (pf_valid_i),
@@ -89,7 +104,7 @@ module agt_strm_rd_port_check
       .job_end_valid_i(job_end_valid_i),
       .job_end_i      (job_end_i),
       .job_abort_i    (job_abort_i),
-      .sweep_i        (sweep),
+      .sweep_i        (sweep_all),
       .ur_en_i        (ur_en),
       .ur_slot_i      (ur_slot_i),
       .ur_cib_i       (ur_cib_i),
@@ -112,7 +127,8 @@ module agt_strm_rd_port_check
   logic unused_outputs;
   assign unused_outputs = ^{
       dm_entry, pf_ready, miss_valid, miss, raw_blk, df_raw_blk, df_ar_ready, ur_data, err,
-      stream_busy, job_busy, pf_issue, pf_claim, ar
+      stream_busy, job_busy, pf_issue, pf_claim, ar, dm_ready_all[REQS-1:STREAMS],
+      dm_slot_valid_all[REQS-1:STREAMS]
   };
 
   // Demands held while stalled

@@ -129,24 +129,36 @@ module agt_strm
   logic [STREAMS-1:0] load_want;
   logic [STREAMS-1:0][PORTS-1:0] load_over;
   logic [STREAMS-1:0] boost;
+  logic [STREAMS-1:0] load_active;
+  logic [STREAMS-1:0] load_over_narrow;
+  logic [STREAMS-1:0] load_admit;
+  logic [STREAMS-1:0] load_narrow;
+  logic [RSTREAMS-1:0][STREAM_CAP_W-1:0] read_cap;
+  logic [AGT_CFG.job_slots-1:0] read_job_open;
+  logic read_open_valid;
+  logic write_open_valid;
+  logic read_open_room;
   logic [STREAMS-1:0] load_start;
   logic [STREAMS-1:0] load_done_valid;
   logic [STREAMS-1:0] load_done_ready;
   agt_done_t [STREAMS-1:0] load_done;
   logic [STREAMS-1:0][PORTS-1:0] dm_valid;
-  logic [PORTS-1:0][STREAMS-1:0] dm_valid_port;
-  logic [PORTS-1:0][STREAMS-1:0] dm_ready_port;
+  logic [PORTS-1:0][REQS-1:0] dm_valid_port;
+  logic [PORTS-1:0][REQS-1:0] dm_ready_port;
   logic [STREAMS-1:0][PORTS-1:0] dm_ready;
-  rd_req_t [STREAMS-1:0] dm_req;
-  logic [PORTS-1:0][STREAMS-1:0] dm_slot_valid_port;
+  rd_req_t [REQS-1:0] dm_req;
+  logic [PORTS-1:0][REQS-1:0] dm_slot_valid_port;
   logic [STREAMS-1:0][PORTS-1:0] dm_slot_valid;
   rslot_t [PORTS-1:0] dm_slot;
   logic [PORTS-1:0][CAP_W-1:0] dm_entry;
   logic [PORTS-1:0][RSLOTS-1:0] landed;
   logic [PORTS-1:0][RSLOTS-1:0] slot_err;
-  logic [PORTS-1:0][STREAMS-1:0] busy_port;
+  logic [PORTS-1:0][REQS-1:0] busy_port;
   logic [STREAMS-1:0][PORTS-1:0] busy;
   logic [STREAMS-1:0] sweep;
+  logic [REQS-1:0] sweep_all;
+  logic [REQS-1:0] dm_first;
+  logic [REQS-1:0] dm_second;
   logic [PORTS-1:0][AGT_CFG.job_slots-1:0] job_busy_port;
   logic [AGT_CFG.job_slots-1:0] job_busy;
   logic [STREAMS-1:0] win_valid;
@@ -182,12 +194,33 @@ module agt_strm
   agt_axi_ax_t df_ar;
   logic [PORTS-1:0] wdrop_valid;
   blk_t [PORTS-1:0] wdrop_blk;
+  logic [PORTS-1:0] up_en;
+  rslot_t up_slot;
+  logic [CIB_W-1:0] up_cib;
+  logic [PORTS-1:0] up_free;
+  rslot_t up_free_slot;
+  logic [PORTS-1:0] up_block;
+  logic [PORTS-1:0] up_hold;
   logic [PORTS-1:0] ur_en;
-  rslot_t ur_slot;
-  logic [CIB_W-1:0] ur_cib;
+  rslot_t [PORTS-1:0] ur_slot;
+  logic [PORTS-1:0][CIB_W-1:0] ur_cib;
   chunk_t [PORTS-1:0] ur_data;
   logic [PORTS-1:0] free_valid;
-  rslot_t free_slot;
+  rslot_t [PORTS-1:0] free_slot;
+
+  // Pass read streams
+  logic [RSTREAMS-1:0][PORTS-1:0] rs_dm_valid;
+  logic [RSTREAMS-1:0][PORTS-1:0] rs_dm_ready;
+  logic [RSTREAMS-1:0][PORTS-1:0] rs_dm_slot_valid;
+  logic [RSTREAMS-1:0][PORTS-1:0] rs_busy;
+  logic [RSTREAMS-1:0] rs_sweep;
+  logic read_open_ready;
+  logic write_open_ready;
+  logic read_end_valid;
+  logic read_end_ready;
+  end_t read_end;
+  logic write_end_valid;
+  end_t write_end;
 
   // Port side of the write engines
   logic [PORTS-1:0] pk_space;
@@ -248,6 +281,27 @@ module agt_strm
     end
   end
 
+  for (genvar e = 0; e < RSTREAMS; e++) begin : g_transpose_read
+    for (genvar p = 0; p < PORTS; p++) begin : g_transpose_port
+      assign dm_valid_port[p][STREAMS+e] = rs_dm_valid[e][p];
+      assign rs_dm_ready[e][p] = dm_ready_port[p][STREAMS+e];
+      assign rs_dm_slot_valid[e][p] = dm_slot_valid_port[p][STREAMS+e];
+      assign rs_busy[e][p] = busy_port[p][STREAMS+e];
+    end
+  end
+
+  assign sweep_all = {rs_sweep, sweep};
+
+  // Demand classes on the read ports. A KEYSWITCH job slot's own limb loads
+  // go first where the build says so, pass streams next, other loads last.
+  if (AGT_CFG.loads_before_passes != 0) begin : g_loads_first
+    assign dm_first  = {{RSTREAMS{1'b0}}, load_narrow};
+    assign dm_second = {{RSTREAMS{1'b1}}, {STREAMS{1'b0}}};
+  end else begin : g_passes_first
+    assign dm_first  = {{RSTREAMS{1'b1}}, {STREAMS{1'b0}}};
+    assign dm_second = '0;
+  end
+
   agt_strm_ctrl #(
       .task_t(task_t),
       .done_t(done_t)
@@ -280,66 +334,33 @@ module agt_strm
     end
   end
 
-  // Slot limit boost
-  //
-  // One load stream at a time may hold CAP_BOOST blocks per port above the
-  // base limit. The owner gives the boost back when it has nothing left to
-  // request, or when it completes a task while another stream wants the
-  // boost. The boost is granted again only once the old owner holds no more
-  // than the base limit on every port, so the limits on a port never add up
-  // to more than its slots.
-  logic boost_valid_q;
-  logic boost_return_q;
-  stream_t boost_owner_q;
-  logic [STREAMS-1:0] boost_gnt;
-  logic [STREAM_W-1:0] boost_idx;
-  logic boost_any;
-  logic boost_grant;
-  logic [STREAMS-1:0] owner_onehot;
-  logic owner_yield;
-  logic owner_over;
-  logic unused_boost_gnt;
+  // Slot budget and boost
 
-  assign boost_grant = !boost_valid_q && boost_any;
-  assign owner_onehot = STREAMS'(1) << boost_owner_q;
-  assign owner_yield = !(|(load_want & owner_onehot)) ||
-      ((|(load_want & ~owner_onehot)) && (|(load_done_valid & load_done_ready & owner_onehot)));
-  assign owner_over = |load_over[boost_owner_q];
-  assign unused_boost_gnt = ^boost_gnt;
+  assign read_open_valid  = open_valid_i && !open_i.write;
+  assign write_open_valid = open_valid_i && open_i.write;
 
-  agt_rr_arb #(
-      .N(STREAMS)
-  ) u_boost_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (load_want),
-      .advance_i(boost_grant),
-      .gnt_o    (boost_gnt),
-      .gnt_idx_o(boost_idx),
-      .valid_o  (boost_any)
+  agt_strm_share u_share (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .want_i       (load_want),
+      .active_i     (load_active),
+      .over_i       (load_over),
+      .over_narrow_i(load_over_narrow),
+      .done_fire_i  (load_done_valid & load_done_ready),
+      .boost_o      (boost),
+      .admit_o      (load_admit),
+      .narrow_o     (load_narrow),
+      .cap_i        (read_cap),
+      .job_open_i   (read_job_open),
+      .open_valid_i (read_open_valid),
+      .open_job_i   (open_i.job),
+      .open_cap_i   (open_i.cap),
+      .open_room_o  (read_open_room)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      boost_valid_q  <= 1'b0;
-      boost_return_q <= 1'b0;
-      boost_owner_q  <= '0;
-    end else if (!boost_valid_q) begin
-      if (boost_any) begin
-        boost_valid_q  <= 1'b1;
-        boost_return_q <= 1'b0;
-        boost_owner_q  <= stream_t'(boost_idx);
-      end
-    end else if (!boost_return_q) begin
-      if (owner_yield) begin
-        boost_return_q <= 1'b1;
-      end
-    end else if (!owner_over) begin
-      boost_valid_q <= 1'b0;
-    end
+  for (genvar s = 0; s < AGT_CFG.job_slots; s++) begin : g_load_busy
+    assign load_busy_o[s] = load_active[s];
   end
-
-  assign boost = (boost_valid_q && !boost_return_q) ? owner_onehot : '0;
 
   for (genvar s = 0; s < STREAMS; s++) begin : g_stream
     agt_strm_load u_load (
@@ -353,8 +374,12 @@ module agt_strm
         .done_ready_i   (load_done_ready[s]),
         .done_o         (load_done[s]),
         .boost_i        (boost[s]),
+        .admit_i        (load_admit[s]),
+        .narrow_i       (load_narrow[s]),
         .want_o         (load_want[s]),
+        .active_o       (load_active[s]),
         .over_o         (load_over[s]),
+        .over_narrow_o  (load_over_narrow[s]),
         .dm_valid_o     (dm_valid[s]),
         .dm_ready_i     (dm_ready[s]),
         .dm_req_o       (dm_req[s]),
@@ -400,6 +425,8 @@ module agt_strm
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .dm_valid_i     (dm_valid_port[p]),
+        .dm_first_i     (dm_first),
+        .dm_second_i    (dm_second),
         .dm_ready_o     (dm_ready_port[p]),
         .dm_req_i       (dm_req),
         .dm_slot_valid_o(dm_slot_valid_port[p]),
@@ -423,13 +450,13 @@ module agt_strm
         .job_end_valid_i(job_end_valid_i),
         .job_end_i      (job_end_i),
         .job_abort_i    (job_abort_i),
-        .sweep_i        (sweep),
+        .sweep_i        (sweep_all),
         .ur_en_i        (ur_en[p]),
-        .ur_slot_i      (ur_slot),
-        .ur_cib_i       (ur_cib),
+        .ur_slot_i      (ur_slot[p]),
+        .ur_cib_i       (ur_cib[p]),
         .ur_data_o      (ur_data[p]),
         .free_valid_i   (free_valid[p]),
-        .free_slot_i    (free_slot),
+        .free_slot_i    (free_slot[p]),
         .landed_o       (landed[p]),
         .err_o          (slot_err[p]),
         .stream_busy_o  (busy_port[p]),
@@ -489,12 +516,14 @@ module agt_strm
       .accept_o      (win_accept),
       .consumed_o    (consumed),
       .written_o     (written),
-      .ur_en_o       (ur_en),
-      .ur_slot_o     (ur_slot),
-      .ur_cib_o      (ur_cib),
+      .ur_en_o       (up_en),
+      .ur_slot_o     (up_slot),
+      .ur_cib_o      (up_cib),
       .ur_data_i     (ur_data),
-      .free_valid_o  (free_valid),
-      .free_slot_o   (free_slot),
+      .free_valid_o  (up_free),
+      .free_slot_o   (up_free_slot),
+      .block_i       (up_block),
+      .hold_o        (up_hold),
       .wr_req_valid_o(wr_req_valid_o),
       .wr_req_ready_i(wr_req_ready_i),
       .wr_req_o      (wr_req_o)
@@ -539,8 +568,8 @@ module agt_strm
   ) u_wstream (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .open_valid_i   (open_valid_i),
-      .open_ready_o   (open_ready_o),
+      .open_valid_i   (write_open_valid),
+      .open_ready_o   (write_open_ready),
       .open_i         (open_i),
       .vec_valid_i    (wr_vec_valid_i),
       .vec_ready_o    (wr_vec_ready_o),
@@ -564,9 +593,68 @@ module agt_strm
       .skip_valid_i   (skip_valid),
       .skip_writer_i  (skip_writer),
       .skip_job_i     (skip_job),
-      .end_valid_o    (stream_end_valid_o),
-      .end_o          (stream_end_o)
+      .end_valid_o    (write_end_valid),
+      .end_o          (write_end)
   );
+
+  // Pass read streams
+  agt_strm_rpool #(
+      .open_t   (open_t),
+      .pull_t   (pull_t),
+      .vec_t    (vec_t),
+      .discard_t(discard_t)
+  ) u_rpool (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .open_valid_i   (read_open_valid),
+      .open_ready_o   (read_open_ready),
+      .open_i         (open_i),
+      .open_room_i    (read_open_room),
+      .discard_valid_i(discard_valid_i),
+      .discard_ready_o(discard_ready_o),
+      .discard_i      (discard_i),
+      .cap_o          (read_cap),
+      .job_open_o     (read_job_open),
+      .job_abort_i    (job_abort_i),
+      .job_end_valid_i(job_end_valid_i),
+      .job_end_i      (job_end_i),
+      .dm_valid_o     (rs_dm_valid),
+      .dm_ready_i     (rs_dm_ready),
+      .dm_req_o       (dm_req[REQS-1:STREAMS]),
+      .dm_slot_valid_i(rs_dm_slot_valid),
+      .dm_slot_i      (dm_slot),
+      .dm_entry_i     (dm_entry),
+      .landed_i       (landed),
+      .err_i          (slot_err),
+      .busy_i         (rs_busy),
+      .sweep_o        (rs_sweep),
+      .pull_valid_i   (pull_valid_i),
+      .pull_i         (pull_i),
+      .vector_valid_o (vector_valid_o),
+      .vector_o       (vector_o),
+      .up_en_i        (up_en),
+      .up_slot_i      (up_slot),
+      .up_cib_i       (up_cib),
+      .up_free_i      (up_free),
+      .up_free_slot_i (up_free_slot),
+      .up_hold_i      (up_hold),
+      .up_block_o     (up_block),
+      .ur_en_o        (ur_en),
+      .ur_slot_o      (ur_slot),
+      .ur_cib_o       (ur_cib),
+      .ur_data_i      (ur_data),
+      .free_valid_o   (free_valid),
+      .free_slot_o    (free_slot),
+      .end_valid_o    (read_end_valid),
+      .end_ready_i    (read_end_ready),
+      .end_o          (read_end)
+  );
+
+  // Write stream ends go first, a read stream end waits in its register
+  assign open_ready_o = open_i.write ? write_open_ready : read_open_ready;
+  assign read_end_ready = !write_end_valid;
+  assign stream_end_valid_o = write_end_valid || read_end_valid;
+  assign stream_end_o = write_end_valid ? write_end : read_end;
 
   agt_strm_pf u_pf (
       .clk_i          (clk_i),
@@ -621,23 +709,5 @@ module agt_strm
       .b_valid_i   (swb_done_valid),
       .b_err_i     (swb_done_err)
   );
-
-  // Pass read streams are not built yet, so pulls find no vector and a
-  // discard is taken at once with nothing to discard
-  logic unused_read_streams;
-
-  assign vector_valid_o = '0;
-  assign vector_o = '0;
-  assign discard_ready_o = 1'b1;
-  assign load_busy_o = '0;
-  assign unused_read_streams = ^{pull_valid_i, pull_i, discard_valid_i, discard_i};
-
-`ifndef SYNTHESIS
-  for (genvar s = 0; s < STREAMS; s++) begin : g_boost_assert
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     |load_over[s] |-> boost_valid_q && boost_owner_q == stream_t'(s))
-    else $error("agt_strm stream above its base slot limit without the boost");
-  end
-`endif
 
 endmodule

@@ -1,14 +1,16 @@
 // Width converter between rows and chunks
 //
 // Input words of IN_UNITS units are appended above the buffered units, and the
-// lowest OUT_UNITS units leave as one output word. One spare unit above
-// IN_UNITS + OUT_UNITS lets input and output both move every cycle without a
-// path from out_ready_i to in_ready_o.
+// lowest OUT_UNITS units leave as one output word. Spare units above
+// IN_UNITS + OUT_UNITS let input and output both move every cycle without a
+// path from out_ready_i to in_ready_o. One is enough where the output is the
+// wider side, and an output narrower than the input needs OUT_UNITS spares.
 module agt_strm_gearbox #(
     parameter int unsigned UNIT_W = 1024,
     parameter int unsigned IN_UNITS = 2,
     parameter int unsigned OUT_UNITS = 9,
-    localparam int unsigned BUF_UNITS = IN_UNITS + OUT_UNITS + 1,
+    parameter int unsigned SPARE_UNITS = 1,
+    localparam int unsigned BUF_UNITS = IN_UNITS + OUT_UNITS + SPARE_UNITS,
     localparam int unsigned FILL_W = $clog2(BUF_UNITS + 1)
 ) (
     input  logic                        clk_i,

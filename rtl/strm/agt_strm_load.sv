@@ -26,8 +26,12 @@ module agt_strm_load
     output agt_done_t                                     done_o,
     // Slot limit
     input  logic                                          boost_i,
+    input  logic                                          admit_i,
+    input  logic                                          narrow_i,
     output logic                                          want_o,
+    output logic                                          active_o,
     output logic      [            PORTS-1:0]             over_o,
+    output logic                                          over_narrow_o,
     // Block requests to the ports
     output logic      [            PORTS-1:0]             dm_valid_o,
     input  logic      [            PORTS-1:0]             dm_ready_i,
@@ -152,12 +156,21 @@ module agt_strm_load
   logic req_fire;
   port_t req_port;
 
-  assign front_ctx = rq_nxt_q ? nxt_q.ctx : cur_q.ctx;
+  assign front_ctx   = rq_nxt_q ? nxt_q.ctx : cur_q.ctx;
   assign front_epoch = rq_nxt_q ? nxt_q.epoch : cur_q.epoch;
-  assign front_end = rq_nxt_q ? nxt_q.oper_end : cur_q.oper_end;
-  assign limit = boost_i ? HELD_W'(CAP_BASE + CAP_BOOST) : HELD_W'(CAP_BASE);
+  assign front_end   = rq_nxt_q ? nxt_q.oper_end : cur_q.oper_end;
+  always_comb begin
+    if (narrow_i) begin
+      limit = HELD_W'(KSW_LOAD_CAP);
+    end else if (boost_i) begin
+      limit = HELD_W'(CAP_BASE + CAP_BOOST);
+    end else begin
+      limit = HELD_W'(CAP_BASE);
+    end
+  end
+
   assign req_port = blk_port(rq_blk_q);
-  assign req_open = (state_q == LD_RUN) && !abort && (rq_left_q != '0) &&
+  assign req_open = (state_q == LD_RUN) && admit_i && !abort && (rq_left_q != '0) &&
       (held_q[req_port] < limit);
   assign req_fire = |(dm_valid_o & dm_ready_i);
 
@@ -185,8 +198,16 @@ module agt_strm_load
   // The boost is kept across the tasks of a stream, so it is not lost while
   // the next task is still on its way from the sequencer
   assign want_o = (state_q == LD_RUN) || (state_q == LD_DONE && !stopped);
+  assign active_o = (state_q != LD_IDLE);
   for (genvar p = 0; p < PORTS; p++) begin : g_over
     assign over_o[p] = (held_q[p] > HELD_W'(CAP_BASE));
+  end
+
+  always_comb begin
+    over_narrow_o = 1'b0;
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      over_narrow_o |= (held_q[p] > HELD_W'(KSW_LOAD_CAP));
+    end
   end
 
   // Slots returned this cycle

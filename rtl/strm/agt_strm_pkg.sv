@@ -73,6 +73,23 @@ package agt_strm_pkg;
   localparam int unsigned SVEC_W = STREAM_BLOCKS_W + GROUP_VEC_SHIFT;
   localparam int unsigned SCHUNK_W = STREAM_BLOCKS_W + CIB_W + 1;
 
+  // Pass read streams, a fixed group of engines per job slot. Every engine
+  // requests blocks like a load stream, so the port arbiters and slot owners
+  // count load streams first and engines after them.
+  localparam int unsigned READS_PER_JOB = 4;
+  localparam int unsigned RSTREAMS = AGT_CFG.job_slots * READS_PER_JOB;
+  localparam int unsigned RSTREAM_W = $clog2(RSTREAMS);
+  localparam int unsigned REQS = STREAMS + RSTREAMS;
+  localparam int unsigned REQ_W = $clog2(REQS);
+  localparam int unsigned RCAP_MAX = 15;
+  localparam int unsigned RENTRIES = 16 * PORTS;
+  localparam int unsigned RSEQ_W = $clog2(RENTRIES);
+  localparam int unsigned VEC_UNIT = (VEC_BITS % 128 == 0) ? 128 : 32;
+
+  // A KEYSWITCH job slot's own load stream keeps this limit while its passes
+  // are open, in both builds
+  localparam int unsigned KSW_LOAD_CAP = 4;
+
   // Prefetch degree
   localparam int unsigned PF_DEG_MAX = AGT_CFG.prefetch_degree_max;
   localparam int unsigned PF_DEG_W = $clog2(PF_DEG_MAX + 1);
@@ -81,6 +98,8 @@ package agt_strm_pkg;
   typedef logic [PORT_W-1:0] port_t;
   typedef logic [RSLOT_W-1:0] rslot_t;
   typedef logic [STREAM_W-1:0] stream_t;
+  typedef logic [REQ_W-1:0] owner_t;
+  typedef logic [RSTREAM_W-1:0] rstream_t;
   typedef logic [NBLK_W-1:0] nblk_t;
   typedef logic [CHUNK_BITS-1:0] chunk_t;
   typedef logic [ROW_BITS-1:0] row_t;

@@ -15,11 +15,13 @@ module agt_strm_rd_port
 (
     input  logic                                clk_i,
     input  logic                                rst_ni,
-    // Demand requests of the load streams
-    input  logic        [          STREAMS-1:0] dm_valid_i,
-    output logic        [          STREAMS-1:0] dm_ready_o,
-    input  rd_req_t     [          STREAMS-1:0] dm_req_i,
-    output logic        [          STREAMS-1:0] dm_slot_valid_o,
+    // Demand requests of the load streams and pass read streams
+    input  logic        [             REQS-1:0] dm_valid_i,
+    input  logic        [             REQS-1:0] dm_first_i,
+    input  logic        [             REQS-1:0] dm_second_i,
+    output logic        [             REQS-1:0] dm_ready_o,
+    input  rd_req_t     [             REQS-1:0] dm_req_i,
+    output logic        [             REQS-1:0] dm_slot_valid_o,
     output rslot_t                              dm_slot_o,
     output logic        [            CAP_W-1:0] dm_entry_o,
     // Prefetch requests
@@ -45,7 +47,7 @@ module agt_strm_rd_port
     input  logic                                job_end_valid_i,
     input  agt_job_t                            job_end_i,
     input  logic        [AGT_CFG.job_slots-1:0] job_abort_i,
-    input  logic        [          STREAMS-1:0] sweep_i,
+    input  logic        [             REQS-1:0] sweep_i,
     // Unpacker reads and frees
     input  logic                                ur_en_i,
     input  rslot_t                              ur_slot_i,
@@ -56,7 +58,7 @@ module agt_strm_rd_port
     // Slot status
     output logic        [           RSLOTS-1:0] landed_o,
     output logic        [           RSLOTS-1:0] err_o,
-    output logic        [          STREAMS-1:0] stream_busy_o,
+    output logic        [             REQS-1:0] stream_busy_o,
     output logic        [AGT_CFG.job_slots-1:0] job_busy_o,
     // Prefetch events
     output logic                                pf_issue_o,
@@ -71,7 +73,7 @@ module agt_strm_rd_port
 
   localparam int unsigned RAM_DEPTH = RSLOTS * CHUNKS_PER_BLOCK;
   localparam int unsigned RAM_ADDR_W = RSLOT_W + CIB_W;
-  localparam int unsigned SEL_W = $clog2(STREAMS + 1);
+  localparam int unsigned SEL_W = $clog2(REQS + 1);
 
   // Slot tags and state
   logic [RSLOTS-1:0] alloc_q;
@@ -84,7 +86,7 @@ module agt_strm_rd_port
   agt_epoch_t [RSLOTS-1:0] epoch_q;
   agt_job_t [RSLOTS-1:0] job_q;
   blk_t [RSLOTS-1:0] blk_q;
-  stream_t [RSLOTS-1:0] owner_q;
+  owner_t [RSLOTS-1:0] owner_q;
   logic [RSLOTS-1:0][RSLOTS-1:0] older_q;
 
   logic [RSLOTS-1:0] alloc_d;
@@ -109,22 +111,23 @@ module agt_strm_rd_port
   // Pipeline registers
   logic lk_valid_q;
   logic lk_pf_q;
-  stream_t lk_stream_q;
+  owner_t lk_stream_q;
   rd_req_t lk_req_q;
   logic al_claim_q;
   logic al_alloc_q;
   logic al_pf_q;
   rslot_t al_slot_q;
-  stream_t al_stream_q;
+  owner_t al_stream_q;
   rd_req_t al_req_q;
 
   // Arbitration into lookup
-  logic [STREAMS:0] arb_req;
-  logic [STREAMS:0] arb_gnt;
+  logic [REQS:0] arb_req;
+  logic [REQS:0] arb_gnt;
+  logic [REQS-1:0] dm_class;
   logic [SEL_W-1:0] arb_idx;
   logic arb_valid;
   logic arb_pf;
-  stream_t arb_stream;
+  owner_t arb_stream;
   rd_req_t arb_req_sel;
   logic pf_block;
   logic lk_leave;
@@ -133,11 +136,24 @@ module agt_strm_rd_port
   // A prefetch that meets a job end or an abort is left in the prefetcher's
   // queue, which that cancel flushes.
   assign pf_block = job_end_valid_i || job_abort_i[pf_req_i.job];
-  assign arb_req  = {pf_valid_i && !pf_block, dm_valid_i};
-  assign lk_load  = !lk_valid_q || lk_leave;
+
+  // Demand classes in priority order, round robin within the class
+  always_comb begin
+    if (|(dm_valid_i & dm_first_i)) begin
+      dm_class = dm_first_i;
+    end else if (|(dm_valid_i & dm_second_i)) begin
+      dm_class = dm_second_i;
+    end else begin
+      dm_class = '1;
+    end
+  end
+
+
+  assign arb_req = {pf_valid_i && !pf_block, dm_valid_i & dm_class};
+  assign lk_load = !lk_valid_q || lk_leave;
 
   agt_rr_arb #(
-      .N(STREAMS + 1)
+      .N(REQS + 1)
   ) u_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
@@ -148,10 +164,10 @@ module agt_strm_rd_port
       .valid_o  (arb_valid)
   );
 
-  assign arb_pf = arb_gnt[STREAMS];
-  assign arb_stream = stream_t'(arb_idx);
+  assign arb_pf = arb_gnt[REQS];
+  assign arb_stream = owner_t'(arb_idx);
   assign pf_ready_o = arb_pf && lk_load;
-  assign dm_ready_o = arb_gnt[STREAMS-1:0] & {STREAMS{lk_load}};
+  assign dm_ready_o = arb_gnt[REQS-1:0] & {REQS{lk_load}};
 
   // The prefetch input is told apart by its grant bit
   logic unused_arb_idx;
@@ -342,8 +358,10 @@ module agt_strm_rd_port
   logic unused_al_req;
   assign unused_al_req = ^{al_req_q.oper_end, al_req_q.entry};
 
-  // Misses go to the prefetcher from lookup
-  assign miss_valid_o = lk_miss && !job_abort_i[lk_req_q.job];
+  // Misses go to the prefetcher from lookup, except in a cycle that flushes
+  // the prefetcher for the miss's job
+  assign miss_valid_o = lk_miss && !job_abort_i[lk_req_q.job] &&
+      !(job_end_valid_i && job_end_i == lk_req_q.job);
   assign miss_o = '{
           ctx: lk_req_q.ctx,
           epoch: lk_req_q.epoch,
@@ -592,11 +610,11 @@ module agt_strm_rd_port
   end
 
 `ifndef SYNTHESIS
-  for (genvar s = 0; s < STREAMS; s++) begin : g_dm_assert
+  for (genvar s = 0; s < REQS; s++) begin : g_dm_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     dm_valid_i[s] && !dm_ready_o[s] |=> dm_valid_i[s] && $stable(
+                     dm_valid_i[s] && !dm_ready_o[s] |=> job_end_valid_i || (dm_valid_i[s] && $stable(
         dm_req_i[s]
-    ))
+    )))
     else $error("agt_strm_rd_port demand request dropped or changed while stalled");
   end
   assert property (@(posedge clk_i) disable iff (!rst_ni)

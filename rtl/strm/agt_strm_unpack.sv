@@ -25,6 +25,9 @@ module agt_strm_unpack
     input  chunk_t       [  PORTS-1:0] ur_data_i,
     output logic         [  PORTS-1:0] free_valid_o,
     output rslot_t                     free_slot_o,
+    // Landing RAMs taken by the pull ports, and the one whose output we hold
+    input  logic         [  PORTS-1:0] block_i,
+    output logic         [  PORTS-1:0] hold_o,
     // Scratchpad writes
     output logic                       wr_req_valid_o,
     input  logic                       wr_req_ready_i,
@@ -61,7 +64,7 @@ module agt_strm_unpack
   rslot_t rd_slot;
   logic [CIB_W-1:0] rd_cib;
 
-  assign read_go = active_q && (!rdv_q || gb_in_ready);
+  assign read_go = active_q && (!rdv_q || gb_in_ready) && !block_i[rd_port];
   assign last_chunk = (idx_q == IDX_W'(PAIR_CHUNKS - 1));
   assign win_idx = WIN_W'(pos_q >> CIB_W);
   assign rd_port = cur_port_q[win_idx];
@@ -82,6 +85,15 @@ module agt_strm_unpack
         free_valid_o[rd_port] = 1'b1;
         consumed_o[cur_stream_q] = 1'b1;
       end
+    end
+  end
+
+  // A chunk read last cycle that the gearbox has not taken stays on its RAM's
+  // output, so no other reader may use that RAM meanwhile
+  always_comb begin
+    hold_o = '0;
+    if (rdv_q && !gb_in_ready) begin
+      hold_o[rd_port_q] = 1'b1;
     end
   end
 

@@ -103,6 +103,9 @@ module agt_strm_tb
     input  logic                                         sopen_write,
     input  logic [       AXI_ADDR_W-1:0]                 sopen_addr,
     input  logic [  STREAM_BLOCKS_W-1:0]                 sopen_blocks,
+    input  logic [            CTX_W-1:0]                 sopen_ctx,
+    input  logic [          EPOCH_W-1:0]                 sopen_epoch,
+    input  logic [     STREAM_CAP_W-1:0]                 sopen_cap,
     input  logic                                         wvec_valid,
     output logic                                         wvec_ready,
     input  logic [            JOB_W-1:0]                 wvec_job,
@@ -114,6 +117,25 @@ module agt_strm_tb
     output logic [            JOB_W-1:0]                 send_job,
     output logic [            SID_W-1:0]                 send_sid,
     output logic                                         send_err,
+    output logic [       AXI_ADDR_W-1:0]                 send_err_addr,
+    input  logic [       PULL_PORTS-1:0]                 pull_valid,
+    input  logic [       PULL_PORTS-1:0][     JOB_W-1:0] pull_job,
+    input  logic [       PULL_PORTS-1:0][     SID_W-1:0] pull_sid,
+    output logic [       PULL_PORTS-1:0]                 rvec_valid,
+    output logic [       PULL_PORTS-1:0][     JOB_W-1:0] rvec_job,
+    output logic [       PULL_PORTS-1:0][     SID_W-1:0] rvec_sid,
+    output logic [       PULL_PORTS-1:0][  VEC_BITS-1:0] rvec_data,
+    output logic [       PULL_PORTS-1:0]                 rvec_last,
+    output logic [       PULL_PORTS-1:0]                 rvec_err,
+    input  logic                                         discard_valid,
+    output logic                                         discard_ready,
+    input  logic [            JOB_W-1:0]                 discard_job,
+    input  logic [     PASS_STREAMS-1:0]                 discard_sids,
+    output logic [AGT_CFG.job_slots-1:0]                 load_busy,
+    // Slots claimed by pass read streams, summed over the ports, and the most
+    // blocks one read stream holds on one port
+    output logic [                 15:0]                 read_claimed,
+    output logic [                 15:0]                 read_held_max,
     // Slots and write entries in use, summed over the ports
     output logic [                 15:0]                 slots_busy,
     output logic [                 15:0]                 writes_busy,
@@ -161,16 +183,18 @@ module agt_strm_tb
   agt_stream_open_t stream_open;
   agt_stream_t wvec;
   agt_stream_end_t stream_end;
+  agt_stream_pull_t [PULL_PORTS-1:0] pulls;
+  agt_stream_t [PULL_PORTS-1:0] rvecs;
 
   assign stream_open = '{
           job: sopen_job,
-          ctx: '0,
-          epoch: '0,
+          ctx: sopen_ctx,
+          epoch: sopen_epoch,
           sid: sopen_sid,
           write: sopen_write,
           addr: sopen_addr,
           blocks: sopen_blocks,
-          cap: '0
+          cap: sopen_cap
       };
   assign wvec = '{
           job: wvec_job,
@@ -182,6 +206,16 @@ module agt_strm_tb
   assign send_job = stream_end.job;
   assign send_sid = stream_end.sid;
   assign send_err = stream_end.err;
+  assign send_err_addr = stream_end.err_addr;
+
+  for (genvar q = 0; q < PULL_PORTS; q++) begin : g_pull
+    assign pulls[q] = '{job: pull_job[q], sid: pull_sid[q]};
+    assign rvec_job[q] = rvecs[q].job;
+    assign rvec_sid[q] = rvecs[q].sid;
+    assign rvec_data[q] = rvecs[q].data;
+    assign rvec_last[q] = rvecs[q].last;
+    assign rvec_err[q] = rvecs[q].err;
+  end
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     assign ar_valid[p] = axi_req[p].ar_valid;
@@ -310,20 +344,21 @@ module agt_strm_tb
       .wr_vec_i          (wvec),
       .stream_end_valid_o(send_valid),
       .stream_end_o      (stream_end),
-      .pull_valid_i      ('0),
-      .pull_i            ('0),
-      .vector_valid_o    (),
-      .vector_o          (),
-      .discard_valid_i   (1'b0),
-      .discard_ready_o   (),
-      .discard_i         ('0),
-      .load_busy_o       ()
+      .pull_valid_i      (pull_valid),
+      .pull_i            (pulls),
+      .vector_valid_o    (rvec_valid),
+      .vector_o          (rvecs),
+      .discard_valid_i   (discard_valid),
+      .discard_ready_o   (discard_ready),
+      .discard_i         ('{job: discard_job, sids: discard_sids}),
+      .load_busy_o       (load_busy)
   );
 
   // Occupancy seen from outside, for the leak checks
   logic [PORTS-1:0][15:0] port_slots;
   logic [PORTS-1:0][15:0] port_writes;
   logic [PORTS-1:0][15:0] port_claimed;
+  logic [PORTS-1:0][15:0] port_read_claimed;
   logic [PORTS-1:0][STREAMS-1:0][15:0] port_stream_claimed;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_count
@@ -344,10 +379,21 @@ module agt_strm_tb
     ));
 
     always_comb begin
+      port_read_claimed[p] = '0;
+      for (int unsigned i = 0; i < RSLOTS; i++) begin
+        if (u_dut.g_port[p].u_rd.alloc_q[i] && u_dut.g_port[p].u_rd.claimed_q[i] &&
+            32'(u_dut.g_port[p].u_rd.owner_q[i]) >= STREAMS) begin
+          port_read_claimed[p] += 16'd1;
+        end
+      end
+    end
+
+    always_comb begin
       port_stream_claimed[p] = '0;
       for (int unsigned i = 0; i < RSLOTS; i++) begin
-        if (u_dut.g_port[p].u_rd.alloc_q[i] && u_dut.g_port[p].u_rd.claimed_q[i]) begin
-          port_stream_claimed[p][u_dut.g_port[p].u_rd.owner_q[i]] += 16'd1;
+        if (u_dut.g_port[p].u_rd.alloc_q[i] && u_dut.g_port[p].u_rd.claimed_q[i] &&
+            32'(u_dut.g_port[p].u_rd.owner_q[i]) < STREAMS) begin
+          port_stream_claimed[p][stream_t'(u_dut.g_port[p].u_rd.owner_q[i])] += 16'd1;
         end
       end
     end
@@ -367,6 +413,29 @@ module agt_strm_tb
       end
       for (int unsigned s = 0; s < STREAMS; s++) begin
         stream_claimed[s] += port_stream_claimed[p][s];
+      end
+    end
+  end
+
+  logic [RSTREAMS-1:0][PORTS-1:0][15:0] engine_held;
+
+  for (genvar e = 0; e < RSTREAMS; e++) begin : g_engine_probe
+    for (genvar p = 0; p < PORTS; p++) begin : g_port_probe
+      assign engine_held[e][p] = 16'(u_dut.u_rpool.g_engine[e].u_engine.held_q[p]);
+    end
+  end
+
+  always_comb begin
+    read_claimed  = '0;
+    read_held_max = '0;
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      read_claimed += port_read_claimed[p];
+    end
+    for (int unsigned e = 0; e < RSTREAMS; e++) begin
+      for (int unsigned p = 0; p < PORTS; p++) begin
+        if (engine_held[e][p] > read_held_max) begin
+          read_held_max = engine_held[e][p];
+        end
       end
     end
   end

@@ -407,7 +407,8 @@ class Env:
             "job_end_valid", "job_end", "rd_req_ready", "rd_rsp_valid", "rd_rsp_data",
             "wr_req_ready", "pf_mode_i", "sopen_valid", "sopen_job", "sopen_sid", "sopen_write",
             "sopen_addr", "sopen_blocks", "wvec_valid", "wvec_job", "wvec_sid", "wvec_data",
-            "wvec_last", "wvec_err",
+            "wvec_last", "wvec_err", "sopen_ctx", "sopen_epoch", "sopen_cap", "pull_valid",
+            "pull_job", "pull_sid", "discard_valid", "discard_job", "discard_sids",
         ):
             getattr(dut, name).value = 0
 

@@ -54,12 +54,14 @@ class PassDriver:
         self.expect_ready = False
         self.refused = 0
         self.open_log = []
+        self.end_addrs = []
         cocotb.start_soon(self.run())
 
     def reset(self):
         self.opens.clear()
         self.vectors.clear()
         self.ends.clear()
+        self.end_addrs.clear()
         self.holding = False
 
     def open(self, stream):
@@ -85,9 +87,12 @@ class PassDriver:
             if opening is not None:
                 dut.sopen_job.value = opening.job
                 dut.sopen_sid.value = opening.sid
-                dut.sopen_write.value = 1
+                dut.sopen_write.value = getattr(opening, "write", 1)
                 dut.sopen_addr.value = opening.addr
                 dut.sopen_blocks.value = opening.blocks
+                dut.sopen_ctx.value = getattr(opening, "ctx", 0)
+                dut.sopen_epoch.value = getattr(opening, "epoch", 0)
+                dut.sopen_cap.value = getattr(opening, "cap", 0)
             # An offered vector is held until taken
             offer = self.holding or (bool(self.vectors) and self.vectors[0][0].opened and
                                      random.random() < self.vec_rate)
@@ -116,6 +121,7 @@ class PassDriver:
             if int(dut.send_valid.value):
                 self.ends.append((cycle, int(dut.send_job.value), int(dut.send_sid.value),
                                   int(dut.send_err.value)))
+                self.end_addrs.append(int(dut.send_err_addr.value))
 
 
 def ends_of(driver, job, sid):

@@ -30,6 +30,10 @@ SOURCES = agt_runner.rtl(
     "strm/agt_strm_dfetch.sv",
     "strm/agt_strm_swb.sv",
     "strm/agt_strm_wstream.sv",
+    "strm/agt_strm_share.sv",
+    "strm/agt_strm_rstream.sv",
+    "strm/agt_strm_pull.sv",
+    "strm/agt_strm_rpool.sv",
     "strm/agt_strm_ctrl.sv",
     "strm/agt_strm.sv",
 ) + [HERE / "agt_strm_tb.sv"]
@@ -52,3 +56,14 @@ def test_strm(build, monkeypatch):
         except (Exception, SystemExit) as error:  # noqa: BLE001
             failures.append(f"{module}: {error!r}")
     assert not failures, "; ".join(failures)
+
+
+# Runs after test_strm in the same worker, so the build is shared
+@pytest.mark.parametrize("build", sorted(BUILDS))
+def test_strm_read(build, monkeypatch):
+    arguments = list(agt_runner.BUILD_ARGS)
+    arguments[arguments.index("-j") + 1] = "2"
+    monkeypatch.setattr(agt_runner, "BUILD_ARGS", arguments)
+    name = f"st_strm_{build}"
+    runner = agt_runner.build(name, SOURCES, "agt_strm_tb", defines=BUILDS[build])
+    agt_runner.run(runner, name, "agt_strm_tb", "strm_read_tests", seed=5, test_dirs=[HERE, COMMON])

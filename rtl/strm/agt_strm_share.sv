@@ -1,0 +1,189 @@
+// Landing slot budget of the load streams and pass read streams
+//
+// Every port's slots are shared by the same set of limits, so one sum covers
+// all ports. A load stream counts its limit from its admission until it is
+// idle, and a read stream engine counts its cap from its opening until its
+// end. A load stream is admitted, a narrowed one widened and a read stream
+// opened only while the sum stays within the slots of a port. One load stream
+// at a time may hold the boost, and only while no pass read stream is open.
+module agt_strm_share
+  import agt_pkg::*;
+  import agt_strm_pkg::*;
+(
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    // Load streams
+    input  logic     [          STREAMS-1:0]                   want_i,
+    input  logic     [          STREAMS-1:0]                   active_i,
+    input  logic     [          STREAMS-1:0][       PORTS-1:0] over_i,
+    input  logic     [          STREAMS-1:0]                   over_narrow_i,
+    input  logic     [          STREAMS-1:0]                   done_fire_i,
+    output logic     [          STREAMS-1:0]                   boost_o,
+    output logic     [          STREAMS-1:0]                   admit_o,
+    output logic     [          STREAMS-1:0]                   narrow_o,
+    // Read stream engines and openings
+    input  logic     [         RSTREAMS-1:0][STREAM_CAP_W-1:0] cap_i,
+    input  logic     [AGT_CFG.job_slots-1:0]                   job_open_i,
+    input  logic                                               open_valid_i,
+    input  agt_job_t                                           open_job_i,
+    input  logic     [     STREAM_CAP_W-1:0]                   open_cap_i,
+    output logic                                               open_room_o
+);
+
+  localparam int unsigned SUM_W = $clog2(RSLOTS + RSTREAMS * (1 << STREAM_CAP_W) + 1);
+
+  typedef logic [SUM_W-1:0] sum_t;
+
+  // Boost
+  logic boost_valid_q;
+  logic boost_return_q;
+  stream_t boost_owner_q;
+  logic [STREAMS-1:0] boost_gnt;
+  logic [STREAM_W-1:0] boost_idx;
+  logic boost_any;
+  logic boost_grant;
+  logic boost_block;
+  logic [STREAMS-1:0] owner_onehot;
+  logic owner_yield;
+  logic owner_over;
+  logic unused_boost_gnt;
+
+  // A pass read stream that is open or waiting to open, or a load stream
+  // still narrowed, keeps the boost away
+  assign boost_block = (|job_open_i) || open_valid_i || (|narrow_o);
+  assign boost_grant = !boost_valid_q && boost_any && !boost_block;
+  assign owner_onehot = STREAMS'(1) << boost_owner_q;
+  assign owner_yield = !(|(want_i & owner_onehot)) || boost_block ||
+      ((|(want_i & ~owner_onehot)) && (|(done_fire_i & owner_onehot)));
+  assign owner_over = |over_i[boost_owner_q];
+  assign unused_boost_gnt = ^boost_gnt;
+
+  agt_rr_arb #(
+      .N(STREAMS)
+  ) u_boost_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (want_i),
+      .advance_i(boost_grant),
+      .gnt_o    (boost_gnt),
+      .gnt_idx_o(boost_idx),
+      .valid_o  (boost_any)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      boost_valid_q  <= 1'b0;
+      boost_return_q <= 1'b0;
+      boost_owner_q  <= '0;
+    end else if (!boost_valid_q) begin
+      if (boost_grant) begin
+        boost_valid_q  <= 1'b1;
+        boost_return_q <= 1'b0;
+        boost_owner_q  <= stream_t'(boost_idx);
+      end
+    end else if (!boost_return_q) begin
+      if (owner_yield) begin
+        boost_return_q <= 1'b1;
+      end
+    end else if (!owner_over) begin
+      boost_valid_q <= 1'b0;
+    end
+  end
+
+  assign boost_o = (boost_valid_q && !boost_return_q) ? owner_onehot : '0;
+
+  // Limits counted in the sum
+  logic [STREAMS-1:0] admitted_q;
+  logic [STREAMS-1:0] narrow_q;
+  logic [STREAMS-1:0] narrow_keep;
+  sum_t [STREAMS-1:0] counted;
+  sum_t [STREAMS-1:0] raised;
+  sum_t total;
+
+  always_comb begin
+    total = '0;
+    for (int unsigned s = 0; s < STREAMS; s++) begin
+      narrow_keep[s] = job_open_i[s] || (open_valid_i && open_job_i == agt_job_t'(s));
+      if (!admitted_q[s]) begin
+        counted[s] = '0;
+      end else if (boost_valid_q && boost_owner_q == stream_t'(s)) begin
+        counted[s] = sum_t'(CAP_BASE + CAP_BOOST);
+      end else if (narrow_q[s] && !over_narrow_i[s]) begin
+        counted[s] = sum_t'(KSW_LOAD_CAP);
+      end else begin
+        counted[s] = sum_t'(CAP_BASE);
+      end
+      if (!admitted_q[s] && narrow_q[s]) begin
+        raised[s] = sum_t'(KSW_LOAD_CAP);
+      end else begin
+        raised[s] = sum_t'(CAP_BASE);
+      end
+      total += counted[s];
+    end
+    for (int unsigned e = 0; e < RSTREAMS; e++) begin
+      total += sum_t'(cap_i[e]);
+    end
+  end
+
+  // One admission or widening per cycle, lowest stream first
+  logic [STREAMS-1:0] raise_want;
+  logic raise_any;
+  stream_t raise_idx;
+  sum_t raise_add;
+
+  always_comb begin
+    raise_any = 1'b0;
+    raise_idx = '0;
+    raise_add = '0;
+    for (int s = STREAMS - 1; s >= 0; s--) begin
+      raise_want[s] = active_i[s] && (!admitted_q[s] || (narrow_q[s] && !narrow_keep[s]));
+      if (raise_want[s] && (32'(total) + 32'(raised[s]) - 32'(counted[s]) <= RSLOTS)) begin
+        raise_any = 1'b1;
+        raise_idx = stream_t'(s);
+        raise_add = raised[s] - counted[s];
+      end
+    end
+  end
+
+  assign open_room_o = !boost_valid_q && (32'(total) + 32'(raise_add) + 32'(open_cap_i) <= RSLOTS);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      admitted_q <= '0;
+      narrow_q   <= '0;
+    end else begin
+      for (int unsigned s = 0; s < STREAMS; s++) begin
+        if (!active_i[s]) begin
+          admitted_q[s] <= 1'b0;
+          narrow_q[s]   <= narrow_keep[s];
+        end else if (narrow_keep[s]) begin
+          narrow_q[s] <= 1'b1;
+        end
+      end
+      if (raise_any) begin
+        if (!admitted_q[raise_idx]) begin
+          admitted_q[raise_idx] <= 1'b1;
+        end else begin
+          narrow_q[raise_idx] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign admit_o  = admitted_q;
+  assign narrow_o = narrow_q;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(total) <= RSLOTS)
+  else $error("agt_strm_share slot limits on a port add up to more than its slots");
+  for (genvar s = 0; s < STREAMS; s++) begin : g_limit_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     |over_i[s] |-> boost_valid_q && boost_owner_q == stream_t'(s))
+    else $error("agt_strm_share stream above its base slot limit without the boost");
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   boost_valid_q |-> !(|job_open_i) || boost_return_q)
+  else $error("agt_strm_share boost held while a pass read stream is open");
+`endif
+
+endmodule
