@@ -232,6 +232,7 @@ strm-rate:
 	@mkdir -p $(BUILD)/strm_rate
 	$(PYTEST) -s dv/unit/strm/test_strm_rate_full.py dv/unit/strm/test_strm_rate_small.py | tee $(BUILD)/strm_rate/pytest.log
 	@grep -ho 'STRM_LOAD_RATE .*' $(BUILD)/strm_rate/pytest.log || { echo "error: no STRM_LOAD_RATE line" >&2; exit 1; }
+	@grep -ho 'STRM_READ_RATE .*' $(BUILD)/strm_rate/pytest.log || { echo "error: no STRM_READ_RATE line" >&2; exit 1; }
 
 ksw-budget:
 	@mkdir -p $(BUILD)/ksw_budget

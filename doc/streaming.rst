@@ -263,9 +263,9 @@ B responses, with ``err`` set. A vector that arrives for a stream that is not
 open, or beyond the stream's length, is dropped, and the second case sets the
 stream's ``err``.
 
-The read side of the pass streams, with its pull ports, caps and prefetch, is
-not built. agt_strm holds an opening without the ``write`` bit (ready stays
-low), and the top level ties the stream ports off.
+The end record of a write stream also carries ``err_addr``, the address of
+the first block whose B response was SLVERR or DECERR. It is zero when no
+block failed, which includes a stream that was only closed.
 
 ``dv/unit/strm/strm_pass_tests.py`` runs on both builds with the memory model
 of the unit testbench, which answers with random latency, random B order and
@@ -287,9 +287,9 @@ coefficients.
      - A 144-block stream fed at half rate while three STOREs of another job
        slot wait for the packer. The stores and the stream are exact.
    * - write_stream_slverr
-     - SLVERR on one block of a stream. That stream ends with ``err`` after
-       all its B responses, its other blocks and a stream of the other job
-       slot are exact.
+     - SLVERR on one block of a stream. That stream ends with ``err`` and
+       the block's address after all its B responses, its other blocks and a
+       stream of the other job slot are exact.
    * - write_stream_kill
      - A kill a third into a 72-block stream. The stream takes every further
        vector in the cycle it is offered, no AW of the stream follows its end,
@@ -306,6 +306,210 @@ coefficients.
        stream ids, vector rates, memory latency and write backpressure, and
        a STORE beside them. Everything is exact and every stream ends once
        without ``err``.
+
+Pass read streams
+-----------------
+
+A pass read stream brings a key or accumulator limb from memory straight to
+agt_alu's pull ports. agt_ksw opens it with an ``agt_stream_open_t`` record
+whose ``write`` bit is clear. The record gives the job slot, the stream id,
+the context and epoch the blocks are tagged with, the first block, the number
+of blocks and ``cap``, the most landing slots the stream may hold on each
+port. As for a write stream, the length is a multiple of nine blocks, and a
+(job, sid) is opened again only after its end.
+
+Each job slot has four read stream engines, enough for the two read streams of
+each of two open passes, and an opening takes a free engine of its job slot.
+An engine works like a load stream without the unpacker. It requests its
+blocks in order through the read ports, keeps the landing slot of each block
+by sequence number and stops requesting on a port once it holds ``cap`` blocks
+there. Its misses go to the prefetcher like those of a load stream, with the
+stream's last block as the operand end, so a key limb, which is a long
+sequential stream, gets the adaptive prefetch of its context up to degree 16.
+The engine offers its oldest block to a pull port once that block has landed.
+
+A pull port of agt_alu that asks for a stream no port serves is bound to that
+stream's engine, and stays bound until the stream's last vector has been
+pulled. The port reads the engine's head block from the landing RAM of its
+AXI port one chunk per cycle, frees the slot with the last chunk, and cuts the
+chunks into vectors of L coefficients. Vector k therefore holds coefficients
+kL to kL + L - 1, in the memory format of a LOAD. The next vector waits in a
+head register, and ``vector_valid`` is that register's valid bit gated by the
+pull and a compare of its job slot and stream id, so no arithmetic sits in
+front of agt_alu's feed enables. The two pull ports read the landing RAMs
+ahead of the unpacker. When both want the RAM of one AXI port, they take it
+in turn.
+
+A stream ends once its last vector has been pulled, with ``err`` clear. Four
+events close it before that:
+
+* a kill or fault of its job (``job_abort``);
+* a job end of its job;
+* SLVERR or DECERR in the block at its head, which is the next block the
+  stream needs;
+* a discard that names it.
+
+A closed stream stops requesting, drops the chunks and partial vectors its
+pull port holds and sweeps its claimed slots, exactly as a load stream does
+after an abort. Its remaining vectors then go out as zero vectors with ``err``
+set, one per cycle, so agt_alu can finish the pass at full rate. The stream
+ends with ``err`` set once its bursts in flight have drained and its last
+vector has been pulled. A discarded stream delivers no vector and ends as
+soon as its bursts have drained. After a read error ``err_addr`` holds the
+address of the failed block, which is the first failed block of the stream
+because blocks are consumed in order. Every other end record has
+``err_addr`` zero.
+
+Note that a job end may now meet an open stream of its own job, which never
+happens to a load stream. A block request that is still waiting for its read
+port in the cycle of the job end is withdrawn, and a miss in lookup in that
+cycle is not reported. Otherwise the miss would reach the prefetcher after its
+flush, and a prefetched slot of the ended job would stay behind and could
+hand stale data to the context's next job. Unclaimed prefetched slots of a
+discarded stream stay until the job end, which drops them like those of any
+other stream of the job.
+
+Sharing the landing slots
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Load streams and pass read streams share the 32 landing slots of each port.
+Every limit is the same on all ports, so we keep one sum. A load stream counts
+its limit from the cycle it is admitted until it is idle again, and an engine
+counts its ``cap`` from its opening until its end. Three events raise the sum,
+and each happens only while the sum stays at or below 32:
+
+* a load stream that gets a task is admitted, at most one per cycle;
+* a narrowed load stream gets its base limit back;
+* a read stream opens.
+
+The rules of the Key switching document follow from this. A KEYSWITCH may take
+every slot of a port only while no other job slot's load stream is waiting,
+since agt_ksw sets a pass's caps from ``load_busy`` (the job slots whose load
+stream has a task, admitted or not). Other job slots that were admitted keep
+their base limit. A load stream of another job slot that gets its first task
+while the open passes hold larger caps waits for admission until enough
+passes have ended. While a job slot has a read stream open, or one waiting to
+open, its own load stream is narrowed to 4 blocks per port in both builds,
+which in the small build is below the base limit of 8. It counts as 4 once it
+holds no more than 4 blocks on any port.
+
+No boost is granted while a read stream is open or waiting to open, or a load
+stream is narrowed. An opening waits while a load stream holds the boost, and
+the owner gives the boost back at once. The boost therefore never meets a
+pass's caps in the sum.
+
+On each read port, demand requests are served in classes. In the full build
+(``loads_before_passes`` set) the narrowed load streams of KEYSWITCH job slots
+go first, pass read streams next and other load streams last. In the small
+build pass read streams go first and every load stream after them.
+Prefetches take part in the round robin of whichever class is served.
+
+Tests
+~~~~~
+
+``dv/unit/strm/strm_read_tests.py`` runs on both builds as part of
+``test_strm.py``. A pull driver in the testbench behaves like agt_alu. It
+raises a pull while its hold register is empty, keeps it until the vector
+arrives, and takes a chunk once every stream of the pass has a vector in hold.
+Expected vectors come from the coefficients the test placed in memory, cut as
+the specification's memory format gives them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Stimulus and expected outcome
+   * - read_streams_exact
+     - Six passes of one or two streams on two job slots at random latency
+       with AXI backpressure and a consumer that pauses at random. Every
+       vector equals memory, every stream ends once after its last vector,
+       and no slot is left.
+   * - read_streams_in_step
+     - A key and an accumulator limb at the largest N, twice the length of a
+       limb, pulled in step with adaptive prefetch and caps of 7. Both are
+       exact, and neither holds more than 7 blocks on a port in any cycle.
+   * - read_stream_slverr
+     - SLVERR on the eighth block of one of two streams of a pass. That stream
+       is exact up to the failed block, then sends zero vectors with ``err``
+       to its full count, and ends with ``err`` and the block's address. The
+       other stream is exact.
+   * - read_stream_kill
+     - A kill a third into a pass of two streams. The rest of both streams
+       arrives as err vectors at one per cycle, starting within 200 cycles,
+       both end with ``err``, no slot is left, and the same stream id then
+       reads a new stream exactly.
+   * - read_stream_job_end
+     - The same with a job end instead of the kill.
+   * - read_stream_discard
+     - Four streams open and never pulled. A discard of three ends them with
+       ``err`` and no vector, the fourth reads exactly, and after the job end
+       no slot is left.
+   * - read_caps_beside_load
+     - A limb load and two passes with caps of 7 on one job slot, then a load
+       of another job slot. The other load is reported in ``load_busy``, reads
+       nothing until a pass has ended or the first load is done, and both
+       loads and both passes are exact.
+   * - read_write_one_pass
+     - Two read streams and a write stream of one pass, the write stream fed
+       with the first operand. Both read streams are exact, memory holds what
+       the pass sent, and all three streams end once.
+
+Rate
+~~~~
+
+``make strm-rate`` also runs ``read_rate`` of
+``dv/unit/strm/strm_rate_tests.py`` on both builds and prints a
+``STRM_READ_RATE`` line per case. It reads two limbs at the build's largest N
+(4096 vectors) at 200 cycles of latency, oldest burst first, with adaptive
+prefetch and a consumer that takes a vector whenever one is there. One stream
+alone has the cap of a whole pass (14). Two streams pulled in step, as a key
+and an accumulator limb of a MAC, have 7 each. Coefficients per cycle are per
+stream, from the first to the last vector, and the share of the read ports
+counts both streams' bytes against 256 bytes per cycle (full) or 64 (small).
+
+.. list-table:: Pass read streams at 200 cycles of latency, ``make strm-rate``
+   :header-rows: 1
+
+   * - Build, N
+     - Streams, cap
+     - Coefficients per cycle per stream
+     - Of the pull rate
+     - Of the read ports
+     - Prefetches claimed of issued
+   * - Full, 2^16
+     - one, 14
+     - 32.00
+     - 100%
+     - 56.2%
+     - 481 of 481
+   * - Full, 2^16
+     - two, 7
+     - 27.70
+     - 86.6%
+     - 97.4%
+     - 997 of 997
+   * - Small, 2^14
+     - one, 14
+     - 8.00
+     - 100%
+     - 56.2%
+     - 117 of 117
+   * - Small, 2^14
+     - two, 7
+     - 5.56
+     - 69.4%
+     - 78.1%
+     - 236 of 236
+
+One stream keeps up with agt_alu in both builds. Two streams in step need
+288 bytes per cycle against the full build's 256, so 88.9% of the pull rate
+is the most they can get, and they reach 86.6%. In the small build both
+streams share one port, and their 14 blocks hold 224 cycles of that port's
+data against 200 cycles of latency plus the time a block waits in its slot
+until it is read, so the caps and not the port set the rate. The load stream
+measured 99.6% of the port at 200 cycles with its boost of 16 blocks on that
+port.
 
 Read slot protocol
 ------------------
@@ -507,6 +711,15 @@ still waits for the drain, and the sweep covers the bursts of both tasks
 because it drops every slot the stream has claimed. A job end still follows
 every task of its job, so it never meets a queued load of its own job, and a
 job end of another job only drops that job's unclaimed slots.
+
+Pass read streams came later still and were checked by hand in the same way.
+An engine claims, consumes and sweeps its slots like a load stream, so
+ownership and the sweep are unchanged, and its cap is counted in the sum of
+limits, which the share logic keeps at or below 32 in every cycle and asserts.
+A read error faults only the stream whose head block failed. The one new case
+is a job end that meets an open stream of its job, and the withdrawal of a
+waiting request together with the suppressed miss keeps C6 and C11 closed for
+it.
 
 Counterexamples
 ~~~~~~~~~~~~~~~

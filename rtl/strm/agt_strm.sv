@@ -590,6 +590,7 @@ module agt_strm
       .b_err_i        (wb_err),
       .b_writer_i     (wb_writer),
       .b_job_i        (wb_job),
+      .b_blk_i        (wb_blk),
       .skip_valid_i   (skip_valid),
       .skip_writer_i  (skip_writer),
       .skip_job_i     (skip_job),

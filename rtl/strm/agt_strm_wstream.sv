@@ -44,6 +44,7 @@ module agt_strm_wstream
     input  logic     [            PORTS-1:0] b_err_i,
     input  writer_t  [            PORTS-1:0] b_writer_i,
     input  agt_job_t [            PORTS-1:0] b_job_i,
+    input  blk_t     [            PORTS-1:0] b_blk_i,
     input  logic     [            PORTS-1:0] skip_valid_i,
     input  writer_t  [            PORTS-1:0] skip_writer_i,
     input  agt_job_t [            PORTS-1:0] skip_job_i,
@@ -73,6 +74,8 @@ module agt_strm_wstream
   logic [PASS_ENTRIES-1:0] run_q;
   logic [PASS_ENTRIES-1:0] ran_q;
   logic [PASS_ENTRIES-1:0] err_q;
+  logic [PASS_ENTRIES-1:0] failed_q;
+  blk_t [PASS_ENTRIES-1:0] failed_blk_q;
   blk_t [PASS_ENTRIES-1:0] blk_q;
   logic [PASS_ENTRIES-1:0][SCHUNK_W-1:0] chunks_q;
   logic [PASS_ENTRIES-1:0][SVEC_W-1:0] left_q;
@@ -173,15 +176,19 @@ module agt_strm_wstream
   // Write responses and skips of each stream this cycle
   logic [PASS_ENTRIES-1:0][ACK_W-1:0] acks;
   logic [PASS_ENTRIES-1:0] ack_err;
+  blk_t [PASS_ENTRIES-1:0] ack_err_blk;
 
+  // A failed block on the lowest port counts first when two fail together
   always_comb begin
     acks = '0;
     ack_err = '0;
-    for (int unsigned p = 0; p < PORTS; p++) begin
+    ack_err_blk = '0;
+    for (int p = PORTS - 1; p >= 0; p--) begin
       if (b_valid_i[p] && b_writer_i[p].pass) begin
         acks[entry_of(b_job_i[p], b_writer_i[p].sid)] += 1'b1;
         if (b_err_i[p]) begin
           ack_err[entry_of(b_job_i[p], b_writer_i[p].sid)] = 1'b1;
+          ack_err_blk[entry_of(b_job_i[p], b_writer_i[p].sid)] = b_blk_i[p];
         end
       end
       if (skip_valid_i[p] && skip_writer_i[p].pass) begin
@@ -220,7 +227,7 @@ module agt_strm_wstream
           job: agt_job_t'(end_entry >> SID_W),
           sid: agt_sid_t'(end_entry),
           err: err_q[end_entry] || closed_q[end_entry],
-          err_addr: '0
+          err_addr: failed_q[end_entry] ? blk_addr(failed_blk_q[end_entry]) : '0
       };
     end
   end
@@ -233,6 +240,8 @@ module agt_strm_wstream
       run_q <= '0;
       ran_q <= '0;
       err_q <= '0;
+      failed_q <= '0;
+      failed_blk_q <= '0;
       left_q <= '0;
       committed_q <= '0;
       acked_q <= '0;
@@ -243,6 +252,10 @@ module agt_strm_wstream
         acked_q[e] <= acked_q[e] + CNT_W'(acks[e]);
         if (ack_err[e]) begin
           err_q[e] <= 1'b1;
+          failed_q[e] <= 1'b1;
+          if (!failed_q[e]) begin
+            failed_blk_q[e] <= ack_err_blk[e];
+          end
         end
         if (open_q[e] && (job_abort_i[job] || (job_end_valid_i && job_end_i == job))) begin
           closed_q[e] <= 1'b1;
@@ -277,6 +290,7 @@ module agt_strm_wstream
         run_q[open_entry] <= 1'b0;
         ran_q[open_entry] <= 1'b0;
         err_q[open_entry] <= 1'b0;
+        failed_q[open_entry] <= 1'b0;
         left_q[open_entry] <= SVEC_W'(groups) << GROUP_VEC_SHIFT;
         committed_q[open_entry] <= '0;
         acked_q[open_entry] <= '0;

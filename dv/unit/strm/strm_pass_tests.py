@@ -213,8 +213,9 @@ async def write_stream_beside_stores(dut):
 
 @cocotb.test()
 async def write_stream_slverr(dut):
-    """SLVERR on one block of a stream ends that stream with err, after all its B responses,
-    while its other blocks and another stream are written exactly."""
+    """SLVERR on one block of a stream ends that stream with err and the block's address,
+    after all its B responses, while its other blocks and another stream are written
+    exactly."""
     env = await start(dut, 63)
     driver = PassDriver(env)
     bad = Stream(env, 0, 1, 0x300000, group_blocks(env, 2))
@@ -227,6 +228,9 @@ async def write_stream_slverr(dut):
     await wait_ends(env, driver, 2)
     check_stream(env, driver, good)
     check_stream(env, driver, bad, err=1, exact=False)
+    index = driver.ends.index(ends_of(driver, bad.job, bad.sid)[0])
+    assert driver.end_addrs[index] == failing, \
+        f"end record err_addr {driver.end_addrs[index]:#x}, expected {failing:#x}"
     env.mem.write_errors.clear()
     written = bytes(env.mem.data[bad.addr : bad.addr + len(bad.raw)])
     for index in range(bad.blocks):

@@ -7,8 +7,9 @@ from cocotb.triggers import ClockCycles
 
 from strm_env import DEGREE_CAP
 from strm_model import BLOCK
+from strm_read_tests import PullDriver, check_exact, read_stream
 from strm_tests import (PF_ADAPTIVE, Limb, check_done, check_rows, load_task, restart, start,
-                        wait_dones, wait_quiet)
+                        wait_dones, wait_quiet, wait_until)
 
 PORT_BYTES = 64
 LATENCIES = (0, 200, 400)
@@ -110,3 +111,44 @@ async def load_rate(dut):
         assert result["degree"] == DEGREE_CAP, f"prefetch degree reached only {result['degree']}"
         efficiency = result["claimed"] / result["issued"]
         assert efficiency >= TARGET, f"prefetch efficiency {efficiency:.1%}"
+
+
+@cocotb.test()
+async def read_rate(dut):
+    """One pass read stream with the cap of a whole pass, and a key and an accumulator stream
+    pulled in step with half of it each, at 200 cycles of latency with adaptive prefetch."""
+    env = await start(dut, 31, PF_ADAPTIVE)
+    counters = watch_prefetcher(env)
+    driver = PullDriver(env)
+    lanes = len(dut.wvec_data) // 36
+    groups = 4 << (env.log_n_max - 12)
+    bound = PORT_BYTES * env.ports
+    for label, count, cap in (("one", 1, 14), ("two", 2, 7)):
+        await restart(env, PF_ADAPTIVE)
+        driver.reset()
+        driver.passes.clear()
+        driver.finished.clear()
+        fast_knobs(env, 200, True)
+        for key in counters:
+            counters[key] = 0
+        streams = [read_stream(env, 0, sid, 0x1000000 * (sid + 1), groups, cap)
+                   for sid in range(count)]
+        for stream in streams:
+            driver.open(stream)
+        work = driver.run_pass(streams)
+        await wait_until(env, lambda: work in driver.finished, 400000, "read pass")
+        check_exact(work)
+        vectors = len(work.cycles)
+        span = work.cycles[-1] - work.cycles[0] + 1
+        coefs = vectors * lanes / span
+        share = count * coefs * 36 / 8 / bound
+        dut._log.info(
+            "STRM_READ_RATE build=%s streams=%s log_n=%d latency=200 cap=%d vectors=%d "
+            "cycles=%d coefs_per_cycle=%.2f of_pull_rate=%.3f of_port_bound=%.3f "
+            "prefetched=%d claimed=%d top_degree=%d",
+            env.build, label, env.log_n_max, cap, vectors, span, coefs, coefs / lanes, share,
+            counters["issued"], counters["claimed"], counters["degree"])
+        env.job_end = 0
+        await ClockCycles(dut.clk_i, 1)
+        await wait_quiet(env)
+
