@@ -940,3 +940,110 @@ async def bconv_groups(dut):
                  and job.alpha == len([1 for u in env.tasks if u[2] == "bconv" and u[3]["ctx"] == job.ctx])]
         assert not flags or sum(flags) == -(-job.alpha // 4), (job.alpha, flags)
     env.check()
+
+
+@cocotb.test(**TIMEOUT)
+async def degree_switch_back_to_back(dut):
+    """One context runs a job at the largest N and, right behind it, a job at N = 2^12 on another slot."""
+    env = await setup(dut, 34)
+    g = env.geo
+    await commit(env, 0, g.log_n_max, 3)
+    await commit(env, 1, 12, 3)
+    epochs = {slot: env.slots[slot].epoch for slot in (0, 1)}
+    c = 3
+    env.set_ring(c, 0xE0_0000, 2, 0)
+    env.put(c, ntt(3))
+    env.put(c, ntt(2, src=SRC + 0x10_0000, dst=DST + 0x10_0000, opcode=OP_INTT))
+    await env.wait_for(lambda: env.dispatches, 2000, "dispatch of the first job")
+    env.bind(c, 1)
+    await env.wait_for(lambda: len(env.statuses(c)) == 2, 40000, "both jobs")
+    await env.cycles(5)
+
+    assert [(s["code"], s["epoch"]) for s in env.statuses(c)] == [(CODE_DONE, epochs[0]),
+                                                                  (CODE_DONE, epochs[1])]
+    assert [(job.slot, job.log_n) for job in env.job_log] == [(0, g.log_n_max), (1, 12)]
+    assert [slot for _, _, slot in env.dispatches] == [0, 1]
+    assert all(s.refcount == 0 for s in env.slots)
+    env.check()
+
+
+@cocotb.test(**TIMEOUT)
+async def every_degree_both_directions(dut):
+    """An NTT and an INTT job at every N of the build, each context on a slot of its own N."""
+    env = await setup(dut, 35)
+    g = env.geo
+    degrees = list(range(12, g.log_n_max + 1))
+    for slot, log_n in enumerate(degrees):
+        await commit(env, slot, log_n, 2)
+    contexts = [1 + slot for slot in range(len(degrees))]
+    for slot, c in enumerate(contexts):
+        env.set_ring(c, 0xF0_0000 + 0x1000 * c, 2, slot)
+        offset = 0x100_0000 * c
+        env.put(c, ntt(2, src=SRC + offset, dst=DST + offset))
+        env.put(c, ntt(2, src=DST + offset, dst=SRC1 + offset, opcode=OP_INTT))
+    await env.wait_for(lambda: all(len(env.statuses(c)) == 2 for c in contexts) and env.idle(),
+                       80000, "jobs at every N")
+    await env.cycles(5)
+
+    for slot, c in enumerate(contexts):
+        assert [s["code"] for s in env.statuses(c)] == [CODE_DONE] * 2, (c, env.statuses(c))
+        ran = [(job.opcode, job.log_n) for job in env.job_log if job.ctx == c]
+        assert ran == [(OP_NTT, degrees[slot]), (OP_INTT, degrees[slot])], (c, ran)
+    assert all(s.refcount == 0 for s in env.slots)
+    env.check()
+
+
+@cocotb.test(**TIMEOUT)
+async def fetch_errors(dut):
+    """An error on a descriptor fetch faults the context with cause FETCH and consumes nothing.
+
+    The first case fetches the first descriptor of an idle context. In the
+    second, the next descriptor's fetch fails while the context's job runs, and
+    that job still finishes with its own status. After CLEAR_FAULT the failed
+    descriptors are fetched again and run.
+    """
+    env = await setup(dut, 36)
+    await commit(env, 0, 12, 4)
+    c = 5
+    env.set_ring(c, 0xA0_0000, 2, 0)
+
+    # Idle context
+    env.fetch_err.add(env.desc_addr(c, 0))
+    env.put(c, ntt(2))
+    await env.wait_for(lambda: env.ctx_events(c), 2000, "fetch fault")
+    await env.cycles(20)
+    assert env.ctx_events(c) == [(EVENT_FAULT, CAUSE["FETCH"], env.desc_addr(c, 0))], env.ctx_events(c)
+    state = env.state(c)
+    assert (state["head"], state["busy"], state["faulted"]) == (0, 0, 1), state
+    assert not env.statuses(c) and not env.dispatches
+
+    env.fetch_err.clear()
+    env.clear(c)
+    await env.wait_for(lambda: env.statuses(c), 20000, "the failed descriptor after the clear")
+    status = env.statuses(c)[0]
+    assert status["code"] == CODE_DONE and status["index"] == 0, status
+
+    # Fetch ahead of a running job
+    env.task_delay = (60, 100)
+    env.put(c, ntt(4, src=SRC + 0x20_0000))
+    await env.wait_for(lambda: len(env.dispatches) == 2, 2000, "dispatch of the running job")
+    env.fetch_err.add(env.desc_addr(c, 2))
+    env.put(c, ntt(2, src=SRC + 0x30_0000))
+    await env.wait_for(lambda: len(env.statuses(c)) == 2 and len(env.ctx_events(c)) == 4, 20000,
+                       "running job and fetch fault")
+    await env.cycles(50)
+    assert sorted(env.ctx_events(c)[2:]) == sorted([(EVENT_DONE, 0, 0),
+                                                    (EVENT_FAULT, CAUSE["FETCH"], env.desc_addr(c, 2))])
+    assert env.statuses(c)[1]["code"] == CODE_DONE and env.statuses(c)[1]["index"] == 1
+    state = env.state(c)
+    assert (state["head"], state["busy"], state["faulted"]) == (2, 0, 1), state
+    assert len(env.dispatches) == 2
+
+    env.fetch_err.clear()
+    env.clear(c)
+    await env.wait_for(lambda: len(env.ctx_events(c)) == 5, 20000, "the failed descriptor after the clear")
+    assert env.ctx_events(c)[4] == (EVENT_DONE, 0, 0), env.ctx_events(c)
+    assert env.statuses(c)[2]["code"] == CODE_DONE and env.statuses(c)[2]["index"] == 2
+    assert env.state(c)["head"] == 3
+    assert all(s.refcount == 0 for s in env.slots)
+    env.check()

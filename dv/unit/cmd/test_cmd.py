@@ -56,6 +56,9 @@ UNIT_TESTS = [
     "random_mix",
     "sequencer_feeds_transform",
     "transform_defers_last_slot",
+    "degree_switch_back_to_back",
+    "every_degree_both_directions",
+    "fetch_errors",
 ]
 
 # The shared arguments with two compile jobs, as the build rules allow
