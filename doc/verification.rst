@@ -832,9 +832,12 @@ writes its own data file to ``build/coverage/data``. The full build's top
 level is left plain because the C++ compile of its instrumented model had
 done a quarter of its files after 27 minutes of a CI run, which CI cannot
 afford. Its tests still run and must pass. The small build's top level runs
-the same modules with the same cover files, so every RTL line is counted,
-but cover points that only the full build reaches (a context switching from
-N = 2^16 to 2^12) are reported as missed.
+the same modules with the same cover files, so every RTL line is counted.
+The points of agt_cover_disp that only the full build can reach (a context
+switching from N = 2^16 to 2^12, and NTT and INTT at N = 2^15 and 2^16) are
+counted in the agt_cmd unit bench of the full build, which compiles
+agt_cmd_disp and therefore its cover file. Its tests
+degree_switch_back_to_back and every_degree_both_directions reach them.
 ``dv/cover/report.py`` merges them with ``verilator_coverage``, writes
 ``build/coverage/merged.info`` and prints ``build/coverage/report.txt``. A
 line is a line of the lcov output, and a branch is one of its branch records
@@ -856,7 +859,24 @@ Exclusions are in ``dv/cover/exclusions.tsv``, by file and by line range,
 function name or the whole file, each with its reason. The report lists each
 with the number of points it removed. Files of the file lists whose modules
 hold only types, constants, instances and continuous assignments have no
-point that Verilator counts, and the report lists them as such.
+point that Verilator counts, and the report lists them as such. Only code
+that no simulation can reach is excluded. These are functions that run only
+at elaboration to compute a localparam table (the lane tables of
+agt_perm_lanes, the twiddle entry tables of agt_ntt_pkg and the SECDED masks),
+default arms of state cases whose register never holds another encoding, and
+the failure arm of the partition overlap check that the formal proof of
+agt_cmd_alloc rules out. A range names source lines, so it must move with
+its code when the file changes. The report fails when a range no longer
+matches any point.
+
+Verilator 5.052 never counts a branch of a function that ends in a
+``return``, even when it runs. A probe with a three-arm ``case`` of returns,
+called on every arm, reported each arm at zero, while the same function
+written with a result variable reported the true counts. Such lines are not
+excluded and count as missed. They are most of what the report shows as
+missed in agt_cmd_pkg, agt_cmd_issue, agt_ntt_pkg, agt_mulred, agt_ntt_bfly,
+agt_perm_auto_pkg and agt_alu_pkg. A function that assigns its result and returns once at the
+end is counted correctly.
 
 Cover points are in ``dv/cover/cover_points.tsv``. The requirements' corner
 cases and the countable rows of the Cover points table above are cover
@@ -894,13 +914,18 @@ count.
      - agt_cover_top: the kill strobe of agt_csr in the cycle the commit
        arbiter of agt_param fires
 
-``make coverage`` has not yet completed on this selection, because the
-whole-suite runs of this branch were stopped while the machine was short of
-memory. The unit benches and the property wrappers alone, run as
-``make coverage`` runs them (``AGT_COVERAGE=1 pytest -m "not long" dv/unit
-dv/formal/sim``, 41 simulator runs on both builds), gave the following. The
-top-level tests add to every unit, and the cover points that only they reach
-are missing from this run.
+Measured coverage
+~~~~~~~~~~~~~~~~~
+
+A whole ``make coverage`` was not run for these figures. The units agt_cmd
+and agt_ntt were measured as ``make coverage`` measures them, on the part of
+its selection that reaches them: the small build's top-level tests and the
+agt_cmd and agt_ntt unit benches of both builds (70 pytest items), then the
+new agt_cmd tests degree_switch_back_to_back, every_degree_both_directions
+and fetch_errors on both builds, with ``dv/cover/report.py`` over the merged
+data of the 58 simulator runs. The unit benches of the other units and the
+full build's top level were not run. The test uc3_kill of the small build
+failed in this run, and its data is included.
 
 .. list-table::
    :header-rows: 1
@@ -910,55 +935,84 @@ are missing from this run.
      - Lines
      - Branches
      - Target
-   * - alu
-     - 308 of 323, 95.4%
-     - 104 of 105, 99.0%
-     - met
-   * - bconv
-     - 424 of 424, 100%
-     - 189 of 189, 100%
-     - met
    * - cmd
-     - 1161 of 1418, 81.9%
-     - 901 of 1163, 77.5%
-     - missed
-   * - common
-     - 50 of 50, 100%
-     - 62 of 62, 100%
-     - met
-   * - csr
-     - 344 of 349, 98.6%
-     - 103 of 107, 96.3%
+     - 1434 of 1470, 97.6%
+     - 1470 of 1490, 98.7%
      - met
    * - ntt
-     - 585 of 672, 87.1%
-     - 330 of 358, 92.2%
-     - missed
-   * - param
-     - 132 of 134, 98.5%
-     - 148 of 150, 98.7%
-     - met
-   * - perm
-     - 551 of 587, 93.9%
-     - 257 of 275, 93.5%
-     - met
-   * - spad
-     - 80 of 80, 100%
-     - 92 of 92, 100%
-     - met
-   * - strm
-     - 963 of 981, 98.2%
-     - 662 of 670, 98.8%
+     - 598 of 619, 96.6%
+     - 670 of 682, 98.2%
      - met
 
-In that run the unit benches hit conjugation, the prefetch table's
-next-address collision (738 times), q - 1 squared (not at the largest
-modulus) and every dispatch fault cause. q - 1 squared at the largest
-modulus, the switch from N = 2^16 to N = 2^12 and the kill on a commit
-cycle are reached only at the top level. agt_top is not in the unit benches,
-so its cover point had no counter there.
+The excluded functions of agt_ntt_pkg account for the earlier shortfall of
+agt_ntt, which was 87.4% of lines on the same data before they were
+excluded. Of the lines still missed, 24 in agt_cmd and 18 in agt_ntt are
+return lines, which Verilator leaves at zero even where they run. The others
+in agt_cmd are a second DIN slice and the state case default of agt_ksw, the
+state case default of agt_cmd_seq and KEYSWITCH steps in agt_cmd_pkg. Before the new tests no test made
+a descriptor fetch fail, so the FETCH cause in agt_cmd_ring was never
+raised. fetch_errors now raises it for an idle context and for one whose
+job runs, and checks that the running job still ends with its own status
+and that the failed descriptor is fetched again after CLEAR_FAULT.
 
-The cost of coverage could not be separated from the machine's load. The
-agt_cmd unit bench of the small build ran its 20 tests in 106 and 117
-seconds without coverage and in 73 and 114 seconds with it, alternating
-between the two builds.
+For the other units only the small build's top-level tests contributed, and
+each was at 90% of lines and branches or above on those alone. The lowest
+were agt_alu (92.3% of lines), agt_perm (92.9%), agt_param (94.8%) and
+agt_strm (94.9%).
+
+Every row of ``dv/cover/cover_points.tsv`` was hit in this run. The
+requirements' corner cases were reached by these tests:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 46
+
+   * - Corner case
+     - Count
+     - Tests that reached it
+   * - q - 1 squared at the largest modulus
+     - 4096
+     - alu_wide_and_top (small build)
+   * - One context from N = 2^16 to N = 2^12 between back-to-back jobs
+     - 1
+     - degree_switch_back_to_back (agt_cmd unit bench, full build)
+   * - Conjugation
+     - 18
+     - auto_coefficient, auto_evaluation, ops_data_errors, late_ecc_units
+       and uc1_rotate (small build), and the agt_cmd unit bench of both
+       builds
+   * - Two interleaved streams whose next addresses collide
+     - 7044
+     - most top-level tests, uc1_rotate the most
+   * - A kill on the cycle a reconfiguration commits
+     - 1
+     - kill_at_commit (small build)
+
+The kill on a commit cycle is reached by one of the three timed trials of
+kill_at_commit's short form (kill offsets of -1, 0 and 1 cycles from the
+predicted commit), so a change of the commit latency can move it off that
+cycle. The long form under ``make tenants`` tries eleven offsets.
+
+Cost
+~~~~
+
+Per-test times of a CI run were not available. In the run above, on two
+pytest workers with two compile jobs while the machine ran at a load
+average of about 18 on 8 cores, the 70 items took 3881 seconds of wall
+clock and 7498 seconds summed over items. The small build's top-level tests
+took 5076 of those seconds, the agt_ntt unit benches 1593 (442 of them in the
+four rate tests of each build) and the agt_cmd unit bench 829. The small
+build's instrumented top level compiled in about five minutes, each agt_cmd
+build in about two and a half, and the agt_ntt builds in about seven (full)
+and three and a half (small). The longest top-level tests were uc1_rotate
+(685 s), ksw_sliced (479 s), uc3_key_error (473 s) and alu_wide_and_top
+(441 s), each including its share of the build.
+
+The coverage data of each simulator run were also compared run by run. No
+run of the agt_cmd or agt_ntt unit benches hit a line or branch that the
+rest of the run missed, so the rate tests of agt_ntt add nothing to these
+figures. Among the top-level tests only register_map (27 points of agt_csr
+and agt_param), ksw_sliced and ksw_field_faults (9 each in agt_cmd),
+uc1_rotate (3), ksw_digits (2) and fault_containment (1) hit points no other
+run hit. A test also checks results and ordering, so this comparison alone
+does not show that a test can go.
