@@ -833,18 +833,19 @@ level is left plain because the C++ compile of its instrumented model had
 done a quarter of its files after 27 minutes of a CI run, which CI cannot
 afford. Its tests still run and must pass. The small build's top level runs
 the same modules with the same cover files, so every RTL line is counted.
+``dv/cover/report.py`` merges the data files with ``verilator_coverage``,
+writes ``build/coverage/merged.info`` and prints
+``build/coverage/report.txt``. A line is a line of the lcov output, and a
+branch is one of its branch records (both arms of each ``if`` and of each
+conditional operator). Each arm of a ``case`` is a line of its own. The
+figures are taken per unit, one unit per folder of ``rtl``, and summed over
+the small build's top level and every unit bench of both builds.
+
 The points of agt_cover_disp that only the full build can reach (a context
 switching from N = 2^16 to 2^12, and NTT and INTT at N = 2^15 and 2^16) are
 counted in the agt_cmd unit bench of the full build, which compiles
 agt_cmd_disp and therefore its cover file. Its tests
 degree_switch_back_to_back and every_degree_both_directions reach them.
-``dv/cover/report.py`` merges them with ``verilator_coverage``, writes
-``build/coverage/merged.info`` and prints ``build/coverage/report.txt``. A
-line is a line of the lcov output, and a branch is one of its branch records
-(both arms of each ``if`` and of each conditional operator). Each arm of a
-``case`` is a line of its own. The figures are taken per unit, one unit per
-folder of ``rtl``, and summed over the small build's top level and every
-unit bench of both builds.
 
 The target is 90% of lines and 90% of branches in every unit. The report
 marks a unit below either figure as ``MISSED`` and names it in its Target
@@ -875,8 +876,8 @@ called on every arm, reported each arm at zero, while the same function
 written with a result variable reported the true counts. Such lines are not
 excluded and count as missed. They are most of what the report shows as
 missed in agt_cmd_pkg, agt_cmd_issue, agt_ntt_pkg, agt_mulred, agt_ntt_bfly,
-agt_perm_auto_pkg and agt_alu_pkg. A function that assigns its result and returns once at the
-end is counted correctly.
+agt_perm_auto_pkg and agt_alu_pkg. A function that assigns its result and
+returns once at the end is counted correctly.
 
 Cover points are in ``dv/cover/cover_points.tsv``. The requirements' corner
 cases and the countable rows of the Cover points table above are cover
@@ -949,11 +950,13 @@ agt_ntt, which was 87.4% of lines on the same data before they were
 excluded. Of the lines still missed, 24 in agt_cmd and 18 in agt_ntt are
 return lines, which Verilator leaves at zero even where they run. The others
 in agt_cmd are a second DIN slice and the state case default of agt_ksw, the
-state case default of agt_cmd_seq and KEYSWITCH steps in agt_cmd_pkg. Before the new tests no test made
-a descriptor fetch fail, so the FETCH cause in agt_cmd_ring was never
-raised. fetch_errors now raises it for an idle context and for one whose
-job runs, and checks that the running job still ends with its own status
-and that the failed descriptor is fetched again after CLEAR_FAULT.
+state case default of agt_cmd_seq and KEYSWITCH steps in agt_cmd_pkg.
+
+Before the new tests no test made a descriptor fetch fail, so the FETCH
+cause in agt_cmd_ring was never raised. fetch_errors now raises it for an
+idle context and for one whose job runs, and checks that the running job
+still ends with its own status and that the failed descriptor is fetched
+again after CLEAR_FAULT.
 
 For the other units only the small build's top-level tests contributed, and
 each was at 90% of lines and branches or above on those alone. The lowest
@@ -1006,13 +1009,14 @@ build's instrumented top level compiled in about five minutes, each agt_cmd
 build in about two and a half, and the agt_ntt builds in about seven (full)
 and three and a half (small). The longest top-level tests were uc1_rotate
 (685 s), ksw_sliced (479 s), uc3_key_error (473 s) and alu_wide_and_top
-(441 s), each including its share of the build.
+(441 s). ksw_sliced and alu_wide_and_top started first on their workers, so
+their times include the wait for the build.
 
-The coverage data of each simulator run were also compared run by run. No
-run of the agt_cmd or agt_ntt unit benches hit a line or branch that the
-rest of the run missed, so the rate tests of agt_ntt add nothing to these
-figures. Among the top-level tests only register_map (27 points of agt_csr
-and agt_param), ksw_sliced and ksw_field_faults (9 each in agt_cmd),
-uc1_rotate (3), ksw_digits (2) and fault_containment (1) hit points no other
-run hit. A test also checks results and ordering, so this comparison alone
-does not show that a test can go.
+The coverage data of the 70 items were also compared run by run. The rate
+tests of agt_ntt hit exactly the lines and branches that the transform
+tests of the same build hit. Only seven runs hit points that no other run
+hit: register_map (27 points of agt_csr and agt_param), ksw_sliced and
+ksw_field_faults (9 each in agt_cmd), uc1_rotate (3), ksw_digits (2), the
+agt_cmd unit bench of the full build (2) and fault_containment (1). A test
+also checks results and ordering, so this comparison alone does not show
+that a test can go.
