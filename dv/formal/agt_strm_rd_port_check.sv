@@ -32,7 +32,8 @@ module agt_strm_rd_port_check
     input logic                             ar_ready_i,
     input logic                             r_i,
     input rslot_t                           r_slot_i,
-    input logic     [                  1:0] r_resp_i
+    input logic     [                  1:0] r_resp_i,
+    input rslot_t                           track_slot_i
 );
 
   logic [STREAMS-1:0] dm_valid;
@@ -111,8 +112,7 @@ module agt_strm_rd_port_check
 
   logic unused_outputs;
   assign unused_outputs = ^{
-      dm_entry, pf_ready, miss_valid, miss, raw_blk, df_raw_blk, df_ar_ready, ur_data, err,
-      stream_busy, job_busy, pf_issue, pf_claim, ar
+      miss_valid, miss, raw_blk, df_raw_blk, df_ar_ready, ur_data, err, stream_busy, job_busy
   };
 
   // Demands held while stalled
@@ -221,13 +221,57 @@ module agt_strm_rd_port_check
     end
   end
 
+  // Routing of every landing slot, or in the proof of one slot that the
+  // solver picks in the reset cycle
+  rslot_t track_slot_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      track_slot_q <= track_slot_i;
+    end
+  end
+
 `ifdef FORMAL
-  logic handed_free;
-  logic ar_slot_idle;
+  localparam bit ROUTE_ALL_SLOTS = 1'b0;
+`else
+  localparam bit ROUTE_ALL_SLOTS = 1'b1;
+`endif
 
-  assign handed_free  = !(|dm_slot_valid) || !owned_q[dm_slot];
-  assign ar_slot_idle = !ar_fire || (!in_flight_q[ar_slot] && (ar.id >> RSLOT_W) == '0);
+  agt_strm_route_check #(
+      .ALL_SLOTS(ROUTE_ALL_SLOTS)
+  ) u_route (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .track_slot_i   (track_slot_q),
+      .dm_valid_i     (dm_valid),
+      .dm_ready_i     (dm_ready),
+      .dm_req_i       (dm_req),
+      .dm_slot_valid_i(dm_slot_valid),
+      .dm_slot_i      (dm_slot),
+      .dm_entry_i     (dm_entry),
+      .pf_valid_i     (pf_valid_i),
+      .pf_ready_i     (pf_ready),
+      .pf_req_i       (pf_req_i),
+      .wdrop_valid_i  (wdrop_valid_i),
+      .wdrop_blk_i    (wdrop_blk_i),
+      .job_end_valid_i(job_end_valid_i),
+      .job_end_i      (job_end_i),
+      .job_abort_i    (job_abort_i),
+      .sweep_i        (sweep),
+      .free_valid_i   (free_valid),
+      .free_slot_i    (free_slot_i),
+      .landed_i       (landed),
+      .pf_issue_i     (pf_issue),
+      .pf_claim_i     (pf_claim),
+      .alloc_slot_i   (u_port.al_slot_q),
+      .ar_valid_i     (ar_valid),
+      .ar_ready_i     (ar_ready_i),
+      .ar_i           (ar),
+      .r_valid_i      (r_valid),
+      .r_i            (r)
+  );
 
+`ifdef FORMAL
   logic init_q = 1'b1;
 
   always_ff @(posedge clk_i) begin
@@ -240,11 +284,152 @@ module agt_strm_rd_port_check
     end
   end
 
+  // Induction lemmas. The checker's shadow of the tracked slot, its lookup
+  // and allocate registers, the AR queue and the read slave agree with the
+  // port's own state.
+  localparam logic [1:0] FREE = 2'd0;
+  localparam logic [1:0] FETCHING = 2'd1;
+  localparam logic [1:0] VALID = 2'd2;
+  localparam logic [1:0] DROPPING = 2'd3;
+
+  rslot_t slot;
+  logic [1:0] state;
+  logic live;
+  logic shadow_claimed;
+  logic shadow_pf;
+  stream_t shadow_owner;
+  logic shadow_ar_due;
+  logic shadow_in_flight;
+
+  assign slot = track_slot_q;
+  assign state = u_route.g_slot[0].state_q;
+  assign live = (state == FETCHING) || (state == VALID);
+  assign shadow_claimed = u_route.g_slot[0].claimed_q;
+  assign shadow_pf = u_route.g_slot[0].pf_q;
+  assign shadow_owner = u_route.g_slot[0].owner_q;
+  assign shadow_ar_due = u_route.g_slot[0].ar_due_q;
+  assign shadow_in_flight = u_route.g_slot[0].in_flight_q;
+
+  // Slot state and tags
+  logic state_match;
+  logic tag_match;
+
+  assign state_match = ((state == FREE) == !u_port.alloc_q[slot]) &&
+      ((state != FETCHING) || (!u_port.landed_q[slot] && !u_port.dropping_q[slot])) &&
+      ((state != VALID) || (u_port.landed_q[slot] && !u_port.dropping_q[slot])) &&
+      ((state != DROPPING) || (!u_port.landed_q[slot] && u_port.dropping_q[slot]));
+  assign tag_match = !live || (
+      u_port.claimed_q[slot] == shadow_claimed &&
+      (shadow_claimed || shadow_pf) &&
+      (!shadow_claimed || u_port.owner_q[slot] == shadow_owner) &&
+      u_port.blk_q[slot] == u_route.g_slot[0].tag_q.blk &&
+      u_port.ctx_q[slot] == u_route.g_slot[0].tag_q.ctx &&
+      u_port.epoch_q[slot] == u_route.g_slot[0].tag_q.epoch &&
+      u_port.job_q[slot] == u_route.g_slot[0].tag_q.job);
+
+  // Burst of the slot, queued for AR or in flight
+  logic burst_match;
+
+  assign burst_match =
+      (((state == FETCHING) || (state == DROPPING)) == (shadow_ar_due || shadow_in_flight)) &&
+      !(shadow_ar_due && shadow_in_flight) &&
+      (shadow_in_flight == in_flight_q[slot]) &&
+      (!shadow_in_flight || beat_q[slot] == u_port.beats_q[slot]) &&
+      (!shadow_ar_due || u_port.beats_q[slot] == '0);
+
+  localparam int unsigned AR_DEPTH = 4;
+  logic [AR_DEPTH:0] ar_queued;
+  logic ar_queue_match;
+
+  always_comb begin
+    ar_queue_match = (u_port.u_ar_fifo.count_q <= 3'(AR_DEPTH)) &&
+        (u_port.u_ar_fifo.wr_ptr_q == u_port.u_ar_fifo.rd_ptr_q + 2'(u_port.u_ar_fifo.count_q));
+    for (int unsigned i = 0; i < AR_DEPTH; i++) begin
+      logic [1:0] position;
+      agt_axi_ax_t entry;
+      position = 2'(i) - u_port.u_ar_fifo.rd_ptr_q;
+      entry = u_port.u_ar_fifo.entries_q[i];
+      ar_queued[i] = (3'(position) < u_port.u_ar_fifo.count_q) && rslot_t'(entry.id) == slot;
+      if ((3'(position) < u_port.u_ar_fifo.count_q) && (entry.id >> RSLOT_W) != '0) begin
+        ar_queue_match = 1'b0;
+      end
+      if (ar_queued[i] && !(shadow_ar_due && entry.addr == blk_addr(
+              u_route.g_slot[0].burst_blk_q
+          ))) begin
+        ar_queue_match = 1'b0;
+      end
+    end
+    ar_queued[AR_DEPTH] = ar_valid && rslot_t'(ar.id) == slot;
+    if (ar_valid && (ar.id >> RSLOT_W) != '0) begin
+      ar_queue_match = 1'b0;
+    end
+    if (ar_queued[AR_DEPTH] && !(shadow_ar_due && ar.addr == blk_addr(
+            u_route.g_slot[0].burst_blk_q
+        ))) begin
+      ar_queue_match = 1'b0;
+    end
+    if ((ar_queued & (ar_queued - 1'b1)) != '0) begin
+      ar_queue_match = 1'b0;
+    end
+  end
+
+  // Lookup and allocate registers
+  logic lookup_match;
+  logic alloc_match;
+
+  assign lookup_match = (u_route.lookup_valid_q == u_port.lk_valid_q) && (!u_port.lk_valid_q || (
+      u_route.lookup_pf_q == u_port.lk_pf_q &&
+      u_route.lookup_tag_q.ctx == u_port.lk_req_q.ctx &&
+      u_route.lookup_tag_q.epoch == u_port.lk_req_q.epoch &&
+      u_route.lookup_tag_q.job == u_port.lk_req_q.job &&
+      u_route.lookup_tag_q.blk == u_port.lk_req_q.blk &&
+      (u_port.lk_pf_q || (u_route.lookup_stream_q == u_port.lk_stream_q &&
+                          u_route.lookup_entry_q == u_port.lk_req_q.entry))));
+  assign alloc_match =
+      (!(u_port.al_claim_q || u_port.al_alloc_q) || (u_route.alloc_valid_q &&
+          u_route.alloc_pf_q == u_port.al_pf_q &&
+          u_route.alloc_tag_q.ctx == u_port.al_req_q.ctx &&
+          u_route.alloc_tag_q.epoch == u_port.al_req_q.epoch &&
+          u_route.alloc_tag_q.job == u_port.al_req_q.job &&
+          u_route.alloc_tag_q.blk == u_port.al_req_q.blk)) &&
+      (u_port.al_pf_q || !(u_port.al_claim_q || u_port.al_alloc_q) ||
+          (u_route.alloc_hand_q == u_port.al_slot_q &&
+           u_route.alloc_stream_q == u_port.al_stream_q)) &&
+      (!u_route.alloc_valid_q || u_route.alloc_pf_q == u_port.al_pf_q) &&
+      (!u_route.alloc_valid_q || u_route.alloc_pf_q || u_port.al_claim_q || u_port.al_alloc_q) &&
+      !(u_port.al_claim_q && u_port.al_pf_q) && !(u_port.al_claim_q && u_port.al_alloc_q);
+
+  // Streams owning the slot
+  logic owner_match;
+
+  assign owner_match = (!settled_q[slot] || (owned_q[slot] && live && shadow_claimed &&
+                                             shadow_owner == owner_q[slot])) &&
+      (!owned_q[slot] || settled_q[slot] || (u_route.alloc_valid_q && !u_route.alloc_pf_q &&
+          u_route.alloc_hand_q == slot && u_route.alloc_stream_q == owner_q[slot]));
+
+  assert property (@(posedge clk_i) !rst_ni || state_match);
+  assert property (@(posedge clk_i) !rst_ni || tag_match);
+  assert property (@(posedge clk_i) !rst_ni || burst_match);
+  assert property (@(posedge clk_i) !rst_ni || ar_queue_match);
+  assert property (@(posedge clk_i) !rst_ni || lookup_match);
+  assert property (@(posedge clk_i) !rst_ni || alloc_match);
+  assert property (@(posedge clk_i) !rst_ni || owner_match);
+
+  // Properties of the tracked slot
+  logic handed_free;
+  logic ar_slot_idle;
+
+  assign handed_free = !((|dm_slot_valid) && dm_slot == slot) || !owned_q[slot];
+  assign ar_slot_idle = !ar_fire || ((ar.id >> RSLOT_W) == '0 &&
+                                     (ar_slot != slot || !in_flight_q[slot]));
+
   assert property (@(posedge clk_i) !rst_ni || handed_free);
   assert property (@(posedge clk_i) !rst_ni || ((dm_slot_valid & (dm_slot_valid - 1'b1)) == '0));
   assert property (@(posedge clk_i) !rst_ni || ar_slot_idle);
   cover property (@(posedge clk_i) rst_ni && (|dm_slot_valid) && (|owned_q) && !landed[dm_slot]
                   && in_flight_q[dm_slot]);
+  cover property (@(posedge clk_i) rst_ni && u_route.g_slot[0].claim_here &&
+                  u_route.g_slot[0].in_flight_q);
 `else
 `ifndef SYNTHESIS
   // Slot handed only when no stream owns it

@@ -37,10 +37,14 @@ SOURCES = {
     ],
 }
 
+# Checkers that a wrapper instantiates beside its unit
+CHECKERS = {"agt_strm_rd_port_check": ["agt_strm_route_check.sv"]}
+
 
 def check(name, toplevel, testcase, seed, defines=None, parameters=None):
     """Build one wrapper into build/<name> and run one random test on it."""
-    sources = agt_runner.rtl(*SOURCES[toplevel]) + [FORMAL / f"{toplevel}.sv"]
+    checkers = [FORMAL / name for name in CHECKERS.get(toplevel, [])]
+    sources = agt_runner.rtl(*SOURCES[toplevel]) + checkers + [FORMAL / f"{toplevel}.sv"]
     build_dir = ROOT / "build" / name
     runner = get_runner("verilator")
     runner.build(

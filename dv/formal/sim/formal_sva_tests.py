@@ -8,6 +8,10 @@ from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 CYCLES = 20_000
+
+# Slot states of agt_strm_route_check
+SLOT_VALID = 2
+SLOT_DROPPING = 3
 RESET_RATE = 1 / 2_000
 
 
@@ -291,7 +295,16 @@ async def strm_random(dut):
             "r_resp_i",
         ],
     )
-    seen = {"handed": 0, "claimed_in_flight": 0, "freed": 0, "swept": 0, "landed": 0}
+    seen = {
+        "handed": 0,
+        "claimed_in_flight": 0,
+        "freed": 0,
+        "swept": 0,
+        "landed": 0,
+        "claimed_landed": 0,
+        "evicted": 0,
+        "dropped_in_flight": 0,
+    }
     burst = {"slot": 0}
     load = {"demand": 0.3, "prefetch": 0.3}
 
@@ -308,9 +321,13 @@ async def strm_random(dut):
             entry = rng.getrandbits(entry_w)
             fields = [(ctx, ctx_w), (epoch, 16), (job, job_w), (blk, blk_w), (blk + 4, blk_w)]
             demands |= pack(fields + [(entry, entry_w)]) << (stream * len(dut.dm_req_i) // streams)
-        # Load phases, because the port lands only one burst per 16 cycles
+        # Load phases, because the port lands only one burst per 16 cycles. The
+        # prefetch-only and demand-only phases let prefetches land before a
+        # demand claims them.
         if rng.random() < 0.005:
-            load["demand"], load["prefetch"] = rng.choice([(0.3, 0.3), (0.02, 0.05), (0.1, 0.02)])
+            load["demand"], load["prefetch"] = rng.choice(
+                [(0.3, 0.3), (0.02, 0.05), (0.1, 0.02), (0.0, 0.1), (0.1, 0.0)]
+            )
         dut.dm_req_i.value = demands
         dut.dm_valid_i.value = sum(1 << s for s in range(streams) if rng.random() < load["demand"])
         ctx, epoch, job, blk = tag()
@@ -351,6 +368,16 @@ async def strm_random(dut):
             seen["swept"] += 1
         if value(dut.landed):
             seen["landed"] += 1
+        route = dut.u_route
+        if value(route.demand_claim) or value(route.demand_fill):
+            state = value(route.g_slot[value(route.alloc_hand_q)].state_q)
+            if value(route.demand_claim) and state == SLOT_VALID:
+                seen["claimed_landed"] += 1
+            if value(route.demand_fill) and state == SLOT_VALID:
+                seen["evicted"] += 1
+        if value(dut.r_valid) and value(dut.r_last):
+            if value(route.g_slot[value(dut.r_slot_i)].state_q) == SLOT_DROPPING:
+                seen["dropped_in_flight"] += 1
 
     resets = await run(dut, rng, drive, sample)
     dut._log.info("read port: %s, %d resets", seen, resets)
