@@ -1,14 +1,4 @@
-// Routing checker of agt_strm_rd_port's landing slots
-//
-// The checker follows every request through arbitration, lookup and allocate
-// from the port's ports alone, and keeps a shadow of each checked slot in the
-// states of the read slot protocol (Free, Fetching, Valid, Dropping) with the
-// tags of the request that filled it. Its properties say that a landed block
-// goes only to the stream whose demand filled or claimed its slot with the
-// same context, epoch and block, that a slot is consumed at most once per
-// burst, and that a retired or evicted block is never reported landed again.
-// Simulation checks every slot, and a proof checks one slot that the solver
-// picks.
+// Routing checker of agt_strm_rd_port's landing slots, on every slot or one tracked slot
 module agt_strm_route_check
   import agt_pkg::*;
   import agt_strm_pkg::*;

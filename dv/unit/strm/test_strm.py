@@ -7,6 +7,7 @@ import pytest
 
 HERE = Path(__file__).resolve().parent
 COMMON = HERE.parent / "common"
+FORMAL = HERE.parents[1] / "formal"
 sys.path.insert(0, str(COMMON))
 sys.path.insert(0, str(HERE))
 
@@ -32,7 +33,12 @@ SOURCES = agt_runner.rtl(
     "strm/agt_strm_wstream.sv",
     "strm/agt_strm_ctrl.sv",
     "strm/agt_strm.sv",
-) + [HERE / "agt_strm_tb.sv"]
+) + [
+    FORMAL / "agt_strm_route_check.sv",
+    FORMAL / "agt_strm_deliver_check.sv",
+    FORMAL / "agt_strm_route_bind.sv",
+    HERE / "agt_strm_tb.sv",
+]
 
 BUILDS = {"full": {}, "small": {"AGT_BUILD_SMALL": 1}}
 

@@ -1,0 +1,46 @@
+// Routing and delivery checkers bound into agt_strm for the unit and top-level benches
+bind agt_strm_rd_port agt_strm_route_check u_route_check (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .track_slot_i   ('0),
+    .dm_valid_i     (dm_valid_i),
+    .dm_ready_i     (dm_ready_o),
+    .dm_req_i       (dm_req_i),
+    .dm_slot_valid_i(dm_slot_valid_o),
+    .dm_slot_i      (dm_slot_o),
+    .dm_entry_i     (dm_entry_o),
+    .pf_valid_i     (pf_valid_i),
+    .pf_ready_i     (pf_ready_o),
+    .pf_req_i       (pf_req_i),
+    .wdrop_valid_i  (wdrop_valid_i),
+    .wdrop_blk_i    (wdrop_blk_i),
+    .job_end_valid_i(job_end_valid_i),
+    .job_end_i      (job_end_i),
+    .job_abort_i    (job_abort_i),
+    .sweep_i        (sweep_i),
+    .free_valid_i   (free_valid_i),
+    .free_slot_i    (free_slot_i),
+    .landed_i       (landed_o),
+    .pf_issue_i     (pf_issue_o),
+    .pf_claim_i     (pf_claim_o),
+    .alloc_slot_i   (al_slot_q),
+    .ar_valid_i     (ar_valid_o),
+    .ar_ready_i     (ar_ready_i),
+    .ar_i           (ar_o),
+    .r_valid_i      (r_valid_i),
+    .r_i            (r_i)
+);
+
+bind agt_strm agt_strm_deliver_check u_deliver_check (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .dm_slot_valid_i(dm_slot_valid_port),
+    .dm_slot_i      (dm_slot),
+    .sweep_i        (sweep),
+    .landed_i       (landed),
+    .ur_en_i        (ur_en),
+    .ur_slot_i      (ur_slot),
+    .read_stream_i  (u_unpack.cur_stream_q),
+    .free_valid_i   (free_valid),
+    .free_slot_i    (free_slot)
+);
