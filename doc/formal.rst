@@ -156,14 +156,64 @@ size, measured with ``make formal`` on two cores.
      - agt_strm_rd_port
      - exclusive ownership
      - smtbmc bitwuzla
-     - bounded, 12 cycles from reset
+     - unbounded, k = 2
      - pass
-     - 45 s full, 36 s small
+     - 34 s full, 36 s small
    * - No burst is issued on a slot whose previous burst is still in flight
      - agt_strm_rd_port
      - nothing duplicated
      - smtbmc bitwuzla
-     - bounded, 12 cycles from reset
+     - unbounded, k = 2
+     - pass
+     - same task
+   * - A slot goes back only to the stream whose demand is in lookup, with
+       that demand's table entry, and no request is accepted over one still
+       in lookup
+     - agt_strm_rd_port
+     - routing, nothing lost
+     - smtbmc bitwuzla
+     - unbounded, k = 2
+     - pass
+     - same task
+   * - A demand claims only a live, unclaimed, prefetched slot of its own
+       context, epoch and block
+     - agt_strm_rd_port
+     - never another context
+     - smtbmc bitwuzla
+     - unbounded, k = 2
+     - pass
+     - same task
+   * - A burst fills a free slot with no burst owed, or a demand miss evicts
+       a landed unclaimed slot. A prefetch is issued only if its job has not
+       ended or been aborted and no write of its block arrives in that cycle.
+     - agt_strm_rd_port
+     - exclusive ownership
+     - smtbmc bitwuzla
+     - unbounded, k = 2
+     - pass
+     - same task
+   * - The AR of a slot carries the block that the slot was filled for, and
+       R beats arrive only for a burst in flight
+     - agt_strm_rd_port
+     - routing
+     - smtbmc bitwuzla
+     - unbounded, k = 2
+     - pass
+     - same task
+   * - A slot is reported landed only while it holds its own complete burst
+       and has not been retired, and never in the cycle a demand miss evicts
+       it
+     - agt_strm_rd_port
+     - dropped or evicted blocks never delivered
+     - smtbmc bitwuzla
+     - unbounded, k = 2
+     - pass
+     - same task
+   * - A slot is freed only when landed and claimed, so once per burst
+     - agt_strm_rd_port
+     - consumed once
+     - smtbmc bitwuzla
+     - unbounded, k = 2
      - pass
      - same task
 
@@ -171,8 +221,9 @@ Every wrapper also has a cover task, run in bounded mode with smtbmc, which
 shows that the properties are not vacuous. It reaches a pop while a tracked
 entry waits at the back of a full FIFO of depth 4 (step 6), a requester of
 five granted after four grants to others (step 6), an allocation request with
-every job live (step 6), a commit while another slot is held (step 5) and a
-stream claiming a prefetched slot whose burst is still in flight (step 7).
+every job live (step 6), a commit while another slot is held (step 5), a
+stream claiming a prefetched slot whose burst is still in flight (step 7) and
+the same claim on the tracked slot of the agt_strm_rd_port proof (step 7).
 
 Sizes and environments
 ----------------------
@@ -203,16 +254,16 @@ Sizes and environments
        constant requests are held while stalled, and a constant limb is below
        the limb count.
    * - agt_strm_rd_port
-     - both builds, 32 slots, four or two streams
+     - both builds, 32 slots, four or two streams, one tracked slot
      - Demands are held while stalled. A stream is not swept in the cycle
        after it was handed a slot. The unpacker reads landed slots and frees
        only a landed slot that a stream has owned for more than a cycle. The
        read data answers only bursts in flight, with 16 beats each and RLAST
        on the last. Descriptor reads stay idle. Every other input is free.
 
-The agt_cmd_alloc proof of the full build and the agt_param proofs use
-k-induction, so their wrappers add lemmas on the unit's own state, which are
-proved like the other properties. For agt_cmd_alloc the range list must be
+The agt_cmd_alloc proof of the full build and the agt_param and
+agt_strm_rd_port proofs use k-induction, so their wrappers add lemmas on the
+unit's own state, which are proved like the other properties. For agt_cmd_alloc the range list must be
 compact, in address order, and hold exactly the live jobs with their granted
 ranges. For agt_param each cycle of waiting must move the commit arbiter's
 pointer at least one place closer to a pending slot without holders. The
@@ -223,6 +274,51 @@ depends on their contents.
 
 The proofs hold for the sizes above. The agt_cmd_alloc proof was run on
 ``rtl/cmd/agt_cmd_alloc.sv`` at git blob ``ecd5ef72``.
+
+Routing of landed blocks
+------------------------
+
+A landed block must reach only the stream whose demand filled or claimed its
+slot, at most once, and a dropped or evicted block must reach no stream. The
+checker ``agt_strm_route_check`` states this for agt_strm_rd_port from its
+ports. It follows each request from its acceptance through lookup to
+allocate, where ``pf_claim_o`` and ``pf_issue_o`` tell a claim from a new
+burst, and keeps a shadow of a slot in the states of the Read slot protocol
+section of the Memory streaming document (Free, Fetching, Valid, Dropping)
+with the tags of the request that filled it. The shadow applies the retires
+that reach the port itself (a write of the block, a job end or abort of an
+unclaimed slot, a sweep of a claimed one, an eviction), so a retire that the
+port missed, or a drop that it made without cause, shows up as a
+disagreement at the next claim, landing or free. The landing RAMs are cut,
+so a burst's data is identified by the AR that carried its slot number and
+block address.
+
+The proof tracks one slot, which the solver picks freely in the reset cycle.
+Since the properties hold whichever slot it picks, they hold for every slot.
+The checker reads one signal inside the port, the slot of a prefetch in
+allocate (``al_slot_q``), because no port shows it before its AR, and the AR
+property then confirms it. The
+induction lemmas say that the shadow's state and tags equal the port's flags
+and tags of the tracked slot, that the checker's lookup and allocate records
+equal the port's pipeline registers, that at most one entry of the AR queue
+and register carries the tracked slot's ID and then the shadow's block, that
+every queued ID is a slot number, that the read slave's beat count equals the
+port's, and that a stream owning the slot for more than a cycle is the
+shadow's owner. The lemmas read the port's internals by hierarchical name.
+With them k-induction closes at k = 2 on both builds, so the properties hold
+from any reachable state and cover landing, frees, drops of bursts in flight
+and eviction, which no short bounded run reaches with 32 slots.
+
+We checked that the proof is not vacuous on two faulty copies of
+``rtl/strm/agt_strm_rd_port.sv``. Without the mask that hides a slot in
+allocate from ``landed_o``, the landed property fails, which is the eviction
+fault D4 of the Design review document. Without the context compare in
+lookup, the claim property fails. Both copies fail in the induction step, since the
+failing states lie deeper than the two cycles of the base case.
+
+The checker takes the stream count from ``STREAMS`` of the streaming package,
+so pass read streams enter it as further stream indices once the port serves
+them.
 
 Simulation of the concurrent forms
 ----------------------------------
@@ -251,19 +347,30 @@ took 26 to 61 seconds on a loaded machine, most of it in the Verilator build.
      - every job live, a refused request, a clear probe range, a freed range
        granted again, commits after a wait, acquires held off by a pending
        commit, a claim of a slot still in flight, frees, sweeps of owned
-       slots and landed slots
+       slots and landed slots, and, for the routing checker on every slot,
+       a claim of a landed slot, an eviction and a burst landing on a
+       dropped slot
 
-Limits of the bounded check
----------------------------
+Delivery in the streaming unit
+------------------------------
 
-The landing slots of agt_strm_rd_port are checked to a bound only. Their count
-is ``read_slots`` of the configuration, 32 in both builds, with no parameter
-to reduce it, and each slot carries a 38-bit block tag, a 16-bit epoch and a
-row of a 32 by 32 age matrix, about 3,400 state bits, which is past what
-k-induction without many more lemmas or abc pdr can close. A burst needs
-about 21 cycles from its request until it lands, so the 12-cycle bound reaches
-allocation, claims of prefetched slots still in flight, drops and sweeps, but
-not landing, frees or eviction. The simulation of the same properties covers
-those. A single longer run of the full build checked 18 cycles without a
-counterexample before it was stopped after nine minutes. The landing RAMs are
-cut, because no property depends on their contents.
+``dv/formal/agt_strm_route_bind.sv`` binds the checker, with every slot
+followed, into each agt_strm_rd_port of the agt_strm unit benches
+(``test_strm.py``, ``test_strm_drops.py``, ``test_strm_evict.py`` and the rate
+tests), so its concurrent forms run under the directed slot, eviction, drop
+and kill tests on both builds. It also binds ``agt_strm_deliver_check`` into
+agt_strm. That checker holds each slot of each port for the load stream its
+port handed it to, until the unpacker frees it or the stream sweeps. It
+asserts that a slot is never handed while held, that the unpacker reads a
+slot only while it is landed and for the stream holding it, and that a free
+comes from that stream. It runs in simulation only, because the whole
+streaming unit is far past what the proof can take.
+
+Limits
+------
+
+The proof holds for the sizes above, with descriptor reads idle and the
+unpacker and read data played by the wrapper as described. It checks where
+each burst's data is delivered and in which state, not the data bits, which
+the unit benches compare against the model. A slot's read error is carried
+with the slot and is not part of these properties.

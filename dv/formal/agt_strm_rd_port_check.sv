@@ -337,20 +337,25 @@ module agt_strm_rd_port_check
       (!shadow_in_flight || beat_q[slot] == u_port.beats_q[slot]) &&
       (!shadow_ar_due || u_port.beats_q[slot] == '0);
 
+  // The port's AR queue holds four bursts, with two-bit pointers
   localparam int unsigned AR_DEPTH = 4;
+  localparam int unsigned AR_PTR_W = $clog2(AR_DEPTH);
   logic [AR_DEPTH:0] ar_queued;
   logic ar_queue_match;
 
   always_comb begin
-    ar_queue_match = (u_port.u_ar_fifo.count_q <= 3'(AR_DEPTH)) &&
-        (u_port.u_ar_fifo.wr_ptr_q == u_port.u_ar_fifo.rd_ptr_q + 2'(u_port.u_ar_fifo.count_q));
+    ar_queue_match = (32'(u_port.u_ar_fifo.count_q) <= AR_DEPTH) &&
+        (u_port.u_ar_fifo.wr_ptr_q ==
+         u_port.u_ar_fifo.rd_ptr_q + AR_PTR_W'(u_port.u_ar_fifo.count_q));
     for (int unsigned i = 0; i < AR_DEPTH; i++) begin
-      logic [1:0] position;
+      logic [AR_PTR_W-1:0] position;
+      logic queued;
       agt_axi_ax_t entry;
-      position = 2'(i) - u_port.u_ar_fifo.rd_ptr_q;
+      position = AR_PTR_W'(i) - u_port.u_ar_fifo.rd_ptr_q;
+      queued = 32'(position) < 32'(u_port.u_ar_fifo.count_q);
       entry = u_port.u_ar_fifo.entries_q[i];
-      ar_queued[i] = (3'(position) < u_port.u_ar_fifo.count_q) && rslot_t'(entry.id) == slot;
-      if ((3'(position) < u_port.u_ar_fifo.count_q) && (entry.id >> RSLOT_W) != '0) begin
+      ar_queued[i] = queued && rslot_t'(entry.id) == slot;
+      if (queued && (entry.id >> RSLOT_W) != '0) begin
         ar_queue_match = 1'b0;
       end
       if (ar_queued[i] && !(shadow_ar_due && entry.addr == blk_addr(
