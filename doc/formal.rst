@@ -27,8 +27,8 @@ Running
 
 ``make formal`` runs every ``dv/formal/*.sby`` file, each task in
 ``build/formal_<file>_<task>``. A failed, undecided or erroring task fails the
-target. The whole run took 1 minute 41 seconds on two cores of a loaded
-machine.
+target. The whole run took 2 minutes 20 seconds on two cores of a loaded
+machine, with every task passing.
 
 Results
 -------
@@ -158,7 +158,7 @@ size, measured with ``make formal`` on two cores.
      - smtbmc bitwuzla
      - unbounded, k = 2
      - pass
-     - 34 s full, 36 s small
+     - 58 s full, 46 s small
    * - No burst is issued on a slot whose previous burst is still in flight
      - agt_strm_rd_port
      - nothing duplicated
@@ -365,6 +365,10 @@ asserts that a slot is never handed while held, that the unpacker reads a
 slot only while it is landed and for the stream holding it, and that a free
 comes from that stream. It runs in simulation only, because the whole
 streaming unit is far past what the proof can take.
+
+On a copy of agt_strm_rd_port without the mask that hides a slot in allocate
+from ``landed_o``, the bound routing checker stopped ``test_strm_evict.py`` on
+the small build, reporting a slot landed without its own burst.
 
 Limits
 ------
