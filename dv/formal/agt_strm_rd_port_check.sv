@@ -1,6 +1,7 @@
 // Property wrapper of agt_strm_rd_port
 //
-// The environment plays the load streams, the prefetcher, the unpacker and an
+// The environment plays the load and pass read streams, the prefetcher, the
+// unpacker and an
 // AXI read slave that answers each issued burst with 16 beats in any order of
 // bursts. A stream owns a slot from the cycle the port hands it over until the
 // unpacker frees it or the stream is swept. The properties say that a slot is
@@ -13,8 +14,10 @@ module agt_strm_rd_port_check
 (
     input logic                             clk_i,
     input logic                             rst_ni,
-    input logic     [          STREAMS-1:0] dm_valid_i,
-    input rd_req_t  [          STREAMS-1:0] dm_req_i,
+    input logic     [             REQS-1:0] dm_valid_i,
+    input logic     [             REQS-1:0] dm_first_i,
+    input logic     [             REQS-1:0] dm_second_i,
+    input rd_req_t  [             REQS-1:0] dm_req_i,
     input logic                             pf_valid_i,
     input pf_req_t                          pf_req_i,
     input logic                             raw_hit_i,
@@ -23,7 +26,7 @@ module agt_strm_rd_port_check
     input logic                             job_end_valid_i,
     input agt_job_t                         job_end_i,
     input logic     [AGT_CFG.job_slots-1:0] job_abort_i,
-    input logic     [          STREAMS-1:0] sweep_i,
+    input logic     [             REQS-1:0] sweep_i,
     input logic                             ur_en_i,
     input rslot_t                           ur_slot_i,
     input logic     [            CIB_W-1:0] ur_cib_i,
@@ -36,10 +39,10 @@ module agt_strm_rd_port_check
     input rslot_t                           track_slot_i
 );
 
-  logic [STREAMS-1:0] dm_valid;
-  logic [STREAMS-1:0] dm_ready;
-  rd_req_t [STREAMS-1:0] dm_req;
-  logic [STREAMS-1:0] dm_slot_valid;
+  logic [REQS-1:0] dm_valid;
+  logic [REQS-1:0] dm_ready;
+  rd_req_t [REQS-1:0] dm_req;
+  logic [REQS-1:0] dm_slot_valid;
   rslot_t dm_slot;
   logic [CAP_W-1:0] dm_entry;
   logic pf_ready;
@@ -48,13 +51,14 @@ module agt_strm_rd_port_check
   blk_t raw_blk;
   blk_t df_raw_blk;
   logic df_ar_ready;
-  logic [STREAMS-1:0] sweep;
+  logic [REQS-1:0] sweep;
   chunk_t ur_data;
   logic ur_en;
   logic free_valid;
   logic [RSLOTS-1:0] landed;
   logic [RSLOTS-1:0] err;
-  logic [STREAMS-1:0] stream_busy;
+  logic [REQS-1:0] stream_busy;
+
   logic [AGT_CFG.job_slots-1:0] job_busy;
   logic pf_issue;
   logic pf_claim;
@@ -67,6 +71,8 @@ module agt_strm_rd_port_check
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .dm_valid_i     (dm_valid),
+      .dm_first_i     (dm_first_i),
+      .dm_second_i    (dm_second_i),
       .dm_ready_o     (dm_ready),
       .dm_req_i       (dm_req),
       .dm_slot_valid_o(dm_slot_valid),
@@ -116,10 +122,10 @@ module agt_strm_rd_port_check
   };
 
   // Demands held while stalled
-  logic [STREAMS-1:0] dm_stalled_q;
-  rd_req_t [STREAMS-1:0] dm_held_q;
+  logic [REQS-1:0] dm_stalled_q;
+  rd_req_t [REQS-1:0] dm_held_q;
 
-  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_stream
+  for (genvar stream = 0; stream < REQS; stream++) begin : g_stream
     assign dm_valid[stream] = dm_stalled_q[stream] || dm_valid_i[stream];
     assign dm_req[stream]   = dm_stalled_q[stream] ? dm_held_q[stream] : dm_req_i[stream];
   end
@@ -135,7 +141,7 @@ module agt_strm_rd_port_check
   end
 
   // No sweep of a stream in the cycle after it was handed a slot
-  logic [STREAMS-1:0] handed_q;
+  logic [REQS-1:0] handed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -150,14 +156,14 @@ module agt_strm_rd_port_check
   // Slots owned by streams
   logic [RSLOTS-1:0] owned_q;
   logic [RSLOTS-1:0] settled_q;
-  stream_t [RSLOTS-1:0] owner_q;
-  stream_t handed_stream;
+  owner_t [RSLOTS-1:0] owner_q;
+  owner_t handed_stream;
 
   always_comb begin
     handed_stream = '0;
-    for (int unsigned stream = 0; stream < STREAMS; stream++) begin
+    for (int unsigned stream = 0; stream < REQS; stream++) begin
       if (dm_slot_valid[stream]) begin
-        handed_stream = stream_t'(stream);
+        handed_stream = owner_t'(stream);
       end
     end
   end
@@ -297,7 +303,7 @@ module agt_strm_rd_port_check
   logic live;
   logic shadow_claimed;
   logic shadow_pf;
-  stream_t shadow_owner;
+  owner_t shadow_owner;
   logic shadow_ar_due;
   logic shadow_in_flight;
 
@@ -321,7 +327,7 @@ module agt_strm_rd_port_check
   assign tag_match = !live || (
       u_port.claimed_q[slot] == shadow_claimed &&
       (shadow_claimed || shadow_pf) &&
-      (!shadow_claimed || u_port.owner_q[slot] == shadow_owner) &&
+      (!shadow_claimed || (32'(shadow_owner) < REQS && u_port.owner_q[slot] == shadow_owner)) &&
       u_port.blk_q[slot] == u_route.g_slot[0].tag_q.blk &&
       u_port.ctx_q[slot] == u_route.g_slot[0].tag_q.ctx &&
       u_port.epoch_q[slot] == u_route.g_slot[0].tag_q.epoch &&
@@ -388,7 +394,8 @@ module agt_strm_rd_port_check
       u_route.lookup_tag_q.epoch == u_port.lk_req_q.epoch &&
       u_route.lookup_tag_q.job == u_port.lk_req_q.job &&
       u_route.lookup_tag_q.blk == u_port.lk_req_q.blk &&
-      (u_port.lk_pf_q || (u_route.lookup_stream_q == u_port.lk_stream_q &&
+      (u_port.lk_pf_q || (32'(u_port.lk_stream_q) < REQS &&
+                          u_route.lookup_stream_q == u_port.lk_stream_q &&
                           u_route.lookup_entry_q == u_port.lk_req_q.entry))));
   assign alloc_match =
       (!(u_port.al_claim_q || u_port.al_alloc_q) || (u_route.alloc_valid_q &&
@@ -398,7 +405,7 @@ module agt_strm_rd_port_check
           u_route.alloc_tag_q.job == u_port.al_req_q.job &&
           u_route.alloc_tag_q.blk == u_port.al_req_q.blk)) &&
       (u_port.al_pf_q || !(u_port.al_claim_q || u_port.al_alloc_q) ||
-          (u_route.alloc_hand_q == u_port.al_slot_q &&
+          (32'(u_port.al_stream_q) < REQS && u_route.alloc_hand_q == u_port.al_slot_q &&
            u_route.alloc_stream_q == u_port.al_stream_q)) &&
       (!u_route.alloc_valid_q || u_route.alloc_pf_q == u_port.al_pf_q) &&
       (!u_route.alloc_valid_q || u_route.alloc_pf_q || u_port.al_claim_q || u_port.al_alloc_q) &&

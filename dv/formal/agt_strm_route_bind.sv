@@ -36,11 +36,14 @@ bind agt_strm agt_strm_deliver_check u_deliver_check (
     .rst_ni         (rst_ni),
     .dm_slot_valid_i(dm_slot_valid_port),
     .dm_slot_i      (dm_slot),
-    .sweep_i        (sweep),
+    .sweep_i        (sweep_all),
     .landed_i       (landed),
     .ur_en_i        (ur_en),
     .ur_slot_i      (ur_slot),
-    .read_stream_i  (u_unpack.cur_stream_q),
     .free_valid_i   (free_valid),
-    .free_slot_i    (free_slot)
+    .free_slot_i    (free_slot),
+    .unpack_stream_i(u_unpack.cur_stream_q),
+    .pull_grant_a_i (u_rpool.grant_a),
+    .pull_grant_b_i (u_rpool.grant_b),
+    .pull_engine_i  (u_rpool.bind_idx)
 );

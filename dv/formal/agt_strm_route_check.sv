@@ -9,10 +9,10 @@ module agt_strm_route_check
     input logic                                rst_ni,
     input rslot_t                              track_slot_i,
     // Requests
-    input logic        [          STREAMS-1:0] dm_valid_i,
-    input logic        [          STREAMS-1:0] dm_ready_i,
-    input rd_req_t     [          STREAMS-1:0] dm_req_i,
-    input logic        [          STREAMS-1:0] dm_slot_valid_i,
+    input logic        [             REQS-1:0] dm_valid_i,
+    input logic        [             REQS-1:0] dm_ready_i,
+    input rd_req_t     [             REQS-1:0] dm_req_i,
+    input logic        [             REQS-1:0] dm_slot_valid_i,
     input rslot_t                              dm_slot_i,
     input logic        [            CAP_W-1:0] dm_entry_i,
     input logic                                pf_valid_i,
@@ -24,7 +24,7 @@ module agt_strm_route_check
     input logic                                job_end_valid_i,
     input agt_job_t                            job_end_i,
     input logic        [AGT_CFG.job_slots-1:0] job_abort_i,
-    input logic        [          STREAMS-1:0] sweep_i,
+    input logic        [             REQS-1:0] sweep_i,
     input logic                                free_valid_i,
     input rslot_t                              free_slot_i,
     // Slot status and allocate events
@@ -57,18 +57,18 @@ module agt_strm_route_check
   } slot_tag_t;
 
   // Request accepted into lookup
-  logic dm_accept;
-  logic pf_accept;
-  stream_t accept_stream;
+  logic   dm_accept;
+  logic   pf_accept;
+  owner_t accept_stream;
 
   assign dm_accept = |(dm_valid_i & dm_ready_i);
   assign pf_accept = pf_valid_i && pf_ready_i;
 
   always_comb begin
     accept_stream = '0;
-    for (int unsigned stream = 0; stream < STREAMS; stream++) begin
+    for (int unsigned stream = 0; stream < REQS; stream++) begin
       if (dm_valid_i[stream] && dm_ready_i[stream]) begin
-        accept_stream = stream_t'(stream);
+        accept_stream = owner_t'(stream);
       end
     end
   end
@@ -76,7 +76,7 @@ module agt_strm_route_check
   // Lookup shadow
   logic lookup_valid_q;
   logic lookup_pf_q;
-  stream_t lookup_stream_q;
+  owner_t lookup_stream_q;
   slot_tag_t lookup_tag_q;
   logic [CAP_W-1:0] lookup_entry_q;
   logic lookup_leave;
@@ -119,7 +119,7 @@ module agt_strm_route_check
   // Allocate shadow
   logic alloc_valid_q;
   logic alloc_pf_q;
-  stream_t alloc_stream_q;
+  owner_t alloc_stream_q;
   slot_tag_t alloc_tag_q;
   rslot_t alloc_hand_q;
 
@@ -159,7 +159,7 @@ module agt_strm_route_check
 
   assign accept_ok = !lookup_valid_q || lookup_leave;
   assign hand_ok = lookup_valid_q && !lookup_pf_q &&
-      dm_slot_valid_i == (STREAMS'(1) << lookup_stream_q) && dm_entry_i == lookup_entry_q;
+      dm_slot_valid_i == (REQS'(1) << lookup_stream_q) && dm_entry_i == lookup_entry_q;
   assign claim_ok = alloc_valid_q && !alloc_pf_q;
   assign issue_ok = alloc_valid_q && alloc_pf_q && !alloc_cancel;
 
@@ -192,7 +192,7 @@ module agt_strm_route_check
     slot_state_e state_q;
     logic claimed_q;
     logic pf_q;
-    stream_t owner_q;
+    owner_t owner_q;
     slot_tag_t tag_q;
     logic ar_due_q;
     logic in_flight_q;

@@ -266,15 +266,17 @@ async def strm_random(dut):
     rng = random.Random(233)
     streams = len(dut.dm_valid_i)
     jobs = len(dut.job_abort_i)
-    ctx_w = 6 if streams == 4 else 4
     job_w = len(dut.job_end_i)
     blk_w = len(dut.wdrop_blk_i)
+    ctx_w = len(dut.pf_req_i) - 16 - job_w - blk_w
     entry_w = len(dut.dm_req_i) // streams - (ctx_w + 16 + job_w + 2 * blk_w)
     await start(
         dut,
         [
             "dm_valid_i",
             "dm_req_i",
+            "dm_first_i",
+            "dm_second_i",
             "pf_valid_i",
             "pf_req_i",
             "raw_hit_i",
@@ -329,7 +331,10 @@ async def strm_random(dut):
                 [(0.3, 0.3), (0.02, 0.05), (0.1, 0.02), (0.0, 0.1), (0.1, 0.0)]
             )
         dut.dm_req_i.value = demands
-        dut.dm_valid_i.value = sum(1 << s for s in range(streams) if rng.random() < load["demand"])
+        demand = load["demand"] * 4 / streams
+        dut.dm_valid_i.value = sum(1 << s for s in range(streams) if rng.random() < demand)
+        dut.dm_first_i.value = rng.getrandbits(streams) if rng.random() < 0.3 else 0
+        dut.dm_second_i.value = rng.getrandbits(streams) if rng.random() < 0.3 else 0
         ctx, epoch, job, blk = tag()
         dut.pf_req_i.value = pack([(ctx, ctx_w), (epoch, 16), (job, job_w), (blk, blk_w)])
         dut.pf_valid_i.value = rng.random() < load["prefetch"]
