@@ -254,8 +254,9 @@ Sizes and environments
        constant requests are held while stalled, and a constant limb is below
        the limb count.
    * - agt_strm_rd_port
-     - both builds, 32 slots, four or two streams, one tracked slot
-     - Demands are held while stalled. A stream is not swept in the cycle
+     - both builds, 32 slots, 20 or 10 requesters (four or two load streams
+       and four pass read streams per job slot), one tracked slot
+     - Demands are held while stalled, and their priority classes are free. A stream is not swept in the cycle
        after it was handed a slot. The unpacker reads landed slots and frees
        only a landed slot that a stream has owned for more than a cycle. The
        read data answers only bursts in flight, with 16 beats each and RLAST
@@ -297,14 +298,14 @@ The proof tracks one slot, which the solver picks freely in the reset cycle.
 Since the properties hold whichever slot it picks, they hold for every slot.
 The checker reads one signal inside the port, the slot of a prefetch in
 allocate (``al_slot_q``), because no port shows it before its AR, and the AR
-property then confirms it. The
-induction lemmas say that the shadow's state and tags equal the port's flags
-and tags of the tracked slot, that the checker's lookup and allocate records
-equal the port's pipeline registers, that at most one entry of the AR queue
-and register carries the tracked slot's ID and then the shadow's block, that
-every queued ID is a slot number, that the read slave's beat count equals the
-port's, and that a stream owning the slot for more than a cycle is the
-shadow's owner. The lemmas read the port's internals by hierarchical name.
+property then confirms it. The induction lemmas say that the shadow's state
+and tags equal the port's flags and tags of the tracked slot, that the
+checker's lookup and allocate records equal the port's pipeline registers,
+that every requester index held there is below the requester count, that at
+most one entry of the AR queue and register carries the tracked slot's ID and
+then the shadow's block, that every queued ID is a slot number, that the read
+slave's beat count equals the port's, and that a stream owning the slot for
+more than a cycle is the shadow's owner. The lemmas read the port's internals by hierarchical name.
 With them k-induction closes at k = 2 on both builds, so the properties hold
 from any reachable state and cover landing, frees, drops of bursts in flight
 and eviction, which no short bounded run reaches with 32 slots.
@@ -313,12 +314,12 @@ We checked that the proof is not vacuous on two faulty copies of
 ``rtl/strm/agt_strm_rd_port.sv``. Without the mask that hides a slot in
 allocate from ``landed_o``, the landed property fails, which is the eviction
 fault D4 of the Design review document. Without the context compare in
-lookup, the claim property fails. Both copies fail in the induction step, since the
-failing states lie deeper than the two cycles of the base case.
+lookup, the claim property fails. Both copies fail in the induction step,
+since the failing states lie deeper than the two cycles of the base case.
 
-The checker takes the stream count from ``STREAMS`` of the streaming package,
-so pass read streams enter it as further stream indices once the port serves
-them.
+The checker and the wrapper count every requester of a port, the load
+streams first and the pass read streams after them (``REQS`` of the streaming
+package), so the proof covers slots handed to pass read streams as well.
 
 Simulation of the concurrent forms
 ----------------------------------
@@ -356,15 +357,17 @@ Delivery in the streaming unit
 
 ``dv/formal/agt_strm_route_bind.sv`` binds the checker, with every slot
 followed, into each agt_strm_rd_port of the agt_strm unit benches
-(``test_strm.py``, ``test_strm_drops.py``, ``test_strm_evict.py`` and the rate
-tests), so its concurrent forms run under the directed slot, eviction, drop
-and kill tests on both builds. It also binds ``agt_strm_deliver_check`` into
-agt_strm. That checker holds each slot of each port for the load stream its
-port handed it to, until the unpacker frees it or the stream sweeps. It
-asserts that a slot is never handed while held, that the unpacker reads a
-slot only while it is landed and for the stream holding it, and that a free
-comes from that stream. It runs in simulation only, because the whole
-streaming unit is far past what the proof can take.
+(``test_strm.py`` with the read stream tests, ``test_strm_drops.py``,
+``test_strm_evict.py`` and the rate tests), so its concurrent forms run under
+the directed slot, eviction, drop, kill and pass stream tests on both builds.
+It also binds ``agt_strm_deliver_check`` into agt_strm. That checker holds
+each slot of each port for the requester its port handed it to, until the
+slot is freed or that requester sweeps. A port's landing RAM is read either
+by the unpacker for a load stream or by one of the two pull ports for the
+pass read stream bound to it. The checker asserts that a slot is never handed
+while held, that it is read only while landed and for the requester holding
+it, and that it is freed only with a read of its own. It runs in simulation
+only, because the whole streaming unit is far past what the proof can take.
 
 On a copy of agt_strm_rd_port without the mask that hides a slot in allocate
 from ``landed_o``, the bound routing checker stopped ``test_strm_evict.py`` on

@@ -1,9 +1,8 @@
 // Property wrapper of agt_strm_rd_port
 //
 // The environment plays the load and pass read streams, the prefetcher, the
-// unpacker and an
-// AXI read slave that answers each issued burst with 16 beats in any order of
-// bursts. A stream owns a slot from the cycle the port hands it over until the
+// unpacker and an AXI read slave that answers each issued burst with 16 beats
+// in any order of bursts. A stream owns a slot from the cycle the port hands it over until the
 // unpacker frees it or the stream is swept. The properties say that a slot is
 // never handed over while a stream owns it and that no burst is issued on a
 // slot whose previous burst is still in flight. Descriptor reads are left
