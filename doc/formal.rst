@@ -27,7 +27,7 @@ Running
 
 ``make formal`` runs every ``dv/formal/*.sby`` file, each task in
 ``build/formal_<file>_<task>``. A failed, undecided or erroring task fails the
-target. The whole run took 2 minutes 20 seconds on two cores of a loaded
+target. The whole run took 2 minutes 18 seconds on two cores of a loaded
 machine, with every task passing.
 
 Results
@@ -158,7 +158,7 @@ size, measured with ``make formal`` on two cores.
      - smtbmc bitwuzla
      - unbounded, k = 2
      - pass
-     - 58 s full, 46 s small
+     - 45 s full, 34 s small
    * - No burst is issued on a slot whose previous burst is still in flight
      - agt_strm_rd_port
      - nothing duplicated
@@ -328,7 +328,9 @@ Simulation of the concurrent forms
 Verilator, with assertions on, random initial state, fixed seeds and a reset
 of one to three cycles about every 2,000 cycles. Each bench also counts the
 events that make its properties bite, and fails if one never occurs. A test
-took 26 to 61 seconds on a loaded machine, most of it in the Verilator build.
+took 26 to 61 seconds on a loaded machine, most of it in the Verilator build,
+and the two agt_strm_rd_port tests, whose routing checker follows every slot,
+took 152 seconds together.
 
 .. list-table::
    :header-rows: 1
