@@ -1,8 +1,8 @@
 // Property wrapper of agt_strm_rd_port
 //
-// The environment plays the load streams, the prefetcher, the unpacker and an
-// AXI read slave that answers each issued burst with 16 beats in any order of
-// bursts. A stream owns a slot from the cycle the port hands it over until the
+// The environment plays the load and pass read streams, the prefetcher, the
+// unpacker and an AXI read slave that answers each issued burst with 16 beats
+// in any order of bursts. A stream owns a slot from the cycle the port hands it over until the
 // unpacker frees it or the stream is swept. The properties say that a slot is
 // never handed over while a stream owns it and that no burst is issued on a
 // slot whose previous burst is still in flight. Descriptor reads are left
@@ -13,8 +13,10 @@ module agt_strm_rd_port_check
 (
     input logic                             clk_i,
     input logic                             rst_ni,
-    input logic     [          STREAMS-1:0] dm_valid_i,
-    input rd_req_t  [          STREAMS-1:0] dm_req_i,
+    input logic     [             REQS-1:0] dm_valid_i,
+    input logic     [             REQS-1:0] dm_first_i,
+    input logic     [             REQS-1:0] dm_second_i,
+    input rd_req_t  [             REQS-1:0] dm_req_i,
     input logic                             pf_valid_i,
     input pf_req_t                          pf_req_i,
     input logic                             raw_hit_i,
@@ -23,7 +25,7 @@ module agt_strm_rd_port_check
     input logic                             job_end_valid_i,
     input agt_job_t                         job_end_i,
     input logic     [AGT_CFG.job_slots-1:0] job_abort_i,
-    input logic     [          STREAMS-1:0] sweep_i,
+    input logic     [             REQS-1:0] sweep_i,
     input logic                             ur_en_i,
     input rslot_t                           ur_slot_i,
     input logic     [            CIB_W-1:0] ur_cib_i,
@@ -32,13 +34,14 @@ module agt_strm_rd_port_check
     input logic                             ar_ready_i,
     input logic                             r_i,
     input rslot_t                           r_slot_i,
-    input logic     [                  1:0] r_resp_i
+    input logic     [                  1:0] r_resp_i,
+    input rslot_t                           track_slot_i
 );
 
-  logic [STREAMS-1:0] dm_valid;
-  logic [STREAMS-1:0] dm_ready;
-  rd_req_t [STREAMS-1:0] dm_req;
-  logic [STREAMS-1:0] dm_slot_valid;
+  logic [REQS-1:0] dm_valid;
+  logic [REQS-1:0] dm_ready;
+  rd_req_t [REQS-1:0] dm_req;
+  logic [REQS-1:0] dm_slot_valid;
   rslot_t dm_slot;
   logic [CAP_W-1:0] dm_entry;
   logic pf_ready;
@@ -47,7 +50,7 @@ module agt_strm_rd_port_check
   blk_t raw_blk;
   blk_t df_raw_blk;
   logic df_ar_ready;
-  logic [STREAMS-1:0] sweep;
+  logic [REQS-1:0] sweep;
   chunk_t ur_data;
   logic ur_en;
   logic free_valid;
@@ -55,18 +58,6 @@ module agt_strm_rd_port_check
   logic [RSLOTS-1:0] err;
   logic [REQS-1:0] stream_busy;
 
-  // Only the load streams request here, the pass read stream inputs stay idle
-  logic [REQS-1:0] dm_valid_all;
-  logic [REQS-1:0] dm_ready_all;
-  rd_req_t [REQS-1:0] dm_req_all;
-  logic [REQS-1:0] dm_slot_valid_all;
-  logic [REQS-1:0] sweep_all;
-
-  assign dm_valid_all = REQS'(dm_valid);
-  assign dm_req_all = {{RSTREAMS{rd_req_t'('0)}}, dm_req};
-  assign dm_ready = dm_ready_all[STREAMS-1:0];
-  assign dm_slot_valid = dm_slot_valid_all[STREAMS-1:0];
-  assign sweep_all = REQS'(sweep);
   logic [AGT_CFG.job_slots-1:0] job_busy;
   logic pf_issue;
   logic pf_claim;
@@ -78,12 +69,12 @@ module agt_strm_rd_port_check
   agt_strm_rd_port u_port (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .dm_valid_i     (dm_valid_all),
-      .dm_first_i     ('0),
-      .dm_second_i    ('0),
-      .dm_ready_o     (dm_ready_all),
-      .dm_req_i       (dm_req_all),
-      .dm_slot_valid_o(dm_slot_valid_all),
+      .dm_valid_i     (dm_valid),
+      .dm_first_i     (dm_first_i),
+      .dm_second_i    (dm_second_i),
+      .dm_ready_o     (dm_ready),
+      .dm_req_i       (dm_req),
+      .dm_slot_valid_o(dm_slot_valid),
       .dm_slot_o      (dm_slot),
       .dm_entry_o     (dm_entry),
       .pf_valid_i     (pf_valid_i),
@@ -104,7 +95,7 @@ module agt_strm_rd_port_check
       .job_end_valid_i(job_end_valid_i),
       .job_end_i      (job_end_i),
       .job_abort_i    (job_abort_i),
-      .sweep_i        (sweep_all),
+      .sweep_i        (sweep),
       .ur_en_i        (ur_en),
       .ur_slot_i      (ur_slot_i),
       .ur_cib_i       (ur_cib_i),
@@ -126,16 +117,14 @@ module agt_strm_rd_port_check
 
   logic unused_outputs;
   assign unused_outputs = ^{
-      dm_entry, pf_ready, miss_valid, miss, raw_blk, df_raw_blk, df_ar_ready, ur_data, err,
-      stream_busy, job_busy, pf_issue, pf_claim, ar, dm_ready_all[REQS-1:STREAMS],
-      dm_slot_valid_all[REQS-1:STREAMS]
+      miss_valid, miss, raw_blk, df_raw_blk, df_ar_ready, ur_data, err, stream_busy, job_busy
   };
 
   // Demands held while stalled
-  logic [STREAMS-1:0] dm_stalled_q;
-  rd_req_t [STREAMS-1:0] dm_held_q;
+  logic [REQS-1:0] dm_stalled_q;
+  rd_req_t [REQS-1:0] dm_held_q;
 
-  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_stream
+  for (genvar stream = 0; stream < REQS; stream++) begin : g_stream
     assign dm_valid[stream] = dm_stalled_q[stream] || dm_valid_i[stream];
     assign dm_req[stream]   = dm_stalled_q[stream] ? dm_held_q[stream] : dm_req_i[stream];
   end
@@ -151,7 +140,7 @@ module agt_strm_rd_port_check
   end
 
   // No sweep of a stream in the cycle after it was handed a slot
-  logic [STREAMS-1:0] handed_q;
+  logic [REQS-1:0] handed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -166,14 +155,14 @@ module agt_strm_rd_port_check
   // Slots owned by streams
   logic [RSLOTS-1:0] owned_q;
   logic [RSLOTS-1:0] settled_q;
-  stream_t [RSLOTS-1:0] owner_q;
-  stream_t handed_stream;
+  owner_t [RSLOTS-1:0] owner_q;
+  owner_t handed_stream;
 
   always_comb begin
     handed_stream = '0;
-    for (int unsigned stream = 0; stream < STREAMS; stream++) begin
+    for (int unsigned stream = 0; stream < REQS; stream++) begin
       if (dm_slot_valid[stream]) begin
-        handed_stream = stream_t'(stream);
+        handed_stream = owner_t'(stream);
       end
     end
   end
@@ -237,13 +226,57 @@ module agt_strm_rd_port_check
     end
   end
 
+  // Routing of every landing slot, or in the proof of one slot that the
+  // solver picks in the reset cycle
+  rslot_t track_slot_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      track_slot_q <= track_slot_i;
+    end
+  end
+
 `ifdef FORMAL
-  logic handed_free;
-  logic ar_slot_idle;
+  localparam bit ROUTE_ALL_SLOTS = 1'b0;
+`else
+  localparam bit ROUTE_ALL_SLOTS = 1'b1;
+`endif
 
-  assign handed_free  = !(|dm_slot_valid) || !owned_q[dm_slot];
-  assign ar_slot_idle = !ar_fire || (!in_flight_q[ar_slot] && (ar.id >> RSLOT_W) == '0);
+  agt_strm_route_check #(
+      .ALL_SLOTS(ROUTE_ALL_SLOTS)
+  ) u_route (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .track_slot_i   (track_slot_q),
+      .dm_valid_i     (dm_valid),
+      .dm_ready_i     (dm_ready),
+      .dm_req_i       (dm_req),
+      .dm_slot_valid_i(dm_slot_valid),
+      .dm_slot_i      (dm_slot),
+      .dm_entry_i     (dm_entry),
+      .pf_valid_i     (pf_valid_i),
+      .pf_ready_i     (pf_ready),
+      .pf_req_i       (pf_req_i),
+      .wdrop_valid_i  (wdrop_valid_i),
+      .wdrop_blk_i    (wdrop_blk_i),
+      .job_end_valid_i(job_end_valid_i),
+      .job_end_i      (job_end_i),
+      .job_abort_i    (job_abort_i),
+      .sweep_i        (sweep),
+      .free_valid_i   (free_valid),
+      .free_slot_i    (free_slot_i),
+      .landed_i       (landed),
+      .pf_issue_i     (pf_issue),
+      .pf_claim_i     (pf_claim),
+      .alloc_slot_i   (u_port.al_slot_q),
+      .ar_valid_i     (ar_valid),
+      .ar_ready_i     (ar_ready_i),
+      .ar_i           (ar),
+      .r_valid_i      (r_valid),
+      .r_i            (r)
+  );
 
+`ifdef FORMAL
   logic init_q = 1'b1;
 
   always_ff @(posedge clk_i) begin
@@ -256,11 +289,158 @@ module agt_strm_rd_port_check
     end
   end
 
+  // Induction lemmas. The checker's shadow of the tracked slot, its lookup
+  // and allocate registers, the AR queue and the read slave agree with the
+  // port's own state.
+  localparam logic [1:0] FREE = 2'd0;
+  localparam logic [1:0] FETCHING = 2'd1;
+  localparam logic [1:0] VALID = 2'd2;
+  localparam logic [1:0] DROPPING = 2'd3;
+
+  rslot_t slot;
+  logic [1:0] state;
+  logic live;
+  logic shadow_claimed;
+  logic shadow_pf;
+  owner_t shadow_owner;
+  logic shadow_ar_due;
+  logic shadow_in_flight;
+
+  assign slot = track_slot_q;
+  assign state = u_route.g_slot[0].state_q;
+  assign live = (state == FETCHING) || (state == VALID);
+  assign shadow_claimed = u_route.g_slot[0].claimed_q;
+  assign shadow_pf = u_route.g_slot[0].pf_q;
+  assign shadow_owner = u_route.g_slot[0].owner_q;
+  assign shadow_ar_due = u_route.g_slot[0].ar_due_q;
+  assign shadow_in_flight = u_route.g_slot[0].in_flight_q;
+
+  // Slot state and tags
+  logic state_match;
+  logic tag_match;
+
+  assign state_match = ((state == FREE) == !u_port.alloc_q[slot]) &&
+      ((state != FETCHING) || (!u_port.landed_q[slot] && !u_port.dropping_q[slot])) &&
+      ((state != VALID) || (u_port.landed_q[slot] && !u_port.dropping_q[slot])) &&
+      ((state != DROPPING) || (!u_port.landed_q[slot] && u_port.dropping_q[slot]));
+  assign tag_match = !live || (
+      u_port.claimed_q[slot] == shadow_claimed &&
+      (shadow_claimed || shadow_pf) &&
+      (!shadow_claimed || (32'(shadow_owner) < REQS && u_port.owner_q[slot] == shadow_owner)) &&
+      u_port.blk_q[slot] == u_route.g_slot[0].tag_q.blk &&
+      u_port.ctx_q[slot] == u_route.g_slot[0].tag_q.ctx &&
+      u_port.epoch_q[slot] == u_route.g_slot[0].tag_q.epoch &&
+      u_port.job_q[slot] == u_route.g_slot[0].tag_q.job);
+
+  // Burst of the slot, queued for AR or in flight
+  logic burst_match;
+
+  assign burst_match =
+      (((state == FETCHING) || (state == DROPPING)) == (shadow_ar_due || shadow_in_flight)) &&
+      !(shadow_ar_due && shadow_in_flight) &&
+      (shadow_in_flight == in_flight_q[slot]) &&
+      (!shadow_in_flight || beat_q[slot] == u_port.beats_q[slot]) &&
+      (!shadow_ar_due || u_port.beats_q[slot] == '0);
+
+  // The port's AR queue holds four bursts, with two-bit pointers
+  localparam int unsigned AR_DEPTH = 4;
+  localparam int unsigned AR_PTR_W = $clog2(AR_DEPTH);
+  logic [AR_DEPTH:0] ar_queued;
+  logic ar_queue_match;
+
+  always_comb begin
+    ar_queue_match = (32'(u_port.u_ar_fifo.count_q) <= AR_DEPTH) &&
+        (u_port.u_ar_fifo.wr_ptr_q ==
+         u_port.u_ar_fifo.rd_ptr_q + AR_PTR_W'(u_port.u_ar_fifo.count_q));
+    for (int unsigned i = 0; i < AR_DEPTH; i++) begin
+      logic [AR_PTR_W-1:0] position;
+      logic queued;
+      agt_axi_ax_t entry;
+      position = AR_PTR_W'(i) - u_port.u_ar_fifo.rd_ptr_q;
+      queued = 32'(position) < 32'(u_port.u_ar_fifo.count_q);
+      entry = u_port.u_ar_fifo.entries_q[i];
+      ar_queued[i] = queued && rslot_t'(entry.id) == slot;
+      if (queued && (entry.id >> RSLOT_W) != '0) begin
+        ar_queue_match = 1'b0;
+      end
+      if (ar_queued[i] && !(shadow_ar_due && entry.addr == blk_addr(
+              u_route.g_slot[0].burst_blk_q
+          ))) begin
+        ar_queue_match = 1'b0;
+      end
+    end
+    ar_queued[AR_DEPTH] = ar_valid && rslot_t'(ar.id) == slot;
+    if (ar_valid && (ar.id >> RSLOT_W) != '0) begin
+      ar_queue_match = 1'b0;
+    end
+    if (ar_queued[AR_DEPTH] && !(shadow_ar_due && ar.addr == blk_addr(
+            u_route.g_slot[0].burst_blk_q
+        ))) begin
+      ar_queue_match = 1'b0;
+    end
+    if ((ar_queued & (ar_queued - 1'b1)) != '0) begin
+      ar_queue_match = 1'b0;
+    end
+  end
+
+  // Lookup and allocate registers
+  logic lookup_match;
+  logic alloc_match;
+
+  assign lookup_match = (u_route.lookup_valid_q == u_port.lk_valid_q) && (!u_port.lk_valid_q || (
+      u_route.lookup_pf_q == u_port.lk_pf_q &&
+      u_route.lookup_tag_q.ctx == u_port.lk_req_q.ctx &&
+      u_route.lookup_tag_q.epoch == u_port.lk_req_q.epoch &&
+      u_route.lookup_tag_q.job == u_port.lk_req_q.job &&
+      u_route.lookup_tag_q.blk == u_port.lk_req_q.blk &&
+      (u_port.lk_pf_q || (32'(u_port.lk_stream_q) < REQS &&
+                          u_route.lookup_stream_q == u_port.lk_stream_q &&
+                          u_route.lookup_entry_q == u_port.lk_req_q.entry))));
+  assign alloc_match =
+      (!(u_port.al_claim_q || u_port.al_alloc_q) || (u_route.alloc_valid_q &&
+          u_route.alloc_pf_q == u_port.al_pf_q &&
+          u_route.alloc_tag_q.ctx == u_port.al_req_q.ctx &&
+          u_route.alloc_tag_q.epoch == u_port.al_req_q.epoch &&
+          u_route.alloc_tag_q.job == u_port.al_req_q.job &&
+          u_route.alloc_tag_q.blk == u_port.al_req_q.blk)) &&
+      (u_port.al_pf_q || !(u_port.al_claim_q || u_port.al_alloc_q) ||
+          (32'(u_port.al_stream_q) < REQS && u_route.alloc_hand_q == u_port.al_slot_q &&
+           u_route.alloc_stream_q == u_port.al_stream_q)) &&
+      (!u_route.alloc_valid_q || u_route.alloc_pf_q == u_port.al_pf_q) &&
+      (!u_route.alloc_valid_q || u_route.alloc_pf_q || u_port.al_claim_q || u_port.al_alloc_q) &&
+      !(u_port.al_claim_q && u_port.al_pf_q) && !(u_port.al_claim_q && u_port.al_alloc_q);
+
+  // Streams owning the slot
+  logic owner_match;
+
+  assign owner_match = (!settled_q[slot] || (owned_q[slot] && live && shadow_claimed &&
+                                             shadow_owner == owner_q[slot])) &&
+      (!owned_q[slot] || settled_q[slot] || (u_route.alloc_valid_q && !u_route.alloc_pf_q &&
+          u_route.alloc_hand_q == slot && u_route.alloc_stream_q == owner_q[slot]));
+
+  assert property (@(posedge clk_i) !rst_ni || state_match);
+  assert property (@(posedge clk_i) !rst_ni || tag_match);
+  assert property (@(posedge clk_i) !rst_ni || burst_match);
+  assert property (@(posedge clk_i) !rst_ni || ar_queue_match);
+  assert property (@(posedge clk_i) !rst_ni || lookup_match);
+  assert property (@(posedge clk_i) !rst_ni || alloc_match);
+  assert property (@(posedge clk_i) !rst_ni || owner_match);
+
+  // Properties of the tracked slot
+  logic handed_free;
+  logic ar_slot_idle;
+
+  assign handed_free = !((|dm_slot_valid) && dm_slot == slot) || !owned_q[slot];
+  assign ar_slot_idle = !ar_fire || ((ar.id >> RSLOT_W) == '0 &&
+                                     (ar_slot != slot || !in_flight_q[slot]));
+
   assert property (@(posedge clk_i) !rst_ni || handed_free);
   assert property (@(posedge clk_i) !rst_ni || ((dm_slot_valid & (dm_slot_valid - 1'b1)) == '0));
   assert property (@(posedge clk_i) !rst_ni || ar_slot_idle);
   cover property (@(posedge clk_i) rst_ni && (|dm_slot_valid) && (|owned_q) && !landed[dm_slot]
                   && in_flight_q[dm_slot]);
+  cover property (@(posedge clk_i) rst_ni && u_route.g_slot[0].claim_here &&
+                  u_route.g_slot[0].in_flight_q);
 `else
 `ifndef SYNTHESIS
   // Slot handed only when no stream owns it
