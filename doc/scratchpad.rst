@@ -13,6 +13,14 @@ address per bank (``addr[b]`` is the address in bank ``b``) and a rotation
 directions. Writes are always whole words, so the ECC never needs a
 read-modify-write.
 
+Both directions move the whole vector by one barrel rotation
+(``agt_spad_rotate``), with one level of two-way multiplexers per bit of
+``rot``, six levels in the full build and four in the small build. Level
+``k`` moves every word by ``2**k`` banks when bit ``k`` of ``rot`` is set.
+A separate selection per lane, one word of all ``BANKS`` by the lane's own
+bank index, would need about ten times the multiplexers in the full build,
+and we could not synthesize the full scratchpad that way.
+
 Ports
 -----
 

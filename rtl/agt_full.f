@@ -12,6 +12,7 @@ common/agt_secded_dec.sv
 
 // Scratchpad
 spad/agt_spad_bank.sv
+spad/agt_spad_rotate.sv
 spad/agt_spad.sv
 
 // Transform datapath

@@ -130,11 +130,12 @@ module agt_spad
   logic                            rd1_live;
   logic                            rd3_live;
   logic                            rd_bank_en;
-  agt_word_t                       rd_bank_data        [BANKS];
+  agt_vec_t                        rd_bank_data;
   logic           [     BANKS-1:0] rd_bank_corrected;
   logic           [     BANKS-1:0] rd_bank_uncorrected;
   logic                            rd3_corrected;
   logic                            rd3_uncorrected;
+  agt_vec_t                        rd_rotated;
   agt_vec_t                        rd_lanes;
   rd_rsp_t                         rd_rsp;
 
@@ -169,13 +170,19 @@ module agt_spad
   assign rd_bank_en = rd1_live && rd1_ok_q;
 
   // Lane j takes bank j + rot, wrapping at BANKS. Out-of-bounds reads return zero.
-  for (genvar j = 0; j < BANKS; j++) begin : g_rd_rotate
-    agt_rot_t bank;
-    assign bank = BANK_IDX_W'(j) + rd3_rot_q;
-    assign rd_lanes[j] = rd3_ok_q ? rd_bank_data[bank] : '0;
-  end
+  agt_spad_rotate #(
+      .WORDS  (BANKS),
+      .WIDTH  (WORD_W),
+      .REVERSE(1'b0)
+  ) u_rd_rotate (
+      .data_i  (rd_bank_data),
+      .amount_i(rd3_rot_q),
+      .data_o  (rd_rotated)
+  );
 
-  assign rd3_corrected   = rd3_live && rd3_ok_q && (|rd_bank_corrected);
+  assign rd_lanes = rd3_ok_q ? rd_rotated : agt_vec_t'(0);
+
+  assign rd3_corrected = rd3_live && rd3_ok_q && (|rd_bank_corrected);
   assign rd3_uncorrected = rd3_live && rd3_ok_q && (|rd_bank_uncorrected);
 
   always_comb begin
@@ -207,7 +214,6 @@ module agt_spad
   wr_req_t                    wr_req;
   agt_part_t                  wr_part;
   logic      [     BANKS-1:0] wr_bank_ok;
-  agt_word_t                  wr_lanes     [BANKS];
   agt_vec_t                   wr_bank_data;
 
   agt_rr_arb #(
@@ -239,12 +245,15 @@ module agt_spad
   end
 
   // Bank b takes lane b - rot, wrapping at BANKS
-  for (genvar b = 0; b < BANKS; b++) begin : g_wr_rotate
-    agt_rot_t lane;
-    assign wr_lanes[b] = wr_req.data[b];
-    assign lane = BANK_IDX_W'(b) - wr_req.rot;
-    assign wr_bank_data[b] = wr_lanes[lane];
-  end
+  agt_spad_rotate #(
+      .WORDS  (BANKS),
+      .WIDTH  (WORD_W),
+      .REVERSE(1'b1)
+  ) u_wr_rotate (
+      .data_i  (wr_req.data),
+      .amount_i(wr_req.rot),
+      .data_o  (wr_bank_data)
+  );
 
   logic           wr1_valid_q;
   agt_job_t       wr1_job_q;

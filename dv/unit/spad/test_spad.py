@@ -21,6 +21,7 @@ SOURCES = agt_runner.rtl(
     "common/agt_ram_1r1w.sv",
     "common/agt_rr_arb.sv",
     "spad/agt_spad_bank.sv",
+    "spad/agt_spad_rotate.sv",
     "spad/agt_spad.sv",
 )
 
