@@ -129,9 +129,8 @@ agt_perm          submodule ``agt_perm_lanes``, with the corner-turn networks
                   timed as the ``u_gather`` and ``u_scatter`` groups of
                   ``agt_perm_auto`` (the whole unit was stopped)
 agt_bconv         whole, with ``agt_bconv_mac`` and ``agt_bconv_red`` boxed,
-                  ``agt_bconv_red`` alone in both builds, ``agt_bconv_mac``
-                  alone in the small build (the full one was stopped in
-                  ABC), and the lane ``agt_bconv_prod``. The submodules
+                  ``agt_bconv_red`` and ``agt_bconv_mac`` alone in both
+                  builds, and the lane ``agt_bconv_prod``. The submodules
                   ``agt_bconv_intake``, ``agt_bconv_wbuf`` and
                   ``agt_bconv_recip`` were also run alone.
 agt_spad          submodule ``agt_spad_bank``, and the whole unit of the small
@@ -184,6 +183,7 @@ agt_bconv_prod (one lane)  alone, speed script                      1,975      2
 agt_ntt_bfly (one lane)    alone, speed script, Barrett lane boxed  3,783      558      none                       +594   ``b_i[0]`` to ``pre_diff_q[4]``                           1.5 min
 agt_ntt_ring (full)        whole, butterfly lanes boxed             110,721    26,311   200 x 32x46                +677   ``blk_info_i[6]`` to ``set_ready_o``                      43.0 min
 agt_bconv_mac (small)      submodule, products boxed                198,874    41,982   221 x 32x46                +1533  ``drain_out_q[1]`` to ``drain_sums_o[1227]``              6.9 min
+agt_bconv_mac (full)       submodule, products boxed                794,661    166,130  871 x 32x46                +1475  ``drain_out_q[0]`` to ``drain_sums_o[2223]``              41.3 min
 agt_bconv_red (small)      submodule, products boxed                88,383     11,682   none                       +1747  ``const_q[0]`` to ``shifted_q[531]``                      4.4 min
 agt_bconv_red (full)       submodule, products boxed                363,328    46,818   none                       +1676  ``const_q[680]`` to ``coefs_o[250]``                      14.4 min
 agt_bconv (full)           whole, MAC array and reduction boxed     144,746    52,632   408 x 32x46                +1244  ``task_valid_i[1]`` to ``task_ready_o[2]``                10.5 min
@@ -204,12 +204,14 @@ The small ``agt_bconv_mac`` and ``agt_bconv_red`` rows have 16 positions per
 output instead of 64 and the same four chunks per row. Every lane, and every
 RAM read path, is therefore the same as in the full build, and only the
 shared operands (the factors and the reduction constants) drive a quarter of
-the load. The full ``agt_bconv_mac`` was stopped in ABC (see the run table
-below), so its lanes are timed in the small run only. There the accumulate
-stage, a read of the running sums from the ``u_acc`` macros and a 78-bit add
-into ``sum_q``, arrives at 664 ps, of which 218 ps is the macro, and has a
-slack of +1812 ps. The worst path of that run is the drain read, from the
-registered output select through the final-sum multiplexer to the port. The
+the load. In the small run the accumulate stage, a read of the running sums
+from the ``u_acc`` macros and a 78-bit add into ``sum_q``, arrives at 664 ps,
+of which 218 ps is the macro, and has a slack of +1812 ps. In the full run
+the latest path into ``sum_q`` starts at the first flag of the operation
+(``op_q[4].first``), which selects zero or the RAM read for all 256 sums, and
+arrives at 829 ps (+1647 ps). The worst path of both runs is the drain read,
+from the registered output select through the final-sum multiplexer to the
+port. The
 worst path of the small ``agt_bconv_red`` is the shift of each sum by the
 modulus bit length, and in the full run it is the last subtraction of the
 modulus, 71 ps slower.
@@ -251,6 +253,8 @@ agt_spad, banks boxed             ABC killed by the system on the top module    
 agt_top (small)                   stopped at its 90 min limit in ABC            90.0 min                                      3.5 GB
 agt_bconv_mac, products boxed     stopped in ABC, for the small-build run       9.8 min (3 min in ABC)                        2.7 GB
 agt_bconv_mac (small)             finished                                      4.5 min synthesis, 2.5 min timing             1.4 GB
+agt_bconv_mac, products boxed     finished, under a 7 GB cap                    27.1 min synthesis (20 in ABC), 14.1 min      5.6 GB
+                                                                                timing
 agt_bconv_red (small)             finished                                      3.0 min synthesis, 1.5 min timing             1.2 GB
 agt_bconv_red, products boxed     finished, under a 7 GB cap                    10.2 min synthesis, 4.2 min timing            5.2 GB
 agt_bconv, mac and red boxed      finished                                      4.3 min synthesis, 6.2 min timing             1.2 GB
@@ -313,7 +317,6 @@ Paths with negative slack that are not fixed, and runs that give no figure:
 Path or run                        Figure                Cause
 =================================  ====================  ==============================================================
 ``aw_ready`` to ``agt_strm_load``  -30 ps, 20 endpoints  AW issue waited on ``aw_ready`` (fixed, see above)
-``agt_bconv_mac`` (full)           no figure             stopped in ABC after 3 min for the small-build run
 ``agt_spad`` (full)                no figure             ABC killed on the top module, Yosys at 7.2 GB, not run again
 ``agt_perm``                       no figure             stopped for the submodule runs
 ``agt_ntt``                        no figure             not run whole (``agt_ntt_ring`` and its lane are timed)
