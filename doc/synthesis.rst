@@ -133,9 +133,8 @@ agt_bconv         whole, with ``agt_bconv_mac`` and ``agt_bconv_red`` boxed,
                   builds, and the lane ``agt_bconv_prod``. The submodules
                   ``agt_bconv_intake``, ``agt_bconv_wbuf`` and
                   ``agt_bconv_recip`` were also run alone.
-agt_spad          submodule ``agt_spad_bank``, and the whole unit of the small
-                  build (16 banks) with its banks boxed. The whole full unit
-                  with its banks boxed did not finish (see Misses).
+agt_spad          whole with its banks boxed, in both builds, and the
+                  submodule ``agt_spad_bank``
 agt_ntt           ``agt_ntt_ring`` with its butterfly lanes boxed, the lane
                   ``agt_ntt_bfly`` alone, and the submodule ``agt_ntt_addr``.
                   The whole unit was not run.
@@ -187,7 +186,8 @@ agt_bconv_mac (full)       submodule, products boxed                794,661    1
 agt_bconv_red (small)      submodule, products boxed                88,383     11,682   none                       +1747  ``const_q[0]`` to ``shifted_q[531]``                      4.4 min
 agt_bconv_red (full)       submodule, products boxed                363,328    46,818   none                       +1676  ``const_q[680]`` to ``coefs_o[250]``                      14.4 min
 agt_bconv (full)           whole, MAC array and reduction boxed     144,746    52,632   408 x 32x46                +1244  ``task_valid_i[1]`` to ``task_ready_o[2]``                10.5 min
-agt_spad (small)           whole, banks boxed                       64,098     6,882    none (in the banks)        +1130  ``wr_req_valid_i[0]`` to ``wr_req_ready_o[1]``            3.4 min
+agt_spad (small)           whole, banks boxed                       68,838     8,586    none (in the banks)        +972   ``wr_req_valid_i[1]`` to ``wr_req_ready_o[1]``            2.3 min
+agt_spad (full)            whole, banks boxed                       352,210    42,084   none (in the banks)        +834   ``wr_req_valid_i[1]`` to ``wr1_data_q[0]``                43.3 min
 =========================  =======================================  =========  =======  =========================  =====  ========================================================  ============
 
 The one-lane rows were mapped with ABC's speed script, the other rows with
@@ -220,8 +220,9 @@ Each run took the time and memory below, on a machine shared with other jobs,
 where the flow got about 45% of one core. Memory is the largest resident size
 of Yosys with ABC, or of the timer. A run that did not finish was stopped at
 the time given. The runs from ``agt_bconv_prod`` down are of the RTL with the
-digit products. The last six were run one at a time under the 7 GB cap, and
-Yosys got about one core in each.
+digit products. The last nine were run one at a time under the 7 GB cap.
+Yosys got about one core in each of the first six, and 71% to 96% of one
+core in the last three, which ran while other jobs loaded the machine.
 
 ================================  ============================================  ============================================  ===========
 Design (full unless named)        Outcome                                       Wall time                                     Peak memory
@@ -259,7 +260,79 @@ agt_bconv_red (small)             finished                                      
 agt_bconv_red, products boxed     finished, under a 7 GB cap                    10.2 min synthesis, 4.2 min timing            5.2 GB
 agt_bconv, mac and red boxed      finished                                      4.3 min synthesis, 6.2 min timing             1.2 GB
 agt_spad (small), banks boxed     finished                                      1.5 min synthesis, 1.9 min timing             1.3 GB
+agt_spad, rotation                finished, under a 7 GB cap                    9.9 min synthesis, 32.9 min timing            1.8 GB
+agt_spad (small), rotation        finished, under a 7 GB cap                    1.1 min synthesis, 1.1 min timing             0.5 GB
 ================================  ============================================  ============================================  ===========
+
+Scratchpad rotation
+-------------------
+
+The first runs of the full ``agt_spad`` did not finish. ABC was killed on the
+top module with Yosys at 7.2 GB, because each of its 64 read lanes and 64
+write banks selected one 144-bit word of 64 by its own index, a 64-way
+multiplexer per bit and about 16 times the multiplexer logic of the small
+build. Both directions are now one barrel rotation of the whole vector by
+``rot`` (``agt_spad_rotate``), six levels of two-way multiplexers whose
+selects are shared by all 9,216 bits, with the same cycles at the ports as
+before (see the Scratchpad document). Hierarchical synthesis keeps each
+rotation as a module of its own, 141,312 cells and about 15,000 um² each,
+and the full unit went through synthesis in 9.9 minutes at 1.1 GB.
+
+The full unit has no failing endpoint. Its worst path, at +834 ps, is the
+write in its handshake cycle. The grant from ``wr_req_valid_i`` selects the
+client's request, whose ``rot`` then drives the six levels into
+``wr1_data_q``. The grant and ``rot`` each fan out to about 9,300
+multiplexers, and their buffer trees take about 800 ps of the 1,656 ps
+arrival, the six levels about 210 ps. Neither direction needs a further
+pipeline stage, so ``SPAD_RD_LATENCY`` stays 4. The timing took 33 minutes,
+most of it in OpenSTA seeding the arrivals of the unit's 20,000 input ports.
+
+In the small build each rotation has 25,088 cells, and the unit grew from
+6,882 to 8,586 um² (64,098 to 68,838 cells) against the per-lane select,
+which ABC had mapped into fewer cells at 16 banks. Its worst path, the
+ready output, went from +1130 to +972 ps.
+
+Full build total
+----------------
+
+No run holds the whole full build, so we give its total as the sum of the
+unit runs in the Results table. A black box is counted as many times as it
+is instantiated, each time with the figures of its own run. The Barrett
+multiplier lanes are 128 in ``agt_ntt``, 36 in ``agt_twid`` and 64 in
+``agt_alu``, and the digit products are 1,024 in ``agt_bconv_mac`` and 768
+in ``agt_bconv_red``. Left out are the logic of ``agt_top`` itself, the
+logic of ``agt_ntt`` outside its ring and its two address generators, and
+``agt_perm`` outside its two lane networks (its corner-turn banks and
+FIFOs), because none of them has been synthesized. A submodule run uses the
+submodule's default parameters. The slack is the lowest of the unit's rows.
+
+==============  ===============================================  ==========  =========  ============================  =====
+Unit            Runs counted                                     Cells       Area       Macros                        Slack
+==============  ===============================================  ==========  =========  ============================  =====
+agt_csr         whole                                            68,546      9,253      none                          +1280
+agt_param       whole                                            30,250      36,872     120 x 128x64                  +1171
+agt_cmd         whole                                            213,517     30,395     7 x 128x64                    +452
+agt_strm        whole, after the AW change                       486,539     131,211    128 x 128x64, 415 x 32x46     +80
+agt_spad        whole with banks boxed, 64 banks                 1,686,738   3,192,612  10,944 x 128x64               +834
+agt_ntt         ring, 2 address generators, 128 butterfly and    3,627,233   488,835    200 x 32x46                   +326
+                Barrett lanes
+agt_twid        whole, 36 Barrett lanes                          1,133,958   151,454    none                          +628
+agt_perm        2 lane networks                                  166,638     17,834     none                          +1072
+agt_alu         whole, 64 Barrett lanes                          2,834,276   376,976    none                          +628
+agt_perm_auto   whole                                            1,086,992   158,946    408 x 32x46                   +1074
+agt_bconv       whole, MAC array, reduction, 1,792 products      4,841,935   702,828    1,279 x 32x46                 +877
+Total                                                            16,176,622  5,297,216  11,199 x 128x64,
+                                                                                        2,302 x 32x46
+==============  ===============================================  ==========  =========  ============================  =====
+
+Most of the area, 3.15 of the 5.30 mm², is the scratchpad's 64 banks with
+their 10,944 register-file macros. The Barrett lanes, 228 of them at 23,524
+cells each, are a third of the cells. Every unit has positive slack before placement,
+and the tightest is ``agt_strm`` at +80 ps.
+
+The small build has no such total. Its top-level run did not finish (see
+Misses), and only ``agt_mulred``, ``agt_bconv_mac``, ``agt_bconv_red`` and
+``agt_spad`` have small-build runs, so we do not know its area.
 
 Ready path of agt_strm
 ----------------------
@@ -317,21 +390,11 @@ Paths with negative slack that are not fixed, and runs that give no figure:
 Path or run                        Figure                Cause
 =================================  ====================  ==============================================================
 ``aw_ready`` to ``agt_strm_load``  -30 ps, 20 endpoints  AW issue waited on ``aw_ready`` (fixed, see above)
-``agt_spad`` (full)                no figure             ABC killed on the top module, Yosys at 7.2 GB, not run again
 ``agt_perm``                       no figure             stopped for the submodule runs
 ``agt_ntt``                        no figure             not run whole (``agt_ntt_ring`` and its lane are timed)
 ``agt_top`` (small)                no figure             90 min limit reached in ABC, at ``agt_twid``'s set FIFO, not
                                                          run again
 =================================  ====================  ==============================================================
-
-The top module of the full ``agt_spad`` is where ABC runs out of memory.
-Each of its 64 read lanes and 64 write banks selects one 144-bit word of 64
-by its own index (``rd_bank_data[bank]`` and ``wr_lanes[lane]``), which is a
-64-way multiplexer per bit and about 16 times the multiplexer logic of the
-small build, whose ABC took 1.3 GB. One rotation of the whole vector by
-``rot``, in six stages of two-way multiplexers, would have about a tenth of
-that logic. The RTL is unchanged, because the small build has positive slack
-on these paths.
 
 Limits
 ------

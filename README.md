@@ -189,7 +189,8 @@ development machine (8 cores), most of them while other builds shared it.
 | AUTOMORPHISM cycles per limb, back-to-back | none stated | 553 coefficient, 551 evaluation at N = 2^16 full; 822 both at N = 2^14 small | `make test` (agt_perm_auto unit, cycles_per_limb) |
 | Butterfly lane with Barrett multiplier, ASAP7 slow corner, 2.5 ns, after clock tree synthesis | no negative slack | +316 ps | `make synth-unit` |
 | Twiddle lane (Barrett multiplier), same conditions | no negative slack | +612 ps | `make synth-unit` |
-| Units synthesized and timed before placement, slow corner, 2.5 ns (full build) | no negative slack | agt_alu +1152 ps, agt_perm_auto +1074 ps, agt_cmd +452 ps, agt_param +1171 ps, agt_csr +1280 ps, agt_twid +1380 ps; agt_strm +80 ps after the AXI write-address fix (-29.5 ps before); agt_ntt_ring +677 ps with its butterfly lanes as black boxes, butterfly lane +594 ps, conversion product lane +877 ps; agt_bconv whole (hierarchical, MAC array and reduction boxed) +1244 ps, agt_bconv_red +1676 ps (full) and +1747 ps (small), agt_bconv_mac (small build) +1533 ps with its accumulate stage (RAM read and 78-bit add) at +1812 ps, agt_spad (small build, banks boxed) +1130 ps; other submodules of agt_bconv, agt_spad, agt_ntt and agt_perm in the Synthesis document; agt_bconv_mac and agt_spad of the full build and the small-build top did not finish (missed) | `make synth` |
+| Units synthesized and timed before placement, slow corner, 2.5 ns (full build) | no negative slack | agt_alu +1152 ps, agt_perm_auto +1074 ps, agt_cmd +452 ps, agt_param +1171 ps, agt_csr +1280 ps, agt_twid +1380 ps; agt_strm +80 ps after the AXI write-address fix (-29.5 ps before); agt_ntt_ring +677 ps with its butterfly lanes as black boxes, butterfly lane +594 ps, conversion product lane +877 ps; agt_bconv whole (hierarchical, MAC array and reduction boxed) +1244 ps, agt_bconv_red +1676 ps (full) and +1747 ps (small), agt_bconv_mac +1475 ps (full, products boxed) and +1533 ps (small); agt_spad (banks boxed, barrel rotation) +834 ps (full) and +972 ps (small); other submodules of agt_bconv, agt_spad, agt_ntt and agt_perm in the Synthesis document; the small-build top level was not run again (missed) | `make synth` |
+| Full build, sum of the unit runs with each black box counted per instance (agt_top's own logic, agt_ntt outside its ring and address generators and agt_perm outside its lane networks left out) | none stated | 16,176,622 cells, 5.30 mm², 11,199 fakeregfile_128x64 and 2,302 fakeregfile_32x46 macros; lowest unit slack +80 ps (agt_strm) | `make synth` (read from its unit runs, Synthesis document) |
 
 The mutant table holds 45 deliberate one-line test bugs, 30 from the first
 draw, 12 for agt_alu, agt_bconv and the automorphism path, and 3 for the
@@ -220,15 +221,13 @@ Features not built yet:
   record and a request that discards the streams of an open pass that was
   not issued. The staged form misses the 70% utilization target (see Missed
   targets).
-- `make pnr` is not set up. `make synth` finished agt_bconv whole, agt_bconv_red
-  and, in the small build, agt_bconv_mac and agt_spad, with no negative slack.
-  It did not finish agt_bconv_mac of the full build (stopped in ABC, which
-  had run past 25 minutes in an earlier run), agt_spad of the full build
-  (ABC killed at its 7 GB memory cap, because each of the 64 lanes selects a
-  144-bit word from 64 by its own index) or the small-build top level (90
-  minutes in ABC, not run again), so their area and timing are unknown. A
-  single rotation of the whole vector in agt_spad would cut that select logic
-  to about a tenth. Not built.
+- `make pnr` is not set up. `make synth` has synthesized and timed every
+  unit of the full build, whole or by its submodules, with no negative
+  slack, agt_bconv_mac and agt_spad of the full build included. agt_ntt and
+  agt_perm have been run only by their submodules, and agt_top's own logic
+  not at all. The small-build top level did not finish in 90 minutes in ABC
+  and was not run again, so the small build's total area and timing are
+  unknown.
 
 Missed targets and open risks:
 
