@@ -41,8 +41,15 @@ path (``g_port[2].u_rd``), so a pattern such as ``*u_rd/dm_ready_o*`` finds
 it, and a module under 1,000 gates is flattened into its parent and has no
 pins of its own. ``SYN_BLACK_BOXES`` adds module name patterns to the black
 boxes of a run. ``syn/config.mk`` sets it for ``agt_ntt_ring``
-(``agt_ntt_bfly*``), for the full ``agt_spad`` (``agt_spad_bank*``) and for
-``agt_bconv`` (``agt_bconv_mac*`` and ``agt_bconv_red*``).
+(``agt_ntt_bfly*``), for ``agt_spad`` (``agt_spad_bank*``) and for
+``agt_bconv`` (``agt_bconv_mac*`` and ``agt_bconv_red*``). Make expands a
+``$`` in the variable, so a unit below ``agt_top`` is named with ``?`` in
+its place, as in the run with every unit boxed:
+
+.. code-block:: sh
+
+   units="csr param cmd strm spad ntt twid perm alu perm_auto bconv"
+   SYN_BLACK_BOXES="$(printf 'agt_%s?agt_top* ' $units)" syn/run.sh agt_top small
 
 ABC has run out of memory on this machine when large runs shared it, so
 ``make synth`` starts every run under an address-space cap of 7 GB
@@ -138,7 +145,8 @@ agt_spad          whole with its banks boxed, in both builds, and the
 agt_ntt           ``agt_ntt_ring`` with its butterfly lanes boxed, the lane
                   ``agt_ntt_bfly`` alone, and the submodule ``agt_ntt_addr``.
                   The whole unit was not run.
-agt_top (small)   whole, did not finish in 90 minutes and was not run again
+agt_top (small)   whole, did not finish in 90 minutes and was not run again,
+                  and its own logic with its eleven units boxed
 ================  ===========================================================
 
 Results
@@ -188,6 +196,7 @@ agt_bconv_red (full)       submodule, products boxed                363,328    4
 agt_bconv (full)           whole, MAC array and reduction boxed     144,746    52,632   408 x 32x46                +1244  ``task_valid_i[1]`` to ``task_ready_o[2]``                10.5 min
 agt_spad (small)           whole, banks boxed                       68,838     8,586    none (in the banks)        +972   ``wr_req_valid_i[1]`` to ``wr_req_ready_o[1]``            2.3 min
 agt_spad (full)            whole, banks boxed                       352,210    42,084   none (in the banks)        +834   ``wr_req_valid_i[1]`` to ``wr1_data_q[0]``                43.3 min
+agt_top (small)            own logic, units boxed                   16         1        none (in the units)        +1941  ``u_csr`` shell to ``apb_rsp_o[0]``                       0.6 min
 =========================  =======================================  =========  =======  =========================  =====  ========================================================  ============
 
 The one-lane rows were mapped with ABC's speed script, the other rows with
@@ -220,9 +229,9 @@ Each run took the time and memory below, on a machine shared with other jobs,
 where the flow got about 45% of one core. Memory is the largest resident size
 of Yosys with ABC, or of the timer. A run that did not finish was stopped at
 the time given. The runs from ``agt_bconv_prod`` down are of the RTL with the
-digit products. The last nine were run one at a time under the 7 GB cap.
+digit products. The last ten were run one at a time under the 7 GB cap.
 Yosys got about one core in each of the first six, and 71% to 96% of one
-core in the last three, which ran while other jobs loaded the machine.
+core in the next three, which ran while other jobs loaded the machine.
 
 ================================  ============================================  ============================================  ===========
 Design (full unless named)        Outcome                                       Wall time                                     Peak memory
@@ -262,6 +271,7 @@ agt_bconv, mac and red boxed      finished                                      
 agt_spad (small), banks boxed     finished                                      1.5 min synthesis, 1.9 min timing             1.3 GB
 agt_spad, rotation                finished, under a 7 GB cap                    9.9 min synthesis, 32.9 min timing            1.8 GB
 agt_spad (small), rotation        finished, under a 7 GB cap                    1.1 min synthesis, 1.1 min timing             0.5 GB
+agt_top (small), units boxed      finished, under a 7 GB cap                    0.5 min synthesis, 0.5 min timing             0.6 GB
 ================================  ============================================  ============================================  ===========
 
 Scratchpad rotation
@@ -330,8 +340,14 @@ their 10,944 register-file macros. The Barrett lanes, 228 of them at 23,524
 cells each, are a third of the cells. Every unit has positive slack before placement,
 and the tightest is ``agt_strm`` at +80 ps.
 
-The small build has no such total. Its top-level run did not finish (see
-Misses), and only ``agt_mulred``, ``agt_bconv_mac``, ``agt_bconv_red`` and
+The small build has no such total. Its whole top-level run did not finish
+(see Misses), so we ran ``agt_top`` of the small build with its eleven units
+boxed. Its own logic, the reset synchronizer and a few gates, maps to 16
+cells, and every path between the units' shells has +1941 ps or more. The
+shells launch every unit output from a register, so the units' paths from
+an input port to an output port are timed only in their own runs, against
+the 500 ps port budgets. The small build's total is therefore the sum of its
+unit runs, and only ``agt_mulred``, ``agt_bconv_mac``, ``agt_bconv_red`` and
 ``agt_spad`` have small-build runs, so we do not know its area.
 
 Ready path of agt_strm
@@ -393,7 +409,7 @@ Path or run                        Figure                Cause
 ``agt_perm``                       no figure             stopped for the submodule runs
 ``agt_ntt``                        no figure             not run whole (``agt_ntt_ring`` and its lane are timed)
 ``agt_top`` (small)                no figure             90 min limit reached in ABC, at ``agt_twid``'s set FIFO, not
-                                                         run again
+                                                         run again whole (its own logic is in Results)
 =================================  ====================  ==============================================================
 
 Limits

@@ -59,9 +59,11 @@ def main():
     modules = []
     try:
         for block in re.findall(r"^module .*?^endmodule", text, re.M | re.S):
-            header = block.splitlines()[0]
+            # A long port list is written over several lines
+            head, _, body = block.partition(";")
+            header = " ".join(head.split()) + ";"
             ports = []
-            for line in block.splitlines()[1:]:
+            for line in body.splitlines():
                 match = PORT.match(line)
                 if match:
                     direction, high, low, name = match.groups()

@@ -189,7 +189,7 @@ development machine (8 cores), most of them while other builds shared it.
 | AUTOMORPHISM cycles per limb, back-to-back | none stated | 553 coefficient, 551 evaluation at N = 2^16 full; 822 both at N = 2^14 small | `make test` (agt_perm_auto unit, cycles_per_limb) |
 | Butterfly lane with Barrett multiplier, ASAP7 slow corner, 2.5 ns, after clock tree synthesis | no negative slack | +316 ps | `make synth-unit` |
 | Twiddle lane (Barrett multiplier), same conditions | no negative slack | +612 ps | `make synth-unit` |
-| Units synthesized and timed before placement, slow corner, 2.5 ns (full build) | no negative slack | agt_alu +1152 ps, agt_perm_auto +1074 ps, agt_cmd +452 ps, agt_param +1171 ps, agt_csr +1280 ps, agt_twid +1380 ps; agt_strm +80 ps after the AXI write-address fix (-29.5 ps before); agt_ntt_ring +677 ps with its butterfly lanes as black boxes, butterfly lane +594 ps, conversion product lane +877 ps; agt_bconv whole (hierarchical, MAC array and reduction boxed) +1244 ps, agt_bconv_red +1676 ps (full) and +1747 ps (small), agt_bconv_mac +1475 ps (full, products boxed) and +1533 ps (small); agt_spad (banks boxed, barrel rotation) +834 ps (full) and +972 ps (small); other submodules of agt_bconv, agt_spad, agt_ntt and agt_perm in the Synthesis document; the small-build top level was not run again (missed) | `make synth` |
+| Units synthesized and timed before placement, slow corner, 2.5 ns (full build) | no negative slack | agt_alu +1152 ps, agt_perm_auto +1074 ps, agt_cmd +452 ps, agt_param +1171 ps, agt_csr +1280 ps, agt_twid +1380 ps; agt_strm +80 ps after the AXI write-address fix (-29.5 ps before); agt_ntt_ring +677 ps with its butterfly lanes as black boxes, butterfly lane +594 ps, conversion product lane +877 ps; agt_bconv whole (hierarchical, MAC array and reduction boxed) +1244 ps, agt_bconv_red +1676 ps (full) and +1747 ps (small), agt_bconv_mac +1475 ps (full, products boxed) and +1533 ps (small); agt_spad (banks boxed, barrel rotation) +834 ps (full) and +972 ps (small); other submodules of agt_bconv, agt_spad, agt_ntt and agt_perm in the Synthesis document; the small-build top level did not finish whole (missed), and its own logic with its units boxed is 16 cells at +1941 ps | `make synth` |
 | Full build, sum of the unit runs with each black box counted per instance (agt_top's own logic, agt_ntt outside its ring and address generators and agt_perm outside its lane networks left out) | none stated | 16,176,622 cells, 5.30 mm², 11,199 fakeregfile_128x64 and 2,302 fakeregfile_32x46 macros; lowest unit slack +80 ps (agt_strm) | `make synth` (read from its unit runs, Synthesis document) |
 
 The mutant table holds 45 deliberate one-line test bugs, 30 from the first
@@ -225,9 +225,10 @@ Features not built yet:
   unit of the full build, whole or by its submodules, with no negative
   slack, agt_bconv_mac and agt_spad of the full build included. agt_ntt and
   agt_perm have been run only by their submodules, and agt_top's own logic
-  not at all. The small-build top level did not finish in 90 minutes in ABC
-  and was not run again, so the small build's total area and timing are
-  unknown.
+  of the full build not at all. The small-build top level did not finish in
+  90 minutes in ABC and was run again only with its units boxed, and only
+  four small-build units have runs of their own, so the small build's total
+  area is unknown.
 
 Missed targets and open risks:
 
