@@ -154,7 +154,8 @@ Results
 
 The figures below were measured with ``syn/run.sh`` and read with
 ``syn/report.py``, and every run in the Makefile's ``SYNTH_RUNS`` is repeated
-by ``make synth``. Slack is at the slow corner in picoseconds, area is the
+by ``make synth``. The ``agt_top`` row with its units boxed is run by hand, as
+shown under Running. Slack is at the slow corner in picoseconds, area is the
 Liberty cell area in square microns with the macros included, and the cells
 include the macros but not the black boxes. The way a unit was done is
 explained in the section above, and a boxed lane's own figures are in its
