@@ -292,9 +292,9 @@ and the full unit went through synthesis in 9.9 minutes at 1.1 GB.
 The full unit has no failing endpoint. Its worst path, at +834 ps, is the
 write in its handshake cycle. The grant from ``wr_req_valid_i`` selects the
 client's request, whose ``rot`` then drives the six levels into
-``wr1_data_q``. The grant and ``rot`` each fan out to about 9,300
-multiplexers, and their buffer trees take about 800 ps of the 1,656 ps
-arrival, the six levels about 210 ps. Neither direction needs a further
+``wr1_data_q``. The grant drives the selects of about 10,000 request bits
+and each bit of ``rot`` those of 9,216 multiplexers. Their buffer trees take
+about 800 ps of the 1,656 ps arrival, and the six levels about 210 ps. Neither direction needs a further
 pipeline stage, so ``SPAD_RD_LATENCY`` stays 4. The timing took 33 minutes,
 most of it in OpenSTA seeding the arrivals of the unit's 20,000 input ports.
 
