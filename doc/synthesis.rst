@@ -41,8 +41,15 @@ path (``g_port[2].u_rd``), so a pattern such as ``*u_rd/dm_ready_o*`` finds
 it, and a module under 1,000 gates is flattened into its parent and has no
 pins of its own. ``SYN_BLACK_BOXES`` adds module name patterns to the black
 boxes of a run. ``syn/config.mk`` sets it for ``agt_ntt_ring``
-(``agt_ntt_bfly*``), for the full ``agt_spad`` (``agt_spad_bank*``) and for
-``agt_bconv`` (``agt_bconv_mac*`` and ``agt_bconv_red*``).
+(``agt_ntt_bfly*``), for ``agt_spad`` (``agt_spad_bank*``) and for
+``agt_bconv`` (``agt_bconv_mac*`` and ``agt_bconv_red*``). Make expands a
+``$`` in the variable, so a unit below ``agt_top`` is named with ``?`` in
+its place, as in the run with every unit boxed:
+
+.. code-block:: sh
+
+   units="csr param cmd strm spad ntt twid perm alu perm_auto bconv"
+   SYN_BLACK_BOXES="$(printf 'agt_%s?agt_top* ' $units)" syn/run.sh agt_top small
 
 ABC has run out of memory on this machine when large runs shared it, so
 ``make synth`` starts every run under an address-space cap of 7 GB
@@ -129,18 +136,17 @@ agt_perm          submodule ``agt_perm_lanes``, with the corner-turn networks
                   timed as the ``u_gather`` and ``u_scatter`` groups of
                   ``agt_perm_auto`` (the whole unit was stopped)
 agt_bconv         whole, with ``agt_bconv_mac`` and ``agt_bconv_red`` boxed,
-                  ``agt_bconv_red`` alone in both builds, ``agt_bconv_mac``
-                  alone in the small build (the full one was stopped in
-                  ABC), and the lane ``agt_bconv_prod``. The submodules
+                  ``agt_bconv_red`` and ``agt_bconv_mac`` alone in both
+                  builds, and the lane ``agt_bconv_prod``. The submodules
                   ``agt_bconv_intake``, ``agt_bconv_wbuf`` and
                   ``agt_bconv_recip`` were also run alone.
-agt_spad          submodule ``agt_spad_bank``, and the whole unit of the small
-                  build (16 banks) with its banks boxed. The whole full unit
-                  with its banks boxed did not finish (see Misses).
+agt_spad          whole with its banks boxed, in both builds, and the
+                  submodule ``agt_spad_bank``
 agt_ntt           ``agt_ntt_ring`` with its butterfly lanes boxed, the lane
                   ``agt_ntt_bfly`` alone, and the submodule ``agt_ntt_addr``.
                   The whole unit was not run.
-agt_top (small)   whole, did not finish in 90 minutes and was not run again
+agt_top (small)   whole, did not finish in 90 minutes and was not run again,
+                  and its own logic with its eleven units boxed
 ================  ===========================================================
 
 Results
@@ -148,7 +154,8 @@ Results
 
 The figures below were measured with ``syn/run.sh`` and read with
 ``syn/report.py``, and every run in the Makefile's ``SYNTH_RUNS`` is repeated
-by ``make synth``. Slack is at the slow corner in picoseconds, area is the
+by ``make synth``. The ``agt_top`` row with its units boxed is run by hand, as
+shown under Running. Slack is at the slow corner in picoseconds, area is the
 Liberty cell area in square microns with the macros included, and the cells
 include the macros but not the black boxes. The way a unit was done is
 explained in the section above, and a boxed lane's own figures are in its
@@ -184,10 +191,13 @@ agt_bconv_prod (one lane)  alone, speed script                      1,975      2
 agt_ntt_bfly (one lane)    alone, speed script, Barrett lane boxed  3,783      558      none                       +594   ``b_i[0]`` to ``pre_diff_q[4]``                           1.5 min
 agt_ntt_ring (full)        whole, butterfly lanes boxed             110,721    26,311   200 x 32x46                +677   ``blk_info_i[6]`` to ``set_ready_o``                      43.0 min
 agt_bconv_mac (small)      submodule, products boxed                198,874    41,982   221 x 32x46                +1533  ``drain_out_q[1]`` to ``drain_sums_o[1227]``              6.9 min
+agt_bconv_mac (full)       submodule, products boxed                794,661    166,130  871 x 32x46                +1475  ``drain_out_q[0]`` to ``drain_sums_o[2223]``              41.3 min
 agt_bconv_red (small)      submodule, products boxed                88,383     11,682   none                       +1747  ``const_q[0]`` to ``shifted_q[531]``                      4.4 min
 agt_bconv_red (full)       submodule, products boxed                363,328    46,818   none                       +1676  ``const_q[680]`` to ``coefs_o[250]``                      14.4 min
 agt_bconv (full)           whole, MAC array and reduction boxed     144,746    52,632   408 x 32x46                +1244  ``task_valid_i[1]`` to ``task_ready_o[2]``                10.5 min
-agt_spad (small)           whole, banks boxed                       64,098     6,882    none (in the banks)        +1130  ``wr_req_valid_i[0]`` to ``wr_req_ready_o[1]``            3.4 min
+agt_spad (small)           whole, banks boxed                       68,838     8,586    none (in the banks)        +972   ``wr_req_valid_i[1]`` to ``wr_req_ready_o[1]``            2.3 min
+agt_spad (full)            whole, banks boxed                       352,210    42,084   none (in the banks)        +834   ``wr_req_valid_i[1]`` to ``wr1_data_q[0]``                43.3 min
+agt_top (small)            own logic, units boxed                   16         1        none (in the units)        +1941  ``u_csr`` shell to ``apb_rsp_o[0]``                       0.6 min
 =========================  =======================================  =========  =======  =========================  =====  ========================================================  ============
 
 The one-lane rows were mapped with ABC's speed script, the other rows with
@@ -204,12 +214,14 @@ The small ``agt_bconv_mac`` and ``agt_bconv_red`` rows have 16 positions per
 output instead of 64 and the same four chunks per row. Every lane, and every
 RAM read path, is therefore the same as in the full build, and only the
 shared operands (the factors and the reduction constants) drive a quarter of
-the load. The full ``agt_bconv_mac`` was stopped in ABC (see the run table
-below), so its lanes are timed in the small run only. There the accumulate
-stage, a read of the running sums from the ``u_acc`` macros and a 78-bit add
-into ``sum_q``, arrives at 664 ps, of which 218 ps is the macro, and has a
-slack of +1812 ps. The worst path of that run is the drain read, from the
-registered output select through the final-sum multiplexer to the port. The
+the load. In the small run the accumulate stage, a read of the running sums
+from the ``u_acc`` macros and a 78-bit add into ``sum_q``, arrives at 664 ps,
+of which 218 ps is the macro, and has a slack of +1812 ps. In the full run
+the latest path into ``sum_q`` starts at the first flag of the operation
+(``op_q[4].first``), which selects zero or the RAM read for all 256 sums, and
+arrives at 829 ps (+1647 ps). The worst path of both runs is the drain read,
+from the registered output select through the final-sum multiplexer to the
+port. The
 worst path of the small ``agt_bconv_red`` is the shift of each sum by the
 modulus bit length, and in the full run it is the last subtraction of the
 modulus, 71 ps slower.
@@ -218,8 +230,9 @@ Each run took the time and memory below, on a machine shared with other jobs,
 where the flow got about 45% of one core. Memory is the largest resident size
 of Yosys with ABC, or of the timer. A run that did not finish was stopped at
 the time given. The runs from ``agt_bconv_prod`` down are of the RTL with the
-digit products. The last six were run one at a time under the 7 GB cap, and
-Yosys got about one core in each.
+digit products. The last ten were run one at a time under the 7 GB cap.
+Yosys got about one core in each of the first six, and 71% to 96% of one
+core in the next three, which ran while other jobs loaded the machine.
 
 ================================  ============================================  ============================================  ===========
 Design (full unless named)        Outcome                                       Wall time                                     Peak memory
@@ -251,11 +264,92 @@ agt_spad, banks boxed             ABC killed by the system on the top module    
 agt_top (small)                   stopped at its 90 min limit in ABC            90.0 min                                      3.5 GB
 agt_bconv_mac, products boxed     stopped in ABC, for the small-build run       9.8 min (3 min in ABC)                        2.7 GB
 agt_bconv_mac (small)             finished                                      4.5 min synthesis, 2.5 min timing             1.4 GB
+agt_bconv_mac, products boxed     finished, under a 7 GB cap                    27.1 min synthesis (20 in ABC), 14.1 min      5.6 GB
+                                                                                timing
 agt_bconv_red (small)             finished                                      3.0 min synthesis, 1.5 min timing             1.2 GB
 agt_bconv_red, products boxed     finished, under a 7 GB cap                    10.2 min synthesis, 4.2 min timing            5.2 GB
 agt_bconv, mac and red boxed      finished                                      4.3 min synthesis, 6.2 min timing             1.2 GB
 agt_spad (small), banks boxed     finished                                      1.5 min synthesis, 1.9 min timing             1.3 GB
+agt_spad, rotation                finished, under a 7 GB cap                    9.9 min synthesis, 32.9 min timing            1.8 GB
+agt_spad (small), rotation        finished, under a 7 GB cap                    1.1 min synthesis, 1.1 min timing             0.5 GB
+agt_top (small), units boxed      finished, under a 7 GB cap                    0.5 min synthesis, 0.5 min timing             0.6 GB
 ================================  ============================================  ============================================  ===========
+
+Scratchpad rotation
+-------------------
+
+The first runs of the full ``agt_spad`` did not finish. ABC was killed on the
+top module with Yosys at 7.2 GB, because each of its 64 read lanes and 64
+write banks selected one 144-bit word of 64 by its own index, a 64-way
+multiplexer per bit and about 16 times the multiplexer logic of the small
+build. Both directions are now one barrel rotation of the whole vector by
+``rot`` (``agt_spad_rotate``), six levels of two-way multiplexers whose
+selects are shared by all 9,216 bits, with the same cycles at the ports as
+before (see the Scratchpad document). Hierarchical synthesis keeps each
+rotation as a module of its own, 141,312 cells and about 15,000 um² each,
+and the full unit went through synthesis in 9.9 minutes at 1.1 GB.
+
+The full unit has no failing endpoint. Its worst path, at +834 ps, is the
+write in its handshake cycle. The grant from ``wr_req_valid_i`` selects the
+client's request, whose ``rot`` then drives the six levels into
+``wr1_data_q``. The grant drives the selects of about 10,000 request bits
+and each bit of ``rot`` those of 9,216 multiplexers. Their buffer trees take
+about 800 ps of the 1,656 ps arrival, and the six levels about 210 ps. Neither direction needs a further
+pipeline stage, so ``SPAD_RD_LATENCY`` stays 4. The timing took 33 minutes,
+most of it in OpenSTA seeding the arrivals of the unit's 20,000 input ports.
+
+In the small build each rotation has 25,088 cells, and the unit grew from
+6,882 to 8,586 um² (64,098 to 68,838 cells) against the per-lane select,
+which ABC had mapped into fewer cells at 16 banks. Its worst path, the
+ready output, went from +1130 to +972 ps.
+
+Full build total
+----------------
+
+No run holds the whole full build, so we give its total as the sum of the
+unit runs in the Results table. A black box is counted as many times as it
+is instantiated, each time with the figures of its own run. The Barrett
+multiplier lanes are 128 in ``agt_ntt``, 36 in ``agt_twid`` and 64 in
+``agt_alu``, and the digit products are 1,024 in ``agt_bconv_mac`` and 768
+in ``agt_bconv_red``. Left out are the logic of ``agt_top`` itself, the
+logic of ``agt_ntt`` outside its ring and its two address generators, and
+``agt_perm`` outside its two lane networks (its corner-turn banks and
+FIFOs), because none of them has been synthesized. A submodule run uses the
+submodule's default parameters. The slack is the lowest of the unit's rows.
+
+==============  ===============================================  ==========  =========  ============================  =====
+Unit            Runs counted                                     Cells       Area       Macros                        Slack
+==============  ===============================================  ==========  =========  ============================  =====
+agt_csr         whole                                            68,546      9,253      none                          +1280
+agt_param       whole                                            30,250      36,872     120 x 128x64                  +1171
+agt_cmd         whole                                            213,517     30,395     7 x 128x64                    +452
+agt_strm        whole, after the AW change                       486,539     131,211    128 x 128x64, 415 x 32x46     +80
+agt_spad        whole with banks boxed, 64 banks                 1,686,738   3,192,612  10,944 x 128x64               +834
+agt_ntt         ring, 2 address generators, 128 butterfly and    3,627,233   488,835    200 x 32x46                   +326
+                Barrett lanes
+agt_twid        whole, 36 Barrett lanes                          1,133,958   151,454    none                          +628
+agt_perm        2 lane networks                                  166,638     17,834     none                          +1072
+agt_alu         whole, 64 Barrett lanes                          2,834,276   376,976    none                          +628
+agt_perm_auto   whole                                            1,086,992   158,946    408 x 32x46                   +1074
+agt_bconv       whole, MAC array, reduction, 1,792 products      4,841,935   702,828    1,279 x 32x46                 +877
+Total                                                            16,176,622  5,297,216  11,199 x 128x64,
+                                                                                        2,302 x 32x46
+==============  ===============================================  ==========  =========  ============================  =====
+
+Most of the area, 3.15 of the 5.30 mm², is the scratchpad's 64 banks with
+their 10,944 register-file macros. The Barrett lanes, 228 of them at 23,524
+cells each, are a third of the cells. Every unit has positive slack before placement,
+and the tightest is ``agt_strm`` at +80 ps.
+
+The small build has no such total. Its whole top-level run did not finish
+(see Misses), so we ran ``agt_top`` of the small build with its eleven units
+boxed. Its own logic, the reset synchronizer and a few gates, maps to 16
+cells, and every path between the units' shells has +1941 ps or more. The
+shells launch every unit output from a register, so the units' paths from
+an input port to an output port are timed only in their own runs, against
+the 500 ps port budgets. The small build's total is therefore the sum of its
+unit runs, and only ``agt_mulred``, ``agt_bconv_mac``, ``agt_bconv_red`` and
+``agt_spad`` have small-build runs, so we do not know its area.
 
 Ready path of agt_strm
 ----------------------
@@ -313,22 +407,11 @@ Paths with negative slack that are not fixed, and runs that give no figure:
 Path or run                        Figure                Cause
 =================================  ====================  ==============================================================
 ``aw_ready`` to ``agt_strm_load``  -30 ps, 20 endpoints  AW issue waited on ``aw_ready`` (fixed, see above)
-``agt_bconv_mac`` (full)           no figure             stopped in ABC after 3 min for the small-build run
-``agt_spad`` (full)                no figure             ABC killed on the top module, Yosys at 7.2 GB, not run again
 ``agt_perm``                       no figure             stopped for the submodule runs
 ``agt_ntt``                        no figure             not run whole (``agt_ntt_ring`` and its lane are timed)
 ``agt_top`` (small)                no figure             90 min limit reached in ABC, at ``agt_twid``'s set FIFO, not
-                                                         run again
+                                                         run again whole (its own logic is in Results)
 =================================  ====================  ==============================================================
-
-The top module of the full ``agt_spad`` is where ABC runs out of memory.
-Each of its 64 read lanes and 64 write banks selects one 144-bit word of 64
-by its own index (``rd_bank_data[bank]`` and ``wr_lanes[lane]``), which is a
-64-way multiplexer per bit and about 16 times the multiplexer logic of the
-small build, whose ABC took 1.3 GB. One rotation of the whole vector by
-``rot``, in six stages of two-way multiplexers, would have about a tenth of
-that logic. The RTL is unchanged, because the small build has positive slack
-on these paths.
 
 Limits
 ------
