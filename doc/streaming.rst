@@ -343,11 +343,11 @@ in turn.
 A stream ends once its last vector has been pulled, with ``err`` clear. Four
 events close it before that:
 
-* a kill or fault of its job (``job_abort``);
-* a job end of its job;
+* a kill or fault of its job (``job_abort``)
+* a job end of its job
 * SLVERR or DECERR in the block at its head, which is the next block the
-  stream needs;
-* a discard that names it.
+  stream needs
+* a discard that names it
 
 A closed stream stops requesting, drops the chunks and partial vectors its
 pull port holds and sweeps its claimed slots, exactly as a load stream does
@@ -378,9 +378,9 @@ its limit from the cycle it is admitted until it is idle again, and an engine
 counts its ``cap`` from its opening until its end. Three events raise the sum,
 and each happens only while the sum stays at or below 32:
 
-* a load stream that gets a task is admitted, at most one per cycle;
-* a narrowed load stream gets its base limit back;
-* a read stream opens.
+* a load stream that gets a task is admitted, at most one per cycle
+* a narrowed load stream gets its base limit back
+* a read stream opens
 
 The rules of the Key switching document follow from this. A KEYSWITCH may take
 every slot of a port only while no other job slot's load stream is waiting,

@@ -212,8 +212,10 @@ module agt_strm_pull
   end
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) vector_valid_o |-> pull_valid_i)
-  else $error("agt_strm_pull vector without a pull");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   vector_valid_o |-> pull_valid_i && vector_o.job == pull_i.job &&
+                   vector_o.sid == pull_i.sid)
+  else $error("agt_strm_pull vector for a pull of another stream");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    head_valid_q && pull_valid_i |-> pull_i.job == job_q && pull_i.sid == sid_q)
   else $error("agt_strm_pull pull of another stream while a vector waits");

@@ -1,13 +1,12 @@
 // Pass read stream engine
 //
 // An engine serves one open read stream of its job slot. It requests the
-// stream's blocks in order within its cap of landing slots per port, keeps the
-// landing slot of each block by sequence number, and offers its oldest landed
-// block to the pull port that is bound to it, which reads the block chunk by
-// chunk and frees its slot. A kill, a job end, a discard or a read error of
-// the head block closes the stream. A closed stream sweeps its slots, waits
-// for its bursts to drain and for its remaining vectors to be pulled as error
-// vectors, unless it was discarded, and then sends its end record.
+// stream's blocks in order within its cap of landing slots per port and offers
+// its oldest landed block to the pull port bound to it, which reads the block
+// chunk by chunk and frees its slot. A kill, a job end, a discard or a read
+// error of the head block closes the stream, which then sweeps its slots,
+// waits for its bursts to drain and, unless discarded, for its remaining
+// vectors to be pulled as error vectors before it sends its end record.
 module agt_strm_rstream
   import agt_pkg::*;
   import agt_strm_pkg::*;
@@ -276,7 +275,7 @@ module agt_strm_rstream
       if (pull_i) begin
         pull_left_q <= pull_left_q - 1'b1;
       end
-      if (discard_i && state_q != RS_IDLE) begin
+      if (discard_i && !(state_q inside {RS_IDLE, RS_END})) begin
         discarded_q <= 1'b1;
         closed_q <= 1'b1;
       end
@@ -364,6 +363,33 @@ module agt_strm_rstream
 `ifndef SYNTHESIS
   seq_t outstanding;
   logic [RSEQ_W:0] held_sum;
+  blk_t requested_q[RENTRIES];
+  logic opened_q;
+
+  // Block requested under each sequence number, and one end per opening
+  always_ff @(posedge clk_i) begin
+    if (req_fire) begin
+      requested_q[req_seq_q] <= rq_blk_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      opened_q <= 1'b0;
+    end else if (start_i) begin
+      opened_q <= 1'b1;
+    end else if (end_valid_o && end_ready_i) begin
+      opened_q <= 1'b0;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   consumed |-> requested_q[con_seq_q] == con_blk_q)
+  else $error("agt_strm_rstream block consumed out of order");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) end_valid_o && end_ready_i |-> opened_q)
+  else $error("agt_strm_rstream end record without an open stream");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !opened_q)
+  else $error("agt_strm_rstream opened again before its end");
 
   assign outstanding = req_seq_q - con_seq_q;
   always_comb begin

@@ -1,11 +1,10 @@
 // Landing slot budget of the load streams and pass read streams
 //
-// Every port's slots are shared by the same set of limits, so one sum covers
-// all ports. A load stream counts its limit from its admission until it is
-// idle, and a read stream engine counts its cap from its opening until its
-// end. A load stream is admitted, a narrowed one widened and a read stream
-// opened only while the sum stays within the slots of a port. One load stream
-// at a time may hold the boost, and only while no pass read stream is open.
+// Every limit is the same on all ports, so one sum covers them. A load stream
+// counts its limit from its admission until it is idle, and a read stream
+// engine counts its cap from its opening until its end. A load stream is
+// admitted, a narrowed one widened and a read stream opened only while the sum
+// stays within a port's slots, and the boost is held only with no read stream.
 module agt_strm_share
   import agt_pkg::*;
   import agt_strm_pkg::*;
