@@ -58,7 +58,9 @@ of the read ports' bandwidth (256 B per cycle full, 64 B small). The memory
 model either returns the oldest due burst first or picks a random due burst
 for each beat, as AXI allows. The first two columns are from the single-task
 stream with a fixed limit of 32 blocks per stream (8 per port in the full
-build, 16 in the small one).
+build, 16 in the small one). The last two columns were measured again once
+the pass read streams and the slot budget were in, which moved the random
+order figures by at most 0.5 points.
 
 .. list-table:: One load stream, share of the read bandwidth
    :header-rows: 1
@@ -82,17 +84,17 @@ build, 16 in the small one).
      - 29.0%
      - 26.2%
      - 75.4%
-     - 68.3%
+     - 68.8%
    * - Small, 2^14, 0
      - 99.0%
      - 82.0%
      - 99.6%
-     - 98.2%
+     - 97.7%
    * - Small, 2^14, 200
      - 87.2%
      - 55.7%
      - 99.6%
-     - 63.7%
+     - 64.2%
    * - Small, 2^14, 400
      - 55.3%
      - 40.9%
@@ -110,10 +112,10 @@ small build's port last 256.
 With random order every due burst of a port gets beats in turn, so blocks land
 late and out of order, and landed blocks wait in their slots for the ones the
 unpacker needs first. The small build's 16 blocks per stream then fall short
-at 200 cycles (63.7%). The full build's 80 blocks do not. If the sequencer
+at 200 cycles (64.2%). The full build's 80 blocks do not. If the sequencer
 hands over a LOAD only after the previous one completed, as it does with one
 load outstanding, the two-task stream still gains from the boost but keeps the
-gap between limbs (84.0% full and 87.1% small at 200 cycles, oldest first).
+gap between limbs (83.9% full and 87.1% small at 200 cycles, oldest first).
 
 At the job level the load stream is not what limits an ADD or MUL job of
 ``make alu-rate``. That test prints two figures, the whole job from doorbell
