@@ -58,7 +58,9 @@ of the read ports' bandwidth (256 B per cycle full, 64 B small). The memory
 model either returns the oldest due burst first or picks a random due burst
 for each beat, as AXI allows. The first two columns are from the single-task
 stream with a fixed limit of 32 blocks per stream (8 per port in the full
-build, 16 in the small one).
+build, 16 in the small one). The last two columns were measured again once
+the pass read streams and the slot budget were in, which moved the random
+order figures by at most 0.5 points.
 
 .. list-table:: One load stream, share of the read bandwidth
    :header-rows: 1
@@ -82,17 +84,17 @@ build, 16 in the small one).
      - 29.0%
      - 26.2%
      - 75.4%
-     - 68.3%
+     - 68.8%
    * - Small, 2^14, 0
      - 99.0%
      - 82.0%
      - 99.6%
-     - 98.2%
+     - 97.7%
    * - Small, 2^14, 200
      - 87.2%
      - 55.7%
      - 99.6%
-     - 63.7%
+     - 64.2%
    * - Small, 2^14, 400
      - 55.3%
      - 40.9%
@@ -110,10 +112,10 @@ small build's port last 256.
 With random order every due burst of a port gets beats in turn, so blocks land
 late and out of order, and landed blocks wait in their slots for the ones the
 unpacker needs first. The small build's 16 blocks per stream then fall short
-at 200 cycles (63.7%). The full build's 80 blocks do not. If the sequencer
+at 200 cycles (64.2%). The full build's 80 blocks do not. If the sequencer
 hands over a LOAD only after the previous one completed, as it does with one
 load outstanding, the two-task stream still gains from the boost but keeps the
-gap between limbs (84.0% full and 87.1% small at 200 cycles, oldest first).
+gap between limbs (83.9% full and 87.1% small at 200 cycles, oldest first).
 
 At the job level the load stream is not what limits an ADD or MUL job of
 ``make alu-rate``. That test prints two figures, the whole job from doorbell
@@ -315,7 +317,7 @@ agt_alu's pull ports. agt_ksw opens it with an ``agt_stream_open_t`` record
 whose ``write`` bit is clear. The record gives the job slot, the stream id,
 the context and epoch the blocks are tagged with, the first block, the number
 of blocks and ``cap``, the most landing slots the stream may hold on each
-port. As for a write stream, the length is a multiple of nine blocks, and a
+port, from 1 to 15. As for a write stream, the length is a multiple of nine blocks, and a
 (job, sid) is opened again only after its end.
 
 Each job slot has four read stream engines, enough for the two read streams of
@@ -343,11 +345,11 @@ in turn.
 A stream ends once its last vector has been pulled, with ``err`` clear. Four
 events close it before that:
 
-* a kill or fault of its job (``job_abort``);
-* a job end of its job;
+* a kill or fault of its job (``job_abort``)
+* a job end of its job
 * SLVERR or DECERR in the block at its head, which is the next block the
-  stream needs;
-* a discard that names it.
+  stream needs
+* a discard that names it
 
 A closed stream stops requesting, drops the chunks and partial vectors its
 pull port holds and sweeps its claimed slots, exactly as a load stream does
@@ -378,9 +380,9 @@ its limit from the cycle it is admitted until it is idle again, and an engine
 counts its ``cap`` from its opening until its end. Three events raise the sum,
 and each happens only while the sum stays at or below 32:
 
-* a load stream that gets a task is admitted, at most one per cycle;
-* a narrowed load stream gets its base limit back;
-* a read stream opens.
+* a load stream that gets a task is admitted, at most one per cycle
+* a narrowed load stream gets its base limit back
+* a read stream opens
 
 The rules of the Key switching document follow from this. A KEYSWITCH may take
 every slot of a port only while no other job slot's load stream is waiting,
