@@ -130,6 +130,8 @@ class AxiPort:
             env.error(f"port {self.port} {kind} address 0x{address:x} misaligned for len {length}")
         if env.build.axi_ports > 1 and (address >> 10) % env.build.axi_ports != self.port:
             env.error(f"port {self.port} carries {kind} address 0x{address:x}")
+        for watcher in env.request_watchers:
+            watcher(kind, self.port, address, (length + 1) * BEAT_BYTES)
         return address, (length + 1) * BEAT_BYTES
 
     async def _accept_reads(self):
@@ -152,7 +154,8 @@ class AxiPort:
             response = env.read_response(address, size)
             data = env.memory.read(address, size)
             self.read_ids.add(ident)
-            self.reads.append({"id": ident, "data": data, "beat": 0, "due": self._latency(),
+            due = self._latency() + env.read_delay(address, size)
+            self.reads.append({"id": ident, "data": data, "beat": 0, "due": due,
                                "beats": size // BEAT_BYTES, "resp": response,
                                "range": (address, address + size)})
             self.read_event.set()
@@ -269,6 +272,11 @@ class Env:
         self.error_ranges = []
         # Extra B latency in cycles for writes that meet a range, (start, end, cycles)
         self.delay_ranges = []
+        # Extra latency in cycles for reads that meet a range, (start, end, cycles)
+        self.read_delay_ranges = []
+        self.delayed_reads = 0
+        # Called with (kind, port, address, bytes) of every AR and AW the memory accepts
+        self.request_watchers = []
         # Called with the range of every write whose B response is sent
         self.b_watch = None
         # The model decides READ and WRITE faults from the same ranges
@@ -302,6 +310,12 @@ class Env:
     def write_delay(self, address, size):
         return sum(cycles for start, end, cycles in self.delay_ranges
                    if start < address + size and address < end)
+
+    def read_delay(self, address, size):
+        cycles = sum(cycles for start, end, cycles in self.read_delay_ranges
+                     if start < address + size and address < end)
+        self.delayed_reads += bool(cycles)
+        return cycles
 
     def status_sent(self, address):
         """A status write has arrived, so its job has ended and released its slot."""

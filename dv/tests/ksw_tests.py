@@ -6,7 +6,7 @@ from pathlib import Path
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles, Lock
+from cocotb.triggers import ClockCycles, Event, First, Lock
 
 from agt_env import AxiProfile, Env
 from agt_model import block as b
@@ -613,9 +613,10 @@ class Stream:
     model, and the result blocks written are counted by cycle for the rate.
     """
 
-    def __init__(self, env, builder, params, ctx):
+    def __init__(self, env, builder, params, ctx, opcodes=(d.OP_NTT, d.OP_ADD, d.OP_MUL)):
         self.env = env
         self.ctx = ctx
+        self.opcodes = opcodes
         self.first = builder.place(builder.residues(params, 2))
         self.second = builder.place(builder.residues(params, 2))
         self.step = 2 * limb_bytes(params.log_n)
@@ -636,7 +637,7 @@ class Stream:
     def next_job(self):
         if self.count == STREAM_JOBS:
             raise AssertionError("the stream ran out of destinations")
-        opcode = (d.OP_NTT, d.OP_ADD, d.OP_MUL)[self.count % 3]
+        opcode = self.opcodes[self.count % len(self.opcodes)]
         job = descriptor(opcode, 2, self.first, self.second, self.low + self.count * self.step)
         self.count += 1
         return job
@@ -832,3 +833,363 @@ def make_mid_test(name, seed):
 ksw_work_write_error = make_mid_test("ksw_work_write_error", 613)
 ksw_ecc_error = make_mid_test("ksw_ecc_error", 614)
 ksw_bounds_error = make_mid_test("ksw_bounds_error", 615)
+
+
+# Cases of the streaming schedule's review, timed from the ports only
+
+
+STREAM_LATENCY = 200
+
+# Cycles after the kill write for a request the block had already raised
+KILL_SLACK = 16
+
+# Extra latency of the first blocks of every accumulator limb
+LATE_CYCLES = 1000
+LATE_BLOCKS = 4
+
+# Cycles of the NTT stream alone before the KEYSWITCH joins it
+ALONE_WINDOW = 30000
+
+# Stop bounds of KEYSWITCH at N = 2^12 before the memory term, from the Stop time tables
+KEYSWITCH_STOP = {"full": 23808, "small": 36224}
+STOP_BURSTS = 512
+
+
+def alu_wait_bound(build):
+    """Four agt_alu tasks at the largest N of the build, 8N/W + 64 cycles each."""
+    return 4 * (8 * (1 << build.log_n_max) // build.row_width + 64)
+
+
+def stop_bound(build, latency):
+    return KEYSWITCH_STOP[build.name] + latency + STOP_BURSTS
+
+
+def key_poly_address(params, job, digit, component):
+    step = limb_bytes(params.log_n)
+    return job.addr[4] + (2 * digit + component) * (params.q_limbs + params.p_limbs) * step
+
+
+class Watch:
+    """Every AR and AW the memory accepts, and a wait for the first one that matches."""
+
+    def __init__(self, env):
+        self.env = env
+        self.log = []
+        self.trigger = None
+        self.hit = Event()
+        env.request_watchers.append(self._seen)
+
+    def _seen(self, kind, port, address, size):
+        self.log.append((self.env.cycle, kind, port, address, size))
+        if self.trigger is not None and self.trigger(kind, address):
+            self.trigger = None
+            self.hit.set()
+
+    async def wait(self, trigger, max_cycles, label):
+        self.hit.clear()
+        self.trigger = trigger
+        await First(self.hit.wait(), ClockCycles(self.env.dut.clk_i, max_cycles))
+        if not self.hit.is_set():
+            self.trigger = None
+            raise AssertionError(f"{label}: no matching request within {max_cycles} cycles")
+        return self.env.cycle
+
+    def touching(self, low, high, start, end=None):
+        return [entry for entry in self.log if entry[0] >= start
+                and (end is None or entry[0] < end)
+                and low < entry[3] + entry[4] and entry[3] < high]
+
+
+def reads_in(low, high):
+    """A trigger on the first AR that meets [low, high)."""
+    return lambda kind, address: kind == "ar" and low <= address < high
+
+
+async def wait_victim(env, ctx, ends, budget, label):
+    start = env.cycle
+    while True:
+        found = [entry for entry in env.ends[ends:] if entry[0] == ctx]
+        if found:
+            return found[0]
+        if env.errors:
+            raise AssertionError(f"{label}: {env.errors[0]}")
+        if env.cycle - start > budget:
+            raise AssertionError(f"{label}: context {ctx} did not end a job within {budget} "
+                                 f"cycles")
+        await ClockCycles(env.dut.clk_i, 16)
+
+
+def destination_failures(env, job, params, label):
+    failures = []
+    for address in job.addr[2:4]:
+        seen = env.memory.read_limbs(address, params.log_n, job.limbs)
+        if not np.array_equal(seen, env.model.memory.read_limbs(address, params.log_n,
+                                                                 job.limbs)):
+            failures.append(f"{label}: destination 0x{address:x} differs from the model")
+    return failures
+
+
+async def late_accumulator(dut, seed):
+    """T1: the first blocks of every accumulator limb answer 1,000 cycles late.
+
+    The KEYSWITCH of MID_JOB_SHAPE has two digits, so digit 1 and ModDown read
+    accumulator limbs back. It must end done, match the model and pass the
+    decryption check.
+    """
+    env = Env(dut, seed)
+    await env.start(AxiProfile.fixed(STREAM_LATENCY))
+    builder = KeyBuilder(env.build, seed)
+    params, slot, _, _, job = mid_job_keyswitch(builder)
+    plan = builder.plan
+    await prepare(env, plan)
+    step = limb_bytes(params.log_n)
+    for limb in range(2 * (job.limbs + params.p_limbs)):
+        start = job.addr[5] + limb * step
+        env.read_delay_ranges.append((start, start + LATE_BLOCKS * BLOCK_BYTES, LATE_CYCLES))
+    start = env.cycle
+    await run_phase(env, plan, plan.phases[0], "KEYSWITCH with late accumulator reads")
+    if not env.delayed_reads:
+        env.error("no accumulator read was delayed, so the case was not reached")
+    print(f"KSW_LATE_ACCUMULATOR build={env.build.name} cycles={env.cycle - start} "
+          f"delayed_reads={env.delayed_reads} delay={LATE_CYCLES}")
+    await env.finish()
+
+
+async def beside_ntt(dut, seed):
+    """T2: a KEYSWITCH beside NTT jobs of contexts on every other job slot.
+
+    Each other context keeps its ring filled with NTT jobs. Their result blocks
+    per cycle are measured alone and while the KEYSWITCH runs, and every job
+    must match the model.
+    """
+    env = Env(dut, seed)
+    await env.start(AxiProfile.fixed(STREAM_LATENCY))
+    serialize_apb(env)
+    build = env.build
+    builder = KeyBuilder(build, seed)
+    params, slot, plain, plain_slot, job = mid_job_keyswitch(builder)
+    others = list(range(2, 1 + build.job_slots))
+    streams = [Stream(env, builder, plain, ctx, opcodes=(d.OP_NTT,)) for ctx in others]
+    plan = builder.plan
+    await prepare(env, plan)
+    for ctx in others:
+        await env.setup_ring(ctx, ring_base(ctx), log2=RING_LOG2, bind=plain_slot)
+    victim = 1
+    await env.write(b.ctx_reg(victim, b.CTX_BIND), slot)
+    budget = keyswitch_cycles(build, params, plan.phases[0].jobs[0])
+    for stream in streams:
+        stream.start()
+    await ClockCycles(dut.clk_i, 4000)
+    alone = env.cycle
+    await ClockCycles(dut.clk_i, ALONE_WINDOW)
+    ends = len(env.ends)
+    await env.submit(victim, [job])
+    doorbell = env.cycle
+    end = await wait_victim(env, victim, ends, budget, "KEYSWITCH beside NTT jobs")
+    for stream in streams:
+        stream.stop()
+    await settle(env, 400000, "the NTT streams' last jobs")
+    status = d.decode_status(end[1].status)
+    if status["code"] != d.CODE_DONE:
+        env.error(f"KEYSWITCH beside NTT jobs: status {status}")
+    message = plan.phases[0].jobs[0].check(env.memory)
+    if message:
+        env.error(f"KEYSWITCH beside NTT jobs: {message}")
+    for failure in destination_failures(env, job, params, "KEYSWITCH beside NTT jobs"):
+        env.error(failure)
+    for stream in streams:
+        without = stream.rate(alone, alone + ALONE_WINDOW)
+        beside = stream.rate(doorbell, end[3])
+        loss = 1 - beside / without if without else float("nan")
+        print(f"KSW_BESIDE_NTT build={build.name} ctx={stream.ctx} other_contexts={len(others)} "
+              f"keyswitch_cycles={end[3] - doorbell} ntt_jobs={stream.count} "
+              f"rate_without={without:.4f} rate_beside={beside:.4f} loss={loss:.4f}")
+    await env.check_registers()
+    await env.finish()
+
+
+async def kill_and_rerun(env, watch, case, label, trigger, delay, beside=None):
+    """Kills the KEYSWITCH a delay after the first request that matches the trigger.
+
+    Returns the kill cycle and the cycles to its status write. The kill must end
+    with code killed within the stop bound, no request of the job's operands may
+    follow it by more than KILL_SLACK cycles, and the same job then runs exactly.
+    beside is awaited in the cycle of the kill write, to queue another job there.
+    """
+    dut = env.dut
+    params, job, victim, budget = case["params"], case["job"], case["victim"], case["budget"]
+    ends = len(env.ends)
+    await env.submit(victim, [job])
+    await watch.wait(trigger, budget, label)
+    await ClockCycles(dut.clk_i, delay)
+    if env.model.contexts[victim].job is None:
+        raise AssertionError(f"{label}: the KEYSWITCH ended before the kill")
+    if beside is not None:
+        await beside()
+    await env.write(b.ctx_reg(victim, b.CTX_CTRL), b.CTRL_KILL)
+    killed = env.cycle
+    end = await wait_victim(env, victim, ends, budget, label)
+    status = d.decode_status(end[1].status)
+    if (status["code"], status["cause"]) != (d.CODE_KILLED, d.CAUSE_KILL):
+        env.error(f"{label}: status {status}, intended killed with cause KILL")
+    stop = end[3] - killed
+    if stop > stop_bound(env.build, STREAM_LATENCY):
+        env.error(f"{label}: status write {stop} cycles after the kill, above the stop bound "
+                  f"{stop_bound(env.build, STREAM_LATENCY)}")
+    for low, high in case["operands"]:
+        for entry in watch.touching(low, high, killed + KILL_SLACK)[:4]:
+            env.error(f"{label}: {entry[1]} of 0x{entry[3]:x} {entry[0] - killed} cycles "
+                      f"after the kill")
+
+    # The kill ends a few cycles after the status write's B response
+    await ClockCycles(dut.clk_i, 64)
+    await env.read(b.ctx_reg(victim, b.CTX_STATUS))
+    await env.write(b.ctx_reg(victim, b.CTX_IRQ_STATUS), b.IRQ_KILLED | b.IRQ_DONE)
+    await env.write(b.ctx_reg(victim, b.CTX_CTRL), b.CTRL_ENABLE)
+
+    ends = len(env.ends)
+    await env.submit(victim, [job])
+    end = await wait_victim(env, victim, ends, budget, f"the job after the {label}")
+    if d.decode_status(end[1].status)["code"] != d.CODE_DONE:
+        env.error(f"the job after the {label}: status {d.decode_status(end[1].status)}")
+    message = case["check"](env.memory)
+    if message:
+        env.error(f"the job after the {label}: {message}")
+    for failure in destination_failures(env, job, params, f"the job after the {label}"):
+        env.error(failure)
+    if env.errors:
+        raise AssertionError(f"{label}: {env.errors[0]}")
+    return killed, stop
+
+
+async def kill_setup(dut, seed, opcodes):
+    """The mid-job KEYSWITCH on context 1 and a stream of the given opcodes on context 2."""
+    env = Env(dut, seed)
+    await env.start(AxiProfile.fixed(STREAM_LATENCY))
+    serialize_apb(env)
+    build = env.build
+    builder = KeyBuilder(build, seed)
+    params, slot, plain, plain_slot, job = mid_job_keyswitch(builder)
+    stream = Stream(env, builder, plain, 2, opcodes=opcodes)
+    plan = builder.plan
+    await prepare(env, plan)
+    await env.setup_ring(2, ring_base(2), log2=RING_LOG2, bind=plain_slot)
+    victim = 1
+    await env.write(b.ctx_reg(victim, b.CTX_BIND), slot)
+    lengths = spec_lengths(params.log_n, params.q_limbs, params.p_limbs, job.alpha, job.limbs)
+    operands = [(address, address + length + 16 * BLOCK_BYTES)
+                for address, length in zip(job.addr, lengths)]
+    case = {"params": params, "job": job, "victim": victim, "operands": operands,
+            "budget": keyswitch_cycles(build, params, plan.phases[0].jobs[0]),
+            "check": plan.phases[0].jobs[0].check}
+    return env, Watch(env), stream, case
+
+
+async def kill_alu_wait(dut, seed):
+    """T3: a kill at the first accumulator read, with an ADD of another context queued.
+
+    The first AR of a workspace block starts the first pass that reads an
+    accumulator back. An ADD job of context 2 is submitted in the cycle of the
+    kill. Its time from the doorbell to its status write, less the same job's
+    time on an idle block, is its wait, which must stay within four agt_alu
+    tasks at the largest N (the Streams section). The kill must end within the
+    stop bound of the Interface specification.
+    """
+    env, watch, stream, case = await kill_setup(dut, seed, (d.OP_ADD,))
+    build = env.build
+    other = stream.ctx
+
+    async def one_add():
+        ends = len(env.ends)
+        await env.submit(other, [stream.next_job()])
+        return ends, env.cycle
+
+    async def add_length(ends, doorbell, label):
+        end = await wait_victim(env, other, ends, 100000, label)
+        return end[3] - doorbell
+
+    alone = []
+    for _ in range(2):
+        ends, doorbell = await one_add()
+        alone.append(await add_length(ends, doorbell, "ADD on an idle block"))
+        await settle(env, 100000, "ADD on an idle block")
+    queued = {}
+
+    async def queue_add():
+        queued["ends"], queued["doorbell"] = await one_add()
+
+    workspace = case["job"].addr[5]
+    step = limb_bytes(case["params"].log_n)
+    high = workspace + 2 * (case["job"].limbs + case["params"].p_limbs) * step
+    label = "kill at the first accumulator read"
+    killed, stop = await kill_and_rerun(env, watch, case, label, reads_in(workspace, high), 0,
+                                        beside=queue_add)
+    length = await add_length(queued["ends"], queued["doorbell"], "ADD queued at the kill")
+    wait = length - max(alone)
+    if wait > alu_wait_bound(build):
+        env.error(f"{label}: the ADD took {length} cycles against {max(alone)} alone, a wait "
+                  f"of {wait} above {alu_wait_bound(build)}")
+    await settle(env, 100000, "the last jobs")
+    print(f"KSW_KILL_ALU_WAIT build={build.name} add_alone={max(alone)} add_at_kill={length} "
+          f"wait={wait} wait_bound={alu_wait_bound(build)} stop={stop} "
+          f"stop_bound={stop_bound(build, STREAM_LATENCY)}")
+    await env.check_registers()
+    await env.finish()
+
+
+async def kill_transform(dut, seed):
+    """T7: kills in mid-transform, each followed by an exact job of the same context.
+
+    The first point is the inverse transform of digit 1's last limb, half a
+    limb transform after the first AR of digit 1's last source block has had
+    its latency. The second is the forward transform of digit 1's first
+    outputs, half a limb transform after the first read of digit 1's key past
+    the 16 blocks a prefetch from digit 0 can reach. Context 2 keeps its ring
+    filled with NTT, ADD and MUL jobs throughout.
+    """
+    env, watch, stream, case = await kill_setup(dut, seed, (d.OP_NTT, d.OP_ADD, d.OP_MUL))
+    build = env.build
+    params, job = case["params"], case["job"]
+    log_n = params.log_n
+    step = limb_bytes(log_n)
+    transform = (1 << log_n) * log_n // build.row_width + 64 * 2
+    source_end = job.addr[0] + 2 * job.alpha * step
+    key = key_poly_address(params, job, 1, 0) + 16 * BLOCK_BYTES
+    points = [("kill in digit 1's inverse transforms",
+               reads_in(source_end - BLOCK_BYTES, source_end), STREAM_LATENCY + transform // 2),
+              ("kill in digit 1's forward transforms",
+               reads_in(key, key_poly_address(params, job, 1, 1)), transform // 2)]
+    stream.start()
+    await ClockCycles(dut.clk_i, 2000)
+    for label, trigger, delay in points:
+        killed, stop = await kill_and_rerun(env, watch, case, label, trigger, delay)
+        print(f"KSW_KILL_TRANSFORM build={build.name} point={label!r} stop={stop} "
+              f"stop_bound={stop_bound(build, STREAM_LATENCY)}")
+    stream.stop()
+    await settle(env, 400000, "the stream's last jobs")
+    await env.check_registers()
+    await env.finish()
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def ksw_late_accumulator(dut):
+    """T1: accumulator reads 1,000 cycles late."""
+    await late_accumulator(dut, 621)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def ksw_beside_ntt(dut):
+    """T2: a KEYSWITCH beside NTT jobs on every other job slot."""
+    await beside_ntt(dut, 622)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def ksw_kill_alu_wait(dut):
+    """T3: another context's ALU wait after a kill in mid-pass."""
+    await kill_alu_wait(dut, 623)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def ksw_kill_transform(dut):
+    """T7: kills in mid-transform, each followed by an exact job."""
+    await kill_transform(dut, 624)

@@ -2,7 +2,8 @@
 
 The cocotb test in this file serves both builds. It runs only when AGT_KSW_RATE=1,
 because the job at the largest N takes a long time to simulate. The targets are
-reported, not asserted. A wrong result fails the test.
+reported, not asserted. A wrong result or a prefetch degree above its cap fails
+the test.
 """
 
 import os
@@ -28,6 +29,11 @@ DEGREE_CAP = 16
 # Shapes of the measurement, (log N, l = Q, alpha, K)
 SHAPES = {"full": (16, 48, 16, 16), "small": (14, 24, 8, 8)}
 
+# The context that runs NTT jobs beside the second KEYSWITCH, and its slot
+OTHER_CTX = 1
+OTHER_SLOT = 1
+ALONE_WINDOW = 40000
+
 async def watch_phases(dut, env, segments):
     """Appends (cycle, value) at every change of ksw_phase."""
     probe = dut.ksw_phase
@@ -51,6 +57,32 @@ def phase_rows(segments, start, end):
     return rows
 
 
+def budget_rows(rows):
+    """Measured probe cycles gathered into the budget's phases.
+
+    The staged form's TABLE, DIN, DOUT and DOWN of digit j count as digit j, and
+    MIN and MOUT of component c as ModDown acc c. Cycles outside every phase
+    (dispatch and the status write) are kept apart.
+    """
+    from ksw_tests import PHASE_KINDS
+
+    gathered = {}
+    for label, count in rows.items():
+        words = label.split()
+        if words[0] == "TABLE":
+            name = "digit 0"
+        elif words[0] in ("DIN", "DOUT", "DOWN"):
+            name = f"digit {words[1]}"
+        elif words[0] in ("MIN", "MOUT"):
+            name = f"ModDown acc{words[1]}"
+        elif words[0] == PHASE_KINDS[7]:
+            name = "outside phases"
+        else:
+            name = label
+        gathered[name] = gathered.get(name, 0) + count
+    return gathered
+
+
 def write_report(build_name, lines):
     REPORT.parent.mkdir(parents=True, exist_ok=True)
     kept = []
@@ -66,6 +98,9 @@ async def ksw_rate(dut):
     sys.path.insert(0, str(ROOT / "dv" / "model"))
     import ksw_budget
     from agt_env import AxiProfile, Env
+    from cocotb.triggers import ClockCycles
+
+    from agt_model import desc as d
     from agt_model.host import (keyswitch_descriptor, keyswitch_layout, keyswitch_placements,
                                 make_params, random_limbs)
     from agt_model.keys import SwitchingCase
@@ -86,56 +121,100 @@ async def ksw_rate(dut):
         env.place_limbs(address, rows)
     job = keyswitch_descriptor(limbs, alpha, addresses)
 
-    # Probes of the testbench top; a missing probe fails the test
-    issued_before = int(dut.pf_issued.value)
-    claimed_before = int(dut.pf_claimed.value)
-    dropped_before = int(dut.pf_dropped.value)
-    segments = []
-    watcher = cocotb.start_soon(watch_phases(dut, env, segments))
-
-    await env.submit(0, [job])
-    doorbell = env.cycle
-    await env.wait_idle(60_000_000, settle=4)
-    end = env.ends[-1][3]
-    watcher.cancel()
-    issued = int(dut.pf_issued.value) - issued_before
-    claimed = int(dut.pf_claimed.value) - claimed_before
-    dropped = int(dut.pf_dropped.value) - dropped_before
-    # Largest degree of a table hit since reset, and the job is the first one
-    degree_max = int(dut.pf_degree_max.value)
-    cycles = end - doorbell
-
     budget_build = ksw_budget.BUILDS[build.name]
     shape = ksw_budget.Shape(log_n, limbs, alpha, special, LATENCY)
-    products = ksw_budget.useful_products(budget_build, shape)
-    useful = sum(products.values())
-    utilization = useful / (budget_build.lanes * cycles)
-    budget = ksw_budget.evaluate(budget_build, shape)
-    efficiency = claimed / issued if issued else 0.0
-
+    useful = sum(ksw_budget.useful_products(budget_build, shape).values())
     tag = (f"KSW_RATE build={build.name} N=2^{log_n} l={limbs} alpha={alpha} K={special} "
            f"dnum={-(-limbs // alpha)} latency={LATENCY}")
-    lines = [
-        f"{tag} cycles={cycles} budget_cycles={budget['total']}",
-        f"{tag} utilization={100 * utilization:.1f}% target={100 * UTILIZATION_TARGET:.0f}% "
-        f"useful_products={useful} lanes={budget_build.lanes} "
-        f"budget_utilization={100 * budget['utilization']:.1f}%",
-        f"{tag} prefetch issued={issued} claimed={claimed} efficiency={100 * efficiency:.1f}% "
-        f"target={100 * PREFETCH_TARGET:.0f}% dropped_misses={dropped} "
-        f"degree_max={degree_max} degree_cap={DEGREE_CAP}",
-    ]
-    for label, count in phase_rows(segments, doorbell, end).items():
-        lines.append(f"{tag} measured_phase={label!r} cycles={count}")
-    for phase in budget["phases"]:
-        lines.append(f"{tag} budget_phase={phase['name']!r} cycles={phase['advance']}")
+
+    async def measured_job(beside):
+        """One KEYSWITCH with the probes read around it, and its report lines."""
+        from ksw_tests import wait_victim
+
+        # Probes of the testbench top; a missing probe fails the test
+        issued_before = int(dut.pf_issued.value)
+        claimed_before = int(dut.pf_claimed.value)
+        dropped_before = int(dut.pf_dropped.value)
+        segments = []
+        watcher = cocotb.start_soon(watch_phases(dut, env, segments))
+        ends = len(env.ends)
+        await env.submit(0, [job])
+        doorbell = env.cycle
+        end = (await wait_victim(env, 0, ends, 60_000_000, "KEYSWITCH"))[3]
+        watcher.cancel()
+        issued = int(dut.pf_issued.value) - issued_before
+        claimed = int(dut.pf_claimed.value) - claimed_before
+        dropped = int(dut.pf_dropped.value) - dropped_before
+        # Largest degree of a table hit since reset
+        degree_max = int(dut.pf_degree_max.value)
+        if degree_max > DEGREE_CAP:
+            env.error(f"prefetch degree {degree_max} above its cap of {DEGREE_CAP}")
+        cycles = end - doorbell
+        utilization = useful / (budget_build.lanes * cycles)
+        others = 1 if beside else 0
+        budget = ksw_budget.evaluate(budget_build, shape, pass_slots=ksw_budget.pass_slots_beside(
+            budget_build, others))
+        efficiency = claimed / issued if issued else 0.0
+        label = f"{tag} other_ntt_contexts={others}"
+        lines = [
+            f"{label} cycles={cycles} budget_cycles={budget['total']:.0f}",
+            f"{label} utilization={100 * utilization:.1f}% target={100 * UTILIZATION_TARGET:.0f}% "
+            f"useful_products={useful} lanes={budget_build.lanes} "
+            f"budget_utilization={100 * budget['utilization']:.1f}%",
+            f"{label} prefetch issued={issued} claimed={claimed} "
+            f"efficiency={100 * efficiency:.1f}% target={100 * PREFETCH_TARGET:.0f}% "
+            f"dropped_misses={dropped} degree_max={degree_max} degree_cap={DEGREE_CAP} "
+            f"cap_reached={'yes' if degree_max == DEGREE_CAP else 'no'}",
+        ]
+        rows = phase_rows(segments, doorbell, end)
+        for name, count in rows.items():
+            lines.append(f"{label} measured_phase={name!r} cycles={count}")
+        gathered = budget_rows(rows)
+        for phase in budget["phases"]:
+            count = gathered.pop(phase["name"], 0)
+            lines.append(f"{label} phase={phase['name']!r} measured={count} "
+                         f"budget={phase['advance']:.0f} "
+                         f"ratio={count / phase['advance']:.2f}")
+        for name, count in gathered.items():
+            lines.append(f"{label} phase={name!r} measured={count} budget=none")
+        error = case.error(source, env.memory.read_limbs(addresses[2], log_n, limbs),
+                           env.memory.read_limbs(addresses[3], log_n, limbs))
+        if error > case.bound(limbs):
+            env.error(f"switching error {error} above the bound {case.bound(limbs)}")
+        return lines, doorbell, end
+
+    lines, _, _ = await measured_job(False)
     for line in lines:
         print(line)
-    write_report(build.name, lines)
 
-    error = case.error(source, env.memory.read_limbs(addresses[2], log_n, limbs),
-                       env.memory.read_limbs(addresses[3], log_n, limbs))
-    if error > case.bound(limbs):
-        env.error(f"switching error {error} above the bound {case.bound(limbs)}")
+    # The same job with NTT jobs of one other context beside it, reported only
+    from ksw_tests import Stream, serialize_apb
+    from ops_tests import RING_LOG2, Builder, ring_base
+
+    serialize_apb(env)
+    other = Builder(build, 72)
+    plain = make_params(build, 12, 2, 0, skip=9)
+    await env.program_slot(OTHER_SLOT, plain)
+    await env.wait_commit(OTHER_SLOT, 4000)
+    stream = Stream(env, other, plain, OTHER_CTX, opcodes=(d.OP_NTT,))
+    for address, rows in other.plan.placements:
+        env.place_limbs(address, rows)
+    await env.setup_ring(OTHER_CTX, ring_base(OTHER_CTX), log2=RING_LOG2, bind=OTHER_SLOT)
+    stream.start()
+    await ClockCycles(dut.clk_i, 4000)
+    alone = env.cycle
+    await ClockCycles(dut.clk_i, ALONE_WINDOW)
+    beside_lines, doorbell, end = await measured_job(True)
+    stream.stop()
+    without = stream.rate(alone, alone + ALONE_WINDOW)
+    beside = stream.rate(doorbell, end)
+    beside_lines.append(f"{tag} other_ntt_contexts=1 ntt_rate_without={without:.4f} "
+                        f"ntt_rate_beside={beside:.4f} "
+                        f"loss={1 - beside / without if without else float('nan'):.4f}")
+    for line in beside_lines:
+        print(line)
+    write_report(build.name, lines + beside_lines)
+    await env.wait_idle(400000)
     await env.finish()
 
 

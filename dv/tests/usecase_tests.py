@@ -15,9 +15,9 @@ from agt_model.host import (bconv_table, galois_conjugation, keyswitch_descripto
 from agt_model.keys import crt_centred, evaluate, make_key, noise_bound, small_error, ternary
 from agt_model.memory import BLOCK_BYTES, limb_bytes
 from agt_model.ring import intt, mul_mod
-from ksw_tests import (KILL_POINT, PHASE_DOUT_FIRST, KeyBuilder, Stream, key_error_block,
-                       keyswitch_cycles, mid_job_keyswitch, phase_cycles, serialize_apb,
-                       spec_lengths, wait_phase)
+from ksw_tests import (KILL_POINT, KILL_SLACK, PHASE_DOUT_FIRST, KeyBuilder, Stream, Watch,
+                       decryption_check, key_error_block, keyswitch_cycles, mid_job_keyswitch,
+                       phase_cycles, serialize_apb, spec_lengths, wait_phase)
 from ops_tests import RING_LOG2, descriptor, outcome_failures, prepare, ring_base, settle
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -341,13 +341,13 @@ async def uc1_rotate(dut):
 # Cycles for the stream's last jobs and the largest partition's job
 RECOVERY_BUDGET = 400000
 
-# Cycles after the kill write for a request the block had already raised
-KILL_SLACK = 16
-
-# Kills at a fraction of the clean run, as ksw_kill, and while the first DOUT streams keys
+# Kills at a fraction of the clean run, as ksw_kill, while the first DOUT streams keys,
+# and at the AR that takes the key reads past half of the clean run's
 DOUT_DELAY = 200
-KILL_POINTS = [(f"{KILL_POINT} of the job", KILL_POINT, None),
-               ("first DOUT", None, PHASE_DOUT_FIRST)]
+KEYS_MIDDLE = "middle of the key reads"
+KILL_POINTS = [(f"{KILL_POINT} of the job", "fraction", KILL_POINT),
+               ("first DOUT", "phase", PHASE_DOUT_FIRST),
+               (KEYS_MIDDLE, "keys", None)]
 
 
 class Requests:
@@ -429,7 +429,9 @@ async def containment(dut, seed, kind):
     keeps its ring filled with NTT, ADD and MUL jobs. After the faulted or killed
     job's status write, no read or write of its operands is outstanding or issued,
     nor a read of its ring until software re-enables it. A BCONV that needs the
-    largest partition then runs on context 3, and the same KEYSWITCH runs exactly.
+    largest partition then runs on context 3, and the same KEYSWITCH runs exactly
+    on a new source written by the host, so no data the first job read ahead can
+    reach it.
     """
     env = Env(dut, seed)
     await env.start(AxiProfile.random())
@@ -445,6 +447,7 @@ async def containment(dut, seed, kind):
     await env.setup_ring(2, ring_base(2), log2=RING_LOG2, bind=plain_slot)
     await env.setup_ring(3, ring_base(3), log2=RING_LOG2, bind=large_slot)
     requests = Requests(env)
+    watch = Watch(env)
     victim = 1
     await env.write(b.ctx_reg(victim, b.CTX_BIND), slot)
     budget = keyswitch_cycles(build, params, plan.phases[0].jobs[0])
@@ -454,8 +457,8 @@ async def containment(dut, seed, kind):
                 for address, length in zip(job.addr, lengths)]
     ring = [(ring_base(victim), ring_base(victim) + (64 << RING_LOG2))]
     case = {"params": params, "job": job, "victim": victim, "operands": operands,
-            "ring": ring, "budget": budget, "large_job": large_job,
-            "check": plan.phases[0].jobs[0].check}
+            "ring": ring, "budget": budget, "large_job": large_job, "watch": watch,
+            "builder": builder}
     stream.start()
     await ClockCycles(dut.clk_i, 2000)
 
@@ -467,9 +470,22 @@ async def containment(dut, seed, kind):
     length = end[3] - doorbell
     env.log.info("clean KEYSWITCH: %d cycles", length)
 
-    points = KILL_POINTS if kind == "kill" else [("key read", None, None)]
-    for label, fraction, phase in points:
-        await contained_run(env, requests, case, kind, label, (fraction, phase), length)
+    # Key blocks in the order of their first AR, and the number of key ARs
+    key = operands[4][0], operands[4][0] + lengths[4]
+    key_reads = [entry[3] for entry in requests.touching([key], doorbell, end[3])
+                 if entry[1] == "ar"]
+    case["key"], case["key_reads"] = key, len(key_reads)
+    key_blocks = list(dict.fromkeys(key_reads))
+    if not key_blocks:
+        raise AssertionError("the clean run read no key block")
+
+    if kind == "kill":
+        points = KILL_POINTS
+    else:
+        points = [("key read", "block", key_error_block(params, job)),
+                  (KEYS_MIDDLE, "block", key_blocks[len(key_blocks) // 2])]
+    for label, trigger, value in points:
+        await contained_run(env, requests, case, kind, label, (trigger, value), length)
     stream.stop()
     await settle(env, RECOVERY_BUDGET, "the stream's last jobs")
     for port in env.ports:
@@ -482,11 +498,12 @@ async def containment(dut, seed, kind):
 async def contained_run(env, requests, case, kind, label, point, length):
     """One faulted or killed KEYSWITCH, the checks after it, and the same job again.
 
-    A kill lands at a fraction of the clean run's length, or a few cycles after
-    entry to a phase of the ksw_phase probe.
+    A kill lands at a fraction of the clean run's length, a few cycles after
+    entry to a phase of the ksw_phase probe, or at the AR that takes the job's
+    key reads past half of the clean run's. A key read error hits the given block.
     """
     dut = env.dut
-    fraction, phase = point
+    trigger, value = point
     params, job, victim, operands, ring = (case["params"], case["job"], case["victim"],
                                            case["operands"], case["ring"])
     log_n, limbs = params.log_n, job.limbs
@@ -506,18 +523,27 @@ async def contained_run(env, requests, case, kind, label, point, length):
 
     block = 0
     if kind == "read":
-        block = key_error_block(params, job)
+        block = value
         env.error_ranges.append((block, block + BLOCK_BYTES, "read"))
     ends = len(env.ends)
     await env.submit(victim, [job])
     doorbell = env.cycle
     if kind == "kill":
-        if phase is not None:
-            await wait_phase(env, phase, budget)
+        if trigger == "phase":
+            await wait_phase(env, value, budget)
             await ClockCycles(dut.clk_i, DOUT_DELAY)
+        elif trigger == "keys":
+            low, high = case["key"]
+            seen = []
+
+            def half_of_keys(request_kind, address):
+                if request_kind == "ar" and low <= address < high:
+                    seen.append(address)
+                return 2 * len(seen) >= case["key_reads"]
+            await case["watch"].wait(half_of_keys, budget, name)
         else:
             await env.wait_busy(victim)
-            await ClockCycles(dut.clk_i, max(1, int(fraction * length)))
+            await ClockCycles(dut.clk_i, max(1, int(value * length)))
         if env.model.contexts[victim].job is None:
             env.error(f"{name}: the KEYSWITCH ended before the kill")
         await env.write(b.ctx_reg(victim, b.CTX_CTRL), b.CTRL_KILL)
@@ -580,11 +606,15 @@ async def contained_run(env, requests, case, kind, label, point, length):
         env.error(f"{name}: {entry[1]} of 0x{entry[3]:x} on port {entry[2]} at cycle "
                   f"{entry[0] - status_cycle} after the status write")
 
-    # The same job again, exact, with the stream still running
+    # The same job again on a new source, exact, with the stream still running
+    builder = case["builder"]
+    source = builder.residues(params, limbs)
+    env.place_limbs(job.addr[0], source)
+    check = decryption_check(builder.case(params, job.alpha), source, job.addr)
     ends = len(env.ends)
     await env.submit(victim, [job])
     await wait_end(env, victim, ends, 2 * budget, f"the job after the {name}")
-    message = case["check"](env.memory)
+    message = check(env.memory)
     if message:
         env.error(f"the job after the {name}: {message}")
     for address in job.addr[2:4]:
