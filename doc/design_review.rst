@@ -392,8 +392,9 @@ schedule in the Key switching document.
        its number of read streams (7 and 7, or 14), which the open record's
        per-stream cap carries. The budget already gave each stream its
        share.
-     - Top-level KEYSWITCH with the accumulator stream's first reads delayed
-       by 1,000 cycles: not yet written (agt_ksw's streaming form not built).
+     - ksw_late_accumulator, with the first four blocks of every
+       accumulator limb answered 1,000 cycles late. It passes on the staged
+       form, and the streaming form is not built.
    * - T2
      - Target shape while contexts on the other three job slots run NTT jobs.
        The KEYSWITCH held 14, 14 and 4 slots per port, and the Memory
@@ -412,8 +413,9 @@ schedule in the Key switching document.
        gives 74.4%, 71.1%, 65.8% and 59.2%, so 70% holds while at most one
        other job slot streams.
      - test_budget_caps_beside_other_job_slots and ``ksw_budget.py
-       --other-streams``. Top-level KEYSWITCH beside NTT jobs of three
-       contexts with agt_strm's slot limit assertions: not yet written.
+       --other-streams``. ksw_beside_ntt runs a KEYSWITCH beside NTT jobs of
+       three contexts (one in the small build) with agt_strm's slot limit
+       assertions on, on the staged form.
    * - T3
      - Kill in the first cycle of a KEYSWITCH pass, with the second open pass
        and two scaling passes of the next phase behind it in agt_alu's
@@ -423,8 +425,8 @@ schedule in the Key switching document.
      - The Streams section gives the bound as four tasks of the KEYSWITCH,
        8192 cycles plus the pipeline latency at the largest N of either
        build.
-     - Top-level kill of a streaming KEYSWITCH that measures another
-       context's ALU wait: not yet written.
+     - ksw_kill_alu_wait, a kill at the first accumulator read with an ADD
+       of another context submitted in the same cycle, on the staged form.
    * - T4
      - SLVERR on one key block in digit 0's first MAC pass. The job must end
        with READ and that block's address in FAULT_ADDR, but the ALU
@@ -474,8 +476,9 @@ schedule in the Key switching document.
        with ``err``, delivers nothing and drops its partial block. The stream
        interface needs this request.
      - test_budget_streams_open_before_pass_issue (the window exists).
-       Top-level kill of a streaming KEYSWITCH in mid-transform, followed by
-       an exact job of the same context: not yet written.
+       ksw_kill_transform kills in the inverse and in the forward transforms
+       of digit 1, each followed by an exact job of the same context, on the
+       staged form.
 
 We also worked through the following and found that they hold. The memory
 traffic (817 limb reads and 384 writes, 941,184 and 442,368 cycles) and the

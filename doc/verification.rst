@@ -433,11 +433,76 @@ The interface specification lets the job keep accumulators elsewhere, so a
 design that never stores those blocks would fail this test without breaking
 the specification.
 
+The faults that the review of the streaming schedule found (T1 to T7 in the
+Design review document) have four tests of their own. They look only at the
+ports and registers, so they hold for the staged form and for the streaming
+schedule alike, and they time each event from the AXI requests the memory
+accepts rather than from a cycle count or the phase probe. Each runs the
+KEYSWITCH of ksw_kill (N = 2^12, l = Q = 4, α = K = 2, two digits) at a fixed
+200-cycle latency, and each KEYSWITCH that completes gets the model and the
+decryption check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it runs
+   * - ksw_late_accumulator
+     - T1. The memory answers the first four blocks of every workspace limb
+       1,000 cycles late, so a pass that reads an accumulator back waits for
+       it while the key reads land. The job must end done and exact, and at
+       least one read must have been delayed.
+   * - ksw_beside_ntt
+     - T2. Every other job slot gets a context that keeps its ring filled
+       with NTT jobs (three in the full build, one in the small build). Their
+       result blocks per cycle over 30,000 cycles alone and over the
+       KEYSWITCH are printed as ``KSW_BESIDE_NTT`` lines. Every job must match
+       the model, and agt_strm's slot limit assertions are on.
+   * - ksw_kill_alu_wait
+     - T3. The kill lands at the first read of a workspace block, the start
+       of the first pass that reads an accumulator back, and an ADD of
+       another context is submitted in the same cycle. The ADD's time from
+       doorbell to status write, less its time on an idle block, must stay
+       within four agt_alu tasks at the largest N (8448 cycles in both
+       builds), and the kill's status write must follow within the stop
+       bound of the Interface specification (KEYSWITCH at N = 2^12 plus 200
+       cycles of latency and 512).
+   * - ksw_kill_transform
+     - T7. Two kills in mid-transform while another context streams NTT,
+       ADD and MUL jobs: half a limb transform after the first read of digit
+       1's last source block has had its latency (the inverse transforms),
+       and half a limb transform after the first read of digit 1's key past
+       the 16 blocks a prefetch from digit 0 can reach (the forward
+       transforms of its first outputs). Each kill must end within the stop
+       bound with no request of the job's operands more than 16 cycles after
+       the kill write, and the same KEYSWITCH must then run exactly.
+
+In the small build (``python3 -m pytest -p no:xdist -s`` on these four tests
+of ``dv/tests/test_top_small_ops_ksw.py``), the late accumulator job took
+60,496 cycles with 99 reads delayed. The ADD waited 373 cycles against 8448
+and the kill's status write came 550 cycles after it against 36,936. The NTT
+context lost 25.0% of its result blocks per cycle beside the KEYSWITCH (0.0120
+alone, 0.0090 beside). The kills in the inverse and forward transforms
+stopped in 1219 and 534 cycles. The full build runs ksw_beside_ntt per
+landing and the other three in ``make ksw-long``.
+
 ``make ksw-rate`` runs one KEYSWITCH per build at 200-cycle latency and
 reports its cycles, the multiplier utilization defined in the Architecture
 document's budgets, the cycles of each phase from the testbench probe of
 agt_ksw's phase register, and prefetch efficiency from counters of
-prefetched and claimed blocks at the testbench top.
+prefetched and claimed blocks at the testbench top. It then runs the same
+job again while another context keeps its ring filled with NTT jobs, and
+reports the same figures against the budget with that context streaming
+(``ksw_budget.py --other-streams 1``) together with the NTT context's result
+blocks per cycle alone and beside the job. Neither run is held to the
+targets. For each run the probe's phases are also gathered into the
+budget's phases (TABLE, DIN, DOUT and DOWN of digit j as digit j, MIN and
+MOUT of component c as ModDown) and printed beside the budget's cycles. The
+largest degree of a prefetch table hit, from the probe ``pf_degree_max``,
+is printed with whether it reached the cap of 16, and a degree above 16
+fails the test. The specification gives no counter of table entries, so
+no test can see an entry retire except through the reads it would issue.
 
 Use case acceptance
 -------------------
@@ -476,9 +541,11 @@ values rotated by k, or conjugated.
        KEYSWITCH output. The result must decrypt to m(X^g).
    * - uc3_key_error, uc3_kill
      - The KEYSWITCH of ksw_kill and ksw_key_error, with the same SLVERR on a
-       key block, or a kill at the same point and a second kill 200 cycles
-       after entry to the first DOUT, while another context keeps its ring
-       filled with NTT, ADD and MUL jobs (full build only with
+       key block and then one on the middle one of the key blocks that the
+       clean run read, or a kill at the same point, a second kill 200 cycles
+       after entry to the first DOUT and a third at the read that takes the
+       job's key reads past half of the clean run's, while another context
+       keeps its ring filled with NTT, ADD and MUL jobs (full build only with
        ``AGT_KSW_LONG=1``). After each, at the job's status write no read or
        write of its operands may be outstanding. After it, none may be issued
        until the same KEYSWITCH is submitted again, and no read of the
@@ -486,9 +553,10 @@ values rotated by k, or conjugated.
        no request of its operands later than 16 cycles after the kill write.
        A BCONV of 19 limbs at the largest N of the build, whose working set
        is the largest partition any job can have (7168 of the 7296 rows),
-       then runs on a third context and must complete. The KEYSWITCH must
-       then run exactly, with the decryption check, and the other context's
-       jobs must match the model throughout.
+       then runs on a third context and must complete. The host then writes
+       a new source, so that no data the first job read ahead can pass, and
+       the KEYSWITCH must run exactly, with the decryption check. The other
+       context's jobs must match the model throughout.
 
 Each use case 1 sequence prints a ``UC1_UTILIZATION`` line with its cycles
 from the doorbell to the last status write and its multiplier utilization as
@@ -714,6 +782,10 @@ outside CI:
    * - ksw_sliced, ksw_levels and ksw_kill of the full build
      - ksw_sliced, ksw_levels and ksw_kill of the small build, ksw_digits
        and ksw_field_faults (with l below Q) of both builds
+     - ``make ksw-long``
+   * - ksw_late_accumulator, ksw_kill_alu_wait and ksw_kill_transform of the
+       full build
+     - the same tests on the small build, and ksw_beside_ntt on both builds
      - ``make ksw-long``
    * - ksw_key_error, ksw_work_write_error, ksw_ecc_error and
        ksw_bounds_error of both builds, ksw_sliced_long

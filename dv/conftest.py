@@ -32,6 +32,10 @@ LONG_FORMS = {
     "tests/test_top_*_ops_ksw.py::test_top[ksw_ecc_error]": "ksw-long",
     "tests/test_top_*_ops_ksw.py::test_top[ksw_bounds_error]": "ksw-long",
     "tests/test_top_*_ops_ksw.py::*[ksw_sliced_long]": "ksw-long",
+    # Streaming review cases; the small build and ksw_beside_ntt of both builds stay
+    "tests/test_top_full_ops_ksw.py::test_top[ksw_late_accumulator]": "ksw-long",
+    "tests/test_top_full_ops_ksw.py::test_top[ksw_kill_alu_wait]": "ksw-long",
+    "tests/test_top_full_ops_ksw.py::test_top[ksw_kill_transform]": "ksw-long",
     # The new opcodes at every N of the full build; the small build keeps them
     "tests/test_top_full_ops_conv.py::test_top[rescale_both_domains]": "ops-long",
     "tests/test_top_full_ops_conv.py::test_top[modswitch_both_domains]": "ops-long",

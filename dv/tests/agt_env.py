@@ -529,21 +529,31 @@ class Env:
         return False
 
     # Quiescent checks
-    async def check_registers(self):
-        for ctx in sorted(self.contexts_used):
+    async def check_registers(self, contexts=None, slots=None):
+        """Registers of the given contexts and slots, all used ones by default.
+
+        HEAD, COMPLETIONS and REFCOUNT of a context whose jobs still run may change
+        between the model's update at a B response and the APB read, so a caller
+        leaves such contexts and their slots out.
+        """
+        mask = -1 if contexts is None else sum(1 << ctx for ctx in contexts)
+        contexts = self.contexts_used if contexts is None else contexts
+        slots = self.slots_used if slots is None else slots
+        for ctx in sorted(contexts):
             for offset in (b.CTX_HEAD, b.CTX_TAIL, b.CTX_CTRL, b.CTX_STATUS, b.CTX_FAULT_ADDR_LO,
                            b.CTX_FAULT_ADDR_HI, b.CTX_COMPLETIONS, b.CTX_IRQ_STATUS):
                 await self.read(b.ctx_reg(ctx, offset))
-        for slot in sorted(self.slots_used):
+        for slot in sorted(slots):
             for offset in (b.SLOT_COMMIT, b.SLOT_EPOCH, b.SLOT_REFCOUNT, b.SLOT_ACTIVE_LOG_N,
                            b.SLOT_ACTIVE_LIMBS):
                 await self.read(b.slot_reg(slot, offset))
         for address in (b.REG_COMMIT_DONE, b.REG_GLOBAL_IRQ_STATUS):
             await self.read(address)
         await RisingEdge(self.dut.clk_i)
-        irq = int(self.dut.ctx_irq_o.value)
-        if irq != self.model.ctx_irq_vector():
-            self.error(f"ctx_irq_o expected 0x{self.model.ctx_irq_vector():x} seen 0x{irq:x}")
+        irq = int(self.dut.ctx_irq_o.value) & mask
+        if irq != self.model.ctx_irq_vector() & mask:
+            self.error(f"ctx_irq_o expected 0x{self.model.ctx_irq_vector() & mask:x} "
+                       f"seen 0x{irq:x}")
         if int(self.dut.global_irq_o.value) != int(self.model.global_irq()):
             self.error(f"global_irq_o expected {int(self.model.global_irq())} "
                        f"seen {self.dut.global_irq_o.value}")

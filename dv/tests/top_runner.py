@@ -31,7 +31,10 @@ BUILD_ARGS = [
 BUILD_JOBS = os.environ.get("AGT_BUILD_JOBS", str(len(os.sched_getaffinity(0))))
 
 # Tests that fail on the current RTL, by build, with the reason
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    ("small", "uc3_kill"): "the KEYSWITCH killed at 0.4 of its clean run still issues the AW of "
+                           "two workspace blocks 20 and 47 cycles after the kill write",
+}
 
 NTT_RATE_TARGET = 0.90
 

@@ -458,7 +458,7 @@ async def containment(dut, seed, kind):
     ring = [(ring_base(victim), ring_base(victim) + (64 << RING_LOG2))]
     case = {"params": params, "job": job, "victim": victim, "operands": operands,
             "ring": ring, "budget": budget, "large_job": large_job, "watch": watch,
-            "builder": builder}
+            "builder": builder, "slot": slot}
     stream.start()
     await ClockCycles(dut.clk_i, 2000)
 
@@ -572,7 +572,7 @@ async def contained_run(env, requests, case, kind, label, point, length):
             env.error(f"{name}: {entry[1]} of 0x{entry[3]:x} on port {entry[2]} issued "
                       f"{entry[0] - killed} cycles after the kill write")
     await ClockCycles(dut.clk_i, 64)
-    await env.check_registers()
+    await env.check_registers(contexts=[victim], slots=[case["slot"]])
     if kind == "read":
         low = await env.read(b.ctx_reg(victim, b.CTX_FAULT_ADDR_LO))
         high = await env.read(b.ctx_reg(victim, b.CTX_FAULT_ADDR_HI))
