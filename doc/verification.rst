@@ -504,6 +504,70 @@ is printed with whether it reached the cap of 16, and a degree above 16
 fails the test. The specification gives no counter of table entries, so
 no test can see an entry retire except through the reads it would issue.
 
+The small build's run (``AGT_KSW_RATE=1 python3 -m pytest -s
+dv/tests/test_top_small_ksw_rate.py``, N = 2^14, l = Q = 24, α = K = 8) gave
+the figures below. The full build's target shape was not run.
+
+.. list-table:: Small build, ``make ksw-rate``, staged form
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Run
+     - Cycles
+     - Utilization
+     - Budget
+     - Prefetch claimed of issued
+   * - Alone
+     - 900,072
+     - 41.3%
+     - 670,245, 55.5%
+     - 11,999 of 12,017 (99.9%)
+   * - One context with NTT jobs beside it
+     - 986,048
+     - 37.7%
+     - 775,057, 48.0%
+     - 23,592 of 23,885 (98.8%)
+
+The largest degree of a table hit reached its cap of 16 in both runs. The
+NTT context moved 0.0117 result blocks per cycle alone and 0.0047 beside the
+KEYSWITCH, a loss of 59.6%. Gathered into the budget's phases, the staged
+form took the following cycles.
+
+.. list-table:: Small build, phases of the staged form against the budget
+   :header-rows: 1
+   :widths: 24 19 19 19 19
+
+   * - Phase
+     - Alone
+     - Budget
+     - Beside NTT jobs
+     - Budget
+   * - Digit 0
+     - 187,415
+     - 159,675
+     - 188,585
+     - 159,675
+   * - Digit 1
+     - 203,001
+     - 130,264
+     - 223,581
+     - 156,140
+   * - Digit 2
+     - 213,082
+     - 143,154
+     - 240,523
+     - 177,747
+   * - ModDown 0
+     - 159,243
+     - 126,333
+     - 181,625
+     - 148,391
+   * - ModDown 1
+     - 137,095
+     - 110,819
+     - 151,455
+     - 133,104
+
 Use case acceptance
 -------------------
 

@@ -17,7 +17,7 @@ from agt_model.memory import BLOCK_BYTES, limb_bytes
 from agt_model.ring import intt, mul_mod
 from ksw_tests import (KILL_POINT, KILL_SLACK, PHASE_DOUT_FIRST, KeyBuilder, Stream, Watch,
                        decryption_check, key_error_block, keyswitch_cycles, mid_job_keyswitch,
-                       phase_cycles, serialize_apb, spec_lengths, wait_phase)
+                       phase_cycles, serialize_apb, spec_lengths, wait_phase, wait_victim)
 from ops_tests import RING_LOG2, descriptor, outcome_failures, prepare, ring_base, settle
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -408,20 +408,6 @@ def largest_partition_job(builder, build):
     return large, slot, job
 
 
-async def wait_end(env, ctx, ends, budget, label):
-    start = env.cycle
-    while True:
-        found = [entry for entry in env.ends[ends:] if entry[0] == ctx]
-        if found:
-            return found[0]
-        if env.errors:
-            raise AssertionError(f"{label}: {env.errors[0]}")
-        if env.cycle - start > budget:
-            raise AssertionError(f"{label}: context {ctx} did not end a job within {budget} "
-                                 f"cycles")
-        await ClockCycles(env.dut.clk_i, 16)
-
-
 async def containment(dut, seed, kind):
     """A kill or a key read error in mid KEYSWITCH leaves nothing of its context behind.
 
@@ -466,7 +452,7 @@ async def containment(dut, seed, kind):
     ends = len(env.ends)
     await env.submit(victim, [job])
     doorbell = env.cycle
-    end = await wait_end(env, victim, ends, budget, "clean run")
+    end = await wait_victim(env, victim, ends, budget, "clean run")
     length = end[3] - doorbell
     env.log.info("clean KEYSWITCH: %d cycles", length)
 
@@ -548,7 +534,7 @@ async def contained_run(env, requests, case, kind, label, point, length):
             env.error(f"{name}: the KEYSWITCH ended before the kill")
         await env.write(b.ctx_reg(victim, b.CTX_CTRL), b.CTRL_KILL)
         killed = env.cycle
-    end = await wait_end(env, victim, ends, budget + RECOVERY_BUDGET, name)
+    end = await wait_victim(env, victim, ends, budget + RECOVERY_BUDGET, name)
     requests.on_write = None
     status = d.decode_status(end[1].status)
     intended = (d.CODE_KILLED, d.CAUSE_KILL) if kind == "kill" else (d.CODE_FAULT, d.CAUSE_READ)
@@ -584,7 +570,8 @@ async def contained_run(env, requests, case, kind, label, point, length):
     ends = len(env.ends)
     await env.submit(3, [case["large_job"]])
     large_submit = env.cycle
-    large_end = await wait_end(env, 3, ends, RECOVERY_BUDGET, f"largest partition after {name}")
+    large_end = await wait_victim(env, 3, ends, RECOVERY_BUDGET,
+                                  f"largest partition after {name}")
     large_status = d.decode_status(large_end[1].status)
     if large_status["code"] != d.CODE_DONE:
         env.error(f"largest partition BCONV after the {name}: status {large_status}")
@@ -613,7 +600,7 @@ async def contained_run(env, requests, case, kind, label, point, length):
     check = decryption_check(builder.case(params, job.alpha), source, job.addr)
     ends = len(env.ends)
     await env.submit(victim, [job])
-    await wait_end(env, victim, ends, 2 * budget, f"the job after the {name}")
+    await wait_victim(env, victim, ends, 2 * budget, f"the job after the {name}")
     message = check(env.memory)
     if message:
         env.error(f"the job after the {name}: {message}")
