@@ -485,7 +485,13 @@ and the kill's status write came 550 cycles after it against 36,936. The NTT
 context lost 25.0% of its result blocks per cycle beside the KEYSWITCH (0.0120
 alone, 0.0090 beside). The kills in the inverse and forward transforms
 stopped in 1219 and 534 cycles. The full build runs ksw_beside_ntt per
-landing and the other three in ``make ksw-long``.
+landing and the other three in ``make ksw-long``. There the three NTT
+contexts lost 22.5%, 19.6% and 20.8% beside a KEYSWITCH of 28,247 cycles
+(0.0222 to 0.0225 result blocks per cycle alone, 0.0172 to 0.0178 beside).
+Its long forms (``AGT_KSW_LONG=1``) took 30,128 cycles for the late
+accumulator job with 98 reads delayed, an ADD wait of 38 cycles and a stop
+of 268 cycles against 24,520, and stops of 455 and 177 cycles in the
+transforms.
 
 ``make ksw-rate`` runs one KEYSWITCH per build at 200-cycle latency and
 reports its cycles, the multiplier utilization defined in the Architecture

@@ -906,13 +906,15 @@ def reads_in(low, high):
 
 
 async def wait_victim(env, ctx, ends, budget, label):
+    """The first job end of a context after the given count, stopping at a new error."""
     start = env.cycle
+    errors = len(env.errors)
     while True:
         found = [entry for entry in env.ends[ends:] if entry[0] == ctx]
         if found:
             return found[0]
-        if env.errors:
-            raise AssertionError(f"{label}: {env.errors[0]}")
+        if len(env.errors) > errors:
+            raise AssertionError(f"{label}: {env.errors[errors]}")
         if env.cycle - start > budget:
             raise AssertionError(f"{label}: context {ctx} did not end a job within {budget} "
                                  f"cycles")

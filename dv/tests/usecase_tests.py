@@ -487,6 +487,8 @@ async def contained_run(env, requests, case, kind, label, point, length):
     A kill lands at a fraction of the clean run's length, a few cycles after
     entry to a phase of the ksw_phase probe, or at the AR that takes the job's
     key reads past half of the clean run's. A key read error hits the given block.
+    A failed check is kept and the next point still runs, so that one failing
+    point does not hide the others, and the test fails at its end.
     """
     dut = env.dut
     trigger, value = point
@@ -614,8 +616,6 @@ async def contained_run(env, requests, case, kind, label, point, length):
           f"outstanding_at_status={len(snapshot.get('outstanding', []))} "
           f"after_kill={len(after_kill)} late_requests={len(late)} "
           f"largest_partition_cycles={large_end[3] - large_submit}")
-    if env.errors:
-        raise AssertionError(f"{name}: {env.errors[0]}")
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
