@@ -620,7 +620,9 @@ values rotated by k, or conjugated.
        write of its operands may be outstanding. After it, none may be issued
        until the same KEYSWITCH is submitted again, and no read of the
        context's ring until software enables it again. A killed job may issue
-       no request of its operands later than 16 cycles after the kill write.
+       no request of its operands later than 16 cycles after the kill write,
+       and its status write must come within twice the stop bound of the
+       Interface specification taken at 1,000 cycles of memory latency.
        A BCONV of 19 limbs at the largest N of the build, whose working set
        is the largest partition any job can have (7168 of the 7296 rows),
        then runs on a third context and must complete. The host then writes

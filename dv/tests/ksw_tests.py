@@ -916,8 +916,11 @@ async def wait_victim(env, ctx, ends, budget, label):
         if len(env.errors) > errors:
             raise AssertionError(f"{label}: {env.errors[errors]}")
         if env.cycle - start > budget:
+            status = await env.read(b.ctx_reg(ctx, b.CTX_STATUS), check=False)
+            bursts = [(port.port, len(port.reads), len(port.pending_b)) for port in env.ports]
             raise AssertionError(f"{label}: context {ctx} did not end a job within {budget} "
-                                 f"cycles")
+                                 f"cycles, STATUS 0x{status:x}, reads and writes outstanding "
+                                 f"by port {bursts}")
         await ClockCycles(env.dut.clk_i, 16)
 
 

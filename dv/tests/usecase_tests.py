@@ -17,7 +17,8 @@ from agt_model.memory import BLOCK_BYTES, limb_bytes
 from agt_model.ring import intt, mul_mod
 from ksw_tests import (KILL_POINT, KILL_SLACK, PHASE_DOUT_FIRST, KeyBuilder, Stream, Watch,
                        decryption_check, key_error_block, keyswitch_cycles, mid_job_keyswitch,
-                       phase_cycles, serialize_apb, spec_lengths, wait_phase, wait_victim)
+                       phase_cycles, serialize_apb, spec_lengths, stop_bound, wait_phase,
+                       wait_victim)
 from ops_tests import RING_LOG2, descriptor, outcome_failures, prepare, ring_base, settle
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -536,7 +537,10 @@ async def contained_run(env, requests, case, kind, label, point, length):
             env.error(f"{name}: the KEYSWITCH ended before the kill")
         await env.write(b.ctx_reg(victim, b.CTX_CTRL), b.CTRL_KILL)
         killed = env.cycle
-    end = await wait_victim(env, victim, ends, budget + RECOVERY_BUDGET, name)
+    # A killed job must stop within the stop bound, taken here at 1,000 cycles of
+    # memory latency and doubled, so a hung kill fails in minutes
+    waited = 2 * stop_bound(env.build, 1000) if kind == "kill" else budget + RECOVERY_BUDGET
+    end = await wait_victim(env, victim, ends, waited, name)
     requests.on_write = None
     status = d.decode_status(end[1].status)
     intended = (d.CODE_KILLED, d.CAUSE_KILL) if kind == "kill" else (d.CODE_FAULT, d.CAUSE_READ)
