@@ -918,9 +918,11 @@ async def wait_victim(env, ctx, ends, budget, label):
         if env.cycle - start > budget:
             status = await env.read(b.ctx_reg(ctx, b.CTX_STATUS), check=False)
             bursts = [(port.port, len(port.reads), len(port.pending_b)) for port in env.ports]
+            reads = [f"0x{read['range'][0]:x} beat {read['beat']}" for port in env.ports
+                     for read in port.reads]
             raise AssertionError(f"{label}: context {ctx} did not end a job within {budget} "
                                  f"cycles, STATUS 0x{status:x}, reads and writes outstanding "
-                                 f"by port {bursts}")
+                                 f"by port {bursts}, reads at {reads[:8]}")
         await ClockCycles(env.dut.clk_i, 16)
 
 

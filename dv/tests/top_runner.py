@@ -33,7 +33,9 @@ BUILD_JOBS = os.environ.get("AGT_BUILD_JOBS", str(len(os.sched_getaffinity(0))))
 # Tests that fail on the current RTL, by build, with the reason
 KNOWN_ISSUES = {
     ("small", "uc3_kill"): "the KEYSWITCH killed at 0.4 of its clean run still issues the AW of "
-                           "two workspace blocks 20 and 47 cycles after the kill write",
+                           "two workspace blocks 20 and 47 cycles after the kill write, and the "
+                           "third kill, in the middle of the key reads, never ends (STATUS "
+                           "stays BUSY and KILLING)",
 }
 
 NTT_RATE_TARGET = 0.90
