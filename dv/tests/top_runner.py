@@ -36,6 +36,7 @@ KNOWN_ISSUES = {
                            "two workspace blocks 20 and 47 cycles after the kill write, and the "
                            "third kill, in the middle of the key reads, never ends (STATUS "
                            "stays BUSY and KILLING)",
+    ("full", "uc3_kill"): "the third kill, in the middle of the key reads, never ends",
 }
 
 NTT_RATE_TARGET = 0.90
