@@ -130,6 +130,8 @@ class AxiPort:
             env.error(f"port {self.port} {kind} address 0x{address:x} misaligned for len {length}")
         if env.build.axi_ports > 1 and (address >> 10) % env.build.axi_ports != self.port:
             env.error(f"port {self.port} carries {kind} address 0x{address:x}")
+        for watcher in env.request_watchers:
+            watcher(kind, self.port, address, (length + 1) * BEAT_BYTES)
         return address, (length + 1) * BEAT_BYTES
 
     async def _accept_reads(self):
@@ -152,7 +154,8 @@ class AxiPort:
             response = env.read_response(address, size)
             data = env.memory.read(address, size)
             self.read_ids.add(ident)
-            self.reads.append({"id": ident, "data": data, "beat": 0, "due": self._latency(),
+            due = self._latency() + env.read_delay(address, size)
+            self.reads.append({"id": ident, "data": data, "beat": 0, "due": due,
                                "beats": size // BEAT_BYTES, "resp": response,
                                "range": (address, address + size)})
             self.read_event.set()
@@ -269,6 +272,11 @@ class Env:
         self.error_ranges = []
         # Extra B latency in cycles for writes that meet a range, (start, end, cycles)
         self.delay_ranges = []
+        # Extra latency in cycles for reads that meet a range, (start, end, cycles)
+        self.read_delay_ranges = []
+        self.delayed_reads = 0
+        # Called with (kind, port, address, bytes) of every AR and AW the memory accepts
+        self.request_watchers = []
         # Called with the range of every write whose B response is sent
         self.b_watch = None
         # The model decides READ and WRITE faults from the same ranges
@@ -302,6 +310,12 @@ class Env:
     def write_delay(self, address, size):
         return sum(cycles for start, end, cycles in self.delay_ranges
                    if start < address + size and address < end)
+
+    def read_delay(self, address, size):
+        cycles = sum(cycles for start, end, cycles in self.read_delay_ranges
+                     if start < address + size and address < end)
+        self.delayed_reads += bool(cycles)
+        return cycles
 
     def status_sent(self, address):
         """A status write has arrived, so its job has ended and released its slot."""
@@ -515,21 +529,31 @@ class Env:
         return False
 
     # Quiescent checks
-    async def check_registers(self):
-        for ctx in sorted(self.contexts_used):
+    async def check_registers(self, contexts=None, slots=None):
+        """Registers of the given contexts and slots, all used ones by default.
+
+        HEAD, COMPLETIONS and REFCOUNT of a context whose jobs still run may change
+        between the model's update at a B response and the APB read, so a caller
+        leaves such contexts and their slots out.
+        """
+        mask = -1 if contexts is None else sum(1 << ctx for ctx in contexts)
+        contexts = self.contexts_used if contexts is None else contexts
+        slots = self.slots_used if slots is None else slots
+        for ctx in sorted(contexts):
             for offset in (b.CTX_HEAD, b.CTX_TAIL, b.CTX_CTRL, b.CTX_STATUS, b.CTX_FAULT_ADDR_LO,
                            b.CTX_FAULT_ADDR_HI, b.CTX_COMPLETIONS, b.CTX_IRQ_STATUS):
                 await self.read(b.ctx_reg(ctx, offset))
-        for slot in sorted(self.slots_used):
+        for slot in sorted(slots):
             for offset in (b.SLOT_COMMIT, b.SLOT_EPOCH, b.SLOT_REFCOUNT, b.SLOT_ACTIVE_LOG_N,
                            b.SLOT_ACTIVE_LIMBS):
                 await self.read(b.slot_reg(slot, offset))
         for address in (b.REG_COMMIT_DONE, b.REG_GLOBAL_IRQ_STATUS):
             await self.read(address)
         await RisingEdge(self.dut.clk_i)
-        irq = int(self.dut.ctx_irq_o.value)
-        if irq != self.model.ctx_irq_vector():
-            self.error(f"ctx_irq_o expected 0x{self.model.ctx_irq_vector():x} seen 0x{irq:x}")
+        irq = int(self.dut.ctx_irq_o.value) & mask
+        if irq != self.model.ctx_irq_vector() & mask:
+            self.error(f"ctx_irq_o expected 0x{self.model.ctx_irq_vector() & mask:x} "
+                       f"seen 0x{irq:x}")
         if int(self.dut.global_irq_o.value) != int(self.model.global_irq()):
             self.error(f"global_irq_o expected {int(self.model.global_irq())} "
                        f"seen {self.dut.global_irq_o.value}")
