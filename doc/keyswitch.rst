@@ -4,12 +4,14 @@ Key switching
 KEYSWITCH runs in the sequencer of a job slot, like every other opcode. The
 module agt_ksw plans its phases, and the sequencer runs each phase as threads
 that walk limb programs of tasks on agt_strm, agt_ntt, agt_bconv and agt_alu.
-Every operand of a task is a scratchpad buffer, so key and accumulator limbs
-are loaded into the scratchpad before the ALU uses them. This page describes
-that staged form as it is built, and then the streaming schedule that the
-utilization target needs, which is not built. The arithmetic of the job is
-given in the Interface specification, section KEYSWITCH, and the reference
-model is ``dv/model/agt_model/ksw.py``.
+The ALU passes that multiply by a key limb, and those that add into the
+accumulator or write a destination limb, read their key and accumulator limbs
+from memory streams and write their result by a stream, so the scratchpad
+holds only the constant table, the inputs of a phase and one converted limb
+per thread. This page describes the form the RTL has and then the streaming
+schedule that the budget models, with the differences between the two. The
+arithmetic of the job is given in the Interface specification, section
+KEYSWITCH, and the reference model is ``dv/model/agt_model/ksw.py``.
 
 The examples use the shape of the utilization target, N = 2^16, l = 48,
 dnum = 3 (α = 16) and K = 16 special limbs. A limb is then 256 scratchpad rows
@@ -34,15 +36,15 @@ product of a digit's own limb with its key limb is added into the accumulator
 during ModDown instead of during the digit, and ModDown converts with negated
 factors, so it produces -conv and adds the accumulator to it.
 
-Staged form in the RTL
-----------------------
+Streaming form in the RTL
+-------------------------
 
-The sequencer of the job slot runs a KEYSWITCH as a list of phases, each a
-run of threads that walk a limb program, as it runs every other opcode.
-agt_ksw holds the phase state, plans each phase while the sequencer waits,
-and prepares the limb, the table indices and the operand addresses of each
-thread. agt_ksw_setup derives the operand ranges and checks their overlap
-before the first task, and agt_ksw_size sizes the partition.
+The sequencer of the job slot runs a KEYSWITCH as a list of phases, each a run
+of threads that walk a limb program. agt_ksw holds the phase state, plans each
+phase while the sequencer waits, and prepares the limb, the table indices and
+the operand addresses of each thread. agt_ksw_setup derives the operand
+ranges and checks their overlap before the first task, agt_ksw_size sizes the
+partition, and agt_ksw_pass opens, tracks and closes the pass streams.
 
 .. list-table:: Phases, in order
    :header-rows: 1
@@ -58,23 +60,24 @@ before the first task, and agt_ksw_size sizes the partition.
      - the slice's limbs t of digit j
      - load source limb t, INTT under q_t, MULC by D̂_t^-1 from record b
    * - DOUT
-     - every extended limb m outside digit j, W in flight
-     - BCONV of the slice into A, NTT of A, then for each component c load
-       key limb (j, c, m) into B, load accumulator limb m into C unless this
-       is its first write, MAC or MUL into C, and store C to the workspace.
-       The loads of component 0 run ahead, during BCONV and NTT
+     - every extended limb m outside digit j
+     - BCONV of the slice into the thread's buffer, NTT, then for each
+       component c a pass that multiplies the buffer with key limb (j, c, m)
+       and adds accumulator limb m unless this is its first write, with the
+       result written back to accumulator limb m
    * - DOWN
-     - the own limbs t of digit j, W in flight
-     - load source limb t into A, then per component as in DOUT
+     - the own limbs t of digit j
+     - load source limb t into the thread's buffer, then per component as in
+       DOUT
    * - MIN
      - the slice's special limbs k of component c
      - load accumulator limb l + k, INTT under p_k, MULC by (P/p_k)^-1
    * - MOUT
-     - every ciphertext limb i, W in flight
-     - BCONV with the negated factors into A (-conv), NTT of A, then
-       MODSWITCH with c0 = P^-1 and c2 = q_i - 1 into the destination limb on
-       the last slice, or ADD back into the accumulator on an earlier one.
-       Accumulator limb i loads into C ahead, during BCONV and NTT
+     - every ciphertext limb i
+     - BCONV with the negated factors into the thread's buffer (-conv), NTT,
+       then a pass that forms MODSWITCH of accumulator limb i and -conv with
+       c0 = P^-1 and c2 = q_i - 1 into destination limb i on the last slice,
+       or adds -conv into accumulator limb i on an earlier one
 
 Each digit runs DIN and DOUT once per input slice and then DOWN, and each
 component runs MIN and MOUT once per slice of the special limbs. The first
@@ -83,81 +86,136 @@ in DOWN), every later one a MAC, so the workspace needs no initial contents.
 Every source limb is read in the digit phases, before any destination limb is
 written, so a destination may equal the source.
 
-The partition holds T table buffers, F input buffers and W output threads of
-three buffers each, with F = min(K, C - T - 9) and C = floor(7296/R) limb
-buffers of R rows. A digit or the special limbs with more than F limbs run in
-slices of at most F limbs.
-The output threads take what is left, W = 3 + floor((C - T - 9 - F)/3), at
-most eight, so a larger partition never costs a slice. The price is
-scratchpad that jobs of other contexts cannot use while the key switch runs,
-up to 15 limb buffers more than three threads take. At N = 2^16 (full
-build) and N = 2^14 (small build) C is 28, so the target shape (T = 1,
-F = 16) runs unsliced with W = 3, and the small build's shape of ``make
-ksw-rate`` (F = 8) gets W = 6. A conversion group closes on every third
-thread, or every fourth when W is eight, so that two groups are in flight
-whenever W is six or more and agt_bconv converts the next group while the
-threads of the one before transform, load and multiply.
-
-Key, accumulator and source limbs reach the ALU through the scratchpad, so
-most phases are bound by their loads. Three things keep the read port busy.
-The sequencer keeps two loads in flight, which agt_strm queues per job slot,
-so the 200-cycle latency of the second load hides behind the data of the
-first. An output thread of DOUT or MOUT loads its first key and accumulator
-limbs into B and C as soon as it starts, because those loads depend on
-neither its conversion nor its transform. Its ALU pass waits for them. And
-the DIN or MIN phase after a DOWN starts as soon as DOWN has started its last
-thread, without waiting for its threads to end. DOWN writes neither the input
-buffers nor the special limbs of the accumulator, so the two cannot meet, and
-DIN is bound by the NTT while DOWN is bound by its loads. The operand ends of
-DIN and MIN stay those of DOWN for this reason, and MIN loads the workspace
-through the same operand address as DOWN. Every other phase still waits for
-all threads of the phase before, DOUT in particular, because it adds into
-the accumulator limbs that DOWN writes.
-
-``make ksw-rate`` measured the small build at N = 2^14, l = Q = 24, α = 8 and
-K = 8 with 200-cycle latency. Each row adds one mechanism to the one above.
-
-.. list-table:: Small build, ``make ksw-rate``
+.. list-table:: Operands of the pass of each program
    :header-rows: 1
-   :widths: 52 16 14
+   :widths: 22 26 26 26
 
-   * - Sequencer
-     - Cycles
-     - Utilization
-   * - Three output threads, one load at a time, barrier after every phase
-     - 1,550,512
-     - 24.0%
-   * - Output threads from the spare buffers (W = 6)
-     - 1,008,523
-     - 36.9%
-   * - Loads of component 0 ahead of conversion and transform
-     - 947,145
-     - 39.3%
-   * - Two loads in flight, DIN and MIN started behind DOWN
-     - 905,633
-     - 41.1%
+   * - Pass
+     - Scratchpad
+     - Read streams
+     - Write stream
+   * - MUL, first write
+     - converted or source limb
+     - key limb
+     - accumulator limb
+   * - MAC
+     - converted or source limb
+     - key limb, accumulator limb
+     - accumulator limb
+   * - ADD, ModDown slice before the last
+     - -conv
+     - accumulator limb
+     - accumulator limb
+   * - MODSWITCH, last ModDown slice
+     - -conv
+     - accumulator limb
+     - destination limb
 
-The streaming budget for this shape is 670,245 cycles and 55.5%. In the last
-row a DOUT phase that adds into the accumulator takes 141,000 cycles for 96
-limb loads and 48 ALU passes of 2048 cycles, the first DOUT 129,000 cycles,
-each MOUT 103,000 cycles against 86,000 of NTT work, and a DOWN together with
-the DIN or MIN behind it 65,000 to 77,000 cycles. With the first sequencer
-(the top row) the full build took 3,891,081 cycles at the target shape, 28.2%
-utilization, with DOUT phases of 627,000 to 751,000 cycles and MOUT phases of
-549,000, each DIN and MIN 71,000 (``make ksw-rate``). The target shape gets only the loads ahead, the two loads in
-flight and the DOWN overlap, because its 16 input buffers leave no room for
-more than three output threads. With three threads a conversion group of 16
-inputs (16,384 cycles) cannot overlap the loads and products of the group
-before. The streaming schedule of the next section removes the key and
-accumulator loads.
+Every output thread holds one buffer of a ring of nine, so eight output
+threads are in flight and a conversion group closes on every fourth thread.
+Two groups are then in flight, and agt_bconv converts the next group while
+the one before transforms and multiplies. The partition holds T table buffers,
+F = min(K, C - T - 9) input buffers and the ring, with C = floor(7296/R) limb
+buffers of R rows. A digit or the special limbs with more than F limbs run in
+slices of at most F limbs. The target shape (C = 28, T = 1) takes 26 buffers
+and runs unsliced.
+
+Passes and their streams
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+agt_ksw_pass keeps two passes of the job slot. Pass p owns stream ids 3p
+(first read stream, the key limb or the accumulator limb), 3p + 1 (second
+read stream, the accumulator limb of a MAC) and 3p + 2 (write stream). A
+thread asks for the pass of its current step when that step is a pass, or for
+the pass of its next step once the task before it has issued, because that
+task produces the pass's scratchpad operand. The oldest thread that asks gets
+a free pass, and agt_ksw_pass opens its streams one after the other in
+agt_strm, through one opening port that agt_cmd shares among the sequencers
+round-robin. Each read stream gets its cap at the opening, the pass's cap
+divided by its read stream count, with the pass's cap taken from the load
+streams of the other job slots as rule 4 gives it.
+
+.. list-table:: Caps per port of a pass, by other job slots with a load task
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Build
+     - none
+     - one
+     - two
+     - three
+   * - Full, base limit 4
+     - 14
+     - 12
+     - 10
+     - 8
+   * - Small, base limit 8
+     - 14
+     - 10
+     -
+     -
+
+The sequencer issues a pass to agt_alu only once every stream of the pass has
+been taken by agt_strm (rule 8), and the task names the streams in
+``src_sel``, ``src1_sel``, ``src2_sel`` and ``dst_sel``. The pass is retired
+when its ALU task has completed and every one of its streams has sent its end
+record, the write stream after its last B response, and only then are its
+stream ids used again. A thread ends when its last pass completes, which
+releases its ring buffer (rule 3), while the pass itself may still wait for
+its write stream.
+
+A phase starts only when every thread and every pass of the phase before has
+ended. We need this because the next phase reads accumulator limbs that the
+passes wrote, by stream or by a load, and the data is in memory only after the
+write stream's last B response. The DIN or MIN phase after a DOWN still starts
+as soon as DOWN has started its last thread, since DOWN writes neither the
+input buffers nor the special limbs of the accumulator.
+
+A kill or fault stops the sequencer from issuing and from opening streams.
+agt_ksw_pass then asks agt_strm to discard every stream that it opened for a
+pass not yet issued (T7), and waits for the end record of every stream it
+opened. The job ends only after that, and after every issued task has
+completed. The cause follows T4. The first pass whose ALU task completes with
+``err`` holds the job's cause until its end records are in. If one of its
+read streams failed the cause is READ, else if its write stream failed it is
+WRITE, in both cases with the stream's first failed block in FAULT_ADDR, and
+otherwise it is the cause of the ALU completion, which comes from the
+scratchpad. A write stream that fails under a pass whose ALU task completed
+cleanly gives WRITE with its block address. Errors of discarded streams are
+not causes.
+
+Differences from the streaming schedule
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The RTL keeps the phase and thread structure of agt_ksw and differs from the
+schedule below in these points.
+
+* The product of a digit's own limb with its key limb is added during the
+  digit, in DOWN, with the source limb loaded into the scratchpad. The
+  schedule adds it during ModDown with the source limb streamed, in a MAC of
+  three operands, which agt_alu cannot take from three streams. Both forms
+  run the same number of ALU passes, but ours writes each own limb's
+  accumulator once more per component, so the target shape moves 1313 limbs
+  instead of 1201 (833 reads and 480 writes), and ModDown reads no source
+  limb.
+* Phases do not overlap beyond the DOWN chain above. Spare input buffers
+  (rule 1), the early transforms of the next phase (rule 2), the spreading of
+  two-stream passes (rule 6) and the special limbs first in the last digit
+  (rule 7) are not built, because the phase barrier leaves nothing for them to
+  overlap.
+* The ring has nine buffers and eight threads instead of ten buffers, so F is
+  C - T - 9 rather than C - T - 10.
+* Passes open in the order of the threads, oldest first, and not in the
+  priority order of the budget script.
+
+The order of limb loads and pass streams on a read port (rule 5) belongs to
+agt_strm.
 
 Streaming schedule
 ------------------
 
-The rest of this page is the schedule that reaches the utilization target.
-It needs agt_alu to take operands from memory streams and agt_strm to serve
-several streams per job slot, neither of which is built, so the RTL runs the
-staged form above instead.
+The rest of this page is the schedule that reaches the utilization target in
+the budget. The RTL differs from it as the section above lists.
 
 Phases
 ~~~~~~

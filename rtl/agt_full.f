@@ -78,7 +78,10 @@ cmd/agt_cmd_plan.sv
 cmd/agt_ksw_size.sv
 cmd/agt_ksw_setup.sv
 cmd/agt_ksw.sv
+cmd/agt_ksw_pass.sv
 cmd/agt_cmd_seq_const.sv
+cmd/agt_cmd_seq_fault.sv
+cmd/agt_cmd_seq_data.sv
 cmd/agt_cmd_seq.sv
 cmd/agt_cmd_end.sv
 cmd/agt_cmd.sv

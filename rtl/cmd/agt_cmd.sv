@@ -134,6 +134,12 @@ module agt_cmd
   logic [JOBS-1:0] end_gnt;
   logic [JOBS-1:0] status_wait;
   logic [JOBS-1:0] finish;
+  logic [JOBS-1:0] seq_open_valid;
+  logic [JOBS-1:0] seq_open_ready;
+  open_t [JOBS-1:0] seq_open;
+  logic [JOBS-1:0] seq_discard_valid;
+  logic [JOBS-1:0] seq_discard_ready;
+  discard_t [JOBS-1:0] seq_discard;
 
   // Partitions
   logic [PAGE_W-1:0] alloc_pages;
@@ -226,10 +232,12 @@ module agt_cmd
   // Sequencers, one per job slot
   for (genvar j = 0; j < JOBS; j++) begin : g_seq
     agt_cmd_seq #(
-        .task_t    (task_t),
-        .done_t    (done_t),
-        .JOB       (j),
-        .SPAD_PAGES(SPAD_ROWS / PAGE_ROWS)
+        .task_t   (task_t),
+        .done_t   (done_t),
+        .open_t   (open_t),
+        .discard_t(discard_t),
+        .end_t    (end_t),
+        .JOB      (j)
     ) u_seq (
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),
@@ -280,7 +288,16 @@ module agt_cmd
         .end_o             (end_info[j]),
         .end_gnt_i         (end_gnt[j]),
         .status_wait_o     (status_wait[j]),
-        .finish_i          (finish[j])
+        .finish_i          (finish[j]),
+        .open_valid_o      (seq_open_valid[j]),
+        .open_ready_i      (seq_open_ready[j]),
+        .open_o            (seq_open[j]),
+        .discard_valid_o   (seq_discard_valid[j]),
+        .discard_ready_i   (seq_discard_ready[j]),
+        .discard_o         (seq_discard[j]),
+        .stream_end_valid_i(stream_end_valid_i && (stream_end_i.job == agt_job_t'(j))),
+        .stream_end_i      (stream_end_i),
+        .load_busy_i       (load_busy_i)
     );
   end
 
@@ -332,15 +349,86 @@ module agt_cmd
       .job_end_o      (job_end_o)
   );
 
-  // Pass streams. No sequencer opens one yet.
-  logic unused_pass_streams;
+  // Pass stream openings and discards share one port of agt_strm each. A
+  // grant is held while agt_strm stalls it, so the request stays unchanged.
+  logic [JOBS-1:0] open_gnt;
+  logic [JOB_W-1:0] open_idx;
+  logic open_any;
+  logic open_lock_q;
+  logic [JOB_W-1:0] open_lock_idx_q;
+  logic [JOB_W-1:0] open_pick;
 
-  assign open_valid_o = 1'b0;
-  assign open_o = '0;
-  assign discard_valid_o = 1'b0;
-  assign discard_o = '0;
-  assign unused_pass_streams = ^{open_ready_i, discard_ready_i, stream_end_valid_i, stream_end_i,
-                                 load_busy_i};
+  agt_rr_arb #(
+      .N(JOBS)
+  ) u_open_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (seq_open_valid),
+      .advance_i(open_valid_o && open_ready_i),
+      .gnt_o    (open_gnt),
+      .gnt_idx_o(open_idx),
+      .valid_o  (open_any)
+  );
+
+  assign open_pick = open_lock_q ? open_lock_idx_q : open_idx;
+  assign open_valid_o = open_lock_q || open_any;
+  assign open_o = seq_open[open_pick];
+
+  always_comb begin
+    seq_open_ready = '0;
+    seq_open_ready[open_pick] = open_valid_o && open_ready_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_lock_q <= 1'b0;
+      open_lock_idx_q <= '0;
+    end else begin
+      open_lock_q <= open_valid_o && !open_ready_i;
+      open_lock_idx_q <= open_pick;
+    end
+  end
+
+  logic [JOBS-1:0] discard_gnt;
+  logic [JOB_W-1:0] discard_idx;
+  logic discard_any;
+  logic discard_lock_q;
+  logic [JOB_W-1:0] discard_lock_idx_q;
+  logic [JOB_W-1:0] discard_pick;
+
+  agt_rr_arb #(
+      .N(JOBS)
+  ) u_discard_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (seq_discard_valid),
+      .advance_i(discard_valid_o && discard_ready_i),
+      .gnt_o    (discard_gnt),
+      .gnt_idx_o(discard_idx),
+      .valid_o  (discard_any)
+  );
+
+  assign discard_pick = discard_lock_q ? discard_lock_idx_q : discard_idx;
+  assign discard_valid_o = discard_lock_q || discard_any;
+  assign discard_o = seq_discard[discard_pick];
+
+  always_comb begin
+    seq_discard_ready = '0;
+    seq_discard_ready[discard_pick] = discard_valid_o && discard_ready_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      discard_lock_q <= 1'b0;
+      discard_lock_idx_q <= '0;
+    end else begin
+      discard_lock_q <= discard_valid_o && !discard_ready_i;
+      discard_lock_idx_q <= discard_pick;
+    end
+  end
+
+  logic unused_grants;
+  assign unused_grants = ^{open_gnt, discard_gnt};
 
 `ifndef SYNTHESIS
   initial begin
@@ -382,6 +470,21 @@ module agt_cmd
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    bconv_done_valid_i |-> !job_free[bconv_done_i.job])
   else $error("agt_cmd conversion completion for a free job slot");
+
+  // Stream handshakes hold their request while stalled
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   open_valid_o && !open_ready_i |=> open_valid_o && $stable(
+      open_o
+  ))
+  else $error("agt_cmd stream opening changed while stalled");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   discard_valid_o && !discard_ready_i |=> discard_valid_o && $stable(
+      discard_o
+  ))
+  else $error("agt_cmd stream discard changed while stalled");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   stream_end_valid_i |-> !job_free[stream_end_i.job])
+  else $error("agt_cmd stream end record for a free job slot");
 
   // Partition and slot reference follow the job
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1,11 +1,9 @@
 // Task issue of one sequencer
 //
 // Each cycle the oldest thread whose next step is ready and whose unit has a
-// free task register issues one task. A thread offers its program step and,
-// when it has one, a load that runs ahead of its program, and the program step
-// goes first. The task payload is built from the thread's buffers, operand
-// addresses and constants and held in the unit's register until the unit
-// takes it. A load or a store is issued only while the sequencer's load or
+// free task register issues one task. The task payload is built from the
+// thread's buffers, operand addresses, constants and pass streams and held in
+// the unit's register until the unit takes it. A load or a store is issued only while the sequencer's load or
 // store stream in agt_strm has room, so the shared stream register never waits
 // behind the other kind. The partial sums of a sliced BCONV go to two buffers
 // shared by the threads of each parity, and a thread loads into one only after
@@ -20,9 +18,6 @@ module agt_cmd_issue
     input  logic                                            clk_i,
     input  logic                                            rst_ni,
     input  logic            [ THREADS-1:0]                  ready_i,
-    input  logic            [ THREADS-1:0]                  early_ready_i,
-    input  agt_cmd_step_t   [ THREADS-1:0]                  early_step_i,
-    input  logic            [ THREADS-1:0][       PC_W-1:0] early_pc_i,
     input  logic            [THREAD_W-1:0]                  oldest_i,
     input  logic                                            load_busy_i,
     input  logic                                            store_busy_i,
@@ -37,6 +32,7 @@ module agt_cmd_issue
     input  agt_row_t        [ THREADS-1:0]                  row_c_i,
     input  agt_addr_t       [ THREADS-1:0][       MEMS-1:0] addr_i,
     input  agt_limb_const_t [ THREADS-1:0]                  consts_i,
+    input  logic            [ THREADS-1:0][     PASS_W-1:0] pass_i,
     input  agt_ctx_t                                        ctx_i,
     input  agt_epoch_t                                      epoch_i,
     input  agt_logn_t                                       log_n_i,
@@ -51,7 +47,6 @@ module agt_cmd_issue
     input  agt_addr_t       [    MEMS-1:0]                  end_i,
     output logic                                            issue_valid_o,
     output logic            [THREAD_W-1:0]                  issue_slot_o,
-    output logic                                            issue_early_o,
     output logic                                            strm_task_valid_o,
     input  logic                                            strm_task_ready_i,
     output task_t                                           strm_task_o,
@@ -95,8 +90,6 @@ module agt_cmd_issue
   end
 
   // Oldest eligible thread
-  logic [THREADS-1:0] main_eligible;
-  logic [THREADS-1:0] early_eligible;
   logic [THREADS-1:0] eligible;
   logic pick_any;
   thread_t pick;
@@ -104,17 +97,14 @@ module agt_cmd_issue
   always_comb begin
     for (int unsigned s = 0; s < THREADS; s++) begin
       unique case (step_i[s].unit)
-        UNIT_LOAD:
-        main_eligible[s] = ready_i[s] && !strm_valid_q && !load_busy_i && !shared_wait[s];
-        UNIT_STORE: main_eligible[s] = ready_i[s] && !strm_valid_q && !store_busy_i;
-        UNIT_NTT: main_eligible[s] = ready_i[s] && !ntt_valid_q;
-        UNIT_ALU: main_eligible[s] = ready_i[s] && !alu_valid_q;
-        UNIT_PERM: main_eligible[s] = ready_i[s] && !perm_valid_q;
-        UNIT_BCONV: main_eligible[s] = ready_i[s] && !bconv_valid_q;
-        default: main_eligible[s] = 1'b0;
+        UNIT_LOAD: eligible[s] = ready_i[s] && !strm_valid_q && !load_busy_i && !shared_wait[s];
+        UNIT_STORE: eligible[s] = ready_i[s] && !strm_valid_q && !store_busy_i;
+        UNIT_NTT: eligible[s] = ready_i[s] && !ntt_valid_q;
+        UNIT_ALU: eligible[s] = ready_i[s] && !alu_valid_q;
+        UNIT_PERM: eligible[s] = ready_i[s] && !perm_valid_q;
+        UNIT_BCONV: eligible[s] = ready_i[s] && !bconv_valid_q;
+        default: eligible[s] = 1'b0;
       endcase
-      early_eligible[s] = early_ready_i[s] && !strm_valid_q && !load_busy_i;
-      eligible[s] = main_eligible[s] || early_eligible[s];
     end
   end
 
@@ -131,15 +121,18 @@ module agt_cmd_issue
 
   assign issue_valid_o = pick_any;
   assign issue_slot_o  = pick;
-  assign issue_early_o = !main_eligible[pick];
 
   // Payload of the picked thread's step
   agt_cmd_step_t step;
   logic [PC_W-1:0] step_pc;
   task_t payload;
 
-  assign step = main_eligible[pick] ? step_i[pick] : early_step_i[pick];
-  assign step_pc = main_eligible[pick] ? pc_i[pick] : early_pc_i[pick];
+  assign step = step_i[pick];
+  assign step_pc = pc_i[pick];
+
+  // Stream addresses of a pass are agt_ksw_pass's
+  logic unused_step;
+  assign unused_step = ^{step.mem1, step.mem2};
 
   function automatic agt_row_t pick_row(
       input agt_cmd_buf_e sel, input agt_row_t row_a, input agt_row_t row_b, input agt_row_t row_c,
@@ -152,6 +145,14 @@ module agt_cmd_issue
       BUF_SOURCE: return row_source;
       default: return row_a;
     endcase
+  endfunction
+
+  // Selector of a pass stream, by the stream's place in its pass
+  function automatic agt_sel_t pass_sel(input agt_cmd_buf_e sel, input logic [PASS_W-1:0] pass);
+    agt_sel_t stream;
+    stream.on  = (sel == BUF_READ0) || (sel == BUF_READ1);
+    stream.sid = agt_sid_t'(3 * 32'(pass) + ((sel == BUF_READ1) ? 1 : 0));
+    return stream;
   endfunction
 
   always_comb begin
@@ -189,6 +190,12 @@ module agt_cmd_issue
         endcase
         payload.table_row = row_table_i;
         payload.table_idx = step.table2 ? table_idx2_i[pick] : table_idx_i[pick];
+        if (step.pass) begin
+          payload.src_sel  = pass_sel(step.src, pass_i[pick]);
+          payload.src1_sel = pass_sel(step.src1, pass_i[pick]);
+          payload.src2_sel = pass_sel(step.src2, pass_i[pick]);
+          payload.dst_sel  = '{on: 1'b1, sid: agt_sid_t'(3 * 32'(pass_i[pick]) + 2)};
+        end
       end
       UNIT_PERM: begin
         payload.subop[SUBOP_EVAL] = eval_i;
@@ -208,7 +215,7 @@ module agt_cmd_issue
   // A holder releases its buffer when its step after the add is issued or its thread is gone
   logic shared_take;
 
-  assign shared_take = pick_any && main_eligible[pick] && step.shared && (step.unit == UNIT_LOAD);
+  assign shared_take = pick_any && step.shared && (step.unit == UNIT_LOAD);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -315,10 +322,6 @@ module agt_cmd_issue
       bconv_task_o
   ))
   else $error("agt_cmd_issue %0d conversion task changed while stalled", JOB);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   issue_valid_o && issue_early_o |->
-                   early_ready_i[issue_slot_o] && (early_step_i[issue_slot_o].unit == UNIT_LOAD))
-  else $error("agt_cmd_issue %0d early step that is not a load", JOB);
   for (genvar b = 0; b < SHARED; b++) begin : g_shared_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      shared_take && (32'(pick) % SHARED == b) |-> !shared_busy_q[b])

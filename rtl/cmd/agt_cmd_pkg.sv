@@ -46,20 +46,31 @@ package agt_cmd_pkg;
   // Limb counts and strides of a key switch, up to 2·dnum·(Q + K)
   localparam int unsigned KSW_NUM_W = 12;
 
-  // Output threads of a key switch, three buffers each
-  localparam int unsigned KSW_RING_THREADS = 3;
-  localparam int unsigned KSW_RING_BUFS = 3 * KSW_RING_THREADS;
+  // Conversion ring of a key switch; every output thread takes one of its buffers
+  localparam int unsigned KSW_RING_BUFS = 9;
 
-  // Three output threads, and one more for every three buffers the partition has spare
-  function automatic logic [THREAD_W:0] ksw_out_threads(input logic [KSW_NUM_W-1:0] spare);
-    logic [THREAD_W:0] threads;
-    threads = (THREAD_W + 1)'(KSW_RING_THREADS);
-    for (int unsigned t = KSW_RING_THREADS + 1; t <= THREADS; t++) begin
-      if (spare >= KSW_NUM_W'(3 * (t - KSW_RING_THREADS))) begin
-        threads = (THREAD_W + 1)'(t);
-      end
-    end
-    return threads;
+  // Pass streams of a key switch. Each of the two passes of a job slot that
+  // may be open owns three stream ids, its first and second read stream and
+  // its write stream. A limb is 9·N/2048 blocks of 1 KiB.
+  localparam int unsigned PASSES = PASS_STREAMS / 3;
+  localparam int unsigned PASS_W = $clog2(PASSES);
+  localparam int unsigned LIMB_BLOCKS_SHIFT = 11;
+  localparam int unsigned LIMB_BLOCKS_UNIT = 9;
+
+  // Landing slots per port. The job's own load stream keeps KSW_LOAD_CAP, every
+  // other job slot with a load task its base limit, and the open passes share
+  // the rest equally up to PASS_CAP_MAX each.
+  localparam int unsigned KSW_LOAD_CAP = 4;
+  localparam int unsigned PASS_CAP_MAX = 14;
+  localparam int unsigned LOAD_CAP_BASE = AGT_CFG.read_slots / (2 * AGT_CFG.job_slots);
+
+  function automatic logic [STREAM_CAP_W-1:0] pass_cap(input logic [JOB_W:0] others);
+    logic [STREAM_CAP_W+2:0] room;
+    room = (STREAM_CAP_W + 3)'(AGT_CFG.read_slots - KSW_LOAD_CAP) -
+        (STREAM_CAP_W + 3)'(32'(others) * LOAD_CAP_BASE);
+    room = room >> 1;
+    return (room > (STREAM_CAP_W + 3)'(PASS_CAP_MAX)) ? STREAM_CAP_W'(PASS_CAP_MAX) :
+        STREAM_CAP_W'(room);
   endfunction
 
   // Bytes of count limbs, 4.5N each, as a shift and an add
@@ -125,7 +136,9 @@ package agt_cmd_pkg;
     BUF_C,
     BUF_TABLE,
     BUF_LAST,
-    BUF_SOURCE
+    BUF_SOURCE,
+    BUF_READ0,
+    BUF_READ1
   } agt_cmd_buf_e;
 
   // Operand addresses of a thread
@@ -156,6 +169,9 @@ package agt_cmd_pkg;
     agt_cmd_buf_e src2;
     agt_cmd_buf_e dst;
     agt_cmd_mem_e mem;
+    agt_cmd_mem_e mem1;
+    agt_cmd_mem_e mem2;
+    logic pass;
     logic consts;
     logic table2;
     logic shared;
@@ -171,6 +187,9 @@ package agt_cmd_pkg;
       src2: BUF_A,
       dst: BUF_A,
       mem: MEM_0,
+      mem1: MEM_0,
+      mem2: MEM_0,
+      pass: 1'b0,
       consts: 1'b0,
       table2: 1'b0,
       shared: 1'b0
@@ -231,28 +250,46 @@ package agt_cmd_pkg;
     return step;
   endfunction
 
-  // Key product of a key switch thread, for component c at pc 0 to 3 of its part
-  function automatic agt_cmd_step_t step_key(input logic component, input logic accumulate,
-                                             input logic [1:0] pc);
+  // ALU pass of a key switch on pass streams. Operands BUF_READ0 and BUF_READ1
+  // come from the read streams of mem and mem1, and the result goes to the
+  // write stream of mem2.
+  function automatic agt_cmd_step_t step_pass(input agt_alu_op_e alu, input agt_cmd_buf_e src,
+                                              input agt_cmd_buf_e src1, input agt_cmd_buf_e src2,
+                                              input agt_cmd_mem_e mem, input agt_cmd_mem_e mem1,
+                                              input agt_cmd_mem_e mem2);
+    agt_cmd_step_t step;
+    step = step_alu(SUB_FIXED, alu, src, src1, src2, BUF_A);
+    step.mem = mem;
+    step.mem1 = mem1;
+    step.mem2 = mem2;
+    step.pass = 1'b1;
+    return step;
+  endfunction
+
+  // Key product of a key switch thread for one component. The first write of
+  // an accumulator limb stores a·key, every later one adds it with MAC.
+  function automatic agt_cmd_step_t step_key(input logic component, input logic accumulate);
     agt_cmd_mem_e key;
     agt_cmd_mem_e acc;
     key = component ? MEM_3 : MEM_1;
     acc = component ? MEM_4 : MEM_2;
     if (accumulate) begin
-      unique case (pc)
-        2'd0: return step_load(key, BUF_B);
-        2'd1: return step_load(acc, BUF_C);
-        2'd2: return step_alu(SUB_FIXED, ALU_MAC, BUF_A, BUF_B, BUF_C, BUF_C);
-        default: return step_store_to(acc, BUF_C);
-      endcase
-    end else begin
-      unique case (pc)
-        2'd0: return step_load(key, BUF_B);
-        2'd1: return step_alu(SUB_FIXED, ALU_MUL, BUF_A, BUF_B, BUF_C, BUF_C);
-        2'd2: return step_store_to(acc, BUF_C);
-        default: return STEP_END;
-      endcase
+      return step_pass(ALU_MAC, BUF_A, BUF_READ0, BUF_READ1, key, acc, acc);
     end
+    return step_pass(ALU_MUL, BUF_A, BUF_READ0, BUF_A, key, key, acc);
+  endfunction
+
+  // Streams a pass step opens, the second read stream only where an operand names it
+  function automatic logic pass_second_read(input agt_alu_op_e alu, input agt_cmd_buf_e src,
+                                            input agt_cmd_buf_e src1, input agt_cmd_buf_e src2);
+    logic [2:0] reads;
+    unique case (alu)
+      ALU_MAC: reads = 3'b111;
+      ALU_MUL, ALU_ADD, ALU_MODSWITCH: reads = 3'b011;
+      default: reads = 3'b001;
+    endcase
+    return (reads[0] && (src == BUF_READ1)) || (reads[1] && (src1 == BUF_READ1)) ||
+        (reads[2] && (src2 == BUF_READ1));
   endfunction
 
   function automatic agt_cmd_step_t step_transform(input agt_task_op_e op,
@@ -398,79 +435,40 @@ package agt_cmd_pkg;
         endcase
       end
       PROG_KS_OUT_MUL, PROG_KS_OUT_MAC: begin
-        if (pc == 4'd0) begin
-          step = step_bconv(BUF_A);
-        end else if (pc == 4'd1) begin
-          step = step_transform(TASK_NTT, BUF_A);
-        end else if (prog == PROG_KS_OUT_MAC) begin
-          // Loads of component 0 run ahead
-          step = (pc < 4'd8) ? step_key(pc >= 4'd4, 1'b1, (pc >= 4'd4) ? 2'(pc - 4'd4) : 2'(pc)) :
-              STEP_END;
-        end else begin
-          step = (pc < 4'd7) ?
-              step_key(pc >= 4'd4, 1'b0, (pc >= 4'd4) ? 2'(pc - 4'd4) : 2'(pc - 4'd1)) : STEP_END;
-        end
+        unique case (pc)
+          4'd0: step = step_bconv(BUF_A);
+          4'd1: step = step_transform(TASK_NTT, BUF_A);
+          4'd2: step = step_key(1'b0, prog == PROG_KS_OUT_MAC);
+          4'd3: step = step_key(1'b1, prog == PROG_KS_OUT_MAC);
+          default: step = STEP_END;
+        endcase
       end
       PROG_KS_DOWN_MUL, PROG_KS_DOWN_MAC: begin
-        if (pc == 4'd0) begin
-          step = step_load(MEM_0, BUF_A);
-        end else if (prog == PROG_KS_DOWN_MAC) begin
-          step = (pc < 4'd9) ? step_key(pc >= 4'd5, 1'b1, 2'(pc - 4'd1)) : STEP_END;
-        end else begin
-          step = (pc < 4'd7) ?
-              step_key(pc >= 4'd4, 1'b0, (pc >= 4'd4) ? 2'(pc - 4'd4) : 2'(pc - 4'd1)) : STEP_END;
-        end
+        unique case (pc)
+          4'd0: step = step_load(MEM_0, BUF_A);
+          4'd1: step = step_key(1'b0, prog == PROG_KS_DOWN_MAC);
+          4'd2: step = step_key(1'b1, prog == PROG_KS_DOWN_MAC);
+          default: step = STEP_END;
+        endcase
       end
       PROG_KS_MOD_ADD, PROG_KS_MOD_LAST: begin
-        // The accumulator load runs ahead
         unique case (pc)
           4'd0: step = step_bconv(BUF_A);
           4'd1: step = step_transform(TASK_NTT, BUF_A);
           4'd2: begin
             if (prog == PROG_KS_MOD_LAST) begin
-              step = step_alu(SUB_FIXED, ALU_MODSWITCH, BUF_C, BUF_A, BUF_C, BUF_C);
+              step = step_pass(ALU_MODSWITCH, BUF_READ0, BUF_A, BUF_READ0, MEM_2, MEM_2, MEM_1);
               step.table2 = 1'b1;
             end else begin
-              step = step_alu(SUB_FIXED, ALU_ADD, BUF_C, BUF_A, BUF_C, BUF_C);
+              step = step_pass(ALU_ADD, BUF_READ0, BUF_A, BUF_READ0, MEM_2, MEM_2, MEM_2);
             end
           end
-          4'd3:
-          step = (prog == PROG_KS_MOD_LAST) ? step_store_to(MEM_1, BUF_C) :
-              step_store_to(MEM_2, BUF_C);
           default: step = STEP_END;
         endcase
       end
       default: step = STEP_END;
     endcase
     return step;
-  endfunction
-
-  // Loads that run ahead of a thread's program
-  //
-  // A key switch output thread loads its first key and accumulator limbs into
-  // B and C while its conversion and transform run, since those loads depend
-  // on neither. The loads issue in order from thread start and carry the pcs
-  // from EARLY_PC up, and the program's step at the gate waits for all of them.
-  localparam logic [PC_W-1:0] EARLY_PC = 4'd12;
-  localparam int unsigned EARLY_MAX = 2;
-
-  function automatic logic [1:0] prog_early_count(input agt_cmd_prog_e prog);
-    unique case (prog)
-      PROG_KS_OUT_MAC: return 2'd2;
-      PROG_KS_OUT_MUL, PROG_KS_MOD_ADD, PROG_KS_MOD_LAST: return 2'd1;
-      default: return 2'd0;
-    endcase
-  endfunction
-
-  // The first step that needs the early loads
-  localparam logic [PC_W-1:0] EARLY_GATE = 4'd2;
-
-  function automatic agt_cmd_step_t prog_early_step(input agt_cmd_prog_e prog,
-                                                    input logic [PC_W-1:0] pc);
-    if (prog inside {PROG_KS_MOD_ADD, PROG_KS_MOD_LAST}) begin
-      return step_load(MEM_2, BUF_C);
-    end
-    return (pc == EARLY_PC) ? step_load(MEM_1, BUF_B) : step_load(MEM_2, BUF_C);
   endfunction
 
   // Buffers in a job's partition

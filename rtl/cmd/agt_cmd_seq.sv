@@ -3,75 +3,84 @@
 // A job runs as a list of phases, and each phase as a run of threads, one per
 // limb, that each walk a short limb program of tasks on agt_strm and the units.
 // Most opcodes take one to three phases planned by agt_cmd_plan, and a key
-// switch takes many, planned by agt_ksw. Up to THREADS threads are in flight
-// in a ring of slots, each with its own buffers, and a thread issues its next
-// task only when the one before has completed, so one limb loads while older
-// ones compute and store. A key switch output thread also loads its first
-// operands ahead of its program. A phase starts when every thread of the phase
+// switch takes many, planned by agt_ksw, whose ALU passes stream their key and
+// accumulator limbs through agt_ksw_pass. Up to THREADS threads are in flight
+// in a ring of slots, and a thread issues its next task only when the one
+// before has completed. A phase starts when every thread and pass of the phase
 // before has ended, except that agt_ksw may let the next phase start once the
-// current one has started its last thread, with a barrier after that phase.
-// A fault or kill stops issue, waits for every issued task and then
-// ends the job. A job ends only once agt_spad holds no access of its slot, so a
-// scratchpad fault of its last read reaches it before the status.
+// current one has started its last thread. A fault or kill stops issue, waits
+// for every issued task and opened stream and then ends the job, once agt_spad
+// holds no access of its slot.
 module agt_cmd_seq
   import agt_pkg::*;
   import agt_cmd_pkg::*;
 #(
     parameter type task_t = agt_task_t,
     parameter type done_t = agt_done_t,
-    parameter int unsigned JOB = 0,
-    parameter int unsigned SPAD_PAGES = PAGES
+    parameter type open_t = agt_stream_open_t,
+    parameter type discard_t = agt_stream_discard_t,
+    parameter type end_t = agt_stream_end_t,
+    parameter int unsigned JOB = 0
 ) (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
-    input  logic                  start_i,
-    input  agt_cmd_job_t          job_i,
-    input  logic            [7:0] job_cause_i,
-    input  agt_addr_t             job_fault_addr_i,
-    output logic                  free_o,
-    output agt_ctx_t              ctx_o,
-    input  logic                  kill_valid_i,
-    input  agt_ctx_t              kill_ctx_i,
-    input  logic                  spad_fault_valid_i,
-    input  logic            [7:0] spad_cause_i,
-    input  logic                  spad_busy_i,
-    output logic                  const_req_o,
-    output agt_slot_t             const_slot_o,
-    output agt_limb_t             const_limb_o,
-    input  logic                  const_gnt_i,
-    input  logic                  const_rsp_valid_i,
-    input  agt_limb_const_t       const_rsp_i,
-    output logic                  strm_task_valid_o,
-    input  logic                  strm_task_ready_i,
-    output task_t                 strm_task_o,
-    input  logic                  strm_done_valid_i,
-    input  done_t                 strm_done_i,
-    output logic                  ntt_task_valid_o,
-    input  logic                  ntt_task_ready_i,
-    output task_t                 ntt_task_o,
-    input  logic                  ntt_done_valid_i,
-    input  done_t                 ntt_done_i,
-    output logic                  alu_task_valid_o,
-    input  logic                  alu_task_ready_i,
-    output task_t                 alu_task_o,
-    input  logic                  alu_done_valid_i,
-    input  done_t                 alu_done_i,
-    output logic                  perm_task_valid_o,
-    input  logic                  perm_task_ready_i,
-    output task_t                 perm_task_o,
-    input  logic                  perm_done_valid_i,
-    input  done_t                 perm_done_i,
-    output logic                  bconv_task_valid_o,
-    input  logic                  bconv_task_ready_i,
-    output task_t                 bconv_task_o,
-    input  logic                  bconv_done_valid_i,
-    input  done_t                 bconv_done_i,
-    output logic                  job_abort_o,
-    output logic                  end_req_o,
-    output agt_cmd_end_t          end_o,
-    input  logic                  end_gnt_i,
-    output logic                  status_wait_o,
-    input  logic                  finish_i
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       start_i,
+    input  agt_cmd_job_t               job_i,
+    input  logic            [     7:0] job_cause_i,
+    input  agt_addr_t                  job_fault_addr_i,
+    output logic                       free_o,
+    output agt_ctx_t                   ctx_o,
+    input  logic                       kill_valid_i,
+    input  agt_ctx_t                   kill_ctx_i,
+    input  logic                       spad_fault_valid_i,
+    input  logic            [     7:0] spad_cause_i,
+    input  logic                       spad_busy_i,
+    output logic                       const_req_o,
+    output agt_slot_t                  const_slot_o,
+    output agt_limb_t                  const_limb_o,
+    input  logic                       const_gnt_i,
+    input  logic                       const_rsp_valid_i,
+    input  agt_limb_const_t            const_rsp_i,
+    output logic                       strm_task_valid_o,
+    input  logic                       strm_task_ready_i,
+    output task_t                      strm_task_o,
+    input  logic                       strm_done_valid_i,
+    input  done_t                      strm_done_i,
+    output logic                       ntt_task_valid_o,
+    input  logic                       ntt_task_ready_i,
+    output task_t                      ntt_task_o,
+    input  logic                       ntt_done_valid_i,
+    input  done_t                      ntt_done_i,
+    output logic                       alu_task_valid_o,
+    input  logic                       alu_task_ready_i,
+    output task_t                      alu_task_o,
+    input  logic                       alu_done_valid_i,
+    input  done_t                      alu_done_i,
+    output logic                       perm_task_valid_o,
+    input  logic                       perm_task_ready_i,
+    output task_t                      perm_task_o,
+    input  logic                       perm_done_valid_i,
+    input  done_t                      perm_done_i,
+    output logic                       bconv_task_valid_o,
+    input  logic                       bconv_task_ready_i,
+    output task_t                      bconv_task_o,
+    input  logic                       bconv_done_valid_i,
+    input  done_t                      bconv_done_i,
+    output logic                       job_abort_o,
+    output logic                       end_req_o,
+    output agt_cmd_end_t               end_o,
+    input  logic                       end_gnt_i,
+    output logic                       status_wait_o,
+    input  logic                       finish_i,
+    output logic                       open_valid_o,
+    input  logic                       open_ready_i,
+    output open_t                      open_o,
+    output logic                       discard_valid_o,
+    input  logic                       discard_ready_i,
+    output discard_t                   discard_o,
+    input  logic                       stream_end_valid_i,
+    input  end_t                       stream_end_i,
+    input  logic            [SEQS-1:0] load_busy_i
 );
 
   localparam int unsigned UNITS = 5;
@@ -103,9 +112,6 @@ module agt_cmd_seq
     logic const_need;
     logic const_asked;
     logic const_ok;
-    logic [1:0] early_left;
-    logic early_busy;
-    logic [PC_W-1:0] early_pc;
     logic older;
   } slot_ctl_t;
 
@@ -114,10 +120,9 @@ module agt_cmd_seq
 
   // Fault record
   logic abort_q;
-  logic killed_q;
-  logic fault_q;
-  logic [7:0] cause_q;
-  agt_addr_t fault_addr_q;
+  logic [7:0] status_code;
+  logic [7:0] status_cause;
+  agt_addr_t status_fault_addr;
 
   // Job plan
   logic [LOGN_W-1:0] log_rows;
@@ -220,8 +225,7 @@ module agt_cmd_seq
   );
 
   agt_ksw #(
-      .JOB       (JOB),
-      .SPAD_PAGES(SPAD_PAGES)
+      .JOB(JOB)
   ) u_ksw (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -268,70 +272,71 @@ module agt_cmd_seq
   count_t old_left_q;
   logic phase_step;
   thread_t tail_q;
-  agt_addr_t ptr0_q;
-  agt_addr_t ptr1_q;
-  agt_addr_t ptr2_q;
   logic running;
-  buf_idx_t new_buf;
-  agt_limb_t new_limb;
   agt_cmd_prog_e new_prog;
-  buf_idx_t slot_offset;
 
   assign running = (state_q == S_RUN) && !abort_q;
   assign thread_go = running && (started_q != phase_count) && !slot_q[tail_q].active &&
       (!ksw_job || ksw_next_valid);
   assign new_prog = phase_prog;
-  assign new_limb = ksw_job ? ksw_next_limb : agt_limb_t'(started_q + limb_off_q);
 
-  always_comb begin
-    unique case (phase_per)
-      2'd0: slot_offset = '0;
-      2'd1: slot_offset = buf_idx_t'(tail_q);
-      2'd2: slot_offset = buf_idx_t'(tail_q) << 1;
-      default: slot_offset = (buf_idx_t'(tail_q) << 1) + buf_idx_t'(tail_q);
-    endcase
-    if (phase_by_index) begin
-      new_buf = phase_buf_base + buf_idx_t'(started_q);
-    end else begin
-      new_buf = phase_buf_base + slot_offset;
-    end
-  end
-
-  function automatic agt_row_t buf_row(input agt_row_t base, input buf_idx_t index,
-                                       input logic [LOGN_W-1:0] shift);
-    return base + (agt_row_t'(index) << shift);
-  endfunction
+  agt_cmd_seq_data u_data (
+      .clk_i           (clk_i),
+      .phase_i         (state_q == S_PHASE),
+      .go_i            (thread_go),
+      .slot_i          (tail_q),
+      .started_i       (started_q),
+      .ksw_job_i       (ksw_job),
+      .prog_i          (phase_prog),
+      .count_i         (phase_count),
+      .per_i           (phase_per),
+      .by_index_i      (phase_by_index),
+      .buf_base_i      (phase_buf_base),
+      .part_base_i     (job_q.part_base),
+      .log_rows_i      (log_rows),
+      .limb_bytes_i    (limb_bytes_q),
+      .limb_off_i      (limb_off_q),
+      .idx_off_i       (idx_off_q),
+      .start0_i        (start0),
+      .addr1_i         (job_q.addr1),
+      .addr2_i         (job_q.addr2),
+      .ksw_limb_i      (ksw_next_limb),
+      .ksw_table_idx_i (ksw_next_index),
+      .ksw_table_idx2_i(ksw_next_index2),
+      .ksw_group_last_i(ksw_next_group_last),
+      .ksw_addr_i      (ksw_next_addr),
+      .limb_o          (slot_limb_q),
+      .table_idx_o     (slot_table_idx_q),
+      .table_idx2_o    (slot_table_idx2_q),
+      .group_last_o    (slot_group_last_q),
+      .row_a_o         (slot_row_a_q),
+      .row_b_o         (slot_row_b_q),
+      .row_c_o         (slot_row_c_q),
+      .addr_o          (slot_addr_q)
+  );
 
   // Completions, one per unit
   logic [UNITS-1:0] unit_done;
   done_t [UNITS-1:0] unit_done_data;
   thread_t [UNITS-1:0] unit_slot;
   thread_set_t slot_done;
-  thread_set_t early_done;
   thread_set_t slot_ends;
   logic [DONE_CNT_W-1:0] end_count;
   logic [DONE_CNT_W-1:0] end_old_count;
   logic strm_is_store;
-  logic strm_is_early;
 
   assign unit_done = {
     bconv_done_valid_i, perm_done_valid_i, alu_done_valid_i, ntt_done_valid_i, strm_done_valid_i
   };
   assign unit_done_data = {bconv_done_i, perm_done_i, alu_done_i, ntt_done_i, strm_done_i};
   assign strm_is_store = strm_done_i.tag[TAG_W-1];
-  assign strm_is_early = (strm_done_i.tag[PC_W-1:0] >= EARLY_PC);
 
   always_comb begin
-    slot_done  = '0;
-    early_done = '0;
+    slot_done = '0;
     for (int unsigned u = 0; u < UNITS; u++) begin
       unit_slot[u] = unit_done_data[u].tag[PC_W+THREAD_W-1:PC_W];
       if (unit_done[u]) begin
-        if ((u == 0) && strm_is_early) begin
-          early_done[unit_slot[u]] = 1'b1;
-        end else begin
-          slot_done[unit_slot[u]] = 1'b1;
-        end
+        slot_done[unit_slot[u]] = 1'b1;
       end
     end
   end
@@ -355,12 +360,8 @@ module agt_cmd_seq
 
   // Task issue
   thread_set_t slot_ready;
-  thread_set_t early_ready;
-  agt_cmd_step_t [THREADS-1:0] early_step;
-  logic [THREADS-1:0][PC_W-1:0] early_pc;
   logic issue_valid;
   thread_t issue_slot;
-  logic issue_early;
   logic issue_load;
   logic [1:0] loads_q;
   logic load_busy;
@@ -374,24 +375,19 @@ module agt_cmd_seq
   agt_cmd_step_t [THREADS-1:0] slot_step;
   logic [THREADS-1:0][PC_W-1:0] slot_pc;
   thread_set_t slot_busy;
-  thread_set_t slot_early_busy;
+  thread_set_t pass_ready;
+  logic [THREADS-1:0][PASS_W-1:0] slot_pass;
 
   for (genvar s = 0; s < THREADS; s++) begin : g_ready
     assign slot_step[s] = slot_q[s].step;
     assign slot_pc[s] = slot_q[s].pc;
     assign slot_busy[s] = slot_q[s].busy;
-    assign slot_early_busy[s] = slot_q[s].early_busy;
-    // The gate step waits for the loads that ran ahead
     assign slot_ready[s] = running && slot_q[s].active && !slot_q[s].busy &&
         (slot_q[s].step.unit != UNIT_NONE) && (!slot_q[s].step.consts || slot_q[s].const_ok) &&
-        ((slot_q[s].pc != EARLY_GATE) || (slot_q[s].early_left == '0));
-    assign early_ready[s] = running && slot_q[s].active && (slot_q[s].early_left != '0) &&
-        !slot_q[s].early_busy;
-    assign early_step[s] = prog_early_step(slot_q[s].prog, slot_q[s].early_pc);
-    assign early_pc[s] = slot_q[s].early_pc;
+        (!slot_q[s].step.pass || pass_ready[s]);
   end
 
-  assign issue_load = issue_early || (slot_q[issue_slot].step.unit == UNIT_LOAD);
+  assign issue_load = (slot_q[issue_slot].step.unit == UNIT_LOAD);
 
   agt_cmd_issue #(
       .task_t(task_t),
@@ -400,9 +396,6 @@ module agt_cmd_seq
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .ready_i           (slot_ready),
-      .early_ready_i     (early_ready),
-      .early_step_i      (early_step),
-      .early_pc_i        (early_pc),
       .oldest_i          (tail_q),
       .load_busy_i       (load_busy),
       .store_busy_i      (store_busy_q),
@@ -417,6 +410,7 @@ module agt_cmd_seq
       .row_c_i           (slot_row_c_q),
       .addr_i            (slot_addr_q),
       .consts_i          (slot_consts),
+      .pass_i            (slot_pass),
       .ctx_i             (job_q.ctx),
       .epoch_i           (job_q.epoch),
       .log_n_i           (job_q.log_n),
@@ -431,7 +425,6 @@ module agt_cmd_seq
       .end_i             (end_addr),
       .issue_valid_o     (issue_valid),
       .issue_slot_o      (issue_slot),
-      .issue_early_o     (issue_early),
       .strm_task_valid_o (strm_task_valid_o),
       .strm_task_ready_i (strm_task_ready_i),
       .strm_task_o       (strm_task_o),
@@ -483,74 +476,112 @@ module agt_cmd_seq
       .consts_o         (slot_consts)
   );
 
+  // Pass streams of a key switch. A thread asks for the pass of its current
+  // step, or of its next one once the producer of its operand is issued.
+  thread_set_t pass_want;
+  logic [THREADS-1:0][PC_W-1:0] pass_want_pc;
+  agt_cmd_step_t [THREADS-1:0] pass_want_step;
+  logic pass_issue;
+  logic pass_done;
+  logic pass_idle;
+  logic pass_hold;
+  logic pass_fault_valid;
+  logic [7:0] pass_fault_cause;
+  agt_addr_t pass_fault_addr;
+
+  for (genvar s = 0; s < THREADS; s++) begin : g_pass_want
+    logic here;
+
+    assign here = slot_q[s].step.pass && !slot_q[s].busy;
+    assign pass_want[s] = running && slot_q[s].active && (here || (slot_q[s].busy && next_step[s].pass));
+    assign pass_want_pc[s] = here ? slot_q[s].pc : slot_q[s].pc + 1'b1;
+    assign pass_want_step[s] = here ? slot_q[s].step : next_step[s];
+  end
+
+  assign pass_issue = issue_valid && (slot_q[issue_slot].step.unit == UNIT_ALU) &&
+      slot_q[issue_slot].step.pass;
+  assign pass_done = alu_done_valid_i && slot_q[unit_slot[2]].step.pass;
+
+  agt_ksw_pass #(
+      .open_t   (open_t),
+      .discard_t(discard_t),
+      .end_t    (end_t),
+      .JOB      (JOB)
+  ) u_pass (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (start_i),
+      .ctx_i          (job_q.ctx),
+      .epoch_i        (job_q.epoch),
+      .log_n_i        (job_q.log_n),
+      .abort_i        (abort_q),
+      .want_i         (pass_want),
+      .want_pc_i      (pass_want_pc),
+      .want_step_i    (pass_want_step),
+      .addr_i         (slot_addr_q),
+      .oldest_i       (tail_q),
+      .pc_i           (slot_pc),
+      .ready_o        (pass_ready),
+      .pass_o         (slot_pass),
+      .issue_i        (pass_issue),
+      .issue_thread_i (issue_slot),
+      .done_i         (pass_done),
+      .done_thread_i  (unit_slot[2]),
+      .done_err_i     (alu_done_i.err),
+      .done_cause_i   (alu_done_i.cause),
+      .load_busy_i    (load_busy_i),
+      .open_valid_o   (open_valid_o),
+      .open_ready_i   (open_ready_i),
+      .open_o         (open_o),
+      .discard_valid_o(discard_valid_o),
+      .discard_ready_i(discard_ready_i),
+      .discard_o      (discard_o),
+      .end_valid_i    (stream_end_valid_i),
+      .end_i          (stream_end_i),
+      .idle_o         (pass_idle),
+      .fault_hold_o   (pass_hold),
+      .fault_valid_o  (pass_fault_valid),
+      .fault_cause_o  (pass_fault_cause),
+      .fault_addr_o   (pass_fault_addr)
+  );
+
   // Faults and kill
   logic overlap_fault;
   logic active;
-  logic kill_hit;
-  logic spad_hit;
-  logic [UNITS-1:0] unit_err;
-  logic err_any;
-  logic [7:0] err_cause;
-  agt_addr_t err_addr;
+  logic [UNITS-1:0] done_pass;
 
   assign active = (state_q != S_FREE) && (state_q != S_END) && (state_q != S_STATUS);
-  assign kill_hit = active && kill_valid_i && (kill_ctx_i == job_q.ctx);
-  assign spad_hit = active && spad_fault_valid_i;
   assign overlap_fault = (state_q == S_PHASE) && ((ksw_job && ksw_ready && ksw_overlap) ||
                                                   bconv_overlap);
+  assign done_pass = {2'b00, pass_done, 2'b00};
 
-  always_comb begin
-    err_any   = 1'b0;
-    err_cause = unit_done_data[0].cause;
-    err_addr  = unit_done_data[0].err_addr;
-    for (int unsigned u = 0; u < UNITS; u++) begin
-      unit_err[u] = active && unit_done[u] && unit_done_data[u].err;
-      if (unit_err[u] && !err_any) begin
-        err_any   = 1'b1;
-        err_cause = unit_done_data[u].cause;
-        err_addr  = unit_done_data[u].err_addr;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      abort_q <= 1'b0;
-      killed_q <= 1'b0;
-      fault_q <= 1'b0;
-      cause_q <= CAUSE_NONE;
-      fault_addr_q <= '0;
-    end else if (start_i) begin
-      abort_q <= 1'b0;
-      killed_q <= 1'b0;
-      fault_q <= (job_cause_i != CAUSE_NONE);
-      cause_q <= job_cause_i;
-      fault_addr_q <= job_fault_addr_i;
-    end else begin
-      if (kill_hit || err_any || spad_hit || overlap_fault) begin
-        abort_q <= 1'b1;
-      end
-      if (kill_hit) begin
-        killed_q <= 1'b1;
-      end
-      // The first cause is kept
-      if (!fault_q) begin
-        if (err_any) begin
-          fault_q <= 1'b1;
-          cause_q <= err_cause;
-          fault_addr_q <= err_addr;
-        end else if (spad_hit) begin
-          fault_q <= 1'b1;
-          cause_q <= spad_cause_i;
-          fault_addr_q <= '0;
-        end else if (overlap_fault) begin
-          fault_q <= 1'b1;
-          cause_q <= CAUSE_FIELD;
-          fault_addr_q <= '0;
-        end
-      end
-    end
-  end
+  agt_cmd_seq_fault #(
+      .done_t(done_t),
+      .UNITS (UNITS),
+      .JOB   (JOB)
+  ) u_fault (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .start_i           (start_i),
+      .job_cause_i       (job_cause_i),
+      .job_fault_addr_i  (job_fault_addr_i),
+      .active_i          (active),
+      .kill_i            (kill_valid_i && (kill_ctx_i == job_q.ctx)),
+      .spad_fault_valid_i(spad_fault_valid_i),
+      .spad_cause_i      (spad_cause_i),
+      .overlap_i         (overlap_fault),
+      .done_valid_i      (unit_done),
+      .done_i            (unit_done_data),
+      .done_pass_i       (done_pass),
+      .pass_hold_i       (pass_hold),
+      .pass_fault_valid_i(pass_fault_valid),
+      .pass_cause_i      (pass_fault_cause),
+      .pass_addr_i       (pass_fault_addr),
+      .abort_o           (abort_q),
+      .code_o            (status_code),
+      .cause_o           (status_cause),
+      .fault_addr_o      (status_fault_addr)
+  );
 
   // Scoreboard
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -581,11 +612,6 @@ module agt_cmd_seq
         if (slot_ends[s]) begin
           slot_q[s].active <= 1'b0;
         end
-        if (early_done[s]) begin
-          slot_q[s].early_busy <= 1'b0;
-          slot_q[s].early_left <= slot_q[s].early_left - 1'b1;
-          slot_q[s].early_pc   <= slot_q[s].early_pc + 1'b1;
-        end
       end
       ended_q <= ended_q + count_t'(end_count);
       old_left_q <= old_left_q - count_t'(end_old_count);
@@ -604,9 +630,7 @@ module agt_cmd_seq
       end
 
       // Issue
-      if (issue_valid && issue_early) begin
-        slot_q[issue_slot].early_busy <= 1'b1;
-      end else if (issue_valid) begin
+      if (issue_valid) begin
         slot_q[issue_slot].busy <= 1'b1;
         if (slot_q[issue_slot].step.unit == UNIT_STORE) begin
           store_busy_q <= 1'b1;
@@ -624,9 +648,6 @@ module agt_cmd_seq
             const_need: (new_prog != PROG_BC_TABLE),
             const_asked: 1'b0,
             const_ok: 1'b0,
-            early_left: prog_early_count(new_prog),
-            early_busy: 1'b0,
-            early_pc: EARLY_PC,
             older: 1'b0
         };
         started_q <= started_q + 1'b1;
@@ -648,51 +669,6 @@ module agt_cmd_seq
     end
   end
 
-  // Thread data
-  always_ff @(posedge clk_i) begin
-    if (thread_go) begin
-      slot_limb_q[tail_q] <= new_limb;
-      if (ksw_job) begin
-        slot_table_idx_q[tail_q] <= ksw_next_index;
-      end else if (new_prog inside {PROG_BC_OUTPUT, PROG_BC_OUT_ADD}) begin
-        slot_table_idx_q[tail_q] <= ((TABLE_IDX_W'(started_q) + 1'b1) << $clog2(TABLE_RECORD)) +
-            TABLE_IDX_W'(idx_off_q);
-      end else begin
-        slot_table_idx_q[tail_q] <= TABLE_IDX_W'(started_q + idx_off_q);
-      end
-      slot_table_idx2_q[tail_q] <= ksw_next_index2;
-      if (ksw_job) begin
-        slot_group_last_q[tail_q] <= ksw_next_group_last;
-      end else begin
-        slot_group_last_q[tail_q] <= (started_q[1:0] == 2'd3) || (started_q + 1'b1 == phase_count);
-      end
-      slot_row_a_q[tail_q] <= buf_row(job_q.part_base, new_buf, log_rows);
-      // A partial sum goes to the shared buffer of the thread's parity
-      slot_row_b_q[tail_q] <= buf_row(
-          job_q.part_base,
-          (new_prog == PROG_BC_OUT_ADD) ?
-                                      phase_buf_base + buf_idx_t'(BCONV_OUT_BUFS + 32'(tail_q[0])) :
-                                      new_buf + buf_idx_t'(1),
-          log_rows
-      );
-      slot_row_c_q[tail_q] <= buf_row(job_q.part_base, new_buf + buf_idx_t'(2), log_rows);
-      slot_addr_q[tail_q] <= ksw_job ? ksw_next_addr : {ptr2_q, ptr2_q, ptr2_q, ptr1_q, ptr0_q};
-    end
-  end
-
-  // Operand pointers advance one limb per thread
-  always_ff @(posedge clk_i) begin
-    if (state_q == S_PHASE) begin
-      ptr0_q <= start0;
-      ptr1_q <= job_q.addr1;
-      ptr2_q <= job_q.addr2;
-    end else if (thread_go) begin
-      ptr0_q <= ptr0_q + AXI_ADDR_W'(limb_bytes_q);
-      ptr1_q <= ptr1_q + AXI_ADDR_W'(limb_bytes_q);
-      ptr2_q <= ptr2_q + AXI_ADDR_W'(limb_bytes_q);
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       job_q <= job_i;
@@ -703,12 +679,13 @@ module agt_cmd_seq
   logic outstanding;
   logic phase_done;
 
-  assign outstanding = (slot_busy != '0) || (slot_early_busy != '0) || const_pending;
+  assign outstanding = (slot_busy != '0) || const_pending || !pass_idle;
   logic phase_chain;
 
-  assign phase_done  = (started_q == phase_count) && (ended_q == phase_count) && (old_left_q == '0);
+  assign phase_done  = (started_q == phase_count) && (ended_q == phase_count) && (old_left_q == '0) &&
+      pass_idle;
   assign phase_chain = ksw_job && ksw_chain && (started_q == phase_count) && (old_left_q == '0);
-  assign phase_step  = (state_q == S_RUN) && !abort_q && (phase_done || phase_chain) && !phase_last;
+  assign phase_step = (state_q == S_RUN) && !abort_q && (phase_done || phase_chain) && !phase_last;
   assign ksw_advance = phase_step && ksw_job;
 
 
@@ -768,29 +745,13 @@ module agt_cmd_seq
   end
 
   // Status of the ended job
-  logic [7:0] code;
-  logic [7:0] cause;
-
-  always_comb begin
-    if (killed_q) begin
-      code  = CODE_KILLED;
-      cause = CAUSE_KILL;
-    end else if (fault_q) begin
-      code  = CODE_FAULT;
-      cause = cause_q;
-    end else begin
-      code  = CODE_DONE;
-      cause = CAUSE_NONE;
-    end
-  end
-
   assign end_req_o = (state_q == S_END);
   assign end_o = '{
           ctx: job_q.ctx,
           slot: job_q.slot,
           desc_addr: job_q.desc_addr,
-          status: '{reserved: '0, epoch: job_q.epoch, cause: cause, code: code},
-          fault_addr: (fault_q && !killed_q) ? fault_addr_q : '0
+          status: '{reserved: '0, epoch: job_q.epoch, cause: status_cause, code: status_code},
+          fault_addr: status_fault_addr
       };
 
   assign free_o = (state_q == S_FREE);
@@ -802,27 +763,16 @@ module agt_cmd_seq
   // Completions match issued tasks
   for (genvar u = 0; u < UNITS; u++) begin : g_done_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     unit_done[u] && !((u == 0) && strm_is_early) |->
+                     unit_done[u] |->
                      slot_q[unit_slot[u]].busy &&
                      (unit_done_data[u].tag[PC_W-1:0] == slot_q[unit_slot[u]].pc) &&
                      (unit_done_data[u].job == agt_job_t'(JOB)))
     else $error("agt_cmd_seq %0d completion of unit %0d without its task", JOB, u);
   end
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   strm_done_valid_i && strm_is_early |->
-                   slot_q[unit_slot[0]].early_busy && !strm_is_store &&
-                   (strm_done_i.tag[PC_W-1:0] == slot_q[unit_slot[0]].early_pc) &&
-                   (strm_done_i.job == agt_job_t'(JOB)))
-  else $error("agt_cmd_seq %0d early load completion without its task", JOB);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   strm_done_valid_i && !strm_is_early |->
+                   strm_done_valid_i |->
                    (slot_q[unit_slot[0]].step.unit == (strm_is_store ? UNIT_STORE : UNIT_LOAD)))
   else $error("agt_cmd_seq %0d stream completion of the wrong kind", JOB);
-  for (genvar s = 0; s < THREADS; s++) begin : g_early_assert
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     slot_ends[s] |-> (slot_q[s].early_left == '0) && !slot_q[s].early_busy)
-    else $error("agt_cmd_seq %0d thread %0d ended with loads ahead outstanding", JOB, s);
-  end
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ntt_done_valid_i |-> (slot_q[unit_slot[1]].step.unit == UNIT_NTT))
   else $error("agt_cmd_seq %0d transform completion for another step", JOB);
@@ -838,8 +788,7 @@ module agt_cmd_seq
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    const_rsp_valid_i |-> slot_q[const_rsp_slot].const_asked)
   else $error("agt_cmd_seq %0d constants without a request", JOB);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   issue_valid |-> (issue_early ? early_ready[issue_slot] : slot_ready[issue_slot]))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_valid |-> slot_ready[issue_slot])
   else $error("agt_cmd_seq %0d issue from a thread that is not ready", JOB);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (state_q == S_RUN) |-> (started_q <= phase_count) && (ended_q <= started_q))
@@ -860,6 +809,11 @@ module agt_cmd_seq
   else $error("agt_cmd_seq %0d ends with tasks outstanding", JOB);
   assert property (@(posedge clk_i) disable iff (!rst_ni) end_req_o |-> !spad_busy_i)
   else $error("agt_cmd_seq %0d ends with scratchpad accesses in flight", JOB);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) end_req_o |-> pass_idle)
+  else $error("agt_cmd_seq %0d ends before every pass stream has ended", JOB);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   issue_valid && slot_q[issue_slot].step.pass |-> pass_ready[issue_slot])
+  else $error("agt_cmd_seq %0d pass issued before its streams were open", JOB);
 `endif
 
 endmodule

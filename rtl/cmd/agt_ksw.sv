@@ -6,13 +6,13 @@
 // (DOUT), then the key products of the digit's own limbs (DOWN), and last the
 // ModDown of each component in slices (MIN, MOUT). We hold the phase state,
 // load the next phase's plan while the sequencer waits, and prepare each
-// thread's limb, table indices and five operand addresses ahead of its start.
+// thread's limb, table indices and five operand and stream addresses ahead of
+// its start.
 module agt_ksw
   import agt_pkg::*;
   import agt_cmd_pkg::*;
 #(
-    parameter int unsigned JOB = 0,
-    parameter int unsigned SPAD_PAGES = PAGES
+    parameter int unsigned JOB = 0
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
@@ -45,8 +45,6 @@ module agt_ksw
   localparam int unsigned PREP_CYCLES = 2;
   localparam int unsigned GEN_STAGES = 4;
   localparam int unsigned INPUT_WIDTH = 4;
-  localparam int unsigned SPAD_ROWS = SPAD_PAGES * PAGE_ROWS;
-  localparam int unsigned ROWS_W = 18;
 
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [NUM_W-1:0] num_t;
@@ -112,20 +110,9 @@ module agt_ksw
       .overlap_o    (overlap_q)
   );
 
-  // Output threads, as agt_ksw_size reserved them from the spare buffers
-  num_t cap_q;
-  num_t room_q;
-  num_t spare_q;
-  logic [THREAD_W:0] out_width_q;
-  logic [1:0] group_end_q;
-
-  always_ff @(posedge clk_i) begin
-    cap_q <= num_t'(ROWS_W'(SPAD_ROWS) >> (job_i.log_n - agt_logn_t'(LOG_ROW_COEFS)));
-    room_q <= cap_q - num_t'(KSW_RING_BUFS) - num_t'(job_i.table_limbs);
-    spare_q <= room_q - num_t'(in_bufs);
-    out_width_q <= ksw_out_threads(spare_q);
-    group_end_q <= (out_width_q == (THREAD_W + 1)'(THREADS)) ? 2'd3 : 2'd2;
-  end
+  // Output threads, one ring buffer each, in conversion groups of four
+  localparam logic [THREAD_W:0] OUT_WIDTH = (THREAD_W + 1)'(THREADS);
+  localparam logic [1:0] GROUP_END = 2'd3;
 
   // Phase state
   kind_e kind_q;
@@ -214,8 +201,8 @@ module agt_ksw
 
   always_ff @(posedge clk_i) begin
     if (load_plan) begin
-      width_q <= out_width_q;
-      per_q <= 2'd3;
+      width_q <= OUT_WIDTH;
+      per_q <= 2'd1;
       by_index_q <= 1'b0;
       buf_base_q <= BUF_IDX_W'(job_i.table_limbs) + BUF_IDX_W'(in_bufs);
       last_q_phase <= 1'b0;
@@ -473,14 +460,13 @@ module agt_ksw
       group_q  <= '0;
     end else if (gen_start) begin
       cursor_q <= cursor_next;
-      group_q  <= (group_q == group_end_q) ? 2'd0 : group_q + 1'b1;
+      group_q  <= (group_q == GROUP_END) ? 2'd0 : group_q + 1'b1;
     end
   end
 
   // Generation stage 1: special limbs map to slot limbs Q + k
-  // A conversion group closes on every third thread, or every fourth with eight
-  // output threads, so that two groups are in flight. The next group converts
-  // while the threads of the one before transform, load and multiply.
+  // A conversion group closes on every fourth thread, so that two groups are in
+  // flight. The next group converts while the one before transforms and multiplies.
   count_t g1_limb_q;
   num_t   g1_slot_alt_q;
   logic   g1_special_q;
@@ -491,7 +477,7 @@ module agt_ksw
       g1_limb_q <= cursor_q;
       g1_slot_alt_q <= num_t'(cursor_q) + q_less_l_q;
       g1_special_q <= (cursor_q >= limbs);
-      g1_group_last_q <= (group_q == group_end_q) || (gen_count_q + 1'b1 == count_q);
+      g1_group_last_q <= (group_q == GROUP_END) || (gen_count_q + 1'b1 == count_q);
     end
   end
 

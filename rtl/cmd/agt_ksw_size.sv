@@ -1,11 +1,10 @@
 // Partition size of a key switch job
 //
 // The partition holds the constant table, the input buffers of a conversion
-// slice and three to eight output threads of three buffers each. The table
-// length comes from the record count, the input buffers get what the
-// scratchpad leaves after three output threads, up to K, and whatever is still
-// spare goes to more output threads. The pipeline runs freely on held inputs
-// and its outputs are valid KSW_SIZE_CYCLES cycles after they last changed.
+// slice and the conversion ring of the output threads. The table length comes
+// from the record count, and the input buffers get what the scratchpad leaves
+// after the ring, up to K. The pipeline runs freely on held inputs and its
+// outputs are valid KSW_SIZE_CYCLES cycles after they last changed.
 module agt_ksw_size
   import agt_pkg::*;
   import agt_cmd_pkg::*;
@@ -84,24 +83,18 @@ module agt_ksw_size
   // Input buffers, output threads and partition
   num_t room_q;
   num_t in_bufs_q;
-  num_t spare_q;
-  logic [THREAD_W:0] threads;
-  num_t ring_q;
   num_t fixed_q;
   num_t bufs_q;
   logic [ROWS_W-1:0] rows;
   logic [PAGE_W-1:0] pages_q;
 
-  assign threads = ksw_out_threads(spare_q);
   assign rows = (ROWS_W'(bufs_q) << log_rows) + ROWS_W'(PAGE_ROWS - 1);
 
   always_ff @(posedge clk_i) begin
     room_q <= room9_q - num_t'(table_q);
     in_bufs_q <= (room_q < num_t'(p_limbs_i)) ? room_q : num_t'(p_limbs_i);
-    spare_q <= (room_q[NUM_W-1] || (room_q < num_t'(p_limbs_i))) ? '0 : room_q - num_t'(p_limbs_i);
-    ring_q <= (num_t'(threads) << 1) + num_t'(threads);
     fixed_q <= num_t'(table_q) + in_bufs_q;
-    bufs_q <= fixed_q + ring_q;
+    bufs_q <= fixed_q + num_t'(KSW_RING_BUFS);
     pages_q <= PAGE_W'(rows >> PAGE_SHIFT);
   end
 

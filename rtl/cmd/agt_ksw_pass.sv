@@ -1,0 +1,444 @@
+// Pass streams of one sequencer
+//
+// An ALU pass of a key switch reads its key and accumulator limbs from read
+// streams and writes its result to a write stream. Up to two passes of the job
+// slot are open at a time, each owning three stream ids, and we open a pass for
+// the oldest thread whose producer task has started. A pass issues only once
+// all its streams are open, and it stays open until its ALU task has completed
+// and every stream has sent its end record. On an abort we open no more
+// streams and discard those of the passes that were never issued, and the
+// cause of a failed pass comes from its end records.
+module agt_ksw_pass
+  import agt_pkg::*;
+  import agt_cmd_pkg::*;
+#(
+    parameter type open_t = agt_stream_open_t,
+    parameter type discard_t = agt_stream_discard_t,
+    parameter type end_t = agt_stream_end_t,
+    parameter int unsigned JOB = 0,
+    localparam int unsigned JOBS = AGT_CFG.job_slots
+) (
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic                                     start_i,
+    input  agt_ctx_t                                 ctx_i,
+    input  agt_epoch_t                               epoch_i,
+    input  agt_logn_t                                log_n_i,
+    input  logic                                     abort_i,
+    input  logic          [ THREADS-1:0]             want_i,
+    input  logic          [ THREADS-1:0][  PC_W-1:0] want_pc_i,
+    input  agt_cmd_step_t [ THREADS-1:0]             want_step_i,
+    input  agt_addr_t     [ THREADS-1:0][  MEMS-1:0] addr_i,
+    input  logic          [THREAD_W-1:0]             oldest_i,
+    input  logic          [ THREADS-1:0][  PC_W-1:0] pc_i,
+    output logic          [ THREADS-1:0]             ready_o,
+    output logic          [ THREADS-1:0][PASS_W-1:0] pass_o,
+    input  logic                                     issue_i,
+    input  logic          [THREAD_W-1:0]             issue_thread_i,
+    input  logic                                     done_i,
+    input  logic          [THREAD_W-1:0]             done_thread_i,
+    input  logic                                     done_err_i,
+    input  logic          [         7:0]             done_cause_i,
+    input  logic          [    JOBS-1:0]             load_busy_i,
+    output logic                                     open_valid_o,
+    input  logic                                     open_ready_i,
+    output open_t                                    open_o,
+    output logic                                     discard_valid_o,
+    input  logic                                     discard_ready_i,
+    output discard_t                                 discard_o,
+    input  logic                                     end_valid_i,
+    input  end_t                                     end_i,
+    output logic                                     idle_o,
+    output logic                                     fault_hold_o,
+    output logic                                     fault_valid_o,
+    output logic          [         7:0]             fault_cause_o,
+    output agt_addr_t                                fault_addr_o
+);
+
+  localparam int unsigned ROLES = 3;
+  localparam int unsigned ROLE_WRITE = 2;
+
+  typedef logic [THREAD_W-1:0] thread_t;
+  typedef logic [PASS_W-1:0] pass_t;
+  typedef logic [ROLES-1:0] roles_t;
+
+  typedef struct packed {
+    logic valid;
+    thread_t owner;
+    logic [PC_W-1:0] pc;
+    logic issued;
+    logic completed;
+    roles_t need;
+    roles_t to_open;
+    roles_t opened;
+    roles_t ended;
+    roles_t discarded;
+    logic read_err;
+    agt_addr_t read_addr;
+    logic write_err;
+    agt_addr_t write_addr;
+    logic alu_err;
+    logic [7:0] alu_cause;
+    logic [STREAM_CAP_W-1:0] cap;
+  } pass_ctl_t;
+
+  pass_ctl_t [PASSES-1:0] pass_q;
+  agt_addr_t [PASSES-1:0][ROLES-1:0] pass_addr_q;
+
+  // Stream id of a role of a pass, and back
+  function automatic agt_sid_t sid_of(input pass_t pass, input logic [1:0] role);
+    return agt_sid_t'(3 * 32'(pass) + 32'(role));
+  endfunction
+
+  function automatic pass_t pass_of(input agt_sid_t sid);
+    return pass_t'(sid >= agt_sid_t'(ROLES));
+  endfunction
+
+  function automatic logic [1:0] role_of(input agt_sid_t sid);
+    return (sid >= agt_sid_t'(ROLES)) ? 2'(sid - agt_sid_t'(ROLES)) : 2'(sid);
+  endfunction
+
+  // Passes of each thread's current step
+  always_comb begin
+    for (int unsigned s = 0; s < THREADS; s++) begin
+      ready_o[s] = 1'b0;
+      pass_o[s]  = '0;
+      for (int unsigned p = 0; p < PASSES; p++) begin
+        if (pass_q[p].valid && (pass_q[p].owner == thread_t'(s)) && (pass_q[p].pc == pc_i[s])) begin
+          ready_o[s] = (pass_q[p].to_open == '0) && (pass_q[p].opened == pass_q[p].need) &&
+              !pass_q[p].issued;
+          pass_o[s] = pass_t'(p);
+        end
+      end
+    end
+  end
+
+  // Oldest thread that wants a pass it does not hold
+  logic [THREADS-1:0] asking;
+  logic ask_any;
+  thread_t ask;
+  logic free_any;
+  pass_t free_pass;
+  logic grant;
+
+  always_comb begin
+    for (int unsigned s = 0; s < THREADS; s++) begin
+      asking[s] = want_i[s];
+      for (int unsigned p = 0; p < PASSES; p++) begin
+        if (pass_q[p].valid && (pass_q[p].owner == thread_t'(s)) &&
+            (pass_q[p].pc == want_pc_i[s])) begin
+          asking[s] = 1'b0;
+        end
+      end
+    end
+    ask_any = 1'b0;
+    ask = '0;
+    for (int unsigned k = 0; k < THREADS; k++) begin
+      if (!ask_any && asking[thread_t'(oldest_i+thread_t'(k))]) begin
+        ask_any = 1'b1;
+        ask = thread_t'(oldest_i + thread_t'(k));
+      end
+    end
+    free_any  = 1'b0;
+    free_pass = '0;
+    for (int unsigned p = 0; p < PASSES; p++) begin
+      if (!free_any && !pass_q[p].valid) begin
+        free_any  = 1'b1;
+        free_pass = pass_t'(p);
+      end
+    end
+  end
+
+  assign grant = ask_any && free_any && !abort_i;
+
+  // Caps from the other job slots' load streams at the opening
+  logic [JOB_W:0] others;
+  logic [STREAM_CAP_W-1:0] cap;
+  logic second;
+
+  always_comb begin
+    others = '0;
+    for (int unsigned j = 0; j < JOBS; j++) begin
+      if ((j != JOB) && load_busy_i[j]) begin
+        others = others + 1'b1;
+      end
+    end
+  end
+
+  assign second = pass_second_read(
+      want_step_i[ask].alu, want_step_i[ask].src, want_step_i[ask].src1, want_step_i[ask].src2
+  );
+  assign cap = second ? (pass_cap(others) >> 1) : pass_cap(others);
+
+  // Opening, one stream at a time and never while aborting
+  logic open_any;
+  pass_t open_pass;
+  logic [1:0] open_role;
+  logic open_load;
+  logic open_take;
+  logic [STREAM_BLOCKS_W-1:0] blocks;
+
+  assign blocks = STREAM_BLOCKS_W'(LIMB_BLOCKS_UNIT) << (log_n_i - agt_logn_t'(LIMB_BLOCKS_SHIFT));
+
+  always_comb begin
+    open_any  = 1'b0;
+    open_pass = '0;
+    open_role = '0;
+    for (int unsigned p = 0; p < PASSES; p++) begin
+      if (!open_any && pass_q[p].valid && (pass_q[p].to_open != '0)) begin
+        open_any  = 1'b1;
+        open_pass = pass_t'(p);
+        open_role = pass_q[p].to_open[0] ? 2'd0 : (pass_q[p].to_open[1] ? 2'd1 : 2'd2);
+      end
+    end
+  end
+
+  assign open_take = open_valid_o && open_ready_i;
+  assign open_load = open_any && !abort_i && (!open_valid_o || open_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_valid_o <= 1'b0;
+    end else if (open_load) begin
+      open_valid_o <= 1'b1;
+    end else if (open_ready_i) begin
+      open_valid_o <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (open_load) begin
+      open_o <= '{
+          job: agt_job_t'(JOB),
+          ctx: ctx_i,
+          epoch: epoch_i,
+          sid: sid_of(open_pass, open_role),
+          write: (open_role == 2'(ROLE_WRITE)),
+          addr: pass_addr_q[open_pass][open_role],
+          blocks: blocks,
+          cap: (open_role == 2'(ROLE_WRITE)) ? '0 : pass_q[open_pass].cap
+      };
+    end
+  end
+
+  // Discards of the passes that were never issued, once no opening is in flight
+  logic [PASS_STREAMS-1:0] discard_sids;
+  logic discard_load;
+
+  always_comb begin
+    discard_sids = '0;
+    for (int unsigned p = 0; p < PASSES; p++) begin
+      for (int unsigned r = 0; r < ROLES; r++) begin
+        discard_sids[3*p+r] = pass_q[p].valid && !pass_q[p].issued && pass_q[p].opened[r] &&
+            !pass_q[p].ended[r] && !pass_q[p].discarded[r];
+      end
+    end
+  end
+
+  assign discard_load = abort_i && !open_valid_o && !discard_valid_o && (discard_sids != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      discard_valid_o <= 1'b0;
+    end else if (discard_load) begin
+      discard_valid_o <= 1'b1;
+    end else if (discard_ready_i) begin
+      discard_valid_o <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (discard_load) begin
+      discard_o <= '{job: agt_job_t'(JOB), sids: discard_sids};
+    end
+  end
+
+  // End records and completions
+  pass_t end_pass;
+  logic [1:0] end_role;
+  logic [PASSES-1:0] done_hit;
+  logic [PASSES-1:0] issue_hit;
+  logic [PASSES-1:0] retire;
+
+  assign end_pass = pass_of(end_i.sid);
+  assign end_role = role_of(end_i.sid);
+
+  always_comb begin
+    for (int unsigned p = 0; p < PASSES; p++) begin
+      done_hit[p] = done_i && pass_q[p].valid && (pass_q[p].owner == done_thread_i) &&
+          pass_q[p].issued && !pass_q[p].completed;
+      issue_hit[p] = issue_i && pass_q[p].valid && (pass_q[p].owner == issue_thread_i) &&
+          (pass_q[p].pc == pc_i[issue_thread_i]);
+      retire[p] = pass_q[p].valid && (pass_q[p].to_open == '0) && (pass_q[p].ended == pass_q[p].opened) &&
+          (pass_q[p].completed || (abort_i && !pass_q[p].issued)) &&
+          !(open_valid_o && (pass_of(open_o.sid) == pass_t'(p)));
+    end
+  end
+
+  // Cause of the first pass whose ALU task failed, else of a failed write stream
+  logic claim_q;
+  pass_t claim_pass_q;
+  logic [PASSES-1:0] report;
+
+  always_comb begin
+    fault_valid_o = 1'b0;
+    fault_cause_o = CAUSE_NONE;
+    fault_addr_o  = '0;
+    for (int unsigned p = 0; p < PASSES; p++) begin
+      report[p] = retire[p] && pass_q[p].issued &&
+          (pass_q[p].read_err || pass_q[p].write_err || pass_q[p].alu_err) &&
+          (!claim_q || (claim_pass_q == pass_t'(p)));
+      if (report[p] && !fault_valid_o) begin
+        fault_valid_o = 1'b1;
+        if (pass_q[p].read_err) begin
+          fault_cause_o = CAUSE_READ;
+          fault_addr_o  = pass_q[p].read_addr;
+        end else if (pass_q[p].write_err) begin
+          fault_cause_o = CAUSE_WRITE;
+          fault_addr_o  = pass_q[p].write_addr;
+        end else begin
+          fault_cause_o = pass_q[p].alu_cause;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_q <= '0;
+      claim_q <= 1'b0;
+      claim_pass_q <= '0;
+    end else if (start_i) begin
+      pass_q <= '0;
+      claim_q <= 1'b0;
+      claim_pass_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < PASSES; p++) begin
+        if (abort_i && !pass_q[p].issued) begin
+          pass_q[p].to_open <= '0;
+        end
+        if (open_load && (open_pass == pass_t'(p))) begin
+          pass_q[p].to_open[open_role] <= 1'b0;
+        end
+        if (open_take && (pass_of(open_o.sid) == pass_t'(p))) begin
+          pass_q[p].opened[role_of(open_o.sid)] <= 1'b1;
+        end
+        if (discard_load) begin
+          pass_q[p].discarded <= pass_q[p].discarded | discard_sids[3*p+:ROLES];
+        end
+        if (issue_hit[p]) begin
+          pass_q[p].issued <= 1'b1;
+        end
+        if (done_hit[p]) begin
+          pass_q[p].completed <= 1'b1;
+          pass_q[p].alu_err   <= done_err_i;
+          pass_q[p].alu_cause <= done_cause_i;
+        end
+        if (end_valid_i && (end_pass == pass_t'(p))) begin
+          pass_q[p].ended[end_role] <= 1'b1;
+          if (end_i.err && (end_role == 2'(ROLE_WRITE)) && !pass_q[p].write_err) begin
+            pass_q[p].write_err  <= 1'b1;
+            pass_q[p].write_addr <= end_i.err_addr;
+          end else if (end_i.err && (end_role != 2'(ROLE_WRITE)) && !pass_q[p].read_err) begin
+            pass_q[p].read_err  <= 1'b1;
+            pass_q[p].read_addr <= end_i.err_addr;
+          end
+        end
+        if (retire[p]) begin
+          pass_q[p].valid <= 1'b0;
+        end
+      end
+
+      if (grant) begin
+        pass_q[free_pass] <= '{
+            valid: 1'b1,
+            owner: ask,
+            pc: want_pc_i[ask],
+            issued: 1'b0,
+            completed: 1'b0,
+            need: {1'b1, second, 1'b1},
+            to_open: {1'b1, second, 1'b1},
+            opened: '0,
+            ended: '0,
+            discarded: '0,
+            read_err: 1'b0,
+            read_addr: '0,
+            write_err: 1'b0,
+            write_addr: '0,
+            alu_err: 1'b0,
+            alu_cause: CAUSE_NONE,
+            cap: cap
+        };
+      end
+
+      for (int unsigned p = 0; p < PASSES; p++) begin
+        if (done_hit[p] && done_err_i && !claim_q) begin
+          claim_q <= 1'b1;
+          claim_pass_q <= pass_t'(p);
+        end
+      end
+      if (fault_valid_o) begin
+        claim_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (grant) begin
+      pass_addr_q[free_pass][0] <= addr_i[ask][want_step_i[ask].mem];
+      pass_addr_q[free_pass][1] <= addr_i[ask][want_step_i[ask].mem1];
+      pass_addr_q[free_pass][2] <= addr_i[ask][want_step_i[ask].mem2];
+    end
+  end
+
+  logic [PASSES-1:0] pass_valid;
+
+  for (genvar p = 0; p < PASSES; p++) begin : g_valid
+    assign pass_valid[p] = pass_q[p].valid;
+  end
+
+  assign idle_o = (pass_valid == '0) && !open_valid_o && !discard_valid_o;
+  assign fault_hold_o = claim_q;
+
+`ifndef SYNTHESIS
+  // Stream handshakes
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   open_valid_o && !open_ready_i |=> open_valid_o && $stable(
+      open_o
+  ))
+  else $error("agt_ksw_pass %0d opening changed while stalled", JOB);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   discard_valid_o && !discard_ready_i |=> discard_valid_o && $stable(
+      discard_o
+  ))
+  else $error("agt_ksw_pass %0d discard changed while stalled", JOB);
+
+  // Issue only with every stream of the pass open
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i |-> ready_o[issue_thread_i])
+  else $error("agt_ksw_pass %0d pass issued before its streams were open", JOB);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_i |-> (done_hit != '0))
+  else $error("agt_ksw_pass %0d completion of a pass that was not issued", JOB);
+
+  // Every opened stream ends once, and no stream id is opened twice before its end
+  for (genvar p = 0; p < PASSES; p++) begin : g_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     end_valid_i && (end_pass == pass_t'(p)) |->
+                     pass_q[p].valid && pass_q[p].opened[end_role] && !pass_q[p].ended[end_role])
+    else $error("agt_ksw_pass %0d end record of stream %0d that is not open", JOB, end_i.sid);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) open_take && (pass_of(
+        open_o.sid
+    ) == pass_t'(p)) |-> !pass_q[p].opened[role_of(
+        open_o.sid
+    )])
+    else $error("agt_ksw_pass %0d stream %0d opened again before its end", JOB, open_o.sid);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     pass_q[p].valid |-> ((pass_q[p].opened | pass_q[p].to_open) & ~pass_q[p].need) == '0)
+    else $error("agt_ksw_pass %0d stream opened that its pass does not use", JOB);
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> idle_o)
+  else $error("agt_ksw_pass %0d job started with streams open", JOB);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) end_valid_i |-> (end_i.job == agt_job_t'(JOB)))
+  else $error("agt_ksw_pass %0d end record of another job slot", JOB);
+`endif
+
+endmodule
