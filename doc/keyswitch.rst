@@ -167,9 +167,14 @@ its write stream.
 A phase starts only when every thread and every pass of the phase before has
 ended. We need this because the next phase reads accumulator limbs that the
 passes wrote, by stream or by a load, and the data is in memory only after the
-write stream's last B response. The DIN or MIN phase after a DOWN still starts
-as soon as DOWN has started its last thread, since DOWN writes neither the
-input buffers nor the special limbs of the accumulator.
+write stream's last B response. Two transitions are chained instead. DOWN
+starts as soon as the last DOUT slice of its digit has started its last
+thread, because DOWN reads and writes only the digit's own accumulator limbs,
+which DOUT leaves alone, and its threads take ring buffers as DOUT's threads
+free them. The DIN or MIN phase after a DOWN starts as soon as DOWN has
+started its last thread and every thread and pass of the phase before DOWN
+has ended, since DOWN writes neither the input buffers nor the special limbs
+of the accumulator that MIN loads.
 
 A kill or fault stops the sequencer from issuing and from opening streams.
 agt_ksw_pass then asks agt_strm to discard every stream that it opened for a
@@ -198,7 +203,7 @@ schedule below in these points.
   accumulator once more per component, so the target shape moves 1313 limbs
   instead of 1201 (833 reads and 480 writes), and ModDown reads no source
   limb.
-* Phases do not overlap beyond the DOWN chain above. Spare input buffers
+* Phases do not overlap beyond the two chains above. Spare input buffers
   (rule 1), the early transforms of the next phase (rule 2), the spreading of
   two-stream passes (rule 6) and the special limbs first in the last digit
   (rule 7) are not built, because the phase barrier leaves nothing for them to
@@ -585,8 +590,9 @@ that every task starts and that every buffer and slot is returned.
 rates and with the transform at 98%.
 
 The figures below are a schedule budget, the executable arithmetic of this
-schedule under the measured unit rates. They are not a measurement of a
-KEYSWITCH on the RTL, which runs the staged form.
+schedule under the measured unit rates. They are not a measurement of the
+RTL, which differs from the schedule as the section Streaming form in the RTL
+lists.
 
 .. list-table:: Budget at N = 2^16, l = 48, dnum 3, K = 16, 200-cycle latency, measured rates (busy cycles per unit)
    :header-rows: 1

@@ -82,6 +82,7 @@ cmd/agt_ksw_pass.sv
 cmd/agt_cmd_seq_const.sv
 cmd/agt_cmd_seq_fault.sv
 cmd/agt_cmd_seq_data.sv
+cmd/agt_cmd_seq_slots.sv
 cmd/agt_cmd_seq.sv
 cmd/agt_cmd_end.sv
 cmd/agt_cmd.sv

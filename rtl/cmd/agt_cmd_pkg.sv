@@ -488,6 +488,19 @@ package agt_cmd_pkg;
     endcase
   endfunction
 
+  // Control of a thread slot of a sequencer
+  typedef struct packed {
+    logic active;
+    logic busy;
+    agt_cmd_prog_e prog;
+    logic [PC_W-1:0] pc;
+    agt_cmd_step_t step;
+    logic const_need;
+    logic const_asked;
+    logic const_ok;
+    logic older;
+  } agt_cmd_slot_t;
+
   // A dispatched job as handed to its sequencer
   typedef struct packed {
     agt_ctx_t ctx;

@@ -84,7 +84,6 @@ module agt_cmd_seq
 );
 
   localparam int unsigned UNITS = 5;
-  localparam int unsigned DONE_CNT_W = $clog2(UNITS + 1);
 
   typedef enum logic [2:0] {
     S_FREE,
@@ -101,19 +100,6 @@ module agt_cmd_seq
   typedef logic [THREAD_W-1:0] thread_t;
   typedef logic [THREADS-1:0] thread_set_t;
   typedef logic [BUF_IDX_W-1:0] buf_idx_t;
-
-  // Control of a thread slot
-  typedef struct packed {
-    logic active;
-    logic busy;
-    agt_cmd_prog_e prog;
-    logic [PC_W-1:0] pc;
-    agt_cmd_step_t step;
-    logic const_need;
-    logic const_asked;
-    logic const_ok;
-    logic older;
-  } slot_ctl_t;
 
   seq_state_e state_q;
   agt_cmd_job_t job_q;
@@ -255,7 +241,7 @@ module agt_cmd_seq
   );
 
   // Thread slots
-  slot_ctl_t [THREADS-1:0] slot_q;
+  agt_cmd_slot_t [THREADS-1:0] slot_q;
   agt_limb_t [THREADS-1:0] slot_limb_q;
   logic [THREADS-1:0][TABLE_IDX_W-1:0] slot_table_idx_q;
   logic [THREADS-1:0][TABLE_IDX_W-1:0] slot_table_idx2_q;
@@ -273,12 +259,8 @@ module agt_cmd_seq
   logic phase_step;
   thread_t tail_q;
   logic running;
-  agt_cmd_prog_e new_prog;
 
   assign running = (state_q == S_RUN) && !abort_q;
-  assign thread_go = running && (started_q != phase_count) && !slot_q[tail_q].active &&
-      (!ksw_job || ksw_next_valid);
-  assign new_prog = phase_prog;
 
   agt_cmd_seq_data u_data (
       .clk_i           (clk_i),
@@ -318,59 +300,56 @@ module agt_cmd_seq
   // Completions, one per unit
   logic [UNITS-1:0] unit_done;
   done_t [UNITS-1:0] unit_done_data;
-  thread_t [UNITS-1:0] unit_slot;
-  thread_set_t slot_done;
-  thread_set_t slot_ends;
-  logic [DONE_CNT_W-1:0] end_count;
-  logic [DONE_CNT_W-1:0] end_old_count;
-  logic strm_is_store;
+  thread_t alu_slot;
+  agt_cmd_step_t [THREADS-1:0] next_step;
+  logic issue_valid;
+  thread_t issue_slot;
+  logic load_busy;
+  logic store_busy;
+  thread_t const_pick;
+  thread_t const_rsp_slot;
 
   assign unit_done = {
     bconv_done_valid_i, perm_done_valid_i, alu_done_valid_i, ntt_done_valid_i, strm_done_valid_i
   };
   assign unit_done_data = {bconv_done_i, perm_done_i, alu_done_i, ntt_done_i, strm_done_i};
-  assign strm_is_store = strm_done_i.tag[TAG_W-1];
+  assign alu_slot = alu_done_i.tag[PC_W+THREAD_W-1:PC_W];
 
-  always_comb begin
-    slot_done = '0;
-    for (int unsigned u = 0; u < UNITS; u++) begin
-      unit_slot[u] = unit_done_data[u].tag[PC_W+THREAD_W-1:PC_W];
-      if (unit_done[u]) begin
-        slot_done[unit_slot[u]] = 1'b1;
-      end
-    end
-  end
-
-  // A thread ends when its next step is the end of its program
-  agt_cmd_step_t [THREADS-1:0] next_step;
-
-  always_comb begin
-    end_count = '0;
-    end_old_count = '0;
-    for (int unsigned s = 0; s < THREADS; s++) begin
-      next_step[s] = prog_step(slot_q[s].prog, slot_q[s].pc + 1'b1);
-      slot_ends[s] = slot_done[s] && (next_step[s].unit == UNIT_NONE);
-      if (slot_q[s].older) begin
-        end_old_count = end_old_count + DONE_CNT_W'(slot_ends[s]);
-      end else begin
-        end_count = end_count + DONE_CNT_W'(slot_ends[s]);
-      end
-    end
-  end
+  agt_cmd_seq_slots #(
+      .done_t(done_t),
+      .UNITS (UNITS),
+      .JOB   (JOB)
+  ) u_slots (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .start_i          (start_i),
+      .running_i        (running),
+      .hold_i           (ksw_job && !ksw_next_valid),
+      .prog_i           (phase_prog),
+      .count_i          (phase_count),
+      .width_i          (phase_width),
+      .phase_step_i     (phase_step),
+      .done_valid_i     (unit_done),
+      .done_i           (unit_done_data),
+      .issue_valid_i    (issue_valid),
+      .issue_slot_i     (issue_slot),
+      .const_gnt_i      (const_gnt_i),
+      .const_pick_i     (const_pick),
+      .const_rsp_valid_i(const_rsp_valid_i),
+      .const_rsp_slot_i (const_rsp_slot),
+      .slot_o           (slot_q),
+      .next_step_o      (next_step),
+      .go_o             (thread_go),
+      .tail_o           (tail_q),
+      .started_o        (started_q),
+      .ended_o          (ended_q),
+      .old_left_o       (old_left_q),
+      .load_busy_o      (load_busy),
+      .store_busy_o     (store_busy)
+  );
 
   // Task issue
   thread_set_t slot_ready;
-  logic issue_valid;
-  thread_t issue_slot;
-  logic issue_load;
-  logic [1:0] loads_q;
-  logic load_busy;
-
-  // Two loads in flight, the second queued in agt_strm while the first drains
-  localparam logic [1:0] LOADS_MAX = 2'd2;
-
-  assign load_busy = (loads_q == LOADS_MAX);
-  logic store_busy_q;
 
   agt_cmd_step_t [THREADS-1:0] slot_step;
   logic [THREADS-1:0][PC_W-1:0] slot_pc;
@@ -387,7 +366,6 @@ module agt_cmd_seq
         (!slot_q[s].step.pass || pass_ready[s]);
   end
 
-  assign issue_load = (slot_q[issue_slot].step.unit == UNIT_LOAD);
 
   agt_cmd_issue #(
       .task_t(task_t),
@@ -398,7 +376,7 @@ module agt_cmd_seq
       .ready_i           (slot_ready),
       .oldest_i          (tail_q),
       .load_busy_i       (load_busy),
-      .store_busy_i      (store_busy_q),
+      .store_busy_i      (store_busy),
       .step_i            (slot_step),
       .pc_i              (slot_pc),
       .limb_i            (slot_limb_q),
@@ -445,8 +423,6 @@ module agt_cmd_seq
 
   // Constant requests go out oldest first and come back in order
   thread_set_t const_want;
-  thread_t const_pick;
-  thread_t const_rsp_slot;
   logic const_pending;
 
   for (genvar s = 0; s < THREADS; s++) begin : g_want
@@ -484,6 +460,7 @@ module agt_cmd_seq
   logic pass_issue;
   logic pass_done;
   logic pass_idle;
+  logic pass_earlier_idle;
   logic pass_hold;
   logic pass_fault_valid;
   logic [7:0] pass_fault_cause;
@@ -500,7 +477,7 @@ module agt_cmd_seq
 
   assign pass_issue = issue_valid && (slot_q[issue_slot].step.unit == UNIT_ALU) &&
       slot_q[issue_slot].step.pass;
-  assign pass_done = alu_done_valid_i && slot_q[unit_slot[2]].step.pass;
+  assign pass_done = alu_done_valid_i && slot_q[alu_slot].step.pass;
 
   agt_ksw_pass #(
       .open_t   (open_t),
@@ -526,7 +503,7 @@ module agt_cmd_seq
       .issue_i        (pass_issue),
       .issue_thread_i (issue_slot),
       .done_i         (pass_done),
-      .done_thread_i  (unit_slot[2]),
+      .done_thread_i  (alu_slot),
       .done_err_i     (alu_done_i.err),
       .done_cause_i   (alu_done_i.cause),
       .load_busy_i    (load_busy_i),
@@ -538,7 +515,9 @@ module agt_cmd_seq
       .discard_o      (discard_o),
       .end_valid_i    (stream_end_valid_i),
       .end_i          (stream_end_i),
+      .phase_step_i   (phase_step),
       .idle_o         (pass_idle),
+      .earlier_idle_o (pass_earlier_idle),
       .fault_hold_o   (pass_hold),
       .fault_valid_o  (pass_fault_valid),
       .fault_cause_o  (pass_fault_cause),
@@ -583,92 +562,6 @@ module agt_cmd_seq
       .fault_addr_o      (status_fault_addr)
   );
 
-  // Scoreboard
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_q <= '0;
-      started_q <= '0;
-      ended_q <= '0;
-      old_left_q <= '0;
-      tail_q <= '0;
-      loads_q <= '0;
-      store_busy_q <= 1'b0;
-    end else if (start_i) begin
-      slot_q <= '0;
-      started_q <= '0;
-      ended_q <= '0;
-      old_left_q <= '0;
-      tail_q <= '0;
-      loads_q <= '0;
-      store_busy_q <= 1'b0;
-    end else begin
-      // Completions
-      for (int unsigned s = 0; s < THREADS; s++) begin
-        if (slot_done[s]) begin
-          slot_q[s].busy <= 1'b0;
-          slot_q[s].pc   <= slot_q[s].pc + 1'b1;
-          slot_q[s].step <= next_step[s];
-        end
-        if (slot_ends[s]) begin
-          slot_q[s].active <= 1'b0;
-        end
-      end
-      ended_q <= ended_q + count_t'(end_count);
-      old_left_q <= old_left_q - count_t'(end_old_count);
-      if (strm_done_valid_i && strm_is_store) begin
-        store_busy_q <= 1'b0;
-      end
-      // Loads in flight
-      loads_q <= loads_q + 2'(issue_valid && issue_load) - 2'(strm_done_valid_i && !strm_is_store);
-
-      // Constants
-      if (const_gnt_i) begin
-        slot_q[const_pick].const_asked <= 1'b1;
-      end
-      if (const_rsp_valid_i) begin
-        slot_q[const_rsp_slot].const_ok <= 1'b1;
-      end
-
-      // Issue
-      if (issue_valid) begin
-        slot_q[issue_slot].busy <= 1'b1;
-        if (slot_q[issue_slot].step.unit == UNIT_STORE) begin
-          store_busy_q <= 1'b1;
-        end
-      end
-
-      // A new thread
-      if (thread_go) begin
-        slot_q[tail_q] <= '{
-            active: 1'b1,
-            busy: 1'b0,
-            prog: new_prog,
-            pc: '0,
-            step: prog_step(new_prog, '0),
-            const_need: (new_prog != PROG_BC_TABLE),
-            const_asked: 1'b0,
-            const_ok: 1'b0,
-            older: 1'b0
-        };
-        started_q <= started_q + 1'b1;
-        tail_q <= (32'(tail_q) + 1 == 32'(phase_width)) ? '0 : tail_q + 1'b1;
-      end
-
-      // Next phase; threads still running finish as older ones
-      if (phase_step) begin
-        started_q  <= '0;
-        ended_q    <= '0;
-        old_left_q <= started_q - ended_q - count_t'(end_count);
-        if (started_q - ended_q == count_t'(end_count)) begin
-          tail_q <= '0;
-        end
-        for (int unsigned s = 0; s < THREADS; s++) begin
-          slot_q[s].older <= slot_q[s].active && !slot_ends[s];
-        end
-      end
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       job_q <= job_i;
@@ -684,7 +577,8 @@ module agt_cmd_seq
 
   assign phase_done  = (started_q == phase_count) && (ended_q == phase_count) && (old_left_q == '0) &&
       pass_idle;
-  assign phase_chain = ksw_job && ksw_chain && (started_q == phase_count) && (old_left_q == '0);
+  assign phase_chain = ksw_job && ksw_chain && (started_q == phase_count) && (old_left_q == '0) &&
+      pass_earlier_idle;
   assign phase_step = (state_q == S_RUN) && !abort_q && (phase_done || phase_chain) && !phase_last;
   assign ksw_advance = phase_step && ksw_job;
 
@@ -760,43 +654,8 @@ module agt_cmd_seq
   assign job_abort_o = abort_q && active;
 
 `ifndef SYNTHESIS
-  // Completions match issued tasks
-  for (genvar u = 0; u < UNITS; u++) begin : g_done_assert
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     unit_done[u] |->
-                     slot_q[unit_slot[u]].busy &&
-                     (unit_done_data[u].tag[PC_W-1:0] == slot_q[unit_slot[u]].pc) &&
-                     (unit_done_data[u].job == agt_job_t'(JOB)))
-    else $error("agt_cmd_seq %0d completion of unit %0d without its task", JOB, u);
-  end
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   strm_done_valid_i |->
-                   (slot_q[unit_slot[0]].step.unit == (strm_is_store ? UNIT_STORE : UNIT_LOAD)))
-  else $error("agt_cmd_seq %0d stream completion of the wrong kind", JOB);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ntt_done_valid_i |-> (slot_q[unit_slot[1]].step.unit == UNIT_NTT))
-  else $error("agt_cmd_seq %0d transform completion for another step", JOB);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   alu_done_valid_i |-> (slot_q[unit_slot[2]].step.unit == UNIT_ALU))
-  else $error("agt_cmd_seq %0d ALU completion for another step", JOB);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   perm_done_valid_i |-> (slot_q[unit_slot[3]].step.unit == UNIT_PERM))
-  else $error("agt_cmd_seq %0d permutation completion for another step", JOB);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   bconv_done_valid_i |-> (slot_q[unit_slot[4]].step.unit == UNIT_BCONV))
-  else $error("agt_cmd_seq %0d conversion completion for another step", JOB);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   const_rsp_valid_i |-> slot_q[const_rsp_slot].const_asked)
-  else $error("agt_cmd_seq %0d constants without a request", JOB);
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_valid |-> slot_ready[issue_slot])
   else $error("agt_cmd_seq %0d issue from a thread that is not ready", JOB);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (state_q == S_RUN) |-> (started_q <= phase_count) && (ended_q <= started_q))
-  else $error("agt_cmd_seq %0d thread counts out of range", JOB);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) loads_q <= LOADS_MAX)
-  else $error("agt_cmd_seq %0d more loads in flight than agt_strm takes", JOB);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(old_left_q) <= THREADS)
-  else $error("agt_cmd_seq %0d older threads out of range", JOB);
 
   // Sequence
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> free_o)

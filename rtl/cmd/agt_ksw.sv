@@ -542,8 +542,11 @@ module agt_ksw
   assign overlap_o = (state_q == K_FAULT);
 
   // DOWN touches neither the input buffers nor the special accumulator limbs,
-  // so the next DIN or MIN may start while its last threads run
-  assign chain_o = (state_q == K_READY) && (kind_q == KIND_DOWN);
+  // so the next DIN or MIN may start while its last threads run. DOWN reads
+  // and writes only the digit's own accumulator limbs, which DOUT leaves alone,
+  // so it may start behind the last DOUT slice the same way.
+  assign chain_o = (state_q == K_READY) &&
+      ((kind_q == KIND_DOWN) || ((kind_q == KIND_DOUT) && !slice_more));
   assign prog_o = prog_q;
   assign count_o = count_q;
   assign width_o = width_q;

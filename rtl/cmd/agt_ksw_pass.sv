@@ -48,7 +48,9 @@ module agt_ksw_pass
     output discard_t                                 discard_o,
     input  logic                                     end_valid_i,
     input  end_t                                     end_i,
+    input  logic                                     phase_step_i,
     output logic                                     idle_o,
+    output logic                                     earlier_idle_o,
     output logic                                     fault_hold_o,
     output logic                                     fault_valid_o,
     output logic          [         7:0]             fault_cause_o,
@@ -64,6 +66,7 @@ module agt_ksw_pass
 
   typedef struct packed {
     logic valid;
+    logic earlier;
     thread_t owner;
     logic [PC_W-1:0] pc;
     logic issued;
@@ -344,6 +347,9 @@ module agt_ksw_pass
             pass_q[p].read_addr <= end_i.err_addr;
           end
         end
+        if (phase_step_i) begin
+          pass_q[p].earlier <= 1'b1;
+        end
         if (retire[p]) begin
           pass_q[p].valid <= 1'b0;
         end
@@ -352,6 +358,7 @@ module agt_ksw_pass
       if (grant) begin
         pass_q[free_pass] <= '{
             valid: 1'b1,
+            earlier: 1'b0,
             owner: ask,
             pc: want_pc_i[ask],
             issued: 1'b0,
@@ -392,12 +399,15 @@ module agt_ksw_pass
   end
 
   logic [PASSES-1:0] pass_valid;
+  logic [PASSES-1:0] pass_earlier;
 
   for (genvar p = 0; p < PASSES; p++) begin : g_valid
-    assign pass_valid[p] = pass_q[p].valid;
+    assign pass_valid[p]   = pass_q[p].valid;
+    assign pass_earlier[p] = pass_q[p].valid && pass_q[p].earlier;
   end
 
   assign idle_o = (pass_valid == '0) && !open_valid_o && !discard_valid_o;
+  assign earlier_idle_o = (pass_earlier == '0);
   assign fault_hold_o = claim_q;
 
 `ifndef SYNTHESIS

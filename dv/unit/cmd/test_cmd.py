@@ -32,6 +32,7 @@ SOURCES = [RTL / name for name in (
     "cmd/agt_cmd_seq_const.sv",
     "cmd/agt_cmd_seq_fault.sv",
     "cmd/agt_cmd_seq_data.sv",
+    "cmd/agt_cmd_seq_slots.sv",
     "cmd/agt_cmd_seq.sv",
     "cmd/agt_cmd_const.sv",
     "cmd/agt_cmd_end.sv",
