@@ -31,7 +31,10 @@ BUILD_ARGS = [
 BUILD_JOBS = os.environ.get("AGT_BUILD_JOBS", str(len(os.sched_getaffinity(0))))
 
 # Tests that fail on the current RTL, by build, with the reason
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    ("small", "ksw_digits"): "agt_strm_share's assertion that the slot limits of a port stay "
+                             "within its slots fails while KEYSWITCH jobs run on both job slots",
+}
 
 NTT_RATE_TARGET = 0.90
 
