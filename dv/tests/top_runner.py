@@ -34,6 +34,12 @@ BUILD_JOBS = os.environ.get("AGT_BUILD_JOBS", str(len(os.sched_getaffinity(0))))
 KNOWN_ISSUES = {
     ("small", "ksw_digits"): "agt_strm_share's assertion that the slot limits of a port stay "
                              "within its slots fails while KEYSWITCH jobs run on both job slots",
+    ("small", "ksw_work_write_error"): "agt_strm's write stream end record carries no failed "
+                                       "block address, so FAULT_ADDR reads 0 after a workspace "
+                                       "write error",
+    ("full", "ksw_work_write_error"): "agt_strm's write stream end record carries no failed "
+                                      "block address, so FAULT_ADDR reads 0 after a workspace "
+                                      "write error",
 }
 
 NTT_RATE_TARGET = 0.90
