@@ -79,10 +79,11 @@ partition, and agt_ksw_pass opens, tracks and closes the pass streams.
        c0 = P^-1 and c2 = q_i - 1 into destination limb i on the last slice,
        or adds -conv into accumulator limb i on an earlier one
 
-Each digit runs DIN and DOUT once per input slice and then DOWN, and each
-component runs MIN and MOUT once per slice of the special limbs. The first
-write of an accumulator limb is a MUL (digit 0, slice 0 in DOUT, and digit 0
-in DOWN), every later one a MAC, so the workspace needs no initial contents.
+Each digit runs DIN of its first input slice, then DOWN and DOUT of that
+slice, and then DIN and DOUT of every further slice. Each component runs MIN
+and MOUT once per slice of the special limbs. The first write of an
+accumulator limb is a MUL (digit 0, slice 0 in DOUT, and digit 0 in DOWN),
+every later one a MAC, so the workspace needs no initial contents.
 Every source limb is read in the digit phases, before any destination limb is
 written, so a destination may equal the source.
 
@@ -167,14 +168,14 @@ its write stream.
 A phase starts only when every thread and every pass of the phase before has
 ended. We need this because the next phase reads accumulator limbs that the
 passes wrote, by stream or by a load, and the data is in memory only after the
-write stream's last B response. Two transitions are chained instead. DOWN
-starts as soon as the last DOUT slice of its digit has started its last
-thread, because DOWN reads and writes only the digit's own accumulator limbs,
-which DOUT leaves alone, and its threads take ring buffers as DOUT's threads
-free them. The DIN or MIN phase after a DOWN starts as soon as DOWN has
-started its last thread and every thread and pass of the phase before DOWN
-has ended, since DOWN writes neither the input buffers nor the special limbs
-of the accumulator that MIN loads.
+write stream's last B response. Two transitions are chained instead, because
+DOWN reads and writes only the digit's own accumulator limbs, which DIN and
+DOUT leave alone, and no input buffer. DOWN starts as soon as the digit's
+first DIN has started its last thread, so its passes run on the ALU while the
+NTT runs the inverse transforms. DOUT starts as soon as DOWN has started its
+last thread and every DIN thread has ended, with DOWN's last threads running
+on. A phase that starts behind another waits also for every pass of the
+phases before that one.
 
 A kill or fault stops the sequencer from issuing and from opening streams.
 agt_ksw_pass then asks agt_strm to discard every stream that it opened for a
@@ -572,7 +573,7 @@ are the ones that describe the current RTL.
      - ``make strm-rate``
 
 The read rate applies to limb loads and to the read streams of ALU passes
-alike, because agt_strm has no pass streams yet to measure. Writes run at the
+alike, because no testbench has measured the pass streams on their own. Writes run at the
 full port rate, which no testbench has measured. At 400 cycles the
 measured load rate is already bound by the boost's 80 blocks, and the script
 counts the latency against the schedule's own slot caps on top, so its

@@ -364,6 +364,9 @@ module agt_ksw
                 kind_q <= KIND_DIN;
               end
               KIND_DIN: begin
+                kind_q <= (slice_q == '0) ? KIND_DOWN : KIND_DOUT;
+              end
+              KIND_DOWN: begin
                 kind_q <= KIND_DOUT;
               end
               KIND_DOUT: begin
@@ -371,13 +374,8 @@ module agt_ksw
                   kind_q  <= KIND_DIN;
                   slice_q <= slice_q + 1'b1;
                   t0_q    <= t0_q + n_in_q;
-                end else begin
-                  kind_q <= KIND_DOWN;
-                end
-              end
-              KIND_DOWN: begin
-                slice_q <= '0;
-                if (digit_more) begin
+                end else if (digit_more) begin
+                  slice_q <= '0;
                   kind_q <= KIND_DIN;
                   digit_q <= digit_q + 1'b1;
                   dstart_q <= dend_q;
@@ -385,9 +383,10 @@ module agt_ksw
                   t0_q <= dend_q;
                   digit_base_q <= digit_base_q + stride_q;
                 end else begin
+                  slice_q <= '0;
                   kind_q <= KIND_MIN;
                   comp_q <= (job_i.addr2 == job_i.addr0);
-                  k0_q   <= '0;
+                  k0_q <= '0;
                 end
               end
               KIND_MIN: begin
@@ -541,12 +540,11 @@ module agt_ksw
   assign ready_o = (state_q == K_READY) || (state_q == K_FAULT);
   assign overlap_o = (state_q == K_FAULT);
 
-  // DOWN touches neither the input buffers nor the special accumulator limbs,
-  // so the next DIN or MIN may start while its last threads run. DOWN reads
-  // and writes only the digit's own accumulator limbs, which DOUT leaves alone,
-  // so it may start behind the last DOUT slice the same way.
+  // DOWN reads and writes only the digit's own accumulator limbs and no input
+  // buffer, so it starts behind the digit's first DIN, and the digit's first
+  // DOUT starts behind DOWN once the DIN threads have ended
   assign chain_o = (state_q == K_READY) &&
-      ((kind_q == KIND_DOWN) || ((kind_q == KIND_DOUT) && !slice_more));
+      ((kind_q == KIND_DOWN) || ((kind_q == KIND_DIN) && (slice_q == '0)));
   assign prog_o = prog_q;
   assign count_o = count_q;
   assign width_o = width_q;
