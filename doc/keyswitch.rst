@@ -190,6 +190,52 @@ scratchpad. A write stream that fails under a pass whose ALU task completed
 cleanly gives WRITE with its block address. Errors of discarded streams are
 not causes.
 
+Measured rate
+~~~~~~~~~~~~~
+
+``make ksw-rate`` measured the small build at N = 2^14, l = Q = 24, α = 8
+and K = 8 with 200-cycle latency. The job took 887,467 cycles, a multiplier
+utilization of 41.9% against the budget's 55.5% (670,245 cycles), and the
+prefetcher claimed 99.4% of the blocks it issued (14,565 of 14,646).
+
+.. list-table:: Small build, cycles per phase, ``make ksw-rate``
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Digit or ModDown
+     - DIN or MIN
+     - DOWN
+     - DOUT or MOUT
+   * - Digit 0
+     - 19,710
+     - 16,575
+     - 138,062
+   * - Digit 1
+     - 19,710
+     - 17,334
+     - 185,103
+   * - Digit 2
+     - 19,710
+     - 16,734
+     - 187,826
+   * - ModDown 0
+     - 34,211
+     -
+     - 98,321
+   * - ModDown 1
+     - 34,211
+     -
+     - 98,324
+
+A phase's cycles run from its start to the start of the next one, so DOWN's
+passes show under DOUT. The digits are bound by the one read port. Digit 1
+reads 144 limbs (8 source limbs in DIN, 96 key and accumulator limbs in
+DOUT, and 40 source, key and accumulator limbs in DOWN), 165,888 cycles at
+64 bytes per cycle, where the schedule reads 88, because it adds the own-limb
+products in ModDown and so reads no accumulator limb of digit 0's own limbs
+in digit 1. An earlier order with DOWN after DOUT took 887,481 cycles. The
+full build was not measured at the target shape.
+
 Differences from the streaming schedule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
