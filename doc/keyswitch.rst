@@ -129,7 +129,11 @@ agt_ksw_pass keeps two passes of the job slot. Pass p owns stream ids 3p
 read stream, the accumulator limb of a MAC) and 3p + 2 (write stream). A
 thread asks for the pass of its current step when that step is a pass, or for
 the pass of its next step once the task before it has issued, because that
-task produces the pass's scratchpad operand. The oldest thread that asks gets
+task produces the pass's scratchpad operand. A pass behind a load (in DOWN) is
+asked for only once the load has completed. With KEYSWITCH jobs on two job
+slots, the caps of the open passes of both could otherwise take the landing
+slots that their loads wait for, and no pass would issue. The oldest thread
+that asks gets
 a free pass, and agt_ksw_pass opens its streams one after the other in
 agt_strm, through one opening port that agt_cmd shares among the sequencers
 round-robin. Each read stream gets its cap at the opening, the pass's cap
@@ -259,6 +263,11 @@ schedule below in these points.
   C - T - 9 rather than C - T - 10.
 * Passes open in the order of the threads, oldest first, and not in the
   priority order of the budget script.
+* A pass whose scratchpad operand comes from a load opens after the load
+  completes rather than when it starts (rule 4), as the previous section
+  explains. Rule 4 does not cover two KEYSWITCH jobs at once, and their caps
+  can add up to more than a port's slots. agt_strm then holds the later
+  opening back until the slots are free.
 
 The order of limb loads and pass streams on a read port (rule 5) belongs to
 agt_strm.

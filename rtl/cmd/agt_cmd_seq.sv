@@ -470,7 +470,10 @@ module agt_cmd_seq
     logic here;
 
     assign here = slot_q[s].step.pass && !slot_q[s].busy;
-    assign pass_want[s] = running && slot_q[s].active && (here || (slot_q[s].busy && next_step[s].pass));
+    // A pass behind a load opens only once the load has completed. Its caps
+    // would otherwise hold landing slots that the load may still wait for.
+    assign pass_want[s] = running && slot_q[s].active &&
+        (here || (slot_q[s].busy && next_step[s].pass && (slot_q[s].step.unit != UNIT_LOAD)));
     assign pass_want_pc[s] = here ? slot_q[s].pc : slot_q[s].pc + 1'b1;
     assign pass_want_step[s] = here ? slot_q[s].step : next_step[s];
   end
