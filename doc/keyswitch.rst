@@ -198,9 +198,9 @@ Measured rate
 ~~~~~~~~~~~~~
 
 ``make ksw-rate`` measured the small build at N = 2^14, l = Q = 24, α = 8
-and K = 8 with 200-cycle latency. The job took 887,467 cycles, a multiplier
-utilization of 41.9% against the budget's 55.5% (670,245 cycles), and the
-prefetcher claimed 99.4% of the blocks it issued (14,565 of 14,646).
+and K = 8 with 200-cycle latency. The job took 880,490 cycles, a multiplier
+utilization of 42.2% against the budget's 55.5% (670,245 cycles), and the
+prefetcher claimed 99.3% of the blocks it issued (16,300 of 16,422).
 
 .. list-table:: Small build, cycles per phase, ``make ksw-rate``
    :header-rows: 1
@@ -212,16 +212,16 @@ prefetcher claimed 99.4% of the blocks it issued (14,565 of 14,646).
      - DOUT or MOUT
    * - Digit 0
      - 19,710
-     - 16,575
-     - 138,062
+     - 15,508
+     - 138,395
    * - Digit 1
      - 19,710
-     - 17,334
-     - 185,103
+     - 17,736
+     - 182,734
    * - Digit 2
      - 19,710
-     - 16,734
-     - 187,826
+     - 17,324
+     - 182,960
    * - ModDown 0
      - 34,211
      -
