@@ -32,8 +32,8 @@ BUILD_JOBS = os.environ.get("AGT_BUILD_JOBS", str(len(os.sched_getaffinity(0))))
 
 # Tests that fail on the current RTL, by build, with the reason
 KNOWN_ISSUES = {
-    ("small", "ksw_digits"): "agt_strm_share's assertion that the slot limits of a port stay "
-                             "within its slots fails while KEYSWITCH jobs run on both job slots",
+    ("small", "ksw_digits"): "KEYSWITCH jobs on both job slots: agt_strm_share's slot sum "
+                             "assertion failed in one run and the jobs did not end in another",
     ("small", "ksw_work_write_error"): "agt_strm's write stream end record carries no failed "
                                        "block address, so FAULT_ADDR reads 0 after a workspace "
                                        "write error",
