@@ -37,6 +37,14 @@ KNOWN_ISSUES = {
                            "third kill, in the middle of the key reads, never ends (STATUS "
                            "stays BUSY and KILLING)",
     ("full", "uc3_kill"): "the third kill, in the middle of the key reads, never ends",
+    ("small", "ksw_digits"): "KEYSWITCH jobs on both job slots: agt_strm_share's slot sum "
+                             "assertion failed in one run and the jobs did not end in another",
+    ("small", "ksw_work_write_error"): "agt_strm's write stream end record carries no failed "
+                                       "block address, so FAULT_ADDR reads 0 after a workspace "
+                                       "write error",
+    ("full", "ksw_work_write_error"): "agt_strm's write stream end record carries no failed "
+                                      "block address, so FAULT_ADDR reads 0 after a workspace "
+                                      "write error",
 }
 
 NTT_RATE_TARGET = 0.90

@@ -6,13 +6,13 @@
 // (DOUT), then the key products of the digit's own limbs (DOWN), and last the
 // ModDown of each component in slices (MIN, MOUT). We hold the phase state,
 // load the next phase's plan while the sequencer waits, and prepare each
-// thread's limb, table indices and five operand addresses ahead of its start.
+// thread's limb, table indices and five operand and stream addresses ahead of
+// its start.
 module agt_ksw
   import agt_pkg::*;
   import agt_cmd_pkg::*;
 #(
-    parameter int unsigned JOB = 0,
-    parameter int unsigned SPAD_PAGES = PAGES
+    parameter int unsigned JOB = 0
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
@@ -45,8 +45,6 @@ module agt_ksw
   localparam int unsigned PREP_CYCLES = 2;
   localparam int unsigned GEN_STAGES = 4;
   localparam int unsigned INPUT_WIDTH = 4;
-  localparam int unsigned SPAD_ROWS = SPAD_PAGES * PAGE_ROWS;
-  localparam int unsigned ROWS_W = 18;
 
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [NUM_W-1:0] num_t;
@@ -112,20 +110,9 @@ module agt_ksw
       .overlap_o    (overlap_q)
   );
 
-  // Output threads, as agt_ksw_size reserved them from the spare buffers
-  num_t cap_q;
-  num_t room_q;
-  num_t spare_q;
-  logic [THREAD_W:0] out_width_q;
-  logic [1:0] group_end_q;
-
-  always_ff @(posedge clk_i) begin
-    cap_q <= num_t'(ROWS_W'(SPAD_ROWS) >> (job_i.log_n - agt_logn_t'(LOG_ROW_COEFS)));
-    room_q <= cap_q - num_t'(KSW_RING_BUFS) - num_t'(job_i.table_limbs);
-    spare_q <= room_q - num_t'(in_bufs);
-    out_width_q <= ksw_out_threads(spare_q);
-    group_end_q <= (out_width_q == (THREAD_W + 1)'(THREADS)) ? 2'd3 : 2'd2;
-  end
+  // Output threads, one ring buffer each, in conversion groups of four
+  localparam logic [THREAD_W:0] OUT_WIDTH = (THREAD_W + 1)'(THREADS);
+  localparam logic [1:0] GROUP_END = 2'd3;
 
   // Phase state
   kind_e kind_q;
@@ -214,8 +201,8 @@ module agt_ksw
 
   always_ff @(posedge clk_i) begin
     if (load_plan) begin
-      width_q <= out_width_q;
-      per_q <= 2'd3;
+      width_q <= OUT_WIDTH;
+      per_q <= 2'd1;
       by_index_q <= 1'b0;
       buf_base_q <= BUF_IDX_W'(job_i.table_limbs) + BUF_IDX_W'(in_bufs);
       last_q_phase <= 1'b0;
@@ -377,6 +364,9 @@ module agt_ksw
                 kind_q <= KIND_DIN;
               end
               KIND_DIN: begin
+                kind_q <= (slice_q == '0) ? KIND_DOWN : KIND_DOUT;
+              end
+              KIND_DOWN: begin
                 kind_q <= KIND_DOUT;
               end
               KIND_DOUT: begin
@@ -384,13 +374,8 @@ module agt_ksw
                   kind_q  <= KIND_DIN;
                   slice_q <= slice_q + 1'b1;
                   t0_q    <= t0_q + n_in_q;
-                end else begin
-                  kind_q <= KIND_DOWN;
-                end
-              end
-              KIND_DOWN: begin
-                slice_q <= '0;
-                if (digit_more) begin
+                end else if (digit_more) begin
+                  slice_q <= '0;
                   kind_q <= KIND_DIN;
                   digit_q <= digit_q + 1'b1;
                   dstart_q <= dend_q;
@@ -398,9 +383,10 @@ module agt_ksw
                   t0_q <= dend_q;
                   digit_base_q <= digit_base_q + stride_q;
                 end else begin
+                  slice_q <= '0;
                   kind_q <= KIND_MIN;
                   comp_q <= (job_i.addr2 == job_i.addr0);
-                  k0_q   <= '0;
+                  k0_q <= '0;
                 end
               end
               KIND_MIN: begin
@@ -473,14 +459,13 @@ module agt_ksw
       group_q  <= '0;
     end else if (gen_start) begin
       cursor_q <= cursor_next;
-      group_q  <= (group_q == group_end_q) ? 2'd0 : group_q + 1'b1;
+      group_q  <= (group_q == GROUP_END) ? 2'd0 : group_q + 1'b1;
     end
   end
 
   // Generation stage 1: special limbs map to slot limbs Q + k
-  // A conversion group closes on every third thread, or every fourth with eight
-  // output threads, so that two groups are in flight. The next group converts
-  // while the threads of the one before transform, load and multiply.
+  // A conversion group closes on every fourth thread, so that two groups are in
+  // flight. The next group converts while the one before transforms and multiplies.
   count_t g1_limb_q;
   num_t   g1_slot_alt_q;
   logic   g1_special_q;
@@ -491,7 +476,7 @@ module agt_ksw
       g1_limb_q <= cursor_q;
       g1_slot_alt_q <= num_t'(cursor_q) + q_less_l_q;
       g1_special_q <= (cursor_q >= limbs);
-      g1_group_last_q <= (group_q == group_end_q) || (gen_count_q + 1'b1 == count_q);
+      g1_group_last_q <= (group_q == GROUP_END) || (gen_count_q + 1'b1 == count_q);
     end
   end
 
@@ -555,9 +540,11 @@ module agt_ksw
   assign ready_o = (state_q == K_READY) || (state_q == K_FAULT);
   assign overlap_o = (state_q == K_FAULT);
 
-  // DOWN touches neither the input buffers nor the special accumulator limbs,
-  // so the next DIN or MIN may start while its last threads run
-  assign chain_o = (state_q == K_READY) && (kind_q == KIND_DOWN);
+  // DOWN reads and writes only the digit's own accumulator limbs and no input
+  // buffer, so it starts behind the digit's first DIN, and the digit's first
+  // DOUT starts behind DOWN once the DIN threads have ended
+  assign chain_o = (state_q == K_READY) &&
+      ((kind_q == KIND_DOWN) || ((kind_q == KIND_DIN) && (slice_q == '0)));
   assign prog_o = prog_q;
   assign count_o = count_q;
   assign width_o = width_q;
