@@ -105,7 +105,8 @@ ksw-long:
 
 ops-long:
 	$(need_test_tools)
-	$(PYTEST) $(PYTEST_DIST) dv/tests/test_top_full_ops_auto.py dv/tests/test_top_full_ops_conv.py
+	$(PYTEST) $(PYTEST_DIST) dv/tests/test_top_full_ops_auto.py dv/tests/test_top_full_ops_conv.py \
+		dv/tests/test_top_full_ops_alu.py dv/tests/test_top_full_ops_faults.py
 
 # Coverage. The per-landing set runs once on builds with line, branch and
 # cover property coverage, so make coverage also stands in for make test. A

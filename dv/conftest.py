@@ -40,6 +40,10 @@ LONG_FORMS = {
     "tests/test_top_full_ops_conv.py::test_top[rescale_both_domains]": "ops-long",
     "tests/test_top_full_ops_conv.py::test_top[modswitch_both_domains]": "ops-long",
     "tests/test_top_full_ops_auto.py::test_top[auto_coefficient]": "ops-long",
+    # Every N and every field rule on the full build; alu_wide_and_top and the
+    # agt_cmd unit bench keep both in make test, and the small build runs them whole
+    "tests/test_top_full_ops_alu.py::test_top[alu_every_degree]": "ops-long",
+    "tests/test_top_full_ops_faults.py::test_top[ops_field_faults]": "ops-long",
     # A BCONV of 7168 rows waiting on the full build; the small build keeps it
     "tests/test_top_full_tenants.py::test_large_job_waiting": "tenants",
     "unit/strm/test_strm_rate_*.py::*": "strm-rate",
@@ -60,7 +64,7 @@ GROUPED = ["tests/test_top_*.py::test_top[ntt_rate]"]
 # small-build tests and the unit benches keep the other workers busy
 # meanwhile, and the full build's longest tests follow.
 START_ORDER = [
-    "tests/test_top_full_ops_alu.py::test_top[alu_every_degree]",
+    "tests/test_top_full_ops_alu.py::test_top[alu_wide_and_top]",
     "tests/test_top_small_ops_ksw.py::test_top[ksw_sliced]",
     "tests/test_top_small_ops_alu.py::test_top[alu_wide_and_top]",
     "tests/test_top_small_ops_ksw.py::test_top[ksw_kill]",

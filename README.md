@@ -115,7 +115,7 @@ as well.
 | `make coverage` | The per-landing tests on coverage builds, with line, branch and cover-point figures per unit in `build/coverage/report.txt`. A unit below the 90% target is reported as missed and does not fail the target; a failed test or a missing report section does |
 | `make test-long` | Every long form: `ksw-long`, `ops-long`, `tenants` and `strm-rate` |
 | `make ksw-long` | The KEYSWITCH and use-case tests of both builds with `AGT_KSW_LONG=1` |
-| `make ops-long` | The full build's AUTOMORPHISM, RESCALE and MODSWITCH tests, with the sweeps over every N |
+| `make ops-long` | The full build's AUTOMORPHISM, RESCALE, MODSWITCH, element-wise and field fault tests, with the sweeps over every N |
 | `make formal` | SymbiYosys proofs in `dv/formal` (the Formal proofs document lists each one) |
 | `make mutants` | The mutant table (deliberate test bugs in copies of the RTL) against its tests |
 | `make ntt-rate` | NTT rate measurement, prints `NTT_RATE` lines |
@@ -146,7 +146,7 @@ CI does not run the following, each of which has its own target.
 | Not in CI | Target |
 |---|---|
 | Full build ksw_sliced, ksw_levels and ksw_kill; ksw_key_error and the three injected mid-job faults on both builds; ksw_sliced_long; the full build's use case 3 tests | `make ksw-long` |
-| Full build rescale_both_domains, modswitch_both_domains, auto_coefficient | `make ops-long` |
+| Full build rescale_both_domains, modswitch_both_domains, auto_coefficient, alu_every_degree, ops_field_faults | `make ops-long` |
 | Full build large_job_waiting, and the tenant throughput targets | `make tenants` |
 | agt_strm load-rate benches | `make strm-rate` |
 | KEYSWITCH at N = 2^16 with 48 limbs | `make ksw-largest` |
