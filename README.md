@@ -59,11 +59,13 @@ as well.
   MUL, MAC, AUTOMORPHISM, RESCALE, MODSWITCH and BCONV, status write-back,
   faults and kill
 - agt_ksw: KEYSWITCH with dnum 1 to 4, l below Q, in place, input slices for
-  digits and special limbs that do not fit, and the operand overlap check, run
-  as a staged list of phases on the job sequencer with the scratchpad as
-  staging, up to eight output threads where the partition has room, and key
-  and accumulator loads issued ahead of the conversion (Key switching
-  document). BCONV of more than 16 source limbs runs in slices the same way
+  digits and special limbs that do not fit, and the operand overlap check.
+  Key, accumulator, source and destination limbs stream between memory and
+  agt_alu through pass streams that agt_ksw_pass opens, issues once open,
+  discards on a kill or fault and retires after their end records, with the
+  landing-slot caps of the overlap rules (Key switching document, which lists
+  where the RTL differs from the streaming schedule). BCONV of more than 16
+  source limbs runs in slices
 - agt_param: 16 slots with active and shadow copies, epochs, reference counts
   and commits, with shadow writes refused while a commit is pending
 - agt_csr: the register map, doorbells, kill and clear, fault records,
@@ -73,8 +75,10 @@ as well.
   lifted at a time, a second load queued per job slot (used by the
   sequencers), the slot ownership
   and write ordering rules, pack and unpack, descriptor fetch and status
-  write-back, and up to six pass write streams per job slot, which the ALU's
-  write stream feeds (no sequencer opens one yet)
+  write-back, and pass streams: four read stream engines per job slot with
+  pull ports, a landing-slot cap per stream, adaptive prefetch, error fill,
+  discards and one slot budget of 32 per port, beside up to six pass write
+  streams per job slot
 - agt_ntt, agt_twid, agt_perm: 128 butterflies (32 small) with the
   eight-stage Barrett multiplier, constant-geometry recirculation in which
   the passes of two limbs alternate, twiddles derived per limb behind the
@@ -85,8 +89,7 @@ as well.
 - agt_alu: 32 lanes (8 small) on the shared Barrett multiplier, with add,
   subtract, multiply, multiply-accumulate, constant operations and the
   rescale and mod-switch corrections, reading constants from the job's table,
-  and any operand from a read stream or the result to a write stream (the
-  read streams of agt_strm are not built)
+  and any operand from a read stream or the result to a write stream
 - agt_bconv: 256 multiply-accumulate lanes (64 small) in groups of four output
   limbs, lazy 78-bit sums and one reduction per coefficient, and a FIELD
   fault for a conversion factor at or above its modulus
@@ -95,10 +98,13 @@ as well.
   busy flag per job slot so that a job ends only after its last access is
   checked
 - Formal proofs with SymbiYosys of the FIFO, the arbiter, the partition
-  allocator, the parameter slots (unbounded) and the read slots (bounded)
+  allocator, the parameter slots and the routing of read landing slots to the
+  load and pass streams that issued them, eviction included (all unbounded),
+  with the routing and delivery checks also bound into the agt_strm unit
+  benches as concurrent assertions
 - The KEYSWITCH reference model, top-level tests with a decryption check under
-  a key generated in the test, and the budget of the streaming schedule that
-  the utilization target needs (not built), with the faults of its review
+  a key generated in the test, and the budget of the streaming schedule, with
+  the faults of its review
 - The acceptance tests of use case 1 (relinearization and rotations by 5^k
   and conjugation at N = 2^12, decrypted in the test) and use case 3 (an
   SLVERR on a key read and a kill in mid-KEYSWITCH, with nothing of the
@@ -210,17 +216,13 @@ datapath cannot hide inside the job. Jobs of several contexts hide it, as the
 
 Features not built yet:
 
-- KEYSWITCH runs in a staged form that loads key, accumulator and source
-  limbs into the scratchpad before the ALU uses them. The streaming schedule
-  of the Key switching document, in which they stream from memory into the
-  ALU, is not built. agt_alu takes stream operands and agt_strm has pass
-  write streams, but agt_strm has no read pass streams (pull ports, caps per
-  stream, the prefetch path, error fill and the sharing rule) and agt_ksw no
-  streaming schedule. The review of the schedule (rows T1 to T7) needs two
-  more interface fields first: the failed block's address in the stream end
-  record and a request that discards the streams of an open pass that was
-  not issued. The staged form misses the 70% utilization target (see Missed
-  targets).
+- Of the streaming schedule's overlap rules, rules 1 (spare input buffers
+  loaded early), 2 (transforms of a phase's last group behind the next
+  phase's inverse transforms), 6 (accumulator passes spread among the others)
+  and 7 (the last digit converts the special limbs first) are not built.
+  Own-limb products are added in DOWN with the source limb loaded into the
+  scratchpad, not in ModDown, because agt_alu takes at most two read
+  streams per pass. The Key switching document lists every difference.
 - `make pnr` is not set up. `make synth` has synthesized and timed every
   unit of the full build, whole or by its submodules, with no negative
   slack, agt_bconv_mac and agt_spad of the full build included. agt_ntt and
@@ -237,20 +239,16 @@ Missed targets and open risks:
   hidden inside one job. The test `test_ntt_rate_target` stays in the suite
   as an expected failure. Jobs of several contexts back to back reach 95.5%
   (small) and 96.2% (full).
-- KEYSWITCH multiplier utilization is 41.1% in the small build against the
-  70% target, after a second attempt (spare buffers as more output threads,
-  key and accumulator loads ahead of the conversion, two loads in flight,
-  DIN or MIN behind the last DOWN thread). Its DOUT phases are bound by key
-  and accumulator loads and ALU passes, and DIN, MIN and MOUT by the NTT.
-  At the full target shape only two buffers are spare, so it keeps three
-  output threads, and its figure is not measured on the current RTL. Two
-  loads in flight gained little (DOUT with accumulation from 143k to 141k
-  cycles in the small build), for a reason not found. Closing the gap needs
-  the streaming schedule or a shared pool of key and accumulator buffers.
-  The streaming schedule's budget of 74.4% (75.1% with transforms at 98%)
-  holds with the slot caps of its rule 4 while no other job slot streams;
-  it falls to 71.1% with one other job slot streaming, 65.8% with two, and
-  to 54.2% at 400-cycle latency.
+- KEYSWITCH multiplier utilization is 42.2% in the small build (880,490
+  cycles, `make ksw-rate`) on the streaming form, against the 70% target and
+  the 55.5% that the budget gives this shape. The digits are bound by the
+  one read port, because DOWN loads the source limb and the digit's DOUT
+  reads 144 limbs where the budget's schedule reads 88. The full build's
+  target shape (N = 2^16, 48 limbs, dnum 3) was not run on the streaming
+  form, and its last figure, 28.2% on the staged form, no longer describes
+  the RTL. The budget of 74.4% (75.1% with transforms at 98%) models the
+  plan's schedule, not the RTL, and falls to 71.1% with one other job slot
+  streaming, 65.8% with two and 54.2% at 400-cycle latency.
 - A large BCONV runs in slices of 16 source limbs but still takes 6912 of
   the 7296 rows at the largest N, so it stops the other contexts while it
   runs: 82.7% loss over its wait and run in the small build and 63.7% in the
@@ -297,12 +295,10 @@ Known weaknesses:
   `AGT_KSW_LONG=1`, and the long sliced shape (l = Q = 24) has never been
   run. The full build's KEYSWITCH tests in CI are the only ones run on the
   final sequencer.
-- agt_ksw has no unit test. Its phases are tested only through the top-level
-  KEYSWITCH tests. It prepares one thread every four cycles, and a
-  conversion group stays open until its third thread starts (its fourth with
-  eight output threads), which can keep agt_bconv from other jobs' groups
-  meanwhile. A KEYSWITCH takes up to 15 more limb buffers for output threads
-  when the scratchpad has room, which other contexts then cannot use.
+- agt_ksw has no unit test of its own. Its pass stream logic (agt_ksw_pass)
+  has one, and its phases are tested through the top-level KEYSWITCH tests.
+  A phase waits for every pass of the phase before, because the next phase
+  reads what they wrote.
 - The model does not predict ECC, BOUNDS or workspace WRITE faults, so the
   mid-job fault tests set the expected cause on the model themselves.
 - The other context's loss in the mid-job KEYSWITCH fault tests is within 5%
@@ -330,9 +326,13 @@ Known weaknesses:
 - The KEYSWITCH overlap check computed operand lengths with a 12-bit limb
   count times 9, which truncated keys above 455 limbs (2·dnum·(Q + K) reaches
   768). It is fixed, but no test uses a key that large.
-- The key-switch budget takes pass-stream read and write rates from one
-  load stream's measurement and the full port rate, because no pass stream
-  exists to measure, and its figures at 400 cycles count the latency twice.
+- The key-switch budget takes its pass-stream read rate from one load
+  stream's 99.6%, while `make strm-rate` measures two read streams in step
+  at 97.4% (full) and 78.1% (small) of the read ports, and its figures at
+  400 cycles count the latency twice.
+- Two pass read streams in step reach only 78.1% of the small build's one
+  port at 200 cycles of latency (`make strm-rate`), because their caps of 7
+  blocks each cover about 224 cycles of that port's data.
 - A pass write stream holds the packer of agt_strm for its whole pass, so
   stores of other job slots wait until it ends. A write stream's length must
   be a multiple of 9 blocks (every limb is).
@@ -376,14 +376,24 @@ Known weaknesses:
   not been timed, and its factor check (36-bit compares of up to 48 factors
   of one output) has not been synthesized.
 - `agt_fifo` drops a push accepted in the same cycle as a flush.
-- The proof of agt_strm_rd_port is bounded at 12 cycles; landing, frees and
-  eviction are checked only in simulation. The k-induction proofs read unit
-  internals by hierarchical name.
+- The k-induction proofs read unit internals by hierarchical name, and the
+  agt_strm_rd_port proof follows one landing slot that the solver picks.
+  Delivery of landed slots to the load and pass read streams
+  (agt_strm_deliver_check) is checked in simulation only.
 - With Verilator's random initial state, a submodule's copy of the clock or
   reset can start at a random value, so every testbench drives clock and
   reset to zero before the first evaluation.
-- agt_cmd_seq is 861 lines, past the split point of about 600 lines of
-  logic. agt_twid and agt_perm_auto were split.
+- agt_cmd_seq is 674 lines (583 of logic) after its fault record, thread
+  data and slot scoreboard moved to agt_cmd_seq_fault, agt_cmd_seq_data and
+  agt_cmd_seq_slots. agt_strm is 714 lines, of which about 170 are logic
+  and the rest declarations and port connections, so it was not split.
+- Verilator 5.052 leaves at zero every function branch that ends in a
+  return, even where it runs, so `make coverage` counts such lines as missed
+  (24 in agt_cmd, 18 in agt_ntt, 13 in agt_alu, 24 in agt_perm). A function
+  that returns once at the end is counted.
+- The kill on a reconfiguration's commit cycle is reached by one of the
+  three timed trials of kill_at_commit's short form, so a change of commit
+  latency can leave that cover point missed in `make coverage`.
 - The per-landing checks take far longer than the ten minutes aimed at.
   A clean run of `.ci/run` (empty HOME, 8-core development machine, with
   other runs sharing it) on this landing's tests stopped after `make test` at
