@@ -384,6 +384,11 @@ and each happens only while the sum stays at or below 32:
 * a narrowed load stream gets its base limit back
 * a read stream opens
 
+At most one load stream is admitted or widened per cycle, the lowest-numbered
+one whose new limit keeps the sum within 32. An opening in the same cycle is
+checked against the sum after that change plus its own ``cap``, so when both
+fit they take effect together.
+
 The rules of the Key switching document follow from this. A KEYSWITCH may take
 every slot of a port only while no other job slot's load stream is waiting,
 since agt_ksw sets a pass's caps from ``load_busy`` (the job slots whose load
