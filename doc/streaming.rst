@@ -462,6 +462,34 @@ the specification's memory format gives them.
        with the first operand. Both read streams are exact, memory holds what
        the pass sent, and all three streams end once.
 
+``dv/unit/strm/test_strm_share.py`` checks agt_strm_share alone on both
+builds against a Python model of the sharing rules above
+(``strm_share_tests.py``). The testbench drives the load stream and engine
+inputs as agt_strm does and compares ``admit``, ``narrow``, ``boost`` and the
+room for an opening in every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Stimulus and expected outcome
+   * - share_random
+     - Three fixed seeds of 4,000 cycles with random tasks, completions,
+       blocks held above the limits, pass ends and openings with caps from 1
+       to 15. Every output matches the model in every cycle. The run must
+       contain openings that fill a port's slots exactly and openings in the
+       cycle of an admission or a widening.
+   * - share_raise_and_open
+     - Job slot 0's load stream is narrowed by its own pass, and job slot 1
+       holds a pass with a cap of 15. In the cycle in which job slot 0's
+       engine goes idle, job slot 1 opens with the cap that fills the 32 slots
+       together with the widening (13 in the full build, 9 in the small
+       one). The stream is widened and the opening accepted in that cycle.
+   * - share_raise_and_open_short
+     - The same with a cap one larger. The stream is widened, and the
+       opening waits.
+
 Rate
 ~~~~
 

@@ -813,6 +813,11 @@ Survivors are resolved as follows:
      - Runs against the full-build unit test of the automorphism path,
        because the changed condition (lane bit 7 of a column pass) exists
        only where a row has 256 lanes. The small-build test cannot reach it.
+   * - M57
+     - Killed by the agt_strm_share unit test (``test_strm_share.py``),
+       written for it. The fault only delays an opening by one cycle when it
+       meets the widening of a narrowed load stream, which no test of the
+       whole agt_strm unit could see.
 
 
 A mutant's test runs with ``COCOTB_MAX_FAILURES=1``, so a killed mutant ends
