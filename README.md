@@ -173,12 +173,15 @@ development machine (8 cores), most of them while other builds shared it.
 | Same, small build N = 2^14 | at least 90% | 88.70% forward, 86.71% inverse (missed) | `make ntt-rate` (top level) |
 | NTT butterfly utilization of 8 jobs of 8 limbs from 4 contexts back to back, N = 2^16 full, 2^14 small | at least 90% | 96.21% full, 95.47% small | `make tenants` |
 | NTT butterfly utilization of one 48-limb job from doorbell to status, full build N = 2^16 | at least 90% | 95.79% forward, 95.58% inverse | `make ntt-rate` (top level) |
-| Multiplier utilization in KEYSWITCH, N = 2^16, 48 limbs, dnum 3, 200-cycle latency | at least 70% | 28.2% (3,891,081 cycles, missed) on the sequencer before the second attempt; the current sequencer was not measured at this shape | `make ksw-rate` |
-| Same, small build at N = 2^14, 24 limbs, α = 8, K = 8 (no target of its own) | none stated | 41.1% (905,633 cycles; 24.0% before the second attempt; the streaming schedule's budget gives 55.5%) | `make ksw-rate` |
-| Multiplier utilization of the streaming schedule (not built) at the target shape | at least 70% | 74.4% with the unit rates measured before the transform change (transforms at 95.4%), 75.1% with transforms at 98% as the datapath now measures; 71.1% while one other job slot streams | `make ksw-budget` (a list schedule, not a simulation) |
+| Multiplier utilization in KEYSWITCH, N = 2^16, 48 limbs, dnum 3, 200-cycle latency | at least 70% | not measured on the streaming form (missed); 28.2% (3,891,081 cycles) on the staged form before it | `make ksw-rate` |
+| Same, small build at N = 2^14, 24 limbs, α = 8, K = 8 (no target of its own) | none stated | 42.2% (880,490 cycles) on the streaming form, against 55.5% (670,245 cycles) in the budget; 41.3% on the staged form before it. Phase cycles: DIN 19,710, DOWN 15,508 to 17,736 and DOUT 138,395 to 182,960 per digit, MIN 34,211 and MOUT 98,321 per ModDown phase | `make ksw-rate` |
+| Same small-build KEYSWITCH beside one context's NTT jobs (no target of its own) | none stated | 986,048 cycles, 37.7%, on the staged form; the NTT context lost 59.6% | `make ksw-rate` |
+| Other contexts' loss beside a KEYSWITCH at N = 2^12, l = Q = 4, dnum 2 (ksw_beside_ntt, review row T2) | none stated | 19.6% to 22.5% full (three NTT contexts), 25.0% small (one), staged form | `make test` (ksw_beside_ntt) |
+| Multiplier utilization of the plan's streaming schedule at the target shape (the RTL differs, see Known issues) | at least 70% | 74.4% with the unit rates measured before the transform change (transforms at 95.4%), 75.1% with transforms at 98% as the datapath now measures; 71.1% while one other job slot streams | `make ksw-budget` (a list schedule, not a simulation) |
 | Multiplier utilization of use case 1 at N = 2^12, 8 limbs, dnum 3 (no target of its own) | none stated | relinearization 17.0% small, 8.5% full; each rotation or conjugation 20.6% small, 10.3% full | `make test` (usecase_tests, `UC1_UTILIZATION` lines) |
-| Prefetch efficiency on key-switching streams | at least 90% | 100.0% full (118,016 of 118,048 prefetched blocks claimed, sequencer before the second attempt); 99.9% small (15,991 of 16,002). In a small-build run of an earlier sequencer state (947,145 cycles) the degree reached its cap of 16 and 2,780 misses were dropped | `make ksw-rate` |
+| Prefetch efficiency on key-switching streams | at least 90% | 99.3% small on the streaming form (16,300 of 16,422 prefetched blocks claimed), degree at its cap of 16; 100.0% full (118,016 of 118,048) on the staged form, full build not run on the streaming form | `make ksw-rate` |
 | One job slot's load stream, back-to-back limbs, 200-cycle latency, share of the read bandwidth | none stated | 99.6% full (N = 2^16), 99.6% small (N = 2^14); 75.4% and 60.5% at 400 cycles | `make strm-rate` |
+| Pass read streams at 200-cycle latency, coefficients per cycle per stream | none stated | one stream 32.00 full and 8.00 small (100% of the pull rate); two in step 27.70 full (97.4% of the read ports) and 5.56 small (78.1% of its port) | `make strm-rate` (STRM_READ_RATE) |
 | Added read traffic over degree one, interleaved short streams | at most 10% | +1.8% full, +1.4% small | `make test` (agt_strm unit) |
 | Throughput loss of four contexts running the load mix (NTT, MUL, AUTOMORPHISM, INTT, ADD, MAC, RESCALE) while a fifth context's slot is rewritten and committed again and again | at most 5% | -3.58% full, -5.18% small (gains; 8.52% and 4.74% before the transform rule of the dispatcher) | `make tenants` (the two runs before a last fix of the rule's lap end) |
 | Same with a KEYSWITCH load context added | at most 5% | 0.16% small; full build not run | `make tenants` |
@@ -198,14 +201,17 @@ development machine (8 cores), most of them while other builds shared it.
 | Units synthesized and timed before placement, slow corner, 2.5 ns (full build) | no negative slack | agt_alu +1152 ps, agt_perm_auto +1074 ps, agt_cmd +452 ps, agt_param +1171 ps, agt_csr +1280 ps, agt_twid +1380 ps; agt_strm +80 ps after the AXI write-address fix (-29.5 ps before); agt_ntt_ring +677 ps with its butterfly lanes as black boxes, butterfly lane +594 ps, conversion product lane +877 ps; agt_bconv whole (hierarchical, MAC array and reduction boxed) +1244 ps, agt_bconv_red +1676 ps (full) and +1747 ps (small), agt_bconv_mac +1475 ps (full, products boxed) and +1533 ps (small); agt_spad (banks boxed, barrel rotation) +834 ps (full) and +972 ps (small); other submodules of agt_bconv, agt_spad, agt_ntt and agt_perm in the Synthesis document; the small-build top level did not finish whole (missed), and its own logic with its units boxed is 16 cells at +1941 ps | `make synth` |
 | Full build, sum of the unit runs with each black box counted per instance (agt_top's own logic, agt_ntt outside its ring and address generators and agt_perm outside its lane networks left out) | none stated | 16,176,622 cells, 5.30 mm², 11,199 fakeregfile_128x64 and 2,302 fakeregfile_32x46 macros; lowest unit slack +80 ps (agt_strm) | `make synth` (read from its unit runs, Synthesis document) |
 
-The mutant table holds 45 deliberate one-line test bugs, 30 from the first
-draw, 12 for agt_alu, agt_bconv and the automorphism path, and 3 for the
-KEYSWITCH operand overlap check (agt_ksw_setup). Rows whose
+The mutant table holds 57 deliberate one-line test bugs, 30 from the first
+draw, 12 for agt_alu, agt_bconv and the automorphism path, 3 for the
+KEYSWITCH operand overlap check (agt_ksw_setup), 6 for the read pass streams
+of agt_strm (agt_strm_rstream and agt_strm_share), 4 for the pass stream
+logic of agt_ksw_pass and 2 for the stream fetch of agt_alu. Rows whose
 fault did not build or whose line was rewritten left the table and were
 replaced by new draws, as the Verification plan's mutant section lists. In
 `make mutants`, one row is proved equivalent with eqy, two are waived with
 their reasons in `dv/mutants/waivers.tsv`, and every other row is killed by
-its test.
+its test. M57, which only delays a read stream's opening by a cycle, is
+killed by the cycle-exact bench of the slot budget (test_strm_share).
 
 The top-level rate of a single job includes loading its first limb and
 storing its last one, with 200-cycle memory latency, which the transform
