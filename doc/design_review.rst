@@ -437,8 +437,9 @@ schedule in the Key switching document.
      - The stream end record carries the address of the first failed block.
        agt_ksw takes READ or WRITE and the address from the end records of
        the pass's streams and the scratchpad's cause only when none failed.
-     - Model test test_block_model_key_read_error. Top-level test
-       ksw_key_error on the streaming form: not yet run (not built).
+     - Model test test_block_model_key_read_error, the agt_ksw_pass unit
+       test causes_from_end_records, and ksw_key_error on the streaming form
+       (small build, in ``make ksw-long``).
    * - T5
      - A pass completes at cycle t, and the pass two after it opens its
        streams at t, reusing the write stream id whose last block waits
@@ -447,7 +448,8 @@ schedule in the Key switching document.
      - low
      - A pass stays open until its write stream has ended. The budget models
        it, +33 cycles at the target shape.
-     - test_budget_pass_open_until_write_stream_ends.
+     - test_budget_pass_open_until_write_stream_ends, and the agt_ksw_pass
+       unit test open_issue_retire.
    * - T6
      - ModDown at the target shape. The NTT runs ahead of the ALU, so
        agt_ksw, issuing a pass as soon as its scratchpad operand was ready,
@@ -460,8 +462,9 @@ schedule in the Key switching document.
      - agt_ksw issues a pass with streams only once its streams are open
        (rule 8). The budget now holds the ALU from a pass's issue to its last
        chunk.
-     - test_budget_issue_waits_for_open_streams. Assertion in agt_ksw that a
-       pass is issued with its streams open: not yet written.
+     - test_budget_issue_waits_for_open_streams, and assertions in
+       agt_ksw_pass and agt_cmd_seq that a pass is issued only with its
+       streams open.
    * - T7
      - Kill while the NTT transforms output m of a digit. The streams of both
        of m's passes opened when that transform started, but agt_ksw issues
@@ -477,8 +480,8 @@ schedule in the Key switching document.
        interface needs this request.
      - test_budget_streams_open_before_pass_issue (the window exists).
        ksw_kill_transform kills in the inverse and in the forward transforms
-       of digit 1, each followed by an exact job of the same context, on the
-       staged form.
+       of digit 1, each followed by an exact job of the same context, and
+       the agt_ksw_pass unit test abort_discards_unissued.
 
 We also worked through the following and found that they hold. The memory
 traffic (817 limb reads and 384 writes, 941,184 and 442,368 cycles) and the
