@@ -32,19 +32,14 @@ BUILD_JOBS = os.environ.get("AGT_BUILD_JOBS", str(len(os.sched_getaffinity(0))))
 
 # Tests that fail on the current RTL, by build, with the reason
 KNOWN_ISSUES = {
-    ("small", "uc3_kill"): "the KEYSWITCH killed at 0.4 of its clean run still issues the AW of "
-                           "two workspace blocks 20 and 47 cycles after the kill write, and the "
-                           "third kill, in the middle of the key reads, never ends (STATUS "
-                           "stays BUSY and KILLING)",
-    ("full", "uc3_kill"): "the third kill, in the middle of the key reads, never ends",
+    ("full", "uc3_kill"): "on the staged KEYSWITCH the third kill, in the middle of the key "
+                          "reads, never ended; not run since on the streaming form",
     ("small", "ksw_digits"): "KEYSWITCH jobs on both job slots: agt_strm_share's slot sum "
                              "assertion failed in one run and the jobs did not end in another",
-    ("small", "ksw_work_write_error"): "agt_strm's write stream end record carries no failed "
-                                       "block address, so FAULT_ADDR reads 0 after a workspace "
-                                       "write error",
-    ("full", "ksw_work_write_error"): "agt_strm's write stream end record carries no failed "
-                                      "block address, so FAULT_ADDR reads 0 after a workspace "
-                                      "write error",
+    ("small", "ksw_work_write_error"): "FAULT_ADDR read 0 while write stream end records carried "
+                                       "no failed block address; not run since they do",
+    ("full", "ksw_work_write_error"): "FAULT_ADDR read 0 while write stream end records carried "
+                                      "no failed block address; not run since they do",
 }
 
 NTT_RATE_TARGET = 0.90
