@@ -183,10 +183,11 @@ development machine (8 cores), most of them while other builds shared it.
 | One job slot's load stream, back-to-back limbs, 200-cycle latency, share of the read bandwidth | none stated | 99.6% full (N = 2^16), 99.6% small (N = 2^14); 75.4% and 60.5% at 400 cycles | `make strm-rate` |
 | Pass read streams at 200-cycle latency, coefficients per cycle per stream | none stated | one stream 32.00 full and 8.00 small (100% of the pull rate); two in step 27.70 full (97.4% of the read ports) and 5.56 small (78.1% of its port) | `make strm-rate` (STRM_READ_RATE) |
 | Added read traffic over degree one, interleaved short streams | at most 10% | +1.8% full, +1.4% small | `make test` (agt_strm unit) |
-| Throughput loss of four contexts running the load mix (NTT, MUL, AUTOMORPHISM, INTT, ADD, MAC, RESCALE) while a fifth context's slot is rewritten and committed again and again | at most 5% | -3.58% full, -5.18% small (gains; 8.52% and 4.74% before the transform rule of the dispatcher) | `make tenants` (the two runs before a last fix of the rule's lap end) |
-| Same with a KEYSWITCH load context added | at most 5% | 0.16% small; full build not run | `make tenants` |
-| Same with transform loads only | at most 5% | -0.01% full, 0.00% small | `make tenants` |
-| Loss of four load-mix contexts while a BCONV of 19 limbs (6912 rows, in slices of 16 and 3) waits for space and runs | at most 5% | 82.7% small over the window, 19.9% over the wait alone; 63.7% and 16.6% full (missed; unsliced at 7168 rows it was 76.9% and 16.0% small) | `make tenants` |
+| Throughput loss of four contexts running the load mix (NTT, MUL, AUTOMORPHISM, INTT, ADD, MAC, RESCALE) while a fifth context's slot is rewritten and committed again and again | at most 5% | -0.96% full (a gain), 3.93% small | `make tenants` |
+| Same with a KEYSWITCH load context added | at most 5% | -12.25% full (a gain), 1.70% small, with the KEYSWITCH of the staged form | `make tenants` |
+| Same with transform loads only | at most 5% | -0.82% full, 0.00% small | `make tenants` |
+| Loss of four load-mix contexts while a BCONV of 19 limbs (6912 rows, in slices of 16 and 3) waits for space and runs | at most 5% | 81.2% small over the window, 10.2% over the wait alone; 65.5% and 19.7% full (missed) | `make tenants` |
+| Same while a 7-limb job of 4096 rows at N = 2^14 waits and runs (small build) | at most 5% | 43.6% over the window, 9.5% over the wait alone (missed) | `make tenants` |
 | Commit after the drain, from the holding job's last data B response | N/32 + 200 cycles | 10 cycles at every N of both builds | `make tenants` |
 | Kill of a BCONV of 19 source limbs into 8 at the build's largest N while agt_bconv holds both its conversion groups, 200-cycle latency, kill to status write | the Interface specification's stop bound, 118,856 cycles small, 166,088 full (N = 2^16) | 38,984 cycles in both builds | `make test` (fault_tests stop_bound_bconv) |
 | Loss of other contexts while three contexts wait on a pending commit | at most 5% | 0.00% both builds | `make tenants` |
@@ -266,11 +267,11 @@ Missed targets and open risks:
   round robin has gone once round) cut the reconfiguration loss of the load
   mix, but it slows contexts that send only transforms while other opcodes
   wait: the reconfigured context's own sequence took 230,120 cycles instead
-  of 136,665 (small build). After the last fix of the rule's lap end, the
-  reconfiguration and KEYSWITCH-load figures were not rerun, nor the full
-  build's large and medium job tests or the long-form fault containment,
-  pending-commit and commit tests. The long-form job overlap was rerun on
-  both builds (96.2% full, 95.5% small).
+  of 136,665 (small build). The reconfiguration, KEYSWITCH-load, waiting
+  job, pending-commit, commit, kill-at-commit, overlap and fault containment
+  figures of `make tenants` were rerun on the dispatcher as it stands, before
+  the KEYSWITCH streaming form was merged, so the KEYSWITCH load context ran
+  the staged form.
 - ADD and MUL jobs reach 80.4% of the read bound per limb from doorbell to
   status with no memory latency (full build). The 94.0% quoted earlier was a
   steady-state figure, and measured the same way one load in flight gives
@@ -299,8 +300,10 @@ Known weaknesses:
   estimated at 5 to 6 million cycles. The full build runs ksw_levels,
   ksw_kill, ksw_key_error and the three mid-job fault tests only with
   `AGT_KSW_LONG=1`, and the long sliced shape (l = Q = 24) has never been
-  run. The full build's KEYSWITCH tests in CI are the only ones run on the
-  final sequencer.
+  run. Of the full build's KEYSWITCH tests, only those in CI (ksw_digits,
+  ksw_field_faults, ksw_beside_ntt and the use case 1 tests) have run on the
+  streaming form. The `make ksw-long` forms of both builds were last run on
+  the staged form.
 - agt_ksw has no unit test of its own. Its pass stream logic (agt_ksw_pass)
   has one, and its phases are tested through the top-level KEYSWITCH tests.
   A phase waits for every pass of the phase before, because the next phase
