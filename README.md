@@ -302,8 +302,10 @@ Known weaknesses:
   `AGT_KSW_LONG=1`, and the long sliced shape (l = Q = 24) has never been
   run. Of the full build's KEYSWITCH tests, only those in CI (ksw_digits,
   ksw_field_faults, ksw_beside_ntt and the use case 1 tests) have run on the
-  streaming form. The `make ksw-long` forms of both builds were last run on
-  the staged form.
+  streaming form. The small build's `make ksw-long` forms ran on the
+  streaming form before its last change (a pass behind a load opens only
+  once the load has completed), and the full build's only on the staged
+  form.
 - agt_ksw has no unit test of its own. Its pass stream logic (agt_ksw_pass)
   has one, and its phases are tested through the top-level KEYSWITCH tests.
   A phase waits for every pass of the phase before, because the next phase
