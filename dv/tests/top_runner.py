@@ -36,8 +36,6 @@ KNOWN_ISSUES = {
                           "reads, never ended; not run since on the streaming form",
     ("small", "ksw_digits"): "KEYSWITCH jobs on both job slots: agt_strm_share's slot sum "
                              "assertion failed in one run and the jobs did not end in another",
-    ("small", "ksw_work_write_error"): "FAULT_ADDR read 0 while write stream end records carried "
-                                       "no failed block address; not run since they do",
     ("full", "ksw_work_write_error"): "FAULT_ADDR read 0 while write stream end records carried "
                                       "no failed block address; not run since they do",
 }

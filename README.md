@@ -294,6 +294,17 @@ Missed targets and open risks:
 
 Known weaknesses:
 
+- ksw_digits of the small build is an expected failure. With KEYSWITCH
+  jobs on both job slots, agt_strm_share's assertion that the slot limits
+  of a port stay within its slots failed in one run, and the jobs did not
+  end in another, before a pass behind a load was made to open only once
+  the load completed. It still fails on the current RTL (`make test`).
+- The full build's uc3_kill and ksw_work_write_error stay listed as
+  expected failures because they failed on the staged KEYSWITCH (a third
+  kill in the middle of the key reads never ended; FAULT_ADDR read 0 before
+  write stream end records carried the failed block's address) and have
+  not been run on the streaming form. Both pass on the small build's
+  streaming form.
 - KEYSWITCH at N = 2^16 with 48 limbs at dnum 1 and 2 (`make ksw-largest`)
   has never finished. dnum 1 reached the last of its three DOUT slices at
   1.66 million cycles after 88 minutes of simulation, and a whole job is
