@@ -294,11 +294,13 @@ Missed targets and open risks:
 
 Known weaknesses:
 
-- ksw_digits of the small build is an expected failure. With KEYSWITCH
-  jobs on both job slots, agt_strm_share's assertion that the slot limits
-  of a port stay within its slots failed in one run, and the jobs did not
-  end in another, before a pass behind a load was made to open only once
-  the load completed. It still fails on the current RTL (`make test`).
+- The small build hangs with KEYSWITCH jobs on both job slots: in
+  ksw_digits the jobs of contexts 1, 2 and 3 do not end within 2,666,912
+  cycles (`make test`, an expected failure). Before a pass behind a load
+  was made to open only once the load completed, agt_strm_share's
+  assertion that the slot limits of a port stay within its slots also
+  failed in one run. The cause is not found. The full build passes
+  ksw_digits.
 - The full build's uc3_kill and ksw_work_write_error stay listed as
   expected failures because they failed on the staged KEYSWITCH (a third
   kill in the middle of the key reads never ended; FAULT_ADDR read 0 before
