@@ -187,10 +187,10 @@ development machine (8 cores), most of them while other builds shared it.
 | Same with a KEYSWITCH load context added | at most 5% | -12.25% full (a gain), 1.70% small, with the KEYSWITCH of the staged form | `make tenants` |
 | Same with transform loads only | at most 5% | -0.82% full, 0.00% small | `make tenants` |
 | Loss of four load-mix contexts while a BCONV of 19 limbs (6912 rows, in slices of 16 and 3) waits for space and runs | at most 5% | 81.2% small over the window, 10.2% over the wait alone; 65.5% and 19.7% full (missed) | `make tenants` |
-| Same while a 7-limb job of 4096 rows at N = 2^14 waits and runs (small build) | at most 5% | 43.6% over the window, 9.5% over the wait alone (missed) | `make tenants` |
+| Same while a 7-limb job of 4096 rows at the build's largest N waits and runs | at most 5% | 43.6% small and 15.1% full over the window, 9.5% and 15.5% over the wait alone (missed) | `make tenants` |
 | Commit after the drain, from the holding job's last data B response | N/32 + 200 cycles | 10 cycles at every N of both builds | `make tenants` |
 | Kill of a BCONV of 19 source limbs into 8 at the build's largest N while agt_bconv holds both its conversion groups, 200-cycle latency, kill to status write | the Interface specification's stop bound, 118,856 cycles small, 166,088 full (N = 2^16) | 38,984 cycles in both builds | `make test` (fault_tests stop_bound_bconv) |
-| Loss of other contexts while three contexts wait on a pending commit | at most 5% | 0.00% both builds | `make tenants` |
+| Loss of other contexts while three contexts wait on a pending commit | at most 5% | 0.02% full, 0.00% small | `make tenants` |
 | ADD or MUL job of 8 limbs at N = 2^16, share of the ports' read bound per limb, whole job from doorbell to status | none stated | 80.4% with no memory latency, 77.0% with 200 cycles (full); 80.3% and 77.5% at N = 2^14 (small). With one load in flight per job slot: 80.7% and 47.3% (full), 81.5% and 72.9% (small) | `make alu-rate` |
 | Same, steady state (the 8-limb job less a 6-limb job) | none stated | 87.8% with no memory latency, 107.5% with 200 cycles (small); with one load in flight 94.0% and 52.4% (full), 95.9% and 84.8% (small) | `make alu-rate` |
 | agt_alu back-to-back stream passes, coefficients per cycle | none stated | 32.00 full, 8.00 small (32.04 and 8.00 alternating with scratchpad passes) | `make test` (agt_alu unit, rate_stream and rate_stream_mixed) |
@@ -268,10 +268,12 @@ Missed targets and open risks:
   mix, but it slows contexts that send only transforms while other opcodes
   wait: the reconfigured context's own sequence took 230,120 cycles instead
   of 136,665 (small build). The reconfiguration, KEYSWITCH-load, waiting
-  job, pending-commit, commit, kill-at-commit, overlap and fault containment
-  figures of `make tenants` were rerun on the dispatcher as it stands, before
-  the KEYSWITCH streaming form was merged, so the KEYSWITCH load context ran
-  the staged form.
+  job, pending-commit, commit and fault containment figures of `make
+  tenants` were rerun on both builds on the dispatcher as it stands, and the
+  kill-at-commit and overlap tests on the small build only (96.9% overlap),
+  before the KEYSWITCH streaming form was merged, so the KEYSWITCH load
+  context ran the staged form. The full build's kill-at-commit and overlap
+  tests were stopped unfinished to free the machine.
 - ADD and MUL jobs reach 80.4% of the read bound per limb from doorbell to
   status with no memory latency (full build). The 94.0% quoted earlier was a
   steady-state figure, and measured the same way one load in flight gives
