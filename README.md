@@ -420,18 +420,19 @@ Known weaknesses:
 - The kill on a reconfiguration's commit cycle is reached by one of the
   three timed trials of kill_at_commit's short form, so a change of commit
   latency can leave that cover point missed in `make coverage`.
-- The per-landing checks take far longer than the ten minutes aimed at.
-  A clean run of `.ci/run` (empty HOME, 8-core development machine, with
-  other runs sharing it) on this landing's tests stopped after `make test` at
-  44 minutes with 360 passed, 2 expected failures and 1 failure: the agt_cmd
-  unit test random_mix let contexts share operands, and a read of a block
-  that another context's running job writes is undefined. The test now gives
-  each context operands of its own, and the agt_cmd unit tests passed on both
-  builds (5 configurations). `make formal` then passed every proof, and
-  `make mutants` gave 42 killed, 1 proved equivalent and 2 waived (20
-  minutes). `.ci/run` as a whole was not run again. Most of the
-  time is the Verilator builds of the full top level, the top-level tests of
-  the new opcodes (the full build's sliced KEYSWITCH alone takes about 14
-  minutes, the small build's mid-job KEYSWITCH faults about 17) and the
-  mutant runs (the three top-level mutants of agt_ksw_setup take about 17
-  minutes each). The CI run of the previous landing passed in 58 minutes.
+- CI takes longer than the half hour aimed at, and would not fit in 120
+  minutes on a 2-core machine. A clean `.ci/run` (empty HOME) on the
+  8-core development machine, with a tenant run sharing two of its cores for
+  most of the time, had passed lint, elab-small and formal, and
+  51 of the 57 mutants had finished (49 killed, the 2 waived rows survived),
+  when this landing was made after 57 minutes, with coverage still running,
+  so its outcome and total time are not known. A run limited to two cores with `taskset`, on the commit
+  before the streaming work and with six other jobs sharing the machine,
+  was stopped unfinished after 144 minutes, having used 12,180 CPU-seconds,
+  which alone is over 100 minutes on two unshared cores. The full build's
+  alu_every_degree and ops_field_faults have since moved to `make
+  ops-long`, but the new read stream, KEYSWITCH, budget and proof tests
+  added more. Most of the time is `make mutants` (57 rows, each a Verilator
+  build of its copy) and the coverage builds and top-level tests, of which
+  the small build's ksw_digits runs 2.7 million cycles before it fails as
+  expected.
