@@ -7,6 +7,7 @@ common/agt_fifo.sv
 common/agt_ram_1r1w.sv
 common/agt_reset_sync.sv
 common/agt_rr_arb.sv
+common/agt_hold_mux.sv
 common/agt_secded_enc.sv
 common/agt_secded_dec.sv
 

@@ -349,86 +349,34 @@ module agt_cmd
       .job_end_o      (job_end_o)
   );
 
-  // Pass stream openings and discards share one port of agt_strm each. A
-  // grant is held while agt_strm stalls it, so the request stays unchanged.
-  logic [JOBS-1:0] open_gnt;
-  logic [JOB_W-1:0] open_idx;
-  logic open_any;
-  logic open_lock_q;
-  logic [JOB_W-1:0] open_lock_idx_q;
-  logic [JOB_W-1:0] open_pick;
-
-  agt_rr_arb #(
-      .N(JOBS)
-  ) u_open_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (seq_open_valid),
-      .advance_i(open_valid_o && open_ready_i),
-      .gnt_o    (open_gnt),
-      .gnt_idx_o(open_idx),
-      .valid_o  (open_any)
+  // Pass stream openings and discards share one port of agt_strm each
+  agt_hold_mux #(
+      .N     (JOBS),
+      .data_t(open_t)
+  ) u_open_mux (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(seq_open_valid),
+      .ready_o(seq_open_ready),
+      .data_i (seq_open),
+      .valid_o(open_valid_o),
+      .ready_i(open_ready_i),
+      .data_o (open_o)
   );
 
-  assign open_pick = open_lock_q ? open_lock_idx_q : open_idx;
-  assign open_valid_o = open_lock_q || open_any;
-  assign open_o = seq_open[open_pick];
-
-  always_comb begin
-    seq_open_ready = '0;
-    seq_open_ready[open_pick] = open_valid_o && open_ready_i;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      open_lock_q <= 1'b0;
-      open_lock_idx_q <= '0;
-    end else begin
-      open_lock_q <= open_valid_o && !open_ready_i;
-      open_lock_idx_q <= open_pick;
-    end
-  end
-
-  logic [JOBS-1:0] discard_gnt;
-  logic [JOB_W-1:0] discard_idx;
-  logic discard_any;
-  logic discard_lock_q;
-  logic [JOB_W-1:0] discard_lock_idx_q;
-  logic [JOB_W-1:0] discard_pick;
-
-  agt_rr_arb #(
-      .N(JOBS)
-  ) u_discard_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (seq_discard_valid),
-      .advance_i(discard_valid_o && discard_ready_i),
-      .gnt_o    (discard_gnt),
-      .gnt_idx_o(discard_idx),
-      .valid_o  (discard_any)
+  agt_hold_mux #(
+      .N     (JOBS),
+      .data_t(discard_t)
+  ) u_discard_mux (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(seq_discard_valid),
+      .ready_o(seq_discard_ready),
+      .data_i (seq_discard),
+      .valid_o(discard_valid_o),
+      .ready_i(discard_ready_i),
+      .data_o (discard_o)
   );
-
-  assign discard_pick = discard_lock_q ? discard_lock_idx_q : discard_idx;
-  assign discard_valid_o = discard_lock_q || discard_any;
-  assign discard_o = seq_discard[discard_pick];
-
-  always_comb begin
-    seq_discard_ready = '0;
-    seq_discard_ready[discard_pick] = discard_valid_o && discard_ready_i;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      discard_lock_q <= 1'b0;
-      discard_lock_idx_q <= '0;
-    end else begin
-      discard_lock_q <= discard_valid_o && !discard_ready_i;
-      discard_lock_idx_q <= discard_pick;
-    end
-  end
-
-  logic unused_grants;
-  assign unused_grants = ^{open_gnt, discard_gnt};
 
 `ifndef SYNTHESIS
   initial begin

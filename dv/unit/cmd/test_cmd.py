@@ -19,6 +19,7 @@ SOURCES = [RTL / name for name in (
     "common/agt_fifo.sv",
     "common/agt_ram_1r1w.sv",
     "common/agt_rr_arb.sv",
+    "common/agt_hold_mux.sv",
     "cmd/agt_cmd_pkg.sv",
     "cmd/agt_cmd_ring.sv",
     "cmd/agt_cmd_disp.sv",
