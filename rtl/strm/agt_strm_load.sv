@@ -199,14 +199,20 @@ module agt_strm_load
   // the next task is still on its way from the sequencer
   assign want_o = (state_q == LD_RUN) || (state_q == LD_DONE && !stopped);
   assign active_o = (state_q != LD_IDLE);
+  // A request held on a port counts as a held block, because it fires even
+  // after the limit that admitted it has fallen
+  logic [PORTS-1:0][HELD_W:0] held_soon;
+
   for (genvar p = 0; p < PORTS; p++) begin : g_over
-    assign over_o[p] = (held_q[p] > HELD_W'(CAP_BASE));
+    assign held_soon[p] = (HELD_W + 1)'(held_q[p]) +
+        (HELD_W + 1)'(hold_q && (req_port == port_t'(p)));
+    assign over_o[p] = (held_soon[p] > (HELD_W + 1)'(CAP_BASE));
   end
 
   always_comb begin
     over_narrow_o = 1'b0;
     for (int unsigned p = 0; p < PORTS; p++) begin
-      over_narrow_o |= (held_q[p] > HELD_W'(KSW_LOAD_CAP));
+      over_narrow_o |= (held_soon[p] > (HELD_W + 1)'(KSW_LOAD_CAP));
     end
   end
 
