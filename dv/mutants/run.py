@@ -82,7 +82,7 @@ def main():
     parser.add_argument("--units", nargs="*")
     parser.add_argument("--ids", nargs="*")
     parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--test", help="run the selected mutants against this test instead")
     args = parser.parse_args()
 

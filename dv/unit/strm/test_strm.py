@@ -47,13 +47,26 @@ SOURCES = agt_runner.rtl(
 BUILDS = {"full": {}, "small": {"AGT_BUILD_SMALL": 1}}
 
 
+# One build per configuration and worker. test_strm_read runs after test_strm
+# in the same worker and takes its model, because building again into the
+# same folder makes Verilator regenerate the precompiled header while make
+# still uses the old one.
+_RUNNERS = {}
+
+
+def strm_build(build, monkeypatch):
+    name = f"st_strm_{build}"
+    if build not in _RUNNERS:
+        arguments = list(agt_runner.BUILD_ARGS)
+        arguments[arguments.index("-j") + 1] = "2"
+        monkeypatch.setattr(agt_runner, "BUILD_ARGS", arguments)
+        _RUNNERS[build] = agt_runner.build(name, SOURCES, "agt_strm_tb", defines=BUILDS[build])
+    return _RUNNERS[build], name
+
+
 @pytest.mark.parametrize("build", sorted(BUILDS))
 def test_strm(build, monkeypatch):
-    arguments = list(agt_runner.BUILD_ARGS)
-    arguments[arguments.index("-j") + 1] = "2"
-    monkeypatch.setattr(agt_runner, "BUILD_ARGS", arguments)
-    name = f"st_strm_{build}"
-    runner = agt_runner.build(name, SOURCES, "agt_strm_tb", defines=BUILDS[build])
+    runner, name = strm_build(build, monkeypatch)
     failures = []
     for module in ("strm_tests", "strm_slot_tests", "strm_queue_tests", "strm_pass_tests"):
         try:
@@ -64,12 +77,7 @@ def test_strm(build, monkeypatch):
     assert not failures, "; ".join(failures)
 
 
-# Runs after test_strm in the same worker, so the build is shared
 @pytest.mark.parametrize("build", sorted(BUILDS))
 def test_strm_read(build, monkeypatch):
-    arguments = list(agt_runner.BUILD_ARGS)
-    arguments[arguments.index("-j") + 1] = "2"
-    monkeypatch.setattr(agt_runner, "BUILD_ARGS", arguments)
-    name = f"st_strm_{build}"
-    runner = agt_runner.build(name, SOURCES, "agt_strm_tb", defines=BUILDS[build])
+    runner, name = strm_build(build, monkeypatch)
     agt_runner.run(runner, name, "agt_strm_tb", "strm_read_tests", seed=5, test_dirs=[HERE, COMMON])
