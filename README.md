@@ -182,6 +182,7 @@ development machine (8 cores), most of them while other builds shared it.
 | Prefetch efficiency on key-switching streams | at least 90% | 99.3% small on the streaming form (16,300 of 16,422 prefetched blocks claimed), degree at its cap of 16; 100.0% full (118,016 of 118,048) on the staged form, full build not run on the streaming form | `make ksw-rate` |
 | One job slot's load stream, back-to-back limbs, 200-cycle latency, share of the read bandwidth | none stated | 99.6% full (N = 2^16), 99.6% small (N = 2^14); 75.4% and 60.5% at 400 cycles | `make strm-rate` |
 | Pass read streams at 200-cycle latency, coefficients per cycle per stream | none stated | one stream 32.00 full and 8.00 small (100% of the pull rate); two in step 27.70 full (97.4% of the read ports) and 5.56 small (78.1% of its port) | `make strm-rate` (STRM_READ_RATE) |
+| Line and branch coverage of the per-landing tests (unit benches and the small build's top level) | at least 90% of lines and of branches per unit | every unit met, 98.1% of lines and 99.0% of branches in all, agt_cmd 98.3% / 98.9%, agt_ntt 96.6% / 98.2%; all 25 cover points hit | `make coverage` (the CI run in Known issues) |
 | Added read traffic over degree one, interleaved short streams | at most 10% | +1.8% full, +1.4% small | `make test` (agt_strm unit) |
 | Throughput loss of four contexts running the load mix (NTT, MUL, AUTOMORPHISM, INTT, ADD, MAC, RESCALE) while a fifth context's slot is rewritten and committed again and again | at most 5% | -0.96% full (a gain), 3.93% small | `make tenants` |
 | Same with a KEYSWITCH load context added | at most 5% | -12.25% full (a gain), 1.70% small, with the KEYSWITCH of the staged form | `make tenants` |
@@ -423,10 +424,18 @@ Known weaknesses:
 - CI takes longer than the half hour aimed at, and would not fit in 120
   minutes on a 2-core machine. A clean `.ci/run` (empty HOME) on the
   8-core development machine, with a tenant run sharing two of its cores for
-  most of the time, had passed lint, elab-small and formal, and
-  51 of the 57 mutants had finished (49 killed, the 2 waived rows survived),
-  when this landing was made after 57 minutes, with coverage still running,
-  so its outcome and total time are not known. A run limited to two cores with `taskset`, on the commit
+  most of the time, ended after 73 minutes (4,365 s) and failed. Lint,
+  elab-small and formal passed, and coverage met its target in every unit.
+  Three things failed. The full build's tenant fault containment test hit
+  agt_strm_share's assertion that a load stream above its base limit holds
+  the boost, because the boost was released while a block request made
+  under it was still waiting for its port. test_strm_read of the full
+  build rebuilt test_strm's model in the same folder and failed on a stale
+  precompiled header. Mutants M19, M40 and M42 hit the wall-clock time-out
+  of 900 s on the loaded machine. The three were mended afterwards (a
+  waiting request now counts as held, the two tests share one model, and the
+  time-out is 1,800 s), and the affected tests were rerun, but `.ci/run` as
+  a whole was not run again. A run limited to two cores with `taskset`, on the commit
   before the streaming work and with six other jobs sharing the machine,
   was stopped unfinished after 144 minutes, having used 12,180 CPU-seconds,
   which alone is over 100 minutes on two unshared cores. The full build's
