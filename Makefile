@@ -26,7 +26,7 @@ PYTEST := python3 -m pytest -ra
 need = command -v $(1) >/dev/null || { echo "error: $(1) is not installed or not on PATH" >&2; exit 1; }
 need_python = python3 -c 'import $(1)' 2>/dev/null || { echo "error: python3 lacks $(1); install dv/requirements.txt" >&2; exit 1; }
 
-.PHONY: all ci lint elab test test-long coverage ksw-long ops-long mutants formal model synth synth-unit ntt-rate alu-rate strm-rate tenants ksw-budget ksw-rate ksw-largest format format-check clean \
+.PHONY: all ci lint elab test test-long coverage ksw-long ops-long unit-long mutants mutants-ci formal model synth synth-unit ntt-rate alu-rate strm-rate tenants ksw-budget ksw-rate ksw-largest format format-check clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -35,7 +35,7 @@ all: lint elab test
 # make test as well. The five targets run side by side, their output kept
 # whole line by line, so a long target still shows progress.
 
-CI_TARGETS := lint elab-small coverage formal mutants
+CI_TARGETS := lint elab-small coverage formal mutants-ci
 
 ci:
 	$(MAKE) -j $(words $(CI_TARGETS)) --output-sync=line $(CI_TARGETS)
@@ -96,12 +96,16 @@ test:
 
 # Every long form of make test: the tests that dv/conftest.py marks long and
 # the ones that AGT_KSW_LONG=1 and AGT_TENANTS=1 add, by their own targets
-test-long: ksw-long ops-long tenants strm-rate
+test-long: ksw-long ops-long unit-long tenants strm-rate
 
 ksw-long:
 	$(need_test_tools)
 	AGT_KSW_LONG=1 $(PYTEST) $(PYTEST_DIST) dv/tests/test_top_full_ops_ksw.py dv/tests/test_top_small_ops_ksw.py \
-		dv/tests/test_top_full_usecases.py
+		dv/tests/test_top_full_usecases.py dv/tests/test_top_small_usecases.py
+
+unit-long:
+	$(need_test_tools)
+	AGT_PERM_SWEEP=1 $(PYTEST) $(PYTEST_DIST) dv/unit/perm dv/unit/alu/test_alu_full.py
 
 ops-long:
 	$(need_test_tools)
@@ -141,6 +145,16 @@ mutants:
 	@$(call need,verilator)
 	@$(call need,git)
 	python3 dv/mutants/run.py --jobs $(MUTANT_JOBS)
+
+# One mutant of each unit, with a short killing test, so CI still runs the
+# mutant flow; make mutants runs the whole table
+CI_MUTANTS := M04 M09 M10 M32 M41 M44 M57 M59
+
+mutants-ci:
+	@$(call need_python,pytest)
+	@$(call need,verilator)
+	@$(call need,git)
+	python3 dv/mutants/run.py --jobs $(MUTANT_JOBS) --ids $(CI_MUTANTS)
 
 # Formal proofs, each task in build/formal_<file>_<task>; a failed or undecided task fails
 

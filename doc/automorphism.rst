@@ -290,10 +290,9 @@ result with ``auto_ref`` for every ring degree and domain of both builds.
    * - Test
      - Content
    * - every_galois_smallest_degree
-     - All 4096 odd g at N = 2^12 in the evaluation domain (small build).
-       The full build runs the coefficient domain with 384 drawn g, or all
-       4096 with ``AGT_PERM_SWEEP=1``, because its simulation is about ten
-       times slower
+     - 384 drawn odd g at N = 2^12, in the evaluation domain in the small
+       build and the coefficient domain in the full build, or all 4096 with
+       ``AGT_PERM_SWEEP=1`` (``make unit-long``)
    * - random_draws_every_degree
      - Every N and both domains with g = 1, conjugation, a power of 5 and two
        random g, 20% stalls on both scratchpad ports and a slow completion
@@ -314,7 +313,5 @@ result with ``auto_ref`` for every ring degree and domain of both builds.
      - The pass plan model against the rule, four g per case (one of them
        random), both builds
 
-``python3 -m pytest dv/unit/perm`` runs all of them. Every test above passed
-in both builds, and the full build also passed the sweep of all 4096 g with
-``AGT_PERM_SWEEP=1`` (about five minutes of simulation on the development
-machine, against under a minute for the drawn 384).
+``python3 -m pytest dv/unit/perm`` runs all of them with the drawn g, and
+``make unit-long`` runs the sweep of all 4096 g in both builds.

@@ -44,8 +44,18 @@ LONG_FORMS = {
     # agt_cmd unit bench keep both in make test, and the small build runs them whole
     "tests/test_top_full_ops_alu.py::test_top[alu_every_degree]": "ops-long",
     "tests/test_top_full_ops_faults.py::test_top[ops_field_faults]": "ops-long",
-    # A BCONV of 7168 rows waiting on the full build; the small build keeps it
-    "tests/test_top_full_tenants.py::test_large_job_waiting": "tenants",
+    # The full build's widest ALU job and BCONV shapes; the small build keeps both
+    "tests/test_top_full_ops_alu.py::test_top[alu_wide_and_top]": "ops-long",
+    "tests/test_top_full_ops_conv.py::test_top[bconv_shapes]": "ops-long",
+    # Rotation and the key error of the use cases on the small build; the full
+    # build keeps the rotation and the small build keeps the kill
+    "tests/test_top_small_usecases.py::test_top[uc1_rotate]": "ksw-long",
+    "tests/test_top_small_usecases.py::test_top[uc3_key_error]": "ksw-long",
+    # A large BCONV waiting, a figure of make tenants in both builds
+    "tests/test_top_*_tenants.py::test_large_job_waiting": "tenants",
+    # The full build's transform rates and its ALU streams at every degree
+    "unit/ntt/test_ntt_full.py::test_rate_full": "ntt-rate",
+    "unit/alu/test_alu_full.py::test_alu_full_degrees": "unit-long",
     "unit/strm/test_strm_rate_*.py::*": "strm-rate",
 }
 
@@ -64,7 +74,7 @@ GROUPED = ["tests/test_top_*.py::test_top[ntt_rate]"]
 # small-build tests and the unit benches keep the other workers busy
 # meanwhile, and the full build's longest tests follow.
 START_ORDER = [
-    "tests/test_top_full_ops_alu.py::test_top[alu_wide_and_top]",
+    "tests/test_top_full_usecases.py::test_top[uc1_rotate]",
     "tests/test_top_small_ops_ksw.py::test_top[ksw_sliced]",
     "tests/test_top_small_ops_alu.py::test_top[alu_wide_and_top]",
     "tests/test_top_small_ops_ksw.py::test_top[ksw_kill]",

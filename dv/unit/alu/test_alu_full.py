@@ -8,6 +8,13 @@ sys.path.insert(0, str(HERE))
 
 import alu_bench  # noqa: E402
 
+# Every degree and modulus width on streams, which the small build runs per landing
+FULL_LONG = ["stream_degrees_and_moduli"]
+
 
 def test_alu_full():
-    alu_bench.run_build("full", alu_bench.TESTS)
+    alu_bench.run_build("full", [name for name in alu_bench.TESTS if name not in FULL_LONG])
+
+
+def test_alu_full_degrees():
+    alu_bench.run_build("full", FULL_LONG)

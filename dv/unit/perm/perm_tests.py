@@ -237,9 +237,9 @@ class Bench:
 
 @cocotb.test()
 async def every_galois_smallest_degree(dut):
-    """Every odd g below 2N at N = 2^12 in the evaluation domain of the small build.
-    The full build runs the coefficient domain, every g with AGT_PERM_SWEEP=1 and
-    otherwise a seeded draw, because its simulation is about ten times slower."""
+    """Odd g below 2N at N = 2^12, the evaluation domain in the small build and the
+    coefficient domain in the full build. Every g with AGT_PERM_SWEEP=1 (make
+    unit-long), otherwise a seeded draw, which keeps the per-landing run short."""
     rng = random.Random(1)
     bench = Bench(dut, rng)
     await bench.start(2_000_000)
@@ -251,7 +251,7 @@ async def every_galois_smallest_degree(dut):
     await bench.load(0, source)
     batch = 64 if not SMALL else 32
     galois_all = list(range(1, 2 << log_n, 2))
-    if not SMALL and os.environ.get("AGT_PERM_SWEEP") != "1":
+    if os.environ.get("AGT_PERM_SWEEP") != "1":
         galois_all = sorted(rng.sample(galois_all, FULL_DRAW))
     for first in range(0, len(galois_all), batch):
         tasks = [
