@@ -103,9 +103,12 @@ ksw-long:
 	AGT_KSW_LONG=1 $(PYTEST) $(PYTEST_DIST) dv/tests/test_top_full_ops_ksw.py dv/tests/test_top_small_ops_ksw.py \
 		dv/tests/test_top_full_usecases.py dv/tests/test_top_small_usecases.py
 
+# The full build's unit benches that CI leaves to the top level, and every
+# Galois element in both builds' automorphism benches
 unit-long:
 	$(need_test_tools)
-	AGT_PERM_SWEEP=1 $(PYTEST) $(PYTEST_DIST) dv/unit/perm dv/unit/alu/test_alu_full.py
+	AGT_PERM_SWEEP=1 $(PYTEST) $(PYTEST_DIST) -k "full and not rate" dv/unit
+	AGT_PERM_SWEEP=1 $(PYTEST) $(PYTEST_DIST) dv/unit/perm/test_perm_small.py
 
 ops-long:
 	$(need_test_tools)

@@ -53,9 +53,18 @@ LONG_FORMS = {
     "tests/test_top_small_usecases.py::test_top[uc3_key_error]": "ksw-long",
     # A large BCONV waiting, a figure of make tenants in both builds
     "tests/test_top_*_tenants.py::test_large_job_waiting": "tenants",
-    # The full build's transform rates and its ALU streams at every degree
+    # The full build's transform rates
     "unit/ntt/test_ntt_full.py::test_rate_full": "ntt-rate",
-    "unit/alu/test_alu_full.py::test_alu_full_degrees": "unit-long",
+    # The full build's unit benches, except those of agt_strm and agt_cmd, whose
+    # ports and job slots differ most between the builds. The full build's top
+    # level runs every unit in CI
+    "unit/*/test_*_full.py::test_*": "unit-long",
+    "unit/cmd/test_cmd.py::test_cmd[full_narrow]": "unit-long",
+    "unit/cmd/test_ksw_pass.py::test_ksw_pass[full]": "unit-long",
+    "unit/csr/test_csr.py::test_csr[full]": "unit-long",
+    "unit/spad/test_spad.py::test_spad[full]": "unit-long",
+    "unit/strm/test_strm_drops.py::test_strm_drops[full]": "unit-long",
+    "unit/strm/test_strm_evict.py::test_strm_evict[full]": "unit-long",
     "unit/strm/test_strm_rate_*.py::*": "strm-rate",
 }
 
