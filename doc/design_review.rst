@@ -369,7 +369,8 @@ fourth review, which worked from the requirements, the plan and the
 specification of the streaming schedule (the Key switching, Memory streaming
 and Interface documents) with the budget script as the schedule's executable
 form. It found the faults T1 to T7 below, and each fix is now part of the
-schedule in the Key switching document.
+schedule in the Key switching document. T8 was found later by a top-level
+test of the streaming form.
 
 .. list-table::
    :header-rows: 1
@@ -482,6 +483,22 @@ schedule in the Key switching document.
        ksw_kill_transform kills in the inverse and in the forward transforms
        of digit 1, each followed by an exact job of the same context, and
        the agt_ksw_pass unit test abort_discards_unissued.
+   * - T8
+     - KEYSWITCH jobs of contexts 1 and 2 on both job slots of the small
+       build. Job slot 1 opened the read stream of its pass 1 and then, for
+       pass 0 granted meanwhile, the read stream of pass 0, 28 slots at cap
+       14. Job slot 0's next read stream of cap 14 then waited for room and held
+       the opening port, so job slot 1 could not open the write streams that
+       its two passes needed to issue. No pass ended and both jobs hung.
+     - high
+     - agt_ksw_pass opens every stream of one pass before the next pass, and
+       agt_cmd_open takes openings only from a job slot with a pass partly
+       open. Every cap then belongs to a pass that ends without the port.
+     - ksw_digits on the small build. The unit test test_ksw_open runs two
+       (small) or four (full) job slots of agt_ksw_pass through agt_cmd_open
+       against a model of the 32 landing slots, with every pass required to
+       open within 3,000 cycles, and assertions in agt_cmd_open and
+       agt_ksw_pass check that one pass at a time is partly open.
 
 We also worked through the following and found that they hold. The memory
 traffic (817 limb reads and 384 writes, 941,184 and 442,368 cycles) and the

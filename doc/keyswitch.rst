@@ -133,12 +133,20 @@ task produces the pass's scratchpad operand. A pass behind a load (in DOWN) is
 asked for only once the load has completed. With KEYSWITCH jobs on two job
 slots, the caps of the open passes of both could otherwise take the landing
 slots that their loads wait for, and no pass would issue. The oldest thread
-that asks gets
-a free pass, and agt_ksw_pass opens its streams one after the other in
-agt_strm, through one opening port that agt_cmd shares among the sequencers
-round-robin. Each read stream gets its cap at the opening, the pass's cap
-divided by its read stream count, with the pass's cap taken from the load
-streams of the other job slots as rule 4 gives it.
+that asks gets a free pass, and agt_ksw_pass opens its streams one after the
+other in agt_strm, through one opening port that agt_cmd_open shares among
+the sequencers round-robin. Each read stream gets its cap at the opening, the
+pass's cap divided by its read stream count, with the pass's cap taken from
+the load streams of the other job slots as rule 4 gives it.
+
+A read opening whose cap does not fit in the port's landing slots waits at
+the opening port and holds it. agt_ksw_pass therefore opens every stream of
+one pass before the first stream of its other pass, and while a job slot has
+a pass partly open, agt_cmd_open takes openings from that job slot only. A
+pass holds caps without all its streams only while it is the one opening, so
+every other cap in the sum belongs to a pass that can issue, complete and end
+without the port, or to a load stream, and a waiting opening gets its slots
+once some of them have ended.
 
 .. list-table:: Caps per port of a pass, by other job slots with a load task
    :header-rows: 1
@@ -267,7 +275,11 @@ schedule below in these points.
   completes rather than when it starts (rule 4), as the previous section
   explains. Rule 4 does not cover two KEYSWITCH jobs at once, and their caps
   can add up to more than a port's slots. agt_strm then holds the later
-  opening back until the slots are free.
+  opening back until the slots are free, and the openings of the other job
+  slots wait behind it at the opening port. Passes open one at a time across
+  the job slots, as the previous section gives it, so a waiting opening
+  waits for open passes that run to their end and never for one that needs
+  the port itself.
 
 The order of limb loads and pass streams on a read port (rule 5) belongs to
 agt_strm.

@@ -91,6 +91,7 @@ cmd/agt_cmd_seq_data.sv
 cmd/agt_cmd_seq_slots.sv
 cmd/agt_cmd_seq.sv
 cmd/agt_cmd_end.sv
+cmd/agt_cmd_open.sv
 cmd/agt_cmd.sv
 param/agt_param.sv
 csr/agt_csr_ctx.sv

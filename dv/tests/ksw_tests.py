@@ -322,6 +322,12 @@ def job_budget(build, params, job):
     return 20000 + 3 * max(job.descriptor.limbs, 1) * blocks * 64 * (1 + 4 // build.axi_ports)
 
 
+# Phase watchdogs of about three times the measured length, where the bound above is far looser
+MEASURED_PHASE_CYCLES = {
+    ("small", "ksw_digits"): [66_319, 175_487],
+}
+
+
 def phase_cycles(build, plan, phase):
     """The jobs' bounds added up; a job on an uncommitted slot counts as one at N = 2^12."""
     smallest = min(plan.slots.values(), key=lambda params: params.log_n)
@@ -340,9 +346,11 @@ def run_on_model(build, plan):
 # Running a plan on the design
 
 
-async def run_phase(env, plan, phase, label):
+async def run_phase(env, plan, phase, label, budget=None):
     """A phase of ops_tests, with this file's budget, stopping at its first error."""
-    await ops_run_phase(env, phase, phase_cycles(env.build, plan, phase), label)
+    if budget is None:
+        budget = phase_cycles(env.build, plan, phase)
+    await ops_run_phase(env, phase, budget, label)
     if env.errors:
         raise AssertionError(f"{label}: {env.errors[0]}")
 
@@ -352,8 +360,10 @@ async def run_on_design(dut, name, seed, profile=None):
     await env.start(profile if profile is not None else AxiProfile.random())
     plan = PLANS[name](env.build)
     await prepare(env, plan)
+    measured = MEASURED_PHASE_CYCLES.get((env.build.name, name))
     for number, phase in enumerate(plan.phases):
-        await run_phase(env, plan, phase, f"phase {number} of {name}")
+        budget = None if measured is None else 3 * measured[number]
+        await run_phase(env, plan, phase, f"phase {number} of {name}", budget)
     await env.finish()
 
 

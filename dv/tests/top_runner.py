@@ -34,8 +34,6 @@ BUILD_JOBS = os.environ.get("AGT_BUILD_JOBS", str(len(os.sched_getaffinity(0))))
 KNOWN_ISSUES = {
     ("full", "uc3_kill"): "on the staged KEYSWITCH the third kill, in the middle of the key "
                           "reads, never ended; not run since on the streaming form",
-    ("small", "ksw_digits"): "KEYSWITCH jobs on both job slots do not end (the jobs of contexts "
-                             "1, 2 and 3 are still running after 2,666,912 cycles)",
     ("full", "ksw_work_write_error"): "FAULT_ADDR read 0 while write stream end records carried "
                                       "no failed block address; not run since they do",
 }

@@ -137,6 +137,7 @@ module agt_cmd
   logic [JOBS-1:0] seq_open_valid;
   logic [JOBS-1:0] seq_open_ready;
   open_t [JOBS-1:0] seq_open;
+  logic [JOBS-1:0] seq_open_partial;
   logic [JOBS-1:0] seq_discard_valid;
   logic [JOBS-1:0] seq_discard_ready;
   discard_t [JOBS-1:0] seq_discard;
@@ -292,6 +293,7 @@ module agt_cmd
         .open_valid_o      (seq_open_valid[j]),
         .open_ready_i      (seq_open_ready[j]),
         .open_o            (seq_open[j]),
+        .open_partial_o    (seq_open_partial[j]),
         .discard_valid_o   (seq_discard_valid[j]),
         .discard_ready_i   (seq_discard_ready[j]),
         .discard_o         (seq_discard[j]),
@@ -350,18 +352,18 @@ module agt_cmd
   );
 
   // Pass stream openings and discards share one port of agt_strm each
-  agt_hold_mux #(
-      .N     (JOBS),
-      .data_t(open_t)
-  ) u_open_mux (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(seq_open_valid),
-      .ready_o(seq_open_ready),
-      .data_i (seq_open),
-      .valid_o(open_valid_o),
-      .ready_i(open_ready_i),
-      .data_o (open_o)
+  agt_cmd_open #(
+      .open_t(open_t)
+  ) u_open (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (seq_open_valid),
+      .ready_o  (seq_open_ready),
+      .open_i   (seq_open),
+      .partial_i(seq_open_partial),
+      .valid_o  (open_valid_o),
+      .ready_i  (open_ready_i),
+      .open_o   (open_o)
   );
 
   agt_hold_mux #(

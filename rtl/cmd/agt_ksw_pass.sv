@@ -5,9 +5,11 @@
 // slot are open at a time, each owning three stream ids, and we open a pass for
 // the oldest thread whose producer task has started. A pass issues only once
 // all its streams are open, and it stays open until its ALU task has completed
-// and every stream has sent its end record. On an abort we open no more
-// streams and discard those of the passes that were never issued, and the
-// cause of a failed pass comes from its end records.
+// and every stream has sent its end record. We open the streams of one pass
+// before those of the next, and tell agt_cmd while a pass is partly open so
+// that no other job slot opens meanwhile. On an abort we open no more streams
+// and discard those of the passes that were never issued, and the cause of a
+// failed pass comes from its end records.
 module agt_ksw_pass
   import agt_pkg::*;
   import agt_cmd_pkg::*;
@@ -43,6 +45,7 @@ module agt_ksw_pass
     output logic                                     open_valid_o,
     input  logic                                     open_ready_i,
     output open_t                                    open_o,
+    output logic                                     open_partial_o,
     output logic                                     discard_valid_o,
     input  logic                                     discard_ready_i,
     output discard_t                                 discard_o,
@@ -180,15 +183,24 @@ module agt_ksw_pass
   logic open_load;
   logic open_take;
   logic [STREAM_BLOCKS_W-1:0] blocks;
+  logic [PASSES-1:0] to_open;
+  logic [PASSES-1:0] begun;
+  logic [PASSES-1:0] open_pick;
 
   assign blocks = STREAM_BLOCKS_W'(LIMB_BLOCKS_UNIT) << (log_n_i - agt_logn_t'(LIMB_BLOCKS_SHIFT));
 
+  // A pass whose opening has begun goes before the other one
   always_comb begin
+    for (int unsigned p = 0; p < PASSES; p++) begin
+      to_open[p] = pass_q[p].valid && (pass_q[p].to_open != '0);
+      begun[p]   = to_open[p] && (pass_q[p].to_open != pass_q[p].need);
+    end
+    open_pick = (begun != '0) ? begun : to_open;
     open_any  = 1'b0;
     open_pass = '0;
     open_role = '0;
     for (int unsigned p = 0; p < PASSES; p++) begin
-      if (!open_any && pass_q[p].valid && (pass_q[p].to_open != '0)) begin
+      if (!open_any && open_pick[p]) begin
         open_any  = 1'b1;
         open_pass = pass_t'(p);
         open_role = pass_q[p].to_open[0] ? 2'd0 : (pass_q[p].to_open[1] ? 2'd1 : 2'd2);
@@ -206,6 +218,19 @@ module agt_ksw_pass
       open_valid_o <= 1'b1;
     end else if (open_ready_i) begin
       open_valid_o <= 1'b0;
+    end
+  end
+
+  // Partly open, some streams of a pass taken by agt_strm and others not
+  always_comb begin
+    open_partial_o = 1'b0;
+    for (int unsigned p = 0; p < PASSES; p++) begin
+      if (pass_q[p].valid && (pass_q[p].opened != '0) &&
+          ((pass_q[p].to_open != '0) || (open_valid_o && (pass_of(
+              open_o.sid
+          ) == pass_t'(p))))) begin
+        open_partial_o = 1'b1;
+      end
     end
   end
 
@@ -445,6 +470,8 @@ module agt_ksw_pass
                      pass_q[p].valid |-> ((pass_q[p].opened | pass_q[p].to_open) & ~pass_q[p].need) == '0)
     else $error("agt_ksw_pass %0d stream opened that its pass does not use", JOB);
   end
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(begun))
+  else $error("agt_ksw_pass %0d two passes partly opened", JOB);
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> idle_o)
   else $error("agt_ksw_pass %0d job started with streams open", JOB);
   assert property (@(posedge clk_i) disable iff (!rst_ni) end_valid_i |-> (end_i.job == agt_job_t'(JOB)))

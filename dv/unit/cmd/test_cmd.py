@@ -37,6 +37,7 @@ SOURCES = [RTL / name for name in (
     "cmd/agt_cmd_seq.sv",
     "cmd/agt_cmd_const.sv",
     "cmd/agt_cmd_end.sv",
+    "cmd/agt_cmd_open.sv",
     "cmd/agt_cmd.sv",
 )] + [HERE / "tb_cmd.sv"]
 
