@@ -494,11 +494,14 @@ test of the streaming form.
      - agt_ksw_pass opens every stream of one pass before the next pass, and
        agt_cmd_open takes openings only from a job slot with a pass partly
        open. Every cap then belongs to a pass that ends without the port.
-     - ksw_digits on the small build. The unit test test_ksw_open runs two
-       (small) or four (full) job slots of agt_ksw_pass through agt_cmd_open
-       against a model of the 32 landing slots, with every pass required to
-       open within 3,000 cycles, and assertions in agt_cmd_open and
-       agt_ksw_pass check that one pass at a time is partly open.
+     - ksw_digits on the small build. The unit tests
+       one_read_passes_every_job_slot, mixed_passes_every_job_slot and
+       two_read_passes_every_job_slot (``dv/unit/cmd/test_ksw_open.py``) run
+       two (small) or four (full) job slots of agt_ksw_pass through
+       agt_cmd_open against a model of the 32 landing slots, and each pass
+       must open within 3,000 cycles. All three hang without the fix.
+       Assertions in agt_cmd_open and agt_ksw_pass check that one pass at a
+       time is partly open.
 
 We also worked through the following and found that they hold. The memory
 traffic (817 limb reads and 384 writes, 941,184 and 442,368 cycles) and the
