@@ -100,6 +100,7 @@ module tb_ksw_pass
       .open_valid_o   (open_valid_o),
       .open_ready_i   (open_ready_i),
       .open_o         (open),
+      .open_partial_o (),
       .discard_valid_o(discard_valid_o),
       .discard_ready_i(discard_ready_i),
       .discard_o      (discard),
