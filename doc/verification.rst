@@ -831,13 +831,23 @@ Continuous integration
 
 ``.ci/run`` installs the Debian and Python packages, checks the tool
 versions and runs ``make ci``. That target runs ``lint``, ``elab-small``,
-``coverage``, ``formal`` and ``mutants`` side by side
+``coverage``, ``formal`` and ``mutants-ci`` side by side
 (``make -j 5 --output-sync=line``), so their output lines interleave but
 each stays whole. ``make coverage`` runs the per-landing tests on coverage
-builds, so CI does not run ``make test`` as well. Pytest workers default to
-the number of cores the process may use (``nproc``, which follows
-``taskset``), and ``PYTEST_WORKERS``, ``AGT_BUILD_JOBS`` and ``MUTANT_JOBS``
-override the counts of workers, compile jobs and mutant copies.
+builds, so CI does not run ``make test`` as well. ``make mutants-ci`` runs
+one mutant of each unit from the table (M04, M09, M10, M32, M41, M44, M57
+and M59), which keeps the mutant flow itself under test, and ``make
+mutants`` runs the whole table outside CI. Pytest workers default to the
+number of cores the process may use (``nproc``, which follows ``taskset``),
+and ``PYTEST_WORKERS``, ``AGT_BUILD_JOBS`` and ``MUTANT_JOBS`` override the
+counts of workers, compile jobs and mutant copies.
+
+CI must finish in about 30 minutes on 8 cores and well inside 120 minutes on
+2. The compile of each Verilator model is a large part of that, the full
+build's top level above all, so CI builds the full build at the top level
+and for the agt_strm and agt_cmd unit benches only, whose ports and job slots
+differ most between the builds, and leaves the other full-build unit benches
+to ``make unit-long``.
 
 The per-landing set is every test without the pytest marker ``long``.
 ``dv/conftest.py`` marks the long forms in its table ``LONG_FORMS``, each with
@@ -845,8 +855,9 @@ the make target that runs it, and a test may carry ``@pytest.mark.long``
 itself. A new test is therefore per-landing unless it is listed there. A
 test that takes more than a few minutes of simulation should get a short
 form for CI and a long form behind a marker or an environment switch, with a
-make target for the long form. The set keeps every unit bench, every opcode
-on both builds, every fault cause and both builds. The following run only
+make target for the long form. The set keeps every unit bench of the small
+build, every opcode and every fault cause on the small build's top level,
+and the full build's top level with every unit in it. The following run only
 outside CI:
 
 .. list-table::
@@ -871,14 +882,29 @@ outside CI:
        in the tenant test fault_containment of both builds, and READ and
        WRITE on every operand stream in ops_data_errors
      - ``make ksw-long``
-   * - rescale_both_domains, modswitch_both_domains and auto_coefficient of
-       the full build
+   * - uc1_rotate and uc3_key_error of the small build
+     - uc1_rotate of the full build, uc1_relinearize and uc3_kill of the
+       small build
+     - ``make ksw-long``
+   * - rescale_both_domains, modswitch_both_domains, auto_coefficient,
+       alu_every_degree, alu_wide_and_top, bconv_shapes and ops_field_faults
+       of the full build
      - the same tests on the small build, auto_evaluation, ops_data_errors
        (with RESCALE tables and MODSWITCH destinations) and the tenant load
        mix (with RESCALE) on the full build
      - ``make ops-long``
-   * - test_large_job_waiting of the full build
-     - the same test on the small build
+   * - The full build's unit benches of agt_alu, agt_bconv, agt_ntt,
+       agt_perm, agt_spad, agt_csr and agt_ksw_pass, its narrow agt_cmd bench
+       and its agt_strm drop and eviction benches
+     - the same benches on the small build, the full build's agt_strm,
+       agt_strm_share and agt_cmd benches, and the full build's top level
+     - ``make unit-long``
+   * - Every Galois element at N = 2^12 in the automorphism bench
+       (``AGT_PERM_SWEEP=1``)
+     - 384 drawn elements
+     - ``make unit-long``
+   * - test_large_job_waiting of both builds
+     - none; its figure is a tenant target
      - ``make tenants``
    * - Tenant tests with their throughput targets (``AGT_TENANTS=1``)
      - the short forms of both builds
@@ -886,18 +912,22 @@ outside CI:
    * - The agt_strm load-rate benches
      - the other agt_strm unit tests
      - ``make strm-rate``
+   * - The whole mutant table
+     - one mutant of each unit
+     - ``make mutants``
    * - KEYSWITCH at N = 2^16 with 48 limbs
      - none
      - ``make ksw-largest``
-   * - Rate measurements
-     - ntt_rate at N = 2^12 with two limbs
+   * - Rate measurements, the full build's agt_ntt rate bench among them
+     - ntt_rate at N = 2^12 with two limbs, and the small build's agt_ntt
+       rate bench
      - ``make ntt-rate``, ``make alu-rate``, ``make ksw-rate``
    * - Elaboration of the full build
      - ``make elab-small``
      - ``make elab-full``
 
-``make test-long`` runs ``ksw-long``, ``ops-long``, ``tenants`` and
-``strm-rate``.
+``make test-long`` runs ``ksw-long``, ``ops-long``, ``unit-long``,
+``tenants`` and ``strm-rate``.
 
 The long forms were picked from the simulator time of each top-level test in
 a whole ``make test`` of the previous selection, on 8 workers while other
