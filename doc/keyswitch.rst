@@ -277,9 +277,9 @@ schedule below in these points.
   can add up to more than a port's slots. agt_strm then holds the later
   opening back until the slots are free, and the openings of the other job
   slots wait behind it at the opening port. Passes open one at a time across
-  the job slots, as the previous section gives it, so a waiting opening
-  waits for open passes that run to their end and never for one that needs
-  the port itself.
+  the job slots, as the section Passes and their streams gives it, so a
+  waiting opening waits for open passes that run to their end and never for
+  one that needs the port itself.
 
 The order of limb loads and pass streams on a read port (rule 5) belongs to
 agt_strm.
