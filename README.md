@@ -301,13 +301,6 @@ Missed targets and open risks:
 
 Known weaknesses:
 
-- The small build hangs with KEYSWITCH jobs on both job slots: in
-  ksw_digits the jobs of contexts 1, 2 and 3 do not end within 2,666,912
-  cycles (`make test`, an expected failure). Before a pass behind a load
-  was made to open only once the load completed, agt_strm_share's
-  assertion that the slot limits of a port stay within its slots also
-  failed in one run. The cause is not found. The full build passes
-  ksw_digits.
 - The full build's uc3_kill and ksw_work_write_error stay listed as
   expected failures because they failed on the staged KEYSWITCH (a third
   kill in the middle of the key reads never ended; FAULT_ADDR read 0 before
@@ -322,12 +315,14 @@ Known weaknesses:
   `AGT_KSW_LONG=1`, and the long sliced shape (l = Q = 24) has never been
   run. Of the full build's KEYSWITCH tests, only those in CI (ksw_digits,
   ksw_field_faults, ksw_beside_ntt and the use case 1 tests) have run on the
-  streaming form. The small build's `make ksw-long` forms ran on the
-  streaming form before its last change (a pass behind a load opens only
-  once the load has completed), and the full build's only on the staged
-  form.
+  streaming form. The small build's KEYSWITCH tests, with the four
+  mid-job fault forms of `make ksw-long`, ran on the streaming form after
+  passes were made to open one at a time across the job slots.
+  ksw_sliced_long was not run, and the full build's long forms ran only on
+  the staged form.
 - agt_ksw has no unit test of its own. Its pass stream logic (agt_ksw_pass)
-  has one, and its phases are tested through the top-level KEYSWITCH tests.
+  has one, and the openings of every job slot through agt_cmd_open have
+  another (test_ksw_open), and its phases are tested through the top-level KEYSWITCH tests.
   A phase waits for every pass of the phase before, because the next phase
   reads what they wrote.
 - The model does not predict ECC, BOUNDS or workspace WRITE faults, so the
