@@ -1,0 +1,40 @@
+"""Builds agt_ksw_pass per build and runs its review cases one by one."""
+
+import sys
+from pathlib import Path
+
+import pytest
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parent / "common"))
+
+import agt_runner  # noqa: E402
+
+SOURCES = agt_runner.rtl(
+    "pkg/agt_pkg.sv",
+    "cmd/agt_cmd_pkg.sv",
+    "cmd/agt_ksw_pass.sv",
+) + [HERE / "tb_ksw_pass.sv"]
+
+# Cases that fail on the current RTL, with the reason
+FAILING = {
+    "caps_at_the_opening": "agt_ksw_pass takes a pass's caps from the other job slots' loads "
+                           "when it grants the pass, not when its streams open",
+    "passes_open_in_thread_order": "agt_ksw_pass opens the streams of its lower-numbered pass "
+                                   "first, so a younger thread's pass can open between the "
+                                   "streams of an older one's",
+}
+CASES = ["caps_at_the_opening", "passes_open_in_thread_order"]
+
+
+@pytest.mark.parametrize("testcase", [
+    pytest.param(name, marks=pytest.mark.xfail(strict=False, reason=FAILING[name]))
+    if name in FAILING else name for name in CASES])
+@pytest.mark.parametrize("build", ["full", "small"])
+def test_ksw_pass_review(build, testcase, monkeypatch):
+    name = f"ksw_pass_review_{build}"
+    defines = {"AGT_BUILD_SMALL": 1} if build == "small" else {}
+    monkeypatch.setenv("AGT_BUILD", build)
+    runner = agt_runner.build(name, SOURCES, "tb_ksw_pass", defines=defines)
+    agt_runner.run(runner, name, "tb_ksw_pass", "ksw_pass_review_tests", seed=41,
+                   testcase=testcase, test_dirs=[HERE])
