@@ -510,3 +510,84 @@ next job never reads workspace it has not written. The prefetch efficiency of
 key-switching streams against 90% and the added traffic of prefetches evicted
 by pass streams were not worked out, because the budget does not model the
 prefetcher.
+
+The RTL of the streaming form was then read against the Key switching
+document by a reviewer who had not written it: agt_ksw, agt_ksw_pass, the
+sequencer's pass and phase logic, the opening and discard ports of agt_cmd,
+the read stream engines, pull ports and slot budget of agt_strm, and the
+write streams. Each suspicion was run as a test at the smallest shape that
+shows it. V1 and V2 below are the faults found. Both are in agt_ksw_pass and
+both are open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 9 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - V1
+     - Two passes are granted while no other job slot's load stream has a
+       task, and agt_strm takes no opening for a while. A load stream of the
+       other job slot then gets a task, and only after that are the second
+       pass's streams opened. Its read stream still carries a cap of 14 per
+       port, where rule 4 gives 10 in the small build and 12 in the full
+       build for the moment of the opening. agt_ksw_pass takes the cap when
+       it grants the pass. agt_strm then holds the opening back until the
+       slots are free, so nothing is over-committed, but the pass waits where
+       it should have opened with the smaller cap.
+     - low
+     - Open. agt_ksw_pass should take the caps of a pass when it loads the
+       pass's first opening, or the Key switching document should say that
+       the caps are set when the pass is granted.
+     - agt_ksw_pass unit test caps_at_the_opening
+       (``dv/unit/cmd/test_ksw_pass_review.py``), both builds, an expected
+       failure.
+   * - V2
+     - Thread 1's MAC pass has opened its key stream and its accumulator
+       stream waits. Thread 0's pass retires and thread 2 gets the freed
+       pass, number 0. agt_ksw_pass opens the lowest-numbered pass that has
+       streams left, so thread 2's key and write streams open between thread
+       1's key and accumulator streams, where passes are meant to open oldest
+       first. Both passes then hold part of their caps and neither can issue.
+       With KEYSWITCH jobs on both job slots of the small build, four passes
+       in this state hold 4 × 7 = 28 slots, no further read stream of 7 fits
+       within the 32, and the held opening keeps agt_cmd's opening port
+       (agt_hold_mux) on its job slot, so no pass can complete its opening.
+       This is one way in which the hang of ksw_digits on the small build
+       could arise. It was not reproduced at the top level.
+     - medium
+     - Open. Open every stream of the pass granted first before any stream
+       of the other, so that a job slot has at most one pass partly open.
+     - agt_ksw_pass unit test passes_open_in_thread_order
+       (``dv/unit/cmd/test_ksw_pass_review.py``), both builds, an expected
+       failure.
+
+The following held on the small build at N = 2^12, each checked against the
+model and, for every KEYSWITCH that ends done, with the decryption check
+(``dv/tests/test_top_small_ksw_review.py``). dnum 1 to 4 run one job at a
+time beside another context's jobs (ksw_review_digits_alone), and five edge
+shapes: α = K = 1 with four one-limb digits, l = 1, l = 7 of Q = 8 with a
+one-limb last digit in place of ADDR3, α = 4 above l = Q = 3 in place of
+ADDR2, and Q = 5 with α = 2 (ksw_review_edge_shapes). A table of three limbs
+at l = Q = K = 16 with dnum 4 (ksw_review_table_limbs). Every one of these
+starts on a workspace of random values. Before them only the reruns after a
+kill or fault started on a used workspace, because unwritten test memory reads
+as zero. Ring
+buffers reused within a phase of 10 to 12 outputs while one block of every
+key limb of component 1 and of every workspace limb answers 3,000 cycles late
+(ksw_review_ring_release, rule 3). An SLVERR on the accumulator stream of a
+MAC pass, the pass's second read stream, ends the job with READ and that
+block's address, and an ADD of another context queued at the error waited
+855 cycles beyond its time alone, within the 8,448 of four agt_alu tasks at
+N = 2^14 (ksw_review_accumulator_error). A kill while a MAC pass stalls at
+the head of agt_alu on an accumulator block answered 20,000 cycles late lets
+an ADD of another context through within 589 cycles of its time alone, and
+the kill ends 17,219 cycles after the write, inside the stop bound with that
+latency in its memory term (ksw_review_stalled_kill). The same KEYSWITCH
+run twice beside another job slot that keeps loading two operands for ADD and
+MUL jobs ends done with agt_strm's slot limit assertions on
+(ksw_review_beside_loads).
+Sliced shapes and the full build were not run in this review.

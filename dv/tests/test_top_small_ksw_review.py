@@ -11,21 +11,13 @@ TESTS = ["ksw_review_digits_alone", "ksw_review_edge_shapes", "ksw_review_table_
          "ksw_review_ring_release", "ksw_review_accumulator_error",
          "ksw_review_stalled_kill", "ksw_review_beside_loads"]
 
-# Cases that fail on the current RTL, with the reason
-FAILING = {}
-
-
-def cases():
-    return [pytest.param(name, marks=pytest.mark.xfail(strict=False, reason=FAILING[name]))
-            if name in FAILING else name for name in TESTS]
-
 
 @pytest.fixture(scope="module")
 def built():
     top_runner.build(BUILD)
 
 
-@pytest.mark.parametrize("testcase", cases())
+@pytest.mark.parametrize("testcase", TESTS)
 def test_top(built, testcase):
     top_runner.run(BUILD, testcase, module="ksw_review_tests")
 
