@@ -511,13 +511,12 @@ key-switching streams against 90% and the added traffic of prefetches evicted
 by pass streams were not worked out, because the budget does not model the
 prefetcher.
 
-The RTL of the streaming form was then read against the Key switching
-document by a reviewer who had not written it: agt_ksw, agt_ksw_pass, the
-sequencer's pass and phase logic, the opening and discard ports of agt_cmd,
-the read stream engines, pull ports and slot budget of agt_strm, and the
-write streams. Each suspicion was run as a test at the smallest shape that
-shows it. V1 and V2 below are the faults found. Both are in agt_ksw_pass and
-both are open.
+The RTL of the streaming form then went through a review of its own, which
+read agt_ksw, agt_ksw_pass, the sequencer's pass and phase logic, the opening
+and discard ports of agt_cmd, the read stream engines, pull ports and slot
+budget of agt_strm, and the write streams against the Key switching document.
+Each suspicion was run as a test at the smallest shape that shows it. It found
+the faults V1 and V2 below, both in agt_ksw_pass and both open.
 
 .. list-table::
    :header-rows: 1
@@ -557,37 +556,52 @@ both are open.
        within the 32, and the held opening keeps agt_cmd's opening port
        (agt_hold_mux) on its job slot, so no pass can complete its opening.
        This is one way in which the hang of ksw_digits on the small build
-       could arise. It was not reproduced at the top level.
-     - medium
-     - Open. Open every stream of the pass granted first before any stream
-       of the other, so that a job slot has at most one pass partly open.
+       could arise. A reduced case hangs the same way. The dnum 3 and dnum 4
+       jobs of ksw_digits alone on the two job slots, at a fixed latency of
+       200 cycles, stop with both in digit 2's DOUT and no transfer at the
+       port after about 72,000 cycles. With agt_ksw_pass changed in a copy of
+       the RTL to open the remaining streams of a pass it has started before
+       any stream of the other pass, the reduced case ended in 152,322 cycles
+       (173,234 under random latency). On that copy the small build also
+       passed ksw_digits, ksw_levels, ksw_kill_transform and ksw_beside_ntt,
+       and agt_ksw_pass passed its unit tests and passes_open_in_thread_order.
+     - high
+     - Open. Open every stream of a started pass before any stream of the
+       other, so that a job slot has at most one pass partly open.
      - agt_ksw_pass unit test passes_open_in_thread_order
        (``dv/unit/cmd/test_ksw_pass_review.py``), both builds, an expected
        failure.
 
-The following held on the small build at N = 2^12, each checked against the
-model and, for every KEYSWITCH that ends done, with the decryption check
-(``dv/tests/test_top_small_ksw_review.py``). dnum 1 to 4 run one job at a
-time beside another context's jobs (ksw_review_digits_alone), and five edge
-shapes: α = K = 1 with four one-limb digits, l = 1, l = 7 of Q = 8 with a
-one-limb last digit in place of ADDR3, α = 4 above l = Q = 3 in place of
-ADDR2, and Q = 5 with α = 2 (ksw_review_edge_shapes). A table of three limbs
-at l = Q = K = 16 with dnum 4 (ksw_review_table_limbs). Every one of these
-starts on a workspace of random values. Before them only the reruns after a
-kill or fault started on a used workspace, because unwritten test memory reads
-as zero. Ring
-buffers reused within a phase of 10 to 12 outputs while one block of every
-key limb of component 1 and of every workspace limb answers 3,000 cycles late
-(ksw_review_ring_release, rule 3). An SLVERR on the accumulator stream of a
-MAC pass, the pass's second read stream, ends the job with READ and that
-block's address, and an ADD of another context queued at the error waited
-855 cycles beyond its time alone, within the 8,448 of four agt_alu tasks at
-N = 2^14 (ksw_review_accumulator_error). A kill while a MAC pass stalls at
-the head of agt_alu on an accumulator block answered 20,000 cycles late lets
-an ADD of another context through within 589 cycles of its time alone, and
-the kill ends 17,219 cycles after the write, inside the stop bound with that
-latency in its memory term (ksw_review_stalled_kill). The same KEYSWITCH
-run twice beside another job slot that keeps loading two operands for ADD and
-MUL jobs ends done with agt_strm's slot limit assertions on
-(ksw_review_beside_loads).
-Sliced shapes and the full build were not run in this review.
+The following held on the small build at N = 2^12. Each case is checked
+against the model, and every KEYSWITCH that ends done also with the
+decryption check (``dv/tests/test_top_small_ksw_review.py``).
+
+* dnum 1 to 4, one job at a time beside another context's jobs
+  (ksw_review_digits_alone).
+* Five edge shapes (ksw_review_edge_shapes). They are α = K = 1 with four
+  one-limb digits, l = 1, l = 7 of Q = 8 with a one-limb last digit in place
+  of ADDR3, α = 4 above l = Q = 3 in place of ADDR2, and Q = 5 with α = 2.
+* A table of three limbs at l = Q = K = 16 with dnum 4
+  (ksw_review_table_limbs).
+* Ring buffers reused within output phases of 10 to 12 threads (l = 10 of
+  Q = 12, α = 4, K = 4), while one block of every key limb of component 1 and
+  of every workspace limb answers 3,000 cycles late (ksw_review_ring_release,
+  rule 3).
+* An SLVERR on the accumulator stream of a MAC pass, the pass's second read
+  stream, ends the job with READ and that block's address. An ADD of another
+  context queued at the error waited 855 cycles beyond its time alone, within
+  the 8,448 cycles of four agt_alu tasks at N = 2^14
+  (ksw_review_accumulator_error).
+* A kill while a MAC pass stalls at the head of agt_alu on an accumulator
+  block answered 20,000 cycles late. An ADD of another context queued at the
+  kill waited 589 cycles beyond its time alone, and the kill ended 17,219
+  cycles after its write, within the stop bound with that latency in its
+  memory term (ksw_review_stalled_kill).
+* The same KEYSWITCH run twice beside another job slot that keeps loading
+  two operands for ADD and MUL jobs, with agt_strm's slot limit assertions
+  on (ksw_review_beside_loads).
+
+The first four start each KEYSWITCH on a workspace of random values. Before
+them only the reruns after a kill or fault started on a used workspace,
+because unwritten test memory reads as zero, so a MAC in place of a first
+write would have gone unseen. The full build was not run in this review.
