@@ -604,4 +604,8 @@ decryption check (``dv/tests/test_top_small_ksw_review.py``).
 The first four start each KEYSWITCH on a workspace of random values. Before
 them only the reruns after a kill or fault started on a used workspace,
 because unwritten test memory reads as zero, so a MAC in place of a first
-write would have gone unseen. The full build was not run in this review.
+write would have gone unseen. The long sliced shape, ksw_sliced_long at
+N = 2^14 with l = Q = α = K = 20, whose digit and special limbs both run in
+two slices, also passed on the small build (``make ksw-long``, 1,004,991
+cycles for its phase of three jobs). The full build was not run in this
+review.
