@@ -536,7 +536,9 @@ read agt_ksw, agt_ksw_pass, the sequencer's pass and phase logic, the opening
 and discard ports of agt_cmd, the read stream engines, pull ports and slot
 budget of agt_strm, and the write streams against the Key switching document.
 Each suspicion was run as a test at the smallest shape that shows it. It found
-the faults V1 and V2 below, both in agt_ksw_pass and both open.
+the faults V1 and V2 below, both in agt_ksw_pass. V2 is the fault of T8
+within one job slot and was mended with it, and V1 was mended after the
+review.
 
 .. list-table::
    :header-rows: 1
@@ -558,12 +560,12 @@ the faults V1 and V2 below, both in agt_ksw_pass and both open.
        slots are free, so nothing is over-committed, but the pass waits where
        it should have opened with the smaller cap.
      - low
-     - Open. agt_ksw_pass should take the caps of a pass when it loads the
-       pass's first opening, or the Key switching document should say that
-       the caps are set when the pass is granted.
+     - agt_ksw_pass takes a pass's caps from the other job slots' loads
+       when it loads the pass's first opening, and keeps them for the pass's
+       other read stream.
      - agt_ksw_pass unit test caps_at_the_opening
-       (``dv/unit/cmd/test_ksw_pass_review.py``), both builds, an expected
-       failure.
+       (``dv/unit/cmd/test_ksw_pass_review.py``), both builds, which failed
+       before the fix.
    * - V2
      - Thread 1's MAC pass has opened its key stream and its accumulator
        stream waits. Thread 0's pass retires and thread 2 gets the freed
@@ -586,11 +588,12 @@ the faults V1 and V2 below, both in agt_ksw_pass and both open.
        passed ksw_digits, ksw_levels, ksw_kill_transform and ksw_beside_ntt,
        and agt_ksw_pass passed its unit tests and passes_open_in_thread_order.
      - high
-     - Open. Open every stream of a started pass before any stream of the
-       other, so that a job slot has at most one pass partly open.
+     - The fix of T8. agt_ksw_pass opens every stream of a started pass
+       before any stream of the other, so a job slot has at most one pass
+       partly open.
      - agt_ksw_pass unit test passes_open_in_thread_order
-       (``dv/unit/cmd/test_ksw_pass_review.py``), both builds, an expected
-       failure.
+       (``dv/unit/cmd/test_ksw_pass_review.py``), both builds, which failed
+       before the fix, and the tests of T8.
 
 The following held on the small build at N = 2^12. Each case is checked
 against the model, and every KEYSWITCH that ends done also with the

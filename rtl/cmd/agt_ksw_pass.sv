@@ -159,7 +159,6 @@ module agt_ksw_pass
 
   // Caps from the other job slots' load streams at the opening
   logic [JOB_W:0] others;
-  logic [STREAM_CAP_W-1:0] cap;
   logic second;
 
   always_comb begin
@@ -174,7 +173,6 @@ module agt_ksw_pass
   assign second = pass_second_read(
       want_step_i[ask].alu, want_step_i[ask].src, want_step_i[ask].src1, want_step_i[ask].src2
   );
-  assign cap = second ? (pass_cap(others) >> 1) : pass_cap(others);
 
   // Opening, one stream at a time and never while aborting
   logic open_any;
@@ -186,6 +184,9 @@ module agt_ksw_pass
   logic [PASSES-1:0] to_open;
   logic [PASSES-1:0] begun;
   logic [PASSES-1:0] open_pick;
+  logic open_first;
+  logic [STREAM_CAP_W-1:0] open_cap_now;
+  logic [STREAM_CAP_W-1:0] open_cap;
 
   assign blocks = STREAM_BLOCKS_W'(LIMB_BLOCKS_UNIT) << (log_n_i - agt_logn_t'(LIMB_BLOCKS_SHIFT));
 
@@ -207,6 +208,11 @@ module agt_ksw_pass
       end
     end
   end
+
+  // A pass takes its caps when its first stream opens, and keeps them for the rest
+  assign open_first = (pass_q[open_pass].to_open == pass_q[open_pass].need);
+  assign open_cap_now = pass_q[open_pass].need[1] ? (pass_cap(others) >> 1) : pass_cap(others);
+  assign open_cap = open_first ? open_cap_now : pass_q[open_pass].cap;
 
   assign open_take = open_valid_o && open_ready_i;
   assign open_load = open_any && !abort_i && (!open_valid_o || open_ready_i);
@@ -244,7 +250,7 @@ module agt_ksw_pass
           write: (open_role == 2'(ROLE_WRITE)),
           addr: pass_addr_q[open_pass][open_role],
           blocks: blocks,
-          cap: (open_role == 2'(ROLE_WRITE)) ? '0 : pass_q[open_pass].cap
+          cap: (open_role == 2'(ROLE_WRITE)) ? '0 : open_cap
       };
     end
   end
@@ -347,6 +353,9 @@ module agt_ksw_pass
         end
         if (open_load && (open_pass == pass_t'(p))) begin
           pass_q[p].to_open[open_role] <= 1'b0;
+          if (open_first) begin
+            pass_q[p].cap <= open_cap_now;
+          end
         end
         if (open_take && (pass_of(open_o.sid) == pass_t'(p))) begin
           pass_q[p].opened[role_of(open_o.sid)] <= 1'b1;
@@ -399,7 +408,7 @@ module agt_ksw_pass
             write_addr: '0,
             alu_err: 1'b0,
             alu_cause: CAUSE_NONE,
-            cap: cap
+            cap: '0
         };
       end
 

@@ -17,13 +17,7 @@ SOURCES = agt_runner.rtl(
 ) + [HERE / "tb_ksw_pass.sv"]
 
 # Cases that fail on the current RTL, with the reason
-FAILING = {
-    "caps_at_the_opening": "agt_ksw_pass takes a pass's caps from the other job slots' loads "
-                           "when it grants the pass, not when its streams open",
-    "passes_open_in_thread_order": "agt_ksw_pass opens the streams of its lower-numbered pass "
-                                   "first, so a younger thread's pass can open between the "
-                                   "streams of an older one's",
-}
+FAILING = {}
 CASES = ["caps_at_the_opening", "passes_open_in_thread_order"]
 
 
