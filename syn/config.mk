@@ -45,10 +45,11 @@ endif
 
 # Replicated modules that are timed on their own and are black boxes in the
 # unit around them, as module name patterns. The butterfly lanes of the ring
-# are one instance of 128 lanes, timed as one lane in the run agt_ntt_bfly.
+# are one instance of 128 lanes, timed as one lane in the run agt_ntt_bfly,
+# and are boxed in the ring and in the whole agt_ntt.
 # The scratchpad banks are mapped by ABC one by one, so they are timed in the
 # run agt_spad_bank, whose parameters are the same in both builds.
-ifeq ($(DESIGN),agt_ntt_ring)
+ifneq ($(filter $(DESIGN),agt_ntt agt_ntt_ring),)
 SYN_BLACK_BOXES ?= agt_ntt_bfly*
 endif
 ifeq ($(DESIGN),agt_spad)
