@@ -127,10 +127,11 @@ netlist and builds its buffer trees.
 ================  ===========================================================
 Unit (full)       How it was synthesized
 ================  ===========================================================
-agt_alu           whole
-agt_cmd           whole
+agt_alu           whole before the pull ports, and ``agt_alu_fetch`` alone
+                  after them
+agt_cmd           whole, before and after the pass streams
 agt_strm          whole, and ``agt_strm_wr_port`` alone before and after the
-                  AW change below
+                  AW change below, and whole again with the read pass streams
 agt_perm_auto     whole (``agt_perm_auto_tag`` alone did not finish)
 agt_perm          submodule ``agt_perm_lanes``, with the corner-turn networks
                   timed as the ``u_gather`` and ``u_scatter`` groups of
@@ -175,8 +176,10 @@ agt_csr (full)             whole                                    68,546     9
 agt_twid (full)            whole, Barrett lanes boxed               287,094    42,050   none                       +1380  ``job_i[122]`` to ``job_ready_o``                         not recorded
 agt_alu (full)             whole, Barrett lanes boxed               1,328,740  182,480  none                       +1152  ``u_fetch/feed_q[0]`` to the ``u_fetch`` operand RAM      62.2 min
 agt_cmd (full)             whole                                    213,517    30,395   7 x 128x64                 +452   ``ctx_cfg_i[769]`` to ``u_ring/pick_base_q[0]``           22.3 min
+agt_cmd (full, passes)     whole, pass streams                      377,701    50,787   7 x 128x64                 +480   ``ctx_cfg_i[769]`` to ``u_ring/pick_base_q[0]``           21.0 min
 agt_strm (full)            whole                                    448,119    126,725  128 x 128x64, 415 x 32x46  -30    ``aw_ready`` to ``g_stream[2].u_load/req_blk_q[34]``      61.2 min
 agt_strm (full, AW fix)    whole                                    486,539    131,211  128 x 128x64, 415 x 32x46  +80    ``job_abort_i[2]`` to ``g_stream[1].u_load/pend_q[100]``  33 min
+agt_strm (full, streams)   whole, read pass streams                 981,444    191,179  128 x 128x64, 415 x 32x46  -1197  ``axi_rsp_i[2128]`` to ``u_wstream/acked_q[253]``        73.3 min
 agt_strm_wr_port (full)    submodule                                16,080     6,081    48 x 32x46                 +1015  ``q_blk_i[39]`` to ``q_hit_o[1]``                         3.6 min
 agt_strm_wr_port (old AW)  submodule                                15,991     6,081    48 x 32x46                 +991   ``aw_ready_i`` to ``q_hit_o[0]``                          not recorded
 agt_bconv_intake (full)    submodule                                1,972      292      none                       +1240  ``task_valid_i[1]`` to ``task_ready_o[3]``                1.4 min
@@ -204,7 +207,11 @@ The one-lane rows were mapped with ABC's speed script, the other rows with
 its area script. The ``agt_csr``, ``agt_twid`` and ``agt_alu`` rows were timed
 in OpenSTA without the buffer trees, the other rows in OpenROAD with them. The
 first ``agt_strm`` row is of the RTL before the AW change, the second after
-it. The ring row leaves out its 128 butterfly lanes, one ``agt_ntt_bfly`` of
+it, and the third of the RTL with the read pass streams (see Read pass
+streams of agt_strm). The second ``agt_cmd`` row is of the RTL that opens
+and retires pass streams in ``agt_ksw_pass`` and merges the sequencers'
+openings and discards in ``agt_hold_mux``. Its ``agt_ksw_pass`` and
+``agt_hold_mux`` instances have +615 ps or more. The ring row leaves out its 128 butterfly lanes, one ``agt_ntt_bfly`` of
 128 lanes with its Barrett lanes, which are timed in the two one-lane rows.
 Its first timing, in OpenSTA alone, gave -37.9 ns on the phase counter's
 unbuffered fanout to the lanes, and the timing with buffer trees has no
@@ -232,7 +239,9 @@ of Yosys with ABC, or of the timer. A run that did not finish was stopped at
 the time given. The runs from ``agt_bconv_prod`` down are of the RTL with the
 digit products. The last ten were run one at a time under the 7 GB cap.
 Yosys got about one core in each of the first six, and 71% to 96% of one
-core in the next three, which ran while other jobs loaded the machine.
+core in the next three, which ran while other jobs loaded the machine. The
+runs from the read pass streams of ``agt_strm`` down were pinned to one
+core and ran one at a time.
 
 ================================  ============================================  ============================================  ===========
 Design (full unless named)        Outcome                                       Wall time                                     Peak memory
@@ -273,6 +282,8 @@ agt_spad (small), banks boxed     finished                                      
 agt_spad, rotation                finished, under a 7 GB cap                    9.9 min synthesis, 32.9 min timing            1.8 GB
 agt_spad (small), rotation        finished, under a 7 GB cap                    1.1 min synthesis, 1.1 min timing             0.5 GB
 agt_top (small), units boxed      finished, under a 7 GB cap                    0.5 min synthesis, 0.5 min timing             0.6 GB
+agt_strm, read pass streams       finished, under a 7 GB cap                    53.7 min synthesis, 19.1 min timing           5.1 GB
+agt_cmd, pass streams             finished, under a 7 GB cap                    15.6 min synthesis, 5.4 min timing            1.3 GB
 ================================  ============================================  ============================================  ===========
 
 Scratchpad rotation
@@ -322,24 +333,28 @@ Unit            Runs counted                                     Cells       Are
 ==============  ===============================================  ==========  =========  ============================  =====
 agt_csr         whole                                            68,546      9,253      none                          +1280
 agt_param       whole                                            30,250      36,872     120 x 128x64                  +1171
-agt_cmd         whole                                            213,517     30,395     7 x 128x64                    +452
-agt_strm        whole, after the AW change                       486,539     131,211    128 x 128x64, 415 x 32x46     +80
+agt_cmd         whole, with the pass streams                     377,701     50,787     7 x 128x64                    +480
+agt_strm        whole, with the read pass streams                981,444     191,179    128 x 128x64, 415 x 32x46     -1197
 agt_spad        whole with banks boxed, 64 banks                 1,686,738   3,192,612  10,944 x 128x64               +834
 agt_ntt         ring, 2 address generators, 128 butterfly and    3,627,233   488,835    200 x 32x46                   +326
                 Barrett lanes
 agt_twid        whole, 36 Barrett lanes                          1,133,958   151,454    none                          +628
 agt_perm        2 lane networks                                  166,638     17,834     none                          +1072
-agt_alu         whole, 64 Barrett lanes                          2,834,276   376,976    none                          +628
+agt_alu         whole before the pull ports, 64 Barrett lanes    2,834,276   376,976    none                          +628
 agt_perm_auto   whole                                            1,086,992   158,946    408 x 32x46                   +1074
 agt_bconv       whole, MAC array, reduction, 1,792 products      4,841,935   702,828    1,279 x 32x46                 +877
-Total                                                            16,176,622  5,297,216  11,199 x 128x64,
+Total                                                            16,835,711  5,377,576  11,199 x 128x64,
                                                                                         2,302 x 32x46
 ==============  ===============================================  ==========  =========  ============================  =====
 
-Most of the area, 3.15 of the 5.30 mm², is the scratchpad's 64 banks with
+Most of the area, 3.15 of the 5.38 mm², is the scratchpad's 64 banks with
 their 10,944 register-file macros. The Barrett lanes, 228 of them at 23,524
-cells each, are a third of the cells. Every unit has positive slack before placement,
-and the tightest is ``agt_strm`` at +80 ps.
+cells each, are a third of the cells. Every unit but ``agt_strm`` has
+positive slack before placement. The read pass streams of ``agt_strm`` fail
+by up to 1197 ps (see Read pass streams of agt_strm), and the next tightest
+unit is ``agt_ntt`` at +326 ps. The ``agt_alu`` row is of the RTL before
+its pull ports, whose operand fetch ``agt_alu_fetch`` was run alone after
+them (see Results).
 
 The small build has no such total. Its whole top-level run did not finish
 (see Misses), so we ran ``agt_top`` of the small build with its eleven units
@@ -397,6 +412,50 @@ OpenROAD had flattened the netlist and the patterns matched no pin. With the
 hierarchy kept, a second timing run of the same netlist found 16 pins for each
 pattern, and the worst path through either set is the one above, at the same
 -29.5 ps.
+
+Read pass streams of agt_strm
+-----------------------------
+
+The read pass streams, the pool ``agt_strm_rpool`` with its 16 engines
+(``agt_strm_rstream``) and two pull ports (``agt_strm_pull``), the landing
+slot budget ``agt_strm_share`` and the write stream table
+``agt_strm_wstream`` doubled the unit. A new run of the whole ``agt_strm``
+(``syn/run.sh agt_strm full``) has 981,444 cells and 191,179 um² against
+486,539 cells and 131,211 um² before, with the same macros. The pool has
+384,858 of these cells, and 259,684 of them are the two pull ports' chunk
+FIFOs and gearboxes. ABC spent about 12.5 minutes and 5.1 GB on each pull
+gearbox, and synthesis took 54 minutes instead of 35.
+
+The run has 2,549 failing endpoints. The worst path of each failing group
+is below, with the part of the path spent in the module that holds its
+long logic.
+
+=============  =====  =======================================  ================================  ================
+Group          Slack  Start point                              End point                         Long logic
+=============  =====  =======================================  ================================  ================
+``u_wstream``  -1197  ``axi_rsp_i[2128]``, B of port 3         ``u_wstream/acked_q[253]``        2,715 ps in
+                                                                                                 ``u_wstream``
+``u_rpool``    -135   ``g_engine[0].u_engine/state_q[2]``      ``g_engine[11].u_engine``         1,535 ps in
+                                                               ``/con_seq_q[3]``                 ``u_share``
+ports          -74    ``g_engine[0].u_engine/state_q[2]``      ``open_ready_o``                  1,535 ps in
+                                                                                                 ``u_share``
+=============  =====  =======================================  ================================  ================
+
+In ``agt_strm_wstream`` the write responses and skips of a cycle are added
+to the stream table one source at a time, as ``acks[entry] += 1`` for four
+B responses and four skips. Each step reads and writes the entry picked by
+its source, so the eight steps form a chain of decoders and adders behind
+the B response. Counting, for each entry, the sources whose entry matches
+and adding the matches gives the same counts without the chain.
+
+In ``agt_strm_share`` the sum of the four load limits and the 16 engine caps
+is formed one term after the other, and the room it leaves becomes
+``open_ready_o`` and the engines' opening in the same cycle. An adder tree
+shortens the sum. A register on the sum would let two openings in
+successive cycles see the same room, which breaks the budget rule. Neither
+path is mended by a register stage alone, so both stay open (see Misses),
+and the RTL is unchanged. The load stream groups kept their slack, now
++37 to +67 ps, and the read and write ports +232 ps or more.
 
 Misses
 ------
