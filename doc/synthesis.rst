@@ -135,7 +135,8 @@ agt_strm          whole, and ``agt_strm_wr_port`` alone before and after the
 agt_perm_auto     whole (``agt_perm_auto_tag`` alone did not finish)
 agt_perm          submodule ``agt_perm_lanes``, with the corner-turn networks
                   timed as the ``u_gather`` and ``u_scatter`` groups of
-                  ``agt_perm_auto`` (the whole unit was stopped)
+                  ``agt_perm_auto`` (the whole unit was stopped), and whole
+                  in the small build
 agt_bconv         whole, with ``agt_bconv_mac`` and ``agt_bconv_red`` boxed,
                   ``agt_bconv_red`` and ``agt_bconv_mac`` alone in both
                   builds, and the lane ``agt_bconv_prod``. The submodules
@@ -145,7 +146,8 @@ agt_spad          whole with its banks boxed, in both builds, and the
                   submodule ``agt_spad_bank``
 agt_ntt           ``agt_ntt_ring`` with its butterfly lanes boxed, the lane
                   ``agt_ntt_bfly`` alone, and the submodule ``agt_ntt_addr``.
-                  The whole unit was not run.
+                  The whole unit was run in the small build only, with its
+                  butterfly lanes boxed.
 agt_top (small)   whole, did not finish in 90 minutes and was not run again,
                   and its own logic with its eleven units boxed
 ================  ===========================================================
@@ -177,9 +179,10 @@ agt_twid (full)            whole, Barrett lanes boxed               287,094    4
 agt_alu (full)             whole, Barrett lanes boxed               1,328,740  182,480  none                       +1152  ``u_fetch/feed_q[0]`` to the ``u_fetch`` operand RAM      62.2 min
 agt_cmd (full)             whole                                    213,517    30,395   7 x 128x64                 +452   ``ctx_cfg_i[769]`` to ``u_ring/pick_base_q[0]``           22.3 min
 agt_cmd (full, passes)     whole, pass streams                      377,701    50,787   7 x 128x64                 +480   ``ctx_cfg_i[769]`` to ``u_ring/pick_base_q[0]``           21.0 min
+agt_alu_fetch (full)       submodule, with the pull ports           826,605    116,505  none                       +1332  ``head_q[0]`` to ``row_o[23]``                            21.0 min
 agt_strm (full)            whole                                    448,119    126,725  128 x 128x64, 415 x 32x46  -30    ``aw_ready`` to ``g_stream[2].u_load/req_blk_q[34]``      61.2 min
 agt_strm (full, AW fix)    whole                                    486,539    131,211  128 x 128x64, 415 x 32x46  +80    ``job_abort_i[2]`` to ``g_stream[1].u_load/pend_q[100]``  33 min
-agt_strm (full, streams)   whole, read pass streams                 981,444    191,179  128 x 128x64, 415 x 32x46  -1197  ``axi_rsp_i[2128]`` to ``u_wstream/acked_q[253]``        73.3 min
+agt_strm (full, streams)   whole, read pass streams                 981,444    191,179  128 x 128x64, 415 x 32x46  -1197  ``axi_rsp_i[2128]`` to ``u_wstream/acked_q[253]``         73.3 min
 agt_strm_wr_port (full)    submodule                                16,080     6,081    48 x 32x46                 +1015  ``q_blk_i[39]`` to ``q_hit_o[1]``                         3.6 min
 agt_strm_wr_port (old AW)  submodule                                15,991     6,081    48 x 32x46                 +991   ``aw_ready_i`` to ``q_hit_o[0]``                          not recorded
 agt_bconv_intake (full)    submodule                                1,972      292      none                       +1240  ``task_valid_i[1]`` to ``task_ready_o[3]``                1.4 min
@@ -201,6 +204,8 @@ agt_bconv (full)           whole, MAC array and reduction boxed     144,746    5
 agt_spad (small)           whole, banks boxed                       68,838     8,586    none (in the banks)        +972   ``wr_req_valid_i[1]`` to ``wr_req_ready_o[1]``            2.3 min
 agt_spad (full)            whole, banks boxed                       352,210    42,084   none (in the banks)        +834   ``wr_req_valid_i[1]`` to ``wr1_data_q[0]``                43.3 min
 agt_top (small)            own logic, units boxed                   16         1        none (in the units)        +1941  ``u_csr`` shell to ``apb_rsp_o[0]``                       0.6 min
+agt_ntt (small)            whole, butterfly lanes boxed             34,121     7,370    50 x 32x46                 +468   ``rd_ctx_q`` to ``cmd_o[41]``                             2.6 min
+agt_perm (small)           whole                                    144,379    24,932   104 x 32x46                +1368  ``whdr_valid_i`` to ``slot_free_o``                       5.1 min
 =========================  =======================================  =========  =======  =========================  =====  ========================================================  ============
 
 The one-lane rows were mapped with ABC's speed script, the other rows with
@@ -216,6 +221,15 @@ openings and discards in ``agt_hold_mux``. Its ``agt_ksw_pass`` and
 Its first timing, in OpenSTA alone, gave -37.9 ns on the phase counter's
 unbuffered fanout to the lanes, and the timing with buffer trees has no
 failing endpoint.
+
+The whole ``agt_ntt`` and ``agt_perm`` were run in the small build only.
+The ``agt_ntt`` run boxes the butterfly lanes as the ring run does, and its
+ring keeps the twiddle sets in 50 register-file macros. Its worst path, at
++468 ps, starts at the context of the read pass (``rd_ctx_q``) and runs
+through the pass decode and the read address generator to the ``cmd_o``
+port, whose budget is 500 ps. ``agt_perm`` holds its corner-turn banks in
+104 register-file macros and its two output FIFOs in flip-flops, and no
+path has less than +1368 ps.
 
 The small ``agt_bconv_mac`` and ``agt_bconv_red`` rows have 16 positions per
 output instead of 64 and the same four chunks per row. Every lane, and every
@@ -283,7 +297,10 @@ agt_spad, rotation                finished, under a 7 GB cap                    
 agt_spad (small), rotation        finished, under a 7 GB cap                    1.1 min synthesis, 1.1 min timing             0.5 GB
 agt_top (small), units boxed      finished, under a 7 GB cap                    0.5 min synthesis, 0.5 min timing             0.6 GB
 agt_strm, read pass streams       finished, under a 7 GB cap                    53.7 min synthesis, 19.1 min timing           5.1 GB
-agt_cmd, pass streams             finished, under a 7 GB cap                    15.6 min synthesis, 5.4 min timing            1.3 GB
+agt_cmd, pass streams             finished, under a 7 GB cap                    15.6 min synthesis, 5.4 min timing            1.8 GB
+agt_alu_fetch, pull ports         finished, under a 7 GB cap                    9.0 min synthesis, 12.0 min timing            3.5 GB
+agt_ntt (small), lanes boxed      finished, under a 7 GB cap                    1.5 min synthesis, 1.1 min timing             0.5 GB
+agt_perm (small)                  finished, under a 7 GB cap                    3.2 min synthesis, 1.9 min timing             0.6 GB
 ================================  ============================================  ============================================  ===========
 
 Scratchpad rotation
@@ -363,8 +380,9 @@ cells, and every path between the units' shells has +1941 ps or more. The
 shells launch every unit output from a register, so the units' paths from
 an input port to an output port are timed only in their own runs, against
 the 500 ps port budgets. The small build's total is therefore the sum of its
-unit runs, and only ``agt_mulred``, ``agt_bconv_mac``, ``agt_bconv_red`` and
-``agt_spad`` have small-build runs, so we do not know its area.
+unit runs, and only ``agt_mulred``, ``agt_bconv_mac``, ``agt_bconv_red``,
+``agt_spad``, ``agt_ntt`` and ``agt_perm`` have small-build runs, so we do
+not know its area. The whole small top level was not run again.
 
 Ready path of agt_strm
 ----------------------
@@ -466,8 +484,15 @@ Paths with negative slack that are not fixed, and runs that give no figure:
 Path or run                        Figure                Cause
 =================================  ====================  ==============================================================
 ``aw_ready`` to ``agt_strm_load``  -30 ps, 20 endpoints  AW issue waited on ``aw_ready`` (fixed, see above)
-``agt_perm``                       no figure             stopped for the submodule runs
-``agt_ntt``                        no figure             not run whole (``agt_ntt_ring`` and its lane are timed)
+B response to ``acked_q``          -1197 ps              ``agt_strm_wstream`` counts the responses of a cycle one
+                                                         source after the other (see Read pass streams of agt_strm)
+Engine state to ``open_ready_o``   -135 ps               ``agt_strm_share`` sums the slot budget one term after the
+and the engines                                          other, 2,549 endpoints of ``agt_strm`` fail in all
+``agt_alu`` with pull ports        no figure             not run again whole, as it took 62 minutes before
+                                                         (``agt_alu_fetch`` is timed alone)
+``agt_perm`` (full)                no figure             stopped for the submodule runs (the small build is timed)
+``agt_ntt`` (full)                 no figure             not run whole (the small build, the ring and its lane are
+                                                         timed)
 ``agt_top`` (small)                no figure             90 min limit reached in ABC, at ``agt_twid``'s set FIFO, not
                                                          run again whole (its own logic is in Results)
 =================================  ====================  ==============================================================
