@@ -158,7 +158,8 @@ Results
 The figures below were measured with ``syn/run.sh`` and read with
 ``syn/report.py``, and every run in the Makefile's ``SYNTH_RUNS`` is repeated
 by ``make synth``. The ``agt_top`` row with its units boxed is run by hand, as
-shown under Running. Slack is at the slow corner in picoseconds, area is the
+shown under Running, and so are the rows of ``agt_alu_fetch`` and of the
+small ``agt_ntt`` and ``agt_perm`` (``syn/run.sh agt_ntt small``). Slack is at the slow corner in picoseconds, area is the
 Liberty cell area in square microns with the macros included, and the cells
 include the macros but not the black boxes. The way a unit was done is
 explained in the section above, and a boxed lane's own figures are in its
@@ -230,6 +231,14 @@ through the pass decode and the read address generator to the ``cmd_o``
 port, whose budget is 500 ps. ``agt_perm`` holds its corner-turn banks in
 104 register-file macros and its two output FIFOs in flip-flops, and no
 path has less than +1368 ps.
+
+``agt_alu_fetch`` was run alone with its pull ports, because a new run of
+the whole ``agt_alu`` did not fit in the time we had. Of its 826,605
+cells, 716,064 are its 48 operand buffer arrays, each at most 4,096 bits
+and so built from flip-flops by ``agt_ram_1r1w``. The paths from a pulled vector's valid
+(``vector_valid_i``) into the operand buffers have +1352 ps or more, and
+the worst path, +1332 ps, runs from the feeder's head pointer to the row
+output ``row_o``.
 
 The small ``agt_bconv_mac`` and ``agt_bconv_red`` rows have 16 positions per
 output instead of 64 and the same four chunks per row. Every lane, and every
