@@ -159,7 +159,8 @@ The figures below were measured with ``syn/run.sh`` and read with
 ``syn/report.py``, and every run in the Makefile's ``SYNTH_RUNS`` is repeated
 by ``make synth``. The ``agt_top`` row with its units boxed is run by hand, as
 shown under Running, and so are the rows of ``agt_alu_fetch`` and of the
-small ``agt_ntt`` and ``agt_perm`` (``syn/run.sh agt_ntt small``). Slack is at the slow corner in picoseconds, area is the
+small ``agt_ntt``, ``agt_perm`` and ``agt_twid`` (``syn/run.sh agt_ntt
+small``). Slack is at the slow corner in picoseconds, area is the
 Liberty cell area in square microns with the macros included, and the cells
 include the macros but not the black boxes. The way a unit was done is
 explained in the section above, and a boxed lane's own figures are in its
@@ -207,6 +208,7 @@ agt_spad (full)            whole, banks boxed                       352,210    4
 agt_top (small)            own logic, units boxed                   16         1        none (in the units)        +1941  ``u_csr`` shell to ``apb_rsp_o[0]``                       0.6 min
 agt_ntt (small)            whole, butterfly lanes boxed             34,121     7,370    50 x 32x46                 +468   ``rd_ctx_q`` to ``cmd_o[41]``                             2.6 min
 agt_perm (small)           whole                                    144,379    24,932   104 x 32x46                +1368  ``whdr_valid_i`` to ``slot_free_o``                       5.1 min
+agt_twid (small)           whole, Barrett lanes boxed               176,555    25,917   none                       +1263  ``gen_slot_q`` to ``u_seed/step_q[100]``                  7.5 min
 =========================  =======================================  =========  =======  =========================  =====  ========================================================  ============
 
 The one-lane rows were mapped with ABC's speed script, the other rows with
@@ -310,6 +312,7 @@ agt_cmd, pass streams             finished, under a 7 GB cap                    
 agt_alu_fetch, pull ports         finished, under a 7 GB cap                    9.0 min synthesis, 12.0 min timing            3.5 GB
 agt_ntt (small), lanes boxed      finished, under a 7 GB cap                    1.5 min synthesis, 1.1 min timing             0.5 GB
 agt_perm (small)                  finished, under a 7 GB cap                    3.2 min synthesis, 1.9 min timing             0.6 GB
+agt_twid (small)                  finished, under a 7 GB cap                    5.5 min synthesis, 2.0 min timing             1.0 GB
 ================================  ============================================  ============================================  ===========
 
 Scratchpad rotation
@@ -390,8 +393,10 @@ shells launch every unit output from a register, so the units' paths from
 an input port to an output port are timed only in their own runs, against
 the 500 ps port budgets. The small build's total is therefore the sum of its
 unit runs, and only ``agt_mulred``, ``agt_bconv_mac``, ``agt_bconv_red``,
-``agt_spad``, ``agt_ntt`` and ``agt_perm`` have small-build runs, so we do
-not know its area. The whole small top level was not run again.
+``agt_spad``, ``agt_ntt``, ``agt_perm`` and ``agt_twid`` have small-build
+runs, so we do not know its area. The whole small top level was not run
+again. Its first run stopped in ABC at the set FIFO of ``agt_twid``, which
+the small ``agt_twid`` alone maps and times in 7.5 minutes with +1263 ps.
 
 Ready path of agt_strm
 ----------------------
@@ -503,7 +508,8 @@ and the engines                                          other, 2,549 endpoints 
 ``agt_ntt`` (full)                 no figure             not run whole (the small build, the ring and its lane are
                                                          timed)
 ``agt_top`` (small)                no figure             90 min limit reached in ABC, at ``agt_twid``'s set FIFO, not
-                                                         run again whole (its own logic is in Results)
+                                                         run again whole (its own logic and the small ``agt_twid`` are
+                                                         in Results)
 =================================  ====================  ==============================================================
 
 Limits
