@@ -212,18 +212,18 @@ agt_twid (small)           whole, Barrett lanes boxed               176,555    2
 =========================  =======================================  =========  =======  =========================  =====  ========================================================  ============
 
 The one-lane rows were mapped with ABC's speed script, the other rows with
-its area script. The ``agt_csr``, ``agt_twid`` and ``agt_alu`` rows were timed
-in OpenSTA without the buffer trees, the other rows in OpenROAD with them. The
-first ``agt_strm`` row is of the RTL before the AW change, the second after
-it, and the third of the RTL with the read pass streams (see Read pass
-streams of agt_strm). The second ``agt_cmd`` row is of the RTL that opens
-and retires pass streams in ``agt_ksw_pass`` and merges the sequencers'
-openings and discards in ``agt_hold_mux``. Its ``agt_ksw_pass`` and
-``agt_hold_mux`` instances have +615 ps or more. The ring row leaves out its 128 butterfly lanes, one ``agt_ntt_bfly`` of
-128 lanes with its Barrett lanes, which are timed in the two one-lane rows.
-Its first timing, in OpenSTA alone, gave -37.9 ns on the phase counter's
-unbuffered fanout to the lanes, and the timing with buffer trees has no
-failing endpoint.
+its area script. The ``agt_csr``, ``agt_twid`` and ``agt_alu`` rows were
+timed in OpenSTA without the buffer trees, the other rows in OpenROAD with
+them. The first ``agt_strm`` row is of the RTL before the AW change, the
+second after it, and the third of the RTL with the read pass streams (see
+Read pass streams of agt_strm). The second ``agt_cmd`` row is of the RTL
+that opens and retires pass streams in ``agt_ksw_pass`` and merges the
+sequencers' openings and discards in ``agt_hold_mux``. Its ``agt_ksw_pass``
+and ``agt_hold_mux`` instances have +615 ps or more. The ring row leaves out
+its 128 butterfly lanes, one ``agt_ntt_bfly`` of 128 lanes with its Barrett
+lanes, which are timed in the two one-lane rows. Its first timing, in
+OpenSTA alone, gave -37.9 ns on the phase counter's unbuffered fanout to the
+lanes, and the timing with buffer trees has no failing endpoint.
 
 The whole ``agt_ntt`` and ``agt_perm`` were run in the small build only.
 The ``agt_ntt`` run boxes the butterfly lanes as the ring run does, and its
@@ -235,11 +235,11 @@ port, whose budget is 500 ps. ``agt_perm`` holds its corner-turn banks in
 path has less than +1368 ps.
 
 ``agt_alu_fetch`` was run alone with its pull ports, because a new run of
-the whole ``agt_alu`` did not fit in the time we had. Of its 826,605
-cells, 716,064 are its 48 operand buffer arrays, each at most 4,096 bits
-and so built from flip-flops by ``agt_ram_1r1w``. The paths from a pulled vector's valid
-(``vector_valid_i``) into the operand buffers have +1352 ps or more, and
-the worst path, +1332 ps, runs from the feeder's head pointer to the row
+the whole ``agt_alu`` did not fit in the time we had. Of its 826,605 cells,
+716,064 are its 48 operand buffer arrays, each at most 4,096 bits and so
+built from flip-flops by ``agt_ram_1r1w``. The paths from a pulled vector's
+valid (``vector_valid_i``) into the operand buffers have +1352 ps or more,
+and the worst path, +1332 ps, runs from the feeder's head pointer to the row
 output ``row_o``.
 
 The small ``agt_bconv_mac`` and ``agt_bconv_red`` rows have 16 positions per
@@ -486,8 +486,9 @@ is formed one term after the other, and the room it leaves becomes
 shortens the sum. A register on the sum would let two openings in
 successive cycles see the same room, which breaks the budget rule. Neither
 path is mended by a register stage alone, so both stay open (see Misses),
-and the RTL is unchanged. The load stream groups kept their slack, now
-+37 to +67 ps, and the read and write ports +232 ps or more.
+and the RTL is unchanged. The load stream groups still pass, at +37 to
++67 ps against +80 to +93 ps before, and the read and write port groups at
++232 ps or more.
 
 Misses
 ------
