@@ -127,14 +127,16 @@ netlist and builds its buffer trees.
 ================  ===========================================================
 Unit (full)       How it was synthesized
 ================  ===========================================================
-agt_alu           whole
-agt_cmd           whole
+agt_alu           whole before the pull ports, and ``agt_alu_fetch`` alone
+                  after them
+agt_cmd           whole, before and after the pass streams
 agt_strm          whole, and ``agt_strm_wr_port`` alone before and after the
-                  AW change below
+                  AW change below, and whole again with the read pass streams
 agt_perm_auto     whole (``agt_perm_auto_tag`` alone did not finish)
 agt_perm          submodule ``agt_perm_lanes``, with the corner-turn networks
                   timed as the ``u_gather`` and ``u_scatter`` groups of
-                  ``agt_perm_auto`` (the whole unit was stopped)
+                  ``agt_perm_auto`` (the whole unit was stopped), and whole
+                  in the small build
 agt_bconv         whole, with ``agt_bconv_mac`` and ``agt_bconv_red`` boxed,
                   ``agt_bconv_red`` and ``agt_bconv_mac`` alone in both
                   builds, and the lane ``agt_bconv_prod``. The submodules
@@ -144,7 +146,8 @@ agt_spad          whole with its banks boxed, in both builds, and the
                   submodule ``agt_spad_bank``
 agt_ntt           ``agt_ntt_ring`` with its butterfly lanes boxed, the lane
                   ``agt_ntt_bfly`` alone, and the submodule ``agt_ntt_addr``.
-                  The whole unit was not run.
+                  The whole unit was run in the small build only, with its
+                  butterfly lanes boxed.
 agt_top (small)   whole, did not finish in 90 minutes and was not run again,
                   and its own logic with its eleven units boxed
 ================  ===========================================================
@@ -155,7 +158,9 @@ Results
 The figures below were measured with ``syn/run.sh`` and read with
 ``syn/report.py``, and every run in the Makefile's ``SYNTH_RUNS`` is repeated
 by ``make synth``. The ``agt_top`` row with its units boxed is run by hand, as
-shown under Running. Slack is at the slow corner in picoseconds, area is the
+shown under Running, and so are the rows of ``agt_alu_fetch`` and of the
+small ``agt_ntt``, ``agt_perm`` and ``agt_twid`` (``syn/run.sh agt_ntt
+small``). Slack is at the slow corner in picoseconds, area is the
 Liberty cell area in square microns with the macros included, and the cells
 include the macros but not the black boxes. The way a unit was done is
 explained in the section above, and a boxed lane's own figures are in its
@@ -175,8 +180,11 @@ agt_csr (full)             whole                                    68,546     9
 agt_twid (full)            whole, Barrett lanes boxed               287,094    42,050   none                       +1380  ``job_i[122]`` to ``job_ready_o``                         not recorded
 agt_alu (full)             whole, Barrett lanes boxed               1,328,740  182,480  none                       +1152  ``u_fetch/feed_q[0]`` to the ``u_fetch`` operand RAM      62.2 min
 agt_cmd (full)             whole                                    213,517    30,395   7 x 128x64                 +452   ``ctx_cfg_i[769]`` to ``u_ring/pick_base_q[0]``           22.3 min
+agt_cmd (full, passes)     whole, pass streams                      377,701    50,787   7 x 128x64                 +480   ``ctx_cfg_i[769]`` to ``u_ring/pick_base_q[0]``           21.0 min
+agt_alu_fetch (full)       submodule, with the pull ports           826,605    116,505  none                       +1332  ``head_q[0]`` to ``row_o[23]``                            21.0 min
 agt_strm (full)            whole                                    448,119    126,725  128 x 128x64, 415 x 32x46  -30    ``aw_ready`` to ``g_stream[2].u_load/req_blk_q[34]``      61.2 min
 agt_strm (full, AW fix)    whole                                    486,539    131,211  128 x 128x64, 415 x 32x46  +80    ``job_abort_i[2]`` to ``g_stream[1].u_load/pend_q[100]``  33 min
+agt_strm (full, streams)   whole, read pass streams                 981,444    191,179  128 x 128x64, 415 x 32x46  -1197  ``axi_rsp_i[2128]`` to ``u_wstream/acked_q[253]``         73.3 min
 agt_strm_wr_port (full)    submodule                                16,080     6,081    48 x 32x46                 +1015  ``q_blk_i[39]`` to ``q_hit_o[1]``                         3.6 min
 agt_strm_wr_port (old AW)  submodule                                15,991     6,081    48 x 32x46                 +991   ``aw_ready_i`` to ``q_hit_o[0]``                          not recorded
 agt_bconv_intake (full)    submodule                                1,972      292      none                       +1240  ``task_valid_i[1]`` to ``task_ready_o[3]``                1.4 min
@@ -198,17 +206,41 @@ agt_bconv (full)           whole, MAC array and reduction boxed     144,746    5
 agt_spad (small)           whole, banks boxed                       68,838     8,586    none (in the banks)        +972   ``wr_req_valid_i[1]`` to ``wr_req_ready_o[1]``            2.3 min
 agt_spad (full)            whole, banks boxed                       352,210    42,084   none (in the banks)        +834   ``wr_req_valid_i[1]`` to ``wr1_data_q[0]``                43.3 min
 agt_top (small)            own logic, units boxed                   16         1        none (in the units)        +1941  ``u_csr`` shell to ``apb_rsp_o[0]``                       0.6 min
+agt_ntt (small)            whole, butterfly lanes boxed             34,121     7,370    50 x 32x46                 +468   ``rd_ctx_q`` to ``cmd_o[41]``                             2.6 min
+agt_perm (small)           whole                                    144,379    24,932   104 x 32x46                +1368  ``whdr_valid_i`` to ``slot_free_o``                       5.1 min
+agt_twid (small)           whole, Barrett lanes boxed               176,555    25,917   none                       +1263  ``gen_slot_q`` to ``u_seed/step_q[100]``                  7.5 min
 =========================  =======================================  =========  =======  =========================  =====  ========================================================  ============
 
 The one-lane rows were mapped with ABC's speed script, the other rows with
-its area script. The ``agt_csr``, ``agt_twid`` and ``agt_alu`` rows were timed
-in OpenSTA without the buffer trees, the other rows in OpenROAD with them. The
-first ``agt_strm`` row is of the RTL before the AW change, the second after
-it. The ring row leaves out its 128 butterfly lanes, one ``agt_ntt_bfly`` of
-128 lanes with its Barrett lanes, which are timed in the two one-lane rows.
-Its first timing, in OpenSTA alone, gave -37.9 ns on the phase counter's
-unbuffered fanout to the lanes, and the timing with buffer trees has no
-failing endpoint.
+its area script. The ``agt_csr``, ``agt_twid`` and ``agt_alu`` rows were
+timed in OpenSTA without the buffer trees, the other rows in OpenROAD with
+them. The first ``agt_strm`` row is of the RTL before the AW change, the
+second after it, and the third of the RTL with the read pass streams (see
+Read pass streams of agt_strm). The second ``agt_cmd`` row is of the RTL
+that opens and retires pass streams in ``agt_ksw_pass`` and merges the
+sequencers' openings and discards in ``agt_hold_mux``. Its ``agt_ksw_pass``
+and ``agt_hold_mux`` instances have +615 ps or more. The ring row leaves out
+its 128 butterfly lanes, one ``agt_ntt_bfly`` of 128 lanes with its Barrett
+lanes, which are timed in the two one-lane rows. Its first timing, in
+OpenSTA alone, gave -37.9 ns on the phase counter's unbuffered fanout to the
+lanes, and the timing with buffer trees has no failing endpoint.
+
+The whole ``agt_ntt`` and ``agt_perm`` were run in the small build only.
+The ``agt_ntt`` run boxes the butterfly lanes as the ring run does, and its
+ring keeps the twiddle sets in 50 register-file macros. Its worst path, at
++468 ps, starts at the context of the read pass (``rd_ctx_q``) and runs
+through the pass decode and the read address generator to the ``cmd_o``
+port, whose budget is 500 ps. ``agt_perm`` holds its corner-turn banks in
+104 register-file macros and its two output FIFOs in flip-flops, and no
+path has less than +1368 ps.
+
+``agt_alu_fetch`` was run alone with its pull ports, because a new run of
+the whole ``agt_alu`` did not fit in the time we had. Of its 826,605 cells,
+716,064 are its 48 operand buffer arrays, each at most 4,096 bits and so
+built from flip-flops by ``agt_ram_1r1w``. The paths from a pulled vector's
+valid (``vector_valid_i``) into the operand buffers have +1352 ps or more,
+and the worst path, +1332 ps, runs from the feeder's head pointer to the row
+output ``row_o``.
 
 The small ``agt_bconv_mac`` and ``agt_bconv_red`` rows have 16 positions per
 output instead of 64 and the same four chunks per row. Every lane, and every
@@ -232,7 +264,9 @@ of Yosys with ABC, or of the timer. A run that did not finish was stopped at
 the time given. The runs from ``agt_bconv_prod`` down are of the RTL with the
 digit products. The last ten were run one at a time under the 7 GB cap.
 Yosys got about one core in each of the first six, and 71% to 96% of one
-core in the next three, which ran while other jobs loaded the machine.
+core in the next three, which ran while other jobs loaded the machine. The
+runs from the read pass streams of ``agt_strm`` down were pinned to one
+core and ran one at a time.
 
 ================================  ============================================  ============================================  ===========
 Design (full unless named)        Outcome                                       Wall time                                     Peak memory
@@ -273,6 +307,12 @@ agt_spad (small), banks boxed     finished                                      
 agt_spad, rotation                finished, under a 7 GB cap                    9.9 min synthesis, 32.9 min timing            1.8 GB
 agt_spad (small), rotation        finished, under a 7 GB cap                    1.1 min synthesis, 1.1 min timing             0.5 GB
 agt_top (small), units boxed      finished, under a 7 GB cap                    0.5 min synthesis, 0.5 min timing             0.6 GB
+agt_strm, read pass streams       finished, under a 7 GB cap                    53.7 min synthesis, 19.1 min timing           5.1 GB
+agt_cmd, pass streams             finished, under a 7 GB cap                    15.6 min synthesis, 5.4 min timing            1.8 GB
+agt_alu_fetch, pull ports         finished, under a 7 GB cap                    9.0 min synthesis, 12.0 min timing            3.5 GB
+agt_ntt (small), lanes boxed      finished, under a 7 GB cap                    1.5 min synthesis, 1.1 min timing             0.5 GB
+agt_perm (small)                  finished, under a 7 GB cap                    3.2 min synthesis, 1.9 min timing             0.6 GB
+agt_twid (small)                  finished, under a 7 GB cap                    5.5 min synthesis, 2.0 min timing             1.0 GB
 ================================  ============================================  ============================================  ===========
 
 Scratchpad rotation
@@ -322,24 +362,28 @@ Unit            Runs counted                                     Cells       Are
 ==============  ===============================================  ==========  =========  ============================  =====
 agt_csr         whole                                            68,546      9,253      none                          +1280
 agt_param       whole                                            30,250      36,872     120 x 128x64                  +1171
-agt_cmd         whole                                            213,517     30,395     7 x 128x64                    +452
-agt_strm        whole, after the AW change                       486,539     131,211    128 x 128x64, 415 x 32x46     +80
+agt_cmd         whole, with the pass streams                     377,701     50,787     7 x 128x64                    +480
+agt_strm        whole, with the read pass streams                981,444     191,179    128 x 128x64, 415 x 32x46     -1197
 agt_spad        whole with banks boxed, 64 banks                 1,686,738   3,192,612  10,944 x 128x64               +834
 agt_ntt         ring, 2 address generators, 128 butterfly and    3,627,233   488,835    200 x 32x46                   +326
                 Barrett lanes
 agt_twid        whole, 36 Barrett lanes                          1,133,958   151,454    none                          +628
 agt_perm        2 lane networks                                  166,638     17,834     none                          +1072
-agt_alu         whole, 64 Barrett lanes                          2,834,276   376,976    none                          +628
+agt_alu         whole before the pull ports, 64 Barrett lanes    2,834,276   376,976    none                          +628
 agt_perm_auto   whole                                            1,086,992   158,946    408 x 32x46                   +1074
 agt_bconv       whole, MAC array, reduction, 1,792 products      4,841,935   702,828    1,279 x 32x46                 +877
-Total                                                            16,176,622  5,297,216  11,199 x 128x64,
+Total                                                            16,835,711  5,377,576  11,199 x 128x64,
                                                                                         2,302 x 32x46
 ==============  ===============================================  ==========  =========  ============================  =====
 
-Most of the area, 3.15 of the 5.30 mm², is the scratchpad's 64 banks with
+Most of the area, 3.15 of the 5.38 mm², is the scratchpad's 64 banks with
 their 10,944 register-file macros. The Barrett lanes, 228 of them at 23,524
-cells each, are a third of the cells. Every unit has positive slack before placement,
-and the tightest is ``agt_strm`` at +80 ps.
+cells each, are a third of the cells. Every unit but ``agt_strm`` has
+positive slack before placement. The read pass streams of ``agt_strm`` fail
+by up to 1197 ps (see Read pass streams of agt_strm), and the next tightest
+unit is ``agt_ntt`` at +326 ps. The ``agt_alu`` row is of the RTL before
+its pull ports, whose operand fetch ``agt_alu_fetch`` was run alone after
+them (see Results).
 
 The small build has no such total. Its whole top-level run did not finish
 (see Misses), so we ran ``agt_top`` of the small build with its eleven units
@@ -348,8 +392,11 @@ cells, and every path between the units' shells has +1941 ps or more. The
 shells launch every unit output from a register, so the units' paths from
 an input port to an output port are timed only in their own runs, against
 the 500 ps port budgets. The small build's total is therefore the sum of its
-unit runs, and only ``agt_mulred``, ``agt_bconv_mac``, ``agt_bconv_red`` and
-``agt_spad`` have small-build runs, so we do not know its area.
+unit runs, and only ``agt_mulred``, ``agt_bconv_mac``, ``agt_bconv_red``,
+``agt_spad``, ``agt_ntt``, ``agt_perm`` and ``agt_twid`` have small-build
+runs, so we do not know its area. The whole small top level was not run
+again. Its first run stopped in ABC at the set FIFO of ``agt_twid``, which
+the small ``agt_twid`` alone maps and times in 7.5 minutes with +1263 ps.
 
 Ready path of agt_strm
 ----------------------
@@ -398,6 +445,51 @@ hierarchy kept, a second timing run of the same netlist found 16 pins for each
 pattern, and the worst path through either set is the one above, at the same
 -29.5 ps.
 
+Read pass streams of agt_strm
+-----------------------------
+
+The read pass streams, the pool ``agt_strm_rpool`` with its 16 engines
+(``agt_strm_rstream``) and two pull ports (``agt_strm_pull``), the landing
+slot budget ``agt_strm_share`` and the write stream table
+``agt_strm_wstream`` doubled the unit. A new run of the whole ``agt_strm``
+(``syn/run.sh agt_strm full``) has 981,444 cells and 191,179 um² against
+486,539 cells and 131,211 um² before, with the same macros. The pool has
+384,858 of these cells, and 259,684 of them are the two pull ports' chunk
+FIFOs and gearboxes. ABC spent about 12.5 minutes and 5.1 GB on each pull
+gearbox, and synthesis took 54 minutes instead of 35.
+
+The run has 2,549 failing endpoints. The worst path of each failing group
+is below, with the part of the path spent in the module that holds its
+long logic.
+
+=============  =====  =======================================  ================================  ================
+Group          Slack  Start point                              End point                         Long logic
+=============  =====  =======================================  ================================  ================
+``u_wstream``  -1197  ``axi_rsp_i[2128]``, B of port 3         ``u_wstream/acked_q[253]``        2,715 ps in
+                                                                                                 ``u_wstream``
+``u_rpool``    -135   ``g_engine[0].u_engine/state_q[2]``      ``g_engine[11].u_engine``         1,535 ps in
+                                                               ``/con_seq_q[3]``                 ``u_share``
+ports          -74    ``g_engine[0].u_engine/state_q[2]``      ``open_ready_o``                  1,535 ps in
+                                                                                                 ``u_share``
+=============  =====  =======================================  ================================  ================
+
+In ``agt_strm_wstream`` the write responses and skips of a cycle are added
+to the stream table one source at a time, as ``acks[entry] += 1`` for four
+B responses and four skips. Each step reads and writes the entry picked by
+its source, so the eight steps form a chain of decoders and adders behind
+the B response. Counting, for each entry, the sources whose entry matches
+and adding the matches gives the same counts without the chain.
+
+In ``agt_strm_share`` the sum of the four load limits and the 16 engine caps
+is formed one term after the other, and the room it leaves becomes
+``open_ready_o`` and the engines' opening in the same cycle. An adder tree
+shortens the sum. A register on the sum would let two openings in
+successive cycles see the same room, which breaks the budget rule. Neither
+path is mended by a register stage alone, so both stay open (see Misses),
+and the RTL is unchanged. The load stream groups still pass, at +37 to
++67 ps against +80 to +93 ps before, and the read and write port groups at
++232 ps or more.
+
 Misses
 ------
 
@@ -407,10 +499,18 @@ Paths with negative slack that are not fixed, and runs that give no figure:
 Path or run                        Figure                Cause
 =================================  ====================  ==============================================================
 ``aw_ready`` to ``agt_strm_load``  -30 ps, 20 endpoints  AW issue waited on ``aw_ready`` (fixed, see above)
-``agt_perm``                       no figure             stopped for the submodule runs
-``agt_ntt``                        no figure             not run whole (``agt_ntt_ring`` and its lane are timed)
+B response to ``acked_q``          -1197 ps              ``agt_strm_wstream`` counts the responses of a cycle one
+                                                         source after the other (see Read pass streams of agt_strm)
+Engine state to ``open_ready_o``   -135 ps               ``agt_strm_share`` sums the slot budget one term after the
+and the engines                                          other, 2,549 endpoints of ``agt_strm`` fail in all
+``agt_alu`` with pull ports        no figure             not run again whole, as it took 62 minutes before
+                                                         (``agt_alu_fetch`` is timed alone)
+``agt_perm`` (full)                no figure             stopped for the submodule runs (the small build is timed)
+``agt_ntt`` (full)                 no figure             not run whole (the small build, the ring and its lane are
+                                                         timed)
 ``agt_top`` (small)                no figure             90 min limit reached in ABC, at ``agt_twid``'s set FIFO, not
-                                                         run again whole (its own logic is in Results)
+                                                         run again whole (its own logic and the small ``agt_twid`` are
+                                                         in Results)
 =================================  ====================  ==============================================================
 
 Limits
