@@ -194,7 +194,7 @@ model:
 
 # Synthesis and slow-corner timing on ASAP7, the small build whole and the full build unit by unit
 
-SYNTH_RUNS ?= small:agt_mulred small:agt_bconv_mac small:agt_spad $(addprefix full:,agt_bconv agt_bconv_mac agt_bconv_red agt_bconv_prod agt_ntt_bfly agt_ntt_ring agt_twid agt_param agt_csr agt_alu agt_cmd agt_strm agt_strm_wr_port agt_perm_auto agt_perm_lanes agt_bconv_intake agt_bconv_wbuf agt_bconv_recip agt_spad agt_spad_bank agt_ntt_addr)
+SYNTH_RUNS ?= small:agt_mulred small:agt_bconv_mac small:agt_spad small:agt_ntt small:agt_perm small:agt_twid full:agt_alu_fetch $(addprefix full:,agt_bconv agt_bconv_mac agt_bconv_red agt_bconv_prod agt_ntt_bfly agt_ntt_ring agt_twid agt_param agt_csr agt_alu agt_cmd agt_strm agt_strm_wr_port agt_perm_auto agt_perm_lanes agt_bconv_intake agt_bconv_wbuf agt_bconv_recip agt_spad agt_spad_bank agt_ntt_addr)
 SYNTH_JOBS ?= 2
 # Address-space cap of each run, so ABC fails on its own instead of the machine
 SYNTH_MEMORY_CAP ?= 7000000000
