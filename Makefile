@@ -101,7 +101,7 @@ test-long: ksw-long ops-long unit-long tenants strm-rate
 ksw-long:
 	$(need_test_tools)
 	AGT_KSW_LONG=1 $(PYTEST) $(PYTEST_DIST) dv/tests/test_top_full_ops_ksw.py dv/tests/test_top_small_ops_ksw.py \
-		dv/tests/test_top_full_usecases.py dv/tests/test_top_small_usecases.py
+		dv/tests/test_top_full_usecases.py dv/tests/test_top_small_usecases.py dv/tests/test_top_small_ksw_review.py
 
 # The full build's unit benches that CI leaves to the top level, and every
 # Galois element in both builds' automorphism benches

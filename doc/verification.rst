@@ -882,6 +882,11 @@ outside CI:
        in the tenant test fault_containment of both builds, and READ and
        WRITE on every operand stream in ops_data_errors
      - ``make ksw-long``
+   * - ksw_review_digits_alone, ksw_review_edge_shapes and
+       ksw_review_table_limbs of the small build
+     - ksw_digits and ksw_levels, and the review's ring release, stall and
+       fault cases, of the small build
+     - ``make ksw-long``
    * - uc1_rotate and uc3_key_error of the small build
      - uc1_rotate of the full build, uc1_relinearize and uc3_kill of the
        small build

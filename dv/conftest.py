@@ -47,6 +47,11 @@ LONG_FORMS = {
     # The full build's widest ALU job and BCONV shapes; the small build keeps both
     "tests/test_top_full_ops_alu.py::test_top[alu_wide_and_top]": "ops-long",
     "tests/test_top_full_ops_conv.py::test_top[bconv_shapes]": "ops-long",
+    # Review cases of whole KEYSWITCH jobs at several shapes; the small build
+    # keeps ksw_digits, ksw_levels and the review's stall and fault cases
+    "tests/test_top_small_ksw_review.py::test_top[ksw_review_digits_alone]": "ksw-long",
+    "tests/test_top_small_ksw_review.py::test_top[ksw_review_edge_shapes]": "ksw-long",
+    "tests/test_top_small_ksw_review.py::test_top[ksw_review_table_limbs]": "ksw-long",
     # Rotation and the key error of the use cases on the small build; the full
     # build keeps the rotation and the small build keeps the kill
     "tests/test_top_small_usecases.py::test_top[uc1_rotate]": "ksw-long",

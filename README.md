@@ -153,7 +153,7 @@ CI does not run the following, each of which has its own target.
 
 | Not in CI | Target |
 |---|---|
-| Full build ksw_sliced, ksw_levels and ksw_kill; ksw_key_error and the three injected mid-job faults on both builds; ksw_sliced_long; the full build's use case 3 tests; the small build's uc1_rotate and uc3_key_error | `make ksw-long` |
+| Full build ksw_sliced, ksw_levels and ksw_kill; ksw_key_error and the three injected mid-job faults on both builds; ksw_sliced_long; the full build's use case 3 tests; the small build's uc1_rotate and uc3_key_error; the small build's review cases ksw_review_digits_alone, ksw_review_edge_shapes and ksw_review_table_limbs | `make ksw-long` |
 | Full build rescale_both_domains, modswitch_both_domains, auto_coefficient, alu_every_degree, alu_wide_and_top, bconv_shapes, ops_field_faults | `make ops-long` |
 | The full build's unit benches of agt_alu, agt_bconv, agt_ntt, agt_perm, agt_spad, agt_csr and agt_ksw_pass, the narrow agt_cmd bench and the drop and eviction benches of agt_strm; every Galois element at N = 2^12 | `make unit-long` |
 | large_job_waiting of both builds, and the tenant throughput targets | `make tenants` |
