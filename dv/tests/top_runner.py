@@ -30,6 +30,11 @@ BUILD_ARGS = [
 # The count is that of the cores this process may run on, as taskset limits them.
 BUILD_JOBS = os.environ.get("AGT_BUILD_JOBS", str(len(os.sched_getaffinity(0))))
 
+# Simulation threads, opt-in for the long runs of the full build. A threaded
+# model is built in its own folder, so it never replaces the plain one.
+SIM_THREADS = int(os.environ.get("AGT_SIM_THREADS", "1") or "1")
+THREAD_ARGS = ["--threads", str(SIM_THREADS)] if SIM_THREADS > 1 else []
+
 # Tests that fail on the current RTL, by build, with the reason
 KNOWN_ISSUES = {
     ("full", "uc3_kill"): "on the staged KEYSWITCH the third kill, in the middle of the key "
@@ -56,7 +61,7 @@ def _sources_stamp(build):
         if path.is_file():
             digest.update(str(path).encode())
             digest.update(path.read_bytes())
-    digest.update(" ".join(BUILD_ARGS).encode())
+    digest.update(" ".join(BUILD_ARGS + THREAD_ARGS).encode())
     digest.update(_file_list(build).read_bytes())
     # A coverage build differs from a plain one in its arguments and cover files
     if os.environ.get("AGT_COVERAGE") == "1" and build == "small":
@@ -89,7 +94,8 @@ def _runner():
 
 
 def build_dir(build):
-    return ROOT / "build" / f"top_{build}"
+    suffix = f"_threads{SIM_THREADS}" if THREAD_ARGS else ""
+    return ROOT / "build" / f"top_{build}{suffix}"
 
 
 def build(build):
@@ -106,7 +112,8 @@ def build(build):
         runner = _runner()
         runner.build(
             sources=[ROOT / "dv" / "tb" / "agt_tb_top.sv"],
-            build_args=["-F", str(_file_list(build)), "--build-jobs", BUILD_JOBS] + BUILD_ARGS,
+            build_args=["-F", str(_file_list(build)), "--build-jobs", BUILD_JOBS] + BUILD_ARGS
+            + THREAD_ARGS,
             hdl_toplevel=TOPLEVEL,
             build_dir=directory,
             timescale=("1ns", "1ps"),
