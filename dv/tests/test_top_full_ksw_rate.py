@@ -8,6 +8,7 @@ the test.
 
 import os
 import sys
+import time
 from pathlib import Path
 
 import cocotb
@@ -140,7 +141,9 @@ async def ksw_rate(dut):
         ends = len(env.ends)
         await env.submit(0, [job])
         doorbell = env.cycle
+        started = time.monotonic()
         end = (await wait_victim(env, 0, ends, 60_000_000, "KEYSWITCH"))[3]
+        wall = time.monotonic() - started
         watcher.cancel()
         issued = int(dut.pf_issued.value) - issued_before
         claimed = int(dut.pf_claimed.value) - claimed_before
@@ -157,7 +160,8 @@ async def ksw_rate(dut):
         efficiency = claimed / issued if issued else 0.0
         label = f"{tag} other_ntt_contexts={others}"
         lines = [
-            f"{label} cycles={cycles} budget_cycles={budget['total']:.0f}",
+            f"{label} cycles={cycles} budget_cycles={budget['total']:.0f} "
+            f"wall_s={wall:.0f} cycles_per_s={cycles / wall:.0f}",
             f"{label} utilization={100 * utilization:.1f}% target={100 * UTILIZATION_TARGET:.0f}% "
             f"useful_products={useful} lanes={budget_build.lanes} "
             f"budget_utilization={100 * budget['utilization']:.1f}%",
@@ -186,6 +190,9 @@ async def ksw_rate(dut):
     lines, _, _ = await measured_job(False)
     for line in lines:
         print(line)
+
+    # Written now as well, so a run stopped in the second job keeps the first
+    write_report(build.name, lines)
 
     # The same job with NTT jobs of one other context beside it, reported only
     from ksw_tests import Stream, serialize_apb
