@@ -159,7 +159,7 @@ TOP_FILE_LISTS = ("agt_full.f", "agt_small.f")
 # The full build's top level is built without coverage. Its instrumented model
 # took the C++ compiler over half an hour, which CI cannot afford, and the small
 # build's top level runs the same modules and the same cover files.
-UNCOVERED_BUILDS = ("top_full",)
+UNCOVERED_BUILDS = ("top_full", "top_full_threads2")
 
 
 def cover_sources(arguments):

@@ -36,12 +36,7 @@ SIM_THREADS = int(os.environ.get("AGT_SIM_THREADS", "1") or "1")
 THREAD_ARGS = ["--threads", str(SIM_THREADS)] if SIM_THREADS > 1 else []
 
 # Tests that fail on the current RTL, by build, with the reason
-KNOWN_ISSUES = {
-    ("full", "uc3_kill"): "on the staged KEYSWITCH the third kill, in the middle of the key "
-                          "reads, never ended; not run since on the streaming form",
-    ("full", "ksw_work_write_error"): "FAULT_ADDR read 0 while write stream end records carried "
-                                      "no failed block address; not run since they do",
-}
+KNOWN_ISSUES = {}
 
 NTT_RATE_TARGET = 0.90
 

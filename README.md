@@ -147,7 +147,11 @@ for the synthesis targets, and for `make model` the Debian package `rumur`. `.ci
 Debian packages and checks the others. The test targets use as many
 workers as the cores they may run on (`nproc`, so `taskset` limits them).
 `PYTEST_WORKERS`, `AGT_BUILD_JOBS` and `MUTANT_JOBS` set the workers, compile
-jobs and mutant copies. Every build output goes to `build/`.
+jobs and mutant copies. `AGT_SIM_THREADS=2` builds the top level as a
+two-thread Verilator model in its own folder, `build/top_<build>_threads2`,
+for long runs on two free cores; on the full build's ksw_digits it ran at 611
+cycles a second against 443 without threads. Every build output goes to
+`build/`.
 
 CI does not run the following, each of which has its own target.
 
@@ -177,14 +181,14 @@ development machine (8 cores), most of them while other builds shared it.
 | Same, small build N = 2^14 | at least 90% | 88.70% forward, 86.71% inverse (missed) | `make ntt-rate` (top level) |
 | NTT butterfly utilization of 8 jobs of 8 limbs from 4 contexts back to back, N = 2^16 full, 2^14 small | at least 90% | 96.21% full, 95.47% small | `make tenants` |
 | NTT butterfly utilization of one 48-limb job from doorbell to status, full build N = 2^16 | at least 90% | 95.79% forward, 95.58% inverse | `make ntt-rate` (top level) |
-| Multiplier utilization in KEYSWITCH, N = 2^16, 48 limbs, dnum 3, 200-cycle latency | at least 70% | not measured on the streaming form (missed); 28.2% (3,891,081 cycles) on the staged form before it | `make ksw-rate` |
+| Multiplier utilization in KEYSWITCH, N = 2^16, 48 limbs, dnum 3, 200-cycle latency | at least 70% | 59.8% (1,834,673 cycles) on the streaming form, against 74.4% (1,473,372 cycles) in the budget (missed); 28.2% (3,891,081 cycles) on the staged form before it. Digits 0 to 2 took 374,559, 430,813 and 431,548 cycles (budget 366,950, 293,294 and 305,423), the ModDown components 298,757 and 298,760 (budget 285,711 and 221,994) | `make ksw-rate` |
 | Same, small build at N = 2^14, 24 limbs, α = 8, K = 8 (no target of its own) | none stated | 42.2% (880,490 cycles) on the streaming form, against 55.5% (670,245 cycles) in the budget; 41.3% on the staged form before it. Phase cycles: DIN 19,710, DOWN 15,508 to 17,736 and DOUT 138,395 to 182,960 per digit, MIN 34,211 and MOUT 98,321 per ModDown phase | `make ksw-rate` |
-| Same small-build KEYSWITCH beside one context's NTT jobs (no target of its own) | none stated | 986,048 cycles, 37.7%, on the staged form; the NTT context lost 59.6% | `make ksw-rate` |
+| Same full-build KEYSWITCH beside one context's NTT jobs (no target of its own) | none stated | 1,874,786 cycles, 58.5%, against 71.1% (1,542,366 cycles) in the budget; the NTT context lost 81.3% (0.0225 to 0.0042 result blocks per cycle) | `make ksw-rate` |
 | Other contexts' loss beside a KEYSWITCH at N = 2^12, l = Q = 4, dnum 2 (ksw_beside_ntt, review row T2) | none stated | 19.6% to 22.5% full (three NTT contexts), 25.0% small (one), staged form | `make test` (ksw_beside_ntt) |
 | Wait of another context's queued ADD behind a stalled or failing KEYSWITCH pass, beyond its time alone, small build N = 2^12 | within the bound of a stalled pass in the Interface specification, 8,448 cycles here | 855 cycles with an SLVERR on the pass's accumulator stream, 589 with a kill while the pass waits on a block answered 20,000 cycles late | `make test` (ksw_review_accumulator_error, ksw_review_stalled_kill) |
 | Multiplier utilization of the plan's streaming schedule at the target shape (the RTL differs, see Known issues) | at least 70% | 74.4% with the unit rates measured before the transform change (transforms at 95.4%), 75.1% with transforms at 98% as the datapath now measures; 71.1% while one other job slot streams | `make ksw-budget` (a list schedule, not a simulation) |
 | Multiplier utilization of use case 1 at N = 2^12, 8 limbs, dnum 3 (no target of its own) | none stated | relinearization 17.0% small, 8.5% full; each rotation or conjugation 20.6% small, 10.3% full | `make test` (usecase_tests, `UC1_UTILIZATION` lines) |
-| Prefetch efficiency on key-switching streams | at least 90% | 99.3% small on the streaming form (16,300 of 16,422 prefetched blocks claimed), degree at its cap of 16; 100.0% full (118,016 of 118,048) on the staged form, full build not run on the streaming form | `make ksw-rate` |
+| Prefetch efficiency on key-switching streams | at least 90% | 100.0% full on the streaming form (143,593 of 143,619 prefetched blocks claimed, 99.9% beside NTT jobs), 99.3% small (16,300 of 16,422), degree at its cap of 16 in both | `make ksw-rate` |
 | One job slot's load stream, back-to-back limbs, 200-cycle latency, share of the read bandwidth | none stated | 99.6% full (N = 2^16), 99.6% small (N = 2^14); 75.4% and 60.5% at 400 cycles | `make strm-rate` |
 | Pass read streams at 200-cycle latency, coefficients per cycle per stream | none stated | one stream 32.00 full and 8.00 small (100% of the pull rate); two in step 27.70 full (97.4% of the read ports) and 5.56 small (78.1% of its port) | `make strm-rate` (STRM_READ_RATE) |
 | Line and branch coverage of the per-landing tests (unit benches and the small build's top level) | at least 90% of lines and of branches per unit | every unit met, 98.1% of lines and 99.0% of branches in all, agt_cmd 98.3% / 98.9%, agt_ntt 96.6% / 98.2%; all 25 cover points hit | `make coverage` (the CI run in Known issues) |
@@ -249,16 +253,21 @@ Features not built yet:
   hidden inside one job. The test `test_ntt_rate_target` stays in the suite
   as an expected failure. Jobs of several contexts back to back reach 95.5%
   (small) and 96.2% (full).
-- KEYSWITCH multiplier utilization is 42.2% in the small build (880,490
-  cycles, `make ksw-rate`) on the streaming form, against the 70% target and
-  the 55.5% that the budget gives this shape. The digits are bound by the
-  one read port, because DOWN loads the source limb and the digit's DOUT
-  reads 144 limbs where the budget's schedule reads 88. The full build's
-  target shape (N = 2^16, 48 limbs, dnum 3) was not run on the streaming
-  form, and its last figure, 28.2% on the staged form, no longer describes
-  the RTL. The budget of 74.4% (75.1% with transforms at 98%) models the
-  plan's schedule, not the RTL, and falls to 71.1% with one other job slot
-  streaming, 65.8% with two and 54.2% at 400-cycle latency.
+- KEYSWITCH multiplier utilization at the target shape is 59.8% in the full
+  build (1,834,673 cycles, `make ksw-rate`, missed against 70%), and 42.2%
+  in the small build (880,490 cycles) against the 55.5% that the budget
+  gives that shape. In the full build, digits 1 and 2 take 1.47 and 1.41
+  times their budget and the second ModDown component 1.35 times; each
+  later digit's DOUT takes about 42,000 cycles more than digit 0's. The
+  small build's digits are bound by its one read port, because DOWN loads
+  the source limb and the digit's DOUT reads 144 limbs where the budget's
+  schedule reads 88. Rules 1, 2, 6 and 7 would gain little there, while
+  the own-limb products in ModDown (a MAC with three read streams in
+  agt_alu) and a DOUT that runs on into the next digit's DIN would. The
+  budget of 74.4% models the plan's schedule, not the RTL, and falls to
+  71.1% with one other job slot streaming, 65.8% with two and 54.2% at
+  400-cycle latency. A context running NTT jobs beside the full build's
+  KEYSWITCH loses 81.3% of its rate.
 - A large BCONV runs in slices of 16 source limbs but still takes 6912 of
   the 7296 rows at the largest N, so it stops the other contexts while it
   runs: 82.7% loss over its wait and run in the small build and 63.7% in the
@@ -299,25 +308,19 @@ Features not built yet:
 
 Known weaknesses:
 
-- The full build's uc3_kill and ksw_work_write_error stay listed as
-  expected failures because they failed on the staged KEYSWITCH (a third
-  kill in the middle of the key reads never ended; FAULT_ADDR read 0 before
-  write stream end records carried the failed block's address) and have
-  not been run on the streaming form. Both pass on the small build's
-  streaming form.
+- The full build's uc3_kill and ksw_work_write_error, expected failures on
+  the staged KEYSWITCH, pass on the streaming form (`make ksw-long`, one run
+  each).
 - KEYSWITCH at N = 2^16 with 48 limbs at dnum 1 and 2 (`make ksw-largest`)
-  has never finished. dnum 1 reached the last of its three DOUT slices at
-  1.66 million cycles after 88 minutes of simulation, and a whole job is
-  estimated at 5 to 6 million cycles. The full build runs ksw_levels,
-  ksw_kill, ksw_key_error and the three mid-job fault tests only with
-  `AGT_KSW_LONG=1`, and the long sliced shape (l = Q = 24) has never been
-  run. Of the full build's KEYSWITCH tests, only those in CI (ksw_digits,
-  ksw_field_faults, ksw_beside_ntt and the use case 1 tests) have run on the
-  streaming form. The small build's KEYSWITCH tests, with the four
-  mid-job fault forms of `make ksw-long`, ran on the streaming form after
-  passes were made to open one at a time across the job slots.
-  ksw_sliced_long was not run, and the full build's long forms ran only on
-  the staged form.
+  has never finished. On the streaming form dnum 1 spent 61,600 cycles in
+  DIN 0 and 186,795 in DOWN 0, and was stopped in its first DOUT slice after
+  11 minutes. The full build runs at about 500 to 600 cycles a second, so
+  one job takes about three hours. Every other full-build `make ksw-long`
+  form passes on the streaming form (one run each), ksw_sliced_long
+  (l = Q = 24) in 39 minutes. The small build's KEYSWITCH tests, with the
+  four mid-job fault forms of `make ksw-long`, ran on the streaming form
+  after passes were made to open one at a time across the job slots, and
+  the small build's ksw_sliced_long passed once before that change.
 - agt_ksw has no unit test of its own. Its pass stream logic (agt_ksw_pass)
   has one, and the openings of every job slot through agt_cmd_open have
   another (test_ksw_open), and its phases are tested through the top-level KEYSWITCH tests.
