@@ -26,7 +26,7 @@ PYTEST := python3 -m pytest -ra
 need = command -v $(1) >/dev/null || { echo "error: $(1) is not installed or not on PATH" >&2; exit 1; }
 need_python = python3 -c 'import $(1)' 2>/dev/null || { echo "error: python3 lacks $(1); install dv/requirements.txt" >&2; exit 1; }
 
-.PHONY: all ci lint elab test test-long coverage ksw-long ops-long unit-long mutants mutants-ci formal model synth synth-unit ntt-rate alu-rate strm-rate tenants ksw-budget ksw-rate ksw-largest format format-check clean \
+.PHONY: all ci lint elab test test-long coverage ksw-long ops-long full-long unit-long mutants mutants-ci formal model synth synth-unit ntt-rate alu-rate strm-rate tenants ksw-budget ksw-rate ksw-largest format format-check clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -96,12 +96,18 @@ test:
 
 # Every long form of make test: the tests that dv/conftest.py marks long and
 # the ones that AGT_KSW_LONG=1 and AGT_TENANTS=1 add, by their own targets
-test-long: ksw-long ops-long unit-long tenants strm-rate
+test-long: ksw-long ops-long full-long unit-long tenants strm-rate
 
 ksw-long:
 	$(need_test_tools)
 	AGT_KSW_LONG=1 $(PYTEST) $(PYTEST_DIST) dv/tests/test_top_full_ops_ksw.py dv/tests/test_top_small_ops_ksw.py \
 		dv/tests/test_top_full_usecases.py dv/tests/test_top_small_usecases.py dv/tests/test_top_small_ksw_review.py
+
+# The full build's top-level tests that CI leaves to the small build
+full-long:
+	$(need_test_tools)
+	$(PYTEST) $(PYTEST_DIST) -m long dv/tests/test_top_full_faults.py dv/tests/test_top_full_data.py \
+		dv/tests/test_top_full_commit.py
 
 # The full build's unit benches that CI leaves to the top level, and every
 # Galois element in both builds' automorphism benches

@@ -857,7 +857,8 @@ test that takes more than a few minutes of simulation should get a short
 form for CI and a long form behind a marker or an environment switch, with a
 make target for the long form. The set keeps every unit bench of the small
 build, every opcode and every fault cause on the small build's top level,
-and the full build's top level with every unit in it. The following run only
+and the full build's top level with one or two tests of each area, which
+together run every unit of the full build. The following run only
 outside CI:
 
 .. list-table::
@@ -887,6 +888,21 @@ outside CI:
      - ksw_digits and ksw_levels, and the review's ring release, stall and
        fault cases, of the small build
      - ``make ksw-long``
+   * - uc1_rotate, ksw_field_faults and ksw_beside_ntt of the full build
+     - the same tests on the small build, and uc1_relinearize and
+       ksw_digits of the full build
+     - ``make ksw-long``
+   * - stop_bound_bconv, factor_keyswitch, prefetch_key_limbs,
+       late_ecc_units, checked_no_workspace, many_contexts, stale_prefetch
+       and mixed_set_refused of the full build
+     - the same tests on the small build, and late_ecc_store, factor_bconv,
+       top_operands and ring_degree_switch of the full build
+     - ``make full-long``
+   * - The short forms of the full build's tenant tests other than
+       fault_containment
+     - their long forms in ``make tenants``, which hold the short ones, and
+       the short forms on the small build
+     - ``make tenants``
    * - uc1_rotate and uc3_key_error of the small build
      - uc1_rotate of the full build, uc1_relinearize and uc3_kill of the
        small build
@@ -924,15 +940,14 @@ outside CI:
      - none
      - ``make ksw-largest``
    * - Rate measurements, the full build's agt_ntt rate bench among them
-     - ntt_rate at N = 2^12 with two limbs, and the small build's agt_ntt
-       rate bench
+     - ntt_rate at N = 2^12 with two limbs
      - ``make ntt-rate``, ``make alu-rate``, ``make ksw-rate``
    * - Elaboration of the full build
      - ``make elab-small``
      - ``make elab-full``
 
-``make test-long`` runs ``ksw-long``, ``ops-long``, ``unit-long``,
-``tenants`` and ``strm-rate``.
+``make test-long`` runs ``ksw-long``, ``ops-long``, ``full-long``,
+``unit-long``, ``tenants`` and ``strm-rate``.
 
 The long forms were picked from the simulator time of each top-level test in
 a whole ``make test`` of the previous selection, on 8 workers while other

@@ -56,6 +56,25 @@ LONG_FORMS = {
     # build keeps the rotation and the small build keeps the kill
     "tests/test_top_small_usecases.py::test_top[uc1_rotate]": "ksw-long",
     "tests/test_top_small_usecases.py::test_top[uc3_key_error]": "ksw-long",
+    # The full build's top level keeps one or two tests of each area in CI, and
+    # the small build runs every one of these
+    "tests/test_top_full_usecases.py::test_top[uc1_rotate]": "ksw-long",
+    "tests/test_top_full_ops_ksw.py::test_top[ksw_field_faults]": "ksw-long",
+    "tests/test_top_full_ops_ksw.py::test_top[ksw_beside_ntt]": "ksw-long",
+    "tests/test_top_full_faults.py::test_top[stop_bound_bconv]": "full-long",
+    "tests/test_top_full_faults.py::test_top[factor_keyswitch]": "full-long",
+    "tests/test_top_full_faults.py::test_top[prefetch_key_limbs]": "full-long",
+    "tests/test_top_full_faults.py::test_top[late_ecc_units]": "full-long",
+    "tests/test_top_full_faults.py::test_top[checked_no_workspace]": "full-long",
+    "tests/test_top_full_data.py::test_top[many_contexts]": "full-long",
+    "tests/test_top_full_commit.py::test_top[stale_prefetch]": "full-long",
+    "tests/test_top_full_commit.py::test_top[mixed_set_refused]": "full-long",
+    "tests/test_top_full_tenants.py::test_reconfig_under_load": "tenants",
+    "tests/test_top_full_tenants.py::test_pending_head_of_line": "tenants",
+    "tests/test_top_full_tenants.py::test_kill_at_commit": "tenants",
+    "tests/test_top_full_tenants.py::test_job_overlap": "tenants",
+    # The small build's transform rate bench
+    "unit/ntt/test_ntt_small.py::test_rate_small": "ntt-rate",
     # A large BCONV waiting, a figure of make tenants in both builds
     "tests/test_top_*_tenants.py::test_large_job_waiting": "tenants",
     # The full build's transform rates
@@ -88,7 +107,7 @@ GROUPED = ["tests/test_top_*.py::test_top[ntt_rate]"]
 # small-build tests and the unit benches keep the other workers busy
 # meanwhile, and the full build's longest tests follow.
 START_ORDER = [
-    "tests/test_top_full_usecases.py::test_top[uc1_rotate]",
+    "tests/test_top_full_degree.py::test_top[every_ring_degree]",
     "tests/test_top_small_ops_ksw.py::test_top[ksw_sliced]",
     "tests/test_top_small_ops_alu.py::test_top[alu_wide_and_top]",
     "tests/test_top_small_ops_ksw.py::test_top[ksw_kill]",

@@ -119,7 +119,8 @@ as well.
 | `make elab` | Yosys reads each build and fails on any latch, logic loop, undriven or multiply driven net (`elab-small`, `elab-full` for one) |
 | `make test` | The per-landing tests: pytest over `dv/`, unit and top-level tests in parallel, every test that `dv/conftest.py` does not mark long |
 | `make coverage` | The per-landing tests on coverage builds, with line, branch and cover-point figures per unit in `build/coverage/report.txt`. A unit below the 90% target is reported as missed and does not fail the target; a failed test or a missing report section does |
-| `make test-long` | Every long form: `ksw-long`, `ops-long`, `unit-long`, `tenants` and `strm-rate` |
+| `make test-long` | Every long form: `ksw-long`, `ops-long`, `full-long`, `unit-long`, `tenants` and `strm-rate` |
+| `make full-long` | The full build's fault, data and commit tests that CI runs on the small build only |
 | `make ksw-long` | The KEYSWITCH and use-case tests of both builds with `AGT_KSW_LONG=1` |
 | `make unit-long` | The full build's unit benches other than those of agt_strm and agt_cmd, and every Galois element at N = 2^12 in both builds' automorphism benches |
 | `make ops-long` | The full build's AUTOMORPHISM, RESCALE, MODSWITCH, element-wise and field fault tests, with the sweeps over every N |
@@ -157,14 +158,15 @@ CI does not run the following, each of which has its own target.
 
 | Not in CI | Target |
 |---|---|
-| Full build ksw_sliced, ksw_levels and ksw_kill; ksw_key_error and the three injected mid-job faults on both builds; ksw_sliced_long; the full build's use case 3 tests; the small build's uc1_rotate and uc3_key_error; the small build's review cases ksw_review_digits_alone, ksw_review_edge_shapes and ksw_review_table_limbs | `make ksw-long` |
+| Full build ksw_sliced, ksw_levels and ksw_kill; ksw_key_error and the three injected mid-job faults on both builds; ksw_sliced_long; the full build's uc1_rotate, ksw_field_faults, ksw_beside_ntt and use case 3 tests; the small build's uc1_rotate and uc3_key_error; the small build's review cases ksw_review_digits_alone, ksw_review_edge_shapes and ksw_review_table_limbs | `make ksw-long` |
 | Full build rescale_both_domains, modswitch_both_domains, auto_coefficient, alu_every_degree, alu_wide_and_top, bconv_shapes, ops_field_faults | `make ops-long` |
 | The full build's unit benches of agt_alu, agt_bconv, agt_ntt, agt_perm, agt_spad, agt_csr and agt_ksw_pass, the narrow agt_cmd bench and the drop and eviction benches of agt_strm; every Galois element at N = 2^12 | `make unit-long` |
-| large_job_waiting of both builds, and the tenant throughput targets | `make tenants` |
+| large_job_waiting of both builds, the short forms of the full build's tenant tests other than fault_containment, and the tenant throughput targets | `make tenants` |
+| Full build stop_bound_bconv, factor_keyswitch, prefetch_key_limbs, late_ecc_units, checked_no_workspace, many_contexts, stale_prefetch and mixed_set_refused | `make full-long` |
 | agt_strm load-rate benches | `make strm-rate` |
 | The whole mutant table (CI runs one mutant of each unit) | `make mutants` |
 | KEYSWITCH at N = 2^16 with 48 limbs | `make ksw-largest` |
-| Rate measurements at the largest shapes, the full build's agt_ntt rate bench among them | `make ntt-rate`, `make alu-rate`, `make ksw-rate` |
+| Rate measurements at the largest shapes, the agt_ntt rate benches of both builds among them | `make ntt-rate`, `make alu-rate`, `make ksw-rate` |
 | Full-build elaboration | `make elab-full` |
 
 ## Measured results
