@@ -186,7 +186,7 @@ development machine (8 cores), most of them while other builds shared it.
 | Multiplier utilization in KEYSWITCH, N = 2^16, 48 limbs, dnum 3, 200-cycle latency | at least 70% | 59.8% (1,834,673 cycles) on the streaming form, against 74.4% (1,473,372 cycles) in the budget (missed); 28.2% (3,891,081 cycles) on the staged form before it. Digits 0 to 2 took 374,559, 430,813 and 431,548 cycles (budget 366,950, 293,294 and 305,423), the ModDown components 298,757 and 298,760 (budget 285,711 and 221,994) | `make ksw-rate` |
 | Same, small build at N = 2^14, 24 limbs, α = 8, K = 8 (no target of its own) | none stated | 42.2% (880,490 cycles) on the streaming form, against 55.5% (670,245 cycles) in the budget; 41.3% on the staged form before it. Phase cycles: DIN 19,710, DOWN 15,508 to 17,736 and DOUT 138,395 to 182,960 per digit, MIN 34,211 and MOUT 98,321 per ModDown phase | `make ksw-rate` |
 | Same full-build KEYSWITCH beside one context's NTT jobs (no target of its own) | none stated | 1,874,786 cycles, 58.5%, against 71.1% (1,542,366 cycles) in the budget; the NTT context lost 81.3% (0.0225 to 0.0042 result blocks per cycle) | `make ksw-rate` |
-| Other contexts' loss beside a KEYSWITCH at N = 2^12, l = Q = 4, dnum 2 (ksw_beside_ntt, review row T2) | none stated | 19.6% to 22.5% full (three NTT contexts), 25.0% small (one), staged form | `make test` (ksw_beside_ntt) |
+| Other contexts' loss beside a KEYSWITCH at N = 2^12, l = Q = 4, dnum 2 (ksw_beside_ntt, review row T2) | none stated | 19.6% to 22.5% full (three NTT contexts), 25.0% small (one), on the staged form and not read again on the streaming form, where the test passes in both builds | `make test` (small), `make ksw-long` (full) (ksw_beside_ntt) |
 | Wait of another context's queued ADD behind a stalled or failing KEYSWITCH pass, beyond its time alone, small build N = 2^12 | within the bound of a stalled pass in the Interface specification, 8,448 cycles here | 855 cycles with an SLVERR on the pass's accumulator stream, 589 with a kill while the pass waits on a block answered 20,000 cycles late | `make test` (ksw_review_accumulator_error, ksw_review_stalled_kill) |
 | Multiplier utilization of the plan's streaming schedule at the target shape (the RTL differs, see Known issues) | at least 70% | 74.4% with the unit rates measured before the transform change (transforms at 95.4%), 75.1% with transforms at 98% as the datapath now measures; 71.1% while one other job slot streams | `make ksw-budget` (a list schedule, not a simulation) |
 | Multiplier utilization of use case 1 at N = 2^12, 8 limbs, dnum 3 (no target of its own) | none stated | relinearization 17.0% small, 8.5% full; each rotation or conjugation 20.6% small, 10.3% full | `make test` (usecase_tests, `UC1_UTILIZATION` lines) |
