@@ -93,10 +93,13 @@ LONG_FORMS = {
 }
 
 # Items that run alone in their own simulator process, so pytest-xdist may
-# spread them over workers. Every other item stays with the rest of its file,
-# because some files share a build folder or figures between their tests. The
-# tenant tests share figures only in their long form, and test_ntt_rate_target
-# reads the figures that test_top[ntt_rate] of its file writes.
+# spread them over workers. Every other item is marked to stay with the rest of
+# its file. With pytest 9.2 and pytest-xdist 3.8 the marks do not reach the
+# scheduler (the node ids get no group suffix), so the unit benches that share a
+# build folder lock it themselves (agt_runner.hold). The tenant tests share
+# figures only in their long form, which runs in one process, and
+# test_ntt_rate_target reads the figures that test_top[ntt_rate] of its file
+# writes.
 INDEPENDENT = ["tests/test_top_*.py::test_top[*", "tests/test_top_*.py::test_plan_on_model[*"]
 if os.environ.get("AGT_TENANTS") != "1":
     INDEPENDENT.append("tests/test_top_*_tenants.py::test_*")

@@ -100,28 +100,33 @@ def test_cmd(config):
     build_dir = ROOT / "build" / name
     defines = {"AGT_BUILD_SMALL": 1} if cfg["build"] == "small" else {}
     parameters = {"SPAD_ROWS": cfg["spad_rows"]} if cfg["spad_rows"] else {}
-    runner = get_runner("verilator")
-    runner.build(
-        sources=SOURCES,
-        hdl_toplevel="tb_cmd",
-        build_dir=build_dir,
-        build_args=BUILD_ARGS,
-        defines=defines,
-        parameters=parameters,
-        timescale=("1ns", "1ps"),
-    )
-    env = {"AGT_BUILD": cfg["build"], "PYTHONPATH": str(HERE)}
-    if cfg["spad_rows"]:
-        env["CMD_SPAD_ROWS"] = str(cfg["spad_rows"])
-    runner.test(
-        test_module="cmd_tests",
-        hdl_toplevel="tb_cmd",
-        build_dir=build_dir,
-        test_dir=build_dir,
-        # CMD_TESTS narrows a run to a comma-separated list of tests
-        testcase=os.environ["CMD_TESTS"].split(",") if os.environ.get("CMD_TESTS") else cfg["tests"],
-        seed=cfg["seed"],
-        plusargs=agt_runner.PLUSARGS,
-        extra_env=env,
-        results_xml=str(build_dir / f"results_{config}.xml"),
-    )
+    # small and small_kill_scan share a folder, so the pair may not overlap
+    agt_runner.hold(name)
+    try:
+        runner = get_runner("verilator")
+        runner.build(
+            sources=SOURCES,
+            hdl_toplevel="tb_cmd",
+            build_dir=build_dir,
+            build_args=BUILD_ARGS,
+            defines=defines,
+            parameters=parameters,
+            timescale=("1ns", "1ps"),
+        )
+        env = {"AGT_BUILD": cfg["build"], "PYTHONPATH": str(HERE)}
+        if cfg["spad_rows"]:
+            env["CMD_SPAD_ROWS"] = str(cfg["spad_rows"])
+        runner.test(
+            test_module="cmd_tests",
+            hdl_toplevel="tb_cmd",
+            build_dir=build_dir,
+            test_dir=build_dir,
+            # CMD_TESTS narrows a run to a comma-separated list of tests
+            testcase=os.environ["CMD_TESTS"].split(",") if os.environ.get("CMD_TESTS") else cfg["tests"],
+            seed=cfg["seed"],
+            plusargs=agt_runner.PLUSARGS,
+            extra_env=env,
+            results_xml=str(build_dir / f"results_{config}.xml"),
+        )
+    finally:
+        agt_runner.release(name)

@@ -1,5 +1,6 @@
 """Verilator builds and cocotb runs shared by the unit tests."""
 
+import fcntl
 import sys
 from pathlib import Path
 
@@ -29,17 +30,47 @@ def rtl(*names):
     return [RTL / name for name in names]
 
 
+# Folders held by this process, from a build to the end of its run
+_HELD = {}
+
+
+def hold(name):
+    """Lock build/<name> against builds of other processes until release(name).
+
+    pytest-xdist may run two entries that share a folder at once, and a rebuild
+    under a running simulation fails on a busy binary or a stale header.
+    """
+    if name in _HELD:
+        return
+    path = ROOT / "build" / f"{name}.runlock"
+    path.parent.mkdir(parents=True, exist_ok=True)
+    handle = path.open("w")
+    fcntl.flock(handle, fcntl.LOCK_EX)
+    _HELD[name] = handle
+
+
+def release(name):
+    handle = _HELD.pop(name, None)
+    if handle is not None:
+        handle.close()
+
+
 def build(name, sources, toplevel, defines=None):
     """Build one configuration into build/<name> and return its runner."""
+    hold(name)
     runner = get_runner("verilator")
-    runner.build(
-        sources=sources,
-        hdl_toplevel=toplevel,
-        build_dir=ROOT / "build" / name,
-        build_args=BUILD_ARGS,
-        defines=defines or {},
-        timescale=("1ns", "1ps"),
-    )
+    try:
+        runner.build(
+            sources=sources,
+            hdl_toplevel=toplevel,
+            build_dir=ROOT / "build" / name,
+            build_args=BUILD_ARGS,
+            defines=defines or {},
+            timescale=("1ns", "1ps"),
+        )
+    except BaseException:
+        release(name)
+        raise
     return runner
 
 
@@ -49,13 +80,17 @@ def run(runner, name, toplevel, test_module, seed, testcase=None, test_dirs=()):
         if str(folder) not in sys.path:
             sys.path.insert(0, str(folder))
     build_dir = ROOT / "build" / name
-    return runner.test(
-        test_module=test_module,
-        hdl_toplevel=toplevel,
-        build_dir=build_dir,
-        test_dir=build_dir,
-        testcase=testcase,
-        seed=seed,
-        plusargs=PLUSARGS,
-        results_xml=str(build_dir / f"{test_module}.xml"),
-    )
+    hold(name)
+    try:
+        return runner.test(
+            test_module=test_module,
+            hdl_toplevel=toplevel,
+            build_dir=build_dir,
+            test_dir=build_dir,
+            testcase=testcase,
+            seed=seed,
+            plusargs=PLUSARGS,
+            results_xml=str(build_dir / f"{test_module}.xml"),
+        )
+    finally:
+        release(name)
