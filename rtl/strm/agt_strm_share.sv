@@ -100,7 +100,6 @@ module agt_strm_share
   sum_t total;
 
   always_comb begin
-    total = '0;
     for (int unsigned s = 0; s < STREAMS; s++) begin
       narrow_keep[s] = job_open_i[s] || (open_valid_i && open_job_i == agt_job_t'(s));
       if (!admitted_q[s]) begin
@@ -117,12 +116,38 @@ module agt_strm_share
       end else begin
         raised[s] = sum_t'(CAP_BASE);
       end
-      total += counted[s];
-    end
-    for (int unsigned e = 0; e < RSTREAMS; e++) begin
-      total += sum_t'(cap_i[e]);
     end
   end
+
+  // Sum as a balanced adder tree
+  localparam int unsigned TERMS = STREAMS + RSTREAMS;
+  localparam int unsigned TREE_LEVELS = $clog2(TERMS);
+  localparam int unsigned TREE_LEAVES = 1 << TREE_LEVELS;
+
+  sum_t [TREE_LEAVES-1:0] leaf;
+
+  always_comb begin
+    leaf = '0;
+    for (int unsigned s = 0; s < STREAMS; s++) begin
+      leaf[s] = counted[s];
+    end
+    for (int unsigned e = 0; e < RSTREAMS; e++) begin
+      leaf[STREAMS+e] = sum_t'(cap_i[e]);
+    end
+  end
+
+  for (genvar level = 0; level <= TREE_LEVELS; level++) begin : g_tree
+    sum_t [(TREE_LEAVES >> level)-1:0] node;
+    if (level == 0) begin : g_leaves
+      assign node = leaf;
+    end else begin : g_adders
+      for (genvar n = 0; n < (TREE_LEAVES >> level); n++) begin : g_node
+        assign node[n] = g_tree[level-1].node[2*n] + g_tree[level-1].node[2*n+1];
+      end
+    end
+  end
+
+  assign total = g_tree[TREE_LEVELS].node[0];
 
   // One admission or widening per cycle, lowest stream first
   logic [STREAMS-1:0] raise_want;

@@ -174,25 +174,36 @@ module agt_strm_wstream
   end
 
   // Write responses and skips of each stream this cycle
+  logic [PASS_ENTRIES-1:0][2*PORTS-1:0] ack_hit;
   logic [PASS_ENTRIES-1:0][ACK_W-1:0] acks;
   logic [PASS_ENTRIES-1:0] ack_err;
   blk_t [PASS_ENTRIES-1:0] ack_err_blk;
 
+  // Each entry counts its matching sources side by side, so no entry waits on
+  // another source's decode and add.
+  always_comb begin
+    for (int unsigned e = 0; e < PASS_ENTRIES; e++) begin
+      for (int unsigned p = 0; p < PORTS; p++) begin
+        ack_hit[e][p] = b_valid_i[p] && b_writer_i[p].pass &&
+            entry_of(b_job_i[p], b_writer_i[p].sid) == entry_t'(e);
+        ack_hit[e][PORTS+p] = skip_valid_i[p] && skip_writer_i[p].pass &&
+            entry_of(skip_job_i[p], skip_writer_i[p].sid) == entry_t'(e);
+      end
+      acks[e] = '0;
+      for (int unsigned source = 0; source < 2 * PORTS; source++) begin
+        acks[e] += ACK_W'(ack_hit[e][source]);
+      end
+    end
+  end
+
   // A failed block on the lowest port counts first when two fail together
   always_comb begin
-    acks = '0;
     ack_err = '0;
     ack_err_blk = '0;
     for (int p = PORTS - 1; p >= 0; p--) begin
-      if (b_valid_i[p] && b_writer_i[p].pass) begin
-        acks[entry_of(b_job_i[p], b_writer_i[p].sid)] += 1'b1;
-        if (b_err_i[p]) begin
-          ack_err[entry_of(b_job_i[p], b_writer_i[p].sid)] = 1'b1;
-          ack_err_blk[entry_of(b_job_i[p], b_writer_i[p].sid)] = b_blk_i[p];
-        end
-      end
-      if (skip_valid_i[p] && skip_writer_i[p].pass) begin
-        acks[entry_of(skip_job_i[p], skip_writer_i[p].sid)] += 1'b1;
+      if (b_valid_i[p] && b_writer_i[p].pass && b_err_i[p]) begin
+        ack_err[entry_of(b_job_i[p], b_writer_i[p].sid)] = 1'b1;
+        ack_err_blk[entry_of(b_job_i[p], b_writer_i[p].sid)] = b_blk_i[p];
       end
     end
   end
