@@ -473,22 +473,45 @@ ports          -74    ``g_engine[0].u_engine/state_q[2]``      ``open_ready_o`` 
                                                                                                  ``u_share``
 =============  =====  =======================================  ================================  ================
 
-In ``agt_strm_wstream`` the write responses and skips of a cycle are added
+In ``agt_strm_wstream`` the write responses and skips of a cycle were added
 to the stream table one source at a time, as ``acks[entry] += 1`` for four
-B responses and four skips. Each step reads and writes the entry picked by
-its source, so the eight steps form a chain of decoders and adders behind
-the B response. Counting, for each entry, the sources whose entry matches
-and adding the matches gives the same counts without the chain.
+B responses and four skips. Each step read and wrote the entry picked by
+its source, so the eight steps formed a chain of decoders and adders behind
+the B response. Each entry now compares the entries of all eight sources
+side by side, counts its matches and adds the count to ``acked_q`` once.
+The counts and their cycle are the same as before.
 
 In ``agt_strm_share`` the sum of the four load limits and the 16 engine caps
-is formed one term after the other, and the room it leaves becomes
-``open_ready_o`` and the engines' opening in the same cycle. An adder tree
-shortens the sum. A register on the sum would let two openings in
-successive cycles see the same room, which breaks the budget rule. Neither
-path is mended by a register stage alone, so both stay open (see Misses),
-and the RTL is unchanged. The load stream groups still pass, at +37 to
-+67 ps against +80 to +93 ps before, and the read and write port groups at
-+232 ps or more.
+was formed one term after the other, and the room it leaves becomes
+``open_ready_o`` and the engines' opening in the same cycle. The sum is now a
+balanced adder tree of five levels in the same cycle. A register on the sum
+would let two openings in successive cycles see the same room, which breaks
+the budget rule, so the sum stays unregistered.
+
+Both changes are meant to keep the behaviour cycle for cycle. Eqy proved
+106 partitions of ``agt_strm_share`` equal before and after, and its SAT
+strategy did not decide the partition of the sum itself within four
+minutes, so that proof is not complete. The two modules were then
+synthesized and timed alone in the full build, with the 500 ps input and
+output budgets of the constraints on their ports.
+
+================  ================================  ======  =======  ================================
+Design (full)     RTL                               Cells   Slack    Worst path
+================  ================================  ======  =======  ================================
+agt_strm_share    sum one term after the other      1,515   -124     ``cap_i[15]`` to ``open_room_o``
+agt_strm_share    balanced adder tree               1,534   -92      ``cap_i[13]`` to ``open_room_o``
+agt_strm_wstream  parallel count                    72,263  +911     ``open_i[14]`` to ``left_q[102]``
+================  ================================  ======  =======  ================================
+
+The commands were ``syn/run.sh agt_strm_share full`` and ``syn/run.sh
+agt_strm_wstream full``, with the earlier RTL of ``agt_strm_share`` in a
+copy of the tree for the first row. The tree gains 32 ps on the port path
+of ``agt_strm_share``, which still fails there, because the opening room
+also waits on the choice of the admission (``raise_add``) after the sum.
+The whole ``agt_strm`` was not run again after these changes, so the
+failing figures above are those of the RTL before them. In that run the
+load stream groups still passed, at +37 to +67 ps against +80 to +93 ps
+before, and the read and write port groups at +232 ps or more.
 
 Misses
 ------
@@ -499,10 +522,13 @@ Paths with negative slack that are not fixed, and runs that give no figure:
 Path or run                        Figure                Cause
 =================================  ====================  ==============================================================
 ``aw_ready`` to ``agt_strm_load``  -30 ps, 20 endpoints  AW issue waited on ``aw_ready`` (fixed, see above)
-B response to ``acked_q``          -1197 ps              ``agt_strm_wstream`` counts the responses of a cycle one
-                                                         source after the other (see Read pass streams of agt_strm)
-Engine state to ``open_ready_o``   -135 ps               ``agt_strm_share`` sums the slot budget one term after the
-and the engines                                          other, 2,549 endpoints of ``agt_strm`` fail in all
+B response to ``acked_q``          -1197 ps              ``agt_strm_wstream`` counted the responses of a cycle one
+                                                         source after the other, now counted in parallel and not
+                                                         timed again in the whole ``agt_strm`` (see Read pass
+                                                         streams of agt_strm)
+Engine state to ``open_ready_o``   -135 ps               ``agt_strm_share`` summed the slot budget one term after the
+and the engines                                          other, now a tree that gains 32 ps alone, 2,549 endpoints of
+                                                         ``agt_strm`` failed in all
 ``agt_alu`` with pull ports        no figure             not run again whole, as it took 62 minutes before
                                                          (``agt_alu_fetch`` is timed alone)
 ``agt_perm`` (full)                no figure             stopped for the submodule runs (the small build is timed)

@@ -781,7 +781,11 @@ sequencer), and a row was drawn in place of each. A row whose line moved is
 found again by its text. When ``agt_twid`` was split, M02 and M18 moved with
 their lines into ``agt_twid_derive`` and M30 into ``agt_twid_seed``, and the
 text of M18 follows the derivation's operand select, which is now made per
-lane.
+lane. M69 and M70 were written for the timing change of the read pass
+streams (Synthesis and timing, Read pass streams of agt_strm). M69 lets the
+parallel count of ``agt_strm_wstream`` count at most one response or skip
+per stream and cycle, and M70 leaves the engine caps out of the slot budget
+tree of ``agt_strm_share``.
 
 Survivors are resolved as follows:
 
