@@ -501,11 +501,15 @@ Design (full)     RTL                               Cells   Slack    Worst path
 agt_strm_share    sum one term after the other      1,515   -124     ``cap_i[15]`` to ``open_room_o``
 agt_strm_share    balanced adder tree               1,534   -92      ``cap_i[13]`` to ``open_room_o``
 agt_strm_wstream  parallel count                    72,263  +911     ``open_i[14]`` to ``left_q[102]``
+agt_strm_wstream  parallel count, B response path   72,263  +986     ``b_job_i[4]`` to ``acked_q[389]``
 ================  ================================  ======  =======  ================================
 
 The commands were ``syn/run.sh agt_strm_share full`` and ``syn/run.sh
 agt_strm_wstream full``, with the earlier RTL of ``agt_strm_share`` in a
-copy of the tree for the first row. The tree gains 32 ps on the port path
+copy of the tree for the first row, and ``SYN_THROUGH=b_response=b_job_i*``
+for the B response path. From the B response port to ``acked_q`` the logic
+of ``agt_strm_wstream`` now takes 1,014 ps, against 2,715 ps inside
+``u_wstream`` in the whole run before. The tree gains 32 ps on the port path
 of ``agt_strm_share``, which still fails there, because the opening room
 also waits on the choice of the admission (``raise_add``) after the sum.
 The whole ``agt_strm`` was not run again after these changes, so the
