@@ -822,6 +822,11 @@ Survivors are resolved as follows:
        written for it. The fault only delays an opening by one cycle when it
        meets the widening of a narrowed load stream, which no test of the
        whole agt_strm unit could see.
+   * - M69
+     - Not killed. It survives ``test_strm[small]`` and
+       ``test_strm_read[small]``, so no bench run so far gives two write
+       responses or skips of one pass stream in the same cycle. The full-build
+       tests were not run against it.
 
 
 A mutant's test runs with ``COCOTB_MAX_FAILURES=1``, so a killed mutant ends
