@@ -823,10 +823,10 @@ Survivors are resolved as follows:
        meets the widening of a narrowed load stream, which no test of the
        whole agt_strm unit could see.
    * - M69
-     - Not killed. It survives ``test_strm[small]`` and
-       ``test_strm_read[small]``, so no bench run so far gives two write
-       responses or skips of one pass stream in the same cycle. The full-build
-       tests were not run against it.
+     - Runs against the full-build agt_strm unit test, which kills it. The
+       small build has one port, so its benches never give one pass stream
+       two write responses or skips in the same cycle, and the mutant
+       survives ``test_strm[small]`` and ``test_strm_read[small]``.
 
 
 A mutant's test runs with ``COCOTB_MAX_FAILURES=1``, so a killed mutant ends

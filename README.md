@@ -224,7 +224,8 @@ agt_strm_share. Rows whose fault did not build or whose line was rewritten
 left the table and were replaced by new draws, as the Verification plan's
 mutant section lists. In `make mutants`, one row is proved equivalent with
 eqy and two are waived with their reasons in `dv/mutants/waivers.tsv`. M69
-survives (Known issues). Every other row was killed by its test in its
+is killed by the full build's agt_strm bench, since the small build's one
+port never acknowledges a stream twice in a cycle. Every other row was killed by its test in its
 last run. The whole table was not run again on the final tree. The rows of
 agt_cmd, agt_ksw_pass, agt_cmd_open and agt_ksw_setup ran on the RTL after
 its last change to them, and the rows of agt_strm other than M57 and M70
@@ -386,10 +387,6 @@ Known weaknesses:
   admitted in the same cycle. The whole agt_strm was not run again. The
   equivalence of the new adder tree with the old sum was not proved (eqy
   left the sum undecided), and the agt_strm unit benches pass on it.
-- Mutant M69 (the parallel acknowledgement count of agt_strm_wstream taken
-  as an OR) survives test_strm and test_strm_read of the small build,
-  because no bench gives one pass stream two write responses or skips in the
-  same cycle.
 - The conversion factor check of agt_bconv has not been synthesized. The
   stream-valid path of agt_alu is timed only in agt_alu_fetch alone, at
   +1352 ps or more.
