@@ -430,7 +430,7 @@ Known weaknesses:
 - With Verilator's random initial state, a submodule's copy of the clock or
   reset can start at a random value, so every testbench drives clock and
   reset to zero before the first evaluation.
-- agt_cmd_seq is 674 lines (583 of logic) after its fault record, thread
+- agt_cmd_seq is 683 lines (about 590 of logic) after its fault record, thread
   data and slot scoreboard moved to agt_cmd_seq_fault, agt_cmd_seq_data and
   agt_cmd_seq_slots. agt_strm is 714 lines, of which about 170 are logic
   and the rest declarations and port connections, so it was not split.
