@@ -193,7 +193,8 @@ development machine (8 cores), most of them while other builds shared it.
 | Prefetch efficiency on key-switching streams | at least 90% | 100.0% full on the streaming form (143,593 of 143,619 prefetched blocks claimed, 99.9% beside NTT jobs), 99.3% small (16,300 of 16,422), degree at its cap of 16 in both | `make ksw-rate` |
 | One job slot's load stream, back-to-back limbs, 200-cycle latency, share of the read bandwidth | none stated | 99.6% full (N = 2^16), 99.6% small (N = 2^14); 75.4% and 60.5% at 400 cycles | `make strm-rate` |
 | Pass read streams at 200-cycle latency, coefficients per cycle per stream | none stated | one stream 32.00 full and 8.00 small (100% of the pull rate); two in step 27.70 full (97.4% of the read ports) and 5.56 small (78.1% of its port) | `make strm-rate` (STRM_READ_RATE) |
-| Line and branch coverage of the per-landing tests (unit benches and the small build's top level) | at least 90% of lines and of branches per unit | every unit met, 98.1% of lines and 99.0% of branches in all, agt_cmd 98.3% / 98.9%, agt_ntt 96.6% / 98.2%; all 25 cover points hit | `make coverage` (the CI run in Known issues) |
+| Line and branch coverage of the per-landing tests (unit benches and the small build's top level) | at least 90% of lines and of branches per unit | every unit met, 97.6% of lines and 98.5% of branches in all, lowest agt_perm 92.9% / 95.7% and agt_ntt 94.7% / 96.5%; all 25 cover points hit | `make coverage` (the last clean CI run) |
+| CI time, `.ci/run` from a clean clone with an empty HOME | about 30 minutes on 8 cores, well inside 120 minutes on 2 | 26 minutes (1,550 s, 11,121 CPU-seconds) on 8 cores for the final tree; 132 minutes (7,936 s, 15,720 CPU-seconds) on 2 cores for an earlier cut of the per-landing set, and about 93 minutes of two cores estimated for the final tree (not measured) | `.ci/run` (`make ci`) |
 | Added read traffic over degree one, interleaved short streams | at most 10% | +1.8% full, +1.4% small | `make test` (agt_strm unit) |
 | Throughput loss of four contexts running the load mix (NTT, MUL, AUTOMORPHISM, INTT, ADD, MAC, RESCALE) while a fifth context's slot is rewritten and committed again and again | at most 5% | -0.96% full (a gain), 3.93% small | `make tenants` |
 | Same with a KEYSWITCH load context added | at most 5% | -12.25% full (a gain), 1.70% small, with the KEYSWITCH of the staged form | `make tenants` |
@@ -448,9 +449,11 @@ Known weaknesses:
   the full build's unit benches other than agt_strm's and agt_cmd's, half of
   the full build's top-level tests and two rate benches moved to long
   targets, and the small build's ksw_digits no longer runs to its watchdog.
-  A clean run on seven cores of the final tree took CI_SEVEN (CPU_SEVEN
-  CPU-seconds, about CPU_TWO minutes of two cores), but it was not run again
-  on two cores. The full build's top-level model takes about a third of the
+  A clean run of the final tests and RTL on the 8-core machine, with one
+  mutant run on two of its cores for most of the time, passed in 26 minutes
+  (1,550 s) and used 11,121 CPU-seconds, about 93 minutes of two cores. It
+  was not run again on two cores, so the 2-core figure of the final tree is
+  an estimate. The full build's top-level model takes about a third of the
   CPU time to compile.
 - pytest-xdist's group marks (`--dist loadgroup`) do not reach its scheduler
   with pytest 9.2 and pytest-xdist 3.8, so tests of one file can run on
