@@ -1,7 +1,6 @@
 """Build, clock, reset and scratchpad-port helpers shared by the unit benches on agt_spad_host."""
 
 import contextlib
-import fcntl
 import os
 from collections import deque
 from pathlib import Path
@@ -57,20 +56,16 @@ def run_build(unit, build, testcases, sources, toplevel, test_module, seed, test
     """
     name = f"{unit}_{build}"
     os.environ[build_env or f"AGT_{unit.upper()}_BUILD"] = build
-    # Two pytest entries of one build share its folder. Under xdist they may
-    # run at once, so each holds a lock on the folder from build to results.
-    lock_path = agt_runner.ROOT / "build" / f"{name}.lock"
-    lock_path.parent.mkdir(parents=True, exist_ok=True)
-    with lock_path.open("w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        shared = agt_runner.BUILD_ARGS
-        agt_runner.BUILD_ARGS = build_args(jobs)
-        try:
-            runner = agt_runner.build(name, sources, toplevel, defines=BUILDS[build])
-        finally:
-            agt_runner.BUILD_ARGS = shared
-        agt_runner.run(runner, name, toplevel, test_module, seed=seed, testcase=testcases,
-                       test_dirs=[test_dir, HERE])
+    # agt_runner holds the folder from the build to the end of the run, since two
+    # pytest entries of one build share it
+    shared = agt_runner.BUILD_ARGS
+    agt_runner.BUILD_ARGS = build_args(jobs)
+    try:
+        runner = agt_runner.build(name, sources, toplevel, defines=BUILDS[build])
+    finally:
+        agt_runner.BUILD_ARGS = shared
+    agt_runner.run(runner, name, toplevel, test_module, seed=seed, testcase=testcases,
+                   test_dirs=[test_dir, HERE])
 
 
 # Row format of the testbench port
