@@ -200,10 +200,12 @@ module agt_strm_wstream
   always_comb begin
     ack_err = '0;
     ack_err_blk = '0;
-    for (int p = PORTS - 1; p >= 0; p--) begin
-      if (b_valid_i[p] && b_writer_i[p].pass && b_err_i[p]) begin
-        ack_err[entry_of(b_job_i[p], b_writer_i[p].sid)] = 1'b1;
-        ack_err_blk[entry_of(b_job_i[p], b_writer_i[p].sid)] = b_blk_i[p];
+    for (int unsigned e = 0; e < PASS_ENTRIES; e++) begin
+      for (int p = PORTS - 1; p >= 0; p--) begin
+        if (ack_hit[e][p] && b_err_i[p]) begin
+          ack_err[e] = 1'b1;
+          ack_err_blk[e] = b_blk_i[p];
+        end
       end
     end
   end
