@@ -245,8 +245,11 @@ reads 144 limbs (8 source limbs in DIN, 96 key and accumulator limbs in
 DOUT, and 40 source, key and accumulator limbs in DOWN), 165,888 cycles at
 64 bytes per cycle, where the schedule reads 88, because it adds the own-limb
 products in ModDown and so reads no accumulator limb of digit 0's own limbs
-in digit 1. An earlier order with DOWN after DOUT took 887,481 cycles. The
-full build was not measured at the target shape.
+in digit 1. An earlier order with DOWN after DOUT took 887,481 cycles.
+
+The same target measured the full build at the target shape. The job took
+1,834,673 cycles, a utilization of 59.8%, which misses the 70% target, and
+its phase cycles are listed in the README's measured results.
 
 Differences from the streaming schedule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
