@@ -642,15 +642,18 @@ are the ones that describe the current RTL.
      - 99.6% (60.5%)
      - ``make strm-rate``
 
-The read rate applies to limb loads and to the read streams of ALU passes
-alike, because no testbench has measured the pass streams on their own. Writes run at the
-full port rate, which no testbench has measured. At 400 cycles the
-measured load rate is already bound by the boost's 80 blocks, and the script
-counts the latency against the schedule's own slot caps on top, so its
-figures at 400 cycles are low rather than high. The pipeline latencies of
-agt_bconv (70 cycles after its MACs) and of an ALU pass (33 cycles beyond its
-rows) are those its unit testbench measured, as the Base conversion and ALU
-documents give them. The NTT's 128 cycles are a design value.
+The read rate of one load stream applies to limb loads and to the read streams
+of ALU passes alike. ``make strm-rate`` also measures pass read streams on
+their own (Memory streaming document, section Rate), and two streams pulled in
+step, as in a MAC pass, get a smaller share of the read ports than the load
+stream, which the script does not take into account. Writes run at the full
+port rate, which no testbench has measured. At 400 cycles the measured load
+rate is already bound by the boost's 80 blocks, and the script counts the
+latency against the schedule's own slot caps on top, so its figures at 400
+cycles are low rather than high. The pipeline latencies of agt_bconv (70
+cycles after its MACs) and of an ALU pass (33 cycles beyond its rows) are
+those its unit testbench measured, as the Base conversion and ALU documents
+give them. The NTT's 128 cycles are a design value.
 
 ``test_budget_slot_pool_never_deadlocks`` runs the largest shapes of both
 builds for dnum 1 to 4, and ``test_budget_small_shapes_never_deadlock`` runs
