@@ -454,12 +454,14 @@ and a discarded write stream drops its partial block. Every stream of the
 job then ends, the job end can follow its last B response, and the next job
 of the job slot finds its stream ids free.
 
-A fault or kill in the middle of a pass ends the pass within 2048 cycles at
-N = 2^16. agt_alu finishes every task of the job that is already in its task
-table, which holds four tasks, and these can be both open passes and two
-scaling passes of the next phase. An ALU task of another job slot therefore
-waits at most four tasks of the KEYSWITCH, 8192 cycles plus the pipeline
-latency at the largest N of either build, and then runs as usual.
+A fault or kill in the middle of a pass ends the pass within N/L + 40
+cycles, 2088 at N = 2^16 (Element-wise unit document, section How long a pass
+can hold the unit). agt_alu finishes every task of the job that is already in
+its task table, which holds four tasks, and these can be both open passes and
+two scaling passes of the next phase. An ALU task of another job slot
+therefore waits at most four tasks of the KEYSWITCH, each of 8N/W + 64 cycles
+as the Interface specification's stop time gives it, which is 8448 cycles at
+the largest N of either build, and then runs as usual.
 
 agt_strm's stream end record carries the address of the first block of the
 stream that failed. A pass whose read stream failed ends the job with cause
@@ -470,9 +472,9 @@ completion with ``err``. If no stream of the pass failed, the error came from
 the scratchpad, and the cause is the one any other task would report.
 
 agt_pkg has the stream id and the ``err`` bit in ``agt_stream_t`` and the
-stream selectors in ``agt_task_t``. The stream end record also needs the
-address of the first failed block, and agt_strm a request that discards an
-open stream, before agt_ksw can be built.
+stream selectors in ``agt_task_t``. The stream end record carries the address
+of the first failed block, and agt_strm takes a request that discards an open
+stream, as the Memory streaming document describes.
 
 Buffers
 ~~~~~~~
