@@ -514,16 +514,15 @@ destination limbs never enter the scratchpad. They stream between memory and
 the ALU.
 
 A KEYSWITCH at N = 2^16 holds 7168 of the 7296 rows for its whole run, about
-1.47 M cycles at the target shape. No NTT of another context at N = 2^16
-(1024 rows) can dispatch meanwhile, and since the allocator serves jobs in
-order, every job behind it waits too. Jobs of other contexts that were
-dispatched before it, or that fit beside it, keep the base limit of landing
-slots of their load streams (rule 4), and each of them that streams lowers
-the caps of the KEYSWITCH's passes. The budget below gives the KEYSWITCH's
-cycles with those caps but not the other jobs' throughput. The Verification
-document should cover it with a run in the style of use case 2 that places
-one KEYSWITCH at N = 2^16 among NTT jobs of other contexts and reports their
-throughput with and without it. A
+1.47 M cycles at the target shape. No NTT of another context at N = 2^16 (1024
+rows) can dispatch meanwhile, and since the allocator serves jobs in order,
+every job behind it waits too. Jobs of other contexts that were dispatched
+before it, or that fit beside it, keep the base limit of landing slots of
+their load streams (rule 4), and each of them that streams lowers the caps of
+the KEYSWITCH's passes. The budget below gives the KEYSWITCH's cycles with
+those caps but not the other jobs' throughput. ``make ksw-rate`` runs the
+target shape a second time beside one context's NTT jobs on the RTL and
+reports that context's throughput with and without the KEYSWITCH. A
 reservation of one input buffer fewer would leave room for a smaller job at
 little cost.
 
