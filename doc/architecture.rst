@@ -369,17 +369,18 @@ Dispatch takes a reference on the slot and records the slot's epoch, and
 this is the moment the job counts as issued. The sequencer of the job slot
 then runs the opcode as tasks.
 
-Hybrid key switching works on digits of α limbs, where α is the digit size
-the key was generated with, and the key's limbs are addressed by the slot's
-Q. The sequencer runs a KEYSWITCH as a list of phases that agt_ksw plans:
-each digit's ModUp (in input slices when the digit does not fit) and inner
-product, and then one ModDown per accumulator. Key, accumulator and source
-limbs are loaded into the scratchpad for the ALU, and the accumulators live
-in the job's workspace in memory. Nothing but the accumulators goes back to
-memory before the destinations. The exact contract is in the Interface
-specification, section KEYSWITCH. The phases as built, and the streaming
-schedule that the utilization target needs and that is not built, are in the
-Key switching document.
+Hybrid key switching works on digits of α limbs, where α is the digit size the
+key was generated with, and the key's limbs are addressed by the slot's Q. The
+sequencer runs a KEYSWITCH as a list of phases that agt_ksw plans: each
+digit's ModUp (in input slices when the digit does not fit) and inner product,
+and then one ModDown per accumulator. Source limbs are loaded into the
+scratchpad, while key and accumulator limbs stream from memory straight into
+the ALU and its results stream out to the accumulators, which live in the
+job's workspace in memory, or to the destinations. Nothing but the
+accumulators goes back to memory before the destinations. The exact contract
+is in the Interface specification, section KEYSWITCH. The phases as built, the
+streaming schedule that the utilization budget models, and the points where
+the two differ are in the Key switching document.
 
 Limb programs
 ~~~~~~~~~~~~~
