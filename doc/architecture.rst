@@ -654,7 +654,8 @@ Budgets
        cycle
    * - Scratchpad read port in KEYSWITCH
      - under 100%
-     - 37.3% of read and 19.6% of write vectors over the job
+     - 37.5% of read and 19.8% of write vectors over the job in the schedule
+       budget (``make ksw-budget``)
 
 Multiplier utilization counts the lanes that carry operand data, which are
 the butterflies, the base-conversion MAC lanes and the ALU lanes, and not the
