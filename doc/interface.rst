@@ -867,8 +867,9 @@ unit holds, and L_U its longest task among the jobs in flight.
      - (4l + 16)·N/W + 64 per group of l inputs
 
 A KEYSWITCH streaming pass whose stream is closed by a kill receives its
-remaining vectors as errors at full rate, so it ends within one ALU pass
-(2048 cycles at N = 2^16 in the full build) and is covered by the agt_alu row.
+remaining vectors as errors at full rate, so it ends within N/L + 40 cycles
+for L ALU lanes (2088 cycles at N = 2^16 in the full build) and is covered by
+the agt_alu row.
 When every job in flight uses the same N, and conversion groups have the
 largest input count allowed at that N (LIMBS up to the CAPACITY limit for
 BCONV, max(α, K) for KEYSWITCH, at most 18 where it converts in slices), the
