@@ -101,8 +101,8 @@ the head task waits, up to its four entries.
 Note that the feeder decides in the same cycle as the transfer, so
 ``vector_valid_i`` reaches the feed enables through a few gates and their
 fan-out. agt_strm drives it from a multiplexer of registered stream heads,
-so the path holds no arithmetic, but it has not been timed since the stream
-ports were added.
+so the path holds no arithmetic. It has been timed only in a run of
+agt_alu_fetch alone, which the Synthesis and timing document gives.
 
 The store sends the rows of a task with ``dst_sel.on`` to the write stream
 instead of the scratchpad, one vector per cycle in the same order, with the
