@@ -377,7 +377,8 @@ bound of 2088. The two tasks of other job slots queued behind it completed
 (``stalled_pass_bound``).
 
 These cases print ``ALU_STREAM_RATE`` and ``ALU_STALL_BOUND`` lines and run
-with ``python3 -m pytest -s dv/unit/alu``.
+with ``python3 -m pytest -s dv/unit/alu``. ``make test`` runs the small
+build's bench and ``make unit-long`` the full build's.
 
 Verification
 ------------
