@@ -70,8 +70,9 @@ known issues.
        time. The Key switching document gives the buffer plan per phase,
        7168 rows at this shape, and shapes that do not fit run their
        conversions in input slices (S5).
-     - The RTL runs the staged form of the Key switching document, whose
-       partition is T + F + 9 limb buffers (7168 rows at this shape).
+     - The RTL runs the streaming form of the Key switching document, whose
+       partition is T + F + 9 limb buffers (26 buffers of 256 rows at this
+       shape).
        Top-level tests ksw_digits, ksw_levels and ksw_sliced against the
        model on both builds, ksw_sliced at the largest N of each build.
        ``make ksw-rate`` runs this shape on the full build.
@@ -85,8 +86,9 @@ known issues.
      - Model test test_switch_decrypts_within_bound at dnum 1 to 4 (the
        result decrypts under the target key within the noise bound).
        Top-level tests ksw_digits and ksw_levels on both builds: the RTL
-       result equals the model's and decrypts within the bound. The staged
-       form multiplies own limbs in their own phase (DOWN).
+       result equals the model's and decrypts within the bound. The RTL
+       multiplies own limbs in their own phase (DOWN), as the Key switching
+       document lists among its differences from the schedule.
    * - R6
      - The 84% utilization bound assumed the NTT never waits. Later digits
        read four limbs per extended limb, ModDown cannot overlap, and the
@@ -96,9 +98,8 @@ known issues.
        and 384 writes). See S6 for the recomputed figure.
      - ``make ksw-budget`` (schedule budget, 74.4% at the earlier transform
        rate and 75.1% at the current 98%, test_budget_at_measured_rates).
-       ``make ksw-rate`` measures the staged form built instead: 41.1% in the
-       small build, and 28.2% at the target shape with the sequencer before
-       the second attempt, a missed target listed in the README.
+       ``make ksw-rate`` measures the RTL at the target shape, which misses
+       the target and is listed in the README's known issues.
    * - R7
      - Contexts A and B share slot 5. A commit of slot 5 for A holds B's
        dispatches for the whole of A's 1.4 M-cycle key switch.
@@ -212,8 +213,9 @@ known issues.
        the document's rules. The schedule gives 74.4% at the target shape
        at the measured unit rates (75.1% with transforms at 98%), with the
        landing-slot caps of rule 4 (see T2).
-     - ``make ksw-budget``. The streaming schedule is not built. ``make
-       ksw-rate`` measures the staged form: 24.0% in the small build.
+     - ``make ksw-budget`` for the schedule. The RTL runs the streaming form
+       with the differences that the Key switching document lists, and
+       ``make ksw-rate`` measures it below the target (README, known issues).
 
 The key-switch schedule of the Key switching document changes the
 architecture, so it went through a third review under the same rules. Its
@@ -394,8 +396,8 @@ test of the streaming form.
        per-stream cap carries. The budget already gave each stream its
        share.
      - ksw_late_accumulator, with the first four blocks of every
-       accumulator limb answered 1,000 cycles late. It passes on the staged
-       form, and the streaming form is not built.
+       accumulator limb answered 1,000 cycles late, per landing on the small
+       build and in ``make ksw-long`` on the full build.
    * - T2
      - Target shape while contexts on the other three job slots run NTT jobs.
        The KEYSWITCH held 14, 14 and 4 slots per port, and the Memory
@@ -416,7 +418,10 @@ test of the streaming form.
      - test_budget_caps_beside_other_job_slots and ``ksw_budget.py
        --other-streams``. ksw_beside_ntt runs a KEYSWITCH beside NTT jobs of
        three contexts (one in the small build) with agt_strm's slot limit
-       assertions on, on the staged form.
+       assertions on, per landing on the small build and in ``make
+       ksw-long`` on the full build. ksw_review_beside_loads runs a
+       KEYSWITCH twice beside another job slot's loads with the same
+       assertions (small build).
    * - T3
      - Kill in the first cycle of a KEYSWITCH pass, with the second open pass
        and two scaling passes of the next phase behind it in agt_alu's
@@ -424,10 +429,12 @@ test of the streaming form.
        8192 cycles at N = 2^16, where the Streams section promised 2048.
      - low
      - The Streams section gives the bound as four tasks of the KEYSWITCH,
-       8192 cycles plus the pipeline latency at the largest N of either
-       build.
+       8448 cycles at the largest N of either build.
      - ksw_kill_alu_wait, a kill at the first accumulator read with an ADD
-       of another context submitted in the same cycle, on the staged form.
+       of another context submitted in the same cycle, per landing on the
+       small build and in ``make ksw-long`` on the full build, and
+       ksw_review_accumulator_error and ksw_review_stalled_kill (small
+       build).
    * - T4
      - SLVERR on one key block in digit 0's first MAC pass. The job must end
        with READ and that block's address in FAULT_ADDR, but the ALU
