@@ -7,11 +7,9 @@ and kept only faults shown by a failing case. The architecture document
 describes the design with every fix below. R1 to R10 come from the first
 review and S1 to S6 from the second.
 
-A covering test marked "not yet run" or "not yet written" is planned,
-usually because its feature is not built yet. Unit tests are named by their
-cocotb test in the unit's testbench, and top-level tests by theirs in the
-top-level testbench. A covering test that fails is listed in the README's
-known issues.
+Unit tests are named by their cocotb test in the unit's testbench, and
+top-level tests by theirs in the top-level testbench. A covering test that
+fails is listed in the README's known issues.
 
 .. list-table::
    :header-rows: 1
@@ -46,9 +44,10 @@ known issues.
        job ends only after its last B response.
      - agt_strm unit tests write_drops_prefetch and job_end_drops_prefetch.
        make model, read slot model (no read older than a completed write).
-       Top-level test in adaptive mode in which a job writes a buffer that an
-       earlier stream ran into and a third job reads it, and a ring refilled
-       after wrap-around: not yet written.
+       Top-level test stale_prefetch, in which a job writes a buffer that an
+       earlier stream ran into and a third job reads it, in adaptive,
+       degree-one and off modes on a ring of four entries that wraps around
+       twice (full build in ``make full-long``).
    * - R3
      - Random-limb workload at N = 2^12 (18 blocks per limb): misses at 0, 2,
        5, 9 and 14 prefetch up to block 19, 20 blocks against 18 for degree
@@ -59,8 +58,8 @@ known issues.
        chain.
      - agt_strm unit test prefetch_traffic, which counts AXI bursts of
        interleaved short streams in each mode and the efficiency on one long
-       polynomial. Top-level measurement on key-switch streams: not yet run
-       (agt_ksw not built).
+       polynomial. ``make ksw-rate`` measures the efficiency over a whole
+       KEYSWITCH on both builds.
    * - R4
      - KEYSWITCH at N = 2^16, 48 limbs, dnum 3. Overlapping ModDown with the
        last digit needs 11264 rows against 7296, so the job passes the
@@ -107,9 +106,11 @@ known issues.
      - A slot rewrite reconfigures every context bound to it. One context
        changes parameters alone by committing a free slot and rebinding,
        effective at its next dispatch.
-     - Top-level test of two contexts streaming jobs while a third rewrites
-       its slot twice, measuring their throughput loss, and a rebind test in
-       which the job in flight keeps its old slot: not yet run.
+     - Tenant test reconfig_under_load (``make tenants``), which measures the
+       throughput loss of four contexts while a fifth context's slot is
+       rewritten and committed again and again, and top-level test
+       ring_degree_switch, in which the job in flight keeps its old slot
+       across a rebind.
    * - R8
      - Software unmaps a ring and kills the context. The kill's status
        write-back returns SLVERR, which was handled as a job fault that
@@ -240,7 +241,8 @@ Interface specification or agt_bconv.
      - At most two streamed passes are open. A KEYSWITCH owns all 32 landing
        slots per port while its passes run, split 14, 14 and 4.
      - test_budget_slot_pool_never_deadlocks (dnum 1 to 4, both builds).
-       Top-level KEYSWITCH at dnum 1 with 200-cycle latency: not yet run.
+       Top-level test ksw_sliced of the small build, the 24-limb dnum 1
+       shape at N = 2^14 with 200-cycle latency.
    * - K2
      - An SLVERR on a key block or a kill during an ALU pass closed the
        stream, and the ALU waited for data forever, stalling other jobs'
@@ -249,7 +251,10 @@ Interface specification or agt_bconv.
      - A closed or errored stream delivers zero vectors flagged with an
        error up to the end of the pass, and the ALU ends the pass with an
        error. Streams carry an id.
-     - Not yet run (agt_ksw and the ALU stream ports not built).
+     - agt_alu unit test stream_err_mid_pass, agt_strm unit tests
+       read_stream_slverr and read_stream_kill, and top-level tests
+       ksw_key_error, ksw_review_accumulator_error, ksw_review_stalled_kill
+       and ksw_kill_alu_wait.
    * - K3
      - With one digit (l ≤ α) no digit writes the accumulators, yet ModDown
        read them from the workspace.
@@ -257,7 +262,9 @@ Interface specification or agt_bconv.
      - The first write of an accumulator limb stores and later ones add. A
        limb nothing wrote is finished with MULC.
      - Model tests with a random workspace at l = α = 8 and l ≤ α at dnum 3.
-       Top level: not yet run.
+       Top-level tests ksw_review_digits_alone and ksw_review_edge_shapes,
+       whose one-digit shapes start on a workspace of random values (small
+       build, ``make ksw-long``).
    * - K4
      - Sliced conversions took their factors from the start of the record,
        so limb 16 used limb 0's factor.
@@ -271,8 +278,9 @@ Interface specification or agt_bconv.
        so a stalled pass could see its rows overwritten by the next group.
      - high
      - A ring buffer is released when its last pass completes.
-     - ``make ksw-budget``. Assertion in agt_ksw and top level with random
-       read delays: not yet run.
+     - ``make ksw-budget``. Top-level test ksw_review_ring_release (small
+       build), with blocks of key and workspace limbs answered 3,000 cycles
+       late. No assertion in agt_ksw checks the release.
    * - K6
      - The rule "MUL when no earlier digit touched the limb" erased the
        result of the first slice in a sliced digit.
@@ -284,14 +292,18 @@ Interface specification or agt_bconv.
        addressing of TASK_BCONV.
      - medium
      - The input window alternates between the two ends of the input area.
-     - ``make ksw-budget``. Scoreboard check in agt_ksw: not yet run.
+     - ``make ksw-budget``. The RTL loads no spare input buffer (Key
+       switching document, section Differences from the streaming
+       schedule), so it has nothing to check.
    * - K8
      - The Interface specification still described spilling and had no
        overlap rule, table layout or KEYSWITCH job checks.
      - medium
      - Section KEYSWITCH rewritten with the arithmetic, workspace, overlap
        rules, record table, slices and checks.
-     - FIELD, ALIGN and in-place tests at the top level: not yet run.
+     - Top-level tests ksw_field_faults (every FIELD rule, ALIGN of each
+       address and each forbidden overlap) and ksw_levels (ADDR2 = ADDR0 and
+       ADDR3 = ADDR0), both builds.
    * - K9
      - The budget left out the constant-table load, and a task could not
        name a stream operand.
@@ -303,7 +315,9 @@ Interface specification or agt_bconv.
        for about 1.48 M cycles, so an N = 2^16 job of another context waits.
      - low
      - Documented in the Key switching document.
-     - Throughput of other contexts beside a KEYSWITCH: not yet run.
+     - ``make ksw-rate`` runs the target shape beside one context's NTT
+       jobs and reports that context's loss, and ksw_beside_ntt does the same
+       at N = 2^12.
 
 Four more faults of the plan and the specification were found while the
 units were designed and verified, outside a review.
