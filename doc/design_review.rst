@@ -200,9 +200,8 @@ fails is listed in the README's known issues.
        (α = K = 24 at the largest N, the special limbs in two slices), which
        in the small build is the 24-limb dnum 1 shape. ``make ksw-largest``
        runs 48 limbs at dnum 1 and 2 at N = 2^16 (ksw_largest_dnum1 and
-       ksw_largest_dnum2). Neither has finished: dnum 1 reached the last of
-       its three DOUT slices at 1.66 million cycles after 88 minutes, and a
-       whole job is estimated at 5 to 6 million cycles.
+       ksw_largest_dnum2). Neither has finished, and the README's known
+       issues say how far the last run got.
    * - S6
      - The 77% utilization figure ignored the serial phases. The schedule as
        described gives about 69.9%.
