@@ -356,8 +356,9 @@ units were designed and verified, outside a review.
        converts a group when its fourth task arrives, so the first group of
        a phase never closes and the job hangs.
      - high
-     - agt_ksw sets the last-of-group flag on every third output thread and
-       on the last one, so groups are of three outputs.
+     - agt_ksw sets the last-of-group flag on every fourth output thread and
+       on the last one, and keeps eight output threads in flight in a ring of
+       nine buffers, so every group closes.
      - Top-level tests ksw_digits and ksw_sliced on both builds.
    * - D4
      - A demand miss evicts a landed slot and hands it to its stream from
