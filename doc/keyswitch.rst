@@ -15,9 +15,9 @@ KEYSWITCH, and the reference model is ``dv/model/agt_model/ksw.py``.
 
 The examples use the shape of the utilization target, N = 2^16, l = 48,
 dnum = 3 (α = 16) and K = 16 special limbs. A limb is then 256 scratchpad rows
-and 294,912 bytes, one limb transform takes 4096 butterfly cycles (about 4293
-at the measured rate of consecutive limbs), and one ALU pass over a limb takes
-2048 cycles.
+and 294,912 bytes, one limb transform takes 4096 butterfly cycles (about 4176
+at the rate that ``make ntt-rate`` measures on consecutive limbs), and one ALU
+pass over a limb takes 2048 cycles.
 
 Arithmetic
 ----------
