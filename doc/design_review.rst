@@ -119,8 +119,9 @@ fails is listed in the README's known issues.
      - An error on a status write-back faults the context with no retry.
        Kill or fault handling ends with the B response whatever its code.
      - Top-level test status_write_error, an error response on the status
-       write-back during a kill and during a fault, each ending with the
-       right record. ksw_work_write_error, ksw_ecc_error and
+       write-back of a done job and of a killed job, each ending with the
+       right record. No test puts the error on the status write-back of a
+       faulted job. ksw_work_write_error, ksw_ecc_error and
        ksw_bounds_error fault a KEYSWITCH at two phases each while another
        context streams, whose jobs must match the model exactly.
    * - R9
