@@ -601,7 +601,7 @@ def plusargs(testcase):
 
 
 def work_block(params, job, point):
-    """A workspace block that the staged form stores at the given point and not before.
+    """A workspace block that a KEYSWITCH first stores at the given point.
 
     In the first DOUT the accumulator of component 1 takes the last special limb. In
     the DOWN of the last digit, the accumulator of component 0 takes the digit's

@@ -61,7 +61,7 @@ def phase_rows(segments, start, end):
 def budget_rows(rows):
     """Measured probe cycles gathered into the budget's phases.
 
-    The staged form's TABLE, DIN, DOUT and DOWN of digit j count as digit j, and
+    The probe's TABLE, DIN, DOUT and DOWN of digit j count as digit j, and
     MIN and MOUT of component c as ModDown acc c. Cycles outside every phase
     (dispatch and the status write) are kept apart.
     """
