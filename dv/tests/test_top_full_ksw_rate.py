@@ -1,9 +1,9 @@
 """Multiplier utilization, phase lengths and prefetch efficiency of one KEYSWITCH, full build.
 
 The cocotb test in this file serves both builds. It runs only when AGT_KSW_RATE=1,
-because the job at the largest N takes a long time to simulate. The targets are
-reported, not asserted. A wrong result or a prefetch degree above its cap fails
-the test.
+because the job at the largest N takes a long time to simulate. A wrong result
+or a prefetch degree above its cap fails the test. The utilization target of the
+full build is checked from the report by a test of its own.
 """
 
 import os
@@ -234,3 +234,14 @@ if RATE:
 
     def test_ksw_rate(built):
         top_runner.run(BUILD, "ksw_rate", module="test_top_full_ksw_rate")
+
+    @pytest.mark.xfail(strict=False, reason="KEYSWITCH utilization below its 70% target")
+    def test_ksw_utilization_target(built):
+        """The job alone at the target shape meets the utilization target."""
+        tag = f"build={BUILD} "
+        found = [line for line in REPORT.read_text().splitlines()
+                 if tag in line and "other_ntt_contexts=0" in line and " utilization=" in line]
+        assert len(found) == 1, f"no single utilization line for {tag.strip()} in {REPORT}"
+        value = float(found[0].split(" utilization=")[1].split("%")[0]) / 100
+        assert value >= UTILIZATION_TARGET, (
+            f"utilization {100 * value:.1f}% below the target of {100 * UTILIZATION_TARGET:.0f}%")
