@@ -54,17 +54,19 @@ class Rates:
     alu: float
     # Share of the read bandwidth of one load stream, by memory latency
     load: dict
+    # Share of the read bandwidth of two pass read streams pulled in step, by memory latency
+    stream: dict
 
 
 # Transform rates from make ntt-rate (agt_ntt unit), conversion from the agt_bconv unit
 # test rate (253.5 of 256 and 63.8 of 64 MACs per cycle), ALU from the agt_alu unit tests
-# rate_add and rate_modswitch, and load streams from make strm-rate (two tasks and boost,
-# oldest first)
+# rate_add and rate_modswitch, load streams from make strm-rate (two tasks and boost,
+# oldest first) and pass streams from its STRM_READ_RATE lines (two streams with caps of 7)
 MEASURED = {
-    "full": Rates(ntt_forward=0.9541, ntt_inverse=0.9516, bconv=253.5 / 256, alu=32.00 / 32,
-                  load={0: 0.996, 200: 0.996, 400: 0.754}),
-    "small": Rates(ntt_forward=0.9593, ntt_inverse=0.9509, bconv=63.8 / 64, alu=8.00 / 8,
-                   load={0: 0.996, 200: 0.996, 400: 0.605}),
+    "full": Rates(ntt_forward=0.9809, ntt_inverse=0.9808, bconv=253.5 / 256, alu=32.00 / 32,
+                  load={0: 0.996, 200: 0.996, 400: 0.754}, stream={200: 0.974}),
+    "small": Rates(ntt_forward=0.9805, ntt_inverse=0.9800, bconv=63.8 / 64, alu=8.00 / 8,
+                   load={0: 0.996, 200: 0.996, 400: 0.605}, stream={200: 0.781}),
 }
 
 BUILDS = {
@@ -280,7 +282,12 @@ class KeySwitchPlan:
         self.rates = rates or MEASURED[build.name]
         if shape.latency not in self.rates.load:
             raise ValueError(f"no load stream rate at {shape.latency} cycles of latency")
-        self.read_rate = self.rates.load[shape.latency]
+        if shape.latency not in self.rates.stream:
+            raise ValueError(f"no pass stream rate at {shape.latency} cycles of latency")
+        self.load_rate = self.rates.load[shape.latency]
+        # One stream alone was measured only up to the ALU's pull rate, which it meets, so
+        # every pass stream takes the rate of two in step
+        self.stream_rate = self.rates.stream[shape.latency]
         size = shape.size
         self.rows = size // build.row_coefs
         self.limb_bytes = size * 9 // 2
@@ -340,7 +347,8 @@ class KeySwitchPlan:
             chunk_deps = list(deps) if chunk == 0 else []
             if chunk >= window:
                 chunk_deps.append(chunks[chunk - window])
-            task = self.schedule.add(f"{name}.{chunk}", "rd", self.read_cycles(chunk_bytes),
+            task = self.schedule.add(f"{name}.{chunk}", "rd",
+                                     self.read_cycles(chunk_bytes, self.load_rate),
                                      phase, priority, chunk_deps, latency=self.shape.latency,
                                      start_deps=[chunks[-1]] if chunks else [],
                                      release_on_end=[held])
@@ -350,8 +358,8 @@ class KeySwitchPlan:
             chunks.append(task)
         return chunks[-1]
 
-    def read_cycles(self, count):
-        return count / self.build.port_bytes / self.read_rate
+    def read_cycles(self, count, rate):
+        return count / self.build.port_bytes / rate
 
     def _acquire(self, task, pool, count, chain=None):
         """Buffers of one chain are taken in program order."""
@@ -425,7 +433,8 @@ class KeySwitchPlan:
                 if chunk == 0:
                     read_deps = stream_deps + ([closing] if closing is not None else [])
                 read = schedule.add(f"{name}.rd{chunk}", "rd",
-                                    self.read_cycles(len(streams_in) * chunk_bytes),
+                                    self.read_cycles(len(streams_in) * chunk_bytes,
+                                                     self.stream_rate),
                                     phase, (-1,) + tuple(priority), read_deps,
                                     latency=self.shape.latency, start_deps=start_deps)
                 read.acquire.append(held)
@@ -675,7 +684,8 @@ def report(build, shape, result, out=sys.stdout):
     rates = plan.rates
     print(f"  unit rates: transform {100 * rates.ntt_forward:.2f}% forward, "
           f"{100 * rates.ntt_inverse:.2f}% inverse, conversion {100 * rates.bconv:.2f}%, "
-          f"ALU {100 * rates.alu:.2f}%, reads {100 * plan.read_rate:.1f}%", file=out)
+          f"ALU {100 * rates.alu:.2f}%, loads {100 * plan.load_rate:.1f}%, "
+          f"pass streams {100 * plan.stream_rate:.1f}%", file=out)
     print(f"  scratchpad: {rows_used} of {build.spad_rows} rows "
           f"(inputs {plan.input_buffers}, conversion ring {RING_BUFFERS}, "
           f"table {plan.table_limbs} limbs of {plan.rows} rows), "
@@ -744,6 +754,8 @@ def main(argv=None):
     rates.add_argument("--alu-rate", type=percent)
     rates.add_argument("--load-rate", type=percent,
                        help="one load stream's share of the read bandwidth at --latency")
+    rates.add_argument("--stream-rate", type=percent,
+                       help="two pass read streams' share of the read bandwidth at --latency")
     parser.add_argument("--all", action="store_true",
                         help="dnum 1 to 4 at the largest shape of both builds")
     args = parser.parse_args(argv)
@@ -778,6 +790,8 @@ def chosen_rates(build, args):
             changes[name] = value
     if args.load_rate is not None:
         changes["load"] = {args.latency: args.load_rate}
+    if args.stream_rate is not None:
+        changes["stream"] = {args.latency: args.stream_rate}
     return dataclasses.replace(rates, **changes)
 
 

@@ -306,7 +306,8 @@ def test_budget_of_target_shape():
 
     build = ksw_budget.BUILDS["full"]
     shape = ksw_budget.Shape(log_n=16, limbs=48, alpha=16, special=16, latency=200)
-    peak = ksw_budget.Rates(ntt_forward=1, ntt_inverse=1, bconv=1, alu=1, load={200: 1})
+    peak = ksw_budget.Rates(ntt_forward=1, ntt_inverse=1, bconv=1, alu=1, load={200: 1},
+                            stream={200: 1})
     result = ksw_budget.evaluate(build, shape, rates=peak)
     busy = result["unit_busy"]
     assert busy["ntt"] == pytest.approx(320 * 4096)
@@ -322,7 +323,12 @@ def test_budget_of_target_shape():
 
 @pytest.mark.parametrize("transform_rate", [None, 0.98])
 def test_budget_at_measured_rates(transform_rate):
-    """The target shape at the measured unit rates, and with a faster transform datapath."""
+    """The target shape at the measured unit rates, and with the transform at 98%.
+
+    Limb loads read at the load stream's rate and the passes' key, accumulator and
+    source streams at the rate of two pass streams in step. The budget must show
+    73% here, which leaves room for the RTL's own losses against the 70% target.
+    """
     import dataclasses
 
     import ksw_budget
@@ -338,10 +344,14 @@ def test_budget_at_measured_rates(transform_rate):
     assert busy["ntt"] == pytest.approx(80 * 4096 / rates.ntt_inverse
                                         + 240 * 4096 / rates.ntt_forward)
     assert busy["bconv"] == pytest.approx(5 * 12 * 16 * 1024 / rates.bconv)
-    assert busy["rd"] == pytest.approx(817 * 1152 / rates.load[200])
+    # Loads are the table, 16 source limbs per digit and 16 special limbs per ModDown,
+    # and the other 736 limbs are read by pass streams
+    assert busy["rd"] == pytest.approx(81 * 1152 / rates.load[200]
+                                       + 736 * 1152 / rates.stream[200])
     print(f"KSW_BUDGET_UTILIZATION transform={100 * rates.ntt_forward:.2f}% "
+          f"loads={100 * rates.load[200]:.1f}% streams={100 * rates.stream[200]:.1f}% "
           f"{100 * result['utilization']:.1f}%")
-    assert result["utilization"] >= 0.70
+    assert result["utilization"] >= 0.73
 
 
 @pytest.mark.parametrize("build_name", ["full", "small"])
