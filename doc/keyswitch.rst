@@ -207,7 +207,7 @@ Measured rate
 
 ``make ksw-rate`` measured the small build at N = 2^14, l = Q = 24, α = 8
 and K = 8 with 200-cycle latency. The job took 880,490 cycles, a multiplier
-utilization of 42.2% against the budget's 55.5% (670,245 cycles), and the
+utilization of 42.2% against the budget's 49.3% (754,546 cycles), and the
 prefetcher claimed 99.3% of the blocks it issued (16,300 of 16,422).
 
 .. list-table:: Small build, cycles per phase, ``make ksw-rate``
@@ -354,7 +354,7 @@ ADDR3 first, and ADDR2 and ADDR3 must not overlap each other.
 Overlap rules
 ~~~~~~~~~~~~~
 
-The NTT has the most work of any unit, 1,374,679 cycles at its measured rate,
+The NTT has the most work of any unit, 1,336,276 cycles at its measured rate,
 so the schedule is built to keep it busy. The other units then have some
 slack in every phase.
 
@@ -410,8 +410,10 @@ slack in every phase.
    NTT waits for those loads. The load stream's cap of four slots per port
    holds it to about 76 bytes per cycle of the ports' 256 at 200 cycles of
    latency, so the passes keep the rest. In the small build the stream reads
-   go first. There the digits are bound by the ALU, whose passes would lose
-   nearly a third of the one port to the loads.
+   go first, so the ALU's passes do not lose nearly a third of the one port
+   to the loads. At the measured rate of two pass streams in step the port
+   rather than the ALU bounds the small build's digits, and the order then
+   changes its budget by about a point at most (section Budget).
 6. In every digit but the last, outputs whose accumulator limb must be read
    are spread evenly among those without one. A pass with two streams needs
    288 bytes per cycle against the ports' 256, so these passes are kept apart.
@@ -606,16 +608,15 @@ over-committed or if the schedule deadlocks. Run it with
    python3 dv/model/ksw_budget.py --all
    python3 dv/model/ksw_budget.py --build full --log-n 12 --limbs 3 --alpha 4
    python3 dv/model/ksw_budget.py --build full --dnum 3 --other-streams 1
+   python3 dv/model/ksw_budget.py --build full --dnum 3 --latency 400 --stream-rate 97.4
 
 Each unit runs at the rate its own testbench measured on the RTL. The rates
 are the script's defaults and can be set on the command line (``--ntt-rate``,
-``--bconv-rate``, ``--alu-rate``, ``--load-rate``, in percent of peak). The
-defaults and the "measured" rows below use the transform rate of the earlier
-transform datapath. The current one, which lets the next limb's pass fill the
-drain of the current one, measures 98.09% forward and 98.08% inverse in the
-full build and 98.05% and 98.00% in the small build, on consecutive limbs
-under different moduli (``make ntt-rate``, agt_ntt unit), so the rows at 98%
-are the ones that describe the current RTL.
+``--ntt-forward-rate``, ``--ntt-inverse-rate``, ``--bconv-rate``,
+``--alu-rate``, ``--load-rate``, ``--stream-rate``, in percent of peak). The
+transform rates are those of the current transform datapath, which lets the
+next limb's pass fill the drain of the current one, on consecutive limbs
+under different moduli.
 
 .. list-table:: Unit rates of the budget
    :header-rows: 1
@@ -626,8 +627,8 @@ are the ones that describe the current RTL.
      - Small build
      - Make target
    * - Transform, consecutive limbs at the largest N, forward and inverse
-     - 95.41%, 95.16%
-     - 95.93%, 95.09%
+     - 98.09%, 98.08%
+     - 98.05%, 98.00%
      - ``make ntt-rate`` (agt_ntt unit)
    * - Conversion, back-to-back groups of four outputs (N = 2^13 full, 2^12
        small)
@@ -642,16 +643,33 @@ are the ones that describe the current RTL.
      - 99.6% (75.4%)
      - 99.6% (60.5%)
      - ``make strm-rate``
+   * - Read ports, two pass read streams in step, 200-cycle latency
+     - 97.4%
+     - 78.1%
+     - ``make strm-rate`` (``STRM_READ_RATE``)
 
-The read rate of one load stream applies to limb loads and to the read streams
-of ALU passes alike. ``make strm-rate`` also measures pass read streams on
-their own (Memory streaming document, section Rate), and two streams pulled in
-step, as in a MAC pass, get a smaller share of the read ports than the load
-stream, which the script does not take into account. Writes run at the full
-port rate, which no testbench has measured. At 400 cycles the measured load
-rate is already bound by the boost's 80 blocks, and the script counts the
-latency against the schedule's own slot caps on top, so its figures at 400
-cycles are low rather than high. The pipeline latencies of agt_bconv (70
+Limb loads read at the rate of one load stream. The read streams of ALU
+passes read at the rate of two streams pulled in step, as a key and an
+accumulator limb of a MAC pass are (Memory streaming document, section Rate).
+A pass with one read stream takes the same rate, because one stream alone
+was measured only up to agt_alu's pull rate, which it meets, and not at its
+share of the ports. In the small build the caps of 7 blocks per stream, and
+not the port, set the measured 78.1%. The script applies it as a port rate
+beside its own caps, which at 200 cycles would allow more, so the measured
+rate is the one that binds. Writes run at the full port rate, which no
+testbench has measured.
+
+No testbench has measured pass streams at 400 cycles of latency, so the
+script stops at a latency without a pass stream rate unless
+``--stream-rate`` gives one. The rows at 400 cycles below give the pass
+streams their 200-cycle rate of 97.4% and the loads their measured 75.4%.
+That load rate is already bound by the boost's 80 blocks, which a KEYSWITCH
+does not get, and the script counts the latency against the schedule's own
+slot caps on top. The double count costs little, because the caps bind first
+(55.4% instead of 55.3% with the loads at 99.6%). The script's caps may
+allow the pass streams more than the RTL would, as they do in the small
+build at 200 cycles. These rows are therefore estimates and not figures at
+measured rates. The pipeline latencies of agt_bconv (70
 cycles after its MACs) and of an ALU pass (33 cycles beyond its rows) are
 those its unit testbench measured, as the Base conversion and ALU documents
 give them. The NTT's 128 cycles are a design value.
@@ -662,14 +680,15 @@ the shapes of the top-level KEYSWITCH tests on both builds, among them l = 4
 with α = 4 or 2 and l = 3 with α = 4, and also l = 8 with α = 8. Both check
 that every task starts and that every buffer and slot is returned.
 ``test_budget_at_measured_rates`` checks the target shape at the measured
-rates and with the transform at 98%.
+rates and with the transform at 98%, and requires 73% in both cases, which
+leaves three points of the 70% target for the RTL's own losses.
 
 The figures below are a schedule budget, the executable arithmetic of this
 schedule under the measured unit rates. They are not a measurement of the
 RTL, which differs from the schedule as the section Streaming form in the RTL
 lists.
 
-.. list-table:: Budget at N = 2^16, l = 48, dnum 3, K = 16, 200-cycle latency, measured rates (busy cycles per unit)
+.. list-table:: Budget at N = 2^16, l = 48, dnum 3, K = 16, 200-cycle latency, measured rates (busy cycles per unit), ``make ksw-budget``
    :header-rows: 1
    :widths: 16 14 12 14 12 14 12
 
@@ -681,137 +700,141 @@ lists.
      - Read ports
      - Write ports
    * - Digit 0
-     - 366,950
-     - 274,936
+     - 359,717
+     - 267,255
      - 198,547
      - 229,376
-     - 130,699
+     - 133,207
      - 110,592
    * - Digit 1
-     - 293,294
-     - 274,936
+     - 293,324
+     - 267,255
      - 198,547
      - 229,376
-     - 203,566
+     - 207,746
      - 110,592
    * - Digit 2
-     - 305,423
-     - 274,936
+     - 306,990
+     - 267,255
      - 198,547
      - 229,376
-     - 240,578
+     - 245,594
      - 110,592
    * - ModDown 0
-     - 285,711
-     - 274,936
+     - 284,016
+     - 267,255
      - 198,547
      - 229,376
-     - 185,060
+     - 188,822
      - 55,296
    * - ModDown 1
-     - 221,994
-     - 274,936
+     - 222,361
+     - 267,255
      - 198,547
      - 229,376
-     - 185,060
+     - 188,822
      - 55,296
    * - Total
-     - 1,473,372
-     - 1,374,679
+     - 1,466,407
+     - 1,336,276
      - 992,735
      - 1,146,880
-     - 944,964
+     - 964,192
      - 442,368
 
 The job performs 456.1 M useful products (167.8 M butterfly multiplications,
 251.7 M conversion MACs and 36.7 M ALU products) on 416 lanes, so the budget
-shows a utilization of 456.1 M / (416 × 1,473,372) = 74.4%, against a target
-of 70%. The NTT alone needs 1,374,679 cycles (93.3% of the job). Of the
-98,693 cycles beyond it, about 19,000 are the start of the job (the first
+shows a utilization of 456.1 M / (416 × 1,466,407) = 74.8%, against a target
+of 70%. The NTT alone needs 1,336,276 cycles (91.1% of the job). Of the
+130,131 cycles beyond it, about 19,000 are the start of the job (the first
 load and the first conversion group, which the NTT cannot overlap), about
-19,000 are phase changes where the NTT waits for the next phase's first
-loads, and about 13,000 are the last group's tail. The other 48,000 are gaps
-of up to 3,300 cycles before a conversion group, where agt_bconv waits for a
-ring buffer because an ALU pass still waits on its streams. Digit 2 has the
-most of these, since every one of its 96 passes reads two streams. The first
-phase's "cycles added" includes the start-up. The scratchpad ports are 37.5%
-busy for reads and 19.8% for writes.
+23,000 are phase changes where the NTT waits for the next phase's first
+loads, and about 13,000 are the last group's tail. The other 75,000 are gaps
+of up to 4,900 cycles before a conversion group, nearly all of them where
+agt_bconv waits for a ring buffer because an ALU pass still waits on its
+streams. Digit 2 has the most of these (30,000), since every one of its 96
+passes reads two streams. The first phase's "cycles added" includes the
+start-up. The scratchpad ports are 37.7% busy for reads and 19.8% for
+writes.
 
 The first two rows of the next table show what rule 5 gains. With the stream
 reads first in the full build, as in the small build, the phase changes take
-about 45,000 cycles instead of 19,000.
+about 53,000 cycles instead of 23,000.
 
 .. list-table:: Target shape under other rates, read orders and slot caps
    :header-rows: 1
-   :widths: 34 12 18 18 18
+   :widths: 30 10 26 16 18
 
    * - Read order and caps per port (passes, passes, loads)
      - Latency
-     - Transform rate
+     - Rates
      - Cycles
      - Utilization
    * - Loads first, 14, 14, 4 (the schedule)
      - 200
      - measured
-     - 1,473,372
-     - 74.4%
+     - 1,466,407
+     - 74.8%
    * - Streams first, 14, 14, 4
      - 200
      - measured
-     - 1,496,732
-     - 73.3%
-   * - Loads first, 14, 14, 4 (the schedule)
-     - 200
-     - 98%
-     - 1,459,962
-     - 75.1%
-   * - Streams first, 14, 14, 4
-     - 200
-     - 98%
-     - 1,484,339
-     - 73.9%
+     - 1,492,103
+     - 73.5%
    * - Loads first, 12, 12, 8
      - 200
      - measured
-     - 1,535,466
-     - 71.4%
-   * - Loads first, 12, 12, 8
-     - 200
-     - 98%
-     - 1,520,075
-     - 72.1%
+     - 1,524,669
+     - 71.9%
    * - Loads first, 12, 12, 4 (one other job slot streaming)
      - 200
      - measured
-     - 1,542,366
-     - 71.1%
+     - 1,533,547
+     - 71.5%
+   * - Loads first, 14, 14, 4 (the schedule)
+     - 200
+     - transform at 98%
+     - 1,466,690
+     - 74.8%
+   * - Loads first, 14, 14, 4 (the schedule)
+     - 200
+     - transform of the earlier datapath, 95.41% and 95.16%
+     - 1,480,008
+     - 74.1%
+   * - Loads first, 14, 14, 4 (the schedule)
+     - 200
+     - pass streams at the load stream's 99.6%
+     - 1,459,679
+     - 75.1%
+   * - Loads first, 14, 14, 4 (the schedule)
+     - 200
+     - every unit and port at peak
+     - 1,448,927
+     - 75.7%
    * - Loads first, 14, 14, 4 (the schedule)
      - 400
-     - measured
-     - 2,021,896
-     - 54.2%
-   * - Loads first, 14, 14, 4 (the schedule)
-     - 400
-     - 98%
-     - 2,017,224
-     - 54.4%
+     - pass streams at 97.4%, not measured at 400
+     - 1,980,975
+     - 55.3%
    * - Loads first, 12, 12, 8
      - 400
-     - measured
-     - 2,227,387
-     - 49.2%
+     - pass streams at 97.4%, not measured at 400
+     - 2,167,771
+     - 50.6%
    * - Loads first, 12, 12, 4
      - 400
-     - measured
-     - 2,234,945
-     - 49.1%
+     - pass streams at 97.4%, not measured at 400
+     - 2,175,957
+     - 50.4%
 
 The budget is sensitive to memory latency and to the landing slots. A pass
 with two streams needs 288 bytes per cycle, and 14 slots per port hold just
 enough data for that at 200 cycles of latency. With 12 slots per pass, when
 one other job slot streams beside the KEYSWITCH, the target shape still meets
 70% at 200 cycles but keeps less than two points for the RTL's own losses.
-At 400 cycles every cap falls far short.
+At 400 cycles every cap falls far short. The unit rates matter less. The
+current transform datapath gains 0.7 points over the earlier one, and
+reading pass streams at 97.4% instead of the load stream's 99.6% costs 0.3
+points.
 
 .. list-table:: Target shape beside load streams of other job slots (rule 4), 200-cycle latency, measured rates
    :header-rows: 1
@@ -823,28 +846,28 @@ At 400 cycles every cap falls far short.
      - Utilization
    * - none
      - 14, 14, 4
-     - 1,473,372
-     - 74.4%
+     - 1,466,407
+     - 74.8%
    * - one
      - 12, 12, 4
-     - 1,542,366
-     - 71.1%
+     - 1,533,547
+     - 71.5%
    * - two
      - 10, 10, 4
-     - 1,667,228
-     - 65.8%
+     - 1,659,003
+     - 66.1%
    * - three
      - 8, 8, 4
-     - 1,852,485
-     - 59.2%
+     - 1,845,255
+     - 59.4%
 
 The target is therefore met while at most one other job slot has a load
 stream on the ports during the KEYSWITCH. In the small build, where the other
-job slot keeps 8 slots, the dnum 3 shape falls from 55.5% to 48.0% (10, 10,
+job slot keeps 8 slots, the dnum 3 shape falls from 49.3% to 47.0% (10, 10,
 4). ``test_budget_caps_beside_other_job_slots`` checks these caps against the
 32 slots and runs each case to its end.
 
-.. list-table:: Largest shapes of each build, 200-cycle latency, K = α, measured rates
+.. list-table:: Largest shapes of each build, 200-cycle latency, K = α, measured rates, ``make ksw-budget``
    :header-rows: 1
    :widths: 10 9 7 8 16 16 14 16
 
@@ -855,77 +878,82 @@ job slot keeps 8 slots, the dnum 3 shape falls from 55.5% to 48.0% (10, 10,
      - Inputs
      - Cycles
      - Utilization
-     - Transform at 98%
+     - Pass streams at 99.6%
    * - full
      - 2^16
      - 48
      - 1
      - 3 slices
-     - 2,611,514
-     - 58.2%
+     - 2,592,925
+     - 58.6%
      - 58.8%
    * - full
      - 2^16
      - 48
      - 2
      - 2 slices
-     - 2,216,281
-     - 52.5%
-     - 53.2%
+     - 2,196,771
+     - 53.0%
+     - 53.3%
    * - full
      - 2^16
      - 48
      - 3
      - resident
-     - 1,473,372
-     - 74.4%
+     - 1,466,407
+     - 74.8%
      - 75.1%
    * - full
      - 2^16
      - 48
      - 4
      - resident
-     - 1,631,586
-     - 67.4%
+     - 1,633,911
+     - 67.3%
      - 67.8%
    * - small
      - 2^14
      - 24
      - 1
      - 2 slices
-     - 917,120
-     - 50.7%
+     - 979,534
+     - 47.5%
      - 51.4%
    * - small
      - 2^14
      - 24
      - 2
      - resident
-     - 585,427
-     - 64.6%
+     - 630,344
+     - 60.0%
      - 64.9%
    * - small
      - 2^14
      - 24
      - 3
      - resident
-     - 670,245
-     - 55.5%
+     - 754,546
+     - 49.3%
      - 55.8%
    * - small
      - 2^14
      - 24
      - 4
      - resident
-     - 778,196
-     - 49.6%
+     - 876,269
+     - 44.0%
      - 49.6%
 
 Only the target shape is held to 70%. The small build's ALU has a quarter of
 the full build's lanes while its transforms at N = 2^14 are shorter, so the
-ALU bounds its digits. With the loads first, as in the full build, the small
-build's dnum 3 shape falls from 55.5% to 53.5%. Sliced shapes count only the
-products of the unsliced algorithm as useful.
+ALU is nearly as busy as the NTT in every phase (114,688 against 116,984
+cycles at dnum 3). Its one read port, at the 78.1% that two pass streams in
+step reach, is the busiest unit of digits 1 and 2 and costs the small build
+4 to 6.5 points against pass streams at 99.6% (last column). With the loads
+first, as in the full build, the small build's dnum 3 shape gives 49.6%
+instead of 49.3%, dnum 1 gains 1.1 points, dnum 2 is unchanged and dnum 4
+loses 0.3. Sliced shapes count only the products of the unsliced algorithm
+as useful.
 
 What the RTL must provide
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -946,9 +974,10 @@ The budget holds only if the units behave as the script assumes.
   read port it
   serves a KEYSWITCH job slot's limb loads ahead of its pass streams in the
   full build and behind them in the small build (rule 5), so the order is set
-  per build in the configuration struct. It reads pass streams at the 99.6%
-  of the port bandwidth measured for one load stream at 200 cycles of
-  latency, and writes at the full port rate.
+  per build in the configuration struct. It reads two pass streams in step
+  at the 97.4% of the read ports (78.1% in the small build) that ``make
+  strm-rate`` measures at 200 cycles of latency, limb loads at the load
+  stream's 99.6%, and writes at the full port rate.
 * agt_bconv converts a group of four outputs from n inputs in
   max(n, 4)·N/64 cycles at peak in the full build, and within the measured
   253.5 of 256 MACs per cycle when groups run back to back. It takes factor i
