@@ -620,16 +620,16 @@ Budgets
        200-cycle latency
      - at least 70%
      - 456 M useful products on 416 lanes (128 butterflies, 256 MAC lanes,
-       32 ALU lanes) in 1.47 M cycles, 74.4%, from a list schedule of the
+       32 ALU lanes) in 1.47 M cycles, 74.8%, from a list schedule of the
        tasks with their dependencies and the landing-slot caps of the Key
        switching document's rule 4 (14 per open pass and 4 for limb loads
-       per port while no other job slot streams), with each unit at the rate
-       its testbench measured (transforms 95.4%). With transforms at the 98%
-       that the current datapath measures (``make ntt-rate``) it gives 75.1%,
-       and 71.1% while one other job slot streams. The
-       NTT alone needs 1.37 M cycles (93.3%). This is a schedule budget
-       (``make ksw-budget``), not a measurement of the RTL. The schedule and
-       its per-phase budget are in the Key switching document.
+       per port while no other job slot streams). Each unit runs at the rate
+       its testbench measured, the transforms at 98.1%, limb loads at 99.6%
+       of the read ports and two pass streams in step at 97.4%. While one
+       other job slot streams it gives 71.5%. The NTT alone needs 1.34 M
+       cycles (91.1%). This is a schedule budget (``make ksw-budget``), not
+       a measurement of the RTL. The schedule and its per-phase budget are
+       in the Key switching document.
    * - Key-switch memory traffic
      - fits the ports
      - 817 limb reads (0.94 M cycles) and 384 limb writes (0.44 M cycles)
@@ -654,7 +654,7 @@ Budgets
        cycle
    * - Scratchpad read port in KEYSWITCH
      - under 100%
-     - 37.5% of read and 19.8% of write vectors over the job in the schedule
+     - 37.7% of read and 19.8% of write vectors over the job in the schedule
        budget (``make ksw-budget``)
 
 Multiplier utilization counts the lanes that carry operand data, which are

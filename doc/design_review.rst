@@ -95,8 +95,8 @@ fails is listed in the README's known issues.
      - high (target)
      - ModDown after the last digit with its traffic counted (817 limb reads
        and 384 writes). See S6 for the recomputed figure.
-     - ``make ksw-budget`` (schedule budget, 74.4% at the earlier transform
-       rate and 75.1% at the current 98%, test_budget_at_measured_rates).
+     - ``make ksw-budget`` (schedule budget, 74.8% at the measured unit
+       rates, test_budget_at_measured_rates).
        ``make ksw-rate`` measures the RTL at the target shape, which misses
        the target and is listed in the README's known issues.
    * - R7
@@ -211,9 +211,9 @@ fails is listed in the README's known issues.
        dependencies (Key switching document). Digits were ALU-bound (295 k ALU
        cycles against 262 k NTT cycles). Own-limb products moved into
        ModDown, ModDown finishes in one ALU pass, and phases overlap under
-       the document's rules. The schedule gives 74.4% at the target shape
-       at the measured unit rates (75.1% with transforms at 98%), with the
-       landing-slot caps of rule 4 (see T2).
+       the document's rules. The schedule gives 74.8% at the target shape
+       at the measured unit rates, with the landing-slot caps of rule 4
+       (see T2).
      - ``make ksw-budget`` for the schedule. The RTL runs the streaming form
        with the differences that the Key switching document lists, and
        ``make ksw-rate`` measures it below the target (README, known issues).
@@ -312,7 +312,7 @@ Interface specification or agt_bconv.
      - test_budget_of_target_shape.
    * - K10
      - A KEYSWITCH at N = 2^16 holds 7168 of 7296 rows and every landing slot
-       for about 1.48 M cycles, so an N = 2^16 job of another context waits.
+       for about 1.47 M cycles, so an N = 2^16 job of another context waits.
      - low
      - Documented in the Key switching document.
      - ``make ksw-rate`` runs the target shape beside one context's NTT
@@ -428,8 +428,8 @@ test of the streaming form.
        task keep their base limits, and each pass gets an equal share of the
        rest, 14, 12, 10 or 8 per port with none to three of them streaming
        (14 or 10 small), set when its streams open. The target shape then
-       gives 74.4%, 71.1%, 65.8% and 59.2%, so 70% holds while at most one
-       other job slot streams.
+       gives 74.8%, 71.5%, 66.1% and 59.4% at the measured rates, so 70%
+       holds while at most one other job slot streams.
      - test_budget_caps_beside_other_job_slots and ``ksw_budget.py
        --other-streams``. ksw_beside_ntt runs a KEYSWITCH beside NTT jobs of
        three contexts (one in the small build) with agt_strm's slot limit
@@ -480,7 +480,7 @@ test of the streaming form.
        own(i) and finish(i) were open. own(i + 1) then held the ALU head for a
        memory latency waiting for its streams, with finish(i)'s data landed
        behind it. The budget let its ALU take tasks out of order and missed
-       the 19,692 cycles this costs (74.4% to 73.4%).
+       the 21,469 cycles this costs at the measured rates (74.8% to 73.7%).
      - medium (target)
      - agt_ksw issues a pass with streams only once its streams are open
        (rule 8). The budget now holds the ALU from a pass's issue to its last
@@ -494,7 +494,7 @@ test of the streaming form.
        nothing after the kill, so no pass pulls their err vectors or feeds
        their write streams. They never end, the job end waits for its
        streams, and the kill never completes. In the budget's schedule every
-       one of the 480 passes has such a window, and together they cover 59%
+       one of the 480 passes has such a window, and together they cover 58%
        of the job.
      - high
      - On a kill or fault agt_ksw asks agt_strm to discard the streams of
@@ -527,8 +527,9 @@ test of the streaming form.
 
 We also worked through the following and found that they hold. The memory
 traffic (817 limb reads and 384 writes, 941,184 and 442,368 cycles) and the
-unit totals of the budget (NTT 1,374,679, conversion 992,735 and ALU 1,146,880
-cycles, 456.1 M useful products) agree with a count by hand. With limb loads
+unit totals of the budget at the measured rates (NTT 1,336,276, conversion
+992,735 and ALU 1,146,880 cycles, 456.1 M useful products) agree with a
+count by hand. With limb loads
 ahead of pass streams (rule 5), the load stream's cap of 4 per port keeps it
 near 76 bytes per cycle, and with the limits on a port within 32 a pass at the
 head of the ALU always gets a slot once the load stream's blocks are unpacked,
