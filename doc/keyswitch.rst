@@ -669,10 +669,12 @@ slot caps on top. The double count costs little, because the caps bind first
 (55.4% instead of 55.3% with the loads at 99.6%). The script's caps may
 allow the pass streams more than the RTL would, as they do in the small
 build at 200 cycles. These rows are therefore estimates and not figures at
-measured rates. The pipeline latencies of agt_bconv (70
-cycles after its MACs) and of an ALU pass (33 cycles beyond its rows) are
-those its unit testbench measured, as the Base conversion and ALU documents
-give them. The NTT's 128 cycles are a design value.
+measured rates.
+
+The pipeline latencies of agt_bconv (70 cycles after its MACs) and of an ALU
+pass (33 cycles beyond its rows) are those its unit testbench measured, as
+the Base conversion and ALU documents give them. The NTT's 128 cycles are a
+design value.
 
 ``test_budget_slot_pool_never_deadlocks`` runs the largest shapes of both
 builds for dnum 1 to 4, and ``test_budget_small_shapes_never_deadlock`` runs
