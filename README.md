@@ -183,12 +183,12 @@ development machine (8 cores), most of them while other builds shared it.
 | Same, small build N = 2^14 | at least 90% | 88.70% forward, 86.71% inverse (missed) | `make ntt-rate` (top level) |
 | NTT butterfly utilization of 8 jobs of 8 limbs from 4 contexts back to back, N = 2^16 full, 2^14 small | at least 90% | 96.21% full, 95.47% small | `make tenants` |
 | NTT butterfly utilization of one 48-limb job from doorbell to status, full build N = 2^16 | at least 90% | 95.79% forward, 95.58% inverse | `make ntt-rate` (top level) |
-| Multiplier utilization in KEYSWITCH, N = 2^16, 48 limbs, dnum 3, 200-cycle latency | at least 70% | 59.8% (1,834,673 cycles) on the streaming form, against 74.4% (1,473,372 cycles) in the budget (missed); 28.2% (3,891,081 cycles) on the staged form before it. Digits 0 to 2 took 374,559, 430,813 and 431,548 cycles (budget 366,950, 293,294 and 305,423), the ModDown components 298,757 and 298,760 (budget 285,711 and 221,994) | `make ksw-rate` |
-| Same, small build at N = 2^14, 24 limbs, α = 8, K = 8 (no target of its own) | none stated | 42.2% (880,490 cycles) on the streaming form, against 55.5% (670,245 cycles) in the budget; 41.3% on the staged form before it. Phase cycles: DIN 19,710, DOWN 15,508 to 17,736 and DOUT 138,395 to 182,960 per digit, MIN 34,211 and MOUT 98,321 per ModDown phase | `make ksw-rate` |
-| Same full-build KEYSWITCH beside one context's NTT jobs (no target of its own) | none stated | 1,874,786 cycles, 58.5%, against 71.1% (1,542,366 cycles) in the budget; the NTT context lost 81.3% (0.0225 to 0.0042 result blocks per cycle) | `make ksw-rate` |
+| Multiplier utilization in KEYSWITCH, N = 2^16, 48 limbs, dnum 3, 200-cycle latency | at least 70% | 59.8% (1,834,673 cycles) on the streaming form, against 74.8% (1,466,407 cycles) in the budget at the measured unit rates (missed); 28.2% (3,891,081 cycles) on the staged form before it. Digits 0 to 2 took 374,559, 430,813 and 431,548 cycles (budget 359,717, 293,324 and 306,990), the ModDown components 298,757 and 298,760 (budget 284,016 and 222,361) | `make ksw-rate` |
+| Same, small build at N = 2^14, 24 limbs, α = 8, K = 8 (no target of its own) | none stated | 42.2% (880,490 cycles) on the streaming form, against 49.3% (754,546 cycles) in the budget at the measured unit rates; 41.3% on the staged form before it. Phase cycles: DIN 19,710, DOWN 15,508 to 17,736 and DOUT 138,395 to 182,960 per digit, MIN 34,211 and MOUT 98,321 per ModDown phase | `make ksw-rate` |
+| Same full-build KEYSWITCH beside one context's NTT jobs (no target of its own) | none stated | 1,874,786 cycles, 58.5%, against 71.5% (1,533,547 cycles) in the budget at the measured unit rates; the NTT context lost 81.3% (0.0225 to 0.0042 result blocks per cycle) | `make ksw-rate` |
 | Other contexts' loss beside a KEYSWITCH at N = 2^12, l = Q = 4, dnum 2 (ksw_beside_ntt, review row T2) | none stated | 19.6% to 22.5% full (three NTT contexts), 25.0% small (one), on the staged form and not read again on the streaming form, where the test passes in both builds | `make test` (small), `make ksw-long` (full) (ksw_beside_ntt) |
 | Wait of another context's queued ADD behind a stalled or failing KEYSWITCH pass, beyond its time alone, small build N = 2^12 | within the bound of a stalled pass in the Interface specification, 8,448 cycles here | 855 cycles with an SLVERR on the pass's accumulator stream, 589 with a kill while the pass waits on a block answered 20,000 cycles late | `make test` (ksw_review_accumulator_error, ksw_review_stalled_kill) |
-| Multiplier utilization of the plan's streaming schedule at the target shape (the RTL differs, see Known issues) | at least 70% | 74.4% with the unit rates measured before the transform change (transforms at 95.4%), 75.1% with transforms at 98% as the datapath now measures; 71.1% while one other job slot streams | `make ksw-budget` (a list schedule, not a simulation) |
+| Multiplier utilization of the plan's streaming schedule at the target shape (the RTL differs, see Known issues) | at least 70%, and 73% in the budget | 74.8% (1,466,407 cycles) at the measured unit rates (transforms 98.09% and 98.08%, limb loads 99.6% and two pass streams in step 97.4% of the read ports); 71.5% while one other job slot streams | `make ksw-budget` (a list schedule, not a simulation), test_budget_at_measured_rates |
 | Multiplier utilization of use case 1 at N = 2^12, 8 limbs, dnum 3 (no target of its own) | none stated | relinearization 17.0% small, 8.5% full; each rotation or conjugation 20.6% small, 10.3% full | `make test` (usecase_tests, `UC1_UTILIZATION` lines) |
 | Prefetch efficiency on key-switching streams | at least 90% | 100.0% full on the streaming form (143,593 of 143,619 prefetched blocks claimed, 99.9% beside NTT jobs), 99.3% small (16,300 of 16,422), degree at its cap of 16 in both | `make ksw-rate` |
 | One job slot's load stream, back-to-back limbs, 200-cycle latency, share of the read bandwidth | none stated | 99.6% full (N = 2^16), 99.6% small (N = 2^14); 75.4% and 60.5% at 400 cycles | `make strm-rate` |
@@ -264,20 +264,31 @@ Features not built yet:
   as an expected failure. Jobs of several contexts back to back reach 95.5%
   (small) and 96.2% (full).
 - KEYSWITCH multiplier utilization at the target shape is 59.8% in the full
-  build (1,834,673 cycles, `make ksw-rate`, missed against 70%), and 42.2%
-  in the small build (880,490 cycles) against the 55.5% that the budget
-  gives that shape. In the full build, digits 1 and 2 take 1.47 and 1.41
-  times their budget and the second ModDown component 1.35 times; each
-  later digit's DOUT takes about 42,000 cycles more than digit 0's. The
-  small build's digits are bound by its one read port, because DOWN loads
-  the source limb and the digit's DOUT reads 144 limbs where the budget's
-  schedule reads 88. Rules 1, 2, 6 and 7 would gain little there, while
-  the own-limb products in ModDown (a MAC with three read streams in
-  agt_alu) and a DOUT that runs on into the next digit's DIN would. The
-  budget of 74.4% models the plan's schedule, not the RTL, and falls to
-  71.1% with one other job slot streaming, 65.8% with two and 54.2% at
-  400-cycle latency. A context running NTT jobs beside the full build's
-  KEYSWITCH loses 81.3% of its rate.
+  build (1,834,673 cycles, `make ksw-rate`), against the target of 70%. The
+  target is missed after three designs: the staged form (28.2% full), its
+  second attempt with more output threads (41.1% small) and the streaming
+  form (59.8%, the best figure). `test_ksw_utilization_target` of `make
+  ksw-rate` checks the target and stays in the suite as an expected
+  failure. The small build reaches 42.2% (880,490 cycles) against the 49.3%
+  that the budget gives that shape. In the full build, digits 1 and 2 take
+  1.47 and 1.41 times their budget and the second ModDown component 1.34
+  times; each later digit's DOUT takes about 42,000 cycles more than digit
+  0's. The small build's digits are bound by its one read port, because
+  DOWN loads the source limb and the digit's DOUT reads 144 limbs where the
+  budget's schedule reads 88. The RTL differs from the budget's schedule as
+  the Key switching document lists: spare input buffers (rule 1), early
+  transforms of the next phase (rule 2), the spreading of two-stream passes
+  (rule 6), the special limbs first in the last digit (rule 7) and the
+  budget's priority order of pass openings are not built. We judged these
+  to gain little behind the phase barrier, while the own-limb products in
+  ModDown (a MAC with three read streams in agt_alu) and a DOUT that runs on
+  into the next digit's DIN would gain most. Neither is built. The budget
+  of 74.8% at the measured unit rates models the plan's schedule, not the
+  RTL, and falls to 71.5% with one other job slot streaming, 66.1% with two
+  and about 55.3% at 400-cycle latency, where pass streams take their
+  200-cycle rate because no run has measured them at 400 cycles. A context
+  running NTT jobs beside the full build's KEYSWITCH loses 81.3% of its
+  rate.
 - A large BCONV runs in slices of 16 source limbs but still takes 6912 of
   the 7296 rows at the largest N, so it stops the other contexts while it
   runs: 82.7% loss over its wait and run in the small build and 63.7% in the
@@ -363,10 +374,11 @@ Known weaknesses:
 - The KEYSWITCH overlap check computed operand lengths with a 12-bit limb
   count times 9, which truncated keys above 455 limbs (2·dnum·(Q + K) reaches
   768). It is fixed, but no test uses a key that large.
-- The key-switch budget takes its pass-stream read rate from one load
-  stream's 99.6%, while `make strm-rate` measures two read streams in step
-  at 97.4% (full) and 78.1% (small) of the read ports, and its figures at
-  400 cycles count the latency twice.
+- The key-switch budget's figures at 400 cycles of latency are estimates.
+  No run has measured pass read streams at 400 cycles, so they take their
+  200-cycle rate (`--stream-rate 97.4`), and the load stream's measured
+  400-cycle rate counts the latency a second time beside the schedule's
+  slot caps (55.3% against 55.4% with loads at 99.6%).
 - Two pass read streams in step reach only 78.1% of the small build's one
   port at 200 cycles of latency (`make strm-rate`), because their caps of 7
   blocks each cover about 224 cycles of that port's data.
