@@ -266,7 +266,7 @@ Features not built yet:
 - KEYSWITCH multiplier utilization at the target shape is 59.8% in the full
   build (1,834,673 cycles, `make ksw-rate`), against the target of 70%. The
   target is missed after three designs: the staged form (28.2% full), its
-  second attempt with more output threads (41.1% small) and the streaming
+  second attempt with more output threads (41.3% small) and the streaming
   form (59.8%, the best figure). `test_ksw_utilization_target` of `make
   ksw-rate` checks the target and stays in the suite as an expected
   failure. The small build reaches 42.2% (880,490 cycles) against the 49.3%
