@@ -2,6 +2,8 @@
 
 import os
 import re
+import resource
+import shutil
 import uuid
 from pathlib import Path
 
@@ -15,6 +17,13 @@ ROOT = Path(__file__).resolve().parents[1]
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = min(
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS,
     int(os.environ.get("AGT_BUILD_JOBS", len(os.sched_getaffinity(0)))))
+
+# Verilator's makefiles compile through ccache where it is installed. Every
+# model of a run links the same runtime library, which then compiles once per
+# set of flags instead of once per model, about 40 CPU-seconds each time.
+if shutil.which("ccache"):
+    os.environ.setdefault("OBJCACHE", "ccache")
+
 COVERAGE = os.environ.get("AGT_COVERAGE") == "1"
 COVERAGE_DATA = ROOT / "build" / "coverage" / "data"
 
@@ -105,26 +114,35 @@ if os.environ.get("AGT_TENANTS") != "1":
     INDEPENDENT.append("tests/test_top_*_tenants.py::test_*")
 GROUPED = ["tests/test_top_*.py::test_top[ntt_rate]"]
 
-# Start order under --dist loadgroup, longest first as far as known. One test
-# of the full build starts its long Verilator build at once, the longest
-# small-build tests and the unit benches keep the other workers busy
-# meanwhile, and the full build's longest tests follow.
+# Start order under --dist loadgroup, longest first by the simulator time of
+# the last CI run. One test of the full build starts its Verilator build at
+# once, and the longest small-build tests and unit benches keep the other
+# workers busy meanwhile. Short tests come last, so that no worker runs a long
+# test alone at the end while the others idle.
 START_ORDER = [
     "tests/test_top_full_degree.py::test_top[every_ring_degree]",
+    "unit/alu/test_alu_small.py::*",
+    "tests/test_top_small_usecases.py::test_top[uc3_kill]",
     "tests/test_top_small_ops_ksw.py::test_top[ksw_sliced]",
     "tests/test_top_small_ops_alu.py::test_top[alu_wide_and_top]",
+    "tests/test_top_small_tenants.py::test_fault_containment",
+    "tests/test_top_small_ops_ksw.py::test_top[ksw_digits]",
+    "tests/test_top_small_ksw_review.py::test_top[ksw_review_ring_release]",
     "tests/test_top_small_ops_ksw.py::test_top[ksw_kill]",
     "tests/test_top_small_ops_auto.py::test_top[auto_evaluation]",
-    "tests/test_top_small_tenants.py::test_fault_containment",
     "tests/test_top_small_*",
     "unit/*",
     "formal/*",
     "tests/test_top_full_ops_faults.py::test_top[*",
+    "tests/test_top_full_ops_auto.py::test_top[*",
+    "tests/test_top_full_ops_ksw.py::test_top[*",
     "tests/test_top_full_control.py::test_top[status_write_error]",
-    "tests/test_top_full_commit.py::test_top[mixed_set_refused]",
     "tests/test_top_full_tenants.py::*",
     "tests/test_top_full_*",
 ]
+
+
+CPU_START = pytest.StashKey[float]()
 
 
 def _matches(nodeid, patterns):
@@ -150,6 +168,28 @@ def pytest_collection_modifyitems(config, items):
         return len(START_ORDER)
 
     items.sort(key=rank)
+
+
+def _cpu_seconds():
+    """CPU time of this worker and of every simulator, build and tool it has waited for."""
+    total = 0.0
+    for who in (resource.RUSAGE_SELF, resource.RUSAGE_CHILDREN):
+        usage = resource.getrusage(who)
+        total += usage.ru_utime + usage.ru_stime
+    return total
+
+
+# Each test's CPU seconds go into the JUnit results as the property cpu_seconds,
+# counted from its setup, so a build that a test's fixture starts is charged to it
+
+def pytest_runtest_setup(item):
+    item.stash[CPU_START] = _cpu_seconds()
+
+
+def pytest_runtest_teardown(item):
+    if CPU_START in item.stash:
+        spent = _cpu_seconds() - item.stash[CPU_START]
+        item.user_properties.append(("cpu_seconds", f"{spent:.1f}"))
 
 
 @pytest.hookimpl(hookwrapper=True)

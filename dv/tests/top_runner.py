@@ -23,6 +23,7 @@ BUILD_ARGS = [
     "-Wno-fatal",
     "-Wno-SYNCASYNCNET",
     "--public-depth", "1",
+    "--output-split-cfuncs", "2000",
 ]
 
 # Compile jobs, outside the sources stamp so a local limit does not force a rebuild
