@@ -23,6 +23,8 @@ BUILD_ARGS = [
     "-Wno-fatal",
     "-Wno-SYNCASYNCNET",
     "--public-depth", "1",
+    # Split long functions, since unsplit ones of the full build's model ran to
+    # 70,000 lines and gcc spent most of the build's time on them
     "--output-split-cfuncs", "2000",
 ]
 
