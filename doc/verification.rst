@@ -852,11 +852,77 @@ and ``PYTEST_WORKERS``, ``AGT_BUILD_JOBS`` and ``MUTANT_JOBS`` override the
 counts of workers, compile jobs and mutant copies.
 
 CI must finish in about 30 minutes on 8 cores and well inside 120 minutes on
-2. The compile of each Verilator model is a large part of that, the full
-build's top level above all, so CI builds the full build at the top level
-and for the agt_strm and agt_cmd unit benches only, whose ports and job slots
-differ most between the builds, and leaves the other full-build unit benches
-to ``make unit-long``.
+2. On two cores the five targets keep both cores busy almost to the end, so
+the run takes about its CPU time divided by two, and every CPU-second counts.
+The Verilator builds were a large part of it, the full build's top level
+above all, so CI builds the full build at the top level and for the agt_strm
+and agt_cmd unit benches only, whose ports and job slots differ most between
+the builds, and leaves the other full-build unit benches to ``make
+unit-long``. Two build settings cut the rest:
+
+- The top-level models are verilated with ``--output-split-cfuncs 2000``, as
+  the unit benches already were. Unsplit, the full build's model had
+  functions of up to 71,000 lines, and its build took 12 minutes of the
+  last 8-core CI run, most of them in gcc on those functions. Split, the
+  whole build (Verilator and gcc) took 650 CPU-seconds, 7 minutes on two
+  cores. The split model simulates about 12% slower (the full build's
+  every_ring_degree took 260 CPU-seconds against 233 unsplit, side by side
+  on one core each), which costs far less than the compile saves.
+- Every build compiles through ccache where it is installed, and ``.ci/run``
+  installs it. Each model links the Verilator runtime library, about 40
+  CPU-seconds of compiling, which is then compiled once per set of flags
+  instead of once for each of the forty or so models of a run (the unit
+  benches, the top levels and the mutant copies). The agt_strm_share bench
+  took 45 CPU-seconds to build with an empty cache and its full-build form
+  13 with the runtime cached.
+
+Each test's CPU seconds, counted from its setup with the builds it ran,
+are kept in the JUnit results as the property ``cpu_seconds``.
+
+The whole ``.ci/run`` was run on a clean clone of commit 24758a0 with an
+empty HOME, limited to two cores with ``taskset`` while other jobs ran on
+the machine's other six cores. It passed in 4,595 seconds (77 minutes) and
+used 9,136 CPU-seconds. 406 tests passed and the two ``test_ntt_rate_target``
+tests failed as expected, every unit met the coverage target and all 25
+cover points were hit, the eight mutants of ``make mutants-ci`` were killed
+and the 18 proof tasks of ``make formal`` passed. The CPU time divides as
+below. The targets were sampled from the process tree every five seconds,
+and the parts of ``make coverage`` are sums of ``cpu_seconds``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Part of the run
+     - CPU-seconds
+   * - ``make coverage``
+     - 8,409
+   * - Top-level tests of the small build (70 items), with its instrumented
+       build of about 370
+     - 3,849
+   * - Unit benches (47 items), with their builds
+     - 2,154
+   * - Top-level tests of the full build (34 items), with its build of about
+       580
+     - 2,006
+   * - Formal properties in Verilator (10 items), with their builds
+     - 218
+   * - Model tests (247 items)
+     - 167
+   * - ``make mutants-ci``
+     - 401
+   * - ``make formal``
+     - 145
+   * - ``make elab-small``
+     - 90
+   * - ``make lint``
+     - 73
+
+Simulation is now most of the run. A new per-landing test therefore adds
+about half of its CPU time to the elapsed time of the two-core run, and one
+that runs for minutes should get a short form as described below. The 8-core time was
+not measured again after the two build settings changed. The last 8-core
+run before them took 1,550 seconds and 11,121 CPU-seconds.
 
 The per-landing set is every test without the pytest marker ``long``.
 ``dv/conftest.py`` marks the long forms in its table ``LONG_FORMS``, each with
@@ -1020,12 +1086,18 @@ compile jobs.
 Tests are spread over workers with ``--dist loadgroup``. The top-level tests
 (``test_top`` and ``test_plan_on_model`` of ``dv/tests``, and the tenant
 tests in their short form) each run in their own simulator process on a
-shared build, so they go to any free worker. Every other item stays on one
-worker with the rest of its file, because some unit files share a build
-folder between their items and some long forms pass figures from one test
-to the next. The items start longest first: one full-build test, whose
-Verilator build takes longest, then the longest small-build tests, the unit
-benches, and the rest of the full build's tests. The top-level builds
+shared build, so they go to any free worker. Every other item is marked to
+stay on one worker with the rest of its file, because some unit files share
+a build folder between their items and some long forms pass figures from
+one test to the next. With pytest 9.2 and pytest-xdist 3.8 the marks do not
+reach the scheduler, so a unit bench locks its build folder from its build
+to the end of its run. The items start longest first, by the simulator time
+of the last CI run: one full-build test, which starts the full build's
+Verilator build, then the agt_alu unit bench and the longest small-build
+tests (uc3_kill, ksw_sliced, alu_wide_and_top and fault_containment), the
+other small-build tests and unit benches, and last the full build's tests,
+which are short. A long test started last would run alone at the end while
+the other workers idle. The top-level builds
 compile with as many jobs as the process has cores, because Verilator groups
 the generated C++ into that many files and the full build's compile is the
 longest single step of the run. Unit benches compile with at most four.

@@ -148,11 +148,14 @@ for the synthesis targets, and for `make model` the Debian package `rumur`. `.ci
 Debian packages and checks the others. The test targets use as many
 workers as the cores they may run on (`nproc`, so `taskset` limits them).
 `PYTEST_WORKERS`, `AGT_BUILD_JOBS` and `MUTANT_JOBS` set the workers, compile
-jobs and mutant copies. `AGT_SIM_THREADS=2` builds the top level as a
-two-thread Verilator model in its own folder, `build/top_<build>_threads2`,
-for long runs on two free cores; on the full build's ksw_digits it ran at 611
-cycles a second against 443 without threads. Every build output goes to
-`build/`.
+jobs and mutant copies. Where ccache is installed (`.ci/run` installs it), the
+Verilator builds compile through it, so the runtime library that every model
+links is compiled once per set of flags. Each test's CPU seconds, its builds
+included, are kept as the property `cpu_seconds` in the JUnit results.
+`AGT_SIM_THREADS=2` builds the top level as a two-thread Verilator model in
+its own folder, `build/top_<build>_threads2`, for long runs on two free
+cores; on the full build's ksw_digits it ran at 611 cycles a second against
+443 without threads. Every build output goes to `build/`.
 
 CI does not run the following, each of which has its own target.
 
@@ -193,8 +196,8 @@ development machine (8 cores), most of them while other builds shared it.
 | Prefetch efficiency on key-switching streams | at least 90% | 100.0% full on the streaming form (143,593 of 143,619 prefetched blocks claimed, 99.9% beside NTT jobs), 99.3% small (16,300 of 16,422), degree at its cap of 16 in both | `make ksw-rate` |
 | One job slot's load stream, back-to-back limbs, 200-cycle latency, share of the read bandwidth | none stated | 99.6% full (N = 2^16), 99.6% small (N = 2^14); 75.4% and 60.5% at 400 cycles | `make strm-rate` |
 | Pass read streams at 200-cycle latency, coefficients per cycle per stream | none stated | one stream 32.00 full and 8.00 small (100% of the pull rate); two in step 27.70 full (97.4% of the read ports) and 5.56 small (78.1% of its port) | `make strm-rate` (STRM_READ_RATE) |
-| Line and branch coverage of the per-landing tests (unit benches and the small build's top level) | at least 90% of lines and of branches per unit | every unit met, 97.6% of lines and 98.5% of branches in all, lowest agt_perm 92.9% / 95.7% and agt_ntt 94.7% / 96.5%; all 25 cover points hit | `make coverage` (the last clean CI run) |
-| CI time, `.ci/run` from a clean clone with an empty HOME | about 30 minutes on 8 cores, well inside 120 minutes on 2 | 26 minutes (1,550 s, 11,121 CPU-seconds) on 8 cores for the final tree; 132 minutes (7,936 s, 15,720 CPU-seconds) on 2 cores for an earlier cut of the per-landing set, and about 93 minutes of two cores estimated for the final tree (not measured) | `.ci/run` (`make ci`) |
+| Line and branch coverage of the per-landing tests (unit benches and the small build's top level) | at least 90% of lines and of branches per unit | every unit met, 97.6% of lines and 98.5% of branches in all, lowest agt_perm 92.9% / 95.7% and agt_ntt 94.7% / 96.5%; all 25 cover points hit | `make coverage` (the 2-core CI run of commit 24758a0) |
+| CI time, `.ci/run` from a clean clone with an empty HOME | about 30 minutes on 8 cores, well inside 120 minutes on 2 | 77 minutes (4,595 s, 9,136 CPU-seconds) on 2 cores, limited with `taskset` while other jobs ran on the other six, commit 24758a0; on 8 cores 26 minutes (1,550 s, 11,121 CPU-seconds) before the top-level models were split and the builds cached, not measured since | `.ci/run` (`make ci`) |
 | Added read traffic over degree one, interleaved short streams | at most 10% | +1.8% full, +1.4% small | `make test` (agt_strm unit) |
 | Throughput loss of four contexts running the load mix (NTT, MUL, AUTOMORPHISM, INTT, ADD, MAC, RESCALE) while a fifth context's slot is rewritten and committed again and again | at most 5% | -0.96% full (a gain), 3.93% small | `make tenants` |
 | Same with a KEYSWITCH load context added | at most 5% | -12.25% full (a gain), 1.70% small, with the KEYSWITCH of the staged form | `make tenants` |
@@ -442,19 +445,11 @@ Known weaknesses:
 - The kill on a reconfiguration's commit cycle is reached by one of the
   three timed trials of kill_at_commit's short form, so a change of commit
   latency can leave that cover point missed in `make coverage`.
-- CI time on two cores is near its limit. A clean `.ci/run` (empty HOME)
-  limited to two cores with `taskset`, with other jobs on the machine's other
-  six cores, passed in 132 minutes (7,936 s, 15,720 CPU-seconds) on the
-  commit that first moved long forms out of the per-landing set. Since then
-  the full build's unit benches other than agt_strm's and agt_cmd's, half of
-  the full build's top-level tests and two rate benches moved to long
-  targets, and the small build's ksw_digits no longer runs to its watchdog.
-  A clean run of the final tests and RTL on the 8-core machine, with one
-  mutant run on two of its cores for most of the time, passed in 26 minutes
-  (1,550 s) and used 11,121 CPU-seconds, about 93 minutes of two cores. It
-  was not run again on two cores, so the 2-core figure of the final tree is
-  an estimate. The full build's top-level model takes about a third of the
-  CPU time to compile.
+- CI on two cores takes 77 minutes (Measured results), inside the 120 that
+  CI allows with about 40 to spare. Most of it is now simulation, so every
+  new per-landing test adds about half of its CPU time to it (Verification
+  plan, Continuous integration). The 8-core time was not measured after the
+  top-level models were split and the builds cached.
 - pytest-xdist's group marks (`--dist loadgroup`) do not reach its scheduler
   with pytest 9.2 and pytest-xdist 3.8, so tests of one file can run on
   different workers at once. Two unit benches that share a build folder
