@@ -187,7 +187,7 @@ development machine (8 cores), most of them while other builds shared it.
 | NTT butterfly utilization of 8 jobs of 8 limbs from 4 contexts back to back, N = 2^16 full, 2^14 small | at least 90% | 96.21% full, 95.47% small | `make tenants` |
 | NTT butterfly utilization of one 48-limb job from doorbell to status, full build N = 2^16 | at least 90% | 95.79% forward, 95.58% inverse | `make ntt-rate` (top level) |
 | Multiplier utilization in KEYSWITCH, N = 2^16, 48 limbs, dnum 3, 200-cycle latency | at least 70% | 59.8% (1,834,673 cycles) on the streaming form, against 74.8% (1,466,407 cycles) in the budget at the measured unit rates (missed); 28.2% (3,891,081 cycles) on the staged form before it. Digits 0 to 2 took 374,559, 430,813 and 431,548 cycles (budget 359,717, 293,324 and 306,990), the ModDown components 298,757 and 298,760 (budget 284,016 and 222,361) | `make ksw-rate` |
-| Same, small build at N = 2^14, 24 limbs, α = 8, K = 8 (no target of its own) | none stated | 42.2% (880,490 cycles) on the streaming form, against 49.3% (754,546 cycles) in the budget at the measured unit rates; 41.3% on the staged form before it. Phase cycles: DIN 19,710, DOWN 15,508 to 17,736 and DOUT 138,395 to 182,960 per digit, MIN 34,211 and MOUT 98,321 per ModDown phase | `make ksw-rate` |
+| Same, small build at N = 2^14, 24 limbs, α = 8, K = 8 (no target of its own) | none stated | 42.2% (880,490 cycles) on the streaming form, against 49.3% (754,546 cycles) in the budget at the measured unit rates; 41.3% on the staged form before it. Phase cycles: DIN 19,710, DOWN 15,508 to 17,736 and DOUT 138,395 to 182,960 per digit, MIN 34,211 and MOUT 98,321 per ModDown phase; the same cycle count again after the cap change of review row V1. Beside one context's NTT jobs 38.5% (965,692 cycles), the NTT context losing 74.4% | `make ksw-rate` |
 | Same full-build KEYSWITCH beside one context's NTT jobs (no target of its own) | none stated | 1,874,786 cycles, 58.5%, against 71.5% (1,533,547 cycles) in the budget at the measured unit rates; the NTT context lost 81.3% (0.0225 to 0.0042 result blocks per cycle) | `make ksw-rate` |
 | Other contexts' loss beside a KEYSWITCH at N = 2^12, l = Q = 4, dnum 2 (ksw_beside_ntt, review row T2) | none stated | 19.6% to 22.5% full (three NTT contexts), 25.0% small (one), on the staged form and not read again on the streaming form, where the test passes in both builds | `make test` (small), `make ksw-long` (full) (ksw_beside_ntt) |
 | Wait of another context's queued ADD behind a stalled or failing KEYSWITCH pass, beyond its time alone, small build N = 2^12 | within the bound of a stalled pass in the Interface specification, 8,448 cycles here | 855 cycles with an SLVERR on the pass's accumulator stream, 589 with a kill while the pass waits on a block answered 20,000 cycles late | `make test` (ksw_review_accumulator_error, ksw_review_stalled_kill) |
