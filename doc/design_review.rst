@@ -201,8 +201,8 @@ fails is listed in the README's known issues.
        (α = K = 24 at the largest N, the special limbs in two slices), which
        in the small build is the 24-limb dnum 1 shape. ``make ksw-largest``
        runs 48 limbs at dnum 1 and 2 at N = 2^16 (ksw_largest_dnum1 and
-       ksw_largest_dnum2). Neither has finished, and the README's known
-       issues say how far the last run got.
+       ksw_largest_dnum2). Both ran to the end and passed once on the
+       streaming form, as the README's measured results give.
    * - S6
      - The 77% utilization figure ignored the serial phases. The schedule as
        described gives about 69.9%.

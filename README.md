@@ -193,6 +193,7 @@ development machine (8 cores), most of them while other builds shared it.
 | Wait of another context's queued ADD behind a stalled or failing KEYSWITCH pass, beyond its time alone, small build N = 2^12 | within the bound of a stalled pass in the Interface specification, 8,448 cycles here | 855 cycles with an SLVERR on the pass's accumulator stream, 589 with a kill while the pass waits on a block answered 20,000 cycles late | `make test` (ksw_review_accumulator_error, ksw_review_stalled_kill) |
 | Multiplier utilization of the plan's streaming schedule at the target shape (the RTL differs, see Known issues) | at least 70%, and 73% in the budget | 74.8% (1,466,407 cycles) at the measured unit rates (transforms 98.09% and 98.08%, limb loads 99.6% and two pass streams in step 97.4% of the read ports); 71.5% while one other job slot streams | `make ksw-budget` (a list schedule, not a simulation), test_budget_at_measured_rates |
 | Multiplier utilization of use case 1 at N = 2^12, 8 limbs, dnum 3 (no target of its own) | none stated | relinearization 17.0% small, 8.5% full; each rotation or conjugation 20.6% small, 10.3% full | `make test` (usecase_tests, `UC1_UTILIZATION` lines) |
+| KEYSWITCH at N = 2^16, l = Q = 48, in slices, full build, doorbell to status | runs to the end, exact against the model and decrypted within the noise bound | both passed: dnum 1 (α = K = 48, 200-cycle latency) in 3,071,101 cycles, dnum 2 (α = K = 24, random latency and stalls) in 3,064,861 cycles, 72 and 99 minutes of simulation on two threads each, on the RTL of commit 14da128 | `make ksw-largest` (with `AGT_SIM_THREADS=2`) |
 | Prefetch efficiency on key-switching streams | at least 90% | 100.0% full on the streaming form (143,593 of 143,619 prefetched blocks claimed, 99.9% beside NTT jobs), 99.3% small (16,300 of 16,422), degree at its cap of 16 in both | `make ksw-rate` |
 | One job slot's load stream, back-to-back limbs, 200-cycle latency, share of the read bandwidth | none stated | 99.6% full (N = 2^16), 99.6% small (N = 2^14); 75.4% and 60.5% at 400 cycles | `make strm-rate` |
 | Pass read streams at 200-cycle latency, coefficients per cycle per stream | none stated | one stream 32.00 full and 8.00 small (100% of the pull rate); two in step 27.70 full (97.4% of the read ports) and 5.56 small (78.1% of its port) | `make strm-rate` (STRM_READ_RATE) |
@@ -335,16 +336,12 @@ Known weaknesses:
 - The full build's uc3_kill and ksw_work_write_error, expected failures on
   the staged KEYSWITCH, pass on the streaming form (`make ksw-long`, one run
   each).
-- KEYSWITCH at N = 2^16 with 48 limbs at dnum 1 and 2 (`make ksw-largest`)
-  has never finished. On the streaming form dnum 1 spent 61,600 cycles in
-  DIN 0 and 186,795 in DOWN 0, and was stopped in its first DOUT slice after
-  11 minutes. The full build runs at about 500 to 600 cycles a second, so
-  one job takes about three hours. Every other full-build `make ksw-long`
-  form passes on the streaming form (one run each), ksw_sliced_long
-  (l = Q = 24) in 39 minutes. The small build's KEYSWITCH tests, with the
-  four mid-job fault forms of `make ksw-long`, ran on the streaming form
-  after passes were made to open one at a time across the job slots, and
-  the small build's ksw_sliced_long passed once before that change.
+- Every full-build `make ksw-long` form and both `make ksw-largest` shapes
+  passed once each on the streaming form, not on every later commit. The
+  small build's KEYSWITCH tests, with the four mid-job fault forms of `make
+  ksw-long`, ran on the streaming form after passes were made to open one
+  at a time across the job slots, and the small build's ksw_sliced_long
+  passed once before that change.
 - agt_ksw has no unit test of its own. Its pass stream logic (agt_ksw_pass)
   has one, and the openings of every job slot through agt_cmd_open have
   another (test_ksw_open), and its phases are tested through the top-level KEYSWITCH tests.
