@@ -427,16 +427,17 @@ land on entry to these phases.
      - first DOUT
      - MOUT of component 0
 
-We expect WRITE for the workspace store because the staged form stores
-every accumulator limb it updates, as the Key switching document describes.
+We expect WRITE for the workspace store because the streaming form stores
+every accumulator limb it updates through a pass write stream, as the Key
+switching document describes.
 The interface specification lets the job keep accumulators elsewhere, so a
 design that never stores those blocks would fail this test without breaking
 the specification.
 
 The faults that the review of the streaming schedule found (T1 to T7 in the
 Design review document) have four tests of their own. They look only at the
-ports and registers, so they hold for the staged form and for the streaming
-schedule alike, and they time each event from the AXI requests the memory
+ports and registers, so they hold for any schedule that keeps the
+specification, and they time each event from the AXI requests the memory
 accepts rather than from a cycle count or the phase probe. Each runs the
 KEYSWITCH of ksw_kill (N = 2^12, l = Q = 4, α = K = 2, two digits) at a fixed
 200-cycle latency, and each KEYSWITCH that completes gets the model and the
@@ -501,8 +502,8 @@ prefetched and claimed blocks at the testbench top. It then runs the same
 job again while another context keeps its ring filled with NTT jobs, and
 reports the same figures against the budget with that context streaming
 (``ksw_budget.py --other-streams 1``) together with the NTT context's result
-blocks per cycle alone and beside the job. Neither run is held to the
-targets. For each run the probe's phases are also gathered into the
+blocks per cycle alone and beside the job. Only the full build's job alone
+is held to a target, by a test of its own. For each run the probe's phases are also gathered into the
 budget's phases (TABLE, DIN, DOUT and DOWN of digit j as digit j, MIN and
 MOUT of component c as ModDown) and printed beside the budget's cycles. The
 largest degree of a prefetch table hit, from the probe ``pf_degree_max``,
@@ -510,11 +511,17 @@ is printed with whether it reached the cap of 16, and a degree above 16
 fails the test. The specification gives no counter of table entries, so
 no test can see an entry retire except through the reads it would issue.
 
-The small build's run (``AGT_KSW_RATE=1 python3 -m pytest -s
-dv/tests/test_top_small_ksw_rate.py``, N = 2^14, l = Q = 24, α = K = 8) gave
-the figures below. The full build's target shape was not run.
+``make ksw-rate`` ran the full build at the target shape (N = 2^16, l = Q = 48,
+α = K = 16) and the small build at N = 2^14, l = Q = 24, α = K = 8, both on
+the streaming form and at 200-cycle latency. The budget columns are
+``ksw_budget.py`` at the measured unit rates, with ``--other-streams 1`` for
+the runs beside NTT jobs. The small build was run on the present RTL, the full
+build on the streaming form before the cap change of review row V1, which left
+the small build's cycle count as it was. ``test_ksw_utilization_target`` of
+the full build reads the report and fails below 70%, and it is listed as an
+expected failure.
 
-.. list-table:: Small build, ``make ksw-rate``, staged form
+.. list-table:: ``make ksw-rate``, streaming form
    :header-rows: 1
    :widths: 28 18 18 18 18
 
@@ -523,56 +530,67 @@ the figures below. The full build's target shape was not run.
      - Utilization
      - Budget
      - Prefetch claimed of issued
-   * - Alone
-     - 900,072
-     - 41.3%
-     - 670,245, 55.5%
-     - 11,999 of 12,017 (99.9%)
-   * - One context with NTT jobs beside it
-     - 986,048
-     - 37.7%
-     - 775,057, 48.0%
-     - 23,592 of 23,885 (98.8%)
+   * - Full, alone
+     - 1,834,673
+     - 59.8%
+     - 1,466,407, 74.8%
+     - 143,593 of 143,619 (100.0%)
+   * - Full, one context with NTT jobs beside it
+     - 1,874,786
+     - 58.5%
+     - 1,533,547, 71.5%
+     - 149,217 of 149,318 (99.9%)
+   * - Small, alone
+     - 880,490
+     - 42.2%
+     - 754,546, 49.3%
+     - 16,300 of 16,422 (99.3%)
+   * - Small, one context with NTT jobs beside it
+     - 965,692
+     - 38.5%
+     - 791,009, 47.0%
+     - 16,269 of 16,376 (99.3%)
 
-The largest degree of a table hit reached its cap of 16 in both runs. The
-NTT context moved 0.0117 result blocks per cycle alone and 0.0047 beside the
-KEYSWITCH, a loss of 59.6%. Gathered into the budget's phases, the staged
-form took the following cycles.
+The largest degree of a table hit reached its cap of 16 in every run. The NTT
+context moved 0.0225 result blocks per cycle alone and 0.0042 beside the
+KEYSWITCH in the full build, a loss of 81.3%, and 0.0117 and 0.0030 in the
+small build, a loss of 74.4%. Gathered into the budget's phases, the runs took
+the following cycles.
 
-.. list-table:: Small build, phases of the staged form against the budget
+.. list-table:: Phases of the streaming form against the budget, alone and beside NTT jobs
    :header-rows: 1
-   :widths: 24 19 19 19 19
+   :widths: 20 20 20 20 20
 
    * - Phase
-     - Alone
-     - Budget
-     - Beside NTT jobs
-     - Budget
+     - Full alone (budget)
+     - Full beside (budget)
+     - Small alone (budget)
+     - Small beside (budget)
    * - Digit 0
-     - 187,415
-     - 159,675
-     - 188,585
-     - 159,675
+     - 374,559 (359,717)
+     - 380,504 (359,717)
+     - 175,013 (158,952)
+     - 182,177 (156,957)
    * - Digit 1
-     - 203,001
-     - 130,264
-     - 223,581
-     - 156,140
+     - 430,813 (293,324)
+     - 439,394 (308,039)
+     - 220,180 (147,169)
+     - 248,947 (160,813)
    * - Digit 2
-     - 213,082
-     - 143,154
-     - 240,523
-     - 177,747
+     - 431,548 (306,990)
+     - 439,633 (327,123)
+     - 219,994 (178,327)
+     - 249,259 (185,043)
    * - ModDown 0
-     - 159,243
-     - 126,333
-     - 181,625
-     - 148,391
+     - 298,757 (284,016)
+     - 307,446 (299,144)
+     - 132,532 (146,937)
+     - 142,802 (151,803)
    * - ModDown 1
-     - 137,095
-     - 110,819
-     - 151,455
-     - 133,104
+     - 298,760 (222,361)
+     - 307,573 (239,525)
+     - 132,535 (123,162)
+     - 142,213 (136,394)
 
 Use case acceptance
 -------------------
@@ -748,12 +766,12 @@ Design review findings
      - ksw_levels with ADDR2 = ADDR0 and with ADDR3 = ADDR0, and
        ksw_field_faults with every overlap the specification forbids.
    * - S5
-     - ksw_sliced at the largest N of each build (ALPHA = K = 24, LIMBS = 2).
-       The shapes with 48 limbs at dnum 1 and 2 (N = 2^16) and 24 limbs at
-       dnum 1 (N = 2^14) are not run.
+     - ksw_sliced at the largest N of each build (ALPHA = K = 24), which in
+       the small build is the 24-limb dnum 1 shape, and ``make ksw-largest``
+       with 48 limbs at dnum 1 and 2 (N = 2^16), both of which passed.
    * - S6
-     - ``make ksw-rate`` on the staged form; the streaming schedule is not
-       built.
+     - ``make ksw-rate`` on the streaming form (section Key switching jobs)
+       and ``make ksw-budget``.
 
 Mutants
 -------
