@@ -1216,15 +1216,10 @@ count.
 Measured coverage
 ~~~~~~~~~~~~~~~~~
 
-A whole ``make coverage`` was not run for these figures. The units agt_cmd
-and agt_ntt were measured as ``make coverage`` measures them, on the part of
-its selection that reaches them: the small build's top-level tests and the
-agt_cmd and agt_ntt unit benches of both builds (70 pytest items), then the
-new agt_cmd tests degree_switch_back_to_back, every_degree_both_directions
-and fetch_errors on both builds, with ``dv/cover/report.py`` over the merged
-data of the 58 simulator runs. The unit benches of the other units and the
-full build's top level were not run. The test uc3_kill of the small build
-failed in this run, and its data is included.
+The figures below are those of the whole ``make coverage`` in the CI run on
+two cores of commit 24758a0 (section Continuous integration), 93 simulator
+runs merged. Every unit met the target and every row of
+``dv/cover/cover_points.tsv`` was hit.
 
 .. list-table::
    :header-rows: 1
@@ -1234,60 +1229,76 @@ failed in this run, and its data is included.
      - Lines
      - Branches
      - Target
+   * - alu
+     - 399 of 414, 96.4%
+     - 459 of 460, 99.8%
+     - met
+   * - bconv
+     - 443 of 445, 99.6%
+     - 535 of 538, 99.4%
+     - met
    * - cmd
-     - 1434 of 1470, 97.6%
-     - 1470 of 1490, 98.7%
+     - 1618 of 1645, 98.4%
+     - 1686 of 1704, 98.9%
+     - met
+   * - common
+     - 61 of 61, 100.0%
+     - 79 of 79, 100.0%
+     - met
+   * - csr
+     - 347 of 349, 99.4%
+     - 401 of 406, 98.8%
      - met
    * - ntt
-     - 598 of 619, 96.6%
-     - 670 of 682, 98.2%
+     - 586 of 619, 94.7%
+     - 658 of 682, 96.5%
      - met
+   * - param
+     - 132 of 134, 98.5%
+     - 148 of 150, 98.7%
+     - met
+   * - perm
+     - 535 of 576, 92.9%
+     - 538 of 562, 95.7%
+     - met
+   * - pkg
+     - 4 of 4, 100.0%
+     - 0 of 0
+     - met
+   * - spad
+     - 90 of 90, 100.0%
+     - 104 of 104, 100.0%
+     - met
+   * - strm
+     - 1425 of 1439, 99.0%
+     - 1678 of 1697, 98.9%
+     - met
+   * - all
+     - 5640 of 5776, 97.6%
+     - 6286 of 6382, 98.5%
+     -
 
-The excluded functions of agt_ntt_pkg account for the earlier shortfall of
-agt_ntt, which was 87.4% of lines on the same data before they were
-excluded. Of the lines still missed, 24 in agt_cmd and 18 in agt_ntt are
-return lines, which Verilator leaves at zero even where they run. The others
-in agt_cmd are a second DIN slice and the state case default of agt_ksw, the
-state case default of agt_cmd_seq and KEYSWITCH steps in agt_cmd_pkg.
-
-Before the new tests no test made a descriptor fetch fail, so the FETCH
-cause in agt_cmd_ring was never raised. fetch_errors now raises it for an
-idle context and for one whose job runs, and checks that the running job
-still ends with its own status and that the failed descriptor is fetched
-again after CLEAR_FAULT.
-
-For the other units only the small build's top-level tests contributed, and
-each was at 90% of lines and branches or above on those alone. The lowest
-were agt_alu (92.3% of lines), agt_perm (92.9%), agt_param (94.8%) and
-agt_strm (94.9%).
-
-Every row of ``dv/cover/cover_points.tsv`` was hit in this run. The
-requirements' corner cases were reached by these tests:
+Most of the lines still missed in agt_ntt and agt_perm are in their address
+generators (agt_ntt_addr 20 of 27, agt_perm_auto_addr 28 of 42) and package
+functions (agt_ntt_pkg 45 of 64, agt_perm_auto_pkg 109 of 136). The
+requirements' corner cases were reached this many times:
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 14 46
+   :widths: 70 30
 
    * - Corner case
      - Count
-     - Tests that reached it
    * - q - 1 squared at the largest modulus
      - 4096
-     - alu_wide_and_top (small build)
    * - One context from N = 2^16 to N = 2^12 between back-to-back jobs
      - 1
-     - degree_switch_back_to_back (agt_cmd unit bench, full build)
    * - Conjugation
-     - 18
-     - auto_coefficient, auto_evaluation, ops_data_errors, late_ecc_units
-       and uc1_rotate (small build), and the agt_cmd unit bench of both
-       builds
+     - 16
    * - Two interleaved streams whose next addresses collide
-     - 7044
-     - most top-level tests, uc1_rotate the most
+     - 8217
    * - A kill on the cycle a reconfiguration commits
      - 1
-     - kill_at_commit (small build)
 
 The kill on a commit cycle is reached by one of the three timed trials of
 kill_at_commit's short form (kill offsets of -1, 0 and 1 cycles from the
@@ -1297,18 +1308,10 @@ cycle. The long form under ``make tenants`` tries eleven offsets.
 Cost
 ~~~~
 
-Per-test times of a CI run were not available. In the run above, on two
-pytest workers with two compile jobs while the machine ran at a load
-average of about 18 on 8 cores, the 70 items took 3881 seconds of wall
-clock and 7498 seconds summed over items. The small build's top-level tests
-took 5076 of those seconds, the agt_ntt unit benches 1593 (442 of them in the
-four rate tests of each build) and the agt_cmd unit bench 829. The small
-build's instrumented top level compiled in about five minutes, each agt_cmd
-build in about two and a half, and the agt_ntt builds in about seven (full)
-and three and a half (small). The longest top-level tests were uc1_rotate
-(685 s), ksw_sliced (479 s), uc3_key_error (473 s) and alu_wide_and_top
-(441 s). ksw_sliced and alu_wide_and_top started first on their workers, so
-their times include the wait for the build.
+The time of each part of the run is in section Continuous integration. An
+earlier partial run of 70 items, the small build's top level and the agt_cmd
+and agt_ntt unit benches of both builds, was used to compare the tests'
+coverage.
 
 The coverage data of the 70 items were also compared run by run. The rate
 tests of agt_ntt hit exactly the lines and branches that the transform
