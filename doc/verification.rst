@@ -485,8 +485,8 @@ of ``dv/tests/test_top_small_ops_ksw.py``), the late accumulator job took
 and the kill's status write came 550 cycles after it against 36,936. The NTT
 context lost 25.0% of its result blocks per cycle beside the KEYSWITCH (0.0120
 alone, 0.0090 beside). The kills in the inverse and forward transforms
-stopped in 1219 and 534 cycles. The full build runs ksw_beside_ntt per
-landing and the other three in ``make ksw-long``. There the three NTT
+stopped in 1219 and 534 cycles. The full build runs all four in ``make
+ksw-long``. There the three NTT
 contexts lost 22.5%, 19.6% and 20.8% beside a KEYSWITCH of 28,247 cycles
 (0.0222 to 0.0225 result blocks per cycle alone, 0.0172 to 0.0178 beside).
 Its long forms (``AGT_KSW_LONG=1``) took 30,128 cycles for the late
@@ -967,7 +967,8 @@ outside CI:
      - ``make ksw-long``
    * - ksw_late_accumulator, ksw_kill_alu_wait and ksw_kill_transform of the
        full build
-     - the same tests on the small build, and ksw_beside_ntt on both builds
+     - the same tests on the small build, and ksw_beside_ntt of the small
+       build
      - ``make ksw-long``
    * - ksw_key_error, ksw_work_write_error, ksw_ecc_error and
        ksw_bounds_error of both builds, ksw_sliced_long
@@ -996,9 +997,9 @@ outside CI:
      - their long forms in ``make tenants``, which hold the short ones, and
        the short forms on the small build
      - ``make tenants``
-   * - uc1_rotate and uc3_key_error of the small build
-     - uc1_rotate of the full build, uc1_relinearize and uc3_kill of the
-       small build
+   * - uc3_key_error of the small build
+     - uc3_kill of the small build, and ksw_kill of the small build for a
+       fault in mid KEYSWITCH
      - ``make ksw-long``
    * - rescale_both_domains, modswitch_both_domains, auto_coefficient,
        alu_every_degree, alu_wide_and_top, bconv_shapes and ops_field_faults

@@ -41,7 +41,7 @@ LONG_FORMS = {
     "tests/test_top_*_ops_ksw.py::test_top[ksw_ecc_error]": "ksw-long",
     "tests/test_top_*_ops_ksw.py::test_top[ksw_bounds_error]": "ksw-long",
     "tests/test_top_*_ops_ksw.py::*[ksw_sliced_long]": "ksw-long",
-    # Streaming review cases; the small build and ksw_beside_ntt of both builds stay
+    # Streaming review cases of the full build; the small build runs them all
     "tests/test_top_full_ops_ksw.py::test_top[ksw_late_accumulator]": "ksw-long",
     "tests/test_top_full_ops_ksw.py::test_top[ksw_kill_alu_wait]": "ksw-long",
     "tests/test_top_full_ops_ksw.py::test_top[ksw_kill_transform]": "ksw-long",
@@ -61,9 +61,7 @@ LONG_FORMS = {
     "tests/test_top_small_ksw_review.py::test_top[ksw_review_digits_alone]": "ksw-long",
     "tests/test_top_small_ksw_review.py::test_top[ksw_review_edge_shapes]": "ksw-long",
     "tests/test_top_small_ksw_review.py::test_top[ksw_review_table_limbs]": "ksw-long",
-    # Rotation and the key error of the use cases on the small build; the full
-    # build keeps the rotation and the small build keeps the kill
-    "tests/test_top_small_usecases.py::test_top[uc1_rotate]": "ksw-long",
+    # The key error of use case 3 on the small build, which keeps the kill
     "tests/test_top_small_usecases.py::test_top[uc3_key_error]": "ksw-long",
     # The full build's top level keeps one or two tests of each area in CI, and
     # the small build runs every one of these
@@ -130,6 +128,7 @@ START_ORDER = [
     "tests/test_top_small_ksw_review.py::test_top[ksw_review_ring_release]",
     "tests/test_top_small_ops_ksw.py::test_top[ksw_kill]",
     "tests/test_top_small_ops_auto.py::test_top[auto_evaluation]",
+    "tests/test_top_small_usecases.py::test_top[uc1_rotate]",
     "tests/test_top_small_*",
     "unit/*",
     "formal/*",

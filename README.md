@@ -161,7 +161,7 @@ CI does not run the following, each of which has its own target.
 
 | Not in CI | Target |
 |---|---|
-| Full build ksw_sliced, ksw_levels and ksw_kill; ksw_key_error and the three injected mid-job faults on both builds; ksw_sliced_long; the full build's uc1_rotate, ksw_field_faults, ksw_beside_ntt and use case 3 tests; the small build's uc1_rotate and uc3_key_error; the small build's review cases ksw_review_digits_alone, ksw_review_edge_shapes and ksw_review_table_limbs | `make ksw-long` |
+| Full build ksw_sliced, ksw_levels, ksw_kill, ksw_late_accumulator, ksw_kill_alu_wait and ksw_kill_transform; ksw_key_error and the three injected mid-job faults on both builds; ksw_sliced_long; the full build's uc1_rotate, ksw_field_faults, ksw_beside_ntt and use case 3 tests; the small build's uc3_key_error; the small build's review cases ksw_review_digits_alone, ksw_review_edge_shapes and ksw_review_table_limbs | `make ksw-long` |
 | Full build rescale_both_domains, modswitch_both_domains, auto_coefficient, alu_every_degree, alu_wide_and_top, bconv_shapes, ops_field_faults | `make ops-long` |
 | The full build's unit benches of agt_alu, agt_bconv, agt_ntt, agt_perm, agt_spad, agt_csr and agt_ksw_pass, the narrow agt_cmd bench and the drop and eviction benches of agt_strm; every Galois element at N = 2^12 | `make unit-long` |
 | large_job_waiting of both builds, the short forms of the full build's tenant tests other than fault_containment, and the tenant throughput targets | `make tenants` |
@@ -192,7 +192,7 @@ development machine (8 cores), most of them while other builds shared it.
 | Other contexts' loss beside a KEYSWITCH at N = 2^12, l = Q = 4, dnum 2 (ksw_beside_ntt, review row T2) | none stated | 19.6% to 22.5% full (three NTT contexts), 25.0% small (one), on the staged form and not read again on the streaming form, where the test passes in both builds | `make test` (small), `make ksw-long` (full) (ksw_beside_ntt) |
 | Wait of another context's queued ADD behind a stalled or failing KEYSWITCH pass, beyond its time alone, small build N = 2^12 | within the bound of a stalled pass in the Interface specification, 8,448 cycles here | 855 cycles with an SLVERR on the pass's accumulator stream, 589 with a kill while the pass waits on a block answered 20,000 cycles late | `make test` (ksw_review_accumulator_error, ksw_review_stalled_kill) |
 | Multiplier utilization of the plan's streaming schedule at the target shape (the RTL differs, see Known issues) | at least 70%, and 73% in the budget | 74.8% (1,466,407 cycles) at the measured unit rates (transforms 98.09% and 98.08%, limb loads 99.6% and two pass streams in step 97.4% of the read ports); 71.5% while one other job slot streams | `make ksw-budget` (a list schedule, not a simulation), test_budget_at_measured_rates |
-| Multiplier utilization of use case 1 at N = 2^12, 8 limbs, dnum 3 (no target of its own) | none stated | relinearization 17.0% small, 8.5% full; each rotation or conjugation 20.6% small, 10.3% full | `make test` (usecase_tests, `UC1_UTILIZATION` lines) |
+| Multiplier utilization of use case 1 at N = 2^12, 8 limbs, dnum 3 (no target of its own) | none stated | relinearization 17.0% small, 8.5% full; each rotation or conjugation 20.6% small, 10.3% full | `make test` (small), `make ksw-long` (full) (usecase_tests, `UC1_UTILIZATION` lines) |
 | KEYSWITCH at N = 2^16, l = Q = 48, in slices, full build, doorbell to status | runs to the end, exact against the model and decrypted within the noise bound | both passed: dnum 1 (α = K = 48, 200-cycle latency) in 3,071,101 cycles, dnum 2 (α = K = 24, random latency and stalls) in 3,064,861 cycles, 72 and 99 minutes of simulation on two threads each, on the RTL of commit 14da128 | `make ksw-largest` (with `AGT_SIM_THREADS=2`) |
 | Prefetch efficiency on key-switching streams | at least 90% | 100.0% full on the streaming form (143,593 of 143,619 prefetched blocks claimed, 99.9% beside NTT jobs), 99.3% small (16,300 of 16,422), degree at its cap of 16 in both | `make ksw-rate` |
 | One job slot's load stream, back-to-back limbs, 200-cycle latency, share of the read bandwidth | none stated | 99.6% full (N = 2^16), 99.6% small (N = 2^14); 75.4% and 60.5% at 400 cycles | `make strm-rate` |
