@@ -488,10 +488,12 @@ package agt_cmd_pkg;
     endcase
   endfunction
 
-  // Control of a thread slot of a sequencer
+  // Control of a thread slot of a sequencer. next_issued marks a LOAD issued
+  // behind the thread's LOAD in flight.
   typedef struct packed {
     logic active;
     logic busy;
+    logic next_issued;
     agt_cmd_prog_e prog;
     logic [PC_W-1:0] pc;
     agt_cmd_step_t step;

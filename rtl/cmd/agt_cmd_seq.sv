@@ -6,11 +6,12 @@
 // switch takes many, planned by agt_ksw, whose ALU passes stream their key and
 // accumulator limbs through agt_ksw_pass. Up to THREADS threads are in flight
 // in a ring of slots, and a thread issues its next task only when the one
-// before has completed. A phase starts when every thread and pass of the phase
-// before has ended, except that agt_ksw may let the next phase start once the
-// current one has started its last thread. A fault or kill stops issue, waits
-// for every issued task and opened stream and then ends the job, once agt_spad
-// holds no access of its slot.
+// before has completed, or its next LOAD while its LOAD is in flight. A phase
+// starts when every thread and pass of the phase before has ended, except that
+// agt_ksw may let the next phase start once the current one has started its
+// last thread. A fault or kill stops issue, waits for every issued task and
+// opened stream and then ends the job, once agt_spad holds no access of its
+// slot.
 module agt_cmd_seq
   import agt_pkg::*;
   import agt_cmd_pkg::*;
@@ -303,6 +304,7 @@ module agt_cmd_seq
   done_t [UNITS-1:0] unit_done_data;
   thread_t alu_slot;
   agt_cmd_step_t [THREADS-1:0] next_step;
+  thread_set_t follow;
   logic issue_valid;
   thread_t issue_slot;
   logic load_busy;
@@ -340,6 +342,7 @@ module agt_cmd_seq
       .const_rsp_slot_i (const_rsp_slot),
       .slot_o           (slot_q),
       .next_step_o      (next_step),
+      .follow_o         (follow),
       .go_o             (thread_go),
       .tail_o           (tail_q),
       .started_o        (started_q),
@@ -352,19 +355,22 @@ module agt_cmd_seq
   // Task issue
   thread_set_t slot_ready;
 
-  agt_cmd_step_t [THREADS-1:0] slot_step;
+  agt_cmd_step_t [THREADS-1:0] offer_step;
+  logic [THREADS-1:0][PC_W-1:0] offer_pc;
   logic [THREADS-1:0][PC_W-1:0] slot_pc;
   thread_set_t slot_busy;
   thread_set_t pass_ready;
   logic [THREADS-1:0][PASS_W-1:0] slot_pass;
 
+  // Step a thread offers, its current one or a LOAD behind its LOAD in flight
   for (genvar s = 0; s < THREADS; s++) begin : g_ready
-    assign slot_step[s] = slot_q[s].step;
+    assign offer_step[s] = follow[s] ? next_step[s] : slot_q[s].step;
+    assign offer_pc[s] = follow[s] ? slot_pc[s] + 1'b1 : slot_pc[s];
     assign slot_pc[s] = slot_q[s].pc;
     assign slot_busy[s] = slot_q[s].busy;
-    assign slot_ready[s] = running && slot_q[s].active && !slot_q[s].busy &&
-        (slot_q[s].step.unit != UNIT_NONE) && (!slot_q[s].step.consts || slot_q[s].const_ok) &&
-        (!slot_q[s].step.pass || pass_ready[s]);
+    assign slot_ready[s] = running && slot_q[s].active && (!slot_q[s].busy || follow[s]) &&
+        (offer_step[s].unit != UNIT_NONE) && (!offer_step[s].consts || slot_q[s].const_ok) &&
+        (!offer_step[s].pass || pass_ready[s]);
   end
 
 
@@ -378,8 +384,8 @@ module agt_cmd_seq
       .oldest_i          (tail_q),
       .load_busy_i       (load_busy),
       .store_busy_i      (store_busy),
-      .step_i            (slot_step),
-      .pc_i              (slot_pc),
+      .step_i            (offer_step),
+      .pc_i              (offer_pc),
       .limb_i            (slot_limb_q),
       .table_idx_i       (slot_table_idx_q),
       .table_idx2_i      (slot_table_idx2_q),

@@ -2,11 +2,12 @@
 //
 // Threads start in a ring of slots, one per limb of the phase, and each walks
 // its limb program one step at a time. A completion moves its thread to the
-// next step, and a thread ends when that step is the end of its program. On a
-// phase step the threads still running stay as older ones, counted apart, so
-// the next phase can start behind them. The slots also count the loads in
-// flight and mark the sequencer's store stream busy from a store's issue to
-// its completion.
+// next step, and a thread ends when that step is the end of its program. A
+// thread whose LOAD is in flight may issue the LOAD that follows it, so the
+// operands of one limb land back to back. On a phase step the threads still
+// running stay as older ones, counted apart, so the next phase can start
+// behind them. The slots also count the loads in flight and mark the
+// sequencer's store stream busy from a store's issue to its completion.
 module agt_cmd_seq_slots
   import agt_pkg::*;
   import agt_cmd_pkg::*;
@@ -34,6 +35,7 @@ module agt_cmd_seq_slots
     input  logic          [THREAD_W-1:0] const_rsp_slot_i,
     output agt_cmd_slot_t [ THREADS-1:0] slot_o,
     output agt_cmd_step_t [ THREADS-1:0] next_step_o,
+    output logic          [ THREADS-1:0] follow_o,
     output logic                         go_o,
     output logic          [THREAD_W-1:0] tail_o,
     output logic          [ COUNT_W-1:0] started_o,
@@ -98,6 +100,15 @@ module agt_cmd_seq_slots
     end
   end
 
+  // A second LOAD behind the one in flight. agt_strm completes the loads of a
+  // job slot in task order, so the first completion moves the thread to the
+  // second load and the thread stays busy.
+  for (genvar s = 0; s < THREADS; s++) begin : g_follow
+    assign follow_o[s] = slot_q[s].busy && !slot_q[s].next_issued &&
+        (slot_q[s].step.unit == UNIT_LOAD) && (next_step_o[s].unit == UNIT_LOAD) &&
+        !next_step_o[s].shared;
+  end
+
   // Scoreboard
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -120,8 +131,9 @@ module agt_cmd_seq_slots
       // Completions
       for (int unsigned s = 0; s < THREADS; s++) begin
         if (slot_done[s]) begin
-          slot_q[s].busy <= 1'b0;
-          slot_q[s].pc   <= slot_q[s].pc + 1'b1;
+          slot_q[s].busy <= slot_q[s].next_issued;
+          slot_q[s].next_issued <= 1'b0;
+          slot_q[s].pc <= slot_q[s].pc + 1'b1;
           slot_q[s].step <= next_step_o[s];
         end
         if (slot_ends[s]) begin
@@ -149,6 +161,9 @@ module agt_cmd_seq_slots
       // Issue
       if (issue_valid_i) begin
         slot_q[issue_slot_i].busy <= 1'b1;
+        if (slot_q[issue_slot_i].busy && !slot_done[issue_slot_i]) begin
+          slot_q[issue_slot_i].next_issued <= 1'b1;
+        end
         if (slot_q[issue_slot_i].step.unit == UNIT_STORE) begin
           store_busy_q <= 1'b1;
         end
@@ -159,6 +174,7 @@ module agt_cmd_seq_slots
         slot_q[tail_q] <= '{
             active: 1'b1,
             busy: 1'b0,
+            next_issued: 1'b0,
             prog: prog_i,
             pc: '0,
             step: prog_step(prog_i, '0),
@@ -226,6 +242,16 @@ module agt_cmd_seq_slots
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    running_i |-> (started_q <= count_i) && (ended_q <= started_q))
   else $error("agt_cmd_seq_slots %0d thread counts out of range", JOB);
+  for (genvar s = 0; s < THREADS; s++) begin : g_follow_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     slot_q[s].next_issued |->
+                     slot_q[s].busy && (slot_q[s].step.unit == UNIT_LOAD) &&
+                     (next_step_o[s].unit == UNIT_LOAD))
+    else $error("agt_cmd_seq_slots %0d thread %0d holds a second task that is no load", JOB, s);
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   issue_valid_i && slot_q[issue_slot_i].busy |-> follow_o[issue_slot_i])
+  else $error("agt_cmd_seq_slots %0d second task of a busy thread that may not follow", JOB);
   assert property (@(posedge clk_i) disable iff (!rst_ni) loads_q <= LOADS_MAX)
   else $error("agt_cmd_seq_slots %0d more loads in flight than agt_strm takes", JOB);
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(old_left_q) <= THREADS)

@@ -187,6 +187,7 @@ class Job:
         self.written = {}
         self.load = {}
         self.load_done = {}
+        self.load_ends = {}
         self.ntt = {}
         self.ntt_done = {}
         self.store = {}
@@ -302,6 +303,7 @@ class CmdEnv:
         self.memory = {}
         self.ntt_free_at = 0
         self.load_stream = {}
+        self.load_due = {}
         self.const_q = []
         self.pulses = dict(doorbell=[], kill=[], clear=[], spad=[])
 
@@ -843,7 +845,12 @@ class CmdEnv:
                 if hit:
                     done.update(err=1, cause=hit[0], err_addr=hit[1])
                     job.errors.append(hit)
-            self.strm_q.append((self.cycle + delay, done, item_task))
+            due = self.cycle + delay
+            if op == TASK_LOAD:
+                # agt_strm completes the loads of a job slot in task order
+                due = max(due, self.load_due.get(j, 0))
+                self.load_due[j] = due
+            self.strm_q.append((due, done, item_task))
         elif unit == "ntt":
             if self.rate_model:
                 butterfly_cycles = (n // 2) * job.log_n // g.butterflies
@@ -877,6 +884,7 @@ class CmdEnv:
         limb = task["limb"]
         if task["op"] == TASK_LOAD:
             job.load_done[limb] = self.cycle
+            job.load_ends[task["mem_addr"]] = self.cycle
         elif task["op"] == TASK_STORE:
             job.store_done[limb] = self.cycle
         elif task["op"] in (TASK_NTT, TASK_INTT):
@@ -953,6 +961,7 @@ class CmdEnv:
         self.jobs = [None] * g.jobs
         self.end_pending = []
         self.ntt_free_at = 0
+        self.load_due = {}
         self.cfg_dirty = True
         self.next = self._idle_inputs()
         for _ in range(low_cycles):

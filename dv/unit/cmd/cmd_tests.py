@@ -6,7 +6,7 @@ from cocotb.triggers import Timer
 
 from cmd_env import (CAUSE, CODE_DONE, CODE_FAULT, CODE_KILLED, EVENT_DONE, EVENT_FAULT,
                      EVENT_KILLED, NBUF, OP_ADD, OP_AUTO, OP_BCONV, OP_INTT, OP_KEYSWITCH, OP_MAC,
-                     OP_MODSWITCH, OP_MUL, OP_NTT, OP_RESCALE, OP_SUB, CmdEnv, desc_word)
+                     OP_MODSWITCH, OP_MUL, OP_NTT, OP_RESCALE, OP_SUB, TASK_LOAD, CmdEnv, desc_word)
 
 TIMEOUT = dict(timeout_time=20, timeout_unit="ms")
 SRC = 0x0010_0000
@@ -82,6 +82,28 @@ async def single_ntt_job(dut):
         assert job.load_done[limb] <= job.ntt[limb] <= job.ntt_done[limb] <= job.store[limb]
     assert len(env.acquires) == 1 and len(env.releases) == 1 and len(env.job_ends) == 1
     assert env.slots[0].refcount == 0
+    env.check()
+
+
+@cocotb.test(**TIMEOUT)
+async def load_pairs_back_to_back(dut):
+    """ADD, SUB, MUL and MAC load the operands of each limb back to back, the second behind the first."""
+    env = await setup(dut, 41)
+    await commit(env, 0, 12, 8)
+    env.set_ring(3, 0x4_0000, 3, 0)
+    jobs = [(op(OP_ADD, 7), 2), (op(OP_SUB, 3), 2), (op(OP_MUL, 8), 2), (op(OP_MAC, 5), 3)]
+    for count, (desc, operands) in enumerate(jobs, 1):
+        first = len(env.tasks)
+        status = await run_one(env, 3, desc, count)
+        assert status["code"] == CODE_DONE, status
+        job = env.job_log[-1]
+        loads = [(cycle, task["mem_addr"]) for cycle, _, unit, task in env.tasks[first:]
+                 if unit == "strm" and task["op"] == TASK_LOAD]
+        order = [env._operand_of(job, addr)[0] for _, addr in loads]
+        assert order == [(k, i) for i in range(job.limbs) for k in range(operands)], (job.opcode, order)
+
+        # The first limb's second operand goes out while its first is still loading
+        assert loads[1][0] < job.load_ends[loads[0][1]], (job.opcode, loads[:2], job.load_ends)
     env.check()
 
 

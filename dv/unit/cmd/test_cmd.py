@@ -43,6 +43,7 @@ SOURCES = [RTL / name for name in (
 
 UNIT_TESTS = [
     "single_ntt_job",
+    "load_pairs_back_to_back",
     "every_opcode",
     "opcode_checks",
     "bconv_groups",
