@@ -395,8 +395,11 @@ limb that another unit is still working on. A phase starts when every thread
 of the phase before has ended. Each cycle the oldest thread whose step is
 ready issues one task. A job slot keeps two loads and one store in flight in
 agt_strm, which queues the second load behind the first, so the latency of
-the second hides behind the data of the first. Each thread asks agt_param
-for the constants of one slot limb when it starts.
+the second hides behind the data of the first. The one exception to the rule
+above is a LOAD that follows a LOAD in the program. The thread issues it while
+its first LOAD is still in flight, so an ADD loads a_0, b_0, a_1, b_1 and so
+on, and each ALU task can start as soon as its own pair has landed. Each
+thread asks agt_param for the constants of one slot limb when it starts.
 
 .. list-table:: Limb programs, with A, B and C the thread's buffers
    :header-rows: 1
