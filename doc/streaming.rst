@@ -120,16 +120,25 @@ gap between limbs (83.9% full and 87.1% small at 200 cycles, oldest first).
 At the job level the load stream is not what limits an ADD or MUL job of
 ``make alu-rate``. That test prints two figures, the whole job from doorbell
 to status against the read bound (``of_read_bound``), and the difference
-between the 8-limb and the 6-limb job (``steady_of_read_bound``). We ran it on
-the tree before the queued loads (one load at a time) and, for the small
-build, on the current one. The full build's whole-job figures with two loads
-are those measured earlier with the same test on the current sequencer, and
-their steady figures were not recorded.
+between the 8-limb and the 6-limb job (``steady_of_read_bound``). ADD and MUL
+gave the same cycle counts in every run, so the table gives one figure for
+both.
+
+A thread of ADD, SUB or MUL loads its operands into buffers A and B and then
+runs its ALU pass. The sequencer issues the thread's second LOAD while its
+first is still in flight, so the loads run A0, B0, A1, B1 and so on, the ALU
+pass of limb i can start as soon as B_i has landed, and the second load in
+flight still hides the memory latency. MAC loads its three operands the same
+way, one behind the other, and RESCALE and MODSWITCH their table and last
+limbs. Before this order the second place in the load stream went to the
+next thread's first operand, so the loads ran A0, A1, B0, B1, A2, B2, each
+ALU pass started one limb load later, and where the order slipped (A5, A6,
+B5, B6) the ALU idled for about one limb load.
 
 .. list-table:: ADD and MUL of 8 limbs, ``make alu-rate``
    :header-rows: 1
 
-   * - Build, loads in flight
+   * - Build, loads in flight, order
      - Whole job, no latency
      - Steady, no latency
      - Whole job, 200 cycles
@@ -139,39 +148,63 @@ their steady figures were not recorded.
      - 94.0%
      - 47.3%
      - 52.4%
-   * - Full (N = 2^16), two
+   * - Full (N = 2^16), two, next thread second
      - 80.4%
      - not recorded
      - 77.0%
      - not recorded
+   * - Full (N = 2^16), two, pairs back to back
+     - 82.4%
+     - 96.5%
+     - 80.2%
+     - 96.5%
    * - Small (N = 2^14), one
      - 81.5%
      - 95.9%
      - 72.9%
      - 84.8%
-   * - Small (N = 2^14), two
+   * - Small (N = 2^14), two, next thread second
      - 80.3%
      - 87.8%
-     - 77.5%
-     - 107.5%
+     - 76.4%
+     - 89.7%
+   * - Small (N = 2^14), two, pairs back to back
+     - 82.1%
+     - 96.5%
+     - 78.8%
+     - 94.7%
 
-The earlier figures quoted for this job (94.0% and 52.4% full, 95.9% and
-84.8% small) are steady figures, while the later ones (80.4% and 77.0% full,
-80.3% and 77.5% small) are whole-job figures. Compared like with like, two
-loads in flight cost 0.3 points (full) and 1.2 points (small) of the whole job
-with no latency and gain 29.7 and 4.6 points at 200 cycles. A trace of the AXI ports of the
-8-limb ADD, taken outside the suite, shows the read port busy in nearly every
-cycle until the last limb has landed, with both load depths. The job then
-still waits for its last ALU passes (N/8 = 2,048 cycles per limb at N = 2^14
-with 8 lanes, against 2,304 cycles of reads per limb pair) and its last STORE,
-which no load can hide. With two loads in flight the sequencer fills the second
-place in the load stream with the next thread's first operand, so the loads
-run A0, A1, B0, B1, A2, B2 and so on, and each ALU pass starts one limb load
-later than with one load in flight. Where the order slips (A5, A6, B5, B6) the
-ALU idles for about one limb load, and the job ends later although its reads
-end earlier. The steady figure is a difference of two jobs and follows such
-slips, which is why it moves by several points either way (107.5% at 200
-cycles).
+The rows with one load in flight were run on the tree before the queued
+loads. The small build's two other rows were run on one tree just before and
+just after the change of order, and the full build's new row on the tree
+after it. The full build's row with the old order was measured earlier, on an
+agt_strm that has changed since, and was not run again. An earlier run of the
+small build with the old order gave 77.5% and 107.5% at 200 cycles. The
+steady figure is a difference of two jobs, so it follows single slips and
+moves by several points between runs.
+
+The whole job cannot come near the read bound. After its last read it still
+waits for its last ALU pass (8R + 31 = 2,079 cycles for an ADD at R = 256
+rows, against 2,304 cycles of reads per limb pair) and its last STORE (1,152
+cycles in either build), which no load can hide. In the small build with no
+latency the last read request goes out 18,857 cycles after the doorbell and
+the status 22,461 cycles after it, so an 8-limb job reaches at most about 84%
+however the loads are ordered.
+
+In steady state the port is no longer what sets the rate. We traced the AXI
+ports of the 8-limb ADD with no latency, outside the suite. In both builds the
+STOREs of consecutive limbs start exactly 2,387 cycles apart, while an ADD
+pass alone takes 2,079. The first write of a limb's result follows the last
+read request of its B limb by 2,368 to 2,563 cycles in the small build and by
+2,445 to 2,468 cycles in the full build. In the small build the reads of a
+limb pair take between 2,278 and 2,582 cycles, and counting one read beat per
+cycle from each request on, read data is on the port in 97.4% of the cycles
+from the first request to the last beat. In the full build the reads of a
+pair keep the ALU's pace of about 2,390 cycles. The pass runs beside the
+unpacker's writes of the next pair and the packer's reads of the previous
+result, which share the scratchpad's one read and one write per cycle with
+it, and we suspect that the ALU's row reads lose cycles to them. We did not
+trace inside the block to confirm this.
 
 Queued loads have directed tests of their own in
 ``dv/unit/strm/strm_queue_tests.py``, run on both builds. Each also checks in
