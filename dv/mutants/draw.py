@@ -110,6 +110,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--files", default="*.sv", help="file name pattern within each unit")
     parser.add_argument("--test", help="test that runs the drawn rows, instead of the unit's")
+    parser.add_argument("--first-id", type=int, help="number of the first drawn row, above ids in use")
     args = parser.parse_args()
 
     rows = []
@@ -126,6 +127,10 @@ def main():
 
     wanted = {"control": args.count // 2, "datapath": args.count - args.count // 2}
     next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
+    if args.first_id is not None:
+        if args.first_id < next_id:
+            parser.error(f"--first-id {args.first_id} is below M{next_id:02d}")
+        next_id = args.first_id
     for kind, pool in (("control", control), ("datapath", datapath)):
         for file, number, text in shuffled(pool, args.seed)[: wanted[kind]]:
             unit = file.split("/")[1]
@@ -137,7 +142,7 @@ def main():
             next_id += 1
 
     with TABLE.open("w", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
     print(f"{len(rows)} rows in {TABLE.relative_to(ROOT)}")
