@@ -758,7 +758,7 @@ Design review findings
 Mutants
 -------
 
-The mutants are deliberate test bugs. ``dv/mutants/mutants.tsv`` lists 42
+The mutants are deliberate test bugs. ``dv/mutants/mutants.tsv`` lists 70
 one-line faults in the RTL, each with the file, line, old text, new text and
 the unit test that must catch it. ``dv/mutants/draw.py`` drew the lines with
 ``shuf`` from a fixed random source, half from control lines and half from
@@ -786,6 +786,20 @@ streams (Synthesis and timing, Read pass streams of agt_strm). M69 lets the
 parallel count of ``agt_strm_wstream`` count at most one response or skip
 per stream and cycle, and M70 leaves the engine caps out of the slot budget
 tree of ``agt_strm_share``.
+
+Rows were also drawn for the KEYSWITCH operand overlap check
+(``agt_ksw_setup``), the read pass streams of agt_strm, the pass streams of
+``agt_ksw_pass`` with the opening port ``agt_cmd_open``, and the stream fetch
+of agt_alu. The KEYSWITCH phase planner ``agt_ksw`` got M73 to M76
+(``--units cmd --files agt_ksw.sv --seed 7 --first-id 73``), which run
+against the small build's top-level test ksw_digits. That test runs dnum 1
+to 4, so it reaches the phases of every digit and both the first digit's
+products and the later digits' accumulating ones. The pull ports
+``agt_strm_pull`` got M77 to M79 (``--units strm --files agt_strm_pull.sv
+--seed 7``), which run against ``test_strm_read[small]``, the agt_strm bench
+that drives them. M75 and M76 fail ksw_digits on the first phase's results,
+which are beyond the decryption check's error bound, and M77 and M79 stop on
+the bench's cycle watchdog in read_streams_exact.
 
 Survivors are resolved as follows:
 
