@@ -797,9 +797,10 @@ to 4, so it reaches the phases of every digit and both the first digit's
 products and the later digits' accumulating ones. The pull ports
 ``agt_strm_pull`` got M77 to M79 (``--units strm --files agt_strm_pull.sv
 --seed 7``), which run against ``test_strm_read[small]``, the agt_strm bench
-that drives them. M75 and M76 fail ksw_digits on the first phase's results,
-which are beyond the decryption check's error bound, and M77 and M79 stop on
-the bench's cycle watchdog in read_streams_exact.
+that drives them. M75 and M76 fail ksw_digits in its first set of jobs,
+whose switched results are beyond the decryption check's error bound, and
+M77 to M79 stop on the bench's cycle watchdog in read_streams_exact. M74,
+which keeps agt_ksw in K_SETUP, has not been run.
 
 Survivors are resolved as follows:
 
@@ -841,6 +842,16 @@ Survivors are resolved as follows:
        small build has one port, so its benches never give one pass stream
        two write responses or skips in the same cycle, and the mutant
        survives ``test_strm[small]`` and ``test_strm_read[small]``.
+   * - M73
+     - Survives ksw_digits, not resolved. The fault reports agt_ksw ready
+       in every state but K_READY, so the sequencer leaves S_PHASE while the
+       planner still runs its setup or prepares a phase. Threads still wait
+       for the planner's next thread, which is generated only in K_READY, so
+       a job that passes the operand overlap check runs as before. A job
+       that fails it reaches K_FAULT after the sequencer has left S_PHASE,
+       so its fault is never taken and the job never ends. ksw_field_faults
+       runs such jobs, but its phase watchdog allows about a million cycles
+       for each job meant to fault, and that run was not made.
 
 
 A mutant's test runs with ``COCOTB_MAX_FAILURES=1``, so a killed mutant ends
