@@ -843,15 +843,15 @@ Survivors are resolved as follows:
        two write responses or skips in the same cycle, and the mutant
        survives ``test_strm[small]`` and ``test_strm_read[small]``.
    * - M73
-     - Survives ksw_digits, not resolved. The fault reports agt_ksw ready
-       in every state but K_READY, so the sequencer leaves S_PHASE while the
-       planner still runs its setup or prepares a phase. Threads still wait
-       for the planner's next thread, which is generated only in K_READY, so
-       a job that passes the operand overlap check runs as before. A job
-       that fails it reaches K_FAULT after the sequencer has left S_PHASE,
-       so its fault is never taken and the job never ends. ksw_field_faults
-       runs such jobs, but its phase watchdog allows about a million cycles
-       for each job meant to fault, and that run was not made.
+     - Runs against the small build's top-level test checked_no_workspace,
+       which kills it. The fault reports agt_ksw ready in every state but
+       K_READY, so the sequencer leaves S_PHASE while the planner still runs
+       its setup. Threads still wait for the planner's next thread, which is
+       generated only in K_READY, so a job that passes the operand overlap
+       check runs as before and the mutant survives ksw_digits. A job that
+       fails the check reaches K_FAULT after the sequencer has left S_PHASE,
+       so its fault is never taken and the job never ends.
+       checked_no_workspace stops on its watchdog at its first such job.
 
 
 A mutant's test runs with ``COCOTB_MAX_FAILURES=1``, so a killed mutant ends
