@@ -791,16 +791,17 @@ Rows were also drawn for the KEYSWITCH operand overlap check
 (``agt_ksw_setup``), the read pass streams of agt_strm, the pass streams of
 ``agt_ksw_pass`` with the opening port ``agt_cmd_open``, and the stream fetch
 of agt_alu. The KEYSWITCH phase planner ``agt_ksw`` got M73 to M76
-(``--units cmd --files agt_ksw.sv --seed 7 --first-id 73``), which run
-against the small build's top-level test ksw_digits. That test runs dnum 1
+(``--units cmd --files agt_ksw.sv --seed 7 --first-id 73``), drawn with
+the small build's top-level test ksw_digits. That test runs dnum 1
 to 4, so it reaches the phases of every digit and both the first digit's
 products and the later digits' accumulating ones. The pull ports
 ``agt_strm_pull`` got M77 to M79 (``--units strm --files agt_strm_pull.sv
 --seed 7``), which run against ``test_strm_read[small]``, the agt_strm bench
 that drives them. M75 and M76 fail ksw_digits in its first set of jobs,
-whose switched results are beyond the decryption check's error bound, and
-M77 to M79 stop on the bench's cycle watchdog in read_streams_exact. M74,
-which keeps agt_ksw in K_SETUP, has not been run.
+whose switched results are beyond the decryption check's error bound. M74
+keeps agt_ksw in K_SETUP, so ksw_digits stops on its watchdog in the same
+set, and M77 to M79 stop on the bench's cycle watchdog in
+read_streams_exact. M73 survives ksw_digits and is resolved below.
 
 Survivors are resolved as follows:
 
