@@ -776,7 +776,7 @@ Design review findings
 Mutants
 -------
 
-The mutants are deliberate test bugs. ``dv/mutants/mutants.tsv`` lists 42
+The mutants are deliberate test bugs. ``dv/mutants/mutants.tsv`` lists 70
 one-line faults in the RTL, each with the file, line, old text, new text and
 the unit test that must catch it. ``dv/mutants/draw.py`` drew the lines with
 ``shuf`` from a fixed random source, half from control lines and half from
@@ -804,6 +804,22 @@ streams (Synthesis and timing, Read pass streams of agt_strm). M69 lets the
 parallel count of ``agt_strm_wstream`` count at most one response or skip
 per stream and cycle, and M70 leaves the engine caps out of the slot budget
 tree of ``agt_strm_share``.
+
+Rows were also drawn for the KEYSWITCH operand overlap check
+(``agt_ksw_setup``), the read pass streams of agt_strm, the pass streams of
+``agt_ksw_pass`` with the opening port ``agt_cmd_open``, and the stream fetch
+of agt_alu. The KEYSWITCH phase planner ``agt_ksw`` got M73 to M76
+(``--units cmd --files agt_ksw.sv --seed 7 --first-id 73``), drawn with
+the small build's top-level test ksw_digits. That test runs dnum 1
+to 4, so it reaches the phases of every digit and both the first digit's
+products and the later digits' accumulating ones. The pull ports
+``agt_strm_pull`` got M77 to M79 (``--units strm --files agt_strm_pull.sv
+--seed 7``), which run against ``test_strm_read[small]``, the agt_strm bench
+that drives them. M75 and M76 fail ksw_digits in its first set of jobs,
+whose switched results are beyond the decryption check's error bound. M74
+keeps agt_ksw in K_SETUP, so ksw_digits stops on its watchdog in the same
+set, and M77 to M79 stop on the bench's cycle watchdog in
+read_streams_exact. M73 survives ksw_digits and is resolved below.
 
 Survivors are resolved as follows:
 
@@ -845,6 +861,16 @@ Survivors are resolved as follows:
        small build has one port, so its benches never give one pass stream
        two write responses or skips in the same cycle, and the mutant
        survives ``test_strm[small]`` and ``test_strm_read[small]``.
+   * - M73
+     - Runs against the small build's top-level test checked_no_workspace,
+       which kills it. The fault reports agt_ksw ready in every state but
+       K_READY, so the sequencer leaves S_PHASE while the planner still runs
+       its setup. Threads still wait for the planner's next thread, which is
+       generated only in K_READY, so a job that passes the operand overlap
+       check runs as before and the mutant survives ksw_digits. A job that
+       fails the check reaches K_FAULT after the sequencer has left S_PHASE,
+       so its fault is never taken and the job never ends.
+       checked_no_workspace stops on its watchdog at its first such job.
 
 
 A mutant's test runs with ``COCOTB_MAX_FAILURES=1``, so a killed mutant ends
