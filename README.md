@@ -208,8 +208,8 @@ development machine (8 cores), most of them while other builds shared it.
 | Commit after the drain, from the holding job's last data B response | N/32 + 200 cycles | 10 cycles at every N of both builds | `make tenants` |
 | Kill of a BCONV of 19 source limbs into 8 at the build's largest N while agt_bconv holds both its conversion groups, 200-cycle latency, kill to status write | the Interface specification's stop bound, 118,856 cycles small, 166,088 full (N = 2^16) | 38,984 cycles in both builds | `make test` (fault_tests stop_bound_bconv) |
 | Loss of other contexts while three contexts wait on a pending commit | at most 5% | 0.02% full, 0.00% small | `make tenants` |
-| ADD or MUL job of 8 limbs at N = 2^16, share of the ports' read bound per limb, whole job from doorbell to status | none stated | 80.4% with no memory latency, 77.0% with 200 cycles (full); 80.3% and 77.5% at N = 2^14 (small). With one load in flight per job slot: 80.7% and 47.3% (full), 81.5% and 72.9% (small) | `make alu-rate` |
-| Same, steady state (the 8-limb job less a 6-limb job) | none stated | 87.8% with no memory latency, 107.5% with 200 cycles (small); with one load in flight 94.0% and 52.4% (full), 95.9% and 84.8% (small) | `make alu-rate` |
+| ADD or MUL job of 8 limbs at N = 2^16, share of the ports' read bound per limb, whole job from doorbell to status | none stated | 82.4% with no memory latency, 80.2% with 200 cycles (full); 82.1% and 78.8% at N = 2^14 (small), with each thread's operands loaded back to back. With the next thread's first operand loaded second: 80.4% and 77.0% (full), 80.3% and 76.4% (small). With one load in flight: 80.7% and 47.3% (full), 81.5% and 72.9% (small) | `make alu-rate` |
+| Same, steady state (the 8-limb job less a 6-limb job) | none stated | 96.5% with no memory latency and 96.5% with 200 cycles (full), 96.5% and 94.7% (small). With the next thread's first operand second: 87.8% and 89.7% (small, full not recorded). With one load in flight: 94.0% and 52.4% (full), 95.9% and 84.8% (small) | `make alu-rate` |
 | agt_alu back-to-back stream passes, coefficients per cycle | none stated | 32.00 full, 8.00 small (32.04 and 8.00 alternating with scratchpad passes) | `make test` (agt_alu unit, rate_stream and rate_stream_mixed) |
 | agt_alu sustained coefficients per cycle, back-to-back tasks | none stated | 32.00 full, 8.00 small | `make test` (agt_alu unit, rate_add and rate_modswitch) |
 | agt_bconv sustained MACs per cycle, back-to-back groups | none stated | 253.5 of 256 full, 63.8 of 64 small | `make test` (agt_bconv unit) |
@@ -311,15 +311,16 @@ Features not built yet:
   before the KEYSWITCH streaming form was merged, so the KEYSWITCH load
   context ran the staged form. The full build's kill-at-commit and overlap
   tests were stopped unfinished to free the machine.
-- ADD and MUL jobs reach 80.4% of the read bound per limb from doorbell to
-  status with no memory latency (full build). The 94.0% quoted earlier was a
-  steady-state figure, and measured the same way one load in flight gives
-  80.7% (full) and 81.5% (small), so two loads cost 0.3 and 1.2 points at
-  no latency and gain 29.7 and 4.6 points at 200 cycles. What remains is
-  the sequencer's load order: with two loads in flight the second place
-  takes the next thread's first operand, so each ALU pass starts one load
-  later and the ALU can idle about 1,300 cycles where the order slips. A
-  thread should load its second operand right behind its first. Not built.
+- ADD and MUL jobs of 8 limbs reach 82.4% of the read bound from doorbell to
+  status with no memory latency and 80.2% with 200 cycles (full build), and
+  82.1% and 78.8% (small), now that each thread loads its second operand
+  right behind its first. The whole job cannot pass about 84%, because its
+  last ALU pass and last STORE (about 3,200 cycles) follow its last read. In
+  steady state (96.5% full, 96.5% and 94.7% small) the ALU sets the pace: the
+  STOREs of consecutive limbs start 2,387 cycles apart in both builds, against
+  2,304 cycles of reads per limb pair and 2,079 cycles for an ADD pass alone.
+  We suspect the pass loses scratchpad read cycles to the unpacker and packer
+  beside it. This is not confirmed inside the block.
 - In the full build at N = 2^12, back-to-back limbs transform at 68.2%
   (forward) and 62.9% (inverse) of peak. Twiddle tables now take 132 cycles
   against 192 for the limb, but the ring holds only two limbs, so the next
