@@ -97,7 +97,10 @@ module agt_strm_share
   logic [STREAMS-1:0] narrow_keep;
   sum_t [STREAMS-1:0] counted;
   sum_t [STREAMS-1:0] raised;
-  sum_t total;
+  sum_t load_total;
+  sum_t [STREAMS-1:0] raise_used;
+  sum_t [STREAMS-1:0] open_used;
+  sum_t alone_used;
 
   always_comb begin
     for (int unsigned s = 0; s < STREAMS; s++) begin
@@ -119,20 +122,30 @@ module agt_strm_share
     end
   end
 
-  // Sum as a balanced adder tree
-  localparam int unsigned TERMS = STREAMS + RSTREAMS;
-  localparam int unsigned TREE_LEVELS = $clog2(TERMS);
+  // Load limits after each possible raise
+  always_comb begin
+    load_total = '0;
+    for (int unsigned s = 0; s < STREAMS; s++) begin
+      load_total += counted[s];
+    end
+    for (int unsigned s = 0; s < STREAMS; s++) begin
+      raise_used[s] = load_total - counted[s] + raised[s];
+      open_used[s]  = raise_used[s] + sum_t'(open_cap_i);
+    end
+    alone_used = load_total + sum_t'(open_cap_i);
+  end
+
+  // Engine caps as a balanced adder tree
+  localparam int unsigned TREE_LEVELS = $clog2(RSTREAMS);
   localparam int unsigned TREE_LEAVES = 1 << TREE_LEVELS;
 
   sum_t [TREE_LEAVES-1:0] leaf;
+  sum_t cap_total;
 
   always_comb begin
     leaf = '0;
-    for (int unsigned s = 0; s < STREAMS; s++) begin
-      leaf[s] = counted[s];
-    end
     for (int unsigned e = 0; e < RSTREAMS; e++) begin
-      leaf[STREAMS+e] = sum_t'(cap_i[e]);
+      leaf[e] = sum_t'(cap_i[e]);
     end
   end
 
@@ -147,29 +160,48 @@ module agt_strm_share
     end
   end
 
-  assign total = g_tree[TREE_LEVELS].node[0];
+  assign cap_total = g_tree[TREE_LEVELS].node[0];
+
+  // Each check compares the cap sum with a bound formed beside the tree. The
+  // room for an opening is checked for every possible raise at once and picked
+  // by the admission choice, to keep an add off the path from the caps.
+  function automatic logic fits(sum_t caps, sum_t used);
+    return (used <= sum_t'(RSLOTS)) && (caps <= sum_t'(RSLOTS) - used);
+  endfunction
+
+  logic [STREAMS-1:0] raise_want;
+  logic [STREAMS-1:0] raise_fit;
+  logic [STREAMS-1:0] open_fit;
+  logic alone_fit;
+
+  always_comb begin
+    for (int unsigned s = 0; s < STREAMS; s++) begin
+      raise_want[s] = active_i[s] && (!admitted_q[s] || (narrow_q[s] && !narrow_keep[s]));
+      raise_fit[s]  = fits(cap_total, raise_used[s]);
+      open_fit[s]   = fits(cap_total, open_used[s]);
+    end
+    alone_fit = fits(cap_total, alone_used);
+  end
 
   // One admission or widening per cycle, lowest stream first
-  logic [STREAMS-1:0] raise_want;
   logic raise_any;
   stream_t raise_idx;
-  sum_t raise_add;
+  logic open_fit_pick;
 
   always_comb begin
     raise_any = 1'b0;
     raise_idx = '0;
-    raise_add = '0;
+    open_fit_pick = alone_fit;
     for (int s = STREAMS - 1; s >= 0; s--) begin
-      raise_want[s] = active_i[s] && (!admitted_q[s] || (narrow_q[s] && !narrow_keep[s]));
-      if (raise_want[s] && (32'(total) + 32'(raised[s]) - 32'(counted[s]) <= RSLOTS)) begin
+      if (raise_want[s] && raise_fit[s]) begin
         raise_any = 1'b1;
         raise_idx = stream_t'(s);
-        raise_add = raised[s] - counted[s];
+        open_fit_pick = open_fit[s];
       end
     end
   end
 
-  assign open_room_o = !boost_valid_q && (32'(total) + 32'(raise_add) + 32'(open_cap_i) <= RSLOTS);
+  assign open_room_o = !boost_valid_q && open_fit_pick;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -198,7 +230,8 @@ module agt_strm_share
   assign narrow_o = narrow_q;
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(total) <= RSLOTS)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   32'(load_total) + 32'(cap_total) <= RSLOTS)
   else $error("agt_strm_share slot limits on a port add up to more than its slots");
   for (genvar s = 0; s < STREAMS; s++) begin : g_limit_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni)
