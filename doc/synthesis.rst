@@ -308,6 +308,7 @@ agt_spad, rotation                finished, under a 7 GB cap                    
 agt_spad (small), rotation        finished, under a 7 GB cap                    1.1 min synthesis, 1.1 min timing             0.5 GB
 agt_top (small), units boxed      finished, under a 7 GB cap                    0.5 min synthesis, 0.5 min timing             0.6 GB
 agt_strm, read pass streams       finished, under a 7 GB cap                    53.7 min synthesis, 19.1 min timing           5.1 GB
+agt_strm_share, room per raise    finished, under a 7 GB cap                    0.8 min synthesis, 0.7 min timing             0.2 GB
 agt_cmd, pass streams             finished, under a 7 GB cap                    15.6 min synthesis, 5.4 min timing            1.8 GB
 agt_alu_fetch, pull ports         finished, under a 7 GB cap                    9.0 min synthesis, 12.0 min timing            3.5 GB
 agt_ntt (small), lanes boxed      finished, under a 7 GB cap                    1.5 min synthesis, 1.1 min timing             0.5 GB
@@ -483,39 +484,60 @@ The counts and their cycle are the same as before.
 
 In ``agt_strm_share`` the sum of the four load limits and the 16 engine caps
 was formed one term after the other, and the room it leaves becomes
-``open_ready_o`` and the engines' opening in the same cycle. The sum is now a
-balanced adder tree of five levels in the same cycle. A register on the sum
-would let two openings in successive cycles see the same room, which breaks
-the budget rule, so the sum stays unregistered.
+``open_ready_o`` and the engines' opening in the same cycle. The sum was then
+made a balanced adder tree, which left a second serial step. The load stream
+admitted or widened in the same cycle (``raise_add``) was chosen after the
+sum, and the room for an opening added that raise to the sum after the choice.
+Now only the 16 engine caps go through the tree, of four levels. Beside it,
+the load limits are summed and the limit after each possible raise is formed,
+with and without the opening's cap. Each fit and room check compares the cap
+sum with the bound these leave, so the room of an opening is checked for every
+possible raise at once and the admission choice only selects one of the
+results. A register on the sum would let two openings in successive cycles see
+the same room, which breaks the budget rule, so the sum stays unregistered.
 
-Both changes are meant to keep the behaviour cycle for cycle. Eqy proved
-106 partitions of ``agt_strm_share`` equal before and after, and its SAT
-strategy did not decide the partition of the sum itself within four
-minutes, so that proof is not complete. The two modules were then
-synthesized and timed alone in the full build, with the 500 ps input and
-output budgets of the constraints on their ports.
+All three changes are meant to keep the behaviour cycle for cycle. For the
+adder tree alone, eqy proved 106 partitions of ``agt_strm_share`` equal before
+and after, and its SAT strategy did not decide the partition of the sum itself
+within four minutes. The present ``agt_strm_share`` was then proved equal to
+the adder tree RTL in both builds, 54 partitions in the full build and 39 in
+the small one, in 3 and 0.6 minutes. The nets of the tree and its leaves, and
+the limits (``counted`` and ``raised``), were left unmatched, so that every
+partition reaches back to the registers and ports, which both versions share.
+Against the serial sum, the same setup proved 27 of the 54 partitions of the
+full build, ``open_room_o`` among them in 13 minutes, and we stopped it after
+27 minutes on the admission choice (``raise_any``), so the present RTL is not
+proved equal to the serial sum. The modules were also synthesized and timed
+alone in the full build, with the 500 ps input and output budgets of the
+constraints on their ports.
 
 ================  ================================  ======  =======  ================================
 Design (full)     RTL                               Cells   Slack    Worst path
 ================  ================================  ======  =======  ================================
 agt_strm_share    sum one term after the other      1,515   -124     ``cap_i[15]`` to ``open_room_o``
 agt_strm_share    balanced adder tree               1,534   -92      ``cap_i[13]`` to ``open_room_o``
+agt_strm_share    room per raise beside the caps    1,568   +439     ``cap_i[16]`` to ``open_room_o``
 agt_strm_wstream  parallel count                    72,263  +911     ``open_i[14]`` to ``left_q[102]``
 agt_strm_wstream  parallel count, B response path   72,263  +986     ``b_job_i[4]`` to ``acked_q[389]``
 ================  ================================  ======  =======  ================================
 
 The commands were ``syn/run.sh agt_strm_share full`` and ``syn/run.sh
-agt_strm_wstream full``, with the earlier RTL of ``agt_strm_share`` in a
-copy of the tree for the first row, and ``SYN_THROUGH=b_response=b_job_i*``
-for the B response path. From the B response port to ``acked_q`` the logic
-of ``agt_strm_wstream`` now takes 1,014 ps, against 2,715 ps inside
-``u_wstream`` in the whole run before. The tree gains 32 ps on the port path
-of ``agt_strm_share``, which still fails there, because the opening room
-also waits on the choice of the admission (``raise_add``) after the sum.
-The whole ``agt_strm`` was not run again after these changes, so the
-failing figures above are those of the RTL before them. In that run the
-load stream groups still passed, at +37 to +67 ps against +80 to +93 ps
-before, and the read and write port groups at +232 ps or more.
+agt_strm_wstream full``, with the earlier RTL of ``agt_strm_share`` in a copy
+of the tree for the first row, and ``SYN_THROUGH=b_response=b_job_i*`` for
+the B response path. From the B response port to ``acked_q`` the logic of
+``agt_strm_wstream`` now takes 1,014 ps, against 2,715 ps inside
+``u_wstream`` in the whole run before. In ``agt_strm_share`` the adder tree
+gained 32 ps on the port path, and the room check per raise 531 ps more. From
+``cap_i`` to ``open_room_o`` the logic now takes 1,061 ps, against about
+1,590 ps with the tree alone. Its worst path runs through the four levels of
+the cap tree, one compare with a bound and the pick by the admission choice,
+and the worst path into a register, the admission flags ``admitted_q``, has
++872 ps.
+
+The whole ``agt_strm`` was not run again after the first two changes, so the
+failing figures above are those of the RTL before them. In that run the load
+stream groups still passed, at +37 to +67 ps against +80 to +93 ps before,
+and the read and write port groups at +232 ps or more.
 
 Misses
 ------
@@ -531,8 +553,11 @@ B response to ``acked_q``          -1197 ps              ``agt_strm_wstream`` co
                                                          timed again in the whole ``agt_strm`` (see Read pass
                                                          streams of agt_strm)
 Engine state to ``open_ready_o``   -135 ps               ``agt_strm_share`` summed the slot budget one term after the
-and the engines                                          other, now a tree that gains 32 ps alone, 2,549 endpoints of
-                                                         ``agt_strm`` failed in all
+and the engines                                          other and added the chosen raise after the admission choice,
+                                                         now checked per raise beside the cap tree, +439 ps alone and
+                                                         not timed again in the whole ``agt_strm`` (see Read pass
+                                                         streams of agt_strm), 2,549 endpoints of ``agt_strm`` failed
+                                                         in all
 ``agt_alu`` with pull ports        no figure             not run again whole, as it took 62 minutes before
                                                          (``agt_alu_fetch`` is timed alone)
 ``agt_perm`` (full)                no figure             stopped for the submodule runs (the small build is timed)
