@@ -266,7 +266,8 @@ digit products. The last ten were run one at a time under the 7 GB cap.
 Yosys got about one core in each of the first six, and 71% to 96% of one
 core in the next three, which ran while other jobs loaded the machine. The
 runs from the read pass streams of ``agt_strm`` down were pinned to one
-core and ran one at a time.
+core and ran one at a time, except the last, which shared its core with
+another synthesis run.
 
 ================================  ============================================  ============================================  ===========
 Design (full unless named)        Outcome                                       Wall time                                     Peak memory
