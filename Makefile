@@ -157,7 +157,7 @@ mutants:
 
 # One mutant of each unit, with a short killing test, so CI still runs the
 # mutant flow; make mutants runs the whole table
-CI_MUTANTS := M04 M09 M10 M32 M41 M44 M57 M59
+CI_MUTANTS := M04 M09 M10 M32 M41 M44 M59 M72
 
 mutants-ci:
 	@$(call need_python,pytest)

@@ -803,7 +803,12 @@ lane. M69 and M70 were written for the timing change of the read pass
 streams (Synthesis and timing, Read pass streams of agt_strm). M69 lets the
 parallel count of ``agt_strm_wstream`` count at most one response or skip
 per stream and cycle, and M70 leaves the engine caps out of the slot budget
-tree of ``agt_strm_share``.
+tree of ``agt_strm_share``. When the room of an opening was made a check per
+possible raise, the line of M57 (the raise added after the admission choice)
+was gone, and M72, which takes the room as if no load stream were raised,
+was written in its place. M71 restores the old load order of the sequencer,
+the next thread's first operand behind a thread's first, and the agt_cmd
+unit test load_pairs_back_to_back kills it.
 
 Rows were also drawn for the KEYSWITCH operand overlap check
 (``agt_ksw_setup``), the read pass streams of agt_strm, the pass streams of
@@ -851,10 +856,10 @@ Survivors are resolved as follows:
      - Runs against the full-build unit test of the automorphism path,
        because the changed condition (lane bit 7 of a column pass) exists
        only where a row has 256 lanes. The small-build test cannot reach it.
-   * - M57
+   * - M70, M72
      - Killed by the agt_strm_share unit test (``test_strm_share.py``),
-       written for it. The fault only delays an opening by one cycle when it
-       meets the widening of a narrowed load stream, which no test of the
+       which checks the slot budget's decisions cycle by cycle. A fault
+       there may only delay an opening by a cycle, which no test of the
        whole agt_strm unit could see.
    * - M69
      - Runs against the full-build agt_strm unit test, which kills it. The
@@ -888,8 +893,8 @@ versions and runs ``make ci``. That target runs ``lint``, ``elab-small``,
 (``make -j 5 --output-sync=line``), so their output lines interleave but
 each stays whole. ``make coverage`` runs the per-landing tests on coverage
 builds, so CI does not run ``make test`` as well. ``make mutants-ci`` runs
-one mutant of each unit from the table (M04, M09, M10, M32, M41, M44, M57
-and M59), which keeps the mutant flow itself under test, and ``make
+one mutant of each unit from the table (M04, M09, M10, M32, M41, M44, M59
+and M72), which keeps the mutant flow itself under test, and ``make
 mutants`` runs the whole table outside CI. Pytest workers default to the
 number of cores the process may use (``nproc``, which follows ``taskset``),
 and ``PYTEST_WORKERS``, ``AGT_BUILD_JOBS`` and ``MUTANT_JOBS`` override the
