@@ -444,10 +444,12 @@ Known weaknesses:
 - With Verilator's random initial state, a submodule's copy of the clock or
   reset can start at a random value, so every testbench drives clock and
   reset to zero before the first evaluation.
-- agt_cmd_seq is 683 lines (about 590 of logic) after its fault record, thread
-  data and slot scoreboard moved to agt_cmd_seq_fault, agt_cmd_seq_data and
-  agt_cmd_seq_slots. agt_strm is 714 lines, of which about 170 are logic
-  and the rest declarations and port connections, so it was not split.
+- Counting every line that is neither blank nor a comment, three files are
+  a little past the style's split guide of about 600 lines: agt_strm (648,
+  of which about 170 are logic and the rest declarations and port
+  connections), agt_bconv (615) and agt_cmd_seq (613, after its fault
+  record, thread data and slot scoreboard moved to agt_cmd_seq_fault,
+  agt_cmd_seq_data and agt_cmd_seq_slots). None was split further.
 - Verilator 5.052 leaves at zero every function branch that ends in a
   return, even where it runs, so `make coverage` counts such lines as missed
   (24 in agt_cmd, 18 in agt_ntt, 13 in agt_alu, 24 in agt_perm). A function
