@@ -190,7 +190,7 @@ development machine (8 cores), most of them while other builds shared it.
 | Same, small build at N = 2^14, 24 limbs, α = 8, K = 8 (no target of its own) | none stated | 42.2% (880,490 cycles) on the streaming form, against 49.3% (754,546 cycles) in the budget at the measured unit rates; 41.3% on the staged form before it. Phase cycles: DIN 19,710, DOWN 15,508 to 17,736 and DOUT 138,395 to 182,960 per digit, MIN 34,211 and MOUT 98,321 per ModDown phase; the same cycle count again after the cap change of review row V1. Beside one context's NTT jobs 38.5% (965,692 cycles), the NTT context losing 74.4% | `make ksw-rate` |
 | Same full-build KEYSWITCH beside one context's NTT jobs (no target of its own) | none stated | 1,874,786 cycles, 58.5%, against 71.5% (1,533,547 cycles) in the budget at the measured unit rates; the NTT context lost 81.3% (0.0225 to 0.0042 result blocks per cycle) | `make ksw-rate` |
 | Other contexts' loss beside a KEYSWITCH at N = 2^12, l = Q = 4, dnum 2 (ksw_beside_ntt, review row T2) | none stated | 19.6% to 22.5% full (three NTT contexts), 25.0% small (one), on the staged form and not read again on the streaming form, where the test passes in both builds | `make test` (small), `make ksw-long` (full) (ksw_beside_ntt) |
-| Wait of another context's queued ADD behind a stalled or failing KEYSWITCH pass, beyond its time alone, small build N = 2^12 | within the bound of a stalled pass in the Interface specification, 8,448 cycles here | 855 cycles with an SLVERR on the pass's accumulator stream, 589 with a kill while the pass waits on a block answered 20,000 cycles late | `make test` (ksw_review_accumulator_error, ksw_review_stalled_kill) |
+| Wait of another context's queued ADD behind a stalled or failing KEYSWITCH pass, beyond its time alone, small build N = 2^12 | within the bound of a stalled pass in the Key switching document (section Streams), 8,448 cycles here | 855 cycles with an SLVERR on the pass's accumulator stream, 589 with a kill while the pass waits on a block answered 20,000 cycles late | `make test` (ksw_review_accumulator_error, ksw_review_stalled_kill) |
 | Multiplier utilization of the plan's streaming schedule at the target shape (the RTL differs, see Known issues) | at least 70%, and 73% in the budget | 74.8% (1,466,407 cycles) at the measured unit rates (transforms 98.09% and 98.08%, limb loads 99.6% and two pass streams in step 97.4% of the read ports); 71.5% while one other job slot streams | `make ksw-budget` (a list schedule, not a simulation), test_budget_at_measured_rates |
 | Multiplier utilization of use case 1 at N = 2^12, 8 limbs, dnum 3 (no target of its own) | none stated | relinearization 17.0% small, 8.5% full; each rotation or conjugation 20.6% small, 10.3% full | `make test` (small), `make ksw-long` (full) (usecase_tests, `UC1_UTILIZATION` lines) |
 | KEYSWITCH at N = 2^16, l = Q = 48, in slices, full build, doorbell to status | runs to the end, exact against the model and decrypted within the noise bound | both passed: dnum 1 (α = K = 48, 200-cycle latency) in 3,071,101 cycles, dnum 2 (α = K = 24, random latency and stalls) in 3,064,861 cycles, 72 and 99 minutes of simulation on two threads each, on the RTL of commit 14da128 | `make ksw-largest` (with `AGT_SIM_THREADS=2`) |
@@ -199,7 +199,7 @@ development machine (8 cores), most of them while other builds shared it.
 | Pass read streams at 200-cycle latency, coefficients per cycle per stream | none stated | one stream 32.00 full and 8.00 small (100% of the pull rate); two in step 27.70 full (97.4% of the read ports) and 5.56 small (78.1% of its port) | `make strm-rate` (STRM_READ_RATE) |
 | Line and branch coverage of the per-landing tests (unit benches and the small build's top level) | at least 90% of lines and of branches per unit | every unit met, 97.6% of lines and 98.5% of branches in all, lowest agt_perm 92.9% / 95.7% and agt_ntt 94.7% / 96.5%; all 25 cover points hit | `make coverage` (the 2-core CI run of commit 24758a0) |
 | CI time, `.ci/run` from a clean clone with an empty HOME | about 30 minutes on 8 cores, well inside 120 minutes on 2 | 77 minutes (4,595 s, 9,136 CPU-seconds) on 2 cores, limited with `taskset` while other jobs ran on the other six, commit 24758a0; on 8 cores 26 minutes (1,550 s, 11,121 CPU-seconds) before the top-level models were split and the builds cached, not measured since | `.ci/run` (`make ci`) |
-| Added read traffic over degree one, interleaved short streams | at most 10% | +1.8% full, +1.4% small | `make test` (agt_strm unit) |
+| Added read traffic over degree one, interleaved short streams | at most 10% | +3.1% full (459 against 445 bursts), +1.4% small (222 against 219) | `make test` (agt_strm unit) |
 | Throughput loss of four contexts running the load mix (NTT, MUL, AUTOMORPHISM, INTT, ADD, MAC, RESCALE) while a fifth context's slot is rewritten and committed again and again | at most 5% | -0.96% full (a gain), 3.93% small | `make tenants` |
 | Same with a KEYSWITCH load context added | at most 5% | -12.25% full (a gain), 1.70% small, with the KEYSWITCH of the staged form | `make tenants` |
 | Same with transform loads only | at most 5% | -0.82% full, 0.00% small | `make tenants` |
@@ -295,8 +295,8 @@ Features not built yet:
   rate.
 - A large BCONV runs in slices of 16 source limbs but still takes 6912 of
   the 7296 rows at the largest N, so it stops the other contexts while it
-  runs: 82.7% loss over its wait and run in the small build and 63.7% in the
-  full build, 19.9% and 16.6% over the wait alone. The long-form checks are
+  runs: 81.2% loss over its wait and run in the small build and 65.5% in the
+  full build, 10.2% and 19.7% over the wait alone. The long-form checks are
   expected failures. A 19-limb job runs as slices of 16 and 3 limbs, 18%
   slower than unsliced (small build), because the last slice is short.
 - The transform rule of the dispatcher (an NTT or INTT does not take the
