@@ -310,6 +310,8 @@ agt_spad (small), rotation        finished, under a 7 GB cap                    
 agt_top (small), units boxed      finished, under a 7 GB cap                    0.5 min synthesis, 0.5 min timing             0.6 GB
 agt_strm, read pass streams       finished, under a 7 GB cap                    53.7 min synthesis, 19.1 min timing           5.1 GB
 agt_strm_share, room per raise    finished, under a 7 GB cap                    0.8 min synthesis, 0.7 min timing             0.2 GB
+agt_strm, timing changes          synthesized, timing stopped by hand           125.1 min synthesis (35 in ABC), timing       5.4 GB
+                                                                                stopped after 19 min
 agt_cmd, pass streams             finished, under a 7 GB cap                    15.6 min synthesis, 5.4 min timing            1.8 GB
 agt_alu_fetch, pull ports         finished, under a 7 GB cap                    9.0 min synthesis, 12.0 min timing            3.5 GB
 agt_ntt (small), lanes boxed      finished, under a 7 GB cap                    1.5 min synthesis, 1.1 min timing             0.5 GB
@@ -535,10 +537,13 @@ the cap tree, one compare with a bound and the pick by the admission choice,
 and the worst path into a register, the admission flags ``admitted_q``, has
 +872 ps.
 
-The whole ``agt_strm`` was not run again after the first two changes, so the
-failing figures above are those of the RTL before them. In that run the load
-stream groups still passed, at +37 to +67 ps against +80 to +93 ps before,
-and the read and write port groups at +232 ps or more.
+The whole ``agt_strm`` has not been timed after these changes, so the failing
+figures above are those of the RTL before them. A new run of it went through
+synthesis in 125 minutes on one core, which it shared with the unit benches
+for the first 96, with 991,384 cells and 192,171 um². Its timing was stopped
+by hand before it reported. In the run before the changes the load stream
+groups still passed, at +37 to +67 ps against +80 to +93 ps before, and the
+read and write port groups at +232 ps or more.
 
 Misses
 ------
@@ -559,6 +564,8 @@ and the engines                                          other and added the cho
                                                          not timed again in the whole ``agt_strm`` (see Read pass
                                                          streams of agt_strm), 2,549 endpoints of ``agt_strm`` failed
                                                          in all
+``agt_strm`` after the timing      no figure             synthesized in 125 minutes, timing stopped by hand before it
+changes                                                  reported
 ``agt_alu`` with pull ports        no figure             not run again whole, as it took 62 minutes before
                                                          (``agt_alu_fetch`` is timed alone)
 ``agt_perm`` (full)                no figure             stopped for the submodule runs (the small build is timed)
