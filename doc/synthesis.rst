@@ -132,6 +132,7 @@ agt_alu           whole before the pull ports, and ``agt_alu_fetch`` alone
 agt_cmd           whole, before and after the pass streams
 agt_strm          whole, and ``agt_strm_wr_port`` alone before and after the
                   AW change below, and whole again with the read pass streams
+                  and after their timing changes
 agt_perm_auto     whole (``agt_perm_auto_tag`` alone did not finish)
 agt_perm          submodule ``agt_perm_lanes``, with the corner-turn networks
                   timed as the ``u_gather`` and ``u_scatter`` groups of
@@ -185,6 +186,7 @@ agt_alu_fetch (full)       submodule, with the pull ports           826,605    1
 agt_strm (full)            whole                                    448,119    126,725  128 x 128x64, 415 x 32x46  -30    ``aw_ready`` to ``g_stream[2].u_load/req_blk_q[34]``      61.2 min
 agt_strm (full, AW fix)    whole                                    486,539    131,211  128 x 128x64, 415 x 32x46  +80    ``job_abort_i[2]`` to ``g_stream[1].u_load/pend_q[100]``  33 min
 agt_strm (full, streams)   whole, read pass streams                 981,444    191,179  128 x 128x64, 415 x 32x46  -1197  ``axi_rsp_i[2128]`` to ``u_wstream/acked_q[253]``         73.3 min
+agt_strm (full, budget)    whole, after the timing changes          991,384    192,171  128 x 128x64, 415 x 32x46  +11    ``u_wr/wt_valid_q[4]`` to ``u_load/have_q[88]``           144.2 min
 agt_strm_wr_port (full)    submodule                                16,080     6,081    48 x 32x46                 +1015  ``q_blk_i[39]`` to ``q_hit_o[1]``                         3.6 min
 agt_strm_wr_port (old AW)  submodule                                15,991     6,081    48 x 32x46                 +991   ``aw_ready_i`` to ``q_hit_o[0]``                          not recorded
 agt_bconv_intake (full)    submodule                                1,972      292      none                       +1240  ``task_valid_i[1]`` to ``task_ready_o[3]``                1.4 min
@@ -211,19 +213,19 @@ agt_perm (small)           whole                                    144,379    2
 agt_twid (small)           whole, Barrett lanes boxed               176,555    25,917   none                       +1263  ``gen_slot_q`` to ``u_seed/step_q[100]``                  7.5 min
 =========================  =======================================  =========  =======  =========================  =====  ========================================================  ============
 
-The one-lane rows were mapped with ABC's speed script, the other rows with
-its area script. The ``agt_csr``, ``agt_twid`` and ``agt_alu`` rows were
-timed in OpenSTA without the buffer trees, the other rows in OpenROAD with
-them. The first ``agt_strm`` row is of the RTL before the AW change, the
-second after it, and the third of the RTL with the read pass streams (see
-Read pass streams of agt_strm). The second ``agt_cmd`` row is of the RTL
-that opens and retires pass streams in ``agt_ksw_pass`` and merges the
-sequencers' openings and discards in ``agt_hold_mux``. Its ``agt_ksw_pass``
-and ``agt_hold_mux`` instances have +615 ps or more. The ring row leaves out
-its 128 butterfly lanes, one ``agt_ntt_bfly`` of 128 lanes with its Barrett
-lanes, which are timed in the two one-lane rows. Its first timing, in
-OpenSTA alone, gave -37.9 ns on the phase counter's unbuffered fanout to the
-lanes, and the timing with buffer trees has no failing endpoint.
+The one-lane rows were mapped with ABC's speed script, the other rows with its
+area script. The ``agt_csr``, ``agt_twid`` and ``agt_alu`` rows were timed in
+OpenSTA without the buffer trees, the other rows in OpenROAD with them. The
+first ``agt_strm`` row is of the RTL before the AW change, the second after
+it, the third of the RTL with the read pass streams and the fourth after their
+timing changes (see Read pass streams of agt_strm). The second ``agt_cmd`` row
+is of the RTL that opens and retires pass streams in ``agt_ksw_pass`` and
+merges the sequencers' openings and discards in ``agt_hold_mux``. Its
+``agt_ksw_pass`` and ``agt_hold_mux`` instances have +615 ps or more. The ring
+row leaves out its 128 butterfly lanes, one ``agt_ntt_bfly`` of 128 lanes with
+its Barrett lanes, which are timed in the two one-lane rows. Its first timing,
+in OpenSTA alone, gave -37.9 ns on the phase counter's unbuffered fanout to
+the lanes, and the timing with buffer trees has no failing endpoint.
 
 The whole ``agt_ntt`` and ``agt_perm`` were run in the small build only.
 The ``agt_ntt`` run boxes the butterfly lanes as the ring run does, and its
@@ -266,8 +268,8 @@ digit products. The last ten were run one at a time under the 7 GB cap.
 Yosys got about one core in each of the first six, and 71% to 96% of one
 core in the next three, which ran while other jobs loaded the machine. The
 runs from the read pass streams of ``agt_strm`` down were pinned to one
-core and ran one at a time, except the last, which shared its core with
-another synthesis run.
+core and ran one at a time, except the last two. The whole ``agt_strm`` shared
+its core with the unit benches and with the ``agt_strm_share`` run.
 
 ================================  ============================================  ============================================  ===========
 Design (full unless named)        Outcome                                       Wall time                                     Peak memory
@@ -310,8 +312,8 @@ agt_spad (small), rotation        finished, under a 7 GB cap                    
 agt_top (small), units boxed      finished, under a 7 GB cap                    0.5 min synthesis, 0.5 min timing             0.6 GB
 agt_strm, read pass streams       finished, under a 7 GB cap                    53.7 min synthesis, 19.1 min timing           5.1 GB
 agt_strm_share, room per raise    finished, under a 7 GB cap                    0.8 min synthesis, 0.7 min timing             0.2 GB
-agt_strm, timing changes          synthesized, timing stopped by hand           125.1 min synthesis (35 in ABC), timing       5.4 GB
-                                                                                stopped after 19 min
+agt_strm, timing changes          finished, under a 7 GB cap                    130.8 min synthesis (35.5 in ABC), 13.4 min   5.4 GB
+                                                                                timing
 agt_cmd, pass streams             finished, under a 7 GB cap                    15.6 min synthesis, 5.4 min timing            1.8 GB
 agt_alu_fetch, pull ports         finished, under a 7 GB cap                    9.0 min synthesis, 12.0 min timing            3.5 GB
 agt_ntt (small), lanes boxed      finished, under a 7 GB cap                    1.5 min synthesis, 1.1 min timing             0.5 GB
@@ -367,7 +369,7 @@ Unit            Runs counted                                     Cells       Are
 agt_csr         whole                                            68,546      9,253      none                          +1280
 agt_param       whole                                            30,250      36,872     120 x 128x64                  +1171
 agt_cmd         whole, with the pass streams                     377,701     50,787     7 x 128x64                    +480
-agt_strm        whole, with the read pass streams                981,444     191,179    128 x 128x64, 415 x 32x46     -1197
+agt_strm        whole, after the timing changes                  991,384     192,171    128 x 128x64, 415 x 32x46     +11
 agt_spad        whole with banks boxed, 64 banks                 1,686,738   3,192,612  10,944 x 128x64               +834
 agt_ntt         ring, 2 address generators, 128 butterfly and    3,627,233   488,835    200 x 32x46                   +326
                 Barrett lanes
@@ -376,18 +378,17 @@ agt_perm        2 lane networks                                  166,638     17,
 agt_alu         whole before the pull ports, 64 Barrett lanes    2,834,276   376,976    none                          +628
 agt_perm_auto   whole                                            1,086,992   158,946    408 x 32x46                   +1074
 agt_bconv       whole, MAC array, reduction, 1,792 products      4,841,935   702,828    1,279 x 32x46                 +877
-Total                                                            16,835,711  5,377,576  11,199 x 128x64,
+Total                                                            16,845,651  5,378,568  11,199 x 128x64,
                                                                                         2,302 x 32x46
 ==============  ===============================================  ==========  =========  ============================  =====
 
 Most of the area, 3.15 of the 5.38 mm², is the scratchpad's 64 banks with
 their 10,944 register-file macros. The Barrett lanes, 228 of them at 23,524
-cells each, are a third of the cells. Every unit but ``agt_strm`` has
-positive slack before placement. The read pass streams of ``agt_strm`` fail
-by up to 1197 ps (see Read pass streams of agt_strm), and the next tightest
-unit is ``agt_ntt`` at +326 ps. The ``agt_alu`` row is of the RTL before
-its pull ports, whose operand fetch ``agt_alu_fetch`` was run alone after
-them (see Results).
+cells each, are a third of the cells. Every unit has positive slack before
+placement, and the tightest are ``agt_strm`` at +11 ps (see Read pass streams
+of agt_strm) and ``agt_ntt`` at +326 ps. The ``agt_alu`` row is of the RTL
+before its pull ports, whose operand fetch ``agt_alu_fetch`` was run alone
+after them (see Results).
 
 The small build has no such total. Its whole top-level run did not finish
 (see Misses), so we ran ``agt_top`` of the small build with its eleven units
@@ -537,13 +538,16 @@ the cap tree, one compare with a bound and the pick by the admission choice,
 and the worst path into a register, the admission flags ``admitted_q``, has
 +872 ps.
 
-The whole ``agt_strm`` has not been timed after these changes, so the failing
-figures above are those of the RTL before them. A new run of it went through
-synthesis in 125 minutes on one core, which it shared with the unit benches
-for the first 96, with 991,384 cells and 192,171 um². Its timing was stopped
-by hand before it reported. In the run before the changes the load stream
-groups still passed, at +37 to +67 ps against +80 to +93 ps before, and the
-read and write port groups at +232 ps or more.
+A new run of the whole ``agt_strm`` on the RTL with all three changes
+(``syn/run.sh agt_strm full``) has no failing endpoint. It has 991,384 cells
+and 192,171 um², and its worst slack is +11 ps, from ``wt_valid_q`` of the
+write engine of port 0 to a ``have_q`` bit of ``agt_strm_load`` in stream 3.
+The load stream groups are the tightest, at +11 to +67 ps, as they were at +37
+to +67 ps in the run before the changes. The pool ``u_rpool`` has +103 ps, the
+opening port ``open_ready_o`` +368 ps, ``u_share`` +873 ps and ``u_wstream``
++469 ps, and every read and write port group +259 ps or more. Synthesis took
+131 minutes on one core, which it shared with the unit benches for the first
+96.
 
 Misses
 ------
@@ -555,17 +559,11 @@ Path or run                        Figure                Cause
 =================================  ====================  ==============================================================
 ``aw_ready`` to ``agt_strm_load``  -30 ps, 20 endpoints  AW issue waited on ``aw_ready`` (fixed, see above)
 B response to ``acked_q``          -1197 ps              ``agt_strm_wstream`` counted the responses of a cycle one
-                                                         source after the other, now counted in parallel and not
-                                                         timed again in the whole ``agt_strm`` (see Read pass
-                                                         streams of agt_strm)
+                                                         source after the other (fixed, +469 ps in the whole
+                                                         ``agt_strm``, see Read pass streams of agt_strm)
 Engine state to ``open_ready_o``   -135 ps               ``agt_strm_share`` summed the slot budget one term after the
 and the engines                                          other and added the chosen raise after the admission choice,
-                                                         now checked per raise beside the cap tree, +439 ps alone and
-                                                         not timed again in the whole ``agt_strm`` (see Read pass
-                                                         streams of agt_strm), 2,549 endpoints of ``agt_strm`` failed
-                                                         in all
-``agt_strm`` after the timing      no figure             synthesized in 125 minutes, timing stopped by hand before it
-changes                                                  reported
+                                                         fixed, +439 ps alone and +103 ps in the whole ``agt_strm``
 ``agt_alu`` with pull ports        no figure             not run again whole, as it took 62 minutes before
                                                          (``agt_alu_fetch`` is timed alone)
 ``agt_perm`` (full)                no figure             stopped for the submodule runs (the small build is timed)
