@@ -127,8 +127,8 @@ netlist and builds its buffer trees.
 ================  ===========================================================
 Unit (full)       How it was synthesized
 ================  ===========================================================
-agt_alu           whole before the pull ports, and ``agt_alu_fetch`` alone
-                  after them
+agt_alu           whole before and after the pull ports, and ``agt_alu_fetch``
+                  alone after them
 agt_cmd           whole, before and after the pass streams
 agt_strm          whole, and ``agt_strm_wr_port`` alone before and after the
                   AW change below, and whole again with the read pass streams
@@ -179,7 +179,8 @@ agt_param (old arbiter)    whole                                    34,622     3
 agt_strm_rd_port (full)    submodule                                25,153     12,238   32 x 128x64                +211   ``wdrop_blk_i[32]`` to ``dm_ready_o[3]``                  not recorded
 agt_csr (full)             whole                                    68,546     9,253    none                       +1280  ``addr_q[6]`` to the ``u_ctx.u_tail_ram`` array           not recorded
 agt_twid (full)            whole, Barrett lanes boxed               287,094    42,050   none                       +1380  ``job_i[122]`` to ``job_ready_o``                         not recorded
-agt_alu (full)             whole, Barrett lanes boxed               1,328,740  182,480  none                       +1152  ``u_fetch/feed_q[0]`` to the ``u_fetch`` operand RAM      62.2 min
+agt_alu (full)             whole before pull ports, lanes boxed     1,328,740  182,480  none                       +1152  ``u_fetch/feed_q[0]`` to the ``u_fetch`` operand RAM      62.2 min
+agt_alu (full)             whole with pull ports, lanes boxed       1,369,655  187,610  none                       +1072  ``u_fetch/arith_o[195]`` to ``u_lanes/sum1_q[908]``       34.2 min
 agt_cmd (full)             whole                                    213,517    30,395   7 x 128x64                 +452   ``ctx_cfg_i[769]`` to ``u_ring/pick_base_q[0]``           22.3 min
 agt_cmd (full, passes)     whole, pass streams                      377,701    50,787   7 x 128x64                 +480   ``ctx_cfg_i[769]`` to ``u_ring/pick_base_q[0]``           21.0 min
 agt_alu_fetch (full)       submodule, with the pull ports           826,605    116,505  none                       +1332  ``head_q[0]`` to ``row_o[23]``                            21.0 min
@@ -236,13 +237,16 @@ port, whose budget is 500 ps. ``agt_perm`` holds its corner-turn banks in
 104 register-file macros and its two output FIFOs in flip-flops, and no
 path has less than +1368 ps.
 
-``agt_alu_fetch`` was run alone with its pull ports, because a new run of
-the whole ``agt_alu`` did not fit in the time we had. Of its 826,605 cells,
+``agt_alu_fetch`` was first run alone with its pull ports. Of its 826,605 cells,
 716,064 are its 48 operand buffer arrays, each at most 4,096 bits and so
 built from flip-flops by ``agt_ram_1r1w``. The paths from a pulled vector's
 valid (``vector_valid_i``) into the operand buffers have +1352 ps or more,
 and the worst path, +1332 ps, runs from the feeder's head pointer to the row
 output ``row_o``.
+The whole ``agt_alu`` was then run again with the pull ports
+(``syn/run.sh agt_alu full``, on one core beside other jobs). Its worst path,
++1072 ps, runs from the fetch's registered operands into the first adder of
+the lanes, and the pull port inputs have +1080 ps or more.
 
 The small ``agt_bconv_mac`` and ``agt_bconv_red`` rows have 16 positions per
 output instead of 64 and the same four chunks per row. Every lane, and every
@@ -275,6 +279,7 @@ its core with the unit benches and with the ``agt_strm_share`` run.
 Design (full unless named)        Outcome                                       Wall time                                     Peak memory
 ================================  ============================================  ============================================  ===========
 agt_alu                           finished                                      52.6 min synthesis, 9.6 min timing            4.0 GB
+agt_alu, pull ports               finished, under a 7 GB cap                    20.5 min synthesis, 13.7 min timing           4.0 GB
 agt_cmd                           finished                                      22.3 min                                      1.2 GB
 agt_strm                          finished, timed twice                         35.4 min synthesis, 25.8 and 20.6 min timing  2.9 GB
 agt_perm_auto                     finished                                      65.5 min synthesis, 47.8 min timing           4.4 GB
@@ -375,10 +380,10 @@ agt_ntt         ring, 2 address generators, 128 butterfly and    3,627,233   488
                 Barrett lanes
 agt_twid        whole, 36 Barrett lanes                          1,133,958   151,454    none                          +628
 agt_perm        2 lane networks                                  166,638     17,834     none                          +1072
-agt_alu         whole before the pull ports, 64 Barrett lanes    2,834,276   376,976    none                          +628
+agt_alu         whole with the pull ports, 64 Barrett lanes      2,875,191   382,106    none                          +628
 agt_perm_auto   whole                                            1,086,992   158,946    408 x 32x46                   +1074
 agt_bconv       whole, MAC array, reduction, 1,792 products      4,841,935   702,828    1,279 x 32x46                 +877
-Total                                                            16,845,651  5,378,568  11,199 x 128x64,
+Total                                                            16,886,566  5,383,698  11,199 x 128x64,
                                                                                         2,302 x 32x46
 ==============  ===============================================  ==========  =========  ============================  =====
 
@@ -386,9 +391,9 @@ Most of the area, 3.15 of the 5.38 mm², is the scratchpad's 64 banks with
 their 10,944 register-file macros. The Barrett lanes, 228 of them at 23,524
 cells each, are a third of the cells. Every unit has positive slack before
 placement, and the tightest are ``agt_strm`` at +11 ps (see Read pass streams
-of agt_strm) and ``agt_ntt`` at +326 ps. The ``agt_alu`` row is of the RTL
-before its pull ports, whose operand fetch ``agt_alu_fetch`` was run alone
-after them (see Results).
+of agt_strm) and ``agt_ntt`` at +326 ps. The ``agt_alu`` row is the whole
+unit with its pull ports, at +1072 ps with its lanes boxed and +628 ps in
+the Barrett lane itself.
 
 The small build has no such total. Its whole top-level run did not finish
 (see Misses), so we ran ``agt_top`` of the small build with its eleven units
@@ -564,8 +569,6 @@ B response to ``acked_q``          -1197 ps              ``agt_strm_wstream`` co
 Engine state to ``open_ready_o``   -135 ps               ``agt_strm_share`` summed the slot budget one term after the
 and the engines                                          other and added the chosen raise after the admission choice,
                                                          fixed, +439 ps alone and +103 ps in the whole ``agt_strm``
-``agt_alu`` with pull ports        no figure             not run again whole, as it took 62 minutes before
-                                                         (``agt_alu_fetch`` is timed alone)
 ``agt_perm`` (full)                no figure             stopped for the submodule runs (the small build is timed)
 ``agt_ntt`` (full)                 no figure             not run whole (the small build, the ring and its lane are
                                                          timed)
