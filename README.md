@@ -216,8 +216,8 @@ development machine (8 cores), most of them while other builds shared it.
 | AUTOMORPHISM cycles per limb, back-to-back | none stated | 553 coefficient, 551 evaluation at N = 2^16 full; 822 both at N = 2^14 small | `make test` (agt_perm_auto unit, cycles_per_limb) |
 | Butterfly lane with Barrett multiplier, ASAP7 slow corner, 2.5 ns, after clock tree synthesis | no negative slack | +316 ps | `make synth-unit` |
 | Twiddle lane (Barrett multiplier), same conditions | no negative slack | +612 ps | `make synth-unit` |
-| Units synthesized and timed before placement, slow corner, 2.5 ns (full build) | no negative slack | agt_strm −1197 ps with the read pass streams (missed, 2,549 endpoints, +80 ps before them); agt_cmd +480 ps with the pass streams; agt_alu_fetch alone +1332 ps with the pull ports (agt_alu whole +1152 ps before them); agt_perm_auto +1074 ps, agt_param +1171 ps, agt_csr +1280 ps, agt_twid +1380 ps; agt_ntt_ring +677 ps with its butterfly lanes as black boxes, butterfly lane +594 ps, conversion product lane +877 ps; agt_bconv whole (hierarchical, MAC array and reduction boxed) +1244 ps, agt_bconv_red +1676 ps (full) and +1747 ps (small), agt_bconv_mac +1475 ps (full, products boxed) and +1533 ps (small); agt_spad (banks boxed, barrel rotation) +834 ps (full) and +972 ps (small); small build whole: agt_ntt +468 ps (butterfly lanes boxed), agt_perm +1368 ps, agt_twid +1263 ps; other submodules in the Synthesis document; the small-build top level did not finish whole (missed), and its own logic with its units boxed is 16 cells at +1941 ps | `make synth` (agt_alu_fetch and the small agt_ntt, agt_perm and agt_twid by hand with syn/run.sh) |
-| Full build, sum of the unit runs with each black box counted per instance (agt_top's own logic, agt_ntt outside its ring and address generators and agt_perm outside its lane networks left out) | none stated | 16,835,711 cells, 5.38 mm², 11,199 fakeregfile_128x64 and 2,302 fakeregfile_32x46 macros; agt_strm −1197 ps (missed), lowest other unit slack +326 ps (agt_ntt) | `make synth` (read from its unit runs, Synthesis document) |
+| Units synthesized and timed before placement, slow corner, 2.5 ns (full build) | no negative slack | agt_strm +11 ps with the read pass streams after their timing changes (−1197 ps at 2,549 endpoints before them); agt_cmd +480 ps with the pass streams; agt_alu whole +1072 ps with the pull ports (+1152 ps before them), agt_alu_fetch alone +1332 ps; agt_perm_auto +1074 ps, agt_param +1171 ps, agt_csr +1280 ps, agt_twid +1380 ps; agt_ntt_ring +677 ps with its butterfly lanes as black boxes, butterfly lane +594 ps, conversion product lane +877 ps; agt_bconv whole (hierarchical, MAC array and reduction boxed) +1244 ps, agt_bconv_red +1676 ps (full) and +1747 ps (small), agt_bconv_mac +1475 ps (full, products boxed) and +1533 ps (small); agt_spad (banks boxed, barrel rotation) +834 ps (full) and +972 ps (small); small build whole: agt_ntt +468 ps (butterfly lanes boxed), agt_perm +1368 ps, agt_twid +1263 ps; other submodules in the Synthesis document; the small-build top level did not finish whole (missed), and its own logic with its units boxed is 16 cells at +1941 ps | `make synth` (agt_alu_fetch and the small agt_ntt, agt_perm and agt_twid by hand with syn/run.sh) |
+| Full build, sum of the unit runs with each black box counted per instance (agt_top's own logic, agt_ntt outside its ring and address generators and agt_perm outside its lane networks left out) | none stated | 16,886,566 cells, 5.38 mm², 11,199 fakeregfile_128x64 and 2,302 fakeregfile_32x46 macros; lowest unit slack +11 ps (agt_strm), next +326 ps (agt_ntt) | `make synth` (read from its unit runs, Synthesis document) |
 
 The mutant table holds 63 deliberate one-line test bugs, 30 from the first
 draw, 12 for agt_alu, agt_bconv and the automorphism path, 3 for the
@@ -255,9 +255,9 @@ Features not built yet:
   scratchpad, not in ModDown, because agt_alu takes at most two read
   streams per pass. The Key switching document lists every difference.
 - `make pnr` is not set up. `make synth` has synthesized and timed every
-  unit of the full build, whole or by its submodules, and every unit but
-  agt_strm has no negative slack. agt_alu was last run whole before its pull
-  ports and agt_alu_fetch alone after them. agt_ntt and agt_perm have been
+  unit of the full build, whole or by its submodules, and no unit has
+  negative slack (agt_strm +11 ps after its timing changes). agt_ntt and
+  agt_perm have been
   run whole only in the small build, and agt_top's own logic of the full
   build not at all. The small-build top level did not finish in 90 minutes
   in ABC and was run again only with its units boxed, and seven small-build
@@ -391,19 +391,12 @@ Known weaknesses:
   after the few cycles an ECC fault takes. The busy flag makes the order
   hold by design and an assertion in agt_cmd_seq checks it. The eviction
   test reproduces the old race on the small build only.
-- agt_strm with the read pass streams failed timing in its last whole run
-  (-1197 ps at 2,549 endpoints, `syn/run.sh agt_strm full`). The write
-  acknowledgement count of agt_strm_wstream is now parallel (the module
-  alone +911 ps, its B response path +986 ps), and the slot budget of
-  agt_strm_share is a balanced adder tree, which gains only 32 ps: the
-  module alone still fails by 92 ps from an engine cap to open_room_o,
-  because the room for an opening waits on the choice of the load stream
-  admitted in the same cycle. The whole agt_strm was not run again. The
-  equivalence of the new adder tree with the old sum was not proved (eqy
-  left the sum undecided), and the agt_strm unit benches pass on it.
-- The conversion factor check of agt_bconv has not been synthesized. The
-  stream-valid path of agt_alu is timed only in agt_alu_fetch alone, at
-  +1352 ps or more.
+- agt_strm_share is proved equal by eqy to its adder-tree form on both
+  builds, but not to its earlier serial sum (eqy left the admission choice
+  undecided after 27 minutes), and the agt_strm unit benches pass on it. In
+  the whole agt_strm the load stream request logic is now the tightest, at
+  +11 ps before placement.
+- The conversion factor check of agt_bconv has not been synthesized.
 - Synthesis timing is before placement, and the multiplier and product
   lanes are black boxes outside their own runs, modelled as registers at
   their edges, so logic inside a lane is timed only in the lane's run. Some
