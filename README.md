@@ -216,7 +216,7 @@ development machine (8 cores), most of them while other builds shared it.
 | AUTOMORPHISM cycles per limb, back-to-back | none stated | 553 coefficient, 551 evaluation at N = 2^16 full; 822 both at N = 2^14 small | `make test` (agt_perm_auto unit, cycles_per_limb) |
 | Butterfly lane with Barrett multiplier, ASAP7 slow corner, 2.5 ns, after clock tree synthesis | no negative slack | +316 ps | `make synth-unit` |
 | Twiddle lane (Barrett multiplier), same conditions | no negative slack | +612 ps | `make synth-unit` |
-| Units synthesized and timed before placement, slow corner, 2.5 ns (full build) | no negative slack | agt_strm +11 ps with the read pass streams after their timing changes (−1197 ps at 2,549 endpoints before them); agt_cmd +480 ps with the pass streams; agt_alu whole +1072 ps with the pull ports (+1152 ps before them), agt_alu_fetch alone +1332 ps; agt_perm_auto +1074 ps, agt_param +1171 ps, agt_csr +1280 ps, agt_twid +1380 ps; agt_ntt_ring +677 ps with its butterfly lanes as black boxes, butterfly lane +594 ps, conversion product lane +877 ps; agt_bconv whole (hierarchical, MAC array and reduction boxed) +1244 ps, agt_bconv_red +1676 ps (full) and +1747 ps (small), agt_bconv_mac +1475 ps (full, products boxed) and +1533 ps (small); agt_spad (banks boxed, barrel rotation) +834 ps (full) and +972 ps (small); small build whole: agt_ntt +468 ps (butterfly lanes boxed), agt_perm +1368 ps, agt_twid +1263 ps; other submodules in the Synthesis document; the small-build top level did not finish whole (missed), and its own logic with its units boxed is 16 cells at +1941 ps | `make synth` (agt_alu_fetch and the small agt_ntt, agt_perm and agt_twid by hand with syn/run.sh) |
+| Units synthesized and timed before placement, slow corner, 2.5 ns (full build) | no negative slack | agt_strm +11 ps with the read pass streams after their timing changes (−1197 ps at 2,549 endpoints before them); agt_cmd +480 ps with the pass streams; agt_alu whole +1072 ps with the pull ports (+1152 ps before them), agt_alu_fetch alone +1332 ps; agt_perm_auto +1074 ps, agt_param +1171 ps, agt_csr +1280 ps, agt_twid +1380 ps; agt_ntt_ring +677 ps with its butterfly lanes as black boxes, butterfly lane +594 ps, conversion product lane +877 ps; agt_bconv whole (hierarchical, MAC array and reduction boxed) +1244 ps, agt_bconv_red +1676 ps (full) and +1747 ps (small), agt_bconv_mac +1475 ps (full, products boxed) and +1533 ps (small); agt_spad (banks boxed, barrel rotation) +834 ps (full) and +972 ps (small); small build whole: agt_ntt +468 ps (butterfly lanes boxed), agt_perm +1368 ps, agt_twid +1263 ps; other submodules in the Synthesis document; the small-build top level did not finish whole (missed), and its own logic with its units boxed is 16 cells at +1941 ps | `make synth` (agt_strm, agt_alu, agt_alu_fetch and the small agt_ntt, agt_perm and agt_twid by hand with syn/run.sh) |
 | Full build, sum of the unit runs with each black box counted per instance (agt_top's own logic, agt_ntt outside its ring and address generators and agt_perm outside its lane networks left out) | none stated | 16,886,566 cells, 5.38 mm², 11,199 fakeregfile_128x64 and 2,302 fakeregfile_32x46 macros; lowest unit slack +11 ps (agt_strm), next +326 ps (agt_ntt) | `make synth` (read from its unit runs, Synthesis document) |
 
 The mutant table holds 63 deliberate one-line test bugs, 30 from the first
