@@ -197,8 +197,8 @@ development machine (8 cores), most of them while other builds shared it.
 | Prefetch efficiency on key-switching streams | at least 90% | 100.0% full on the streaming form (143,593 of 143,619 prefetched blocks claimed, 99.9% beside NTT jobs), 99.3% small (16,300 of 16,422), degree at its cap of 16 in both | `make ksw-rate` |
 | One job slot's load stream, back-to-back limbs, 200-cycle latency, share of the read bandwidth | none stated | 99.6% full (N = 2^16), 99.6% small (N = 2^14); 75.4% and 60.5% at 400 cycles | `make strm-rate` |
 | Pass read streams at 200-cycle latency, coefficients per cycle per stream | none stated | one stream 32.00 full and 8.00 small (100% of the pull rate); two in step 27.70 full (97.4% of the read ports) and 5.56 small (78.1% of its port) | `make strm-rate` (STRM_READ_RATE) |
-| Line and branch coverage of the per-landing tests (unit benches and the small build's top level) | at least 90% of lines and of branches per unit | every unit met, 97.6% of lines and 98.5% of branches in all, lowest agt_perm 92.9% / 95.7% and agt_ntt 94.7% / 96.5%; all 25 cover points hit | `make coverage` (the 2-core CI run of commit 24758a0) |
-| CI time, `.ci/run` from a clean clone with an empty HOME | about 30 minutes on 8 cores, well inside 120 minutes on 2 | 77 minutes (4,595 s, 9,136 CPU-seconds) on 2 cores, limited with `taskset` while other jobs ran on the other six, commit 24758a0; on 8 cores 26 minutes (1,550 s, 11,121 CPU-seconds) before the top-level models were split and the builds cached, not measured since | `.ci/run` (`make ci`) |
+| Line and branch coverage of the per-landing tests (unit benches and the small build's top level) | at least 90% of lines and of branches per unit | every unit met, 97.7% of lines and 98.5% of branches in all, lowest agt_perm 92.9% / 95.7% and agt_ntt 94.7% / 96.5%; all 25 cover points hit | `make coverage` (the final CI run, commit d081156) |
+| CI time, `.ci/run` from a clean clone with an empty HOME | about 30 minutes on 8 cores, well inside 120 minutes on 2 | 19 minutes (1,125 s, 8,443 CPU-seconds, 407 passed and 2 expected failures) on 8 cores for commit d081156, with a mutant run at the lowest priority beside it; 77 minutes (4,595 s, 9,136 CPU-seconds) on 2 cores, limited with `taskset` while other jobs ran on the other six, commit 24758a0. The small build's uc1_rotate came back into CI after the 2-core run (about 320 CPU-seconds in an earlier run), not measured on 2 cores | `.ci/run` (`make ci`) |
 | Added read traffic over degree one, interleaved short streams | at most 10% | +3.1% full (459 against 445 bursts), +1.4% small (222 against 219) | `make test` (agt_strm unit) |
 | Throughput loss of four contexts running the load mix (NTT, MUL, AUTOMORPHISM, INTT, ADD, MAC, RESCALE) while a fifth context's slot is rewritten and committed again and again | at most 5% | -0.96% full (a gain), 3.93% small | `make tenants` |
 | Same with a KEYSWITCH load context added | at most 5% | -12.25% full (a gain), 1.70% small, with the KEYSWITCH of the staged form | `make tenants` |
@@ -450,11 +450,13 @@ Known weaknesses:
 - The kill on a reconfiguration's commit cycle is reached by one of the
   three timed trials of kill_at_commit's short form, so a change of commit
   latency can leave that cover point missed in `make coverage`.
-- CI on two cores takes 77 minutes (Measured results), inside the 120 that
-  CI allows with about 40 to spare. Most of it is now simulation, so every
-  new per-landing test adds about half of its CPU time to it (Verification
-  plan, Continuous integration). The 8-core time was not measured after the
-  top-level models were split and the builds cached.
+- CI on two cores took 77 minutes (Measured results), inside the 120 that
+  CI allows with about 40 to spare, before the small build's uc1_rotate came
+  back into CI. The final tree was not measured on two cores; its CI run on
+  8 cores used 8,443 CPU-seconds against 9,136 for the 2-core run, but the
+  two figures were taken under different loads. Most of the time is
+  simulation, so every new per-landing test adds about half of its CPU time
+  to it (Verification plan, Continuous integration).
 - pytest-xdist's group marks (`--dist loadgroup`) do not reach its scheduler
   with pytest 9.2 and pytest-xdist 3.8, so tests of one file can run on
   different workers at once. Two unit benches that share a build folder
