@@ -776,7 +776,7 @@ Design review findings
 Mutants
 -------
 
-The mutants are deliberate test bugs. ``dv/mutants/mutants.tsv`` lists 70
+The mutants are deliberate test bugs. ``dv/mutants/mutants.tsv`` lists 71
 one-line faults in the RTL, each with the file, line, old text, new text and
 the unit test that must catch it. ``dv/mutants/draw.py`` drew the lines with
 ``shuf`` from a fixed random source, half from control lines and half from
@@ -877,6 +877,17 @@ Survivors are resolved as follows:
        so its fault is never taken and the job never ends.
        checked_no_workspace stops on its watchdog at its first such job.
 
+
+The whole table was last run on the present RTL in two parts, because the
+first ``make mutants`` stopped when the machine's disk filled. That run
+(commit 5d31dc1) decided M01 to M49, M53 and M55. Every one was killed, except
+M13 and M28, which survive as their waivers describe, and M22, whose proof
+passed. The rows it left undecided, M50 to M52, M54, M56, M58 to M68 and
+M69, ran again with ``dv/mutants/run.py --ids`` on commit d081156, whose RTL
+is the same, and all 17 were killed. The rows M70 to M79 ran on their own branches when they
+were written, M70 to M72 on the RTL they test and M73 to M79 before the
+sequencer's load order change, which does not touch agt_ksw or
+agt_strm_pull.
 
 A mutant's test runs with ``COCOTB_MAX_FAILURES=1``, so a killed mutant ends
 its simulation at the first failed cocotb test instead of running the rest.

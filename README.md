@@ -219,24 +219,24 @@ development machine (8 cores), most of them while other builds shared it.
 | Units synthesized and timed before placement, slow corner, 2.5 ns (full build) | no negative slack | agt_strm +11 ps with the read pass streams after their timing changes (−1197 ps at 2,549 endpoints before them); agt_cmd +480 ps with the pass streams; agt_alu whole +1072 ps with the pull ports (+1152 ps before them), agt_alu_fetch alone +1332 ps; agt_perm_auto +1074 ps, agt_param +1171 ps, agt_csr +1280 ps, agt_twid +1380 ps; agt_ntt_ring +677 ps with its butterfly lanes as black boxes, butterfly lane +594 ps, conversion product lane +877 ps; agt_bconv whole (hierarchical, MAC array and reduction boxed) +1244 ps, agt_bconv_red +1676 ps (full) and +1747 ps (small), agt_bconv_mac +1475 ps (full, products boxed) and +1533 ps (small); agt_spad (banks boxed, barrel rotation) +834 ps (full) and +972 ps (small); small build whole: agt_ntt +468 ps (butterfly lanes boxed), agt_perm +1368 ps, agt_twid +1263 ps; other submodules in the Synthesis document; the small-build top level did not finish whole (missed), and its own logic with its units boxed is 16 cells at +1941 ps | `make synth` (agt_strm, agt_alu, agt_alu_fetch and the small agt_ntt, agt_perm and agt_twid by hand with syn/run.sh) |
 | Full build, sum of the unit runs with each black box counted per instance (agt_top's own logic, agt_ntt outside its ring and address generators and agt_perm outside its lane networks left out) | none stated | 16,886,566 cells, 5.38 mm², 11,199 fakeregfile_128x64 and 2,302 fakeregfile_32x46 macros; lowest unit slack +11 ps (agt_strm), next +326 ps (agt_ntt) | `make synth` (read from its unit runs, Synthesis document) |
 
-The mutant table holds 63 deliberate one-line test bugs, 30 from the first
+The mutant table holds 71 deliberate one-line test bugs, 30 from the first
 draw, 12 for agt_alu, agt_bconv and the automorphism path, 3 for the
-KEYSWITCH operand overlap check (agt_ksw_setup), 6 for the read pass streams
+KEYSWITCH operand overlap check (agt_ksw_setup), 5 for the read pass streams
 of agt_strm (agt_strm_rstream and agt_strm_share), 8 for the pass stream
 logic of agt_ksw_pass and the opening port agt_cmd_open, 2 for the stream
-fetch of agt_alu, and 2 for the timing change of agt_strm_wstream and
-agt_strm_share. Rows whose fault did not build or whose line was rewritten
-left the table and were replaced by new draws, as the Verification plan's
-mutant section lists. In `make mutants`, one row is proved equivalent with
-eqy and two are waived with their reasons in `dv/mutants/waivers.tsv`. M69
-is killed by the full build's agt_strm bench, since the small build's one
-port never acknowledges a stream twice in a cycle. Every other row was killed by its test in its
-last run. The whole table was not run again on the final tree. The rows of
-agt_cmd, agt_ksw_pass, agt_cmd_open and agt_ksw_setup ran on the RTL after
-its last change to them, and the rows of agt_strm other than M57 and M70
-before the timing change of agt_strm_wstream and agt_strm_share. M57, which only delays a read stream's
-opening by a cycle, is killed by the cycle-exact bench of the slot budget
-(test_strm_share). CI runs one row of each unit (`make mutants-ci`).
+fetch of agt_alu, 3 for the timing changes of agt_strm_wstream and
+agt_strm_share, 1 for the sequencer's load order, 4 for the KEYSWITCH phase
+planner agt_ksw and 3 for the pull ports agt_strm_pull. Rows whose fault did
+not build or whose line was rewritten left the table and were replaced, as
+the Verification plan's mutant section lists. One row is proved equivalent
+with eqy and two are waived with their reasons in `dv/mutants/waivers.tsv`.
+M69 is killed by the full build's agt_strm bench, since the small build's
+one port never acknowledges a stream twice in a cycle. M73, which reports
+agt_ksw ready outside K_READY, survives ksw_digits and is killed by
+checked_no_workspace. The whole table ran on the present RTL in two parts
+(the first run stopped when the disk filled), except M70 to M79, which ran
+when they were written. Every row was killed, proved or waived. CI runs one row of each unit (`make
+mutants-ci`).
 
 The top-level rate of a single job includes loading its first limb and
 storing its last one, with 200-cycle memory latency, which the transform
