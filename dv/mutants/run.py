@@ -8,26 +8,106 @@ never counted as a kill.
 import argparse
 import concurrent.futures
 import csv
+import hashlib
 import os
 import pathlib
 import shutil
+import signal
 import subprocess
 import sys
+import threading
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+RUNS = ROOT / "dv" / "mutants" / "runs.tsv"
+RUN_FIELDS = ["id", "commit", "outcome", "test", "row"]
 WORK = ROOT / "build" / "mutants"
+PASSED = ("killed", "proved")
+
+
+def timed(command, timeout, **options):
+    """Run a command; return its exit code (None on time-out), wall and CPU seconds.
+
+    The CPU seconds are those of the command and every process it waited for
+    (builds, compilers, the simulator), taken from wait4.
+    """
+    start = time.monotonic()
+    process = subprocess.Popen(command, start_new_session=True, **options)
+    expired = threading.Event()
+
+    def expire():
+        expired.set()
+        os.killpg(process.pid, signal.SIGKILL)
+
+    timer = threading.Timer(timeout, expire)
+    timer.start()
+    try:
+        _, status, usage = os.wait4(process.pid, 0)
+    finally:
+        timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
+    return (None if expired.is_set() else process.returncode), time.monotonic() - start, cpu
+
+
+def row_digest(row):
+    """A short hash of a row's fault, so a record stands only for the fault as it was run."""
+    text = "\t".join(row[field] for field in ("id", "file", "line", "old", "new"))
+    return hashlib.sha1(text.encode()).hexdigest()[:10]
+
+
+def read_runs():
+    """The last recorded run of each row, by id."""
+    if not RUNS.exists():
+        return {}
+    with RUNS.open() as handle:
+        return {record["id"]: record for record in csv.DictReader(handle, delimiter="\t")}
+
+
+def write_runs(records):
+    ordered = sorted(records.values(), key=lambda record: int(record["id"][1:]))
+    with RUNS.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=RUN_FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(ordered)
+
+
+def git(*arguments):
+    return subprocess.run(["git", *arguments], cwd=ROOT, capture_output=True, text=True)
+
+
+def stale_reason(row, record, proofs):
+    """Why a row needs a new run, or None when its recorded run still stands."""
+    if record is None:
+        return "no recorded run"
+    if record["row"] != row_digest(row):
+        return "fault changed since its run"
+    if record["test"] != row["test"]:
+        return "ran against another test"
+    if git("cat-file", "-e", f"{record['commit']}^{{commit}}").returncode != 0:
+        return f"commit {record['commit']} unknown"
+    # The mutated file, or the proof script and its files for a proved row
+    watched = [row["file"]]
+    if row["id"] in proofs:
+        watched.append(str(pathlib.Path(proofs[row["id"]]).parent))
+    changed = git("rev-list", "-n", "1", f"{record['commit']}..HEAD", "--", *watched)
+    if changed.returncode != 0:
+        return f"git rev-list failed on {record['commit']}"
+    if changed.stdout.strip():
+        return f"{' '.join(watched)} changed after {record['commit'][:7]}"
+    return None
 
 
 def run_proof(row, script, timeout):
     """An equivalence proof stands in for a test of a mutant that no test can see."""
-    try:
-        result = subprocess.run(["bash", str(ROOT / script)], cwd=ROOT, capture_output=True,
-                                text=True, timeout=timeout)
-    except subprocess.TimeoutExpired:
-        return row["id"], "timeout"
-    (WORK / f"{row['id']}_proof.log").write_text(result.stdout + result.stderr)
-    return row["id"], "proved" if result.returncode == 0 else "proof-failed"
+    log = WORK / f"{row['id']}_proof.log"
+    with log.open("w") as handle:
+        code, wall, cpu = timed(["bash", str(ROOT / script)], timeout, cwd=ROOT, stdout=handle,
+                                stderr=subprocess.STDOUT)
+    if code is None:
+        return row["id"], ("timeout", wall, cpu)
+    return row["id"], ("proved" if code == 0 else "proof-failed", wall, cpu)
 
 
 def side_table(name):
@@ -52,7 +132,7 @@ def run_one(row, timeout, proofs, archive, test=None):
     if index >= len(lines) or lines[index].strip() != row["old"]:
         matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
         if not matches:
-            return row["id"], "line-gone"
+            return row["id"], ("line-gone", 0.0, 0.0)
         index = min(matches, key=lambda number: abs(number - index))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
@@ -61,20 +141,19 @@ def run_one(row, timeout, proofs, archive, test=None):
     # cocotb ends the simulation at the first failed test, since one failure kills
     env = dict(os.environ, COCOTB_MAX_FAILURES="1")
     env.pop("AGT_COVERAGE", None)
-    try:
-        result = subprocess.run([sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider",
-                                 test or row["test"]], cwd=copy, capture_output=True, text=True,
-                                timeout=timeout, env=env)
-    except subprocess.TimeoutExpired:
-        return row["id"], "timeout"
-    (copy / "pytest.log").write_text(result.stdout + result.stderr)
-    output = result.stdout + result.stderr
-    if result.returncode == 0:
-        return row["id"], "survived"
+    log = copy / "pytest.log"
+    with log.open("w") as handle:
+        code, wall, cpu = timed([sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider",
+                                 test or row["test"]], timeout, cwd=copy, stdout=handle,
+                                stderr=subprocess.STDOUT, env=env)
+    if code is None:
+        return row["id"], ("timeout", wall, cpu)
+    if code == 0:
+        return row["id"], ("survived", wall, cpu)
     # cocotb announces the simulator once the model has built
-    if "Running on Verilator" not in output:
-        return row["id"], "build-error"
-    return row["id"], "killed"
+    if "Running on Verilator" not in log.read_text(errors="replace"):
+        return row["id"], ("build-error", wall, cpu)
+    return row["id"], ("killed", wall, cpu)
 
 
 def main():
@@ -84,6 +163,11 @@ def main():
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--test", help="run the selected mutants against this test instead")
+    parser.add_argument("--stale", action="store_true",
+                        help="run only rows without a recorded run that still stands, and report "
+                             "the recorded outcome of the others")
+    parser.add_argument("--record", action="store_true",
+                        help="record each run's commit, outcome and test in runs.tsv")
     args = parser.parse_args()
 
     with TABLE.open() as handle:
@@ -91,6 +175,10 @@ def main():
     if args.units:
         rows = [row for row in rows if row["unit"] in args.units]
     if args.ids:
+        unknown = set(args.ids) - {row["id"] for row in rows}
+        if unknown:
+            print(f"error: no row {', '.join(sorted(unknown))} in {TABLE.relative_to(ROOT)}")
+            return 1
         rows = [row for row in rows if row["id"] in args.ids]
     if not rows:
         print("no mutants selected")
@@ -98,24 +186,54 @@ def main():
 
     proofs = {fields[0]: fields[1] for fields in side_table("equivalent.tsv")}
     waived = {fields[0] for fields in side_table("waivers.tsv")}
+    records = read_runs()
+    head = git("rev-parse", "HEAD").stdout.strip()
+
+    reasons = {}
+    if args.stale:
+        for row in rows:
+            reason = stale_reason(row, records.get(row["id"]), proofs)
+            if reason:
+                reasons[row["id"]] = reason
+    to_run = [row for row in rows if not args.stale or row["id"] in reasons]
 
     # The committed tree, taken once, so work in progress never leaks into a run
     archive = subprocess.run(["git", "archive", "HEAD", "rtl", "dv"], cwd=ROOT,
                              capture_output=True, check=True).stdout
     WORK.mkdir(parents=True, exist_ok=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = dict(pool.map(lambda row: run_one(row, args.timeout, proofs, archive, args.test), rows))
+        results = dict(pool.map(lambda row: run_one(row, args.timeout, proofs, archive, args.test),
+                                to_run))
+
+    if args.record:
+        for row in to_run:
+            records[row["id"]] = {"id": row["id"], "commit": head, "outcome": results[row["id"]][0],
+                                  "test": args.test or row["test"], "row": row_digest(row)}
+        write_runs(records)
 
     failures = 0
+    outcomes = {}
     for row in rows:
-        outcome = results[row["id"]]
+        if row["id"] in results:
+            outcome, wall, cpu = results[row["id"]]
+            where = f"{wall:.0f} s, {cpu:.0f} CPU-s"
+            if args.stale:
+                where += f", {reasons[row['id']]}"
+        else:
+            record = records[row["id"]]
+            outcome = record["outcome"]
+            where = f"recorded on {record['commit'][:7]}"
+        outcomes[row["id"]] = outcome
         note = " (waived)" if outcome == "survived" and row["id"] in waived else ""
-        print(f"{row['id']}\t{row['unit']}\t{outcome}{note}")
-        if outcome not in ("killed", "proved") and not note:
+        print(f"{row['id']}\t{row['unit']}\t{outcome}{note}\t{where}")
+        if outcome not in PASSED and not note:
             failures += 1
-    killed = sum(1 for outcome in results.values() if outcome == "killed")
-    proved = sum(1 for outcome in results.values() if outcome == "proved")
+    killed = sum(1 for outcome in outcomes.values() if outcome == "killed")
+    proved = sum(1 for outcome in outcomes.values() if outcome == "proved")
+    cpu = sum(result[2] for result in results.values())
     print(f"{killed} killed, {proved} proved equivalent, {failures} not killed or not run")
+    print(f"{len(results)} run on {head[:7]} in {cpu:.0f} CPU-seconds, "
+          f"{len(rows) - len(results)} taken from their recorded run")
     print(f"mutants: {len(rows) - failures} passed, {failures} failed")
     return 1 if failures else 0
 
