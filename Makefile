@@ -123,8 +123,8 @@ ops-long:
 
 # Coverage. The per-landing set runs once on builds with line, branch and
 # cover property coverage, so make coverage also stands in for make test. A
-# failed test or an incomplete report fails the target, a unit below the 90%
-# target is reported as missed and does not.
+# failed test, an incomplete report, a unit below 90% of lines or of branches
+# and a cover point not hit each fail the target.
 
 coverage:
 	$(need_test_tools)

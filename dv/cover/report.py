@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
 """Merges the coverage data of a test run and reports lines, branches and cover points.
 
-The exit code is 1 when a check cannot run: no data, a failed merge, an RTL file
-without coverage data and no exclusion, an unknown or unmatched exclusion, a
-cover point without a counter, or a report section that was not written. A unit
-below the line or branch target is reported as a missed target, with exit code 0.
+The exit code is 1 when a unit is below the line or branch target or a cover
+point was not hit, and when a check cannot run: no data, a failed merge, an RTL
+file without coverage data and no exclusion, an exclusion without a reason or
+matching nothing, a cover point without a counter, or a report section that was
+not written.
 """
 
 import argparse
@@ -319,10 +320,18 @@ def main():
     text = "\n".join(report) + "\n"
     (args.out / "report.txt").write_text(text)
     print(text)
+    status = 0
     if problems:
         print(f"error: coverage report incomplete, {len(problems)} problems", file=sys.stderr)
-        return 1
-    return 0
+        status = 1
+    if missed:
+        print(f"error: below {TARGET:.0f}% of lines or branches in {', '.join(missed)}",
+              file=sys.stderr)
+        status = 1
+    if missed_points:
+        print(f"error: cover points not hit: {', '.join(missed_points)}", file=sys.stderr)
+        status = 1
+    return status
 
 
 if __name__ == "__main__":
