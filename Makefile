@@ -26,7 +26,7 @@ PYTEST := python3 -m pytest -ra
 need = command -v $(1) >/dev/null || { echo "error: $(1) is not installed or not on PATH" >&2; exit 1; }
 need_python = python3 -c 'import $(1)' 2>/dev/null || { echo "error: python3 lacks $(1); install dv/requirements.txt" >&2; exit 1; }
 
-.PHONY: all ci lint elab test test-long coverage ksw-long ops-long full-long unit-long mutants mutants-ci formal model synth synth-unit ntt-rate alu-rate strm-rate tenants ksw-budget ksw-rate ksw-largest format format-check clean \
+.PHONY: all ci lint elab test test-long coverage ksw-long ops-long full-long unit-long mutants mutants-all mutants-ci formal model synth synth-unit ntt-rate alu-rate strm-rate tenants ksw-budget ksw-rate ksw-largest format format-check clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -145,24 +145,35 @@ ntt-rate:
 	AGT_NTT_RATE=1 AGT_NTT_RATE_LIMBS=48 $(PYTEST) -s -k ntt_rate dv/tests/test_top_full_commit.py | tee -a $(BUILD)/ntt_rate/pytest.log
 	@grep -ho 'NTT_RATE[A-Z_]* .*' $(BUILD)/ntt_rate/pytest.log || { echo "error: no NTT_RATE line" >&2; exit 1; }
 
-# Mutants: deliberate one-line test bugs, each run on a copy of the committed tree
+# Mutants: deliberate one-line test bugs, each run on a copy of the committed
+# tree. make mutants runs the rows whose recorded run in dv/mutants/runs.tsv no
+# longer stands (a new row, another fault or test, or a change to the mutated
+# file since the recorded commit), records them there and reports the others
+# from their records. make mutants-all runs and records every row.
 
 MUTANT_JOBS ?= $(shell echo $$(( $(CORES) < 4 ? $(CORES) : 4 )))
 
-mutants:
+define need_mutant_tools
 	@$(call need_python,pytest)
 	@$(call need,verilator)
 	@$(call need,git)
-	python3 dv/mutants/run.py --jobs $(MUTANT_JOBS)
+endef
 
-# One mutant of each unit, with a short killing test, so CI still runs the
-# mutant flow; make mutants runs the whole table
-CI_MUTANTS := M04 M09 M10 M32 M41 M44 M59 M72
+mutants:
+	$(need_mutant_tools)
+	python3 dv/mutants/run.py --jobs $(MUTANT_JOBS) --stale --record
+
+mutants-all:
+	$(need_mutant_tools)
+	python3 dv/mutants/run.py --jobs $(MUTANT_JOBS) --record
+
+# CI's 30 rows, every unit of the table, 15 in control logic (Verification
+# plan, section Mutants)
+CI_MUTANTS := M01 M03 M04 M07 M09 M10 M11 M16 M19 M21 M24 M26 M27 M28 M32 \
+	M40 M41 M42 M44 M45 M46 M59 M61 M62 M63 M64 M70 M72 M77 M78
 
 mutants-ci:
-	@$(call need_python,pytest)
-	@$(call need,verilator)
-	@$(call need,git)
+	$(need_mutant_tools)
 	python3 dv/mutants/run.py --jobs $(MUTANT_JOBS) --ids $(CI_MUTANTS)
 
 # Formal proofs, each task in build/formal_<file>_<task>; a failed or undecided task fails

@@ -87,8 +87,8 @@ def stale_reason(row, record, proofs):
         return "ran against another test"
     if git("cat-file", "-e", f"{record['commit']}^{{commit}}").returncode != 0:
         return f"commit {record['commit']} unknown"
-    # The mutated file, or the proof script and its files for a proved row
-    watched = [row["file"]]
+    # The mutated file and the folder of its test, and the proof's folder for a proved row
+    watched = [row["file"], str(pathlib.Path(row["test"].split("::")[0]).parent)]
     if row["id"] in proofs:
         watched.append(str(pathlib.Path(proofs[row["id"]]).parent))
     changed = git("rev-list", "-n", "1", f"{record['commit']}..HEAD", "--", *watched)
@@ -166,6 +166,8 @@ def main():
     parser.add_argument("--stale", action="store_true",
                         help="run only rows without a recorded run that still stands, and report "
                              "the recorded outcome of the others")
+    parser.add_argument("--list", action="store_true",
+                        help="with --stale, list the rows that would run and why, and run none")
     parser.add_argument("--record", action="store_true",
                         help="record each run's commit, outcome and test in runs.tsv")
     args = parser.parse_args()
@@ -196,6 +198,11 @@ def main():
             if reason:
                 reasons[row["id"]] = reason
     to_run = [row for row in rows if not args.stale or row["id"] in reasons]
+    if args.list:
+        for row in to_run:
+            print(f"{row['id']}\t{row['unit']}\t{reasons.get(row['id'], 'selected')}")
+        print(f"{len(to_run)} of {len(rows)} rows would run")
+        return 0
 
     # The committed tree, taken once, so work in progress never leaks into a run
     archive = subprocess.run(["git", "archive", "HEAD", "rtl", "dv"], cwd=ROOT,
