@@ -95,7 +95,7 @@ def stale_reason(row, record, proofs):
     if changed.returncode != 0:
         return f"git rev-list failed on {record['commit']}"
     if changed.stdout.strip():
-        return f"{' '.join(watched)} changed after {record['commit'][:7]}"
+        return f"{' or '.join(watched)} changed after {record['commit'][:7]}"
     return None
 
 
