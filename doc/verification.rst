@@ -878,22 +878,286 @@ Survivors are resolved as follows:
        checked_no_workspace stops on its watchdog at its first such job.
 
 
-The whole table was last run on the present RTL in two parts, because the
-first ``make mutants`` stopped when the machine's disk filled. That run
-(commit 5d31dc1) decided M01 to M49, M53 and M55. Every one was killed, except
-M13 and M28, which survive as their waivers describe, and M22, whose proof
-passed. The rows it left undecided, M50 to M52, M54, M56, M58 to M68 and
-M69, ran again with ``dv/mutants/run.py --ids`` on commit d081156, whose RTL
-is the same, and all 17 were killed. The rows M70 to M79 ran on their own branches when they
-were written, M70 to M72 on the RTL they test and M73 to M79 before the
-sequencer's load order change, which does not touch agt_ksw or
-agt_strm_pull.
-
 A mutant's test runs with ``COCOTB_MAX_FAILURES=1``, so a killed mutant ends
 its simulation at the first failed cocotb test instead of running the rest.
 ``python3 dv/mutants/run.py --ids M50 --test <node id>`` runs a mutant
 against another test, which is how a faster killing test is tried before its
-row is changed.
+row is changed. A row's test is changed only to a test that killed it in
+such a run.
+
+Recorded runs
+~~~~~~~~~~~~~
+
+``dv/mutants/runs.tsv`` keeps the last run of each row: the commit it ran on,
+its outcome, the test it ran and a hash of the row's file, line, old and new
+text. ``run.py --record`` writes it, and the file is committed with the
+results. ``make mutants`` (``run.py --stale --record``) runs only the rows
+whose record no longer stands:
+
+- a row without a record, such as a row drawn since the last run,
+- a row whose fault or test differs from the recorded one, and
+- a row whose RTL file, or the folder of its test (``dv/unit/strm`` for
+  ``test_strm_read[small]``), changed in a commit after the recorded one.
+
+Every other row is reported with its recorded outcome, so the target fails
+when any row of the table, run now or recorded, is neither killed, proved
+equivalent nor waived. A failed or timed-out record stays failed until its
+row runs again. ``python3 dv/mutants/run.py --stale --list`` lists the rows
+that would run and why, and ``make mutants-all`` runs and records every row.
+Changes to the shared bench code (``dv/unit/common``, ``dv/conftest.py``)
+are not watched, so such a change should be followed by ``make
+mutants-all``.
+
+Before the records were kept, the whole table was last run on the present
+RTL in two parts, because the first ``make mutants`` stopped when the
+machine's disk filled. The first part (commit 5d31dc1) decided M01 to M49,
+M53 and M55, and the second (``run.py --ids`` on commit d081156, whose RTL is
+the same) M50 to M52, M54, M56 and M58 to M69. Their records in
+``runs.tsv`` were taken from these results, and every later record was
+written by ``run.py --record``. The rows M70 to M79 had run only on their own
+branches when they were written, so they were run again. The table below gives
+the commit each row last ran on, as ``runs.tsv`` records it. The RTL has not
+changed since 5d31dc1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 58 30
+
+   * - Commit
+     - Rows
+     - Outcome
+   * - 5d31dc1
+     - M02, M06, M08, M12 to M15, M18, M20, M22, M23, M29 to M31, M33, M35, M36, M38, M47 to M49, M53, M55
+     - killed, except M13 (survived, waived), M22 (proved)
+   * - d081156
+     - M50 to M52, M54, M56, M58, M60, M65 to M69
+     - killed
+   * - f118bdf
+     - M01, M03, M04, M07, M09 to M11, M16, M21, M24, M26 to M28, M32, M40 to M42, M44 to M46, M59, M61 to M64, M70, M72, M77, M78
+     - killed, except M28 (survived, waived)
+   * - d753944
+     - M71, M79
+     - killed
+   * - d7fd734
+     - M19, M73 to M76
+     - killed
+
+Mutants in CI
+~~~~~~~~~~~~~
+
+``make mutants-ci`` runs the 30 rows below, named in ``CI_MUTANTS`` of the
+Makefile. They cover every unit with rows in the table, roughly in
+proportion to its size, with 15 rows in control logic and 15 in the
+datapath, and were taken from the rows that a unit bench of the small build
+kills. The table has no row in ``rtl/param``, ``rtl/pkg`` or ``rtl/top``.
+Each row runs a single parametrized case of a unit bench. Most of a run's
+CPU time is the Verilator build of that bench, so a row keeps the bench of its
+own unit, and only the strm rows, whose tests run longest, were tried against
+the other strm benches. M19 was moved from ``test_strm[small]`` to
+``test_strm_read[small]``, whose delivery assertion fires within a microsecond
+of simulated time. M77 and M78 keep ``test_strm_read[small]``, which stops on
+its cycle watchdog after about two minutes, because ``test_strm[small]``,
+``test_strm_drops[small]`` and ``test_strm_evict[small]`` let them survive.
+M28 is the spad row. It survives as its waiver describes, so CI runs its
+whole test.
+
+The kill runs were ``run.py --ids --record`` on two cores. Their CPU-seconds
+include the Verilator build. The machine's ccache was not emptied for these
+runs, and M19's figure comes from a second build of the same copy, which the
+cache served, so CI, whose cache starts empty, spends more.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 11 11 45 14 10
+
+   * - Mutant
+     - Unit
+     - Class
+     - Test
+     - Kill run
+     - CPU-s
+   * - M01
+     - strm
+     - control
+     - ``test_strm.py::test_strm[small]``
+     - f118bdf
+     - 38
+   * - M03
+     - cmd
+     - control
+     - ``test_cmd.py::test_cmd[small]``
+     - f118bdf
+     - 32
+   * - M04
+     - csr
+     - control
+     - ``test_csr.py::test_csr[small]``
+     - f118bdf
+     - 21
+   * - M07
+     - csr
+     - control
+     - ``test_csr.py::test_csr[small]``
+     - f118bdf
+     - 19
+   * - M09
+     - common
+     - control
+     - ``test_common.py::test_common``
+     - f118bdf
+     - 6
+   * - M10
+     - ntt
+     - control
+     - ``test_ntt_small.py::test_transforms_small``
+     - f118bdf
+     - 31
+   * - M11
+     - ntt
+     - control
+     - ``test_ntt_small.py::test_transforms_small``
+     - f118bdf
+     - 36
+   * - M16
+     - ntt
+     - datapath
+     - ``test_ntt_small.py::test_transforms_small``
+     - f118bdf
+     - 30
+   * - M19
+     - strm
+     - datapath
+     - ``test_strm.py::test_strm_read[small]``
+     - d7fd734
+     - 8
+   * - M21
+     - csr
+     - datapath
+     - ``test_csr.py::test_csr[small]``
+     - f118bdf
+     - 8
+   * - M24
+     - perm
+     - datapath
+     - ``test_ntt_small.py::test_transforms_small``
+     - f118bdf
+     - 34
+   * - M26
+     - ntt
+     - datapath
+     - ``test_ntt_small.py::test_transforms_small``
+     - f118bdf
+     - 36
+   * - M27
+     - cmd
+     - datapath
+     - ``test_cmd.py::test_cmd[small]``
+     - f118bdf
+     - 21
+   * - M28
+     - spad
+     - datapath
+     - ``test_spad.py::test_spad[small]``
+     - f118bdf, survived (waived)
+     - 28
+   * - M32
+     - bconv
+     - control
+     - ``test_bconv_small.py::test_bconv_small``
+     - f118bdf
+     - 45
+   * - M40
+     - perm
+     - control
+     - ``test_perm_small.py::test_unit_small``
+     - f118bdf
+     - 66
+   * - M41
+     - perm
+     - control
+     - ``test_perm_small.py::test_unit_small``
+     - f118bdf
+     - 38
+   * - M42
+     - perm
+     - datapath
+     - ``test_perm_small.py::test_unit_small``
+     - f118bdf
+     - 47
+   * - M44
+     - alu
+     - control
+     - ``test_alu_small.py::test_alu_small``
+     - f118bdf
+     - 33
+   * - M45
+     - bconv
+     - datapath
+     - ``test_bconv_small.py::test_bconv_small``
+     - f118bdf
+     - 26
+   * - M46
+     - bconv
+     - datapath
+     - ``test_bconv_small.py::test_bconv_small``
+     - f118bdf
+     - 25
+   * - M59
+     - cmd
+     - control
+     - ``test_ksw_pass.py::test_ksw_pass[small]``
+     - f118bdf
+     - 20
+   * - M61
+     - cmd
+     - datapath
+     - ``test_ksw_pass.py::test_ksw_pass[small]``
+     - f118bdf
+     - 8
+   * - M62
+     - cmd
+     - datapath
+     - ``test_ksw_pass.py::test_ksw_pass[small]``
+     - f118bdf
+     - 6
+   * - M63
+     - alu
+     - control
+     - ``test_alu_small.py::test_alu_small``
+     - f118bdf
+     - 19
+   * - M64
+     - alu
+     - datapath
+     - ``test_alu_small.py::test_alu_small``
+     - f118bdf
+     - 31
+   * - M70
+     - strm
+     - datapath
+     - ``test_strm_share.py::test_strm_share[small]``
+     - f118bdf
+     - 4
+   * - M72
+     - strm
+     - control
+     - ``test_strm_share.py::test_strm_share[small]``
+     - f118bdf
+     - 3
+   * - M77
+     - strm
+     - control
+     - ``test_strm.py::test_strm_read[small]``
+     - f118bdf
+     - 152
+   * - M78
+     - strm
+     - datapath
+     - ``test_strm.py::test_strm_read[small]``
+     - f118bdf
+     - 149
+
+The 30 took 1,020 CPU-seconds in these runs.
 
 Continuous integration
 ----------------------
@@ -904,9 +1168,8 @@ versions and runs ``make ci``. That target runs ``lint``, ``elab-small``,
 (``make -j 5 --output-sync=line``), so their output lines interleave but
 each stays whole. ``make coverage`` runs the per-landing tests on coverage
 builds, so CI does not run ``make test`` as well. ``make mutants-ci`` runs
-one mutant of each unit from the table (M04, M09, M10, M32, M41, M44, M59
-and M72), which keeps the mutant flow itself under test, and ``make
-mutants`` runs the whole table outside CI. Pytest workers default to the
+the 30 rows of section Mutants in CI, and ``make mutants`` runs the other
+rows outside CI as their records ask (section Recorded runs). Pytest workers default to the
 number of cores the process may use (``nproc``, which follows ``taskset``),
 and ``PYTEST_WORKERS``, ``AGT_BUILD_JOBS`` and ``MUTANT_JOBS`` override the
 counts of workers, compile jobs and mutant copies.
@@ -1069,9 +1332,9 @@ outside CI:
    * - The agt_strm load-rate benches
      - the other agt_strm unit tests
      - ``make strm-rate``
-   * - The whole mutant table
-     - one mutant of each unit
-     - ``make mutants``
+   * - The mutant table's rows outside CI's 30
+     - the 30 rows of section Mutants in CI
+     - ``make mutants``, ``make mutants-all``
    * - KEYSWITCH at N = 2^16 with 48 limbs
      - none
      - ``make ksw-largest``
@@ -1190,12 +1453,15 @@ degree_switch_back_to_back and every_degree_both_directions reach them.
 
 The target is 90% of lines and 90% of branches in every unit. The report
 marks a unit below either figure as ``MISSED`` and names it in its Target
-section, and the README lists it as a missed target. Such a miss does not
-fail the target, so CI stays green while the suite grows towards the
-figure. ``make coverage`` fails when a test fails, when there is no data of
-either top-level build, when an RTL file has no data and no exclusion, when
-an exclusion has no reason or matches nothing, when a cover point has no
-counter in the data, or when a section of the report is missing.
+section, and ``make coverage`` fails. It also fails when a cover point is not
+hit, when a test fails, when there is no data of the small build's top
+level, when an RTL file has no data and no exclusion, when an exclusion has
+no reason or matches nothing, when a cover point has no counter in the data,
+or when a section of the report is missing. The pass and fail decision was
+checked on synthetic figures given to ``report.py`` in place of merged data,
+not on a whole run: a unit at exactly 90% passed, a unit at 89% of lines or
+89.5% of branches failed, and so did a cover property at zero, a failed test
+of a test-based cover point and an exclusion without a reason.
 
 Exclusions are in ``dv/cover/exclusions.tsv``, by file and by line range,
 function name or the whole file, each with its reason. The report lists each
@@ -1229,9 +1495,8 @@ module, so unit benches count too. The report reads the counters from the
 coverage data, because a covergroup's ``get_coverage()`` returns 0 in
 Verilator. The other rows of the table are taken from the JUnit results of
 the same run, as hit when every named test passed. A cover point with no hit
-is reported as ``MISSED`` and, like the line target, does not fail the
-target. The report also lists every cover property of the RTL with its
-count.
+is reported as ``MISSED`` and fails the target. The report also lists
+every cover property of the RTL with its count.
 
 .. list-table::
    :header-rows: 1
