@@ -904,9 +904,9 @@ when any row of the table, run now or recorded, is neither killed, proved
 equivalent nor waived. A failed or timed-out record stays failed until its
 row runs again. ``python3 dv/mutants/run.py --stale --list`` lists the rows
 that would run and why, and ``make mutants-all`` runs and records every row.
-Changes to the shared bench code (``dv/unit/common``, ``dv/conftest.py``)
-are not watched, so such a change should be followed by ``make
-mutants-all``.
+Files outside the test's folder that a bench uses (``dv/unit/common``,
+``dv/tb``, the checkers of ``dv/formal`` and ``dv/conftest.py``) are not
+watched, so a change there should be followed by ``make mutants-all``.
 
 Before the records were kept, the whole table was last run on the present
 RTL in two parts, because the first ``make mutants`` stopped when the
@@ -948,18 +948,21 @@ Mutants in CI
 ``make mutants-ci`` runs the 30 rows below, named in ``CI_MUTANTS`` of the
 Makefile. They cover every unit with rows in the table, roughly in
 proportion to its size, with 15 rows in control logic and 15 in the
-datapath, and were taken from the rows that a unit bench of the small build
-kills. The table has no row in ``rtl/param``, ``rtl/pkg`` or ``rtl/top``.
-Each row runs a single parametrized case of a unit bench. Most of a run's
-CPU time is the Verilator build of that bench, so a row keeps the bench of its
-own unit, and only the strm rows, whose tests run longest, were tried against
-the other strm benches. M19 was moved from ``test_strm[small]`` to
-``test_strm_read[small]``, whose delivery assertion fires within a microsecond
-of simulated time. M77 and M78 keep ``test_strm_read[small]``, which stops on
-its cycle watchdog after about two minutes, because ``test_strm[small]``,
-``test_strm_drops[small]`` and ``test_strm_evict[small]`` let them survive.
-M28 is the spad row. It survives as its waiver describes, so CI runs its
-whole test.
+datapath, and were taken from the rows whose test is a unit bench of the
+small build. The table has no row in ``rtl/param``, ``rtl/pkg`` or
+``rtl/top``. M28 is the only spad row. It survives as its waiver describes,
+so CI runs its whole test.
+
+Each row runs a single parametrized case of a unit bench. For most rows the
+Verilator build of that bench is most of the run's CPU time (M40 fails its
+first cocotb test after less than a second of its 66 CPU-seconds), so a row
+keeps the bench of its own unit. Only the strm rows that ran for minutes
+(M19, M77 and M78) were tried against the other strm benches. M19 was moved
+from ``test_strm[small]`` to ``test_strm_read[small]``, whose delivery
+assertion fires within a microsecond of simulated time. M77 and M78 keep
+``test_strm_read[small]``, which stops on its cycle watchdog after about two
+minutes, because ``test_strm[small]``, ``test_strm_drops[small]`` and
+``test_strm_evict[small]`` let them survive.
 
 The kill runs were ``run.py --ids --record`` on two cores. Their CPU-seconds
 include the Verilator build. The machine's ccache was not emptied for these
