@@ -1205,15 +1205,18 @@ unit-long``. Two build settings cut the rest:
 Each test's CPU seconds, counted from its setup with the builds it ran,
 are kept in the JUnit results as the property ``cpu_seconds``.
 
-The whole ``.ci/run`` was run on a clean clone of commit 24758a0 with an
-empty HOME, limited to two cores with ``taskset`` while other jobs ran on
-the machine's other six cores. It passed in 4,595 seconds (77 minutes) and
-used 9,136 CPU-seconds. 406 tests passed and the two ``test_ntt_rate_target``
-tests failed as expected, every unit met the coverage target and all 25
-cover points were hit, the eight mutants of ``make mutants-ci`` were killed
-and the 18 proof tasks of ``make formal`` passed. The CPU time divides as
-below. The targets were sampled from the process tree every five seconds,
-and the parts of ``make coverage`` are sums of ``cpu_seconds``.
+The whole ``.ci/run`` was run on a clean clone of commit dc2fa40 with an
+empty HOME, so with an empty ccache, limited to two cores (6 and 7) with
+``taskset`` while other jobs kept the machine's other six cores busy. It
+passed in 3,025 seconds (50 minutes) and used 5,650 CPU-seconds, the user
+and system time that ``time`` gave for it. 407 tests passed and the two
+``test_ntt_rate_target`` tests failed as expected, every unit met the
+coverage target and all 25 cover points were hit, the 30 rows of ``make
+mutants-ci`` were killed except M28, which survived as its waiver describes,
+and the 18 proof tasks of ``make formal`` passed. ``make mutants-ci`` took
+1,178 CPU-seconds by the count of ``run.py``, and its last mutant ended
+about 19 minutes into the run. The parts of ``make coverage`` are sums of
+``cpu_seconds``. The other targets were not measured one by one.
 
 .. list-table::
    :header-rows: 1
@@ -1221,28 +1224,33 @@ and the parts of ``make coverage`` are sums of ``cpu_seconds``.
 
    * - Part of the run
      - CPU-seconds
-   * - ``make coverage``
-     - 8,409
-   * - Top-level tests of the small build (70 items), with its instrumented
-       build of about 370
-     - 3,849
+   * - ``make coverage``, the sum of its tests
+     - 4,256
+   * - Top-level tests of the small build (71 items), with its instrumented
+       build
+     - 1,894
    * - Unit benches (47 items), with their builds
-     - 2,154
-   * - Top-level tests of the full build (34 items), with its build of about
-       580
-     - 2,006
+     - 1,247
+   * - Top-level tests of the full build (34 items), with its build
+     - 919
    * - Formal properties in Verilator (10 items), with their builds
-     - 218
+     - 122
    * - Model tests (247 items)
-     - 167
-   * - ``make mutants-ci``
-     - 401
-   * - ``make formal``
-     - 145
-   * - ``make elab-small``
-     - 90
-   * - ``make lint``
-     - 73
+     - 74
+   * - ``make mutants-ci``, 30 rows
+     - 1,178
+   * - The rest: ``make formal``, ``make elab-small``, ``make lint``, the
+       coverage merge and report, pytest's own time and the package
+       installation
+     - 216
+
+The previous two-core run, of commit 24758a0 with eight rows in ``make
+mutants-ci``, took 4,595 seconds and 9,136 CPU-seconds, 8,409 of them in
+``make coverage``. It passed 406 tests against 407 (the small build's
+uc1_rotate came back into CI after it), 67 commits lie between the two, and
+the load on the other six cores differed between the runs. The cause of the difference was not
+measured, so CPU-second figures of this machine are best compared within one
+run.
 
 Simulation is now most of the run. A new per-landing test therefore adds
 about half of its CPU time to the elapsed time of the two-core run, and one
@@ -1528,7 +1536,7 @@ Measured coverage
 ~~~~~~~~~~~~~~~~~
 
 The figures below are those of the whole ``make coverage`` in the CI run on
-two cores of commit 24758a0 (section Continuous integration), 93 simulator
+two cores of commit dc2fa40 (section Continuous integration), 94 simulator
 runs merged. Every unit met the target and every row of
 ``dv/cover/cover_points.tsv`` was hit.
 
@@ -1549,8 +1557,8 @@ runs merged. Every unit met the target and every row of
      - 535 of 538, 99.4%
      - met
    * - cmd
-     - 1618 of 1645, 98.4%
-     - 1686 of 1704, 98.9%
+     - 1625 of 1652, 98.4%
+     - 1697 of 1715, 99.0%
      - met
    * - common
      - 61 of 61, 100.0%
@@ -1581,12 +1589,12 @@ runs merged. Every unit met the target and every row of
      - 104 of 104, 100.0%
      - met
    * - strm
-     - 1425 of 1439, 99.0%
-     - 1678 of 1697, 98.9%
+     - 1438 of 1452, 99.0%
+     - 1691 of 1710, 98.9%
      - met
    * - all
-     - 5640 of 5776, 97.6%
-     - 6286 of 6382, 98.5%
+     - 5660 of 5796, 97.7%
+     - 6310 of 6406, 98.5%
      -
 
 Most of the lines still missed in agt_ntt and agt_perm are in their address
@@ -1605,9 +1613,9 @@ requirements' corner cases were reached this many times:
    * - One context from N = 2^16 to N = 2^12 between back-to-back jobs
      - 1
    * - Conjugation
-     - 16
+     - 18
    * - Two interleaved streams whose next addresses collide
-     - 8217
+     - 9096
    * - A kill on the cycle a reconfiguration commits
      - 1
 
