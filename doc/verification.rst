@@ -967,11 +967,12 @@ minutes, because ``test_strm[small]``, ``test_strm_drops[small]`` and
 The kill runs were ``run.py --ids --record`` on two cores. Their CPU-seconds
 include the Verilator build. The machine's ccache was not emptied for these
 runs, and M19's figure comes from a second build of the same copy, which the
-cache served, so CI, whose cache starts empty, spends more.
+cache served. The last column gives each row's CPU-seconds in the two-core
+CI run, whose ccache started empty.
 
 .. list-table::
    :header-rows: 1
-   :widths: 9 11 11 45 14 10
+   :widths: 9 10 11 42 12 8 8
 
    * - Mutant
      - Unit
@@ -979,29 +980,34 @@ cache served, so CI, whose cache starts empty, spends more.
      - Test
      - Kill run
      - CPU-s
+     - In CI
    * - M01
      - strm
      - control
      - ``test_strm.py::test_strm[small]``
      - f118bdf
      - 38
+     - 50
    * - M03
      - cmd
      - control
      - ``test_cmd.py::test_cmd[small]``
      - f118bdf
      - 32
+     - 45
    * - M04
      - csr
      - control
      - ``test_csr.py::test_csr[small]``
      - f118bdf
      - 21
+     - 22
    * - M07
      - csr
      - control
      - ``test_csr.py::test_csr[small]``
      - f118bdf
+     - 19
      - 19
    * - M09
      - common
@@ -1009,47 +1015,55 @@ cache served, so CI, whose cache starts empty, spends more.
      - ``test_common.py::test_common``
      - f118bdf
      - 6
+     - 6
    * - M10
      - ntt
      - control
      - ``test_ntt_small.py::test_transforms_small``
      - f118bdf
      - 31
+     - 55
    * - M11
      - ntt
      - control
      - ``test_ntt_small.py::test_transforms_small``
      - f118bdf
      - 36
+     - 56
    * - M16
      - ntt
      - datapath
      - ``test_ntt_small.py::test_transforms_small``
      - f118bdf
      - 30
+     - 29
    * - M19
      - strm
      - datapath
      - ``test_strm.py::test_strm_read[small]``
      - d7fd734
      - 8
+     - 23
    * - M21
      - csr
      - datapath
      - ``test_csr.py::test_csr[small]``
      - f118bdf
      - 8
+     - 9
    * - M24
      - perm
      - datapath
      - ``test_ntt_small.py::test_transforms_small``
      - f118bdf
      - 34
+     - 28
    * - M26
      - ntt
      - datapath
      - ``test_ntt_small.py::test_transforms_small``
      - f118bdf
+     - 36
      - 36
    * - M27
      - cmd
@@ -1057,71 +1071,83 @@ cache served, so CI, whose cache starts empty, spends more.
      - ``test_cmd.py::test_cmd[small]``
      - f118bdf
      - 21
+     - 21
    * - M28
      - spad
      - datapath
      - ``test_spad.py::test_spad[small]``
      - f118bdf, survived (waived)
      - 28
+     - 29
    * - M32
      - bconv
      - control
      - ``test_bconv_small.py::test_bconv_small``
      - f118bdf
      - 45
+     - 51
    * - M40
      - perm
      - control
      - ``test_perm_small.py::test_unit_small``
      - f118bdf
      - 66
+     - 71
    * - M41
      - perm
      - control
      - ``test_perm_small.py::test_unit_small``
      - f118bdf
      - 38
+     - 50
    * - M42
      - perm
      - datapath
      - ``test_perm_small.py::test_unit_small``
      - f118bdf
      - 47
+     - 51
    * - M44
      - alu
      - control
      - ``test_alu_small.py::test_alu_small``
      - f118bdf
      - 33
+     - 38
    * - M45
      - bconv
      - datapath
      - ``test_bconv_small.py::test_bconv_small``
      - f118bdf
      - 26
+     - 28
    * - M46
      - bconv
      - datapath
      - ``test_bconv_small.py::test_bconv_small``
      - f118bdf
      - 25
+     - 29
    * - M59
      - cmd
      - control
      - ``test_ksw_pass.py::test_ksw_pass[small]``
      - f118bdf
      - 20
+     - 19
    * - M61
      - cmd
      - datapath
      - ``test_ksw_pass.py::test_ksw_pass[small]``
      - f118bdf
      - 8
+     - 18
    * - M62
      - cmd
      - datapath
      - ``test_ksw_pass.py::test_ksw_pass[small]``
      - f118bdf
+     - 6
      - 6
    * - M63
      - alu
@@ -1129,23 +1155,27 @@ cache served, so CI, whose cache starts empty, spends more.
      - ``test_alu_small.py::test_alu_small``
      - f118bdf
      - 19
+     - 19
    * - M64
      - alu
      - datapath
      - ``test_alu_small.py::test_alu_small``
      - f118bdf
      - 31
+     - 33
    * - M70
      - strm
      - datapath
      - ``test_strm_share.py::test_strm_share[small]``
      - f118bdf
      - 4
+     - 5
    * - M72
      - strm
      - control
      - ``test_strm_share.py::test_strm_share[small]``
      - f118bdf
+     - 3
      - 3
    * - M77
      - strm
@@ -1153,14 +1183,17 @@ cache served, so CI, whose cache starts empty, spends more.
      - ``test_strm.py::test_strm_read[small]``
      - f118bdf
      - 152
+     - 169
    * - M78
      - strm
      - datapath
      - ``test_strm.py::test_strm_read[small]``
      - f118bdf
      - 149
+     - 161
 
-The 30 took 1,020 CPU-seconds in these runs.
+The 30 took 1,020 CPU-seconds in the kill runs and 1,178 in the two-core CI
+run of dc2fa40 (section Continuous integration).
 
 Continuous integration
 ----------------------
