@@ -38,7 +38,10 @@ def timed(command, timeout, **options):
 
     def expire():
         expired.set()
-        os.killpg(process.pid, signal.SIGKILL)
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
 
     timer = threading.Timer(timeout, expire)
     timer.start()
