@@ -878,22 +878,322 @@ Survivors are resolved as follows:
        checked_no_workspace stops on its watchdog at its first such job.
 
 
-The whole table was last run on the present RTL in two parts, because the
-first ``make mutants`` stopped when the machine's disk filled. That run
-(commit 5d31dc1) decided M01 to M49, M53 and M55. Every one was killed, except
-M13 and M28, which survive as their waivers describe, and M22, whose proof
-passed. The rows it left undecided, M50 to M52, M54, M56, M58 to M68 and
-M69, ran again with ``dv/mutants/run.py --ids`` on commit d081156, whose RTL
-is the same, and all 17 were killed. The rows M70 to M79 ran on their own branches when they
-were written, M70 to M72 on the RTL they test and M73 to M79 before the
-sequencer's load order change, which does not touch agt_ksw or
-agt_strm_pull.
-
 A mutant's test runs with ``COCOTB_MAX_FAILURES=1``, so a killed mutant ends
 its simulation at the first failed cocotb test instead of running the rest.
 ``python3 dv/mutants/run.py --ids M50 --test <node id>`` runs a mutant
 against another test, which is how a faster killing test is tried before its
-row is changed.
+row is changed. A row's test is changed only to a test that killed it in
+such a run.
+
+Recorded runs
+~~~~~~~~~~~~~
+
+``dv/mutants/runs.tsv`` keeps the last run of each row: the commit it ran on,
+its outcome, the test it ran and a hash of the row's file, line, old and new
+text. ``run.py --record`` writes it, and the file is committed with the
+results. ``make mutants`` (``run.py --stale --record``) runs only the rows
+whose record no longer stands:
+
+- a row without a record, such as a row drawn since the last run,
+- a row whose fault or test differs from the recorded one, and
+- a row whose RTL file, or the folder of its test (``dv/unit/strm`` for
+  ``test_strm_read[small]``), changed in a commit after the recorded one.
+
+Every other row is reported with its recorded outcome, so the target fails
+when any row of the table, run now or recorded, is neither killed, proved
+equivalent nor waived. A failed or timed-out record stays failed until its
+row runs again. ``python3 dv/mutants/run.py --stale --list`` lists the rows
+that would run and why, and ``make mutants-all`` runs and records every row.
+Files outside the test's folder that a bench uses (``dv/unit/common``,
+``dv/tb``, the checkers of ``dv/formal`` and ``dv/conftest.py``) are not
+watched, so a change there should be followed by ``make mutants-all``.
+
+Before the records were kept, the whole table was last run on the present
+RTL in two parts, because the first ``make mutants`` stopped when the
+machine's disk filled. The first part (commit 5d31dc1) decided M01 to M49,
+M53 and M55, and the second (``run.py --ids`` on commit d081156, whose RTL is
+the same) M50 to M52, M54, M56 and M58 to M69. Their records in
+``runs.tsv`` were taken from these results, and every later record was
+written by ``run.py --record``. The rows M70 to M79 had run only on their own
+branches when they were written, so they were run again. The table below gives
+the commit each row last ran on, as ``runs.tsv`` records it. The RTL has not
+changed since 5d31dc1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 58 30
+
+   * - Commit
+     - Rows
+     - Outcome
+   * - 5d31dc1
+     - M02, M06, M08, M12 to M15, M18, M20, M22, M23, M29 to M31, M33, M35, M36, M38, M47 to M49, M53, M55
+     - killed, except M13 (survived, waived), M22 (proved)
+   * - d081156
+     - M50 to M52, M54, M56, M58, M60, M65 to M69
+     - killed
+   * - f118bdf
+     - M01, M03, M04, M07, M09 to M11, M16, M21, M24, M26 to M28, M32, M40 to M42, M44 to M46, M59, M61 to M64, M70, M72, M77, M78
+     - killed, except M28 (survived, waived)
+   * - d753944
+     - M71, M79
+     - killed
+   * - d7fd734
+     - M19, M73 to M76
+     - killed
+
+Mutants in CI
+~~~~~~~~~~~~~
+
+``make mutants-ci`` runs the 30 rows below, named in ``CI_MUTANTS`` of the
+Makefile. They cover every unit with rows in the table, roughly in
+proportion to its size, with 15 rows in control logic and 15 in the
+datapath, and were taken from the rows whose test is a unit bench of the
+small build. The table has no row in ``rtl/param``, ``rtl/pkg`` or
+``rtl/top``. M28 is the only spad row. It survives as its waiver describes,
+so CI runs its whole test.
+
+Each row runs a single parametrized case of a unit bench. For most rows the
+Verilator build of that bench is most of the run's CPU time (M40 fails its
+first cocotb test after less than a second of its 66 CPU-seconds), so a row
+keeps the bench of its own unit. Only the strm rows that ran for minutes
+(M19, M77 and M78) were tried against the other strm benches. M19 was moved
+from ``test_strm[small]`` to ``test_strm_read[small]``, whose delivery
+assertion fires within a microsecond of simulated time. M77 and M78 keep
+``test_strm_read[small]``, which stops on its cycle watchdog after about two
+minutes, because ``test_strm[small]``, ``test_strm_drops[small]`` and
+``test_strm_evict[small]`` let them survive.
+
+The kill runs were ``run.py --ids --record`` on two cores. Their CPU-seconds
+include the Verilator build. The machine's ccache was not emptied for these
+runs, and M19's figure comes from a second build of the same copy, which the
+cache served. The last column gives each row's CPU-seconds in the two-core
+CI run, whose ccache started empty.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 10 11 42 12 8 8
+
+   * - Mutant
+     - Unit
+     - Class
+     - Test
+     - Kill run
+     - CPU-s
+     - In CI
+   * - M01
+     - strm
+     - control
+     - ``test_strm.py::test_strm[small]``
+     - f118bdf
+     - 38
+     - 50
+   * - M03
+     - cmd
+     - control
+     - ``test_cmd.py::test_cmd[small]``
+     - f118bdf
+     - 32
+     - 45
+   * - M04
+     - csr
+     - control
+     - ``test_csr.py::test_csr[small]``
+     - f118bdf
+     - 21
+     - 22
+   * - M07
+     - csr
+     - control
+     - ``test_csr.py::test_csr[small]``
+     - f118bdf
+     - 19
+     - 19
+   * - M09
+     - common
+     - control
+     - ``test_common.py::test_common``
+     - f118bdf
+     - 6
+     - 6
+   * - M10
+     - ntt
+     - control
+     - ``test_ntt_small.py::test_transforms_small``
+     - f118bdf
+     - 31
+     - 55
+   * - M11
+     - ntt
+     - control
+     - ``test_ntt_small.py::test_transforms_small``
+     - f118bdf
+     - 36
+     - 56
+   * - M16
+     - ntt
+     - datapath
+     - ``test_ntt_small.py::test_transforms_small``
+     - f118bdf
+     - 30
+     - 29
+   * - M19
+     - strm
+     - datapath
+     - ``test_strm.py::test_strm_read[small]``
+     - d7fd734
+     - 8
+     - 23
+   * - M21
+     - csr
+     - datapath
+     - ``test_csr.py::test_csr[small]``
+     - f118bdf
+     - 8
+     - 9
+   * - M24
+     - perm
+     - datapath
+     - ``test_ntt_small.py::test_transforms_small``
+     - f118bdf
+     - 34
+     - 28
+   * - M26
+     - ntt
+     - datapath
+     - ``test_ntt_small.py::test_transforms_small``
+     - f118bdf
+     - 36
+     - 36
+   * - M27
+     - cmd
+     - datapath
+     - ``test_cmd.py::test_cmd[small]``
+     - f118bdf
+     - 21
+     - 21
+   * - M28
+     - spad
+     - datapath
+     - ``test_spad.py::test_spad[small]``
+     - f118bdf, survived (waived)
+     - 28
+     - 29
+   * - M32
+     - bconv
+     - control
+     - ``test_bconv_small.py::test_bconv_small``
+     - f118bdf
+     - 45
+     - 51
+   * - M40
+     - perm
+     - control
+     - ``test_perm_small.py::test_unit_small``
+     - f118bdf
+     - 66
+     - 71
+   * - M41
+     - perm
+     - control
+     - ``test_perm_small.py::test_unit_small``
+     - f118bdf
+     - 38
+     - 50
+   * - M42
+     - perm
+     - datapath
+     - ``test_perm_small.py::test_unit_small``
+     - f118bdf
+     - 47
+     - 51
+   * - M44
+     - alu
+     - control
+     - ``test_alu_small.py::test_alu_small``
+     - f118bdf
+     - 33
+     - 38
+   * - M45
+     - bconv
+     - datapath
+     - ``test_bconv_small.py::test_bconv_small``
+     - f118bdf
+     - 26
+     - 28
+   * - M46
+     - bconv
+     - datapath
+     - ``test_bconv_small.py::test_bconv_small``
+     - f118bdf
+     - 25
+     - 29
+   * - M59
+     - cmd
+     - control
+     - ``test_ksw_pass.py::test_ksw_pass[small]``
+     - f118bdf
+     - 20
+     - 19
+   * - M61
+     - cmd
+     - datapath
+     - ``test_ksw_pass.py::test_ksw_pass[small]``
+     - f118bdf
+     - 8
+     - 18
+   * - M62
+     - cmd
+     - datapath
+     - ``test_ksw_pass.py::test_ksw_pass[small]``
+     - f118bdf
+     - 6
+     - 6
+   * - M63
+     - alu
+     - control
+     - ``test_alu_small.py::test_alu_small``
+     - f118bdf
+     - 19
+     - 19
+   * - M64
+     - alu
+     - datapath
+     - ``test_alu_small.py::test_alu_small``
+     - f118bdf
+     - 31
+     - 33
+   * - M70
+     - strm
+     - datapath
+     - ``test_strm_share.py::test_strm_share[small]``
+     - f118bdf
+     - 4
+     - 5
+   * - M72
+     - strm
+     - control
+     - ``test_strm_share.py::test_strm_share[small]``
+     - f118bdf
+     - 3
+     - 3
+   * - M77
+     - strm
+     - control
+     - ``test_strm.py::test_strm_read[small]``
+     - f118bdf
+     - 152
+     - 169
+   * - M78
+     - strm
+     - datapath
+     - ``test_strm.py::test_strm_read[small]``
+     - f118bdf
+     - 149
+     - 161
+
+The 30 took 1,020 CPU-seconds in the kill runs and 1,178 in the two-core CI
+run of dc2fa40 (section Continuous integration).
 
 Continuous integration
 ----------------------
@@ -904,9 +1204,8 @@ versions and runs ``make ci``. That target runs ``lint``, ``elab-small``,
 (``make -j 5 --output-sync=line``), so their output lines interleave but
 each stays whole. ``make coverage`` runs the per-landing tests on coverage
 builds, so CI does not run ``make test`` as well. ``make mutants-ci`` runs
-one mutant of each unit from the table (M04, M09, M10, M32, M41, M44, M59
-and M72), which keeps the mutant flow itself under test, and ``make
-mutants`` runs the whole table outside CI. Pytest workers default to the
+the 30 rows of section Mutants in CI, and ``make mutants`` runs the other
+rows outside CI as their records ask (section Recorded runs). Pytest workers default to the
 number of cores the process may use (``nproc``, which follows ``taskset``),
 and ``PYTEST_WORKERS``, ``AGT_BUILD_JOBS`` and ``MUTANT_JOBS`` override the
 counts of workers, compile jobs and mutant copies.
@@ -939,15 +1238,18 @@ unit-long``. Two build settings cut the rest:
 Each test's CPU seconds, counted from its setup with the builds it ran,
 are kept in the JUnit results as the property ``cpu_seconds``.
 
-The whole ``.ci/run`` was run on a clean clone of commit 24758a0 with an
-empty HOME, limited to two cores with ``taskset`` while other jobs ran on
-the machine's other six cores. It passed in 4,595 seconds (77 minutes) and
-used 9,136 CPU-seconds. 406 tests passed and the two ``test_ntt_rate_target``
-tests failed as expected, every unit met the coverage target and all 25
-cover points were hit, the eight mutants of ``make mutants-ci`` were killed
-and the 18 proof tasks of ``make formal`` passed. The CPU time divides as
-below. The targets were sampled from the process tree every five seconds,
-and the parts of ``make coverage`` are sums of ``cpu_seconds``.
+The whole ``.ci/run`` was run on a clean clone of commit dc2fa40 with an
+empty HOME, so with an empty ccache, limited to two cores (6 and 7) with
+``taskset`` while other jobs kept the machine's other six cores busy. It
+passed in 3,025 seconds (50 minutes) and used 5,650 CPU-seconds, the user
+and system time that ``time`` gave for it. 407 tests passed and the two
+``test_ntt_rate_target`` tests failed as expected, every unit met the
+coverage target and all 25 cover points were hit, the 30 rows of ``make
+mutants-ci`` were killed except M28, which survived as its waiver describes,
+and the 18 proof tasks of ``make formal`` passed. ``make mutants-ci`` took
+1,178 CPU-seconds by the count of ``run.py``, and its last mutant ended
+about 19 minutes into the run. The parts of ``make coverage`` are sums of
+``cpu_seconds``. The other targets were not measured one by one.
 
 .. list-table::
    :header-rows: 1
@@ -955,28 +1257,33 @@ and the parts of ``make coverage`` are sums of ``cpu_seconds``.
 
    * - Part of the run
      - CPU-seconds
-   * - ``make coverage``
-     - 8,409
-   * - Top-level tests of the small build (70 items), with its instrumented
-       build of about 370
-     - 3,849
+   * - ``make coverage``, the sum of its tests
+     - 4,256
+   * - Top-level tests of the small build (71 items), with its instrumented
+       build
+     - 1,894
    * - Unit benches (47 items), with their builds
-     - 2,154
-   * - Top-level tests of the full build (34 items), with its build of about
-       580
-     - 2,006
+     - 1,247
+   * - Top-level tests of the full build (34 items), with its build
+     - 919
    * - Formal properties in Verilator (10 items), with their builds
-     - 218
+     - 122
    * - Model tests (247 items)
-     - 167
-   * - ``make mutants-ci``
-     - 401
-   * - ``make formal``
-     - 145
-   * - ``make elab-small``
-     - 90
-   * - ``make lint``
-     - 73
+     - 74
+   * - ``make mutants-ci``, 30 rows
+     - 1,178
+   * - The rest: ``make formal``, ``make elab-small``, ``make lint``, the
+       coverage merge and report, pytest's own time and the package
+       installation
+     - 216
+
+The previous two-core run, of commit 24758a0 with eight rows in ``make
+mutants-ci``, took 4,595 seconds and 9,136 CPU-seconds, 8,409 of them in
+``make coverage``. It passed 406 tests against 407 (the small build's
+uc1_rotate came back into CI after it), 67 commits lie between the two, and
+the load on the other six cores differed between the runs. The cause of the difference was not
+measured, so CPU-second figures of this machine are best compared within one
+run.
 
 Simulation is now most of the run. A new per-landing test therefore adds
 about half of its CPU time to the elapsed time of the two-core run, and one
@@ -1069,9 +1376,9 @@ outside CI:
    * - The agt_strm load-rate benches
      - the other agt_strm unit tests
      - ``make strm-rate``
-   * - The whole mutant table
-     - one mutant of each unit
-     - ``make mutants``
+   * - The mutant table's rows outside CI's 30
+     - the 30 rows of section Mutants in CI
+     - ``make mutants``, ``make mutants-all``
    * - KEYSWITCH at N = 2^16 with 48 limbs
      - none
      - ``make ksw-largest``
@@ -1190,12 +1497,15 @@ degree_switch_back_to_back and every_degree_both_directions reach them.
 
 The target is 90% of lines and 90% of branches in every unit. The report
 marks a unit below either figure as ``MISSED`` and names it in its Target
-section, and the README lists it as a missed target. Such a miss does not
-fail the target, so CI stays green while the suite grows towards the
-figure. ``make coverage`` fails when a test fails, when there is no data of
-either top-level build, when an RTL file has no data and no exclusion, when
-an exclusion has no reason or matches nothing, when a cover point has no
-counter in the data, or when a section of the report is missing.
+section, and ``make coverage`` fails. It also fails when a cover point is not
+hit, when a test fails, when there is no data of the small build's top
+level, when an RTL file has no data and no exclusion, when an exclusion has
+no reason or matches nothing, when a cover point has no counter in the data,
+or when a section of the report is missing. The pass and fail decision was
+checked on synthetic figures given to ``report.py`` in place of merged data,
+not on a whole run: a unit at exactly 90% passed, a unit at 89% of lines or
+89.5% of branches failed, and so did a cover property at zero, a failed test
+of a test-based cover point and an exclusion without a reason.
 
 Exclusions are in ``dv/cover/exclusions.tsv``, by file and by line range,
 function name or the whole file, each with its reason. The report lists each
@@ -1229,9 +1539,8 @@ module, so unit benches count too. The report reads the counters from the
 coverage data, because a covergroup's ``get_coverage()`` returns 0 in
 Verilator. The other rows of the table are taken from the JUnit results of
 the same run, as hit when every named test passed. A cover point with no hit
-is reported as ``MISSED`` and, like the line target, does not fail the
-target. The report also lists every cover property of the RTL with its
-count.
+is reported as ``MISSED`` and fails the target. The report also lists
+every cover property of the RTL with its count.
 
 .. list-table::
    :header-rows: 1
@@ -1260,7 +1569,7 @@ Measured coverage
 ~~~~~~~~~~~~~~~~~
 
 The figures below are those of the whole ``make coverage`` in the CI run on
-two cores of commit 24758a0 (section Continuous integration), 93 simulator
+two cores of commit dc2fa40 (section Continuous integration), 94 simulator
 runs merged. Every unit met the target and every row of
 ``dv/cover/cover_points.tsv`` was hit.
 
@@ -1281,8 +1590,8 @@ runs merged. Every unit met the target and every row of
      - 535 of 538, 99.4%
      - met
    * - cmd
-     - 1618 of 1645, 98.4%
-     - 1686 of 1704, 98.9%
+     - 1625 of 1652, 98.4%
+     - 1697 of 1715, 99.0%
      - met
    * - common
      - 61 of 61, 100.0%
@@ -1313,12 +1622,12 @@ runs merged. Every unit met the target and every row of
      - 104 of 104, 100.0%
      - met
    * - strm
-     - 1425 of 1439, 99.0%
-     - 1678 of 1697, 98.9%
+     - 1438 of 1452, 99.0%
+     - 1691 of 1710, 98.9%
      - met
    * - all
-     - 5640 of 5776, 97.6%
-     - 6286 of 6382, 98.5%
+     - 5660 of 5796, 97.7%
+     - 6310 of 6406, 98.5%
      -
 
 Most of the lines still missed in agt_ntt and agt_perm are in their address
@@ -1337,9 +1646,9 @@ requirements' corner cases were reached this many times:
    * - One context from N = 2^16 to N = 2^12 between back-to-back jobs
      - 1
    * - Conjugation
-     - 16
+     - 18
    * - Two interleaved streams whose next addresses collide
-     - 8217
+     - 9096
    * - A kill on the cycle a reconfiguration commits
      - 1
 
