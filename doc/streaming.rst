@@ -277,11 +277,47 @@ packer needs them. The blocks go through the write ports like those of a
 STORE, so the AW of a stream block drops the unclaimed landing slots of that
 block and holds reads of it until its B response.
 
-The packer serves one store or write stream at a time, so a store of another
-job slot waits while a write stream's run is in progress. A run lasts as long
-as its pass, which stays bounded because the pass does not wait for anything
-the store could free. Note that the packer does not interrupt a run at block
-boundaries.
+The packer serves one store or write stream at a time, and a store that
+arrives during a write stream's run does not wait for the whole pass. The
+packer parks the run at the end of its current group of nine blocks, writes
+the store, and then resumes the run where it stopped. Nine blocks are the
+first block end at which the gearbox holds no part of a row (a row pair is
+nine chunks, a block four chunks in the full build and sixteen in the small
+one), so a parked run leaves nothing in the row FIFO or the gearbox, and every
+block it has started is committed. While a store waits, the packer takes no
+row of the next group from the stream's assembler, and the ALU stalls on its
+next vector until the run resumes.
+
+A store of another job slot therefore waits for at most the rest of one group
+of the running stream (64 vectors in the full build and 256 in the small one,
+so 64 and 256 cycles at the ALU's full rate), the few rows already in the
+packer, and the stores that the round robin grants before it. A store itself runs to its end and is never
+parked, and it takes at most one limb (1152 cycles at the largest N of either
+build). Once the packer is free the parked run competes in the round robin
+like a new one, so it resumes after at most one store of each other
+sequencer. Only one write stream runs at a time, so at most one run is
+parked. A kill, a job end or an ``err`` vector that closes a parked stream
+takes effect when the run resumes, where the packer stops it as above.
+
+The unit testbench measures the wait as the cycles from the store's
+acceptance to its first AW (``store_behind_write_stream``, which prints a
+``STRM_STORE_WAIT`` line).
+
+.. list-table:: Store behind a write stream at the full vector rate
+   :header-rows: 1
+
+   * - Build
+     - Longest wait allowed by the test
+     - Measured wait
+     - Without parking
+   * - Full
+     - 160 cycles
+     - 55 cycles
+     - the rest of the 216-block stream
+   * - Small
+     - 352 cycles
+     - 195 cycles
+     - the rest of the 216-block stream
 
 A write stream ends when the B response of its last block has returned. The
 end record (``agt_stream_end_t``) carries the job slot, the stream id and
@@ -321,6 +357,18 @@ coefficients.
    * - write_stream_beside_stores
      - A 144-block stream fed at half rate while three STOREs of another job
        slot wait for the packer. The stores and the stream are exact.
+   * - store_behind_write_stream
+     - A STORE of another job slot accepted while a 216-block stream runs at
+       the full vector rate. Its first AW follows its acceptance within one
+       group of the stream (64 vectors full, 256 small) and 96 cycles, it
+       completes while the stream still has blocks to write, and both are
+       exact.
+   * - kill_parked_write_stream
+     - A kill of the stream's job while the packer has parked a 144-block
+       stream for a slow STORE of another job slot. The store is exact, the
+       stream ends once with ``err``, no AW of the stream follows its end,
+       no write entry is left, and the same stream id then writes a new
+       stream exactly.
    * - write_stream_slverr
      - SLVERR on one block of a stream. That stream ends with ``err`` and
        the block's address after all its B responses, its other blocks and a

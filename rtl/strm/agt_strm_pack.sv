@@ -5,9 +5,11 @@
 // free FIFO space because responses cannot be held off, and a write stream's
 // rows come from its vector assembler. The gearbox cuts the rows into chunks
 // of CHUNK_BEATS beats, which go to the write buffer of their block's port, and
-// the last chunk of a block commits it. On abort, or when a write stream
-// closes, the packer stops, waits for its reads to return and drops the partly
-// filled block.
+// the last chunk of a block commits it. A write stream's run is parked at the
+// end of a group of nine blocks while a store waits, and resumes from there
+// once the packer is free again. On abort, or when a write stream closes, the
+// packer stops, waits for its reads to return and drops the partly filled
+// block.
 module agt_strm_pack
   import agt_pkg::*;
   import agt_strm_pkg::*;
@@ -52,6 +54,11 @@ module agt_strm_pack
   localparam int unsigned OUT_W = $clog2(RB_DEPTH + 2);
   localparam int unsigned RUN_CNT_W = (CHUNK_CNT_W > SCHUNK_W) ? CHUNK_CNT_W : SCHUNK_W;
 
+  // Nine blocks are the first block end at which the gearbox holds no part of
+  // a row, so a parked run leaves nothing behind in the FIFO or the gearbox.
+  localparam int unsigned GROUP_ROWS = 2 * CHUNKS_PER_BLOCK;
+  localparam int unsigned GROUP_ROW_W = $clog2(GROUP_ROWS + 1);
+
   typedef enum logic [1:0] {
     PK_IDLE,
     PK_RUN,
@@ -71,6 +78,19 @@ module agt_strm_pack
   blk_t blk_q;
   logic [OUT_W-1:0] outstanding_q;
   logic abort;
+
+  // Parked write stream run
+  logic park_q;
+  agt_job_t park_job_q;
+  agt_sid_t park_sid_q;
+  blk_t park_blk_q;
+  logic [RUN_CNT_W-1:0] park_chunk_q;
+  logic [RUN_CNT_W-1:0] park_chunks_q;
+  logic yield_q;
+  logic [GROUP_ROW_W-1:0] group_rows_q;
+  logic group_full;
+  logic hold_rows;
+  logic park;
 
   assign abort = job_abort_i[job_q] || (pass_q && srun_stop_i);
 
@@ -92,7 +112,7 @@ module agt_strm_pack
   ) u_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    ({srun_valid_i, req_valid_i}),
+      .req_i    ({srun_valid_i || park_q, req_valid_i}),
       .advance_i(take),
       .gnt_o    (sel_gnt),
       .gnt_idx_o(sel_idx),
@@ -110,7 +130,7 @@ module agt_strm_pack
   assign sel_rows = ROW_CNT_W'(1) << row_shift;
   assign sel_chunks = CHUNK_CNT_W'(sel_rows >> 1) * CHUNK_CNT_W'(PAIR_CHUNKS);
   assign start_o = take ? sel_gnt[STREAMS-1:0] : '0;
-  assign srun_start_o = take && sel_pass;
+  assign srun_start_o = take && sel_pass && !park_q;
 
   // Scratchpad read requests, held in a register until accepted
   logic [RB_CNT_W-1:0] rb_count;
@@ -147,7 +167,8 @@ module agt_strm_pack
   assign flush = (state_q == PK_FLUSH);
 
   // A write stream's rows take the FIFO space that scratchpad reads would
-  assign srow_ready_o = (state_q == PK_RUN) && pass_q && !abort && (32'(rb_count) < RB_DEPTH + 1);
+  assign srow_ready_o = (state_q == PK_RUN) && pass_q && !abort && !hold_rows &&
+      (32'(rb_count) < RB_DEPTH + 1);
   assign srow_fire = srow_valid_i && srow_ready_o;
 
   agt_strm_row_buf #(
@@ -187,6 +208,26 @@ module agt_strm_pack
       .out_o      (gb_chunk),
       .empty_o    (gb_empty)
   );
+
+  // Yield to a waiting store at the end of the group
+  assign group_full = (32'(group_rows_q) == GROUP_ROWS);
+  assign hold_rows = yield_q && group_full;
+  assign park = (state_q == PK_RUN) && pass_q && !abort && hold_rows && (rb_count == '0) &&
+      gb_empty && (chunk_q != chunks_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      yield_q <= 1'b0;
+      group_rows_q <= '0;
+    end else begin
+      yield_q <= (req_valid_i != '0);
+      if (take) begin
+        group_rows_q <= '0;
+      end else if (srow_fire) begin
+        group_rows_q <= group_full ? GROUP_ROW_W'(1) : group_rows_q + 1'b1;
+      end
+    end
+  end
 
   // Chunks to write ports
   logic [CIB_W-1:0] cib;
@@ -249,6 +290,12 @@ module agt_strm_pack
       chunk_q <= '0;
       blk_q <= '0;
       outstanding_q <= '0;
+      park_q <= 1'b0;
+      park_job_q <= '0;
+      park_sid_q <= '0;
+      park_blk_q <= '0;
+      park_chunk_q <= '0;
+      park_chunks_q <= '0;
     end else begin
       outstanding_q <= outstanding_q + OUT_W'(rd_issue) - OUT_W'(rd_rsp_valid_i);
       if (rd_issue) begin
@@ -271,7 +318,14 @@ module agt_strm_pack
             rows_q <= sel_rows;
             rd_row_q <= '0;
             chunk_q <= '0;
-            if (sel_pass) begin
+            if (sel_pass && park_q) begin
+              park_q <= 1'b0;
+              sid_q <= park_sid_q;
+              job_q <= park_job_q;
+              chunk_q <= park_chunk_q;
+              chunks_q <= park_chunks_q;
+              blk_q <= park_blk_q;
+            end else if (sel_pass) begin
               job_q <= srun_i.job;
               chunks_q <= RUN_CNT_W'(srun_i.chunks);
               blk_q <= srun_i.blk;
@@ -287,6 +341,14 @@ module agt_strm_pack
             state_q <= PK_FLUSH;
           end else if (chunk_fire && limb_end) begin
             state_q <= PK_IDLE;
+          end else if (park) begin
+            state_q <= PK_IDLE;
+            park_q <= 1'b1;
+            park_job_q <= job_q;
+            park_sid_q <= sid_q;
+            park_blk_q <= blk_q;
+            park_chunk_q <= chunk_q;
+            park_chunks_q <= chunks_q;
           end
         end
         PK_FLUSH: begin
@@ -314,6 +376,15 @@ module agt_strm_pack
   else $error("agt_strm_pack idle with scratchpad reads outstanding");
   assert property (@(posedge clk_i) disable iff (!rst_ni) pass_q |-> outstanding_q == '0)
   else $error("agt_strm_pack scratchpad read during a write stream run");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) park_q |-> !srun_valid_i)
+  else $error("agt_strm_pack new write stream run while another is parked");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   park_q |-> !((state_q != PK_IDLE) && pass_q))
+  else $error("agt_strm_pack write stream run beside a parked one");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) park |-> chunk_q[CIB_W-1:0] == '0)
+  else $error("agt_strm_pack write stream parked inside a block");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) park |-> yield_q)
+  else $error("agt_strm_pack write stream parked with no store waiting");
 `endif
 
 endmodule

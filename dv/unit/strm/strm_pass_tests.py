@@ -366,3 +366,106 @@ async def write_streams_random(dut):
         assert len(driver.ends) == len(streams)
         assert all(end[3] == 0 for end in driver.ends), f"ends {driver.ends}"
         await wait_quiet(env)
+
+
+def group_vectors(stream):
+    return GROUP_BLOCKS * BLOCK * 8 // (stream.lanes * COEF_W)
+
+
+def aws_in(env, addrs):
+    return sorted(cycle for cycle, _, addr, _ in env.aw_log if addr in addrs)
+
+
+# Cycles a store may wait beyond one group of the stream: the rows already in the
+# packer, the store's first scratchpad reads and its first block on the port
+STORE_WAIT_SLACK = 96
+
+
+@cocotb.test()
+async def store_behind_write_stream(dut):
+    """A store of another job slot arrives while a long write stream runs at the full
+    vector rate. The packer parks the stream at the end of its group of nine blocks, so
+    the store's first AW follows its acceptance within one group of the stream, and the
+    store completes while the stream still has blocks to write. Both are exact."""
+    env = await start(dut, 66)
+    driver = PassDriver(env)
+    driver.vec_rate = 1.0
+    env.knobs.aw_ready = env.knobs.w_ready = 1.0
+    env.knobs.write_latency = (20, 60)
+    stream = Stream(env, 0, 2, 0x400000, group_blocks(env, 24))
+    stream_blocks = set(stream.block_addrs())
+    driver.open(stream)
+    driver.send(stream)
+    await wait_until(env, lambda: len(aws_in(env, stream_blocks)) >= 2 * GROUP_BLOCKS + 3,
+                     100000, "the stream's first groups")
+    seq = 1 if env.seqs > 1 else 0
+    job = 1 if env.jobs > 1 else 0
+    limb = Limb(env, 12, 0)
+    env.spad.place(512, limb.rows)
+    out = 0x800000
+    env.task_queues[seq].append(store_task(limb, 512, out, job=job, tag=5))
+    await wait_dones(env, 1)
+    check_done(env.dones[0], 5)
+    accepted = next(cycle for cycle, s, tag in env.accept_log if s == seq and tag == 5)
+    store_aws = aws_in(env, {out + BLOCK * index for index in range(limb.blocks)})
+    wait = store_aws[0] - accepted
+    bound = group_vectors(stream) + STORE_WAIT_SLACK
+    await wait_ends(env, driver, 1)
+    later = [cycle for cycle in aws_in(env, stream_blocks) if cycle > env.dones[0].cycle]
+    print(f"STRM_STORE_WAIT build={env.build} wait={wait} bound={bound} "
+          f"group_vectors={group_vectors(stream)} stream_blocks_after_store={len(later)} "
+          f"stream_blocks={stream.blocks}")
+    assert wait <= bound, f"store waited {wait} cycles for the packer, bound {bound}"
+    assert later, "the store completed only after the whole write stream"
+    check_stream(env, driver, stream)
+    check_memory(env, out, limb.raw)
+    await wait_quiet(env)
+    assert env.busy() == (0, 0), f"slots or write entries left: {env.busy()}"
+
+
+@cocotb.test()
+async def kill_parked_write_stream(dut):
+    """A kill of the write stream's job while the packer has parked the stream for a slow
+    store of another job slot. The store is exact, the stream ends once with err after its
+    blocks in flight and writes nothing after its end, and its stream id works again."""
+    env = await start(dut, 67)
+    driver = PassDriver(env)
+    driver.vec_rate = 1.0
+    env.knobs.aw_ready = env.knobs.w_ready = 1.0
+    stream = Stream(env, 0, 4, 0x500000, group_blocks(env, 16))
+    stream_blocks = set(stream.block_addrs())
+    driver.open(stream)
+    driver.send(stream)
+    await wait_until(env, lambda: len(aws_in(env, stream_blocks)) >= GROUP_BLOCKS + 2,
+                     100000, "the stream's first group")
+    seq = 1 if env.seqs > 1 else 0
+    job = 1 if env.jobs > 1 else 0
+    limb = Limb(env, 12, 0)
+    env.spad.place(512, limb.rows)
+    out = 0x800000
+    store_blocks = {out + BLOCK * index for index in range(limb.blocks)}
+    env.knobs.spad_ready = 0.2
+    env.task_queues[seq].append(store_task(limb, 512, out, job=job, tag=6))
+    await wait_until(env, lambda: aws_in(env, store_blocks), 100000, "the store's first AW")
+    env.abort = 1
+    await wait_dones(env, 1)
+    check_done(env.dones[0], 6)
+    check_memory(env, out, limb.raw)
+    await wait_ends(env, driver, 1)
+    end = ends_of(driver, 0, 4)
+    assert len(end) == 1 and end[0][3] == 1, f"killed stream ends {end}"
+    await wait_until(env, lambda: not driver.vectors, 100000, "drop of the rest")
+    await wait_until(env, lambda: env.idle(), 20000, "drain")
+    last_write = max(aws_in(env, stream_blocks), default=0)
+    assert last_write <= end[0][0], "write of the killed stream after its end"
+    env.abort = 0
+    env.knobs.spad_ready = 0.9
+    await FallingEdge(dut.clk_i)
+    await wait_quiet(env)
+    assert env.busy() == (0, 0), f"slots or write entries left: {env.busy()}"
+    again = Stream(env, 0, 4, 0x600000, group_blocks(env, 1))
+    driver.open(again)
+    driver.send(again)
+    await wait_ends(env, driver, 2)
+    assert ends_of(driver, 0, 4)[-1][3] == 0
+    check_memory(env, again.addr, again.raw)
