@@ -26,7 +26,7 @@ PYTEST := python3 -m pytest -ra
 need = command -v $(1) >/dev/null || { echo "error: $(1) is not installed or not on PATH" >&2; exit 1; }
 need_python = python3 -c 'import $(1)' 2>/dev/null || { echo "error: python3 lacks $(1); install dv/requirements.txt" >&2; exit 1; }
 
-.PHONY: all ci lint elab test test-long coverage ksw-long ops-long full-long unit-long mutants mutants-ci formal model synth synth-unit ntt-rate alu-rate strm-rate tenants ksw-budget ksw-rate ksw-largest format format-check clean \
+.PHONY: all ci lint elab test test-long coverage ksw-long ops-long full-long unit-long mutants mutants-ci formal model synth synth-unit ntt-rate alu-rate strm-rate tenants ksw-budget ksw-rate uc1-rate ksw-largest format format-check clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -244,6 +244,19 @@ ksw-rate:
 	rm -f $(BUILD)/reports/ksw_rate.txt
 	AGT_KSW_RATE=1 $(PYTEST) -s dv/tests/test_top_full_ksw_rate.py dv/tests/test_top_small_ksw_rate.py | tee $(BUILD)/reports/ksw_rate.log
 	@grep -h 'KSW_RATE .*' $(BUILD)/reports/ksw_rate.txt || { echo "error: no KSW_RATE line" >&2; exit 1; }
+
+# Use case 1 one context at a time and with every job slot busy, both builds.
+# The test writes its UC1_RATE lines to the report only once every result matched.
+uc1-rate:
+	@$(call need_python,pytest)
+	@$(call need,verilator)
+	@mkdir -p $(BUILD)/reports
+	rm -f $(BUILD)/reports/uc1_rate.txt
+	status=0; \
+	AGT_UC1_RATE=1 $(PYTEST) $(PYTEST_DIST) dv/tests/test_top_full_uc1_rate.py dv/tests/test_top_small_uc1_rate.py > $(BUILD)/reports/uc1_rate.log 2>&1 || status=$$?; \
+	tail -n 20 $(BUILD)/reports/uc1_rate.log; \
+	grep -h 'UC1_RATE ' $(BUILD)/reports/uc1_rate.txt || { echo "error: no UC1_RATE line" >&2; status=1; }; \
+	exit $$status
 
 ksw-largest:
 	@$(call need_python,pytest)

@@ -436,6 +436,91 @@ module agt_tb_top
     end
   end
 
+  // Unit boundary counts for the overlap measurements. Units are, in order,
+  // agt_strm loads and stores, agt_ntt, agt_alu, agt_perm and agt_bconv.
+  localparam int unsigned ProbeUnits = 5;
+
+  logic [ProbeUnits-1:0][SEQS-1:0] probe_task_valid;
+  logic [ProbeUnits-1:0][SEQS-1:0] probe_task_ready;
+  logic [ProbeUnits-1:0] probe_done;
+  logic [ProbeUnits-1:0][SEQS-1:0][31:0] unit_wait;
+  logic [ProbeUnits-1:0][SEQS-1:0][31:0] unit_tasks;
+  logic [ProbeUnits-1:0][31:0] unit_held;
+  logic [ProbeUnits-1:0][15:0] unit_inflight;
+  logic [HookJobs-1:0][31:0] open_wait;
+  logic [31:0] open_stall;
+  logic [31:0] wvec_stall;
+  logic [31:0] space_wait;
+  logic [SEQS-1:0][31:0] store_wait;
+  logic [31:0] store_behind_pass;
+
+  assign probe_task_valid = {u_top.bconv_task_valid, u_top.perm_task_valid, u_top.alu_task_valid,
+                             u_top.ntt_task_valid, u_top.strm_task_valid};
+  assign probe_task_ready = {u_top.bconv_task_ready, u_top.perm_task_ready, u_top.alu_task_ready,
+                             u_top.ntt_task_ready, u_top.strm_task_ready};
+  assign probe_done = {
+    u_top.bconv_done_valid && u_top.bconv_done_ready,
+    u_top.perm_done_valid && u_top.perm_done_ready,
+    u_top.alu_done_valid && u_top.alu_done_ready,
+    u_top.ntt_done_valid && u_top.ntt_done_ready,
+    u_top.strm_done_valid && u_top.strm_done_ready
+  };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unit_wait <= '0;
+      unit_tasks <= '0;
+      unit_held <= '0;
+      unit_inflight <= '0;
+      open_wait <= '0;
+      open_stall <= '0;
+      wvec_stall <= '0;
+      space_wait <= '0;
+      store_wait <= '0;
+      store_behind_pass <= '0;
+    end else begin
+      for (int unsigned u = 0; u < ProbeUnits; u++) begin
+        automatic logic [15:0] taken = '0;
+        for (int unsigned s = 0; s < SEQS; s++) begin
+          if (probe_task_valid[u][s] && !probe_task_ready[u][s]) begin
+            unit_wait[u][s] <= unit_wait[u][s] + 32'd1;
+          end
+          if (probe_task_valid[u][s] && probe_task_ready[u][s]) begin
+            unit_tasks[u][s] <= unit_tasks[u][s] + 32'd1;
+            taken = taken + 16'd1;
+          end
+        end
+        unit_inflight[u] <= unit_inflight[u] + taken - 16'(probe_done[u]);
+        if (unit_inflight[u] != '0) begin
+          unit_held[u] <= unit_held[u] + 32'd1;
+        end
+      end
+      for (int unsigned j = 0; j < HookJobs; j++) begin
+        if (u_top.u_cmd.seq_open_valid[j] && !u_top.u_cmd.seq_open_ready[j]) begin
+          open_wait[j] <= open_wait[j] + 32'd1;
+        end
+      end
+      if (u_top.stream_open_valid && !u_top.stream_open_ready) begin
+        open_stall <= open_stall + 32'd1;
+      end
+      if (u_top.alu_stream_valid && !u_top.strm_wr_vec_ready) begin
+        wvec_stall <= wvec_stall + 32'd1;
+      end
+      if (u_top.u_cmd.u_disp.wait_valid_q) begin
+        space_wait <= space_wait + 32'd1;
+      end
+      for (int unsigned s = 0; s < SEQS; s++) begin
+        if (u_top.u_strm.pack_valid[s]) begin
+          store_wait[s] <= store_wait[s] + 32'd1;
+        end
+      end
+      if ((u_top.u_strm.pack_valid != '0) && u_top.u_strm.u_pack.pass_q &&
+          (u_top.u_strm.u_pack.state_q != 2'd0)) begin
+        store_behind_pass <= store_behind_pass + 32'd1;
+      end
+    end
+  end
+
   // Context of each job slot, from its stream tasks
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
