@@ -291,13 +291,14 @@ next vector until the run resumes.
 A store of another job slot therefore waits for at most the rest of one group
 of the running stream (64 vectors in the full build and 256 in the small one,
 so 64 and 256 cycles at the ALU's full rate), the few rows already in the
-packer, and the stores that the round robin grants before it. A store itself runs to its end and is never
-parked, and it takes at most one limb (1152 cycles at the largest N of either
-build). Once the packer is free the parked run competes in the round robin
-like a new one, so it resumes after at most one store of each other
-sequencer. Only one write stream runs at a time, so at most one run is
-parked. A kill, a job end or an ``err`` vector that closes a parked stream
-takes effect when the run resumes, where the packer stops it as above.
+packer, and the stores that the round robin grants before it. A store itself
+runs to its end and is never parked. It moves one limb, which at the largest
+N of either build is 1152 chunks, one per cycle while the write ports take
+them. Once the packer is free, the parked run competes in the round robin
+like a new one, so it resumes after at most one store of each sequencer. Only
+one write stream runs at a time, so at most one run is parked. A kill, a job
+end or an ``err`` vector that closes a parked stream takes effect when the
+run resumes, where the packer stops it as above.
 
 The unit testbench measures the wait as the cycles from the store's
 acceptance to its first AW (``store_behind_write_stream``, which prints a
@@ -317,7 +318,7 @@ acceptance to its first AW (``store_behind_write_stream``, which prints a
    * - Small
      - 352 cycles
      - 195 cycles
-     - the rest of the 216-block stream
+     - 5,570 cycles (mutant M95, whose run never parks)
 
 A write stream ends when the B response of its last block has returned. The
 end record (``agt_stream_end_t``) carries the job slot, the stream id and
