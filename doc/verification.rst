@@ -657,6 +657,104 @@ because the target is stated for N = 2^16 only. The ports show no
 difference between a prefetch and a demand read, so the containment tests
 check that no read at all of the job's operands follows its status write.
 
+Use case 1 in every job slot
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make uc1-rate`` (``dv/tests/uc1_rate_tests.py``, outside CI) runs use case 1
+with every job slot busy. Each job slot gets a context of its own (four in
+the full build, two in the small one), bound to the parameter slot of the
+shape above. Every context runs a relinearization and then its share of the
+rotations by k = 1, -3 and 7 and the conjugation (one each in the full build,
+two each in the small one) on ciphertexts of its own. The test first runs each
+context's sequence alone, one after the other, and then all of them at once
+on fresh ciphertexts and buffers. Every job of both runs is compared with the
+model and every result is decrypted as above. The test writes its
+``UC1_RATE`` lines to ``build/reports/uc1_rate.txt`` only after the registers
+and the whole memory have matched the model at the end.
+
+Utilization is counted as for ``UC1_UTILIZATION``. A context's figure is its
+useful products over all lanes and its own cycles from doorbell to last
+status write, and the aggregate is the sum of all contexts' products over the
+cycles from the first doorbell to the last status write. At the unit
+boundaries the testbench counts, per unit and job slot, the cycles in which a
+task waits for its unit and the cycles in which the unit holds a task. It
+also counts the cycles in which a sequencer's stream opening waits in
+agt_cmd_open, those in which agt_strm refuses an opening for lack of landing
+slots, those in which a store waits for the packer behind a write stream run,
+and how many KEYSWITCH jobs are inside a phase at once.
+
+.. list-table:: Use case 1, N = 2^12, l = 8, dnum 3, 200-cycle latency, ``make uc1-rate``
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Build, run
+     - Cycles
+     - Utilization
+     - Each context
+   * - Full, one context at a time
+     - 99,546 per context, 398,184 for the four
+     - 11.0%
+     - relinearization 55,388 cycles (10.2%), rotation 44,158 (12.0%)
+   * - Full, four job slots at once
+     - 196,720
+     - 22.3% (2.02 times one at a time)
+     - 188,178 to 196,716 cycles, 5.6% to 5.8%
+   * - Small, one context at a time
+     - 333,482 per context, 666,964 for the two
+     - 19.5%
+     - relinearization 128,170 cycles (17.6%), each rotation 102,656 (20.7%)
+   * - Small, two job slots at once
+     - 555,297
+     - 23.4% (1.20 times one at a time)
+     - 552,943 and 555,293 cycles, 11.8% and 11.7%
+
+Every result of both runs matched the model and decrypted to the expected
+message, rotation or conjugation. The counts at the unit boundaries show
+where the sequences wait for each other.
+
+.. list-table:: Waits with every job slot busy (cycles of the run)
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Count
+     - Full (196,720 cycles)
+     - Small (555,297 cycles)
+   * - Every job slot inside a KEYSWITCH phase
+     - 134,558
+     - 432,299
+   * - Stream opening of a job slot waiting in agt_cmd_open, per job slot
+     - 93,954 to 111,713 (2,528 alone)
+     - 242,687 and 246,262 (3,348 alone)
+   * - agt_strm refusing the waiting opening for lack of landing slots
+     - 132,132
+     - 310,108
+   * - Each context's cycles beyond its run alone
+     - 88,632 to 97,170
+     - 219,461 and 221,811
+   * - NTT task of a job slot waiting for agt_ntt, per job slot
+     - 44,672 to 65,351
+     - 114,165 and 128,109
+   * - agt_alu holding a task
+     - 86.4% (61.9% alone)
+     - 85.7% (69.6% alone)
+   * - A store waiting for the packer behind a write stream run
+     - 157
+     - 0
+
+The sequences lose most of their overlap at the opening of pass streams. Each
+job slot's openings waited about as long as its sequence took beyond its run
+alone, and in two thirds (full) and over half (small) of the run agt_strm held
+back the waiting opening because the landing slots of a port had no room for
+its caps (Memory streaming document, section Sharing the landing slots). The
+KEYSWITCH jobs of all job slots are inside their phases together for most of
+the run, but their passes take the landing slots in turn, so a pass of one job
+slot often cannot open its key and accumulator streams while other job slots'
+passes hold the caps. The transform datapath is the second wait. agt_alu,
+through which every pass of every job slot goes, holds a task in 86% of the
+run. The packer costs almost nothing here. Before a write stream run could be
+parked the full build's stores waited behind runs for 214 cycles and the run
+took 197,626 cycles, and the small build's figures did not change.
+
 Cover points
 ------------
 
@@ -776,7 +874,7 @@ Design review findings
 Mutants
 -------
 
-The mutants are deliberate test bugs. ``dv/mutants/mutants.tsv`` lists 71
+The mutants are deliberate test bugs. ``dv/mutants/mutants.tsv`` lists 76
 one-line faults in the RTL, each with the file, line, old text, new text and
 the unit test that must catch it. ``dv/mutants/draw.py`` drew the lines with
 ``shuf`` from a fixed random source, half from control lines and half from
@@ -825,6 +923,18 @@ whose switched results are beyond the decryption check's error bound. M74
 keeps agt_ksw in K_SETUP, so ksw_digits stops on its watchdog in the same
 set, and M77 to M79 stop on the bench's cycle watchdog in
 read_streams_exact. M73 survives ksw_digits and is resolved below.
+
+The packer's parking of a write stream run got M95 to M99 (``--units strm
+--files agt_strm_pack.sv --seed 95 --first-id 95 --since bb20d9c``). The
+option ``--since`` limits a draw to the lines that ``git diff`` shows as
+changed since a revision, here the parking lines. All five run against
+``test_strm[small]``. M95 stops the group's row count, so the run never
+parks, and store_behind_write_stream fails with a store that waited 5,570
+cycles against its bound of 352. M96 parks at every group end, M97 keeps the
+parked flag after the run resumes, and each fails an assertion of
+agt_strm_pack in the first write stream test. M98 forgets the parked run, and
+store_behind_write_stream stops on its cycle watchdog. M99 survives and is
+resolved below.
 
 Survivors are resolved as follows:
 
@@ -876,6 +986,17 @@ Survivors are resolved as follows:
        fails the check reaches K_FAULT after the sequencer has left S_PHASE,
        so its fault is never taken and the job never ends.
        checked_no_workspace stops on its watchdog at its first such job.
+   * - M99
+     - Survives, and is not resolved. The fault resets ``yield_q`` to one,
+       but the register is loaded in every cycle and read only while a write
+       stream's run is in progress, which is never the first cycle after
+       reset, so no test can see it. eqy (with the row FIFO and the gearbox
+       as black boxes) reports it equivalent, but it also reports a reset
+       value of one for ``park_q`` as equivalent, and that fault starts a run
+       of no length after reset that only an abort of job 0 ends, so no
+       store is served. eqy does not judge reset values in this setup, and
+       its result is not kept as a proof. The row needs a waiver beyond the
+       two that the project allows.
 
 
 The whole table was last run on the present RTL in two parts, because the
