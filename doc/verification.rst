@@ -991,12 +991,13 @@ Survivors are resolved as follows:
        but the register is loaded in every cycle and read only while a write
        stream's run is in progress, which is never the first cycle after
        reset, so no test can see it. eqy (with the row FIFO and the gearbox
-       as black boxes) reports it equivalent, but it also reports a reset
-       value of one for ``park_q`` as equivalent, and that fault starts a run
-       of no length after reset that only an abort of job 0 ends, so no
-       store is served. eqy does not judge reset values in this setup, and
-       its result is not kept as a proof. The row needs a waiver beyond the
-       two that the project allows.
+       as black boxes) reports the two versions equivalent, but it does not
+       judge reset values here: it also passes a reset value of one for
+       ``park_q``, which
+       starts a run of no length after reset that only an abort of job 0
+       ends. That the reset value of ``yield_q`` is never read therefore
+       rests on inspection, the eqy run is not kept as a proof, and the row
+       needs a waiver beyond the two that the project allows.
 
 
 The whole table was last run on the present RTL in two parts, because the
