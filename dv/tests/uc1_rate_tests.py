@@ -11,7 +11,6 @@ from agt_model import desc as d
 from ops_tests import descriptor, outcome_failures, phase_cycles, prepare, settle
 from usecase_tests import (CIPHER_SHAPE, LATENCY, SCALE, SequenceBuilder, Keys, automorphism,
                            check_decryption, negacyclic, rotation_elements, useful_products)
-from agt_model.host import galois_conjugation
 from agt_model.keys import evaluate
 from agt_model.ring import mul_mod
 
@@ -100,7 +99,6 @@ def rate_plan(build):
     slot = builder.slot(params)
     keys = Keys(params, limbs, CIPHER_SHAPE[3], 831)
     elements = dict(rotation_elements(log_n))
-    elements["conjugation"] = galois_conjugation(log_n)
     contexts = [1 + slot_number for slot_number in range(build.job_slots)]
     runs = []
     for together in (False, True):
