@@ -932,7 +932,7 @@ changed since a revision, here the parking lines. All five run against
 parks, and store_behind_write_stream fails with a store that waited 5,570
 cycles against its bound of 352. M96 parks at every group end, M97 keeps the
 parked flag after the run resumes, and each fails an assertion of
-agt_strm_pack in the first write stream test. M98 forgets the parked run, and
+agt_strm_pack in the write stream tests. M98 forgets the parked run, and
 store_behind_write_stream stops on its cycle watchdog. M99 survives and is
 resolved below.
 
