@@ -26,7 +26,10 @@ Ports
 
 Each port carries one vector per cycle. Read and write clients are arbitrated
 separately by round-robin arbiters (``agt_rr_arb``), so one read and one write
-are granted in every cycle in which they are requested.
+are granted in every cycle in which they are requested. After every grant the
+priority moves to the client after the granted one, so a client that holds its
+request is granted within ``RD_CLIENTS`` (``WR_CLIENTS``) grants of its port,
+and clients that all request are granted in turn.
 
 =====================  =========  ====================================================
 Port                   Direction  Meaning
@@ -201,7 +204,7 @@ response in the exact cycle, the ECC pulses and the fault reports. Errors are
 injected by writing the RAM model's array through the simulator.
 
 ``python3 -m pytest dv/unit/common dv/unit/spad`` runs all of them. Every test
-below passes in both builds (7 common tests, 5 scratchpad tests per build and
+below passes in both builds (7 common tests, 6 scratchpad tests per build and
 the bank map check), in about three minutes from a clean build folder, most of
 it Verilator compilation.
 
@@ -221,4 +224,5 @@ read_after_write            Same-cycle read returns the old word, next cycle the
 ecc_injection               Every code bit as a single error, double errors, rewrite clears
 bounds_violations           Reads and writes past every partition, empty partition, faults
 reset_in_traffic            Reset under traffic three times, contents kept
+ports_round_robin           All clients of both ports request for 48 grants each, strict turns
 ==========================  =================================================================

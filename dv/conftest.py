@@ -93,7 +93,7 @@ LONG_FORMS = {
     "unit/cmd/test_cmd.py::test_cmd[full_narrow]": "unit-long",
     "unit/cmd/test_ksw_pass.py::test_ksw_pass[full]": "unit-long",
     "unit/csr/test_csr.py::test_csr[full]": "unit-long",
-    "unit/spad/test_spad.py::test_spad[full]": "unit-long",
+    "unit/spad/test_spad.py::test_spad*[full]": "unit-long",
     "unit/strm/test_strm_drops.py::test_strm_drops[full]": "unit-long",
     "unit/strm/test_strm_evict.py::test_strm_evict[full]": "unit-long",
     "unit/strm/test_strm_rate_*.py::*": "strm-rate",

@@ -28,8 +28,25 @@ SOURCES = agt_runner.rtl(
 BUILDS = {"full": {}, "small": {"AGT_BUILD_SMALL": 1}}
 
 
+# One build per configuration and process, because building again into the
+# same folder makes Verilator regenerate the precompiled header
+_RUNNERS = {}
+
+
+def spad_build(build):
+    name = f"spad_{build}"
+    if build not in _RUNNERS:
+        _RUNNERS[build] = agt_runner.build(name, SOURCES, "agt_spad", defines=BUILDS[build])
+    return _RUNNERS[build], name
+
+
 @pytest.mark.parametrize("build", sorted(BUILDS))
 def test_spad(build):
-    name = f"spad_{build}"
-    runner = agt_runner.build(name, SOURCES, "agt_spad", defines=BUILDS[build])
+    runner, name = spad_build(build)
     agt_runner.run(runner, name, "agt_spad", "spad_tests", seed=7, test_dirs=[HERE, COMMON])
+
+
+@pytest.mark.parametrize("build", sorted(BUILDS))
+def test_spad_ports(build):
+    runner, name = spad_build(build)
+    agt_runner.run(runner, name, "agt_spad", "spad_port_tests", seed=7, test_dirs=[HERE, COMMON])
