@@ -169,8 +169,8 @@ mutants-all:
 
 # CI's 30 rows, every unit of the table, 15 in control logic (Verification
 # plan, section Mutants)
-CI_MUTANTS := M01 M03 M04 M07 M09 M10 M11 M16 M19 M21 M24 M26 M27 M28 M32 \
-	M40 M41 M42 M44 M45 M46 M59 M61 M62 M63 M64 M70 M72 M77 M78
+CI_MUTANTS := M01 M03 M04 M07 M09 M10 M11 M16 M19 M21 M24 M26 M27 M32 M40 \
+	M41 M42 M44 M45 M46 M59 M61 M63 M64 M70 M72 M78 M100 M101 M103
 
 mutants-ci:
 	$(need_mutant_tools)

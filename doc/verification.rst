@@ -776,7 +776,7 @@ Design review findings
 Mutants
 -------
 
-The mutants are deliberate test bugs. ``dv/mutants/mutants.tsv`` lists 71
+The mutants are deliberate test bugs. ``dv/mutants/mutants.tsv`` lists 75
 one-line faults in the RTL, each with the file, line, old text, new text and
 the unit test that must catch it. ``dv/mutants/draw.py`` drew the lines with
 ``shuf`` from a fixed random source, half from control lines and half from
@@ -825,6 +825,12 @@ whose switched results are beyond the decryption check's error bound. M74
 keeps agt_ksw in K_SETUP, so ksw_digits stops on its watchdog in the same
 set, and M77 to M79 stop on the bench's cycle watchdog in
 read_streams_exact. M73 survives ksw_digits and is resolved below.
+
+The scratchpad had only the waived M28 and ``agt_param`` had no row, so each
+got two, M100 and M101 on ``agt_spad`` (``--units spad --count 2 --seed 100
+--first-id 100``) and M102 and M103 on ``agt_param`` (``--units param
+--count 2 --seed 102``). Their unit tests killed M100 and M103 in the first
+run, and M101 and M102 survived it.
 
 Survivors are resolved as follows:
 
@@ -876,6 +882,20 @@ Survivors are resolved as follows:
        fails the check reaches K_FAULT after the sequencer has left S_PHASE,
        so its fault is never taken and the job never ends.
        checked_no_workspace stops on its watchdog at its first such job.
+   * - M101
+     - Killed by the scratchpad test ports_round_robin
+       (``test_spad.py::test_spad_ports[small]``), written for it. The fault
+       stops the pointer of the write arbiter, so the lowest requesting
+       write client wins every cycle. The other scratchpad tests drain every
+       queue in the end and never looked at the order, but with all clients
+       requesting, the ports must grant them in turn (Scratchpad, Ports).
+   * - M102
+     - Proved equivalent by eqy in the small build
+       (``dv/formal/eqy/run_m102.sh``), because the wider slice is truncated
+       to the width of ``ram_wr_data``. The five constant RAMs are black
+       boxes in the proof, and their inputs are compared. A run with the
+       RAMs mapped to flip-flops, as for M22, made 38,640 partitions and was
+       stopped after about 2,400 of them.
 
 
 A mutant's test runs with ``COCOTB_MAX_FAILURES=1``, so a killed mutant ends
@@ -941,6 +961,9 @@ changed since 5d31dc1.
    * - d7fd734
      - M19, M73 to M76
      - killed
+   * - 0989019
+     - M100 to M103
+     - killed, except M102 (proved)
 
 Mutants in CI
 ~~~~~~~~~~~~~
@@ -949,9 +972,12 @@ Mutants in CI
 Makefile. They cover every unit with rows in the table, roughly in
 proportion to its size, with 15 rows in control logic and 15 in the
 datapath, and were taken from the rows whose test is a unit bench of the
-small build. The table has no row in ``rtl/param``, ``rtl/pkg`` or
-``rtl/top``. M28 is the only spad row. It survives as its waiver describes,
-so CI runs its whole test.
+small build. The table has no row in ``rtl/pkg`` or ``rtl/top``. All 30
+are killed rows. The spad rows M100 and M101 and the agt_param row M103 took
+the places of M28, which survives as its waiver describes, M77 and M62. M77
+ran longest of the 30 (it stops on the bench's cycle watchdog after about two
+minutes), and M78 keeps a row on ``agt_strm_pull`` with the same test. M62
+was one of two cmd datapath rows on ``test_ksw_pass[small]``.
 
 Each row runs a single parametrized case of a unit bench. For most rows the
 Verilator build of that bench is most of the run's CPU time (M40 fails its
@@ -1072,13 +1098,6 @@ CI run, whose ccache started empty.
      - f118bdf
      - 21
      - 21
-   * - M28
-     - spad
-     - datapath
-     - ``test_spad.py::test_spad[small]``
-     - f118bdf, survived (waived)
-     - 28
-     - 29
    * - M32
      - bconv
      - control
@@ -1142,13 +1161,6 @@ CI run, whose ccache started empty.
      - f118bdf
      - 8
      - 18
-   * - M62
-     - cmd
-     - datapath
-     - ``test_ksw_pass.py::test_ksw_pass[small]``
-     - f118bdf
-     - 6
-     - 6
    * - M63
      - alu
      - control
@@ -1177,13 +1189,6 @@ CI run, whose ccache started empty.
      - f118bdf
      - 3
      - 3
-   * - M77
-     - strm
-     - control
-     - ``test_strm.py::test_strm_read[small]``
-     - f118bdf
-     - 152
-     - 169
    * - M78
      - strm
      - datapath
@@ -1191,9 +1196,31 @@ CI run, whose ccache started empty.
      - f118bdf
      - 149
      - 161
+   * - M100
+     - spad
+     - control
+     - ``test_spad.py::test_spad[small]``
+     - 0989019
+     - 9
+     - not run
+   * - M101
+     - spad
+     - datapath
+     - ``test_spad.py::test_spad_ports[small]``
+     - 0989019
+     - 7
+     - not run
+   * - M103
+     - param
+     - datapath
+     - ``test_csr.py::test_csr[small]``
+     - 0989019
+     - 7
+     - not run
 
-The 30 took 1,020 CPU-seconds in the kill runs and 1,178 in the two-core CI
-run of dc2fa40 (section Continuous integration).
+The 30 took 857 CPU-seconds in the kill runs. The set before M100, M101 and
+M103 replaced M28, M62 and M77 took 1,178 in the two-core CI run of dc2fa40
+(section Continuous integration), and the present set has not run in CI.
 
 Continuous integration
 ----------------------
