@@ -224,5 +224,5 @@ read_after_write            Same-cycle read returns the old word, next cycle the
 ecc_injection               Every code bit as a single error, double errors, rewrite clears
 bounds_violations           Reads and writes past every partition, empty partition, faults
 reset_in_traffic            Reset under traffic three times, contents kept
-ports_round_robin           All clients of both ports request for 48 grants each, strict turns
+ports_round_robin           All clients request 48 vectors each at once, granted in turn
 ==========================  =================================================================
