@@ -53,11 +53,23 @@ UNIT_TESTS = {
 }
 
 
-def candidate_lines(units, pattern="*.sv"):
-    """Yield (file, line number, text) of eligible RTL lines."""
+def changed_lines(path, revision):
+    """Line numbers of path that differ from revision, from git's zero-context diff."""
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", str(path)], cwd=ROOT, text=True,
+                          capture_output=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        start, count = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(start, start + count))
+    return numbers
+
+
+def candidate_lines(units, pattern="*.sv", since=None):
+    """Yield (file, line number, text) of eligible RTL lines, changed since a revision if given."""
     for unit in units:
         for path in sorted((ROOT / "rtl" / unit).glob(pattern)):
             in_checks = False
+            changed = changed_lines(path, since) if since else None
             for number, text in enumerate(path.read_text().splitlines(), start=1):
                 stripped = text.strip()
                 if stripped.startswith("`ifndef SYNTHESIS"):
@@ -70,6 +82,8 @@ def candidate_lines(units, pattern="*.sv"):
                             r"end|begin|assign\s+\w+\s*=\s*'0)", stripped):
                     continue
                 if "$" in stripped or "for (" in stripped:
+                    continue
+                if changed is not None and number not in changed:
                     continue
                 yield path.relative_to(ROOT).as_posix(), number, text
 
@@ -111,6 +125,7 @@ def main():
     parser.add_argument("--files", default="*.sv", help="file name pattern within each unit")
     parser.add_argument("--test", help="test that runs the drawn rows, instead of the unit's")
     parser.add_argument("--first-id", type=int, help="number of the first drawn row, above ids in use")
+    parser.add_argument("--changed-since", help="draw only lines changed since this git revision")
     args = parser.parse_args()
 
     rows = []
@@ -120,7 +135,7 @@ def main():
     taken = {(row["file"], row["line"]) for row in rows}
 
     control, datapath = [], []
-    for file, number, text in candidate_lines(args.units, args.files):
+    for file, number, text in candidate_lines(args.units, args.files, args.changed_since):
         if (file, str(number)) in taken or mutate(text) is None:
             continue
         (control if CONTROL_WORDS.search(text) else datapath).append((file, number, text))
