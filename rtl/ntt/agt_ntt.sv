@@ -1,10 +1,11 @@
 // Transform unit: task control, pass sequencing and the butterfly ring
 //
-// Tasks come through a round-robin arbiter into one of two limb contexts, so
-// the next limb is taken while the current one finishes. The read sequencer
-// issues every vector of a pass through agt_perm, taking passes of both limbs
-// in the order agt_twid makes their sets, and holds a pass until all writes of
-// the previous pass of its limb are accepted. The write sequencer supplies the
+// Tasks come through a round-robin arbiter into one of four limb contexts, so
+// the next limbs are taken, and their twiddle tables built, while two others
+// share the ring. The read sequencer issues every vector of a pass through
+// agt_perm, taking passes of the limbs in the order agt_twid makes their sets,
+// and holds a pass until all writes of the previous pass of its limb are
+// accepted. The write sequencer supplies the
 // headers of the vectors leaving the ring in the same order and reports a limb
 // done after its last write.
 module agt_ntt
@@ -63,9 +64,9 @@ module agt_ntt
     agt_row_t dst_row;
   } ctx_t;
 
-  ctx_t [1:0] ctx_q;
-  logic [1:0] ctx_valid_q;
-  logic [1:0][PASS_IDX_W-1:0] ctx_written_q;
+  ctx_t [LIMB_CONTEXTS-1:0] ctx_q;
+  logic [LIMB_CONTEXTS-1:0] ctx_valid_q;
+  logic [LIMB_CONTEXTS-1:0][PASS_IDX_W-1:0] ctx_written_q;
 
   // ---------------------------------------------------------------------------
   // Task intake
@@ -74,7 +75,7 @@ module agt_ntt
   logic [SEQ_W-1:0] task_idx;
   logic task_any;
   logic task_take;
-  logic tail_q;
+  limb_ctx_t tail_q;
 
   agt_rr_arb #(
       .N(SEQS)
@@ -117,7 +118,7 @@ module agt_ntt
   // ---------------------------------------------------------------------------
   // Read sequencer
 
-  logic rd_ctx_q;
+  limb_ctx_t rd_ctx_q;
   logic rd_active_q;
   logic [PASS_IDX_W-1:0] rd_pass_q;
   logic [7:0] rd_group_q;
@@ -151,7 +152,7 @@ module agt_ntt
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_ctx_q    <= 1'b0;
+      rd_ctx_q    <= '0;
       rd_active_q <= 1'b0;
       rd_pass_q   <= '0;
       rd_group_q  <= '0;
@@ -269,20 +270,20 @@ module agt_ntt
   // Limb contexts and completion
 
   logic done_take;
-  logic done_ctx_q;
+  limb_ctx_t done_ctx_q;
 
   assign done_take = done_valid_o && done_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tail_q <= 1'b0;
+      tail_q <= '0;
       done_valid_o <= 1'b0;
-      done_ctx_q <= 1'b0;
+      done_ctx_q <= '0;
       ctx_valid_q <= '0;
       ctx_written_q <= '0;
     end else begin
       if (task_take) begin
-        tail_q <= !tail_q;
+        tail_q <= ctx_next(tail_q);
         ctx_valid_q[tail_q] <= 1'b1;
         ctx_written_q[tail_q] <= '0;
       end
@@ -324,13 +325,13 @@ module agt_ntt
   // ---------------------------------------------------------------------------
   // Butterfly ring
 
-  logic [1:0] ctx_inverse;
-  agt_coef_t [1:0] ctx_q_mod;
-  agt_mu_t [1:0] ctx_mu;
-  logic [1:0][QBITS_W-1:0] ctx_qbits;
+  logic [LIMB_CONTEXTS-1:0] ctx_inverse;
+  agt_coef_t [LIMB_CONTEXTS-1:0] ctx_q_mod;
+  agt_mu_t [LIMB_CONTEXTS-1:0] ctx_mu;
+  logic [LIMB_CONTEXTS-1:0][QBITS_W-1:0] ctx_qbits;
   logic ring_idle;
 
-  for (genvar c = 0; c < 2; c++) begin : g_ctx
+  for (genvar c = 0; c < LIMB_CONTEXTS; c++) begin : g_ctx
     assign ctx_inverse[c] = ctx_q[c].inverse;
     assign ctx_q_mod[c] = ctx_q[c].q;
     assign ctx_mu[c] = ctx_q[c].mu;
@@ -404,7 +405,7 @@ module agt_ntt
   else $error("agt_ntt pass queue count past depth");
   assert property (@(posedge clk_i) disable iff (!rst_ni) exit_valid_o |-> wr_job_valid)
   else $error("agt_ntt block left the ring with no pass to write");
-  cover property (@(posedge clk_i) disable iff (!rst_ni) ctx_valid_q[0] && ctx_valid_q[1] && !ring_idle);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (&ctx_valid_q) && !ring_idle);
 `endif
 
 endmodule

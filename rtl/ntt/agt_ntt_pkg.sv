@@ -14,6 +14,10 @@ package agt_ntt_pkg;
   localparam int unsigned MAP_W = 3;
   localparam int unsigned LOG_G_W = 2;
 
+  // Limb contexts in the ring and twiddle table slots
+  localparam int unsigned LIMB_CONTEXTS = 4;
+  localparam int unsigned LIMB_CTX_W = $clog2(LIMB_CONTEXTS);
+
   // Twiddle unit
   localparam int unsigned TWID_ROOTS = AGT_CFG.log_n_max + 1;
   localparam int unsigned TWID_PARITIES = 4;
@@ -43,8 +47,10 @@ package agt_ntt_pkg;
   } gamma_e;
 
   // Block side-band from the gather to the ring and on to the scatter
+  typedef logic [LIMB_CTX_W-1:0] limb_ctx_t;
+
   typedef struct packed {
-    logic ctx;
+    limb_ctx_t ctx;
     logic [LAP_W-1:0] laps;
     logic [MAP_W-1:0] wmap;
     logic [LOG_G_W-1:0] log_g;
@@ -75,13 +81,13 @@ package agt_ntt_pkg;
 
   // Pass of one limb context, in the order agt_twid generates its sets
   typedef struct packed {
-    logic ctx;
+    limb_ctx_t ctx;
     logic [PASS_IDX_W-1:0] pass;
   } pass_job_t;
 
   // Limb job from agt_ntt to agt_twid
   typedef struct packed {
-    logic ctx;
+    limb_ctx_t ctx;
     logic inverse;
     agt_logn_t log_n;
     agt_coef_t q;
@@ -89,6 +95,10 @@ package agt_ntt_pkg;
     logic [QBITS_W-1:0] qbits;
     agt_coef_t root;
   } twid_job_t;
+
+  function automatic limb_ctx_t ctx_next(input limb_ctx_t ctx);
+    return (ctx == limb_ctx_t'(LIMB_CONTEXTS - 1)) ? '0 : ctx + 1'b1;
+  endfunction
 
   function automatic logic [PASS_IDX_W-1:0] pass_count(input agt_logn_t log_n);
     if (BANKS > 16 || log_n == 5'd12) begin

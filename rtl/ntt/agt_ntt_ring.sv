@@ -12,25 +12,25 @@ module agt_ntt_ring
   import agt_pkg::*;
   import agt_ntt_pkg::*;
 (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  logic                                 blk_valid_i,
-    output logic                                 blk_ready_o,
-    input  blk_t                                 blk_i,
-    input  blk_info_t                            blk_info_i,
-    input  logic                                 set_valid_i,
-    output logic                                 set_ready_o,
-    input  set_t                                 set_i,
-    input  logic      [        1:0]              ctx_inverse_i,
-    input  agt_coef_t [        1:0]              ctx_q_i,
-    input  agt_mu_t   [        1:0]              ctx_mu_i,
-    input  logic      [        1:0][QBITS_W-1:0] ctx_qbits_i,
-    input  logic                                 slot_free_i,
-    output logic                                 exit_valid_o,
-    output blk_t                                 exit_o,
-    output logic      [  MAP_W-1:0]              exit_wmap_o,
-    output logic      [LOG_G_W-1:0]              exit_log_g_o,
-    output logic                                 idle_o
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  logic                                       blk_valid_i,
+    output logic                                       blk_ready_o,
+    input  blk_t                                       blk_i,
+    input  blk_info_t                                  blk_info_i,
+    input  logic                                       set_valid_i,
+    output logic                                       set_ready_o,
+    input  set_t                                       set_i,
+    input  logic      [LIMB_CONTEXTS-1:0]              ctx_inverse_i,
+    input  agt_coef_t [LIMB_CONTEXTS-1:0]              ctx_q_i,
+    input  agt_mu_t   [LIMB_CONTEXTS-1:0]              ctx_mu_i,
+    input  logic      [LIMB_CONTEXTS-1:0][QBITS_W-1:0] ctx_qbits_i,
+    input  logic                                       slot_free_i,
+    output logic                                       exit_valid_o,
+    output blk_t                                       exit_o,
+    output logic      [        MAP_W-1:0]              exit_wmap_o,
+    output logic      [      LOG_G_W-1:0]              exit_log_g_o,
+    output logic                                       idle_o
 );
 
   localparam int unsigned B = BUTTERFLIES;
@@ -40,6 +40,7 @@ module agt_ntt_ring
 
   typedef struct packed {
     logic valid;
+    logic inverse;
     logic [LAP_W-1:0] lap;
     blk_info_t info;
   } slot_t;
@@ -47,6 +48,7 @@ module agt_ntt_ring
   typedef logic [PHASE_W-1:0] phase_t;
 
   // Phase and slots
+  logic blk_inverse;
   phase_t phase_q;
   phase_t phase_next;
   slot_t [RING_DEPTH-1:0] slot_q;
@@ -58,6 +60,7 @@ module agt_ntt_ring
   logic [CREDIT_W-1:0] credit_q;
   logic [HORIZON_W-1:0] enter_span;
 
+  assign blk_inverse = ctx_inverse_i[blk_info_i.ctx];
   assign phase_next = (phase_q == phase_t'(RING_DEPTH - 1)) ? '0 : phase_q + 1'b1;
   assign current = slot_q[phase_q];
   assign finishing = current.valid && (current.lap == current.info.laps - 1'b1);
@@ -78,7 +81,7 @@ module agt_ntt_ring
     end else begin
       phase_q <= phase_next;
       if (enter) begin
-        slot_q[phase_q] <= '{valid: 1'b1, lap: '0, info: blk_info_i};
+        slot_q[phase_q] <= '{valid: 1'b1, inverse: blk_inverse, lap: '0, info: blk_info_i};
       end else if (recirculate) begin
         slot_q[phase_q].lap <= current.lap + 1'b1;
       end else if (finishing) begin
@@ -100,7 +103,7 @@ module agt_ntt_ring
   blk_t ring_out;
   logic out_inverse;
 
-  assign out_inverse = ctx_inverse_i[current.info.ctx];
+  assign out_inverse = current.inverse;
 
   always_comb begin
     for (int unsigned l = 0; l < ROW_COEFS; l++) begin
@@ -120,8 +123,10 @@ module agt_ntt_ring
   // Lanes entering the butterflies
   blk_t ring_in;
   logic in_valid;
-  logic in_ctx;
   logic in_inverse;
+  agt_coef_t in_q;
+  agt_mu_t in_mu;
+  logic [QBITS_W-1:0] in_qbits;
   logic [LAP_W-1:0] in_lap;
   logic [LAP_W-1:0] in_laps;
   logic [LAP_W-1:0] in_stage;
@@ -131,8 +136,12 @@ module agt_ntt_ring
 
   assign in_valid = enter || recirculate;
   assign ring_in = enter ? blk_i : ring_out;
-  assign in_ctx = enter ? blk_info_i.ctx : current.info.ctx;
-  assign in_inverse = ctx_inverse_i[in_ctx];
+  // Both contexts are looked up ahead of the entry decision, which then picks
+  // one, so the context count stays off the path from enter to the lanes
+  assign in_inverse = enter ? blk_inverse : current.inverse;
+  assign in_q = enter ? ctx_q_i[blk_info_i.ctx] : ctx_q_i[current.info.ctx];
+  assign in_mu = enter ? ctx_mu_i[blk_info_i.ctx] : ctx_mu_i[current.info.ctx];
+  assign in_qbits = enter ? ctx_qbits_i[blk_info_i.ctx] : ctx_qbits_i[current.info.ctx];
   assign in_lap = enter ? '0 : current.lap + 1'b1;
   assign in_laps = enter ? blk_info_i.laps : current.info.laps;
   assign in_stage = in_inverse ? in_laps - 1'b1 - in_lap : in_lap;
@@ -182,9 +191,9 @@ module agt_ntt_ring
       .rst_ni   (rst_ni),
       .valid_i  (in_valid),
       .inverse_i(in_inverse),
-      .q_i      (ctx_q_i[in_ctx]),
-      .mu_i     (ctx_mu_i[in_ctx]),
-      .qbits_i  (ctx_qbits_i[in_ctx]),
+      .q_i      (in_q),
+      .mu_i     (in_mu),
+      .qbits_i  (in_qbits),
       .a_i      (in_a),
       .b_i      (in_b),
       .w_i      (in_w),

@@ -4,8 +4,9 @@
 // power of the task's root, times the lane table T[m] = Psi^brv(m) for the low
 // index m below 2^k, Psi being the root of order W. agt_twid_derive builds the
 // root squares and the lane table of each limb, agt_twid_seed keeps the
-// factors, and every block gets a set of its 2^P - 1 products f(k) * T[m]
-// from the product lanes, a chunk per cycle, in the pass order we choose here.
+// factors, and every x gets a set of its 2^P - 1 products f(k) * T[m] from the
+// product lanes, a chunk per cycle, in the pass order we choose here. The
+// blocks of one x share its set, so a column pass of the full build makes one.
 module agt_twid
   import agt_pkg::*;
   import agt_ntt_pkg::*;
@@ -34,6 +35,7 @@ module agt_twid
   localparam int unsigned MUL_LATENCY = 8;
   localparam int unsigned PARITIES = TWID_PARITIES;
   localparam int unsigned CHUNK_W = $clog2(CHUNKS + 1);
+  localparam int unsigned CHUNK_ROW_W = $clog2(CHUNKS);
   localparam int unsigned ORDER_DEPTH = 2;
 
   // Lane of each derivation port. Without lanes of its own the derivation
@@ -53,8 +55,8 @@ module agt_twid
     logic [QBITS_W-1:0] qbits;
   } limb_t;
 
-  limb_t [1:0] limb_q;
-  logic [1:0] slot_busy_q;
+  limb_t [LIMB_CONTEXTS-1:0] limb_q;
+  logic [LIMB_CONTEXTS-1:0] slot_busy_q;
   logic job_take;
 
   assign job_ready_o = !slot_busy_q[job_i.ctx];
@@ -75,7 +77,7 @@ module agt_twid
 
   logic [LANES-1:0] lane_valid;
   twid_side_t [LANES-1:0] lane_side;
-  logic [LANES-1:0] lane_slot;
+  limb_ctx_t [LANES-1:0] lane_slot;
   agt_coef_t [LANES-1:0] lane_a;
   agt_coef_t [LANES-1:0] lane_b;
   logic [LANES-1:0] lane_out_valid;
@@ -108,16 +110,19 @@ module agt_twid
   logic [DERIVE_LANES-1:0] derive_free;
   logic derive_active;
   logic [DERIVE_LANES-1:0] derive_issue;
-  logic derive_slot;
+  limb_ctx_t [DERIVE_LANES-1:0] derive_slot;
   twid_side_t [DERIVE_LANES-1:0] derive_side;
   agt_coef_t [DERIVE_LANES-1:0] derive_a;
   agt_coef_t [DERIVE_LANES-1:0] derive_b;
   logic [DERIVE_LANES-1:0] derive_result_valid;
   logic [DERIVE_LANES-1:0][7:0] derive_result_index;
   agt_coef_t [DERIVE_LANES-1:0] derive_result;
-  logic [1:0] table_ready;
-  agt_coef_t [1:0][TWID_ROOTS-1:0] roots;
-  agt_coef_t [1:0][SET_COEFS-1:0] lane_table;
+  logic [LIMB_CONTEXTS-1:0] table_ready;
+  logic [LIMB_CONTEXTS-1:0] roots_ready;
+  agt_coef_t [LIMB_CONTEXTS-1:0][TWID_ROOTS-1:0] roots;
+  limb_ctx_t table_row_slot;
+  logic [CHUNK_ROW_W-1:0] table_row_chunk;
+  agt_coef_t [PRODUCT_LANES-1:0] table_row;
 
   for (genvar p = 0; p < DERIVE_LANES; p++) begin : g_derive_port
     assign derive_result_valid[p] = lane_out_valid[derive_lane(
@@ -130,7 +135,9 @@ module agt_twid
   end
 
   agt_twid_derive #(
-      .LANES(DERIVE_LANES)
+      .LANES    (DERIVE_LANES),
+      .ROW_LANES(PRODUCT_LANES),
+      .CHUNKS   (CHUNKS)
   ) u_derive (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -151,8 +158,11 @@ module agt_twid
       .result_index_i(derive_result_index),
       .result_i      (derive_result),
       .table_ready_o (table_ready),
+      .roots_ready_o (roots_ready),
       .roots_o       (roots),
-      .lane_table_o  (lane_table)
+      .row_slot_i    (table_row_slot),
+      .row_chunk_i   (table_row_chunk),
+      .row_o         (table_row)
   );
 
   // ---------------------------------------------------------------------------
@@ -165,12 +175,13 @@ module agt_twid
   } gen_state_e;
 
   gen_state_e gen_state_q;
-  logic gen_slot_q;
-  logic gen_head_q;
-  logic [1:0][PASS_IDX_W-1:0] gen_pass_q;
+  limb_ctx_t gen_slot_q;
+  limb_ctx_t gen_slot_d;
+  limb_ctx_t gen_head_q;
+  logic [LIMB_CONTEXTS-1:0][PASS_IDX_W-1:0] gen_pass_q;
   logic [7:0] gen_x_q;
-  logic [7:0] gen_block_q;
   logic [CHUNK_W-1:0] gen_chunk_q;
+  logic [CHUNK_W-1:0] gen_chunk_d;
   pass_t gen_info;
   logic [LAP_W-1:0] gen_laps;
   logic [4:0] gen_high_bits;
@@ -180,11 +191,10 @@ module agt_twid
   logic [8:0] gen_entries;
   logic gen_issue;
   logic gen_block_end;
-  logic gen_x_end;
   logic gen_pass_end;
-  logic [1:0] gen_last_pass;
-  logic [1:0] gen_eligible;
-  logic gen_pick;
+  logic [LIMB_CONTEXTS-1:0] gen_last_pass;
+  logic [LIMB_CONTEXTS-1:0] gen_eligible;
+  limb_ctx_t gen_pick;
   logic gen_pick_valid;
   logic order_in_ready;
   pass_job_t order_in;
@@ -210,18 +220,60 @@ module agt_twid
   assign gen_chunk_last = CHUNK_W'((32'(gen_entries) + PRODUCT_LANES - 1) / PRODUCT_LANES - 1);
   assign gen_parity = gen_x_q[1:0];
 
-  // Pass order. We switch limbs at every pass where the other limb has one
-  // ready, so the ring fills with one limb while the other drains a pass. The
-  // younger limb keeps its last pass back until the older limb has made all
-  // of its own, so limbs complete in task order.
-  for (genvar c = 0; c < 2; c++) begin : g_eligible
+  // Pass order. We switch limbs at every pass where another limb has one
+  // ready, the oldest first, so the ring fills with one limb while another
+  // drains a pass. A younger limb keeps its last pass back until the older
+  // limbs have made all of their own, so limbs complete in task order.
+  for (genvar c = 0; c < LIMB_CONTEXTS; c++) begin : g_eligible
     assign gen_last_pass[c] = (gen_pass_q[c] == pass_count(limb_q[c].log_n) - 1'b1);
-    assign gen_eligible[c]  = slot_busy_q[c] && ((gen_head_q == 1'(c)) || !gen_last_pass[c]);
+    assign gen_eligible[c] = slot_busy_q[c]
+        && ((gen_head_q == limb_ctx_t'(c)) || !gen_last_pass[c]);
   end
 
-  // The other limb waits for its tables only when this one has no pass left
-  assign gen_pick = (gen_eligible[!gen_slot_q]
-      && (table_ready[!gen_slot_q] || !gen_eligible[gen_slot_q])) ? !gen_slot_q : gen_slot_q;
+  // Another limb whose root squares are done is worth a wait, because its
+  // table follows within a few dozen cycles and the next pass of this limb
+  // could not start before this one is written anyway. We wait for a limb
+  // with its squares still running only when this one has no pass left.
+  always_comb begin
+    logic other_found;
+    logic soon_found;
+    logic oldest_found;
+    limb_ctx_t other;
+    limb_ctx_t soon;
+    limb_ctx_t oldest;
+    other_found = 1'b0;
+    soon_found = 1'b0;
+    oldest_found = 1'b0;
+    other = gen_slot_q;
+    soon = gen_slot_q;
+    oldest = gen_slot_q;
+    for (int unsigned i = 0; i < LIMB_CONTEXTS; i++) begin
+      limb_ctx_t c;
+      c = limb_ctx_t'(32'(gen_head_q) + i);
+      if (gen_eligible[c] && !oldest_found) begin
+        oldest = c;
+        oldest_found = 1'b1;
+      end
+      if (gen_eligible[c] && table_ready[c] && (c != gen_slot_q) && !other_found) begin
+        other = c;
+        other_found = 1'b1;
+      end
+      if (gen_eligible[c] && roots_ready[c] && (c != gen_slot_q) && !soon_found) begin
+        soon = c;
+        soon_found = 1'b1;
+      end
+    end
+    if (other_found) begin
+      gen_pick = other;
+    end else if (soon_found) begin
+      gen_pick = soon;
+    end else if (gen_eligible[gen_slot_q]) begin
+      gen_pick = gen_slot_q;
+    end else begin
+      gen_pick = oldest;
+    end
+  end
+
   assign gen_pick_valid = (gen_state_q == GEN_IDLE) && gen_eligible[gen_pick] && order_in_ready;
   assign order_in = '{ctx: gen_pick, pass: gen_pass_q[gen_pick]};
 
@@ -245,47 +297,53 @@ module agt_twid
   assign gen_issue = (gen_state_q == GEN_RUN) && ((gen_chunk_q != '0)
       || (seed_ready[gen_parity] && (32'(set_count) + 32'(sets_in_flight_q) < SET_DEPTH)));
   assign gen_block_end = gen_issue && (gen_chunk_q == gen_chunk_last);
-  assign gen_x_end = gen_block_end && (gen_block_q == gen_block_last);
-  assign gen_pass_end = gen_x_end && (gen_x_q == gen_x_last);
+  assign gen_pass_end = gen_block_end && (gen_x_q == gen_x_last);
   assign seed_start = (gen_state_q == GEN_START) && table_ready[gen_slot_q] && seed_idle;
+
+  // The table RAM is read a cycle ahead, at the next slot and chunk
+  assign gen_slot_d = (gen_state_q == GEN_IDLE && gen_pick_valid) ? gen_pick : gen_slot_q;
+
+  always_comb begin
+    gen_chunk_d = gen_chunk_q;
+    if (gen_state_q == GEN_START && seed_start) begin
+      gen_chunk_d = '0;
+    end else if (gen_state_q == GEN_RUN && gen_issue) begin
+      gen_chunk_d = gen_block_end ? '0 : gen_chunk_q + 1'b1;
+    end
+  end
+
+  assign table_row_slot  = gen_slot_d;
+  assign table_row_chunk = CHUNK_ROW_W'(gen_chunk_d);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gen_state_q <= GEN_IDLE;
-      gen_slot_q <= 1'b0;
-      gen_head_q <= 1'b0;
+      gen_slot_q <= '0;
+      gen_head_q <= '0;
       gen_pass_q <= '0;
       gen_x_q <= '0;
-      gen_block_q <= '0;
       gen_chunk_q <= '0;
       slot_busy_q <= '0;
     end else begin
       if (job_take) begin
         slot_busy_q[job_i.ctx] <= 1'b1;
       end
+      gen_slot_q  <= gen_slot_d;
+      gen_chunk_q <= gen_chunk_d;
       case (gen_state_q)
         GEN_IDLE: begin
           if (gen_pick_valid) begin
             gen_state_q <= GEN_START;
-            gen_slot_q  <= gen_pick;
           end
         end
         GEN_START: begin
           if (seed_start) begin
             gen_state_q <= GEN_RUN;
             gen_x_q <= '0;
-            gen_block_q <= '0;
-            gen_chunk_q <= '0;
           end
         end
         GEN_RUN: begin
-          if (gen_issue) begin
-            gen_chunk_q <= gen_block_end ? '0 : gen_chunk_q + 1'b1;
-          end
           if (gen_block_end) begin
-            gen_block_q <= (gen_block_q == gen_block_last) ? 8'd0 : gen_block_q + 1'b1;
-          end
-          if (gen_x_end) begin
             gen_x_q <= gen_x_q + 1'b1;
           end
           if (gen_pass_end) begin
@@ -293,7 +351,7 @@ module agt_twid
             if (gen_last_pass[gen_slot_q]) begin
               gen_pass_q[gen_slot_q] <= '0;
               slot_busy_q[gen_slot_q] <= 1'b0;
-              gen_head_q <= !gen_slot_q;
+              gen_head_q <= ctx_next(gen_slot_q);
             end else begin
               gen_pass_q[gen_slot_q] <= gen_pass_q[gen_slot_q] + 1'b1;
             end
@@ -314,7 +372,7 @@ module agt_twid
   agt_coef_t seed_b;
 
   // A finished x steps its parity when x + 4 is still in the pass
-  assign seed_step = gen_x_end && (9'(gen_x_q) + 9'd4 <= 9'(gen_x_last));
+  assign seed_step = gen_block_end && (9'(gen_x_q) + 9'd4 <= 9'(gen_x_last));
 
   agt_twid_seed u_seed (
       .clk_i         (clk_i),
@@ -353,7 +411,7 @@ module agt_twid
       for (int unsigned c = 0; c < CHUNKS; c++) begin
         if (gen_chunk_q == CHUNK_W'(c) && c * PRODUCT_LANES + l < SET_COEFS) begin
           lane_a[l] = factor[gen_parity][TWID_ENTRY_LAP[c*PRODUCT_LANES+l]];
-          lane_b[l] = lane_table[gen_slot_q][c*PRODUCT_LANES+l];
+          lane_b[l] = table_row[l];
           lane_valid[l] = gen_issue && (9'(c * PRODUCT_LANES + l) < gen_entries);
         end
       end
@@ -369,7 +427,7 @@ module agt_twid
       if (derive_active && derive_free[p]) begin
         lane_valid[derive_lane(p)] = derive_issue[p];
         lane_side[derive_lane(p)] = derive_side[p];
-        lane_slot[derive_lane(p)] = derive_slot;
+        lane_slot[derive_lane(p)] = derive_slot[p];
         lane_a[derive_lane(p)] = derive_a[p];
         lane_b[derive_lane(p)] = derive_b[p];
       end
@@ -423,6 +481,41 @@ module agt_twid
 
   assign set_push = set_complete_q;
 
+  // Uses of each set, one per block of its x. The queue entry leaves with the
+  // last block that takes it.
+  logic [7:0] set_uses;
+  logic [7:0] set_use_q;
+  logic set_uses_valid;
+  logic set_uses_ready;
+  logic [$clog2(SET_DEPTH+1)-1:0] set_uses_count;
+  logic set_pop;
+
+  agt_fifo #(
+      .T    (logic [7:0]),
+      .DEPTH(SET_DEPTH)
+  ) u_set_uses (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (gen_block_end),
+      .in_ready_o (set_uses_ready),
+      .in_i       (gen_block_last),
+      .out_valid_o(set_uses_valid),
+      .out_ready_i(set_pop),
+      .out_o      (set_uses),
+      .count_o    (set_uses_count)
+  );
+
+  assign set_pop = set_ready_i && (set_use_q == set_uses);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      set_use_q <= '0;
+    end else if (set_ready_i) begin
+      set_use_q <= set_pop ? 8'd0 : set_use_q + 1'b1;
+    end
+  end
+
   agt_fifo #(
       .T    (set_t),
       .DEPTH(SET_DEPTH)
@@ -434,12 +527,15 @@ module agt_twid
       .in_ready_o (set_in_ready),
       .in_i       (set_stage_q),
       .out_valid_o(set_valid_o),
-      .out_ready_i(set_ready_i),
+      .out_ready_i(set_pop),
       .out_o      (set_o),
       .count_o    (set_count)
   );
 
 `ifndef SYNTHESIS
+  if ((LIMB_CONTEXTS & (LIMB_CONTEXTS - 1)) != 0) begin : g_contexts_check
+    $error("agt_twid takes the age order modulo a power of two");
+  end
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    gen_state_q == GEN_RUN && gen_info.kind == PASS_ROW |-> gen_laps == LAP_W'(L))
   else $error("agt_twid row pass shorter than a row");
@@ -455,6 +551,13 @@ module agt_twid
   else $error("agt_twid sets for a slot without a limb");
   assert property (@(posedge clk_i) disable iff (!rst_ni) set_push |-> set_in_ready)
   else $error("agt_twid set queue overflow");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gen_block_end |-> set_uses_ready)
+  else $error("agt_twid set use queue overflow");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) set_valid_o |-> set_uses_valid)
+  else $error("agt_twid set without its use count");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   32'(set_uses_count) == 32'(set_count) + 32'(sets_in_flight_q))
+  else $error("agt_twid set use counts out of step with the sets");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    set_valid_o && !set_ready_i |=> set_valid_o && $stable(
       set_o

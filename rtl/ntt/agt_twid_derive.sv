@@ -1,60 +1,79 @@
 // Per-limb twiddle tables
 //
 // For each limb job we square the root up to psi^(2^n) on the first lane and
-// build the lane table T[m] = Psi^brv(m) on every lane we have. The table is
-// made in index order as T[2^r + e] = T[e] * root(r), so an entry can issue as
-// soon as its operand entry is back and its root has been squared, and the
-// table overlaps the squares. The table is kept once per set entry that
-// reads it, so the product lanes need no select. Two slots let the next
-// limb's tables build behind the current limb.
+// build the powers P[j] = Psi^j behind the lane table T[m] = P[brv(m)] on
+// every lane we have. The squares of every limb taken run side by side, so
+// the next limbs' chains do not wait for this limb's table. The powers are made in index order as
+// P[2^r + e] = P[e] * root(r), so an entry can issue as soon as its operand is
+// back and its root has been squared, and the powers overlap the squares. When
+// they are done we copy them into the limb's slot of the table RAM, one chunk
+// of set entries per row, so the product lanes read a row and need no select.
+// One slot per limb context lets the tables of the next limbs build behind
+// the limbs in the ring.
 module agt_twid_derive
   import agt_pkg::*;
   import agt_ntt_pkg::*;
 #(
-    parameter int unsigned LANES = 1
+    parameter int unsigned LANES = 1,
+    parameter int unsigned ROW_LANES = 1,
+    parameter int unsigned CHUNKS = 1,
+    localparam int unsigned CHUNK_ROW_W = $clog2(CHUNKS)
 ) (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  logic                                   job_take_i,
-    input  logic                                   job_ctx_i,
-    input  logic                                   job_inverse_i,
-    input  agt_logn_t                              job_log_n_i,
-    input  agt_coef_t                              job_q_i,
-    input  agt_coef_t                              job_root_i,
-    input  logic       [LANES-1:0]                 lane_free_i,
-    output logic                                   active_o,
-    output logic       [LANES-1:0]                 issue_o,
-    output logic                                   slot_o,
-    output twid_side_t [LANES-1:0]                 side_o,
-    output agt_coef_t  [LANES-1:0]                 a_o,
-    output agt_coef_t  [LANES-1:0]                 b_o,
-    input  logic       [LANES-1:0]                 result_valid_i,
-    input  logic       [LANES-1:0][           7:0] result_index_i,
-    input  agt_coef_t  [LANES-1:0]                 result_i,
-    output logic       [      1:0]                 table_ready_o,
-    output agt_coef_t  [      1:0][TWID_ROOTS-1:0] roots_o,
-    output agt_coef_t  [      1:0][ SET_COEFS-1:0] lane_table_o
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  logic                                           job_take_i,
+    input  limb_ctx_t                                      job_ctx_i,
+    input  logic                                           job_inverse_i,
+    input  agt_logn_t                                      job_log_n_i,
+    input  agt_coef_t                                      job_q_i,
+    input  agt_coef_t                                      job_root_i,
+    input  logic       [        LANES-1:0]                 lane_free_i,
+    output logic                                           active_o,
+    output logic       [        LANES-1:0]                 issue_o,
+    output limb_ctx_t  [        LANES-1:0]                 slot_o,
+    output twid_side_t [        LANES-1:0]                 side_o,
+    output agt_coef_t  [        LANES-1:0]                 a_o,
+    output agt_coef_t  [        LANES-1:0]                 b_o,
+    input  logic       [        LANES-1:0]                 result_valid_i,
+    input  logic       [        LANES-1:0][           7:0] result_index_i,
+    input  agt_coef_t  [        LANES-1:0]                 result_i,
+    output logic       [LIMB_CONTEXTS-1:0]                 table_ready_o,
+    output logic       [LIMB_CONTEXTS-1:0]                 roots_ready_o,
+    output agt_coef_t  [LIMB_CONTEXTS-1:0][TWID_ROOTS-1:0] roots_o,
+    input  limb_ctx_t                                      row_slot_i,
+    input  logic       [  CHUNK_ROW_W-1:0]                 row_chunk_i,
+    output agt_coef_t  [    ROW_LANES-1:0]                 row_o
 );
 
   localparam int unsigned L = LAPS_MAX;
   localparam int unsigned TABLE = ROW_COEFS / 2;
   localparam int unsigned COUNT_W = $clog2(TABLE + LANES + 1);
 
+  localparam int unsigned INDEX_W = $clog2(TABLE);
+
   typedef logic [COUNT_W-1:0] count_t;
 
-  agt_logn_t [1:0] log_n_q;
-  agt_coef_t [1:0][TWID_ROOTS-1:0] root_q;
-  agt_coef_t [1:0][SET_COEFS-1:0] lane_table_q;
-  logic [1:0] job_pending_q;
-  logic [1:0] table_ready_q;
+  agt_logn_t [LIMB_CONTEXTS-1:0] log_n_q;
+  agt_coef_t [LIMB_CONTEXTS-1:0][TWID_ROOTS-1:0] root_q;
+  agt_coef_t [LIMB_CONTEXTS-1:0] init_q;
+  agt_coef_t [TABLE-1:0] power_q;
+  logic [LIMB_CONTEXTS-1:0] job_pending_q;
+  logic [LIMB_CONTEXTS-1:0] table_ready_q;
   logic pre_active_q;
-  logic pre_slot_q;
-  logic [4:0] pre_step_q;
-  logic pre_square_pending_q;
+  limb_ctx_t pre_slot_q;
+  logic copy_active_q;
+  logic [CHUNK_ROW_W-1:0] copy_row_q;
+  logic copy_last;
+  logic [LIMB_CONTEXTS-1:0][4:0] square_step_q;
+  logic [LIMB_CONTEXTS-1:0] square_active_q;
+  logic [LIMB_CONTEXTS-1:0] square_pending_q;
+  logic square_issue;
+  limb_ctx_t square_slot;
+  logic square_back;
+  limb_ctx_t square_back_slot;
+  logic [4:0] square_back_step;
   count_t pre_next_q;
   count_t pre_written_q;
-  logic pre_square;
-  logic pre_squares_done;
   logic pre_done;
   logic [LANES-1:0] pre_issue;
   logic [LANES-1:0][2:0] pre_round;
@@ -77,9 +96,24 @@ module agt_twid_derive
     return round;
   endfunction
 
-  // Squares go first on lane 0, one at a time, because each needs the last
-  assign pre_squares_done = (pre_step_q > log_n_q[pre_slot_q]);
-  assign pre_square = pre_active_q && !pre_squares_done && !pre_square_pending_q && lane_free_i[0];
+  // Squares go first on lane 0, one per limb at a time because each needs the
+  // last, the limb of the table being built first
+  always_comb begin
+    square_issue = 1'b0;
+    square_slot  = pre_slot_q;
+    for (int unsigned i = 0; i < LIMB_CONTEXTS; i++) begin
+      limb_ctx_t c;
+      c = limb_ctx_t'(32'(pre_slot_q) + i);
+      if (!square_issue && square_active_q[c] && !square_pending_q[c]) begin
+        square_issue = lane_free_i[0];
+        square_slot  = c;
+      end
+    end
+  end
+
+  assign square_back = result_valid_i[0] && !result_index_i[0][7];
+  assign square_back_slot = limb_ctx_t'(result_index_i[0][6:5]);
+  assign square_back_step = result_index_i[0][4:0];
 
   // Table entries take the lanes from the top, in index order
   always_comb begin
@@ -95,18 +129,19 @@ module agt_twid_derive
       pre_round[lane] = round_of(index);
       operand = index - (count_t'(1) << pre_round[lane]);
       root_index = log_n_q[pre_slot_q] + 5'd1 - 5'(L) + 5'(pre_round[lane]);
-      chain = chain && lane_free_i[lane] && !(lane == 0 && pre_square)
-          && (index < count_t'(TABLE)) && (operand < pre_written_q) && (root_index < pre_step_q);
+      chain = chain && lane_free_i[lane] && !(lane == 0 && square_issue)
+          && (index < count_t'(TABLE)) && (operand < pre_written_q)
+          && (root_index < square_step_q[pre_slot_q]);
       pre_issue[lane] = chain;
-      pre_a[lane] = lane_table_q[pre_slot_q][TABLE-1+32'(bit_reverse(8'(operand), 5'(L-1)))];
+      pre_a[lane] = power_q[INDEX_W'(operand)];
       pre_b[lane] = root_q[pre_slot_q][log_n_q[pre_slot_q]+5'd1-5'(L)+5'(pre_round[lane])];
       pre_side[lane] = '{op: TWID_TABLE, index: 8'(index) | 8'h80};
     end
-    if (pre_square) begin
+    if (square_issue) begin
       pre_issue[0] = 1'b1;
-      pre_a[0] = root_q[pre_slot_q][pre_step_q-1'b1];
-      pre_b[0] = root_q[pre_slot_q][pre_step_q-1'b1];
-      pre_side[0] = '{op: TWID_TABLE, index: 8'(pre_step_q)};
+      pre_a[0] = root_q[square_slot][square_step_q[square_slot]-1'b1];
+      pre_b[0] = root_q[square_slot][square_step_q[square_slot]-1'b1];
+      pre_side[0] = '{op: TWID_TABLE, index: {1'b0, 2'(square_slot), square_step_q[square_slot]}};
     end
   end
 
@@ -118,46 +153,61 @@ module agt_twid_derive
     end
   end
 
-  assign pre_done = pre_active_q && pre_squares_done && (pre_written_q == count_t'(TABLE))
-      && !pre_square_pending_q;
+  assign pre_done = pre_active_q && !square_active_q[pre_slot_q]
+      && (pre_written_q == count_t'(TABLE));
+
+  assign copy_last = (copy_row_q == CHUNK_ROW_W'(CHUNKS - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pre_active_q <= 1'b0;
-      pre_slot_q <= 1'b0;
-      pre_step_q <= '0;
-      pre_square_pending_q <= 1'b0;
+      pre_slot_q <= '0;
+      copy_active_q <= 1'b0;
+      copy_row_q <= '0;
+      square_step_q <= '0;
+      square_active_q <= '0;
+      square_pending_q <= '0;
       pre_next_q <= '0;
       pre_written_q <= '0;
       table_ready_q <= '0;
       job_pending_q <= '0;
     end else begin
       if (job_take_i) begin
-        job_pending_q[job_ctx_i] <= 1'b1;
-        table_ready_q[job_ctx_i] <= 1'b0;
+        job_pending_q[job_ctx_i]   <= 1'b1;
+        table_ready_q[job_ctx_i]   <= 1'b0;
+        square_active_q[job_ctx_i] <= 1'b1;
+        square_step_q[job_ctx_i]   <= 5'd1;
       end
-      if (!pre_active_q) begin
+      if (square_issue) begin
+        square_pending_q[square_slot] <= 1'b1;
+      end
+      if (square_back) begin
+        square_pending_q[square_back_slot] <= 1'b0;
+        square_step_q[square_back_slot] <= square_back_step + 1'b1;
+        if (square_back_step == log_n_q[square_back_slot]) begin
+          square_active_q[square_back_slot] <= 1'b0;
+        end
+      end
+      if (copy_active_q) begin
+        copy_row_q <= copy_last ? '0 : copy_row_q + 1'b1;
+        if (copy_last) begin
+          copy_active_q <= 1'b0;
+          table_ready_q[pre_slot_q] <= 1'b1;
+          pre_slot_q <= ctx_next(pre_slot_q);
+        end
+      end else if (!pre_active_q) begin
         if (job_pending_q[pre_slot_q]) begin
           job_pending_q[pre_slot_q] <= 1'b0;
           pre_active_q <= 1'b1;
-          pre_step_q <= 5'd1;
           pre_next_q <= count_t'(1);
           pre_written_q <= count_t'(1);
         end
       end else begin
-        if (pre_square) begin
-          pre_square_pending_q <= 1'b1;
-        end
-        if (result_valid_i[0] && !result_index_i[0][7]) begin
-          pre_square_pending_q <= 1'b0;
-          pre_step_q <= pre_step_q + 1'b1;
-        end
-        pre_next_q <= pre_next_q + count_t'($countones(pre_issue)) - count_t'(pre_square);
+        pre_next_q <= pre_next_q + count_t'($countones(pre_issue)) - count_t'(square_issue);
         pre_written_q <= pre_written_q + table_results;
         if (pre_done) begin
-          pre_active_q <= 1'b0;
-          table_ready_q[pre_slot_q] <= 1'b1;
-          pre_slot_q <= !pre_slot_q;
+          pre_active_q  <= 1'b0;
+          copy_active_q <= 1'b1;
         end
       end
     end
@@ -169,58 +219,95 @@ module agt_twid_derive
       log_n_q[job_ctx_i]   <= job_log_n_i;
       root_q[job_ctx_i][0] <= job_root_i;
     end
-    if (result_valid_i[0] && !result_index_i[0][7]) begin
-      root_q[pre_slot_q][pre_step_q] <= result_i[0];
+    if (square_back) begin
+      root_q[square_back_slot][square_back_step] <= result_i[0];
     end
   end
 
-  // Lane table entries, written per slot. Writing them from one process with a
-  // variable slot index made elaboration tools crawl over the whole table.
+  // Powers of the limb being derived
   assign table_init = job_inverse_i ? (job_q_i >> 1) + 1'b1 : agt_coef_t'(1);
 
-  for (genvar s = 0; s < 2; s++) begin : g_table_slot
-    logic init_here;
-    logic result_here;
+  always_ff @(posedge clk_i) begin
+    if (job_take_i) begin
+      init_q[job_ctx_i] <= table_init;
+    end
+  end
 
-    assign init_here   = job_take_i && (job_ctx_i == 1'(s));
-    assign result_here = pre_active_q && (pre_slot_q == 1'(s));
-
-    always_ff @(posedge clk_i) begin
-      for (int unsigned i = 0; i < SET_COEFS; i++) begin
-        if (init_here && (TWID_ENTRY_TABLE[i] == '0)) begin
-          lane_table_q[s][i] <= table_init;
+  always_ff @(posedge clk_i) begin
+    if (!pre_active_q && !copy_active_q && job_pending_q[pre_slot_q]) begin
+      power_q[0] <= init_q[pre_slot_q];
+    end
+    for (int unsigned i = 1; i < TABLE; i++) begin
+      for (int unsigned l = 0; l < LANES; l++) begin
+        if (table_result[l] && (result_index_i[l][INDEX_W-1:0] == INDEX_W'(i))) begin
+          power_q[i] <= result_i[l];
         end
-        for (int unsigned l = 0; l < LANES; l++) begin
-          if (result_here && table_result[l]
-              && (result_index_i[l] == {1'b1, TWID_ENTRY_TABLE[i]})) begin
-            lane_table_q[s][i] <= result_i[l];
+      end
+    end
+  end
+
+  // Table RAM, one row per chunk of set entries
+  agt_coef_t [ROW_LANES-1:0] copy_data;
+
+  always_comb begin
+    copy_data = '0;
+    for (int unsigned c = 0; c < CHUNKS; c++) begin
+      if (copy_row_q == CHUNK_ROW_W'(c)) begin
+        for (int unsigned l = 0; l < ROW_LANES; l++) begin
+          if (c * ROW_LANES + l < SET_COEFS) begin
+            copy_data[l] = power_q[TWID_ENTRY_TABLE[c*ROW_LANES+l]];
           end
         end
       end
     end
   end
 
-  assign active_o = pre_active_q;
-  assign issue_o = pre_issue;
-  assign slot_o = pre_slot_q;
+  agt_ram_1r1w #(
+      .WIDTH(ROW_LANES * COEF_W),
+      .DEPTH(LIMB_CONTEXTS << CHUNK_ROW_W)
+  ) u_table (
+      .clk_i    (clk_i),
+      .rd_en_i  (1'b1),
+      .rd_addr_i({row_slot_i, row_chunk_i}),
+      .rd_data_o(row_o),
+      .wr_en_i  (copy_active_q),
+      .wr_addr_i({pre_slot_q, copy_row_q}),
+      .wr_data_i(copy_data)
+  );
+
+  assign active_o = pre_active_q || (square_active_q != '0);
+  assign issue_o  = pre_issue;
+  // A square can be of another limb than the table, and takes its modulus
+  always_comb begin
+    slot_o = {LANES{pre_slot_q}};
+    if (square_issue) begin
+      slot_o[0] = square_slot;
+    end
+  end
   assign side_o = pre_side;
   assign a_o = pre_a;
   assign b_o = pre_b;
   assign table_ready_o = table_ready_q;
+  assign roots_ready_o = ~square_active_q;
   assign roots_o = root_q;
-  assign lane_table_o = lane_table_q;
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_take_i |-> !job_pending_q[job_ctx_i])
   else $error("agt_twid_derive job for a slot still pending");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   result_valid_i[0] && !result_index_i[0][7] |-> pre_square_pending_q)
+                   square_back |-> square_pending_q[square_back_slot]
+                                   && square_back_step == square_step_q[square_back_slot])
   else $error("agt_twid_derive square with none outstanding");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pre_done |-> !square_pending_q[pre_slot_q])
+  else $error("agt_twid_derive table done with a square outstanding");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    pre_active_q |-> pre_written_q <= pre_next_q)
   else $error("agt_twid_derive table entry back before it issued");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !pre_active_q |-> result_valid_i == '0)
-  else $error("agt_twid_derive result while idle");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !pre_active_q |-> table_result == '0)
+  else $error("agt_twid_derive table entry while idle");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(pre_active_q && copy_active_q))
+  else $error("agt_twid_derive copy during a derivation");
 `endif
 
 endmodule

@@ -1,9 +1,10 @@
 // Seed lane of the twiddle unit
 //
 // The factor of lap k for high index x is f(k) = a_k^(2x+1). We keep the
-// factors of four consecutive x, one per parity of x, load a_k for x = 0,
-// form a_k^3, a_k^5 and a_k^7 on the lane, and step a parity by a_k^8 as soon
-// as the set generator has finished its x and x + 4 is still in the pass.
+// factors of four consecutive x, one per parity of x, load a_k for x = 0 when
+// the pass starts, form a_k^3, a_k^5 and a_k^7 on the lane, and step a parity
+// by a_k^8 as soon as the set generator has finished its x and x + 4 is still
+// in the pass. Each parity is ready as soon as its own products are back.
 module agt_twid_seed
   import agt_pkg::*;
   import agt_ntt_pkg::*;
@@ -35,9 +36,8 @@ module agt_twid_seed
 
   typedef enum logic [1:0] {
     SEED_IDLE = 2'd0,
-    SEED_LOAD = 2'd1,
-    SEED_INIT = 2'd2,
-    SEED_STEP = 2'd3
+    SEED_INIT = 2'd1,
+    SEED_STEP = 2'd2
   } seed_state_e;
 
   seed_state_e seed_state_q;
@@ -89,8 +89,7 @@ module agt_twid_seed
     for (int unsigned s = 0; s < PARITIES; s++) begin
       seed_busy[s] = (seed_outstanding_q[s] != '0) || seed_step_pending_q[s]
           || (seed_state_q == SEED_STEP && seed_parity_q == 2'(s))
-          || (seed_state_q != SEED_IDLE && seed_state_q != SEED_STEP && s != 0)
-          || (seed_state_q == SEED_LOAD);
+          || (seed_state_q == SEED_INIT && 2'(s) >= seed_phase_q);
       ready_o[s] = !seed_busy[s] && run_i;
     end
   end
@@ -142,19 +141,13 @@ module agt_twid_seed
       case (seed_state_q)
         SEED_IDLE: begin
           if (start_i) begin
-            seed_state_q <= SEED_LOAD;
+            seed_state_q <= seed_multi ? SEED_INIT : SEED_IDLE;
+            seed_phase_q <= 2'd1;
             seed_k_q <= '0;
           end else if (seed_step_pending_q != '0) begin
             seed_state_q  <= SEED_STEP;
             seed_k_q      <= '0;
             seed_parity_q <= seed_next;
-          end
-        end
-        SEED_LOAD: begin
-          seed_k_q <= seed_last_k ? '0 : seed_k_q + 1'b1;
-          if (seed_last_k) begin
-            seed_state_q <= seed_multi ? SEED_INIT : SEED_IDLE;
-            seed_phase_q <= 2'd1;
           end
         end
         SEED_INIT: begin
@@ -182,11 +175,14 @@ module agt_twid_seed
     end
   end
 
+  // Every lap of x = 0 is loaded in the cycle the pass starts
   always_ff @(posedge clk_i) begin
-    if (seed_state_q == SEED_LOAD) begin
-      base_q[seed_k_q] <= root_power(seed_n_minus_h - 6'd1 - 6'(seed_k_q), log_n_i);
-      factor_q[0][seed_k_q] <= root_power(seed_n_minus_h - 6'd1 - 6'(seed_k_q), log_n_i);
-      step_q[seed_k_q] <= root_power(seed_n_minus_h + 6'd2 - 6'(seed_k_q), log_n_i);
+    if (start_i) begin
+      for (int unsigned k = 0; k < L; k++) begin
+        base_q[k] <= root_power(seed_n_minus_h - 6'd1 - 6'(k), log_n_i);
+        factor_q[0][k] <= root_power(seed_n_minus_h - 6'd1 - 6'(k), log_n_i);
+        step_q[k] <= root_power(seed_n_minus_h + 6'd2 - 6'(k), log_n_i);
+      end
     end
     if (result_valid_i) begin
       factor_q[result_index_i[1:0]][result_index_i[4:2]] <= result_i;

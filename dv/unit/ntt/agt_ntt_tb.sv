@@ -70,8 +70,8 @@ module agt_ntt_tb
   assign done_job_o   = done.job;
   assign done_err_o   = done.err;
 
-  // Table derivation in progress, for the rate measurement
-  assign twid_deriving_o = u_twid.derive_active;
+  // Table derivation and copy in progress, for the rate measurement
+  assign twid_deriving_o = u_twid.u_derive.pre_active_q || u_twid.u_derive.copy_active_q;
 
   // Transform port
   logic unit_rd_valid;

@@ -1,5 +1,6 @@
 """Build and run of the transform datapath testbench, shared by both builds."""
 
+import os
 import sys
 from pathlib import Path
 
@@ -35,5 +36,6 @@ RATE_TESTS = ["rate_forward", "rate_inverse", "rate_forward_smallest", "rate_inv
 
 
 def run_build(build, testcases):
+    # AGT_BUILD_JOBS, when set, caps the compile jobs of this bench
     unit_bench.run_build("ntt", build, testcases, SOURCES, "agt_ntt_tb", "ntt_tests", seed=5,
-                         test_dir=HERE)
+                         test_dir=HERE, jobs=os.environ.get("AGT_BUILD_JOBS"))
