@@ -31,6 +31,7 @@ TRANSFORM_TESTS = [
     "mixed_degrees_back_to_back",
     "backpressure_and_contention",
     "reset_in_traffic",
+    "pass_order",
 ]
 RATE_TESTS = ["rate_forward", "rate_inverse", "rate_forward_smallest", "rate_inverse_smallest"]
 

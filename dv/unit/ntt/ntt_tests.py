@@ -20,10 +20,10 @@ BUILD = "small" if SMALL else "full"
 WATCHDOG = {
     "small": dict(forward_inverse_each_n=32000, largest_operands=30000,
                   mixed_degrees_back_to_back=32000, backpressure_and_contention=13000,
-                  reset_in_traffic=4500),
+                  reset_in_traffic=4500, pass_order=50000),
     "full": dict(forward_inverse_each_n=44000, largest_operands=40000,
                  mixed_degrees_back_to_back=25000, backpressure_and_contention=5000,
-                 reset_in_traffic=3000),
+                 reset_in_traffic=3000, pass_order=50000),
 }[BUILD]
 
 
@@ -254,6 +254,64 @@ async def rate_forward_smallest(dut):
 async def rate_inverse_smallest(dut):
     """Butterfly utilization on back-to-back inverse limbs at N = 2^12, which has no target."""
     await rate(dut, True, 12, count=8)
+
+
+async def record_order(dut, order):
+    """Append (limb context, pass) of every pass agt_twid hands to agt_ntt."""
+    while True:
+        await FallingEdge(dut.clk_i)
+        if dut.order_valid.value == 1 and dut.order_ready.value == 1:
+            value = int(dut.order.value)
+            order.append((value >> 2, value & 3))
+
+
+@cocotb.test()
+async def pass_order(dut):
+    """The pass order of the Transform datapath document, then limbs taken late behind one.
+
+    Back-to-back limbs of two passes pair up: X0, Y0, X1, Y1, then Z0, W0,
+    Z1, W1. Limb i runs in context i mod 4. Two limbs taken a few sets before
+    the last pass of a lone limb is made have no root squares yet, and the
+    older one must still go first.
+    """
+    rng = random.Random(8)
+    bench = Bench(dut)
+    await bench.start(WATCHDOG["pass_order"])
+    order = []
+    cocotb.start_soon(record_order(dut, order))
+
+    limbs = [Limb(rng, 12, False, base=i * buffer_rows(12), q=ntt_ref.ntt_prime_random(12, rng))
+             for i in range(8)]
+    await run_limbs(bench, limbs)
+    expected = []
+    for pair in range(4):
+        first, second = 2 * pair % 4, (2 * pair + 1) % 4
+        expected += [(first, 0), (second, 0), (first, 1), (second, 1)]
+    assert order == expected, f"pass order {order}, expected {expected}"
+
+    # One limb alone, and two more taken while its last pass is made
+    order.clear()
+    rows = buffer_rows(LOG_N_MAX)
+    alone = Limb(rng, LOG_N_MAX, False, base=0)
+    late = [Limb(rng, LOG_N_MAX, bool(i), base=(i + 1) * rows) for i in range(2)]
+    for limb in [alone] + late:
+        await bench.write_rows(limb.base, limb.data)
+    await bench.submit(alone)
+    # The row pass is the last one, with an x per row
+    passes = 3 if SMALL and LOG_N_MAX > 12 else 2
+    x_last = (1 << (LOG_N_MAX - BUTTERFLIES.bit_length())) - 1
+    while not (order and order[-1] == (0, passes - 1)
+               and int(dut.u_twid.gen_x_q.value) >= x_last - 4):
+        await RisingEdge(dut.clk_i)
+    for limb in late:
+        await bench.submit(limb)
+    dones = await bench.wait_dones(3)
+    assert [tag for tag, _ in dones] == [limb.tag for limb in [alone] + late]
+    expected = [(0, index) for index in range(passes)] + [(1, 0)]
+    assert order[:passes + 1] == expected, f"pass order {order}, expected {expected} first"
+    for limb in [alone] + late:
+        got = await bench.read_rows(limb.dst, limb.rows)
+        assert got == limb.expected(), f"N=2^{limb.log_n} wrong after a late start"
 
 
 @cocotb.test()
