@@ -64,6 +64,16 @@ module agt_ntt
     agt_row_t dst_row;
   } ctx_t;
 
+  // A pass carries the fields of its limb that the sequencers need, so the
+  // address generators see no context select
+  typedef struct packed {
+    pass_job_t pass;
+    agt_job_t job;
+    logic inverse;
+    agt_logn_t log_n;
+    agt_row_t dst_row;
+  } pass_entry_t;
+
   ctx_t [LIMB_CONTEXTS-1:0] ctx_q;
   logic [LIMB_CONTEXTS-1:0] ctx_valid_q;
   logic [LIMB_CONTEXTS-1:0][PASS_IDX_W-1:0] ctx_written_q;
@@ -118,9 +128,10 @@ module agt_ntt
   // ---------------------------------------------------------------------------
   // Read sequencer
 
-  limb_ctx_t rd_ctx_q;
+  pass_entry_t rd_q;
+  agt_row_t rd_src_row_q;
+  pass_entry_t pass_in;
   logic rd_active_q;
-  logic [PASS_IDX_W-1:0] rd_pass_q;
   logic [7:0] rd_group_q;
   logic [1:0] rd_index_q;
   pass_t rd_info;
@@ -134,9 +145,9 @@ module agt_ntt
   logic pass_queue_ready;
   agt_vrd_req_t rd_req;
 
-  assign rd_info = pass_info(ctx_q[rd_ctx_q].log_n, ctx_q[rd_ctx_q].inverse, rd_pass_q);
-  assign rd_log_g = pass_log_g(rd_info.kind, ctx_q[rd_ctx_q].log_n);
-  assign rd_log_groups = pass_log_groups(rd_info, ctx_q[rd_ctx_q].log_n);
+  assign rd_info = pass_info(rd_q.log_n, rd_q.inverse, rd_q.pass.pass);
+  assign rd_log_g = pass_log_g(rd_info.kind, rd_q.log_n);
+  assign rd_log_groups = pass_log_groups(rd_info, rd_q.log_n);
   assign rd_last_index = (rd_index_q == 2'((3'd1 << rd_log_g) - 3'd1));
   assign rd_last_group = (rd_group_q == 8'((9'd1 << rd_log_groups) - 9'd1));
 
@@ -146,21 +157,30 @@ module agt_ntt
   assign rd_pass_ready = order_valid_i && ctx_valid_q[order_i.ctx]
       && (ctx_written_q[order_i.ctx] == order_i.pass);
   assign rd_start = !rd_active_q && rd_pass_ready && pass_queue_ready;
+
+  always_comb begin
+    pass_in = '0;
+    pass_in.pass = order_i;
+    pass_in.job = ctx_q[order_i.ctx].job;
+    pass_in.inverse = ctx_q[order_i.ctx].inverse;
+    pass_in.log_n = ctx_q[order_i.ctx].log_n;
+    pass_in.dst_row = ctx_q[order_i.ctx].dst_row;
+  end
   assign order_ready_o = rd_start;
   assign cmd_valid_o = rd_active_q;
   assign rd_take = cmd_valid_o && cmd_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_ctx_q    <= '0;
-      rd_active_q <= 1'b0;
-      rd_pass_q   <= '0;
-      rd_group_q  <= '0;
-      rd_index_q  <= '0;
+      rd_q         <= '0;
+      rd_src_row_q <= '0;
+      rd_active_q  <= 1'b0;
+      rd_group_q   <= '0;
+      rd_index_q   <= '0;
     end else if (rd_start) begin
-      rd_active_q <= 1'b1;
-      rd_ctx_q    <= order_i.ctx;
-      rd_pass_q   <= order_i.pass;
+      rd_active_q  <= 1'b1;
+      rd_q         <= pass_in;
+      rd_src_row_q <= ctx_q[order_i.ctx].src_row;
     end else if (rd_take) begin
       if (!rd_last_index) begin
         rd_index_q <= rd_index_q + 1'b1;
@@ -176,9 +196,9 @@ module agt_ntt
   end
 
   agt_ntt_addr u_rd_addr (
-      .job_i  (ctx_q[rd_ctx_q].job),
-      .base_i ((rd_pass_q == '0) ? ctx_q[rd_ctx_q].src_row : ctx_q[rd_ctx_q].dst_row),
-      .log_n_i(ctx_q[rd_ctx_q].log_n),
+      .job_i  (rd_q.job),
+      .base_i ((rd_q.pass.pass == '0) ? rd_src_row_q : rd_q.dst_row),
+      .log_n_i(rd_q.log_n),
       .pass_i (rd_info),
       .group_i(rd_group_q),
       .index_i(rd_index_q),
@@ -188,17 +208,17 @@ module agt_ntt
   always_comb begin
     cmd_o.req = rd_req;
     cmd_o.log_g = rd_log_g;
-    cmd_o.rmap = pass_map(rd_info.kind, rd_info.laps, !ctx_q[rd_ctx_q].inverse);
-    cmd_o.info.ctx = rd_ctx_q;
+    cmd_o.rmap = pass_map(rd_info.kind, rd_info.laps, !rd_q.inverse);
+    cmd_o.info.ctx = rd_q.pass.ctx;
     cmd_o.info.laps = rd_info.laps;
-    cmd_o.info.wmap = pass_map(rd_info.kind, rd_info.laps, ctx_q[rd_ctx_q].inverse);
+    cmd_o.info.wmap = pass_map(rd_info.kind, rd_info.laps, rd_q.inverse);
     cmd_o.info.log_g = rd_log_g;
   end
 
   // ---------------------------------------------------------------------------
   // Write sequencer
 
-  pass_job_t pass_in;
+  pass_entry_t wr_entry;
   pass_job_t wr_job;
   logic wr_job_valid;
   logic wr_job_done;
@@ -212,10 +232,8 @@ module agt_ntt
   logic wr_last_pass;
   logic wr_take;
 
-  assign pass_in = order_i;
-
   agt_fifo #(
-      .T    (pass_job_t),
+      .T    (pass_entry_t),
       .DEPTH(PASS_QUEUE)
   ) u_pass_queue (
       .clk_i      (clk_i),
@@ -226,16 +244,17 @@ module agt_ntt
       .in_i       (pass_in),
       .out_valid_o(wr_job_valid),
       .out_ready_i(wr_job_done),
-      .out_o      (wr_job),
+      .out_o      (wr_entry),
       .count_o    (pass_count_q)
   );
 
-  assign wr_info = pass_info(ctx_q[wr_job.ctx].log_n, ctx_q[wr_job.ctx].inverse, wr_job.pass);
-  assign wr_log_g = pass_log_g(wr_info.kind, ctx_q[wr_job.ctx].log_n);
-  assign wr_log_groups = pass_log_groups(wr_info, ctx_q[wr_job.ctx].log_n);
+  assign wr_job = wr_entry.pass;
+  assign wr_info = pass_info(wr_entry.log_n, wr_entry.inverse, wr_job.pass);
+  assign wr_log_g = pass_log_g(wr_info.kind, wr_entry.log_n);
+  assign wr_log_groups = pass_log_groups(wr_info, wr_entry.log_n);
   assign wr_last_vector = (wr_index_q == 2'((3'd1 << wr_log_g) - 3'd1))
       && (wr_group_q == 8'((9'd1 << wr_log_groups) - 9'd1));
-  assign wr_last_pass = (wr_job.pass == pass_count(ctx_q[wr_job.ctx].log_n) - 1'b1);
+  assign wr_last_pass = (wr_job.pass == pass_count(wr_entry.log_n) - 1'b1);
 
   // The last write of a limb waits until the done register is free
   assign whdr_valid_o = wr_job_valid && !(wr_last_vector && wr_last_pass && done_valid_o);
@@ -257,9 +276,9 @@ module agt_ntt
   end
 
   agt_ntt_addr u_wr_addr (
-      .job_i  (ctx_q[wr_job.ctx].job),
-      .base_i (ctx_q[wr_job.ctx].dst_row),
-      .log_n_i(ctx_q[wr_job.ctx].log_n),
+      .job_i  (wr_entry.job),
+      .base_i (wr_entry.dst_row),
+      .log_n_i(wr_entry.log_n),
       .pass_i (wr_info),
       .group_i(wr_group_q),
       .index_i(wr_index_q),
@@ -316,10 +335,13 @@ module agt_ntt
     end
   end
 
-  always_comb begin
-    done_o = '0;
-    done_o.job = ctx_q[done_ctx_q].job;
-    done_o.tag = ctx_q[done_ctx_q].tag;
+  // The completion is registered, so the done port sees no context select
+  always_ff @(posedge clk_i) begin
+    if (wr_job_done && wr_last_pass) begin
+      done_o <= '0;
+      done_o.job <= wr_entry.job;
+      done_o.tag <= ctx_q[wr_job.ctx].tag;
+    end
   end
 
   // ---------------------------------------------------------------------------
