@@ -1,10 +1,12 @@
 Transform datapath
 ==================
 
-The transform datapath runs limb tasks through three units, two limbs at a
-time. The corner turn (``agt_perm``) reads a limb from the scratchpad in blocks of
-``W = 2B`` coefficients, the butterfly ring (``agt_ntt``) applies up to
-``log2 W`` stages to each block, and the corner turn writes the block back.
+The transform datapath runs limb tasks through three units. It takes up to
+four limbs at a time, and the passes of two of them share the ring while the
+twiddle tables of the next ones are built. The corner turn (``agt_perm``)
+reads a limb from the scratchpad in blocks of ``W = 2B`` coefficients, the
+butterfly ring (``agt_ntt``) applies up to ``log2 W`` stages to each block,
+and the corner turn writes the block back.
 The twiddle unit (``agt_twid``) derives every twiddle from the task's root.
 This page describes the scheme. What is seen at the task ports is in the
 interface specification.
@@ -45,21 +47,37 @@ every write of the previous pass of that limb has been accepted.
 Pass order
 ----------
 
-The ring holds two limbs at a time, and we alternate their passes so that the
-wait between two passes of one limb is filled by a pass of the other. For two
-back-to-back limbs ``X`` and ``Y`` of two passes each the order is ``X0``,
-``Y0``, ``X1``, ``Y1``. By the time ``X1`` is read, ``X0`` has been written
-for a whole pass of ``Y``, and ``X`` completes during ``Y1``, so the next
-limb takes its place before ``Y1`` ends.
+``agt_ntt`` keeps four limb contexts and takes a task whenever the next
+context in turn is free, so up to four limbs are in flight. We alternate the
+passes of two limbs so that the wait between two passes of one limb is filled
+by a pass of the other. For back-to-back limbs ``X``, ``Y``, ``Z`` and ``W``
+of two passes each the order is ``X0``, ``Y0``, ``X1``, ``Y1``, ``Z0``,
+``W0``, ``Z1``, ``W1``. By the time ``X1`` is read, ``X0`` has been written
+for a whole pass of ``Y``. The tables of ``Z`` and ``W`` are built while
+``X`` and ``Y`` run, and the context of ``X`` takes the fifth limb as soon as
+``X`` completes, which is a whole pair of limbs before that limb is needed.
+Four contexts are needed at ``N = 2^12``, where a limb takes 192 ring cycles
+and its tables about 140. With two, the next limb could only be taken when a
+limb completed, too late to hide its tables.
 
 ``agt_twid`` picks the order, because it has to make the sets in the order
-the blocks enter the ring. When it starts a pass it switches to the other limb
-if that limb has a pass left, and stays with the current limb otherwise. The
-other limb is taken only once its tables are built, unless the current limb
-has nothing left. The younger limb's last pass waits until the older limb has
-started its own last pass, so limbs complete in task order. ``agt_ntt`` reads
-the passes in the order it gets them and holds each until the writes of the
-previous pass of its limb have been accepted.
+the blocks enter the ring. When it starts a pass it takes, in this order:
+
+1. the oldest other limb with a pass left and its tables built;
+2. the oldest other limb with a pass left whose root squares are done, and
+   waits for its table, which follows within a few dozen cycles;
+3. the current limb, if it has a pass left;
+4. the oldest limb with a pass left, waiting for its tables.
+
+The second rule matters at the start of a run. The current limb's next pass
+could not start before its last pass has been written, so a short wait for
+the other limb costs nothing. A younger limb's last pass waits until every
+older limb has made its own last pass, so limbs complete in task order.
+``agt_ntt`` reads the passes in the order it gets them and holds each until
+the writes of the previous pass of its limb have been accepted. The unit
+bench's pass_order test checks this order for eight back-to-back limbs, and
+for two limbs taken while a lone limb's last pass is made, before their root
+squares are done.
 
 Block shapes
 ------------
@@ -122,10 +140,14 @@ inverse lap pairs lanes ``2p`` and ``2p + 1`` and writes lanes ``p`` and
 ``p + B``. After ``P`` laps the block leaves and the slot takes the next block
 in the same cycle.
 
-Each slot keeps its block's lap count, pass length, limb context and write
-map. The limb context (one of two) holds the task's modulus, Barrett
-constant, direction and job, so blocks of two limbs, two directions and two
-ring degrees share the ring. Two rules keep the scatter simple:
+Each slot keeps its block's lap count, pass length, limb context, direction
+and write map. The limb context (one of four) holds the task's modulus,
+Barrett constant, direction and job, so blocks of several limbs, both
+directions and two ring degrees share the ring. The constants of the
+entering block and of the recirculating one are both looked up before the
+entry decision, which then only picks one of the two, so the number of
+contexts adds nothing to the path from the entry decision to the lanes. Two
+rules keep the scatter simple:
 
 * A block enters only with a scatter slot reserved for it (16 slots).
 * A block enters only if it leaves after every block already in the ring.
@@ -172,19 +194,44 @@ Derivation    3 / shared   ``agt_twid_derive``   squares ``psi^(2^j)`` and the
 
 A full row set takes 8 chunks of 32 products and a small one 6 chunks of 11,
 so a set is ready every ``L`` cycles, the rate of a ring running only row
-blocks. Sets wait in a queue of 4 (full) or 12 (small) entries.
+blocks. Every block of one ``x`` has the same set, so we make it once and
+give it a use count, the number of blocks of that ``x``. A column pass of the
+full build has only ``x = 0`` and makes one set for the whole pass (16 uses
+at ``N = 2^12``, 256 at ``N = 2^16``). A set leaves its queue with the last
+block that takes it. The queue holds 4 (full) or 12 (small) sets. Because a
+column pass costs the product lanes almost nothing, the generator gets ahead
+during it, and the row pass that follows starts with sets in the queue.
 
-The derivation works per limb into one of two table slots, one for the limb
-being generated and one for the next. The squares form a chain of ``n``
-products on the first derivation lane, each waiting for the one before. The
-powers ``P[j] = Psi^j`` behind the lane table (``T[m] = P[brv(m)]``) are made
-in index order as ``P[2^r + e] = P[e] x Psi^(2^r)``, starting from ``P[0]``
-equal to 1, or ``1/2`` for the inverse, which scales the whole table.
-``Psi^(2^r)`` is one of the squares, so entry ``2^r + e`` issues as soon as
-``P[e]`` is back and that square is made. The table therefore runs alongside
-the chain and uses every derivation lane the chain leaves free. The full build
-has three derivation lanes of its own. The small build has no spare lane, so
-the derivation borrows the top product lane whenever a chunk leaves it idle.
+The seed lane loads the factors of ``x = 0`` for every lap in the cycle a
+pass starts, and then forms ``a_k^3``, ``a_k^5`` and ``a_k^7``. Each of these
+parities can be used as soon as its own products are back, so the second
+block of a row pass waits for one round of products and not for all three.
+
+The derivation works per limb, with one table slot per limb context. The
+squares form a chain of ``n`` products on the first derivation lane, each
+waiting for the one before. The chains of every limb taken run side by side
+on that lane, one square in flight per limb, so the chain of the next limb
+is done by the time its table is started. The powers ``P[j] = Psi^j`` behind
+the lane table (``T[m] = P[brv(m)]``) are made one limb at a time, in index
+order, as ``P[2^r + e] = P[e] x Psi^(2^r)``, starting from ``P[0]`` equal to
+1, or ``1/2`` for the inverse, which scales the whole table. ``Psi^(2^r)`` is
+one of the squares, so entry ``2^r + e`` issues as soon as ``P[e]`` is back
+and that square is made. The table therefore runs alongside the chain and
+uses every derivation lane the chain leaves free. The full build has three
+derivation lanes of its own. The small build has no spare lane, so the
+derivation borrows the top product lane whenever a chunk leaves it idle.
+
+The powers are built in a working array of ``W/2`` entries in flip-flops,
+which the derivation lanes read and write in any order. When the table is
+done we copy it, one row per cycle, into the limb's slot of the table RAM.
+The RAM has one row per chunk of set entries, each entry holding
+``P[brv(m)]`` for the entry's ``m``, so the product lanes read one row per
+cycle and need no select. The set generator reads the row of its next chunk a
+cycle ahead. The RAM has 8 rows per slot and 4 slots, 32 x 1152 bits in the
+full build and 32 x 396 bits in the small one, behind ``agt_ram_1r1w``. The
+working array stays in flip-flops although it is 4,608 bits in the full
+build, because three lanes read and write it at any index in the same cycle,
+which a one-read one-write RAM cannot serve.
 
 Ports between the units
 -----------------------
@@ -232,27 +279,28 @@ The whole figure counts every limb from the first task taken to the last
 completion, so it includes the first limb's tables and the drain of the last
 limb. The steady figure counts the limbs that complete after the second
 completion, from it to the last, which is the cadence of a long run. The
-tables column is the longest derivation of one limb's tables, in cycles.
+tables column is the longest time one limb's lane table was being built and
+copied, in cycles. The root squares run before and beside it and are not
+counted.
 
 =====  =========  =====  =====  ======  ======  ======
 Build  Direction  N      Limbs  Whole   Steady  Tables
 =====  =========  =====  =====  ======  ======  ======
-full   forward    65536  6      98.09%  99.13%  168
-full   inverse    65536  6      98.08%  99.13%  168
-full   forward    4096   8      68.15%  74.42%  132
-full   inverse    4096   8      62.87%  64.54%  132
-small  forward    16384  6      98.05%  98.83%  332
-small  inverse    16384  6      98.00%  98.86%  328
+full   forward    65536  6      98.85%  99.91%  177
+full   inverse    65536  6      98.67%  99.95%  177
+full   forward    4096   8      81.66%  91.65%  141
+full   inverse    4096   8      80.46%  92.31%  141
+small  forward    16384  6      98.87%  99.75%  335
+small  inverse    16384  6      98.65%  99.72%  335
+small  forward    4096   8      96.88%  99.78%  311
+small  inverse    4096   8      96.21%  99.98%  279
 =====  =========  =====  =====  ======  ======  ======
 
-At the largest ``N`` what is left of the loss is the first limb's tables, the
-fill and drain of the ring at the start and end of the run, and about 36
-cycles per limb in the steady run, which has not been broken down further.
-In the small build column A also waits 40 cycles behind the row pass of the
-other limb once per pair of limbs, because blocks leave the ring in the order
-they entered. The small build's tables take longer than the full build's
-because their only lane is borrowed and a row pass leaves it free one cycle
-in six. They still finish well inside a pass of the other limb.
+At the largest ``N`` what is left of the loss is the first limb's tables and
+the fill and drain of the ring at the start and end of the run. The small
+build's tables take longer than the full build's because their only lane is
+borrowed and a row pass leaves it free one cycle in six. They still finish
+well inside a pass of another limb.
 
 Both lanes were synthesized, placed and clock-tree synthesized on ASAP7 at
 the slow corner with a 2.5 ns clock, 500 ps maximum and 50 ps minimum input
@@ -271,10 +319,14 @@ stage, which holds three 37-bit sums and a selection.
 Limits
 ------
 
-At ``N = 2^12`` in the full build a limb takes 192 ring cycles and its
-tables 132. The next limb can only be taken, and its tables started, once a
-limb has completed, because the ring holds two limbs, so the tables, the
-drain of the completing limb and the first blocks of the next one are no
-longer hidden. The short column pass also waits 40 cycles behind a row pass
-of the other limb. This holds the rate at ``N = 2^12`` to the figures above.
-There is no target below the largest ``N``.
+At ``N = 2^12`` in the full build a limb takes 192 ring cycles, and eight
+limbs take 1,536. The whole run also holds the first limb's root squares and
+table, about 140 cycles before its first block can enter, and the drain of
+the last row pass, whose last block needs 80 cycles in the ring before it is
+written. These alone hold the whole figure of an 8-limb run below about 87%,
+so it stays under 90%. The steady run loses about 19 cycles per limb, mostly
+at the start of each row pass: a row set takes 8 cycles on the product
+lanes, the rate at which a full ring takes row blocks, so the ring fills
+with row blocks only as fast as the sets come. The short column pass that
+follows a row pass also waits behind it, because blocks leave the ring in the
+order they entered. The requirements set no target below the largest ``N``.

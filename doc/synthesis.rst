@@ -83,6 +83,8 @@ Parameter field, full build     3072 x 36     fakeregfile_128x64  24
 Parameter field, small build    1536 x 36     fakeregfile_128x64  12
 Descriptor ring, small build    32 x 448      fakeregfile_32x46   10
 Twiddle set table, small build  10 x 2268     fakeregfile_32x46   50
+Lane table (agt_twid), full     32 x 1152     fakeregfile_32x46   26
+Lane table (agt_twid), small    32 x 396      fakeregfile_32x46   9
 Corner-turn bank, small build   16 x 576      fakeregfile_32x46   13
 Prefetch table                  16 x 504      fakeregfile_32x46   11
 Row buffer, small build         4 x 2304      fakeregfile_32x46   51
@@ -209,9 +211,9 @@ agt_bconv (full)           whole, MAC array and reduction boxed     144,746    5
 agt_spad (small)           whole, banks boxed                       68,838     8,586    none (in the banks)        +972   ``wr_req_valid_i[1]`` to ``wr_req_ready_o[1]``            2.3 min
 agt_spad (full)            whole, banks boxed                       352,210    42,084   none (in the banks)        +834   ``wr_req_valid_i[1]`` to ``wr1_data_q[0]``                43.3 min
 agt_top (small)            own logic, units boxed                   16         1        none (in the units)        +1941  ``u_csr`` shell to ``apb_rsp_o[0]``                       0.6 min
-agt_ntt (small)            whole, butterfly lanes boxed             34,121     7,370    50 x 32x46                 +468   ``rd_ctx_q`` to ``cmd_o[41]``                             2.6 min
+agt_ntt (small)            whole, butterfly lanes boxed             36,677     7,722    50 x 32x46                 +466   ``rd_q[14]`` to ``cmd_o[81]``                             2.6 min
 agt_perm (small)           whole                                    144,379    24,932   104 x 32x46                +1368  ``whdr_valid_i`` to ``slot_free_o``                       5.1 min
-agt_twid (small)           whole, Barrett lanes boxed               176,555    25,917   none                       +1263  ``gen_slot_q`` to ``u_seed/step_q[100]``                  7.5 min
+agt_twid (small)           whole, Barrett lanes boxed               180,231    27,244   9 x 32x46                  +890   ``gen_slot_q[1]`` to ``g_lane[10]`` operand               16.5 min
 =========================  =======================================  =========  =======  =========================  =====  ========================================================  ============
 
 The one-lane rows were mapped with ABC's speed script, the other rows with its
@@ -231,9 +233,22 @@ the lanes, and the timing with buffer trees has no failing endpoint.
 The whole ``agt_ntt`` and ``agt_perm`` were run in the small build only.
 The ``agt_ntt`` run boxes the butterfly lanes as the ring run does, and its
 ring keeps the twiddle sets in 50 register-file macros. Its worst path, at
-+468 ps, starts at the context of the read pass (``rd_ctx_q``) and runs
-through the pass decode and the read address generator to the ``cmd_o``
-port, whose budget is 500 ps. ``agt_perm`` holds its corner-turn banks in
++466 ps, starts at the read pass register (``rd_q``), which carries the
+limb's fields with the pass, and runs through the pass decode and the read
+address generator to the ``cmd_o`` port, whose budget is 500 ps. The run
+before the four limb contexts had +468 ps on the same path from the pass's
+context register.
+
+The ``agt_ntt`` and ``agt_twid`` rows of the small build are of the RTL with
+four limb contexts. ``agt_twid`` keeps the lane tables of its four slots in
+9 register-file macros. Its worst path, at +890 ps against +1263 ps with two
+contexts, is control logic: it runs from the generator's slot through the
+pass decode, the check whether the current chunk leaves the top product lane
+free, and the derivation's issue chain to the operand of that lane, which
+the small build's derivation borrows. No multiply or wide add was added to
+any stage. The full-build ``agt_twid`` and ``agt_ntt_ring`` rows are of the
+RTL with two contexts and were not run again, and the memory of the two new
+runs was not recorded. ``agt_perm`` holds its corner-turn banks in
 104 register-file macros and its two output FIFOs in flip-flops, and no
 path has less than +1368 ps.
 
@@ -595,6 +610,12 @@ small build and 4 x 9180 in the full one), the two-entry output FIFOs of
 of ``agt_bconv`` (``factor_q``, 2 x 6912) and the pipeline arrays of the
 multiplier. ``SYNTH_MEMORY_MAX_BITS`` is raised to 65,536 so that they pass the
 flow's check, and ``syn/report.py`` lists each of them per run.
+
+The working power array of ``agt_twid_derive`` (``power_q``, 128 x 36 in the
+full build and 32 x 36 in the small one) also stays in flip-flops. Three
+derivation lanes read and write it at any index in one cycle, which a
+one-read one-write macro cannot serve. The lane tables of the four limb
+slots that it fills are in the lane table RAM above.
 
 The pipeline arrays of ``agt_bconv_mac`` and ``agt_bconv_red`` were unpacked
 arrays written in loops, and Yosys read each of them as a memory with one
