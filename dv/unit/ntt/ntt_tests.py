@@ -272,7 +272,9 @@ async def pass_order(dut):
     Back-to-back limbs of two passes pair up: X0, Y0, X1, Y1, then Z0, W0,
     Z1, W1. Limb i runs in context i mod 4. Two limbs taken a few sets before
     the last pass of a lone limb is made have no root squares yet, and the
-    older one must still go first.
+    older one must still go first. Three small limbs behind a large one all
+    have their tables by the time the large one's long pass is made, and the
+    oldest of them goes first.
     """
     rng = random.Random(8)
     bench = Bench(dut)
@@ -312,6 +314,15 @@ async def pass_order(dut):
     for limb in [alone] + late:
         got = await bench.read_rows(limb.dst, limb.rows)
         assert got == limb.expected(), f"N=2^{limb.log_n} wrong after a late start"
+
+    # A large limb, then three small ones, whose first passes go in task order
+    order.clear()
+    large = Limb(rng, LOG_N_MAX, False, base=0)
+    small = [Limb(rng, 12, bool(i % 2), base=rows + i * buffer_rows(12)) for i in range(3)]
+    await run_limbs(bench, [large] + small)
+    contexts = [3, 0, 1, 2]
+    firsts = [order.index((context, 0)) for context in contexts]
+    assert firsts == sorted(firsts), f"first passes out of task order: {order}"
 
 
 @cocotb.test()
