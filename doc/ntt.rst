@@ -63,21 +63,22 @@ limb completed, too late to hide its tables.
 ``agt_twid`` picks the order, because it has to make the sets in the order
 the blocks enter the ring. When it starts a pass it takes, in this order:
 
-1. the oldest other limb with a pass left and its tables built;
-2. the oldest other limb with a pass left whose root squares are done, and
-   waits for its table, which follows within a few dozen cycles;
-3. the current limb, if it has a pass left;
-4. the oldest limb with a pass left, waiting for its tables.
+1. the oldest other limb with a pass left whose root squares are done;
+2. the current limb, if it has a pass left;
+3. the oldest limb with a pass left, waiting for its tables.
 
-The second rule matters at the start of a run. The current limb's next pass
-could not start before its last pass has been written, so a short wait for
-the other limb costs nothing. A younger limb's last pass waits until every
+Tables are built in task order, so the limb of the first rule has its table
+or gets it within a few dozen cycles, and the generator waits for it. This
+matters at the start of a run. The current limb's next pass could not start
+before its last pass has been written, so a short wait for the other limb
+costs nothing. A younger limb's last pass waits until every
 older limb has made its own last pass, so limbs complete in task order.
 ``agt_ntt`` reads the passes in the order it gets them and holds each until
 the writes of the previous pass of its limb have been accepted. The unit
-bench's pass_order test checks this order for eight back-to-back limbs, and
-for two limbs taken while a lone limb's last pass is made, before their root
-squares are done.
+bench's pass_order test checks this order for eight back-to-back limbs, for
+two limbs taken while a lone limb's last pass is made, before their root
+squares are done, and for three small limbs behind a large one, whose first
+passes must follow in task order.
 
 Block shapes
 ------------

@@ -826,6 +826,22 @@ keeps agt_ksw in K_SETUP, so ksw_digits stops on its watchdog in the same
 set, and M77 to M79 stop on the bench's cycle watchdog in
 read_streams_exact. M73 survives ksw_digits and is resolved below.
 
+The four limb contexts of the transform datapath got M90 to M94 (``--units
+ntt --changed-since bb20d9c --seed 9 --first-id 90``), drawn only from the
+lines changed since that commit and run against ``test_transforms_small``.
+M90 keeps a root square outstanding and M92 keeps the twiddle generator on
+its current limb, so forward_inverse_each_n stops on its cycle watchdog. M91
+never moves the generator to another limb's slot, and the bench's assertion
+that sets are made only for a slot with a limb stops it. M93 and M94 change
+only which limb's pass the generator takes next, so every result stays exact,
+and the bench's pass_order test kills them. M93 takes the youngest of two
+late limbs first, and M94 never takes another limb while the current one has
+a pass left. M94 was drawn on a rule that took another limb with its tables
+built, which the next rule (another limb with its root squares done) already
+covered, because tables are built in task order. M94 survived that RTL. The
+first rule was then folded into the second, and the row's text now finds
+the merged rule, which it kills.
+
 Survivors are resolved as follows:
 
 .. list-table::

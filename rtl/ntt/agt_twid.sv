@@ -230,22 +230,19 @@ module agt_twid
         && ((gen_head_q == limb_ctx_t'(c)) || !gen_last_pass[c]);
   end
 
-  // Another limb whose root squares are done is worth a wait, because its
-  // table follows within a few dozen cycles and the next pass of this limb
-  // could not start before this one is written anyway. We wait for a limb
-  // with its squares still running only when this one has no pass left.
+  // Another limb whose root squares are done is taken even before its table
+  // is built, because tables are built in task order and follow within a few
+  // dozen cycles, and the next pass of this limb could not start before this
+  // one is written anyway. We wait for a limb with its squares still running
+  // only when this one has no pass left.
   always_comb begin
     logic other_found;
-    logic soon_found;
     logic oldest_found;
     limb_ctx_t other;
-    limb_ctx_t soon;
     limb_ctx_t oldest;
     other_found = 1'b0;
-    soon_found = 1'b0;
     oldest_found = 1'b0;
     other = gen_slot_q;
-    soon = gen_slot_q;
     oldest = gen_slot_q;
     for (int unsigned i = 0; i < LIMB_CONTEXTS; i++) begin
       limb_ctx_t c;
@@ -254,19 +251,13 @@ module agt_twid
         oldest = c;
         oldest_found = 1'b1;
       end
-      if (gen_eligible[c] && table_ready[c] && (c != gen_slot_q) && !other_found) begin
+      if (gen_eligible[c] && roots_ready[c] && (c != gen_slot_q) && !other_found) begin
         other = c;
         other_found = 1'b1;
-      end
-      if (gen_eligible[c] && roots_ready[c] && (c != gen_slot_q) && !soon_found) begin
-        soon = c;
-        soon_found = 1'b1;
       end
     end
     if (other_found) begin
       gen_pick = other;
-    end else if (soon_found) begin
-      gen_pick = soon;
     end else if (gen_eligible[gen_slot_q]) begin
       gen_pick = gen_slot_q;
     end else begin
