@@ -2,14 +2,13 @@
 //
 // For each limb job we square the root up to psi^(2^n) on the first lane and
 // build the powers P[j] = Psi^j behind the lane table T[m] = P[brv(m)] on
-// every lane we have. The squares of every limb taken run side by side, so
-// the next limbs' chains do not wait for this limb's table. The powers are made in index order as
-// P[2^r + e] = P[e] * root(r), so an entry can issue as soon as its operand is
-// back and its root has been squared, and the powers overlap the squares. When
-// they are done we copy them into the limb's slot of the table RAM, one chunk
-// of set entries per row, so the product lanes read a row and need no select.
-// One slot per limb context lets the tables of the next limbs build behind
-// the limbs in the ring.
+// every lane we have. The squares of every limb taken run side by side. The
+// powers are made in index order as P[2^r + e] = P[e] * root(r), so an entry
+// can issue as soon as its operand is back and its root has been squared.
+// When they are done we copy them into the limb's slot of the table RAM, one
+// chunk of set entries per row, so the product lanes read a row and need no
+// select. One slot per limb context lets the tables of the next limbs build
+// behind the limbs in the ring.
 module agt_twid_derive
   import agt_pkg::*;
   import agt_ntt_pkg::*;
@@ -48,7 +47,6 @@ module agt_twid_derive
   localparam int unsigned L = LAPS_MAX;
   localparam int unsigned TABLE = ROW_COEFS / 2;
   localparam int unsigned COUNT_W = $clog2(TABLE + LANES + 1);
-
   localparam int unsigned INDEX_W = $clog2(TABLE);
 
   typedef logic [COUNT_W-1:0] count_t;
