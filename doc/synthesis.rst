@@ -213,7 +213,7 @@ agt_spad (full)            whole, banks boxed                       352,210    4
 agt_top (small)            own logic, units boxed                   16         1        none (in the units)        +1941  ``u_csr`` shell to ``apb_rsp_o[0]``                       0.6 min
 agt_ntt (small)            whole, butterfly lanes boxed             36,677     7,722    50 x 32x46                 +466   ``rd_q[14]`` to ``cmd_o[81]``                             2.6 min
 agt_perm (small)           whole                                    144,379    24,932   104 x 32x46                +1368  ``whdr_valid_i`` to ``slot_free_o``                       5.1 min
-agt_twid (small)           whole, Barrett lanes boxed               180,231    27,244   9 x 32x46                  +890   ``gen_slot_q[1]`` to ``g_lane[10]`` operand               16.5 min
+agt_twid (small)           whole, Barrett lanes boxed               180,365    27,265   9 x 32x46                  +853   ``gen_slot_q[0]`` to ``g_lane[10]`` operand               25.5 min
 =========================  =======================================  =========  =======  =========================  =====  ========================================================  ============
 
 The one-lane rows were mapped with ABC's speed script, the other rows with its
@@ -241,14 +241,15 @@ context register.
 
 The ``agt_ntt`` and ``agt_twid`` rows of the small build are of the RTL with
 four limb contexts. ``agt_twid`` keeps the lane tables of its four slots in
-9 register-file macros. Its worst path, at +890 ps against +1263 ps with two
+9 register-file macros. Its worst path, at +853 ps against +1263 ps with two
 contexts, is control logic: it runs from the generator's slot through the
 pass decode, the check whether the current chunk leaves the top product lane
 free, and the derivation's issue chain to the operand of that lane, which
 the small build's derivation borrows. No multiply or wide add was added to
 any stage. The full-build ``agt_twid`` and ``agt_ntt_ring`` rows are of the
 RTL with two contexts and were not run again, and the memory of the two new
-runs was not recorded. ``agt_perm`` holds its corner-turn banks in
+runs was not recorded. The ``agt_twid`` run took longer than before because
+it ran on one core beside other jobs. ``agt_perm`` holds its corner-turn banks in
 104 register-file macros and its two output FIFOs in flip-flops, and no
 path has less than +1368 ps.
 
