@@ -874,7 +874,7 @@ Design review findings
 Mutants
 -------
 
-The mutants are deliberate test bugs. ``dv/mutants/mutants.tsv`` lists 80
+The mutants are deliberate test bugs. ``dv/mutants/mutants.tsv`` lists 85
 one-line faults in the RTL, each with the file, line, old text, new text and
 the unit test that must catch it. ``dv/mutants/draw.py`` drew the lines with
 ``shuf`` from a fixed random source, half from control lines and half from
@@ -935,11 +935,28 @@ parked flag after the run resumes, and each fails an assertion of
 agt_strm_pack in the write stream tests. M98 forgets the parked run, and
 store_behind_write_stream stops on its cycle watchdog. M99 survives and is
 resolved below.
+
 The scratchpad had only the waived M28 and ``agt_param`` had no row, so each
 got two, M100 and M101 on ``agt_spad`` (``--units spad --count 2 --seed 100
 --first-id 100``) and M102 and M103 on ``agt_param`` (``--units param
 --count 2 --seed 102``). Their unit tests killed M100 and M103 in the first
 run, and M101 and M102 survived it.
+
+The four limb contexts of the transform datapath got M90 to M94 (``--units
+ntt --since bb20d9c --seed 9 --first-id 90``), drawn only from the
+lines changed since that commit and run against ``test_transforms_small``.
+M90 keeps a root square outstanding and M92 keeps the twiddle generator on
+its current limb, so forward_inverse_each_n stops on its cycle watchdog. M91
+never moves the generator to another limb's slot, and the bench's assertion
+that sets are made only for a slot with a limb stops it. M93 and M94 change
+only which limb's pass the generator takes next, so every result stays exact,
+and the bench's pass_order test kills them. M93 takes the youngest of two
+late limbs first, and M94 never takes another limb while the current one has
+a pass left. M94 was drawn on a rule that took another limb with its tables
+built, which the next rule (another limb with its root squares done) already
+covered, because tables are built in task order. M94 survived that RTL. The
+first rule was then folded into the second, and the row's text now finds
+the merged rule, which it kills.
 
 Survivors are resolved as follows:
 

@@ -1,5 +1,6 @@
 """Build and run of the transform datapath testbench, shared by both builds."""
 
+import os
 import sys
 from pathlib import Path
 
@@ -30,10 +31,12 @@ TRANSFORM_TESTS = [
     "mixed_degrees_back_to_back",
     "backpressure_and_contention",
     "reset_in_traffic",
+    "pass_order",
 ]
 RATE_TESTS = ["rate_forward", "rate_inverse", "rate_forward_smallest", "rate_inverse_smallest"]
 
 
 def run_build(build, testcases):
+    # AGT_BUILD_JOBS, when set, caps the compile jobs of this bench
     unit_bench.run_build("ntt", build, testcases, SOURCES, "agt_ntt_tb", "ntt_tests", seed=5,
-                         test_dir=HERE)
+                         test_dir=HERE, jobs=os.environ.get("AGT_BUILD_JOBS"))
