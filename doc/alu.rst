@@ -42,9 +42,9 @@ and cannot be stalled. We keep four row slots, and a slot is booked when the
 first read of its row is issued, so every response has a place to land. A
 landing row is written into the operand RAMs, one ``agt_ram_1r1w`` per operand
 and chunk position, and the slot becomes ready with its last operand. In the
-full build each of these RAMs, and each result RAM of the store, is split
-into two halves of 16 lanes, so none passes 4096 bits and the flow builds
-these shallow buffers from flops instead of tiling deep macros. A
+full build each of these RAMs (4 x 1152 bits) and each result RAM of the
+store (6 x 1152 bits) is over 4,096 bits, so the wrapper builds it from
+register-file macros, and in the small build they stay in flip-flops. A
 constant lands in the task table entry of its task, picked out of the row by
 its lane.
 

@@ -95,7 +95,10 @@ the top ``log2 G`` bits of ``c``. The unit is stored in RAM
 ``c xor (v << (2 - log2 G))`` at slot ``base + v``, so a vector writes every
 RAM once at one slot and a block reads every RAM once at its own slot. The
 scatter side is the same buffer used the other way round. Row passes go
-through it with ``G = 1``.
+through it with ``G = 1``. Each side hands its blocks on through a FIFO in
+RAM (``agt_ram_fifo``), whose entry shows two cycles after its push. Three
+entries, one more than a register FIFO would need, keep a block a cycle
+moving.
 
 A block therefore arrives in the gathered order ``{c_low, v, d}``. A fixed
 lane map per pass turns it into ring order:
@@ -172,7 +175,10 @@ Derivation    3 / shared   ``agt_twid_derive``   squares ``psi^(2^j)`` and the
 
 A full row set takes 8 chunks of 32 products and a small one 6 chunks of 11,
 so a set is ready every ``L`` cycles, the rate of a ring running only row
-blocks. Sets wait in a queue of 4 (full) or 12 (small) entries.
+blocks. Sets wait in a queue of 4 (full) or 12 (small) entries. The queue
+(``agt_ram_fifo``) keeps its entries in ``agt_ram_1r1w`` and reads the head
+ahead into the RAM's output register, so a set reaches the ring two cycles
+after it is complete instead of one.
 
 The derivation works per limb into one of two table slots, one for the limb
 being generated and one for the next. The squares form a chain of ``n``

@@ -5,6 +5,7 @@ pkg/agt_pkg.sv
 common/agt_secded_pkg.sv
 common/agt_fifo.sv
 common/agt_ram_1r1w.sv
+common/agt_ram_fifo.sv
 common/agt_reset_sync.sv
 common/agt_rr_arb.sv
 common/agt_hold_mux.sv

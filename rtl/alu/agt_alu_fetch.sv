@@ -393,29 +393,27 @@ module agt_alu_fetch
     end
   end
 
-  // Operand RAMs, one per operand, chunk and part
+  // Operand RAMs, one per operand and chunk
   logic [OPERANDS-1:0] head_opers;
-  part_t [OPERANDS-1:0][CHUNKS-1:0][RAM_PARTS-1:0] ram_data;
+  lane_vec_t [OPERANDS-1:0][CHUNKS-1:0] ram_data;
   lane_vec_t [OPERANDS-1:0] feed_data;
 
   assign head_opers = operand_mask(head_entry.op) & ~head_entry.streamed;
 
   for (genvar o = 0; o < OPERANDS; o++) begin : g_oper
     for (genvar k = 0; k < CHUNKS; k++) begin : g_chunk
-      for (genvar p = 0; p < RAM_PARTS; p++) begin : g_part
-        agt_ram_1r1w #(
-            .WIDTH(PART_W),
-            .DEPTH(IN_ROWS)
-        ) u_ram (
-            .clk_i    (clk_i),
-            .rd_en_i  (feed_go && head_opers[o] && (chunk_q == CHUNK_IDX_W'(k))),
-            .rd_addr_i(feed_q),
-            .rd_data_o(ram_data[o][k][p]),
-            .wr_en_i  (land_valid && !land.constant && (land.index == 2'(o))),
-            .wr_addr_i(land.slot),
-            .wr_data_i(part_t'(land_coefs[k*LANES+p*PART_LANES+:PART_LANES]))
-        );
-      end
+      agt_ram_1r1w #(
+          .WIDTH($bits(lane_vec_t)),
+          .DEPTH(IN_ROWS)
+      ) u_ram (
+          .clk_i    (clk_i),
+          .rd_en_i  (feed_go && head_opers[o] && (chunk_q == CHUNK_IDX_W'(k))),
+          .rd_addr_i(feed_q),
+          .rd_data_o(ram_data[o][k]),
+          .wr_en_i  (land_valid && !land.constant && (land.index == 2'(o))),
+          .wr_addr_i(land.slot),
+          .wr_data_i(lane_vec_t'(land_coefs[k*LANES+:LANES]))
+      );
     end
   end
 
@@ -456,7 +454,7 @@ module agt_alu_fetch
       if (streamed1_q[o]) begin
         feed_data[o] = vector1_q[on_b1_q[o]];
       end else begin
-        feed_data[o] = lane_vec_t'(ram_data[o][chunk1_q]);
+        feed_data[o] = ram_data[o][chunk1_q];
       end
     end
   end
@@ -469,9 +467,6 @@ module agt_alu_fetch
   end
 
 `ifndef SYNTHESIS
-  if (LANES % RAM_PARTS != 0) begin : g_parts_check
-    $error("agt_alu_fetch lanes do not split evenly into RAM parts");
-  end
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_rsp_valid_i == land_valid)
   else $error("agt_alu_fetch read response without its request");
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -17,14 +17,6 @@ package agt_alu_pkg;
   localparam int unsigned OUT_ROWS = 6;
   localparam int unsigned OUT_ROW_W = $clog2(OUT_ROWS);
 
-  // Row buffers are shallow and wide. Each chunk is split into parts so that
-  // no buffer RAM exceeds 4096 bits and the flow builds them from flops
-  // instead of tiling deep macros.
-  localparam int unsigned RAM_BITS_MAX = 4096;
-  localparam int unsigned RAM_PARTS = (CHUNK_W * OUT_ROWS + RAM_BITS_MAX - 1) / RAM_BITS_MAX;
-  localparam int unsigned PART_LANES = LANES / RAM_PARTS;
-  localparam int unsigned PART_W = PART_LANES * COEF_W;
-
   // Operands and constants of a task
   localparam int unsigned OPERANDS = 3;
   localparam int unsigned CONSTS = 3;
@@ -39,7 +31,6 @@ package agt_alu_pkg;
   localparam int unsigned PULL_B = 1;
 
   typedef agt_coef_t [LANES-1:0] lane_vec_t;
-  typedef logic [PART_W-1:0] part_t;
   typedef logic [TASK_PTR_W-2:0] task_idx_t;
   typedef logic [IN_ROW_W-1:0] in_row_t;
   typedef logic [QBITS_W-1:0] qbits_t;

@@ -127,7 +127,7 @@ module agt_alu_store
   logic skip_done;
   logic drain;
   logic done_in_ready;
-  part_t [CHUNKS-1:0][RAM_PARTS-1:0] out_data;
+  lane_vec_t [CHUNKS-1:0] out_data;
 
   assign drain = (full_q != '0) && (!(out_valid_q || send_valid_q || skip_valid_q) || row_done);
   assign wr_req_valid_o = out_valid_q && (!row_head.last || done_in_ready);
@@ -168,21 +168,20 @@ module agt_alu_store
     end
   end
 
+  // One RAM per chunk, built from macros where it is over 4,096 bits
   for (genvar k = 0; k < CHUNKS; k++) begin : g_chunk
-    for (genvar p = 0; p < RAM_PARTS; p++) begin : g_part
-      agt_ram_1r1w #(
-          .WIDTH(PART_W),
-          .DEPTH(OUT_ROWS)
-      ) u_ram (
-          .clk_i    (clk_i),
-          .rd_en_i  (drain),
-          .rd_addr_i(drain_row_q),
-          .rd_data_o(out_data[k][p]),
-          .wr_en_i  (valid_i && (fill_chunk_q == CHUNK_IDX_W'(k))),
-          .wr_addr_i(fill_row_q),
-          .wr_data_i(part_t'(r_i[p*PART_LANES+:PART_LANES]))
-      );
-    end
+    agt_ram_1r1w #(
+        .WIDTH($bits(lane_vec_t)),
+        .DEPTH(OUT_ROWS)
+    ) u_ram (
+        .clk_i    (clk_i),
+        .rd_en_i  (drain),
+        .rd_addr_i(drain_row_q),
+        .rd_data_o(out_data[k]),
+        .wr_en_i  (valid_i && (fill_chunk_q == CHUNK_IDX_W'(k))),
+        .wr_addr_i(fill_row_q),
+        .wr_data_i(r_i)
+    );
   end
 
   always_comb begin
@@ -196,7 +195,7 @@ module agt_alu_store
     stream_o = '0;
     stream_o.job = row_head.job;
     stream_o.sid = row_head.sid;
-    stream_o.data = out_drop_q ? '0 : lane_vec_t'(out_data[send_chunk_q]);
+    stream_o.data = out_drop_q ? '0 : out_data[send_chunk_q];
     stream_o.last = row_head.last && send_last;
     stream_o.err = out_drop_q;
   end

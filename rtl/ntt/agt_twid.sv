@@ -423,13 +423,12 @@ module agt_twid
 
   assign set_push = set_complete_q;
 
-  agt_fifo #(
+  agt_ram_fifo #(
       .T    (set_t),
       .DEPTH(SET_DEPTH)
   ) u_sets (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
       .in_valid_i (set_push),
       .in_ready_o (set_in_ready),
       .in_i       (set_stage_q),

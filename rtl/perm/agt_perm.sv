@@ -43,7 +43,9 @@ module agt_perm
   localparam int unsigned GATHER_W = $clog2(GATHER_SLOTS);
   localparam int unsigned SCATTER_W = $clog2(SCATTER_SLOTS);
   localparam int unsigned PENDING = 8;
-  localparam int unsigned OUT_DEPTH = 2;
+  // The output FIFOs sit in RAM and show an entry two cycles after its push,
+  // so three entries keep a block a cycle flowing
+  localparam int unsigned OUT_DEPTH = 3;
 
   typedef logic [GATHER_W-1:0] gslot_t;
   typedef logic [SCATTER_W-1:0] sslot_t;
@@ -226,13 +228,12 @@ module agt_perm
 
   gout_t gout;
 
-  agt_fifo #(
+  agt_ram_fifo #(
       .T    (gout_t),
       .DEPTH(OUT_DEPTH)
   ) u_gout (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
       .in_valid_i (gather_issued_q),
       .in_ready_o (gout_ready),
       .in_i       (gout_in),
@@ -369,13 +370,12 @@ module agt_perm
     end
   end
 
-  agt_fifo #(
+  agt_ram_fifo #(
       .T    (blk_t),
       .DEPTH(OUT_DEPTH)
   ) u_sout (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
       .in_valid_i (scatter_issued_q),
       .in_ready_o (sout_in_ready),
       .in_i       (scatter_data),

@@ -25,6 +25,7 @@ SPAD_SOURCES = agt_runner.rtl(
     "common/agt_secded_dec.sv",
     "common/agt_fifo.sv",
     "common/agt_ram_1r1w.sv",
+    "common/agt_ram_fifo.sv",
     "common/agt_rr_arb.sv",
     "spad/agt_spad_bank.sv",
     "spad/agt_spad_rotate.sv",
