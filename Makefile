@@ -26,7 +26,7 @@ PYTEST := python3 -m pytest -ra
 need = command -v $(1) >/dev/null || { echo "error: $(1) is not installed or not on PATH" >&2; exit 1; }
 need_python = python3 -c 'import $(1)' 2>/dev/null || { echo "error: python3 lacks $(1); install dv/requirements.txt" >&2; exit 1; }
 
-.PHONY: all ci lint elab test test-long coverage ksw-long ops-long full-long unit-long mutants mutants-ci formal model synth synth-unit ntt-rate alu-rate strm-rate tenants ksw-budget ksw-rate ksw-largest format format-check clean \
+.PHONY: all ci lint elab test test-long coverage ksw-long ops-long full-long unit-long mutants mutants-ci formal model synth synth-unit netlist-check ntt-rate alu-rate strm-rate tenants ksw-budget ksw-rate ksw-largest format format-check clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -200,7 +200,7 @@ model:
 
 # Synthesis and slow-corner timing on ASAP7, the small build whole and the full build unit by unit
 
-SYNTH_RUNS ?= small:agt_mulred small:agt_bconv_mac small:agt_spad small:agt_ntt small:agt_perm small:agt_twid full:agt_alu_fetch $(addprefix full:,agt_bconv agt_bconv_mac agt_bconv_red agt_bconv_prod agt_ntt_bfly agt_ntt_ring agt_twid agt_param agt_csr agt_alu agt_cmd agt_strm agt_strm_wr_port agt_perm_auto agt_perm_lanes agt_bconv_intake agt_bconv_wbuf agt_bconv_recip agt_spad agt_spad_bank agt_ntt_addr)
+SYNTH_RUNS ?= small:agt_top full:agt_top full:agt_ntt full:agt_perm small:agt_mulred small:agt_bconv_mac small:agt_spad small:agt_ntt small:agt_perm small:agt_twid full:agt_alu_fetch $(addprefix full:,agt_bconv agt_bconv_mac agt_bconv_red agt_bconv_prod agt_ntt_bfly agt_ntt_ring agt_twid agt_param agt_csr agt_alu agt_cmd agt_strm agt_strm_wr_port agt_perm_auto agt_perm_lanes agt_bconv_intake agt_bconv_wbuf agt_bconv_recip agt_spad agt_spad_bank agt_ntt_addr)
 SYNTH_JOBS ?= 2
 # Address-space cap of each run, so ABC fails on its own instead of the machine
 SYNTH_MEMORY_CAP ?= 7000000000
@@ -222,6 +222,20 @@ synth-unit:
 	@$(call need,openroad)
 	@test -x syn/unit/run.sh || { echo "error: syn/unit/run.sh is missing" >&2; exit 1; }
 	for unit in $(SYNTH_UNITS); do syn/unit/run.sh $$unit; done
+
+# The small build's synthesized netlist, outside CI: one NTT job against the
+# model in Verilator, and a reset from X in Icarus. The netlist is made in
+# the synthesis folder of make synth and is never committed.
+
+netlist-check:
+	@test -n "$${FLOW_HOME:-}" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
+	@$(call need,yosys)
+	@$(call need,iverilog)
+	@$(call need,verilator)
+	@$(call need,prlimit)
+	$(need_test_tools)
+	prlimit --as=$(SYNTH_MEMORY_CAP) syn/netlist.sh agt_top small
+	$(PYTEST) syn/netlist
 
 alu-rate:
 	@$(call need_python,pytest)

@@ -86,7 +86,24 @@ Twiddle set table, small build  10 x 2268     fakeregfile_32x46   50
 Corner-turn bank, small build   16 x 576      fakeregfile_32x46   13
 Prefetch table                  16 x 504      fakeregfile_32x46   11
 Row buffer, small build         4 x 2304      fakeregfile_32x46   51
+Twiddle set FIFO, full build    4 x 9180      fakeregfile_32x46   200
+Twiddle set FIFO, small build   12 x 2268     fakeregfile_32x46   50
+Gather output FIFO, full build  3 x 9226      fakeregfile_32x46   201
+Scatter output FIFO, full       3 x 9216      fakeregfile_32x46   201
+Gather output FIFO, small       3 x 2314      fakeregfile_32x46   51
+Scatter output FIFO, small      3 x 2304      fakeregfile_32x46   51
+ALU operand RAM, full build     4 x 1152      fakeregfile_32x46   26
+ALU result RAM, full build      6 x 1152      fakeregfile_32x46   26
 ==============================  ============  ==================  ======
+
+The ALU has 24 operand RAMs (three operands of eight chunks) and eight result
+RAMs, 832 macros in all, and in the small build its chunk RAMs of 288 bits a
+word stay in flip-flops. The FIFOs of ``agt_twid`` and ``agt_perm`` are
+``agt_ram_fifo``, a FIFO whose entries wait in ``agt_ram_1r1w`` and whose
+head is read ahead into the RAM's output register. An entry shows two cycles
+after its push instead of one, so the output FIFOs of ``agt_perm`` have three
+entries where the register FIFOs had two. The count includes the head, so a
+push never writes the address that is being read.
 
 The macros have no simulation models in the platform, so ``syn/models`` holds
 behavioural ones. ``python3 -m pytest syn/models`` runs the macro view against
@@ -145,11 +162,11 @@ agt_bconv         whole, with ``agt_bconv_mac`` and ``agt_bconv_red`` boxed,
                   ``agt_bconv_recip`` were also run alone.
 agt_spad          whole with its banks boxed, in both builds, and the
                   submodule ``agt_spad_bank``
-agt_ntt           ``agt_ntt_ring`` with its butterfly lanes boxed, the lane
-                  ``agt_ntt_bfly`` alone, and the submodule ``agt_ntt_addr``.
-                  The whole unit was run in the small build only, with its
-                  butterfly lanes boxed.
-agt_top (small)   whole, did not finish in 90 minutes and was not run again,
+agt_ntt           whole with its butterfly lanes boxed, in both builds,
+                  ``agt_ntt_ring`` in the same way, the lane ``agt_ntt_bfly``
+                  alone, and the submodule ``agt_ntt_addr``
+agt_top (full)    its own logic with its eleven units boxed
+agt_top (small)   whole, which did not finish in two attempts (see Misses),
                   and its own logic with its eleven units boxed
 ================  ===========================================================
 
@@ -212,6 +229,8 @@ agt_top (small)            own logic, units boxed                   16         1
 agt_ntt (small)            whole, butterfly lanes boxed             34,121     7,370    50 x 32x46                 +468   ``rd_ctx_q`` to ``cmd_o[41]``                             2.6 min
 agt_perm (small)           whole                                    144,379    24,932   104 x 32x46                +1368  ``whdr_valid_i`` to ``slot_free_o``                       5.1 min
 agt_twid (small)           whole, Barrett lanes boxed               176,555    25,917   none                       +1263  ``gen_slot_q`` to ``u_seed/step_q[100]``                  7.5 min
+agt_ntt (full)             whole, butterfly lanes boxed             135,189    28,830   200 x 32x46                +477   ``u_pass_queue.rd_ptr_q[0]`` to ``whdr_o[548]``           46.8 min
+agt_top (full)             own logic, units boxed                   16         1        none (in the units)        +1941  ``u_csr`` shell to ``apb_rsp_o[0]``                       2.8 min
 =========================  =======================================  =========  =======  =========================  =====  ========================================================  ============
 
 The one-lane rows were mapped with ABC's speed script, the other rows with its
@@ -228,8 +247,9 @@ its Barrett lanes, which are timed in the two one-lane rows. Its first timing,
 in OpenSTA alone, gave -37.9 ns on the phase counter's unbuffered fanout to
 the lanes, and the timing with buffer trees has no failing endpoint.
 
-The whole ``agt_ntt`` and ``agt_perm`` were run in the small build only.
-The ``agt_ntt`` run boxes the butterfly lanes as the ring run does, and its
+The small ``agt_ntt`` and ``agt_perm`` rows are of the RTL before the set
+FIFO and the output FIFOs moved into RAM (see RAM macros). The small
+``agt_ntt`` run boxes the butterfly lanes as the ring run does, and its
 ring keeps the twiddle sets in 50 register-file macros. Its worst path, at
 +468 ps, starts at the context of the read pass (``rd_ctx_q``) and runs
 through the pass decode and the read address generator to the ``cmd_o``
@@ -238,8 +258,10 @@ port, whose budget is 500 ps. ``agt_perm`` holds its corner-turn banks in
 path has less than +1368 ps.
 
 ``agt_alu_fetch`` was first run alone with its pull ports. Of its 826,605 cells,
-716,064 are its 48 operand buffer arrays, each at most 4,096 bits and so
-built from flip-flops by ``agt_ram_1r1w``. The paths from a pulled vector's
+716,064 are its 48 operand buffer arrays, which were then split into halves
+of at most 4,096 bits and so built from flip-flops by ``agt_ram_1r1w``. They
+are now 24 RAMs of macros (see RAM macros), and no ``agt_alu`` run has been
+made since. The paths from a pulled vector's
 valid (``vector_valid_i``) into the operand buffers have +1352 ps or more,
 and the worst path, +1332 ps, runs from the feeder's head pointer to the row
 output ``row_o``.
@@ -247,6 +269,17 @@ The whole ``agt_alu`` was then run again with the pull ports
 (``syn/run.sh agt_alu full``, on one core beside other jobs). Its worst path,
 +1072 ps, runs from the fetch's registered operands into the first adder of
 the lanes, and the pull port inputs have +1080 ps or more.
+
+The whole ``agt_ntt`` of the full build boxes its butterfly lanes as the ring
+run does. Its worst path, at +477 ps, starts at the head of the pass queue
+(``u_pass_queue``) and runs through the pass decode and the write address
+generator to the write header port ``whdr_o``, whose budget is 500 ps. Into
+the ring's lane shells the worst path has +902 ps, and the unit's own
+registers have +1175 ps or more. In ``agt_ntt_addr`` alone the address
+generator's output had +326 ps, because there its inputs came from ports with
+500 ps of budget instead of from registers. The full ``agt_top`` with its
+units boxed maps to the same 16 cells as the small one, and every path
+between the unit shells has +1941 ps or more.
 
 The small ``agt_bconv_mac`` and ``agt_bconv_red`` rows have 16 positions per
 output instead of 64 and the same four chunks per row. Every lane, and every
@@ -273,7 +306,10 @@ Yosys got about one core in each of the first six, and 71% to 96% of one
 core in the next three, which ran while other jobs loaded the machine. The
 runs from the read pass streams of ``agt_strm`` down were pinned to one
 core and ran one at a time, except the last two. The whole ``agt_strm`` shared
-its core with the unit benches and with the ``agt_strm_share`` run.
+its core with the unit benches and with the ``agt_strm_share`` run. The runs
+from the full ``agt_ntt`` down ran one synthesis at a time on a machine with
+a load of 20 to 35 on eight cores, where Yosys and OpenROAD got 15% to 40%
+of one core.
 
 ================================  ============================================  ============================================  ===========
 Design (full unless named)        Outcome                                       Wall time                                     Peak memory
@@ -324,6 +360,8 @@ agt_alu_fetch, pull ports         finished, under a 7 GB cap                    
 agt_ntt (small), lanes boxed      finished, under a 7 GB cap                    1.5 min synthesis, 1.1 min timing             0.5 GB
 agt_perm (small)                  finished, under a 7 GB cap                    3.2 min synthesis, 1.9 min timing             0.6 GB
 agt_twid (small)                  finished, under a 7 GB cap                    5.5 min synthesis, 2.0 min timing             1.0 GB
+agt_ntt, lanes boxed              finished, under a 7 GB cap                    2.2 min synthesis, 44.6 min timing            1.7 GB
+agt_top, units boxed              finished, under a 7 GB cap                    1.6 min synthesis, 1.2 min timing             1.7 GB
 ================================  ============================================  ============================================  ===========
 
 Scratchpad rotation
@@ -588,13 +626,17 @@ bit with one add. Yosys proved the two versions equivalent by induction for 1,
 3, 5 and 16 requesters, and the 64-requester proof did not finish in five
 minutes.
 
-Several arrays over 4,096 bits are not behind ``agt_ram_1r1w`` and stay in
-flip-flops: the twiddle set FIFO in ``agt_twid`` (``u_sets``, 12 x 2268 in the
-small build and 4 x 9180 in the full one), the two-entry output FIFOs of
-``agt_perm`` (``u_gout`` and ``u_sout``), the factors of the two group banks
-of ``agt_bconv`` (``factor_q``, 2 x 6912) and the pipeline arrays of the
-multiplier. ``SYNTH_MEMORY_MAX_BITS`` is raised to 65,536 so that they pass the
-flow's check, and ``syn/report.py`` lists each of them per run.
+The twiddle set FIFO of ``agt_twid`` (``u_sets``), the output FIFOs of
+``agt_perm`` (``u_gout`` and ``u_sout``) and the row buffers of ``agt_alu``,
+which were split into halves of at most 4,096 bits, now sit behind
+``agt_ram_1r1w`` (see RAM macros). One array over 4,096 bits still stays in
+flip-flops, the factors of the two group banks of ``agt_bconv``
+(``factor_q``, 2 x 6912). Its range check reads every input of one output in
+a cycle, and the MAC array reads one input of every output in the same
+cycle, so one register file with a single read port cannot hold it without a
+second copy or a change to the check. ``SYNTH_MEMORY_MAX_BITS`` stays at
+65,536 so that it passes the flow's check, and ``syn/report.py`` lists every
+such array per run.
 
 The pipeline arrays of ``agt_bconv_mac`` and ``agt_bconv_red`` were unpacked
 arrays written in loops, and Yosys read each of them as a memory with one

@@ -62,6 +62,13 @@ endif
 ifeq ($(DESIGN),agt_bconv)
 SYN_BLACK_BOXES ?= agt_bconv_mac* agt_bconv_red*
 endif
+# The full top level does not fit one run here, so its own logic is timed
+# with every unit boxed, and each unit is timed in its own run. Make expands
+# the $ of a module name, so ? stands for it.
+TOP_UNITS := csr param cmd strm spad ntt twid perm alu perm_auto bconv
+ifeq ($(DESIGN)-$(BUILD),agt_top-full)
+SYN_BLACK_BOXES ?= $(foreach unit,$(TOP_UNITS),agt_$(unit)?agt_top*)
+endif
 export SYN_BLACK_BOXES ?=
 
 export CORNER = WC

@@ -379,6 +379,20 @@ module agt_tb_top
       .global_irq_o(global_irq_o)
   );
 
+`ifdef AGT_NETLIST
+  // A synthesized netlist has none of the internal signals that the hooks and
+  // probes below reach, so its hooks never fire
+  assign tb_ecc_fired_o = 1'b0;
+  assign tb_bounds_fired_o = 1'b0;
+  assign tb_ecc_reads_o = '0;
+  assign tb_ecc_read_fired_o = 1'b0;
+  assign tb_bconv_groups_o = '0;
+  assign tb_bconv_banks_o = '0;
+
+  logic unused_hook_inputs;
+  assign unused_hook_inputs = ^{tb_ecc_arm_i, tb_bounds_arm_i, tb_fault_ctx_i, tb_ecc_read_arm_i,
+                                tb_ecc_read_client_i, tb_ecc_read_at_i};
+`else
   // Fault injection, active only with the plusarg agt_fault_hooks
   //
   // The hooks change state the way an upset would and leave the design's logic
@@ -530,5 +544,7 @@ module agt_tb_top
       end
     end
   end
+
+`endif
 
 endmodule
