@@ -151,10 +151,7 @@ agt_strm          whole, and ``agt_strm_wr_port`` alone before and after the
                   AW change below, and whole again with the read pass streams
                   and after their timing changes
 agt_perm_auto     whole (``agt_perm_auto_tag`` alone did not finish)
-agt_perm          submodule ``agt_perm_lanes``, with the corner-turn networks
-                  timed as the ``u_gather`` and ``u_scatter`` groups of
-                  ``agt_perm_auto`` (the whole unit was stopped), and whole
-                  in the small build
+agt_perm          whole in both builds, and the submodule ``agt_perm_lanes``
 agt_bconv         whole, with ``agt_bconv_mac`` and ``agt_bconv_red`` boxed,
                   ``agt_bconv_red`` and ``agt_bconv_mac`` alone in both
                   builds, and the lane ``agt_bconv_prod``. The submodules
@@ -231,6 +228,7 @@ agt_perm (small)           whole                                    144,379    2
 agt_twid (small)           whole, Barrett lanes boxed               176,555    25,917   none                       +1263  ``gen_slot_q`` to ``u_seed/step_q[100]``                  7.5 min
 agt_ntt (full)             whole, butterfly lanes boxed             135,189    28,830   200 x 32x46                +477   ``u_pass_queue.rd_ptr_q[0]`` to ``whdr_o[548]``           46.8 min
 agt_top (full)             own logic, units boxed                   16         1        none (in the units)        +1941  ``u_csr`` shell to ``apb_rsp_o[0]``                       2.8 min
+agt_perm (full)            whole                                    421,188    109,948  810 x 32x46                +1308  ``whdr_valid_i`` to ``slot_free_o``                       20.3 min
 =========================  =======================================  =========  =======  =========================  =====  ========================================================  ============
 
 The one-lane rows were mapped with ABC's speed script, the other rows with its
@@ -362,6 +360,7 @@ agt_perm (small)                  finished, under a 7 GB cap                    
 agt_twid (small)                  finished, under a 7 GB cap                    5.5 min synthesis, 2.0 min timing             1.0 GB
 agt_ntt, lanes boxed              finished, under a 7 GB cap                    2.2 min synthesis, 44.6 min timing            1.7 GB
 agt_top, units boxed              finished, under a 7 GB cap                    1.6 min synthesis, 1.2 min timing             1.7 GB
+agt_perm                          finished, under a 7 GB cap                    11.5 min synthesis, 8.7 min timing            2.3 GB
 ================================  ============================================  ============================================  ===========
 
 Scratchpad rotation
@@ -396,42 +395,46 @@ Full build total
 ----------------
 
 No run holds the whole full build, so we give its total as the sum of the
-unit runs in the Results table. A black box is counted as many times as it
-is instantiated, each time with the figures of its own run. The Barrett
-multiplier lanes are 128 in ``agt_ntt``, 36 in ``agt_twid`` and 64 in
-``agt_alu``, and the digit products are 1,024 in ``agt_bconv_mac`` and 768
-in ``agt_bconv_red``. Left out are the logic of ``agt_top`` itself, the
-logic of ``agt_ntt`` outside its ring and its two address generators, and
-``agt_perm`` outside its two lane networks (its corner-turn banks and
-FIFOs), because none of them has been synthesized. A submodule run uses the
-submodule's default parameters. The slack is the lowest of the unit's rows.
+unit runs in the Results table and of ``agt_top``'s own logic. A black box is
+counted as many times as it is instantiated, each time with the figures of
+its own run. The Barrett multiplier lanes are 128 in ``agt_ntt``, 36 in
+``agt_twid`` and 64 in ``agt_alu``, and the digit products are 1,024 in
+``agt_bconv_mac`` and 768 in ``agt_bconv_red``. Every unit is counted whole
+or, for ``agt_bconv``, by its whole run with its two arrays boxed and their
+own runs. The ``agt_twid`` and ``agt_alu`` rows are of the RTL before their
+arrays moved into RAM, so they still hold the set FIFO (4 x 9180) and the row
+buffers (165,888 bits) in flip-flops and leave out their 200 and 832
+register-file macros. The slack is the lowest of the unit's rows.
 
 ==============  ===============================================  ==========  =========  ============================  =====
 Unit            Runs counted                                     Cells       Area       Macros                        Slack
 ==============  ===============================================  ==========  =========  ============================  =====
+agt_top         own logic, units boxed                           16          1          none                          +1941
 agt_csr         whole                                            68,546      9,253      none                          +1280
 agt_param       whole                                            30,250      36,872     120 x 128x64                  +1171
 agt_cmd         whole, with the pass streams                     377,701     50,787     7 x 128x64                    +480
 agt_strm        whole, after the timing changes                  991,384     192,171    128 x 128x64, 415 x 32x46     +11
 agt_spad        whole with banks boxed, 64 banks                 1,686,738   3,192,612  10,944 x 128x64               +834
-agt_ntt         ring, 2 address generators, 128 butterfly and    3,627,233   488,835    200 x 32x46                   +326
-                Barrett lanes
+agt_ntt         whole, 128 butterfly and Barrett lanes           3,630,485   489,246    200 x 32x46                   +477
 agt_twid        whole, 36 Barrett lanes                          1,133,958   151,454    none                          +628
-agt_perm        2 lane networks                                  166,638     17,834     none                          +1072
+agt_perm        whole                                            421,188     109,948    810 x 32x46                   +1308
 agt_alu         whole with the pull ports, 64 Barrett lanes      2,875,191   382,106    none                          +628
 agt_perm_auto   whole                                            1,086,992   158,946    408 x 32x46                   +1074
 agt_bconv       whole, MAC array, reduction, 1,792 products      4,841,935   702,828    1,279 x 32x46                 +877
-Total                                                            16,886,566  5,383,698  11,199 x 128x64,
-                                                                                        2,302 x 32x46
+Total                                                            17,144,384  5,476,224  11,199 x 128x64,
+                                                                                        3,112 x 32x46
 ==============  ===============================================  ==========  =========  ============================  =====
 
-Most of the area, 3.15 of the 5.38 mm², is the scratchpad's 64 banks with
+Most of the area, 3.19 of the 5.48 mm², is the scratchpad's 64 banks with
 their 10,944 register-file macros. The Barrett lanes, 228 of them at 23,524
 cells each, are a third of the cells. Every unit has positive slack before
 placement, and the tightest are ``agt_strm`` at +11 ps (see Read pass streams
-of agt_strm) and ``agt_ntt`` at +326 ps. The ``agt_alu`` row is the whole
-unit with its pull ports, at +1072 ps with its lanes boxed and +628 ps in
-the Barrett lane itself.
+of agt_strm), ``agt_ntt`` at +477 ps and ``agt_cmd`` at +480 ps. The
+``agt_alu`` row is the whole unit with its pull ports, at +1072 ps with its
+lanes boxed and +628 ps in the Barrett lane itself. The full ``agt_perm`` has
+810 macros, 408 for its corner-turn banks and 402 for its two output FIFOs,
+and its worst path, +1308 ps, runs from the ``whdr_valid_i`` port to the
+``slot_free_o`` port against both 500 ps budgets.
 
 The small build has no such total. Its whole top-level run did not finish
 (see Misses), so we ran ``agt_top`` of the small build with its eleven units
@@ -607,9 +610,6 @@ B response to ``acked_q``          -1197 ps              ``agt_strm_wstream`` co
 Engine state to ``open_ready_o``   -135 ps               ``agt_strm_share`` summed the slot budget one term after the
 and the engines                                          other and added the chosen raise after the admission choice,
                                                          fixed, +439 ps alone and +103 ps in the whole ``agt_strm``
-``agt_perm`` (full)                no figure             stopped for the submodule runs (the small build is timed)
-``agt_ntt`` (full)                 no figure             not run whole (the small build, the ring and its lane are
-                                                         timed)
 ``agt_top`` (small)                no figure             90 min limit reached in ABC, at ``agt_twid``'s set FIFO, not
                                                          run again whole (its own logic and the small ``agt_twid`` are
                                                          in Results)
