@@ -235,7 +235,7 @@ netlist-check:
 	@$(call need,prlimit)
 	$(need_test_tools)
 	prlimit --as=$(SYNTH_MEMORY_CAP) syn/netlist.sh agt_top small
-	$(PYTEST) syn/netlist
+	prlimit --as=$(SYNTH_MEMORY_CAP) $(PYTEST) syn/netlist
 
 alu-rate:
 	@$(call need_python,pytest)

@@ -436,18 +436,47 @@ lanes boxed and +628 ps in the Barrett lane itself. The full ``agt_perm`` has
 and its worst path, +1308 ps, runs from the ``whdr_valid_i`` port to the
 ``slot_free_o`` port against both 500 ps budgets.
 
-The small build has no such total. Its whole top-level run did not finish
-(see Misses), so we ran ``agt_top`` of the small build with its eleven units
-boxed. Its own logic, the reset synchronizer and a few gates, maps to 16
-cells, and every path between the units' shells has +1941 ps or more. The
-shells launch every unit output from a register, so the units' paths from
-an input port to an output port are timed only in their own runs, against
-the 500 ps port budgets. The small build's total is therefore the sum of its
-unit runs, and only ``agt_mulred``, ``agt_bconv_mac``, ``agt_bconv_red``,
-``agt_spad``, ``agt_ntt``, ``agt_perm`` and ``agt_twid`` have small-build
-runs, so we do not know its area. The whole small top level was not run
-again. Its first run stopped in ABC at the set FIFO of ``agt_twid``, which
-the small ``agt_twid`` alone maps and times in 7.5 minutes with +1263 ps.
+Small build whole
+-----------------
+
+The small build's ``agt_top`` went through synthesis whole, with only the
+Barrett lanes and the digit products boxed as in every run (``syn/run.sh
+agt_top small``). Synthesis took 76 minutes of wall time on a loaded machine
+(99.6 minutes less two pauses of 23.5 minutes, while the full ``agt_top`` and
+``agt_perm`` ran), 44.8 CPU minutes and 5.1 GB at most, and ABC spent 24
+minutes of it. Its timing was not run (see Misses). The macros of each unit
+are read from the run's statistics.
+
+==============  ========================================================
+Unit            Macros
+==============  ========================================================
+agt_spad        2,736 x 128x64
+agt_param       60 x 128x64
+agt_strm        32 x 128x64, 8 x 64x64, 62 x 32x46
+agt_bconv       221 x 32x46
+agt_perm        206 x 32x46 (104 corner-turn banks, 51 per output FIFO)
+agt_perm_auto   104 x 32x46
+agt_ntt         50 x 32x46 (twiddle sets of the ring)
+agt_twid        50 x 32x46 (set FIFO)
+agt_cmd         10 x 32x46
+agt_alu         none (its chunk RAMs of 288 bits a word stay in flip-flops)
+==============  ========================================================
+
+======================================  ==========  =========  ========================================
+Counted                                 Cells       Area       Macros
+======================================  ==========  =========  ========================================
+``agt_top`` run, lanes boxed            2,433,061   1,136,646  2,828 x 128x64, 8 x 64x64, 703 x 32x46
+60 Barrett lanes of ``agt_mulred``      1,411,440   182,340    none
+448 digit products ``agt_bconv_prod``   884,800     109,312    none
+Total                                   4,729,301   1,428,298  as the run
+======================================  ==========  =========  ========================================
+
+The lanes are counted with the figures of their one-lane runs. The Barrett
+lanes are 32 in ``agt_ntt``, 12 in ``agt_twid`` and 16 in ``agt_alu``. The
+scratchpad's 2,736 register-file macros are 0.75 of the 1.43 mm². Two arrays over 4,096 bits
+stay in flip-flops in this build, the factors of ``agt_bconv`` (2 x 6912) and
+the two-entry output FIFO ``u_out`` of ``agt_perm_auto``'s write side
+(2 x 2528). We did not extract the cells of each unit from the run.
 
 Ready path of agt_strm
 ----------------------
@@ -595,6 +624,54 @@ opening port ``open_ready_o`` +368 ps, ``u_share`` +873 ps and ``u_wstream``
 131 minutes on one core, which it shared with the unit benches for the first
 96.
 
+Netlist checks
+--------------
+
+``make netlist-check`` runs two tests (``syn/netlist/test_netlist.py``) on
+the synthesized netlist of the small build's ``agt_top``. ``syn/netlist.sh``
+makes the netlist with the flow in the folder that ``make synth`` uses
+(``build/syn_small_agt_top``), or takes it from there when it is up to date,
+and no netlist is committed. The Barrett and digit-product lanes are black
+boxes in the netlist, so the script writes them beside it as RTL elaborated
+by Yosys, from the sources and frontend arguments of the flow and under the
+module names of the boxes. The lanes are therefore simulated from RTL, the
+rest of the design as ASAP7 cells from the platform's Verilog models
+(``*RVT*.v`` and ``empty.v``), and the register files as the behavioural
+models of ``syn/models``.
+
+================  ==========  ==================================================
+Test              Simulator   What it checks
+================  ==========  ==================================================
+test_ntt_job      Verilator   ``single_ntt`` of the top-level tests, one NTT job
+                              of two limbs at N = 2^12 from the doorbell to the
+                              status write-back, checked against the model
+test_reset_known  Icarus      every register, RAM and the reset input start
+                              unknown, the reset is held for eight cycles, and
+                              the AXI valids and readies, the APB ready and
+                              error and the interrupts are sampled at the
+                              release and in each of the 32 cycles after it.
+                              An X or Z on any of them fails.
+================  ==========  ==================================================
+
+Neither test has passed. The small build's netlist (2,433,061 cells without
+its 463 lane boxes, a 344 MB Verilog file) does not compile on this machine.
+Icarus's compiler grew to 14 GB in two minutes and was killed by the system
+for memory. Verilator stopped at a line of the netlist with more than 40,000
+preprocessor tokens (one port connection written as a single concatenation)
+and then ran out of memory under the 7 GB cap. A reduced configuration of
+the whole top level would need its own synthesis run, which did not fit the
+time we had. The Icarus testbench, the port figures and the verdict were
+tried on the netlist of the full ``agt_top`` with its units boxed (the
+register shells), where it compiles in 2 minutes and runs in 43 seconds, and
+they work. That run checks the test and not the design, because the shells
+hold no reset.
+
+The testbench of the top-level tests reaches into the RTL for its fault hooks
+and probes. With ``AGT_NETLIST`` defined these are left out and their outputs
+tie to zero, which ``single_ntt`` does not use. The control bit positions in
+the flattened ports come from the package, through a small Verilator program
+(``syn/netlist/agt_netlist_ports.sv``).
+
 Misses
 ------
 
@@ -610,9 +687,12 @@ B response to ``acked_q``          -1197 ps              ``agt_strm_wstream`` co
 Engine state to ``open_ready_o``   -135 ps               ``agt_strm_share`` summed the slot budget one term after the
 and the engines                                          other and added the chosen raise after the admission choice,
                                                          fixed, +439 ps alone and +103 ps in the whole ``agt_strm``
-``agt_top`` (small)                no figure             90 min limit reached in ABC, at ``agt_twid``'s set FIFO, not
-                                                         run again whole (its own logic and the small ``agt_twid`` are
-                                                         in Results)
+``agt_top`` (small), first run     no figure             90 min limit reached in ABC, at ``agt_twid``'s set FIFO
+``agt_top`` (small), timing        no slack              synthesis finished (see Small build whole), timing of 2.4
+                                                         million cells stopped at its start, because it does not fit
+                                                         the time left and the netlist checks took its place
+``make netlist-check``             both tests fail       the small build's netlist does not compile in Icarus (14 GB)
+                                                         or Verilator (line length, 7 GB cap), see Netlist checks
 =================================  ====================  ==============================================================
 
 Limits
@@ -629,12 +709,14 @@ minutes.
 The twiddle set FIFO of ``agt_twid`` (``u_sets``), the output FIFOs of
 ``agt_perm`` (``u_gout`` and ``u_sout``) and the row buffers of ``agt_alu``,
 which were split into halves of at most 4,096 bits, now sit behind
-``agt_ram_1r1w`` (see RAM macros). One array over 4,096 bits still stays in
-flip-flops, the factors of the two group banks of ``agt_bconv``
-(``factor_q``, 2 x 6912). Its range check reads every input of one output in
-a cycle, and the MAC array reads one input of every output in the same
-cycle, so one register file with a single read port cannot hold it without a
-second copy or a change to the check. ``SYNTH_MEMORY_MAX_BITS`` stays at
+``agt_ram_1r1w`` (see RAM macros). Two arrays over 4,096 bits still stay in
+flip-flops. The factors of the two group banks of ``agt_bconv``
+(``factor_q``, 2 x 6912) are read by the range check as every input of one
+output in a cycle, and by the MAC array as one input of every output in the
+same cycle, so one register file with a single read port cannot hold them
+without a second copy or a change to the check. The output FIFO ``u_out`` of
+``agt_perm_auto``'s write side (2 x 2528 in the small build) was found in the
+small build's whole run and has not been moved. ``SYNTH_MEMORY_MAX_BITS`` stays at
 65,536 so that it passes the flow's check, and ``syn/report.py`` lists every
 such array per run.
 
