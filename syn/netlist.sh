@@ -29,9 +29,10 @@ for library in "${libraries[@]}"; do
   macros+=(--blackboxed-module "$(basename "$library" .lib)")
 done
 lanes=results/$base/netlist_lanes.v
-yosys -q -l "logs/$base/netlist_lanes.log" -p "read_liberty -lib ${libraries[*]};
-  read_slang -D SYNTHESIS --keep-hierarchy --compat=vcs
-  --ignore-assertions --top $design ${defines[*]} ${macros[*]} ${files[*]};
+# Yosys ends a command at a newline, so each command is one line
+frontend="read_slang -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions --top $design"
+frontend+=" ${defines[*]} ${macros[*]} ${files[*]}"
+yosys -q -l "logs/$base/netlist_lanes.log" -p "read_liberty -lib ${libraries[*]}; $frontend;
   hierarchy -top $design; select -set lanes =agt_mulred\$* =agt_bconv_prod*;
   proc @lanes; opt_clean @lanes; select @lanes; write_verilog -noattr -selected $lanes"
 test -s "$lanes"
