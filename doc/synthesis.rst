@@ -98,8 +98,8 @@ ALU result RAM, full build      6 x 1152      fakeregfile_32x46   26
 
 The ALU has 24 operand RAMs (three operands of eight chunks) and eight result
 RAMs, 832 macros in all by the wrapper's choice of shape. No full ``agt_alu``
-run has been made since, so that figure and the full twiddle set FIFO's are
-not measured, and the others in the table are. In the small build the ALU's
+run has been made since, so that figure is not measured, and the others in
+the table are. In the small build the ALU's
 chunk RAMs of 288 bits a word stay in flip-flops. The FIFOs of ``agt_twid`` and ``agt_perm`` are
 ``agt_ram_fifo``, a FIFO whose entries wait in ``agt_ram_1r1w`` and whose
 head is read ahead into the RAM's output register. An entry shows two cycles
@@ -231,6 +231,7 @@ agt_twid (small)           whole, Barrett lanes boxed               176,555    2
 agt_ntt (full)             whole, butterfly lanes boxed             135,189    28,830   200 x 32x46                +477   ``u_pass_queue.rd_ptr_q[0]`` to ``whdr_o[548]``           46.8 min
 agt_top (full)             own logic, units boxed                   16         1        none (in the units)        +1941  ``u_csr`` shell to ``apb_rsp_o[0]``                       2.8 min
 agt_perm (full)            whole                                    421,188    109,948  810 x 32x46                +1308  ``whdr_valid_i`` to ``slot_free_o``                       20.3 min
+agt_twid (full, RAM FIFO)  whole, Barrett lanes boxed               186,096    39,564   200 x 32x46                +1276  ``job_i[86]`` to ``u_derive/lane_table_o[13782]``         5.5 min
 =========================  =======================================  =========  =======  =========================  =====  ========================================================  ============
 
 The one-lane rows were mapped with ABC's speed script, the other rows with its
@@ -279,7 +280,11 @@ registers have +1175 ps or more. In ``agt_ntt_addr`` alone the address
 generator's output had +326 ps, because there its inputs came from ports with
 500 ps of budget instead of from registers. The full ``agt_top`` with its
 units boxed maps to the same 16 cells as the small one, and every path
-between the unit shells has +1941 ps or more.
+between the unit shells has +1941 ps or more. With its set FIFO in 200
+register-file macros, the full ``agt_twid`` has 186,096 cells and 39,564 um²
+against 287,094 cells and 42,050 um² with the FIFO in flip-flops (the first
+``agt_twid`` row). Its worst path, +1276 ps, runs from the job port into the
+lane table of ``agt_twid_derive``.
 
 The small ``agt_bconv_mac`` and ``agt_bconv_red`` rows have 16 positions per
 output instead of 64 and the same four chunks per row. Every lane, and every
@@ -363,6 +368,7 @@ agt_twid (small)                  finished, under a 7 GB cap                    
 agt_ntt, lanes boxed              finished, under a 7 GB cap                    2.2 min synthesis, 44.6 min timing            1.7 GB
 agt_top, units boxed              finished, under a 7 GB cap                    1.6 min synthesis, 1.2 min timing             1.7 GB
 agt_perm                          finished, under a 7 GB cap                    11.5 min synthesis, 8.7 min timing            2.3 GB
+agt_twid, set FIFO in RAM         finished, under a 7 GB cap                    3.7 min synthesis, 1.8 min timing             1.9 GB
 ================================  ============================================  ============================================  ===========
 
 Scratchpad rotation
@@ -403,10 +409,9 @@ its own run. The Barrett multiplier lanes are 128 in ``agt_ntt``, 36 in
 ``agt_twid`` and 64 in ``agt_alu``, and the digit products are 1,024 in
 ``agt_bconv_mac`` and 768 in ``agt_bconv_red``. Every unit is counted whole
 or, for ``agt_bconv``, by its whole run with its two arrays boxed and their
-own runs. The ``agt_twid`` and ``agt_alu`` rows are of the RTL before their
-arrays moved into RAM, so they still hold the set FIFO (4 x 9180) and the row
-buffers (165,888 bits) in flip-flops and leave out their 200 and 832
-register-file macros. The slack is the lowest of the unit's rows.
+own runs. The ``agt_alu`` row is of the RTL before its row buffers moved
+into RAM, so it still holds them (165,888 bits) in flip-flops and leaves out
+their 832 register-file macros. The slack is the lowest of the unit's rows.
 
 ==============  ===============================================  ==========  =========  ============================  =====
 Unit            Runs counted                                     Cells       Area       Macros                        Slack
@@ -418,16 +423,16 @@ agt_cmd         whole, with the pass streams                     377,701     50,
 agt_strm        whole, after the timing changes                  991,384     192,171    128 x 128x64, 415 x 32x46     +11
 agt_spad        whole with banks boxed, 64 banks                 1,686,738   3,192,612  10,944 x 128x64               +834
 agt_ntt         whole, 128 butterfly and Barrett lanes           3,630,485   489,246    200 x 32x46                   +477
-agt_twid        whole, 36 Barrett lanes                          1,133,958   151,454    none                          +628
+agt_twid        whole, 36 Barrett lanes                          1,032,960   148,968    200 x 32x46                   +628
 agt_perm        whole                                            421,188     109,948    810 x 32x46                   +1308
 agt_alu         whole with the pull ports, 64 Barrett lanes      2,875,191   382,106    none                          +628
 agt_perm_auto   whole                                            1,086,992   158,946    408 x 32x46                   +1074
 agt_bconv       whole, MAC array, reduction, 1,792 products      4,841,935   702,828    1,279 x 32x46                 +877
-Total                                                            17,144,384  5,476,224  11,199 x 128x64,
-                                                                                        3,112 x 32x46
+Total                                                            17,043,386  5,473,738  11,199 x 128x64,
+                                                                                        3,312 x 32x46
 ==============  ===============================================  ==========  =========  ============================  =====
 
-Most of the area, 3.19 of the 5.48 mm², is the scratchpad's 64 banks with
+Most of the area, 3.19 of the 5.47 mm², is the scratchpad's 64 banks with
 their 10,944 register-file macros. The Barrett lanes, 228 of them at 23,524
 cells each, are a third of the cells. Every unit has positive slack before
 placement, and the tightest are ``agt_strm`` at +11 ps (see Read pass streams
