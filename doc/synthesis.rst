@@ -97,9 +97,7 @@ ALU result RAM, full build      6 x 1152      fakeregfile_32x46   26
 ==============================  ============  ==================  ======
 
 The ALU has 24 operand RAMs (three operands of eight chunks) and eight result
-RAMs, 832 macros in all by the wrapper's choice of shape. No full ``agt_alu``
-run has been made since, so that figure is not measured, and the others in
-the table are. In the small build the ALU's
+RAMs, 832 macros in all. In the small build the ALU's
 chunk RAMs of 288 bits a word stay in flip-flops. The FIFOs of ``agt_twid`` and ``agt_perm`` are
 ``agt_ram_fifo``, a FIFO whose entries wait in ``agt_ram_1r1w`` and whose
 head is read ahead into the RAM's output register. An entry shows two cycles
@@ -232,6 +230,7 @@ agt_ntt (full)             whole, butterfly lanes boxed             135,189    2
 agt_top (full)             own logic, units boxed                   16         1        none (in the units)        +1941  ``u_csr`` shell to ``apb_rsp_o[0]``                       2.8 min
 agt_perm (full)            whole                                    421,188    109,948  810 x 32x46                +1308  ``whdr_valid_i`` to ``slot_free_o``                       20.3 min
 agt_twid (full, RAM FIFO)  whole, Barrett lanes boxed               186,096    39,564   200 x 32x46                +1276  ``job_i[86]`` to ``u_derive/lane_table_o[13782]``         5.5 min
+agt_alu (full, RAM rows)   whole, row buffers in RAM, lanes boxed   330,472    104,888  832 x 32x46                +1054  ``u_fetch/arith_o[190]`` to ``u_lanes/sum1_q[923]``       10.0 min
 =========================  =======================================  =========  =======  =========================  =====  ========================================================  ============
 
 The one-lane rows were mapped with ABC's speed script, the other rows with its
@@ -261,8 +260,10 @@ path has less than +1368 ps.
 ``agt_alu_fetch`` was first run alone with its pull ports. Of its 826,605 cells,
 716,064 are its 48 operand buffer arrays, which were then split into halves
 of at most 4,096 bits and so built from flip-flops by ``agt_ram_1r1w``. They
-are now 24 RAMs of macros (see RAM macros), and no ``agt_alu`` run has been
-made since. The paths from a pulled vector's
+are now 24 RAMs of macros (see RAM macros). The whole ``agt_alu`` with its
+row buffers in RAM has 330,472 cells and 104,888 um² against 1,369,655 cells
+and 187,610 um² before, and its worst path, +1054 ps, is again the one from
+the fetch's registered operands into the lanes. The paths from a pulled vector's
 valid (``vector_valid_i``) into the operand buffers have +1352 ps or more,
 and the worst path, +1332 ps, runs from the feeder's head pointer to the row
 output ``row_o``.
@@ -369,6 +370,7 @@ agt_ntt, lanes boxed              finished, under a 7 GB cap                    
 agt_top, units boxed              finished, under a 7 GB cap                    1.6 min synthesis, 1.2 min timing             1.7 GB
 agt_perm                          finished, under a 7 GB cap                    11.5 min synthesis, 8.7 min timing            2.3 GB
 agt_twid, set FIFO in RAM         finished, under a 7 GB cap                    3.7 min synthesis, 1.8 min timing             1.9 GB
+agt_alu, row buffers in RAM       finished, under a 7 GB cap                    6.6 min synthesis, 3.4 min timing             4.0 GB
 ================================  ============================================  ============================================  ===========
 
 Scratchpad rotation
@@ -409,9 +411,7 @@ its own run. The Barrett multiplier lanes are 128 in ``agt_ntt``, 36 in
 ``agt_twid`` and 64 in ``agt_alu``, and the digit products are 1,024 in
 ``agt_bconv_mac`` and 768 in ``agt_bconv_red``. Every unit is counted whole
 or, for ``agt_bconv``, by its whole run with its two arrays boxed and their
-own runs. The ``agt_alu`` row is of the RTL before its row buffers moved
-into RAM, so it still holds them (165,888 bits) in flip-flops and leaves out
-their 832 register-file macros. The slack is the lowest of the unit's rows.
+own runs. The slack is the lowest of the unit's rows.
 
 ==============  ===============================================  ==========  =========  ============================  =====
 Unit            Runs counted                                     Cells       Area       Macros                        Slack
@@ -425,20 +425,20 @@ agt_spad        whole with banks boxed, 64 banks                 1,686,738   3,1
 agt_ntt         whole, 128 butterfly and Barrett lanes           3,630,485   489,246    200 x 32x46                   +477
 agt_twid        whole, 36 Barrett lanes                          1,032,960   148,968    200 x 32x46                   +628
 agt_perm        whole                                            421,188     109,948    810 x 32x46                   +1308
-agt_alu         whole with the pull ports, 64 Barrett lanes      2,875,191   382,106    none                          +628
+agt_alu         whole, row buffers in RAM, 64 Barrett lanes      1,836,008   299,384    832 x 32x46                   +628
 agt_perm_auto   whole                                            1,086,992   158,946    408 x 32x46                   +1074
 agt_bconv       whole, MAC array, reduction, 1,792 products      4,841,935   702,828    1,279 x 32x46                 +877
-Total                                                            17,043,386  5,473,738  11,199 x 128x64,
-                                                                                        3,312 x 32x46
+Total                                                            16,004,203  5,391,016  11,199 x 128x64,
+                                                                                        4,144 x 32x46
 ==============  ===============================================  ==========  =========  ============================  =====
 
-Most of the area, 3.19 of the 5.47 mm², is the scratchpad's 64 banks with
+Most of the area, 3.19 of the 5.39 mm², is the scratchpad's 64 banks with
 their 10,944 register-file macros. The Barrett lanes, 228 of them at 23,524
 cells each, are a third of the cells. Every unit has positive slack before
 placement, and the tightest are ``agt_strm`` at +11 ps (see Read pass streams
 of agt_strm), ``agt_ntt`` at +477 ps and ``agt_cmd`` at +480 ps. The
-``agt_alu`` row is the whole unit with its pull ports, at +1072 ps with its
-lanes boxed and +628 ps in the Barrett lane itself. The full ``agt_perm`` has
+``agt_alu`` row is the whole unit with its row buffers in RAM, at +1054 ps
+with its lanes boxed and +628 ps in the Barrett lane itself. The full ``agt_perm`` has
 810 macros, 408 for its corner-turn banks and 402 for its two output FIFOs,
 and its worst path, +1308 ps, runs from the ``whdr_valid_i`` port to the
 ``slot_free_o`` port against both 500 ps budgets.
