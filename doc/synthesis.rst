@@ -97,8 +97,8 @@ ALU result RAM, full build      6 x 1152      fakeregfile_32x46   26
 ==============================  ============  ==================  ======
 
 The ALU has 24 operand RAMs (three operands of eight chunks) and eight result
-RAMs, 832 macros in all. In the small build the ALU's
-chunk RAMs of 288 bits a word stay in flip-flops. The FIFOs of ``agt_twid`` and ``agt_perm`` are
+RAMs, 832 macros in all. In the small build its chunk RAMs of 288 bits a word
+stay in flip-flops. The FIFOs of ``agt_twid`` and ``agt_perm`` are
 ``agt_ram_fifo``, a FIFO whose entries wait in ``agt_ram_1r1w`` and whose
 head is read ahead into the RAM's output register. An entry shows two cycles
 after its push instead of one, so the output FIFOs of ``agt_perm`` have three
