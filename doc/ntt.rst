@@ -114,7 +114,10 @@ the top ``log2 G`` bits of ``c``. The unit is stored in RAM
 ``c xor (v << (2 - log2 G))`` at slot ``base + v``, so a vector writes every
 RAM once at one slot and a block reads every RAM once at its own slot. The
 scatter side is the same buffer used the other way round. Row passes go
-through it with ``G = 1``.
+through it with ``G = 1``. Each side hands its blocks on through a FIFO in
+RAM (``agt_ram_fifo``), whose entry shows two cycles after its push. Three
+entries, one more than a register FIFO would need, keep a block a cycle
+moving.
 
 A block therefore arrives in the gathered order ``{c_low, v, d}``. A fixed
 lane map per pass turns it into ring order:
@@ -199,7 +202,10 @@ blocks. Every block of one ``x`` has the same set, so we make it once and
 give it a use count, the number of blocks of that ``x``. A column pass of the
 full build has only ``x = 0`` and makes one set for the whole pass (16 uses
 at ``N = 2^12``, 256 at ``N = 2^16``). A set leaves its queue with the last
-block that takes it. The queue holds 4 (full) or 12 (small) sets. Because a
+block that takes it. The queue holds 4 (full) or 12 (small) sets. It keeps
+its entries in ``agt_ram_1r1w`` (``agt_ram_fifo``) and reads the head ahead
+into the RAM's output register, so a set reaches the ring two cycles after it
+is complete instead of one. Because a
 column pass costs the product lanes almost nothing, the generator gets ahead
 during it, and the row pass that follows starts with sets in the queue.
 

@@ -88,7 +88,24 @@ Lane table (agt_twid), small    32 x 396      fakeregfile_32x46   9
 Corner-turn bank, small build   16 x 576      fakeregfile_32x46   13
 Prefetch table                  16 x 504      fakeregfile_32x46   11
 Row buffer, small build         4 x 2304      fakeregfile_32x46   51
+Twiddle set FIFO, full build    4 x 9180      fakeregfile_32x46   200
+Twiddle set FIFO, small build   12 x 2268     fakeregfile_32x46   50
+Gather output FIFO, full build  3 x 9226      fakeregfile_32x46   201
+Scatter output FIFO, full       3 x 9216      fakeregfile_32x46   201
+Gather output FIFO, small       3 x 2314      fakeregfile_32x46   51
+Scatter output FIFO, small      3 x 2304      fakeregfile_32x46   51
+ALU operand RAM, full build     4 x 1152      fakeregfile_32x46   26
+ALU result RAM, full build      6 x 1152      fakeregfile_32x46   26
 ==============================  ============  ==================  ======
+
+The ALU has 24 operand RAMs (three operands of eight chunks) and eight result
+RAMs, 832 macros in all. In the small build its chunk RAMs of 288 bits a word
+stay in flip-flops. The FIFOs of ``agt_twid`` and ``agt_perm`` are
+``agt_ram_fifo``, a FIFO whose entries wait in ``agt_ram_1r1w`` and whose
+head is read ahead into the RAM's output register. An entry shows two cycles
+after its push instead of one, so the output FIFOs of ``agt_perm`` have three
+entries where the register FIFOs had two. The count includes the head, so a
+push never writes the address that is being read.
 
 The macros have no simulation models in the platform, so ``syn/models`` holds
 behavioural ones. ``python3 -m pytest syn/models`` runs the macro view against
@@ -136,10 +153,7 @@ agt_strm          whole, and ``agt_strm_wr_port`` alone before and after the
                   AW change below, and whole again with the read pass streams
                   and after their timing changes
 agt_perm_auto     whole (``agt_perm_auto_tag`` alone did not finish)
-agt_perm          submodule ``agt_perm_lanes``, with the corner-turn networks
-                  timed as the ``u_gather`` and ``u_scatter`` groups of
-                  ``agt_perm_auto`` (the whole unit was stopped), and whole
-                  in the small build
+agt_perm          whole in both builds, and the submodule ``agt_perm_lanes``
 agt_bconv         whole, with ``agt_bconv_mac`` and ``agt_bconv_red`` boxed,
                   ``agt_bconv_red`` and ``agt_bconv_mac`` alone in both
                   builds, and the lane ``agt_bconv_prod``. The submodules
@@ -147,11 +161,11 @@ agt_bconv         whole, with ``agt_bconv_mac`` and ``agt_bconv_red`` boxed,
                   ``agt_bconv_recip`` were also run alone.
 agt_spad          whole with its banks boxed, in both builds, and the
                   submodule ``agt_spad_bank``
-agt_ntt           ``agt_ntt_ring`` with its butterfly lanes boxed, the lane
-                  ``agt_ntt_bfly`` alone, and the submodule ``agt_ntt_addr``.
-                  The whole unit was run in the small build only, with its
-                  butterfly lanes boxed.
-agt_top (small)   whole, did not finish in 90 minutes and was not run again,
+agt_ntt           whole with its butterfly lanes boxed, in both builds,
+                  ``agt_ntt_ring`` in the same way, the lane ``agt_ntt_bfly``
+                  alone, and the submodule ``agt_ntt_addr``
+agt_top (full)    its own logic with its eleven units boxed
+agt_top (small)   whole, which did not finish in two attempts (see Misses),
                   and its own logic with its eleven units boxed
 ================  ===========================================================
 
@@ -214,6 +228,11 @@ agt_top (small)            own logic, units boxed                   16         1
 agt_ntt (small)            whole, butterfly lanes boxed             36,677     7,722    50 x 32x46                 +466   ``rd_q[14]`` to ``cmd_o[81]``                             2.6 min
 agt_perm (small)           whole                                    144,379    24,932   104 x 32x46                +1368  ``whdr_valid_i`` to ``slot_free_o``                       5.1 min
 agt_twid (small)           whole, Barrett lanes boxed               180,365    27,265   9 x 32x46                  +853   ``gen_slot_q[0]`` to ``g_lane[10]`` operand               25.5 min
+agt_ntt (full)             whole, butterfly lanes boxed             135,189    28,830   200 x 32x46                +477   ``u_pass_queue.rd_ptr_q[0]`` to ``whdr_o[548]``           46.8 min
+agt_top (full)             own logic, units boxed                   16         1        none (in the units)        +1941  ``u_csr`` shell to ``apb_rsp_o[0]``                       2.8 min
+agt_perm (full)            whole                                    421,188    109,948  810 x 32x46                +1308  ``whdr_valid_i`` to ``slot_free_o``                       20.3 min
+agt_twid (full, RAM FIFO)  whole, Barrett lanes boxed               186,096    39,564   200 x 32x46                +1276  ``job_i[86]`` to ``u_derive/lane_table_o[13782]``         5.5 min
+agt_alu (full, RAM rows)   whole, row buffers in RAM, lanes boxed   330,472    104,888  832 x 32x46                +1054  ``u_fetch/arith_o[190]`` to ``u_lanes/sum1_q[923]``       10.0 min
 =========================  =======================================  =========  =======  =========================  =====  ========================================================  ============
 
 The one-lane rows were mapped with ABC's speed script, the other rows with its
@@ -230,8 +249,9 @@ its Barrett lanes, which are timed in the two one-lane rows. Its first timing,
 in OpenSTA alone, gave -37.9 ns on the phase counter's unbuffered fanout to
 the lanes, and the timing with buffer trees has no failing endpoint.
 
-The whole ``agt_ntt`` and ``agt_perm`` were run in the small build only.
-The ``agt_ntt`` run boxes the butterfly lanes as the ring run does, and its
+The small ``agt_ntt`` and ``agt_perm`` rows are of the RTL before the set
+FIFO and the output FIFOs moved into RAM (see RAM macros). The small
+``agt_ntt`` run boxes the butterfly lanes as the ring run does, and its
 ring keeps the twiddle sets in 50 register-file macros. Its worst path, at
 +466 ps, starts at the read pass register (``rd_q``), which carries the
 limb's fields with the pass, and runs through the pass decode and the read
@@ -248,14 +268,20 @@ free, and the derivation's issue chain to the operand of that lane, which
 the small build's derivation borrows. No multiply or wide add was added to
 any stage. The full-build ``agt_twid`` and ``agt_ntt_ring`` rows are of the
 RTL with two contexts and were not run again, and the memory of the two new
-runs was not recorded. The ``agt_twid`` run took longer than before because
+runs was not recorded. The full ``agt_twid`` row with its set FIFO in RAM is
+also of the two-context RTL, and the full ``agt_ntt`` row of the RTL before
+the four limb contexts. The ``agt_twid`` run took longer than before because
 it ran on one core beside other jobs. ``agt_perm`` holds its corner-turn banks in
 104 register-file macros and its two output FIFOs in flip-flops, and no
 path has less than +1368 ps.
 
 ``agt_alu_fetch`` was first run alone with its pull ports. Of its 826,605 cells,
-716,064 are its 48 operand buffer arrays, each at most 4,096 bits and so
-built from flip-flops by ``agt_ram_1r1w``. The paths from a pulled vector's
+716,064 are its 48 operand buffer arrays, which were then split into halves
+of at most 4,096 bits and so built from flip-flops by ``agt_ram_1r1w``. They
+are now 24 RAMs of macros (see RAM macros). The whole ``agt_alu`` with its
+row buffers in RAM has 330,472 cells and 104,888 um² against 1,369,655 cells
+and 187,610 um² before, and its worst path, +1054 ps, is again the one from
+the fetch's registered operands into the lanes. The paths from a pulled vector's
 valid (``vector_valid_i``) into the operand buffers have +1352 ps or more,
 and the worst path, +1332 ps, runs from the feeder's head pointer to the row
 output ``row_o``.
@@ -263,6 +289,21 @@ The whole ``agt_alu`` was then run again with the pull ports
 (``syn/run.sh agt_alu full``, on one core beside other jobs). Its worst path,
 +1072 ps, runs from the fetch's registered operands into the first adder of
 the lanes, and the pull port inputs have +1080 ps or more.
+
+The whole ``agt_ntt`` of the full build boxes its butterfly lanes as the ring
+run does. Its worst path, at +477 ps, starts at the head of the pass queue
+(``u_pass_queue``) and runs through the pass decode and the write address
+generator to the write header port ``whdr_o``, whose budget is 500 ps. Into
+the ring's lane shells the worst path has +902 ps, and the unit's own
+registers have +1175 ps or more. In ``agt_ntt_addr`` alone the address
+generator's output had +326 ps, because there its inputs came from ports with
+500 ps of budget instead of from registers. The full ``agt_top`` with its
+units boxed maps to the same 16 cells as the small one, and every path
+between the unit shells has +1941 ps or more. With its set FIFO in 200
+register-file macros, the full ``agt_twid`` has 186,096 cells and 39,564 um²
+against 287,094 cells and 42,050 um² with the FIFO in flip-flops (the first
+``agt_twid`` row). Its worst path, +1276 ps, runs from the job port into the
+lane table of ``agt_twid_derive``.
 
 The small ``agt_bconv_mac`` and ``agt_bconv_red`` rows have 16 positions per
 output instead of 64 and the same four chunks per row. Every lane, and every
@@ -289,7 +330,10 @@ Yosys got about one core in each of the first six, and 71% to 96% of one
 core in the next three, which ran while other jobs loaded the machine. The
 runs from the read pass streams of ``agt_strm`` down were pinned to one
 core and ran one at a time, except the last two. The whole ``agt_strm`` shared
-its core with the unit benches and with the ``agt_strm_share`` run.
+its core with the unit benches and with the ``agt_strm_share`` run. The runs
+from the full ``agt_ntt`` down ran one synthesis at a time on a machine with
+a load of 20 to 35 on eight cores, where Yosys and OpenROAD got 15% to 40%
+of one core.
 
 ================================  ============================================  ============================================  ===========
 Design (full unless named)        Outcome                                       Wall time                                     Peak memory
@@ -340,6 +384,11 @@ agt_alu_fetch, pull ports         finished, under a 7 GB cap                    
 agt_ntt (small), lanes boxed      finished, under a 7 GB cap                    1.5 min synthesis, 1.1 min timing             0.5 GB
 agt_perm (small)                  finished, under a 7 GB cap                    3.2 min synthesis, 1.9 min timing             0.6 GB
 agt_twid (small)                  finished, under a 7 GB cap                    5.5 min synthesis, 2.0 min timing             1.0 GB
+agt_ntt, lanes boxed              finished, under a 7 GB cap                    2.2 min synthesis, 44.6 min timing            1.7 GB
+agt_top, units boxed              finished, under a 7 GB cap                    1.6 min synthesis, 1.2 min timing             1.7 GB
+agt_perm                          finished, under a 7 GB cap                    11.5 min synthesis, 8.7 min timing            2.3 GB
+agt_twid, set FIFO in RAM         finished, under a 7 GB cap                    3.7 min synthesis, 1.8 min timing             1.9 GB
+agt_alu, row buffers in RAM       finished, under a 7 GB cap                    6.6 min synthesis, 3.4 min timing             4.0 GB
 ================================  ============================================  ============================================  ===========
 
 Scratchpad rotation
@@ -374,55 +423,85 @@ Full build total
 ----------------
 
 No run holds the whole full build, so we give its total as the sum of the
-unit runs in the Results table. A black box is counted as many times as it
-is instantiated, each time with the figures of its own run. The Barrett
-multiplier lanes are 128 in ``agt_ntt``, 36 in ``agt_twid`` and 64 in
-``agt_alu``, and the digit products are 1,024 in ``agt_bconv_mac`` and 768
-in ``agt_bconv_red``. Left out are the logic of ``agt_top`` itself, the
-logic of ``agt_ntt`` outside its ring and its two address generators, and
-``agt_perm`` outside its two lane networks (its corner-turn banks and
-FIFOs), because none of them has been synthesized. A submodule run uses the
-submodule's default parameters. The slack is the lowest of the unit's rows.
+unit runs in the Results table and of ``agt_top``'s own logic. A black box is
+counted as many times as it is instantiated, each time with the figures of
+its own run. The Barrett multiplier lanes are 128 in ``agt_ntt``, 36 in
+``agt_twid`` and 64 in ``agt_alu``, and the digit products are 1,024 in
+``agt_bconv_mac`` and 768 in ``agt_bconv_red``. Every unit is counted whole
+or, for ``agt_bconv``, by its whole run with its two arrays boxed and their
+own runs. The slack is the lowest of the unit's rows.
 
 ==============  ===============================================  ==========  =========  ============================  =====
 Unit            Runs counted                                     Cells       Area       Macros                        Slack
 ==============  ===============================================  ==========  =========  ============================  =====
+agt_top         own logic, units boxed                           16          1          none                          +1941
 agt_csr         whole                                            68,546      9,253      none                          +1280
 agt_param       whole                                            30,250      36,872     120 x 128x64                  +1171
 agt_cmd         whole, with the pass streams                     377,701     50,787     7 x 128x64                    +480
 agt_strm        whole, after the timing changes                  991,384     192,171    128 x 128x64, 415 x 32x46     +11
 agt_spad        whole with banks boxed, 64 banks                 1,686,738   3,192,612  10,944 x 128x64               +834
-agt_ntt         ring, 2 address generators, 128 butterfly and    3,627,233   488,835    200 x 32x46                   +326
-                Barrett lanes
-agt_twid        whole, 36 Barrett lanes                          1,133,958   151,454    none                          +628
-agt_perm        2 lane networks                                  166,638     17,834     none                          +1072
-agt_alu         whole with the pull ports, 64 Barrett lanes      2,875,191   382,106    none                          +628
+agt_ntt         whole, 128 butterfly and Barrett lanes           3,630,485   489,246    200 x 32x46                   +477
+agt_twid        whole, 36 Barrett lanes                          1,032,960   148,968    200 x 32x46                   +628
+agt_perm        whole                                            421,188     109,948    810 x 32x46                   +1308
+agt_alu         whole, row buffers in RAM, 64 Barrett lanes      1,836,008   299,384    832 x 32x46                   +628
 agt_perm_auto   whole                                            1,086,992   158,946    408 x 32x46                   +1074
 agt_bconv       whole, MAC array, reduction, 1,792 products      4,841,935   702,828    1,279 x 32x46                 +877
-Total                                                            16,886,566  5,383,698  11,199 x 128x64,
-                                                                                        2,302 x 32x46
+Total                                                            16,004,203  5,391,016  11,199 x 128x64,
+                                                                                        4,144 x 32x46
 ==============  ===============================================  ==========  =========  ============================  =====
 
-Most of the area, 3.15 of the 5.38 mm², is the scratchpad's 64 banks with
+Most of the area, 3.19 of the 5.39 mm², is the scratchpad's 64 banks with
 their 10,944 register-file macros. The Barrett lanes, 228 of them at 23,524
 cells each, are a third of the cells. Every unit has positive slack before
 placement, and the tightest are ``agt_strm`` at +11 ps (see Read pass streams
-of agt_strm) and ``agt_ntt`` at +326 ps. The ``agt_alu`` row is the whole
-unit with its pull ports, at +1072 ps with its lanes boxed and +628 ps in
-the Barrett lane itself.
+of agt_strm), ``agt_ntt`` at +477 ps and ``agt_cmd`` at +480 ps. The
+``agt_alu`` row is the whole unit with its row buffers in RAM, at +1054 ps
+with its lanes boxed and +628 ps in the Barrett lane itself. The full ``agt_perm`` has
+810 macros, 408 for its corner-turn banks and 402 for its two output FIFOs,
+and its worst path, +1308 ps, runs from the ``whdr_valid_i`` port to the
+``slot_free_o`` port against both 500 ps budgets.
 
-The small build has no such total. Its whole top-level run did not finish
-(see Misses), so we ran ``agt_top`` of the small build with its eleven units
-boxed. Its own logic, the reset synchronizer and a few gates, maps to 16
-cells, and every path between the units' shells has +1941 ps or more. The
-shells launch every unit output from a register, so the units' paths from
-an input port to an output port are timed only in their own runs, against
-the 500 ps port budgets. The small build's total is therefore the sum of its
-unit runs, and only ``agt_mulred``, ``agt_bconv_mac``, ``agt_bconv_red``,
-``agt_spad``, ``agt_ntt``, ``agt_perm`` and ``agt_twid`` have small-build
-runs, so we do not know its area. The whole small top level was not run
-again. Its first run stopped in ABC at the set FIFO of ``agt_twid``, which
-the small ``agt_twid`` alone maps and times in 7.5 minutes with +1263 ps.
+Small build whole
+-----------------
+
+The small build's ``agt_top`` went through synthesis whole, with only the
+Barrett lanes and the digit products boxed as in every run (``syn/run.sh
+agt_top small``). Synthesis took 76 minutes of wall time on a loaded machine
+(99.6 minutes less two pauses of 23.5 minutes, while the full ``agt_top`` and
+``agt_perm`` ran), 44.8 CPU minutes and 5.1 GB at most, and ABC spent 24
+minutes of it. Its timing was not run (see Misses). The macros of each unit
+are read from the run's statistics.
+
+==============  ========================================================
+Unit            Macros
+==============  ========================================================
+agt_spad        2,736 x 128x64
+agt_param       60 x 128x64
+agt_strm        32 x 128x64, 8 x 64x64, 62 x 32x46
+agt_bconv       221 x 32x46
+agt_perm        206 x 32x46 (104 corner-turn banks, 51 per output FIFO)
+agt_perm_auto   104 x 32x46
+agt_ntt         50 x 32x46 (twiddle sets of the ring)
+agt_twid        50 x 32x46 (set FIFO)
+agt_cmd         10 x 32x46
+agt_alu         none (its chunk RAMs of 288 bits a word stay in flip-flops)
+==============  ========================================================
+
+======================================  ==========  =========  ========================================
+Counted                                 Cells       Area       Macros
+======================================  ==========  =========  ========================================
+``agt_top`` run, lanes boxed            2,433,061   1,136,646  2,828 x 128x64, 8 x 64x64, 703 x 32x46
+60 Barrett lanes of ``agt_mulred``      1,411,440   182,340    none
+448 digit products ``agt_bconv_prod``   884,800     109,312    none
+Total                                   4,729,301   1,428,298  as the run
+======================================  ==========  =========  ========================================
+
+The lanes are counted with the figures of their one-lane runs. The Barrett
+lanes are 32 in ``agt_ntt``, 12 in ``agt_twid`` and 16 in ``agt_alu``. The
+scratchpad's 2,736 register-file macros are 0.75 of the 1.43 mm². Two arrays over 4,096 bits
+stay in flip-flops in this build, the factors of ``agt_bconv`` (2 x 6912) and
+the two-entry output FIFO ``u_out`` of ``agt_perm_auto``'s write side
+(2 x 2528). We did not extract the cells of each unit from the run.
 
 Ready path of agt_strm
 ----------------------
@@ -570,6 +649,54 @@ opening port ``open_ready_o`` +368 ps, ``u_share`` +873 ps and ``u_wstream``
 131 minutes on one core, which it shared with the unit benches for the first
 96.
 
+Netlist checks
+--------------
+
+``make netlist-check`` runs two tests (``syn/netlist/test_netlist.py``) on
+the synthesized netlist of the small build's ``agt_top``. ``syn/netlist.sh``
+makes the netlist with the flow in the folder that ``make synth`` uses
+(``build/syn_small_agt_top``), or takes it from there when it is up to date,
+and no netlist is committed. The Barrett and digit-product lanes are black
+boxes in the netlist, so the script writes them beside it as RTL elaborated
+by Yosys, from the sources and frontend arguments of the flow and under the
+module names of the boxes. The lanes are therefore simulated from RTL, the
+rest of the design as ASAP7 cells from the platform's Verilog models
+(``*RVT*.v`` and ``empty.v``), and the register files as the behavioural
+models of ``syn/models``.
+
+================  ==========  ==================================================
+Test              Simulator   What it checks
+================  ==========  ==================================================
+test_ntt_job      Verilator   ``single_ntt`` of the top-level tests, one NTT job
+                              of two limbs at N = 2^12 from the doorbell to the
+                              status write-back, checked against the model
+test_reset_known  Icarus      every register, RAM and the reset input start
+                              unknown, the reset is held for eight cycles, and
+                              the AXI valids and readies, the APB ready and
+                              error and the interrupts are sampled at the
+                              release and in each of the 32 cycles after it.
+                              An X or Z on any of them fails.
+================  ==========  ==================================================
+
+Neither test has passed. The small build's netlist (2,433,061 cells without
+its 463 lane boxes, a 344 MB Verilog file) does not compile on this machine.
+Icarus's compiler grew to 14 GB in two minutes and was killed by the system
+for memory. Verilator stopped at a line of the netlist with more than 40,000
+preprocessor tokens (one port connection written as a single concatenation)
+and then ran out of memory under the 7 GB cap. A reduced configuration of
+the whole top level would need its own synthesis run, which did not fit the
+time we had. The Icarus testbench, the port figures and the verdict were
+tried on the netlist of the full ``agt_top`` with its units boxed (the
+register shells), where it compiles in 2 minutes and runs in 43 seconds, and
+they work. That run checks the test and not the design, because the shells
+hold no reset.
+
+The testbench of the top-level tests reaches into the RTL for its fault hooks
+and probes. With ``AGT_NETLIST`` defined these are left out and their outputs
+tie to zero, which ``single_ntt`` does not use. The control bit positions in
+the flattened ports come from the package, through a small Verilator program
+(``syn/netlist/agt_netlist_ports.sv``).
+
 Misses
 ------
 
@@ -585,12 +712,12 @@ B response to ``acked_q``          -1197 ps              ``agt_strm_wstream`` co
 Engine state to ``open_ready_o``   -135 ps               ``agt_strm_share`` summed the slot budget one term after the
 and the engines                                          other and added the chosen raise after the admission choice,
                                                          fixed, +439 ps alone and +103 ps in the whole ``agt_strm``
-``agt_perm`` (full)                no figure             stopped for the submodule runs (the small build is timed)
-``agt_ntt`` (full)                 no figure             not run whole (the small build, the ring and its lane are
-                                                         timed)
-``agt_top`` (small)                no figure             90 min limit reached in ABC, at ``agt_twid``'s set FIFO, not
-                                                         run again whole (its own logic and the small ``agt_twid`` are
-                                                         in Results)
+``agt_top`` (small), first run     no figure             90 min limit reached in ABC, at ``agt_twid``'s set FIFO
+``agt_top`` (small), timing        no slack              synthesis finished (see Small build whole), timing of 2.4
+                                                         million cells stopped at its start, because it does not fit
+                                                         the time left and the netlist checks took its place
+``make netlist-check``             both tests fail       the small build's netlist does not compile in Icarus (14 GB)
+                                                         or Verilator (line length, 7 GB cap), see Netlist checks
 =================================  ====================  ==============================================================
 
 Limits
@@ -604,13 +731,19 @@ bit with one add. Yosys proved the two versions equivalent by induction for 1,
 3, 5 and 16 requesters, and the 64-requester proof did not finish in five
 minutes.
 
-Several arrays over 4,096 bits are not behind ``agt_ram_1r1w`` and stay in
-flip-flops: the twiddle set FIFO in ``agt_twid`` (``u_sets``, 12 x 2268 in the
-small build and 4 x 9180 in the full one), the two-entry output FIFOs of
-``agt_perm`` (``u_gout`` and ``u_sout``), the factors of the two group banks
-of ``agt_bconv`` (``factor_q``, 2 x 6912) and the pipeline arrays of the
-multiplier. ``SYNTH_MEMORY_MAX_BITS`` is raised to 65,536 so that they pass the
-flow's check, and ``syn/report.py`` lists each of them per run.
+The twiddle set FIFO of ``agt_twid`` (``u_sets``), the output FIFOs of
+``agt_perm`` (``u_gout`` and ``u_sout``) and the row buffers of ``agt_alu``,
+which were split into halves of at most 4,096 bits, now sit behind
+``agt_ram_1r1w`` (see RAM macros). Two arrays over 4,096 bits still stay in
+flip-flops. The factors of the two group banks of ``agt_bconv``
+(``factor_q``, 2 x 6912) are read by the range check as every input of one
+output in a cycle, and by the MAC array as one input of every output in the
+same cycle, so one register file with a single read port cannot hold them
+without a second copy or a change to the check. The output FIFO ``u_out`` of
+``agt_perm_auto``'s write side (2 x 2528 in the small build) was found in the
+small build's whole run and has not been moved. ``SYNTH_MEMORY_MAX_BITS`` stays at
+65,536 so that it passes the flow's check, and ``syn/report.py`` lists every
+such array per run.
 
 The working power array of ``agt_twid_derive`` (``power_q``, 128 x 36 in the
 full build and 32 x 36 in the small one) also stays in flip-flops. Three
