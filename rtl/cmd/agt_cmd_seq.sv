@@ -149,7 +149,13 @@ module agt_cmd_seq
   buf_idx_t plan_buf_base;
   logic ksw_ready;
   logic ksw_overlap;
-  logic ksw_chain;
+  logic ksw_step_ok;
+  logic [7:0] ksw_phase;
+  logic ksw_started_all;
+  logic ksw_ended_all;
+  logic ksw_older_idle;
+  logic ksw_convs_done;
+  logic ksw_special_done;
   logic ksw_last;
   agt_cmd_prog_e ksw_prog;
   count_t ksw_count;
@@ -167,6 +173,9 @@ module agt_cmd_seq
   agt_addr_t [MEMS-1:0] ksw_next_addr;
   logic ksw_advance;
   logic thread_go;
+  logic pass_idle;
+  logic pass_earlier_idle;
+  logic pass_special_idle;
   agt_addr_t [MEMS-1:0] end_addr;
 
   assign ksw_job = (job_q.opcode == OP_KEYSWITCH);
@@ -222,9 +231,17 @@ module agt_cmd_seq
       .setup_i          ((state_q == S_SPAN) && ksw_job),
       .advance_i        (ksw_advance),
       .thread_go_i      (thread_go && ksw_job),
+      .started_all_i    (ksw_started_all),
+      .ended_all_i      (ksw_ended_all),
+      .older_idle_i     (ksw_older_idle),
+      .convs_done_i     (ksw_convs_done),
+      .special_done_i   (ksw_special_done),
+      .passes_idle_i    (pass_idle),
+      .earlier_idle_i   (pass_earlier_idle),
       .ready_o          (ksw_ready),
       .overlap_o        (ksw_overlap),
-      .chain_o          (ksw_chain),
+      .step_ok_o        (ksw_step_ok),
+      .phase_o          (ksw_phase),
       .prog_o           (ksw_prog),
       .count_o          (ksw_count),
       .width_o          (ksw_width),
@@ -466,12 +483,30 @@ module agt_cmd_seq
   agt_cmd_step_t [THREADS-1:0] pass_want_step;
   logic pass_issue;
   logic pass_done;
-  logic pass_idle;
-  logic pass_earlier_idle;
   logic pass_hold;
   logic pass_fault_valid;
   logic [7:0] pass_fault_cause;
   agt_addr_t pass_fault_addr;
+
+  // Dependency state of the key switch phases
+  thread_set_t slot_older;
+  thread_set_t slot_special;
+  thread_set_t slot_converting;
+  thread_set_t slot_special_run;
+
+  for (genvar s = 0; s < THREADS; s++) begin : g_depend
+    assign slot_older[s] = slot_q[s].older;
+    assign slot_special[s] = (slot_limb_q[s] >= agt_limb_t'(job_q.q_limbs));
+    assign slot_converting[s] = slot_q[s].active && !slot_q[s].older &&
+        (slot_q[s].step.unit == UNIT_BCONV);
+    assign slot_special_run[s] = slot_q[s].active && !slot_q[s].older && slot_special[s];
+  end
+
+  assign ksw_started_all = (started_q == phase_count);
+  assign ksw_ended_all = (ended_q == phase_count);
+  assign ksw_older_idle = (old_left_q == '0);
+  assign ksw_convs_done = (slot_converting == '0);
+  assign ksw_special_done = (slot_special_run == '0) && pass_special_idle;
 
   for (genvar s = 0; s < THREADS; s++) begin : g_pass_want
     logic here;
@@ -503,6 +538,8 @@ module agt_cmd_seq
       .log_n_i        (job_q.log_n),
       .abort_i        (abort_q),
       .want_i         (pass_want),
+      .older_i        (slot_older),
+      .special_i      (slot_special),
       .want_pc_i      (pass_want_pc),
       .want_step_i    (pass_want_step),
       .addr_i         (slot_addr_q),
@@ -529,6 +566,7 @@ module agt_cmd_seq
       .phase_step_i   (phase_step),
       .idle_o         (pass_idle),
       .earlier_idle_o (pass_earlier_idle),
+      .special_idle_o (pass_special_idle),
       .fault_hold_o   (pass_hold),
       .fault_valid_o  (pass_fault_valid),
       .fault_cause_o  (pass_fault_cause),
@@ -584,13 +622,15 @@ module agt_cmd_seq
   logic phase_done;
 
   assign outstanding = (slot_busy != '0) || const_pending || !pass_idle;
-  logic phase_chain;
 
-  assign phase_done  = (started_q == phase_count) && (ended_q == phase_count) && (old_left_q == '0) &&
+  assign phase_done = (started_q == phase_count) && (ended_q == phase_count) && (old_left_q == '0) &&
       pass_idle;
-  assign phase_chain = ksw_job && ksw_chain && (started_q == phase_count) && (old_left_q == '0) &&
-      pass_earlier_idle;
-  assign phase_step = (state_q == S_RUN) && !abort_q && (phase_done || phase_chain) && !phase_last;
+  assign phase_step = (state_q == S_RUN) && !abort_q && (ksw_job ? ksw_step_ok : phase_done) &&
+      !phase_last;
+
+  // The phase code is the testbench's probe
+  logic unused_ksw_phase;
+  assign unused_ksw_phase = ^ksw_phase;
   assign ksw_advance = phase_step && ksw_job;
 
 
@@ -684,6 +724,48 @@ module agt_cmd_seq
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    issue_valid && slot_q[issue_slot].step.pass |-> pass_ready[issue_slot])
   else $error("agt_cmd_seq %0d pass issued before its streams were open", JOB);
+
+  // Key switch hazards of phases in flight at once
+  thread_set_t source_reader;
+  thread_set_t slot_reading_inputs;
+  thread_set_t special_writer;
+  logic dest_written_q;
+
+  for (genvar s = 0; s < THREADS; s++) begin : g_source_reader
+    assign source_reader[s] = slot_q[s].active &&
+        (slot_q[s].prog inside {PROG_KS_IN, PROG_KS_DOWN_MUL, PROG_KS_DOWN_MAC});
+    assign slot_reading_inputs[s] = slot_q[s].active && (slot_q[s].step.unit == UNIT_BCONV);
+    assign special_writer[s] = slot_q[s].active && slot_special[s] &&
+        (slot_q[s].prog inside {PROG_KS_OUT_MUL, PROG_KS_OUT_MAC});
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dest_written_q <= 1'b0;
+    end else if (start_i) begin
+      dest_written_q <= 1'b0;
+    end else if (pass_issue && (slot_q[issue_slot].prog == PROG_KS_MOD_LAST)) begin
+      dest_written_q <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   issue_valid && ksw_job && (slot_q[issue_slot].step.unit == UNIT_LOAD) &&
+                   (slot_q[issue_slot].prog inside {PROG_KS_IN, PROG_KS_MIN}) |->
+                   (slot_reading_inputs == '0))
+  else $error("agt_cmd_seq %0d input buffer loaded while a conversion may read it", JOB);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pass_issue && (slot_q[issue_slot].prog == PROG_KS_MOD_LAST) |->
+                   (source_reader == '0))
+  else $error("agt_cmd_seq %0d destination written while a source limb is unread", JOB);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   issue_valid && ksw_job && (slot_q[issue_slot].step.unit == UNIT_LOAD) &&
+                   (slot_q[issue_slot].step.mem == MEM_0) |-> !dest_written_q)
+  else $error("agt_cmd_seq %0d source read after a destination write", JOB);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ksw_job && (state_q == S_RUN) && (phase_prog == PROG_KS_MIN) &&
+                   (started_q != '0) |-> (special_writer == '0) && pass_special_idle)
+  else $error("agt_cmd_seq %0d special limb loaded before its last write", JOB);
 `endif
 
 endmodule

@@ -21,9 +21,17 @@ module agt_ksw
     input  logic                            setup_i,
     input  logic                            advance_i,
     input  logic                            thread_go_i,
+    input  logic                            started_all_i,
+    input  logic                            ended_all_i,
+    input  logic                            older_idle_i,
+    input  logic                            convs_done_i,
+    input  logic                            special_done_i,
+    input  logic                            passes_idle_i,
+    input  logic                            earlier_idle_i,
     output logic                            ready_o,
     output logic                            overlap_o,
-    output logic                            chain_o,
+    output logic                            step_ok_o,
+    output logic          [            7:0] phase_o,
     output agt_cmd_prog_e                   prog_o,
     output logic          [    COUNT_W-1:0] count_o,
     output logic          [     THREAD_W:0] width_o,
@@ -254,11 +262,19 @@ module agt_ksw
         end
         KIND_DOUT, KIND_DOWN: begin
           if (kind_q == KIND_DOUT) begin
-            prog_q <= ((digit_q == '0) && (slice_q == '0)) ? PROG_KS_OUT_MUL : PROG_KS_OUT_MAC;
+            prog_q  <= ((digit_q == '0) && (slice_q == '0)) ? PROG_KS_OUT_MUL : PROG_KS_OUT_MAC;
             count_q <= count_t'(lk_q) - dlen_q;
-            m_start_q <= (dstart_q == '0) ? dend_q : '0;
-            skip_from_q <= dstart_q;
-            skip_to_q <= dend_q;
+            // The last digit converts the special limbs first and then wraps to
+            // limb 0, so ModDown can load them while its other limbs still run
+            if (!digit_more) begin
+              m_start_q   <= dend_q;
+              skip_from_q <= count_t'(lk_q);
+              skip_to_q   <= '0;
+            end else begin
+              m_start_q   <= (dstart_q == '0) ? dend_q : '0;
+              skip_from_q <= dstart_q;
+              skip_to_q   <= dend_q;
+            end
           end else begin
             prog_q <= (digit_q == '0) ? PROG_KS_DOWN_MUL : PROG_KS_DOWN_MAC;
             count_q <= dlen_q;
@@ -537,14 +553,41 @@ module agt_ksw
   end
 
   // Outputs
-  assign ready_o = (state_q == K_READY) || (state_q == K_FAULT);
+  assign ready_o   = (state_q == K_READY) || (state_q == K_FAULT);
   assign overlap_o = (state_q == K_FAULT);
 
-  // DOWN reads and writes only the digit's own accumulator limbs and no input
-  // buffer, so it starts behind the digit's first DIN, and the digit's first
-  // DOUT starts behind DOWN once the DIN threads have ended
-  assign chain_o = (state_q == K_READY) &&
-      ((kind_q == KIND_DOWN) || ((kind_q == KIND_DIN) && (slice_q == '0)));
+  // Phase issue by dependency
+  //
+  // A phase that reads what the one before wrote waits for every thread and
+  // pass of it (barrier). DOWN reads and writes only the digit's own
+  // accumulator limbs and no input buffer, so it starts behind the digit's
+  // first DIN once the passes of the phases before DIN have ended, and DOUT
+  // starts behind DOWN once the DIN threads have ended. The next DIN or MIN
+  // only loads the input buffers, so it starts once every conversion of DOUT
+  // or MOUT has completed, while their transforms and passes drain. MIN behind
+  // the last digit also waits for the special limbs, which that digit converts
+  // first, to be written back.
+  logic step_barrier;
+  logic step_chain;
+  logic step_inputs;
+  logic step_rule;
+
+  assign step_barrier = started_all_i && ended_all_i && older_idle_i && passes_idle_i;
+  assign step_chain   = started_all_i && older_idle_i && earlier_idle_i;
+  assign step_inputs  = started_all_i && older_idle_i && convs_done_i;
+
+  always_comb begin
+    unique case (kind_q)
+      KIND_DIN:  step_rule = (slice_q == '0) ? step_chain : step_barrier;
+      KIND_DOWN: step_rule = step_chain;
+      KIND_DOUT: step_rule = step_inputs && (slice_more || digit_more || special_done_i);
+      KIND_MOUT: step_rule = step_inputs;
+      default:   step_rule = step_barrier;
+    endcase
+  end
+
+  assign step_ok_o = (state_q == K_READY) && !last_q_phase && step_rule;
+  assign phase_o = phase_code_q;
   assign prog_o = prog_q;
   assign count_o = count_q;
   assign width_o = width_q;

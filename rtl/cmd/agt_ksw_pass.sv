@@ -28,6 +28,8 @@ module agt_ksw_pass
     input  agt_logn_t                                log_n_i,
     input  logic                                     abort_i,
     input  logic          [ THREADS-1:0]             want_i,
+    input  logic          [ THREADS-1:0]             older_i,
+    input  logic          [ THREADS-1:0]             special_i,
     input  logic          [ THREADS-1:0][  PC_W-1:0] want_pc_i,
     input  agt_cmd_step_t [ THREADS-1:0]             want_step_i,
     input  agt_addr_t     [ THREADS-1:0][  MEMS-1:0] addr_i,
@@ -54,6 +56,7 @@ module agt_ksw_pass
     input  logic                                     phase_step_i,
     output logic                                     idle_o,
     output logic                                     earlier_idle_o,
+    output logic                                     special_idle_o,
     output logic                                     fault_hold_o,
     output logic                                     fault_valid_o,
     output logic          [         7:0]             fault_cause_o,
@@ -70,6 +73,7 @@ module agt_ksw_pass
   typedef struct packed {
     logic valid;
     logic earlier;
+    logic special;
     thread_t owner;
     logic [PC_W-1:0] pc;
     logic issued;
@@ -392,7 +396,8 @@ module agt_ksw_pass
       if (grant) begin
         pass_q[free_pass] <= '{
             valid: 1'b1,
-            earlier: 1'b0,
+            earlier: older_i[ask],
+            special: special_i[ask],
             owner: ask,
             pc: want_pc_i[ask],
             issued: 1'b0,
@@ -432,16 +437,21 @@ module agt_ksw_pass
     end
   end
 
+  // A pass belongs to the phase of its thread, so one that a thread of an
+  // earlier phase opens counts as earlier from the start
   logic [PASSES-1:0] pass_valid;
   logic [PASSES-1:0] pass_earlier;
+  logic [PASSES-1:0] pass_special;
 
   for (genvar p = 0; p < PASSES; p++) begin : g_valid
     assign pass_valid[p]   = pass_q[p].valid;
     assign pass_earlier[p] = pass_q[p].valid && pass_q[p].earlier;
+    assign pass_special[p] = pass_q[p].valid && pass_q[p].special;
   end
 
   assign idle_o = (pass_valid == '0) && !open_valid_o && !discard_valid_o;
   assign earlier_idle_o = (pass_earlier == '0);
+  assign special_idle_o = (pass_special == '0);
   assign fault_hold_o = claim_q;
 
 `ifndef SYNTHESIS
@@ -479,6 +489,24 @@ module agt_ksw_pass
                      pass_q[p].valid |-> ((pass_q[p].opened | pass_q[p].to_open) & ~pass_q[p].need) == '0)
     else $error("agt_ksw_pass %0d stream opened that its pass does not use", JOB);
   end
+  // An accumulator limb is read only after the write stream of the pass
+  // before it on that limb has ended, which with phases in flight at once
+  // depends on the sequencer's step rules rather than on a barrier
+  for (genvar p = 0; p < PASSES; p++) begin : g_hazard
+    for (genvar q = 0; q < PASSES; q++) begin : g_other
+      if (p != q) begin : g_pair
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+                         open_load && (open_pass == pass_t'(p)) &&
+                         (open_role != 2'(ROLE_WRITE)) &&
+                         pass_q[q].valid && pass_q[q].need[ROLE_WRITE] &&
+                         !pass_q[q].ended[ROLE_WRITE] |->
+                         (pass_addr_q[p][open_role] != pass_addr_q[q][ROLE_WRITE]))
+        else $error("agt_ksw_pass %0d read of a limb whose write stream is still open", JOB);
+      end
+    end
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant |-> !pass_q[free_pass].valid)
+  else $error("agt_ksw_pass %0d more passes opened than the job slot holds", JOB);
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(begun))
   else $error("agt_ksw_pass %0d two passes partly opened", JOB);
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> idle_o)
