@@ -84,6 +84,11 @@ BCONV_LATENCY = 70
 ALU_LATENCY = 33
 GROUP_OUTPUTS = 4
 RING_BUFFERS = 10
+# The RTL's form: a ring of nine buffers and eight thread slots shared by every
+# phase in flight
+RTL_RING_BUFFERS = 9
+RTL_THREADS = 8
+FORMS = ("plan", "rtl", "rtl-moddown")
 # Landing slots per port that a KEYSWITCH owns while its passes run: each of the
 # two open ALU passes and the limb load stream have a fixed cap
 PASS_SLOTS = 14
@@ -269,8 +274,16 @@ class KeySwitchPlan:
     """Builds the task graph of one KEYSWITCH from its shape and the build's units."""
 
     def __init__(self, build, shape, late_groups=1, rates=None, pass_slots=PASS_SLOTS,
-                 load_slots=LOAD_SLOTS, loads_first=None, issue_on_inputs=False):
+                 load_slots=LOAD_SLOTS, loads_first=None, issue_on_inputs=False, form="plan"):
+        if form not in FORMS:
+            raise ValueError(f"unknown form {form}")
         self.build = build
+        self.rtl = form != "plan"
+        # Own-limb products added in ModDown from source streams, as the plan has them
+        self.own_in_moddown = form != "rtl"
+        if self.rtl:
+            # Rule 2 is not built, so no group's transforms wait for the next phase
+            late_groups = 0
         self.issue_on_inputs = issue_on_inputs
         self.loads_first = build.loads_first if loads_first is None else loads_first
         self.shape = shape
@@ -295,17 +308,24 @@ class KeySwitchPlan:
         self.alu_cycles = size / build.alu_lanes / self.rates.alu
         self.table_limbs = self._table_limbs()
         capacity = build.spad_rows // self.rows
-        self.resident = capacity - RING_BUFFERS - self.table_limbs
+        self.ring_buffers = RTL_RING_BUFFERS if self.rtl else RING_BUFFERS
+        self.resident = capacity - self.ring_buffers - self.table_limbs
         if self.resident < 1:
             raise ValueError("no room for any input limb")
         widest = max(shape.alpha, shape.special)
-        self.preload = max(0, min(self.resident - widest, 4))
+        # The RTL has no spare input buffers (rule 1)
+        self.preload = 0 if self.rtl else max(0, min(self.resident - widest, 4))
         self.input_buffers = min(self.resident, widest) + self.preload
         # A chunk of a stream is one block on every port, the grain of the landing slots
         self.slot_bytes = build.axi_ports * build.block_bytes
         self.chunks = math.ceil(self.limb_bytes / self.slot_bytes)
-        pools = {"input": self.input_buffers, "ring": RING_BUFFERS,
+        pools = {"input": self.input_buffers, "ring": self.ring_buffers,
                  "slots": build.read_slots * self.slot_bytes}
+        if self.rtl:
+            pools["threads"] = RTL_THREADS
+        # Tasks of the RTL's phase steps: the last thread start of a phase, and every
+        # pass write and thread end so far, for the barriers
+        self.thread_ends = []
         self.open_passes = []
         # First read of each streamed pass with its closing task, in opening order
         self.pass_spans = []
@@ -330,7 +350,7 @@ class KeySwitchPlan:
         size = math.ceil(len(inputs) / count)
         return [inputs[s:s + size] for s in range(0, len(inputs), size)]
 
-    def load(self, name, phase, priority, deps=(), acquire=None):
+    def load(self, name, phase, priority, deps=(), acquire=None, start_deps=()):
         """A limb load into the scratchpad, in chunks that hold landing slots until they land.
 
         The load stream has a cap of load_slots per port, and buffers of a pool are
@@ -355,8 +375,23 @@ class KeySwitchPlan:
             task.acquire.append(held)
             if chunk == 0:
                 self._acquire(task, acquire, 1)
+                self._take_thread(task)
+                task.start_deps.extend(start_deps)
+                self.first_chunk = task
             chunks.append(task)
         return chunks[-1]
+
+    def _take_thread(self, task, count=1):
+        """In the RTL every thread of every phase in flight holds one of the thread slots."""
+        if self.rtl:
+            self._acquire(task, "threads", count)
+
+    def _thread_release(self):
+        return ["threads"] if self.rtl else []
+
+    def _barrier(self):
+        """Every pass and thread so far, which an RTL phase barrier waits for."""
+        return list(self.open_passes) + list(self.thread_ends)
 
     def read_cycles(self, count, rate):
         return count / self.build.port_bytes / rate
@@ -481,6 +516,7 @@ class KeySwitchPlan:
         task = self.schedule.add(name, "bconv", busy, phase, priority, deps,
                                  latency=BCONV_LATENCY)
         self._acquire(task, "ring", len(outputs))
+        self._take_thread(task, len(outputs))
         return task
 
     # Phases
@@ -497,6 +533,9 @@ class KeySwitchPlan:
         for limb in range(self.table_limbs):
             self.table_load = self.load(f"P0 table {limb}", 0, (-1, limb),
                                         [self.table_load] if self.table_load else [])
+            if self.rtl:
+                self.table_load.release_on_end.append("threads")
+                self.thread_ends.append(self.table_load)
 
         for j, own in enumerate(digits):
             self.phase_names.append(f"digit {j}")
@@ -505,6 +544,9 @@ class KeySwitchPlan:
                 # ModDown starts with the special limbs, so the last digit finishes them first
                 outputs = special + others
                 self.next_inputs = set(special)
+            elif self.rtl:
+                # The RTL goes up over the other digits' limbs, with the special limbs last
+                outputs = others + special
             else:
                 # Outputs with an accumulator to read in between those without one
                 touched = [m for m in special + others
@@ -518,7 +560,7 @@ class KeySwitchPlan:
             self.mod_down(len(digits) + component, phases, component, special, ciphertext)
         return self.schedule
 
-    def own_stage(self, phase, inputs, load_deps):
+    def own_stage(self, phase, inputs, load_deps, extra_deps=()):
         """Loads, inverse transforms and scaling of the inputs of one slice.
 
         The input window alternates between the two ends of the input area, so the
@@ -529,16 +571,21 @@ class KeySwitchPlan:
         window = self.windows
         self.windows += 1
         ordered = list(reversed(inputs)) if window % 2 else list(inputs)
+        self.last_din_start = None
         for order, limb in enumerate(ordered):
             priority = (2 * phase, order)
-            deps = [load_deps(limb)]
+            deps = [load_deps(limb)] + list(extra_deps)
             loaded = self.load(f"P{phase} load {limb}", phase, priority, deps, acquire="input")
+            self.last_din_start = self.first_chunk
             inverse = self.transform(f"P{phase} intt {limb}", phase, priority, [loaded],
                                      inverse=True)
             self.last_inverse = inverse
             # The scaling constants come from the table
-            scaled.append(self.alu(f"P{phase} scale {limb}", phase, priority,
-                                   [inverse, self.table_load], spad_in=1, spad_out=1))
+            scale = self.alu(f"P{phase} scale {limb}", phase, priority,
+                             [inverse, self.table_load], spad_in=1, spad_out=1,
+                             release_on_end=self._thread_release())
+            scaled.append(scale)
+            self.thread_ends.append(scale)
 
         # The previous phase's last group yields the NTT to these inverse transforms
         for late in self.late_transforms:
@@ -562,32 +609,74 @@ class KeySwitchPlan:
     def digit(self, phase, phases, own, outputs):
         for s, inputs in enumerate(self.slices(own)):
             last_slice = s == len(self.slices(own)) - 1
-            scaled = self.own_stage(phase, inputs, lambda limb: None)
-            self._expand(phase, phases, inputs, outputs, scaled, last_slice, self._inner_product)
+            if not self.rtl:
+                scaled = self.own_stage(phase, inputs, lambda limb: None)
+                self._expand(phase, phases, inputs, outputs, scaled, last_slice,
+                             self._inner_product)
+                continue
+            # DIN waits for the table, and a later slice's DOUT for everything before it
+            before = self._barrier()
+            scaled = self.own_stage(phase, inputs, lambda limb: None,
+                                    [self.table_load] if phase == 0 and s == 0 else [])
+            gate = []
+            if s == 0 and not self.own_in_moddown:
+                gate = self.own_products(phase, own, before)
+            else:
+                gate = self._barrier()
+            self._expand(phase, phases, inputs, outputs, scaled, last_slice, self._inner_product,
+                         gate)
 
-    def _expand(self, phase, phases, inputs, outputs, scaled, last_slice, finish):
+    def own_products(self, phase, own, before):
+        """DOWN of the RTL: each own limb loaded into a ring buffer and multiplied in the digit.
+
+        It starts once DIN has started its last thread and every pass and thread of
+        the phases before DIN has ended. The digit's DOUT starts once DOWN has
+        started its last thread.
+        """
+        last_start = None
+        for order, limb in enumerate(own):
+            priority = (2 * phase + 0.5, order)
+            loaded = self.load(f"P{phase} own load {limb}", phase, priority, before,
+                               acquire="ring", start_deps=[self.last_din_start])
+            last_start = self.first_chunk
+            for component in range(2):
+                acc = (f"acc{component}", limb)
+                end = self.alu(f"P{phase} own acc{component} {limb}", phase, priority, [loaded],
+                               spad_in=1, spad_out=0,
+                               streams_in=[(f"key{component}", None)] + self._acc_stream(acc),
+                               stream_out=acc,
+                               release_on_end=["ring", "threads"] if component == 1 else [])
+            self.thread_ends.append(end)
+        return [("start", last_start)]
+
+    def _expand(self, phase, phases, inputs, outputs, scaled, last_slice, finish, gate=()):
         conversions = []
+        deps = list(scaled) + [d for d in gate if not isinstance(d, tuple)]
+        start_deps = [d[1] for d in gate if isinstance(d, tuple)]
         for g, members, late in self.groups(phase, phases, outputs):
             rank = 2 * phase + (2.5 if late else 1)
             convert = self.convert(f"P{phase} bconv {g}", phase, (rank, g), inputs, members,
-                                   scaled)
+                                   deps if g == 0 else scaled)
+            if g == 0:
+                convert.start_deps.extend(start_deps)
             conversions.append(convert)
             for position, limb in enumerate(members):
                 priority = (rank, g, position)
                 forward = self.transform(f"P{phase} ntt {limb}", phase, priority, [convert])
                 if late:
                     self.late_transforms.append(forward)
-                release = ["ring"]
+                release = ["ring"] + self._thread_release()
                 finish(phase, priority, limb, forward, release, last_slice)
         conversions[-1].release_on_end.extend(["input"] * len(inputs))
 
     def _inner_product(self, phase, priority, limb, forward, release, last_slice):
         for component in range(2):
             acc = (f"acc{component}", limb)
-            self.alu(f"P{phase} ip acc{component} {limb}", phase, priority, [forward],
-                     spad_in=1, spad_out=0,
-                     streams_in=[(f"key{component}", None)] + self._acc_stream(acc),
-                     stream_out=acc, release_on_end=release if component == 1 else [])
+            end = self.alu(f"P{phase} ip acc{component} {limb}", phase, priority, [forward],
+                           spad_in=1, spad_out=0,
+                           streams_in=[(f"key{component}", None)] + self._acc_stream(acc),
+                           stream_out=acc, release_on_end=release if component == 1 else [])
+        self.thread_ends.append(end)
 
     def mod_down(self, phase, phases, component, special, ciphertext):
         pieces = self.slices(special)
@@ -597,6 +686,16 @@ class KeySwitchPlan:
             def load_deps(limb):
                 return self.last_write.get((f"acc{component}", limb))
 
+            if self.rtl:
+                # The first MIN waits for every special limb of both accumulators and
+                # for the last digit's DOWN, and MOUT for everything before it
+                first = [self.last_write.get((f"acc{c}", k)) for c in range(2) for k in special]
+                scaled = self.own_stage(phase, inputs, load_deps,
+                                        first + self.thread_ends if component == 0 and s == 0
+                                        else [])
+                self._expand(phase, phases, inputs, ciphertext, scaled, last_slice,
+                             self._rtl_finish(component), self._barrier())
+                continue
             scaled = self.own_stage(phase, inputs, load_deps)
 
             def finish(phase, priority, limb, forward, release, last_slice,
@@ -619,6 +718,25 @@ class KeySwitchPlan:
                          release_on_end=release)
 
             self._expand(phase, phases, inputs, ciphertext, scaled, last_slice, finish)
+
+    def _rtl_finish(self, component):
+        def finish(phase, priority, limb, forward, release, last_slice):
+            acc = (f"acc{component}", limb)
+            if last_slice:
+                out = (f"out{component}", limb)
+                name = f"P{phase} finish {limb}"
+                if self.own_in_moddown:
+                    forward = self.alu(f"P{phase} own acc{component} {limb}", phase, priority,
+                                       [forward], spad_in=1, spad_out=1,
+                                       streams_in=[("source", None), (f"key{component}", None)])
+            else:
+                out = acc
+                name = f"P{phase} partial {limb}"
+            end = self.alu(name, phase, priority, [forward], spad_in=1, spad_out=0,
+                           streams_in=self._acc_stream(acc), stream_out=out,
+                           release_on_end=release)
+            self.thread_ends.append(end)
+        return finish
 
 
 def spread(heavy, light):
@@ -649,9 +767,9 @@ def useful_products(build, shape):
 
 
 def evaluate(build, shape, late_groups=1, rates=None, pass_slots=PASS_SLOTS,
-             load_slots=LOAD_SLOTS, loads_first=None, issue_on_inputs=False):
+             load_slots=LOAD_SLOTS, loads_first=None, issue_on_inputs=False, form="plan"):
     plan = KeySwitchPlan(build, shape, late_groups, rates, pass_slots, load_slots, loads_first,
-                         issue_on_inputs)
+                         issue_on_inputs, form)
     schedule = plan.build_plan()
     total = schedule.run()
     phases = []
@@ -677,8 +795,9 @@ def report(build, shape, result, out=sys.stdout):
     total = result["total"]
     spilled = any(len(plan.slices(d)) > 1 for d in shape.digits) or \
         len(plan.slices(list(range(shape.special)))) > 1
-    rows_used = (plan.input_buffers + RING_BUFFERS + plan.table_limbs) * plan.rows
-    print(f"KSW_BUDGET build={build.name} N=2^{shape.log_n} l={shape.limbs} "
+    rows_used = (plan.input_buffers + plan.ring_buffers + plan.table_limbs) * plan.rows
+    form = "rtl" if plan.rtl else "plan"
+    print(f"KSW_BUDGET form={form} build={build.name} N=2^{shape.log_n} l={shape.limbs} "
           f"dnum={len(shape.digits)} alpha={shape.alpha} K={shape.special} "
           f"latency={shape.latency}", file=out)
     rates = plan.rates
@@ -687,7 +806,7 @@ def report(build, shape, result, out=sys.stdout):
           f"ALU {100 * rates.alu:.2f}%, loads {100 * plan.load_rate:.1f}%, "
           f"pass streams {100 * plan.stream_rate:.1f}%", file=out)
     print(f"  scratchpad: {rows_used} of {build.spad_rows} rows "
-          f"(inputs {plan.input_buffers}, conversion ring {RING_BUFFERS}, "
+          f"(inputs {plan.input_buffers}, conversion ring {plan.ring_buffers}, "
           f"table {plan.table_limbs} limbs of {plan.rows} rows), "
           + (f"spilled in input slices of at most {plan.resident}" if spilled else "no spill"),
           file=out)
@@ -713,7 +832,7 @@ def report(build, shape, result, out=sys.stdout):
           f"{'loads' if plan.loads_first else 'streams'} first", file=out)
     print(f"  scratchpad ports: read {100 * counts['spad_reads'] / total:.1f}%, "
           f"write {100 * counts['spad_writes'] / total:.1f}%", file=out)
-    print(f"KSW_UTILIZATION build={build.name} N=2^{shape.log_n} l={shape.limbs} "
+    print(f"KSW_UTILIZATION form={form} build={build.name} N=2^{shape.log_n} l={shape.limbs} "
           f"dnum={len(shape.digits)} cycles={total:.0f} "
           f"utilization={100 * result['utilization']:.1f}%", file=out)
 
@@ -756,6 +875,8 @@ def main(argv=None):
                        help="one load stream's share of the read bandwidth at --latency")
     rates.add_argument("--stream-rate", type=percent,
                        help="two pass read streams' share of the read bandwidth at --latency")
+    parser.add_argument("--form", choices=FORMS, default="plan",
+                        help="the streaming schedule of the plan, or the form the RTL runs")
     parser.add_argument("--all", action="store_true",
                         help="dnum 1 to 4 at the largest shape of both builds")
     args = parser.parse_args(argv)
@@ -776,7 +897,8 @@ def main(argv=None):
         loads_first = None if args.read_order is None else args.read_order == "loads"
         pass_slots = args.pass_slots or pass_slots_beside(build, args.other_streams)
         report(build, shape, evaluate(build, shape, args.late_groups, chosen_rates(build, args),
-                                      pass_slots, args.load_slots, loads_first))
+                                      pass_slots, args.load_slots, loads_first,
+                                      form=args.form))
 
 
 def chosen_rates(build, args):

@@ -493,6 +493,26 @@ def test_budget_small_shapes_never_deadlock(build_name, log_n, limbs, alpha, spe
     assert schedule.low["slots"] >= 0
 
 
+@pytest.mark.parametrize("form", ["rtl", "rtl-moddown"])
+@pytest.mark.parametrize("build_name", ["full", "small"])
+@pytest.mark.parametrize("log_n, limbs, alpha, special",
+                         SMALL_SHAPES + [(None, None, alpha, alpha) for alpha in (16, 24, 48)])
+def test_budget_rtl_forms_never_deadlock(form, build_name, log_n, limbs, alpha, special):
+    """The RTL's form of the schedule, with its thread slots and phase steps, runs to the end."""
+    import ksw_budget
+
+    build = ksw_budget.BUILDS[build_name]
+    limbs = limbs or build.q_limbs
+    alpha = min(alpha, limbs)
+    shape = ksw_budget.Shape(log_n or build.log_n_max, limbs, alpha, max(special, alpha), 200)
+    result = ksw_budget.evaluate(build, shape, form=form)
+    schedule = result["plan"].schedule
+    assert all(t.start is not None for t in schedule.tasks)
+    assert schedule.pools == schedule.capacity
+    assert schedule.low["slots"] >= 0
+    assert schedule.low["threads"] >= 0
+
+
 # KEYSWITCH in the block model
 
 

@@ -155,16 +155,21 @@ async def ksw_rate(dut):
         cycles = end - doorbell
         utilization = useful / (budget_build.lanes * cycles)
         others = 1 if beside else 0
-        budget = ksw_budget.evaluate(budget_build, shape, pass_slots=ksw_budget.pass_slots_beside(
-            budget_build, others))
+        slots = ksw_budget.pass_slots_beside(budget_build, others)
+        budget = ksw_budget.evaluate(budget_build, shape, pass_slots=slots)
+        # The same list schedule in the form the RTL runs
+        budget_rtl = ksw_budget.evaluate(budget_build, shape, pass_slots=slots, form="rtl")
+        rtl_phases = {phase["name"]: phase["advance"] for phase in budget_rtl["phases"]}
         efficiency = claimed / issued if issued else 0.0
         label = f"{tag} other_ntt_contexts={others}"
         lines = [
             f"{label} cycles={cycles} budget_cycles={budget['total']:.0f} "
+            f"rtl_budget_cycles={budget_rtl['total']:.0f} "
             f"wall_s={wall:.0f} cycles_per_s={cycles / wall:.0f}",
             f"{label} utilization={100 * utilization:.1f}% target={100 * UTILIZATION_TARGET:.0f}% "
             f"useful_products={useful} lanes={budget_build.lanes} "
-            f"budget_utilization={100 * budget['utilization']:.1f}%",
+            f"budget_utilization={100 * budget['utilization']:.1f}% "
+            f"rtl_budget_utilization={100 * budget_rtl['utilization']:.1f}%",
             f"{label} prefetch issued={issued} claimed={claimed} "
             f"efficiency={100 * efficiency:.1f}% target={100 * PREFETCH_TARGET:.0f}% "
             f"dropped_misses={dropped} degree_max={degree_max} degree_cap={DEGREE_CAP} "
@@ -176,9 +181,11 @@ async def ksw_rate(dut):
         gathered = budget_rows(rows)
         for phase in budget["phases"]:
             count = gathered.pop(phase["name"], 0)
+            rtl = rtl_phases[phase["name"]]
             lines.append(f"{label} phase={phase['name']!r} measured={count} "
                          f"budget={phase['advance']:.0f} "
-                         f"ratio={count / phase['advance']:.2f}")
+                         f"ratio={count / phase['advance']:.2f} "
+                         f"rtl_budget={rtl:.0f} rtl_ratio={count / rtl:.2f}")
         for name, count in gathered.items():
             lines.append(f"{label} phase={name!r} measured={count} budget=none")
         error = case.error(source, env.memory.read_limbs(addresses[2], log_n, limbs),
