@@ -53,10 +53,22 @@ UNIT_TESTS = {
 }
 
 
-def candidate_lines(units, pattern="*.sv"):
+def added_lines(revision, path):
+    """Numbers of the lines of path that were added or changed since revision."""
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", str(path)], cwd=ROOT, text=True,
+                          capture_output=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        first, count = int(match.group(1)), int(match.group(2) or "1")
+        numbers.update(range(first, first + count))
+    return numbers
+
+
+def candidate_lines(units, pattern="*.sv", since=None):
     """Yield (file, line number, text) of eligible RTL lines."""
     for unit in units:
         for path in sorted((ROOT / "rtl" / unit).glob(pattern)):
+            changed = added_lines(since, path) if since else None
             in_checks = False
             for number, text in enumerate(path.read_text().splitlines(), start=1):
                 stripped = text.strip()
@@ -65,6 +77,8 @@ def candidate_lines(units, pattern="*.sv"):
                 if stripped.startswith("`endif"):
                     in_checks = False
                 if in_checks or not stripped or stripped.startswith("//"):
+                    continue
+                if changed is not None and number not in changed:
                     continue
                 if re.match(r"(input|output|logic|localparam|parameter|typedef|import|module|"
                             r"end|begin|assign\s+\w+\s*=\s*'0)", stripped):
@@ -111,6 +125,7 @@ def main():
     parser.add_argument("--files", default="*.sv", help="file name pattern within each unit")
     parser.add_argument("--test", help="test that runs the drawn rows, instead of the unit's")
     parser.add_argument("--first-id", type=int, help="number of the first drawn row, above ids in use")
+    parser.add_argument("--since", help="draw only lines added or changed since this git revision")
     args = parser.parse_args()
 
     rows = []
@@ -120,7 +135,7 @@ def main():
     taken = {(row["file"], row["line"]) for row in rows}
 
     control, datapath = [], []
-    for file, number, text in candidate_lines(args.units, args.files):
+    for file, number, text in candidate_lines(args.units, args.files, args.since):
         if (file, str(number)) in taken or mutate(text) is None:
             continue
         (control if CONTROL_WORDS.search(text) else datapath).append((file, number, text))
