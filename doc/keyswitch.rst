@@ -177,17 +177,114 @@ stream ids used again. A thread ends when its last pass completes, which
 releases its ring buffer (rule 3), while the pass itself may still wait for
 its write stream.
 
-A phase starts only when every thread and every pass of the phase before has
-ended. We need this because the next phase reads accumulator limbs that the
-passes wrote, by stream or by a load, and the data is in memory only after the
-write stream's last B response. Two transitions are chained instead, because
-DOWN reads and writes only the digit's own accumulator limbs, which DIN and
-DOUT leave alone, and no input buffer. DOWN starts as soon as the digit's
-first DIN has started its last thread, so its passes run on the ALU while the
-NTT runs the inverse transforms. DOUT starts as soon as DOWN has started its
+Phase steps
+~~~~~~~~~~~
+
+agt_ksw decides when the sequencer moves on to the next phase. It does not
+wait for the whole phase before to end. Instead it looks at what the next
+phase reads and writes, and waits only for the threads and passes that touch
+the same buffers or accumulator limbs. The sequencer gives it the state it
+needs, as levels, every cycle.
+
+.. list-table:: Dependency state the sequencer gives agt_ksw
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Port
+     - Meaning
+   * - ``started_all_i``
+     - every thread of the current phase has started
+   * - ``ended_all_i``
+     - every thread of the current phase has ended
+   * - ``older_idle_i``
+     - no thread of an earlier phase is still running
+   * - ``convs_done_i``
+     - no thread of the current phase has a BCONV step that has not completed
+   * - ``special_done_i``
+     - no thread of the current phase on a special limb is running, and no
+       open pass belongs to one
+   * - ``passes_idle_i``
+     - no pass of the job slot is open
+   * - ``earlier_idle_i``
+     - no open pass belongs to a thread of an earlier phase
+
+A pass belongs to the phase of the thread that opened it. A thread that is
+still running when the phase steps becomes an older thread, and a pass that
+it opens afterwards counts as earlier from its opening.
+
+.. list-table:: Step rules, with barrier = started_all, ended_all, older_idle and passes_idle all true
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - Current phase
+     - Next phase
+     - The step waits for
+   * - TABLE
+     - DIN
+     - barrier
+   * - DIN of slice 0
+     - DOWN
+     - started_all, older_idle and earlier_idle
+   * - DOWN
+     - DOUT
+     - started_all, older_idle and earlier_idle
+   * - DIN of a later slice
+     - DOUT
+     - barrier
+   * - DOUT with a slice or digit after it
+     - DIN
+     - started_all, older_idle and convs_done
+   * - DOUT of the last digit's last slice
+     - MIN
+     - started_all, older_idle, convs_done and special_done
+   * - MIN
+     - MOUT
+     - barrier
+   * - MOUT before the last
+     - MIN
+     - started_all, older_idle and convs_done
+
+The barriers stay where the next phase reads what the one before wrote. DOUT
+of a later slice and MOUT read accumulator limbs that the passes before them
+wrote, and the data is in memory only after the write stream's last B
+response. DOWN reads and writes only the digit's own accumulator limbs, which
+DIN leaves alone, so it starts once DIN has started its last thread and every
+pass of the phases before DIN has ended. DOUT starts once DOWN has started its
 last thread and every DIN thread has ended, with DOWN's last threads running
-on. A phase that starts behind another waits also for every pass of the
-phases before that one.
+on.
+
+DIN and MIN only load their inputs, transform and scale them, so they need
+nothing from the phase before except its input buffers. agt_bconv reads those
+only for conversions, and a conversion that has completed has read every
+input row it needs. The next DIN or MIN therefore starts as soon as the last
+conversion of DOUT or MOUT has completed (rule 1), while that phase's last
+group still transforms and its passes still stream. At the target shape this
+hides the last group's four transforms and eight passes behind the next
+phase's loads at every change of digit and between the ModDown components.
+
+The first MIN loads the special limbs of the accumulator, which the last
+digit's DOUT writes. That DOUT therefore converts the special limbs first and
+then the ciphertext limbs of the other digits (rule 7), and MIN starts once
+its conversions have completed and every special-limb thread and pass has
+ended. The threads of the other digits go up from the digit's end over the
+other digits' limbs, with the special limbs last.
+
+Older threads and the new phase's threads share the sequencer's eight thread
+slots, and a thread slot, with its ring buffer, is free again only once its
+thread has ended. A ring buffer is therefore released at the completion of the
+last pass that reads it (rule 3), whichever phase runs meanwhile.
+
+Concurrent assertions in agt_cmd_seq and agt_ksw_pass check the hazards of
+phases in flight at once. No input buffer is loaded while any thread has a
+BCONV step outstanding, no accumulator limb is read by a pass while another
+pass's write stream to that limb is open, no source limb is loaded after the
+first destination pass has issued and no destination pass issues while a DIN
+or DOWN thread runs, MIN loads no special limb while a special-limb thread or
+pass of DOUT is still open, and no pass is opened into a pass entry that is
+in use.
+
+Kill and fault
+~~~~~~~~~~~~~~
 
 A kill or fault stops the sequencer from issuing and from opening streams.
 agt_ksw_pass then asks agt_strm to discard every stream that it opened for a
@@ -201,6 +298,14 @@ otherwise it is the cause of the ALU completion, which comes from the
 scratchpad. A write stream that fails under a pass whose ALU task completed
 cleanly gives WRITE with its block address. Errors of discarded streams are
 not causes.
+
+With two phases in flight, the older threads stop issuing like the new ones,
+and their issued tasks count as outstanding until they complete. The passes
+of both phases are in the same two pass entries, so the discard and the wait
+for end records cover them alike. The stop time of the Interface
+specification still holds, because it counts the tasks each unit holds and
+not the phases they belong to, and a phase step never lets the sequencer
+hand a unit more tasks than its queue takes.
 
 Measured rate
 ~~~~~~~~~~~~~
@@ -259,17 +364,35 @@ schedule below in these points.
 
 * The product of a digit's own limb with its key limb is added during the
   digit, in DOWN, with the source limb loaded into the scratchpad. The
-  schedule adds it during ModDown with the source limb streamed, in a MAC of
-  three operands, which agt_alu cannot take from three streams. Both forms
-  run the same number of ALU passes, but ours writes each own limb's
-  accumulator once more per component, so the target shape moves 1313 limbs
-  instead of 1201 (833 reads and 480 writes), and ModDown reads no source
-  limb.
-* Phases do not overlap beyond the two chains above. Spare input buffers
-  (rule 1), the early transforms of the next phase (rule 2), the spreading of
-  two-stream passes (rule 6) and the special limbs first in the last digit
-  (rule 7) are not built, because the phase barrier leaves nothing for them to
-  overlap.
+  schedule adds it during ModDown with the source and key limbs streamed and
+  -conv in the scratchpad, which agt_alu can take (two read streams and a
+  scratchpad operand, with the result in the scratchpad). That form is not
+  built. It needs a first-write program per thread in DOUT, because the own
+  limbs of digit 0 are then first written in digit 1, a pass without a write
+  stream in agt_ksw_pass, the own digit's key limb per thread in MOUT, and
+  the store and MULC forms of the pass table for shapes where no digit writes
+  a ciphertext limb. Ours writes each own limb's accumulator once more per
+  component and reads it back in every digit after the first, so the target
+  shape moves 1345 limbs (865 reads, the table included, and 480 writes)
+  instead of 1201 (817 and 384), and ModDown reads no source limb. Every
+  source read then falls in the digit phases, before the first destination
+  write.
+* Phases overlap only as the section Phase steps gives it. The next DIN or
+  MIN starts once the last conversion of the phase before has completed, and
+  the last digit converts its special limbs first (rules 1 and 7). There are
+  no spare input buffers, so no input of the next window loads before that
+  conversion. DOUT of a later slice and MOUT start behind a barrier, and DOWN
+  waits for every pass of the DOUT before it, rather than for the passes of
+  its own accumulator limbs only.
+* The transforms of a phase's last group do not wait for the next phase's
+  inverse transforms (rule 2). In our form the next digit's DOUT starts only
+  once DOWN has started its last thread and the older DOUT threads have
+  ended, so holding back those transforms would hold back the next DOUT with
+  them. Transforms issue oldest thread first.
+* Two-stream passes are not spread among single-stream ones (rule 6). With
+  the own-limb products in DOWN, every DOUT pass of digit 0 is a MUL with one
+  read stream and every DOUT pass of a later digit a MAC with two, so a DOUT
+  has nothing to spread them among.
 * The ring has nine buffers and eight threads instead of ten buffers, so F is
   C - T - 9 rather than C - T - 10.
 * Passes open in the order of the threads, oldest first, and not in the
@@ -956,6 +1079,103 @@ first, as in the full build, the small build's dnum 3 shape gives 49.6%
 instead of 49.3%, dnum 1 gains 1.1 points, dnum 2 is unchanged and dnum 4
 loses 0.3. Sliced shapes count only the products of the unsliced algorithm
 as useful.
+
+Budget of the RTL's form
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The same script builds the schedule that the RTL runs with ``--form rtl``.
+It keeps the own-limb products in DOWN, has nine ring buffers and no spare
+input buffers, no late transforms (rule 2) and no spreading (rule 6), takes
+the outputs in the RTL's thread order, and lets every thread of every phase in
+flight hold one of eight thread slots from its first task to its last. Its
+phases step as the section Phase steps gives it. ``--form rtl-moddown`` is
+the same with the own-limb products added in ModDown, to show what that part
+of the schedule alone is worth. ``test_budget_rtl_forms_never_deadlock`` runs
+both forms at the shapes of the deadlock tests above and at the largest shapes.
+
+.. list-table:: Forms of the schedule at dnum 3, 200-cycle latency, measured rates, ``python3 dv/model/ksw_budget.py --form``
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Form
+     - Full build, target shape
+     - Small build, N = 2^14, l = 24
+     - Limbs moved, full build
+   * - plan (the streaming schedule)
+     - 1,466,407 cycles, 74.8%
+     - 754,546 cycles, 49.3%
+     - 817 read, 384 written
+   * - rtl-moddown
+     - 1,624,889 cycles, 67.5%
+     - 828,564 cycles, 44.9%
+     - 817 read, 384 written
+   * - rtl (the RTL as built)
+     - 1,747,103 cycles, 62.8%
+     - 850,675 cycles, 43.7%
+     - 865 read, 480 written
+
+.. list-table:: RTL form at the target shape, busy cycles per unit
+   :header-rows: 1
+   :widths: 16 14 12 14 12 14 12
+
+   * - Phase
+     - Cycles added
+     - NTT
+     - Conversion
+     - ALU
+     - Read ports
+     - Write ports
+   * - Digit 0
+     - 359,902
+     - 267,255
+     - 198,547
+     - 294,912
+     - 189,561
+     - 147,456
+   * - Digit 1
+     - 401,599
+     - 267,255
+     - 198,547
+     - 294,912
+     - 339,796
+     - 147,456
+   * - Digit 2
+     - 385,931
+     - 267,255
+     - 198,547
+     - 294,912
+     - 339,796
+     - 147,456
+   * - ModDown 0
+     - 302,984
+     - 267,255
+     - 198,547
+     - 131,072
+     - 75,278
+     - 55,296
+   * - ModDown 1
+     - 296,688
+     - 267,255
+     - 198,547
+     - 131,072
+     - 75,278
+     - 55,296
+   * - Total
+     - 1,747,103
+     - 1,336,276
+     - 992,735
+     - 1,146,880
+     - 1,019,710
+     - 552,960
+
+The own-limb products in DOWN cost digits 1 and 2 their read ports. Each
+reads 288 limbs (16 source limbs in DIN, 16 source, 32 key and 32
+accumulator limbs in DOWN, and 96 key and 96 accumulator limbs in DOUT),
+about 340,000 cycles at the rate of two pass streams, against 267,255 for
+the NTT. Moving them to ModDown alone gains 4.7 points. The NTT then still
+idles for 288,613 cycles, against 130,131 in the plan, and these 7.3 points
+are the barriers before DOUT and MOUT, the missing spare input buffers and
+rule 2.
 
 What the RTL must provide
 ~~~~~~~~~~~~~~~~~~~~~~~~~

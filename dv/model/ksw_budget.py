@@ -278,6 +278,7 @@ class KeySwitchPlan:
         if form not in FORMS:
             raise ValueError(f"unknown form {form}")
         self.build = build
+        self.form = form
         self.rtl = form != "plan"
         # Own-limb products added in ModDown from source streams, as the plan has them
         self.own_in_moddown = form != "rtl"
@@ -796,7 +797,7 @@ def report(build, shape, result, out=sys.stdout):
     spilled = any(len(plan.slices(d)) > 1 for d in shape.digits) or \
         len(plan.slices(list(range(shape.special)))) > 1
     rows_used = (plan.input_buffers + plan.ring_buffers + plan.table_limbs) * plan.rows
-    form = "rtl" if plan.rtl else "plan"
+    form = plan.form
     print(f"KSW_BUDGET form={form} build={build.name} N=2^{shape.log_n} l={shape.limbs} "
           f"dnum={len(shape.digits)} alpha={shape.alpha} K={shape.special} "
           f"latency={shape.latency}", file=out)
