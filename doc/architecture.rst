@@ -393,7 +393,8 @@ one before has completed, and up to eight threads are in flight in a ring of
 slots, each slot with its own limb buffers. One limb therefore loads while
 older limbs are computed and stored, and the unit of a step never waits for a
 limb that another unit is still working on. A phase starts when every thread
-of the phase before has ended. Each cycle the oldest thread whose step is
+of the phase before has ended, except in a KEYSWITCH, whose phases agt_ksw
+steps by what they read and write. Each cycle the oldest thread whose step is
 ready issues one task. A job slot keeps two loads and one store in flight in
 agt_strm, which queues the second load behind the first, so the latency of
 the second hides behind the data of the first. The one exception to the rule
@@ -631,12 +632,17 @@ Budgets
        of the read ports and two pass streams in step at 97.4%. While one
        other job slot streams it gives 71.5%. The NTT alone needs 1.34 M
        cycles (91.1%). This is a schedule budget (``make ksw-budget``), not
-       a measurement of the RTL. The schedule and its per-phase budget are
-       in the Key switching document.
+       a measurement of the RTL. The same list schedule in the form the RTL
+       runs, with the own-limb products in the digits and the RTL's phase
+       steps, gives 1.75 M cycles, 62.8%, below the target
+       (``python3 dv/model/ksw_budget.py --form rtl``). The schedule, the
+       RTL's form and their per-phase budgets are in the Key switching
+       document.
    * - Key-switch memory traffic
      - fits the ports
      - 817 limb reads (0.94 M cycles) and 384 limb writes (0.44 M cycles)
-       within the 1.47 M cycles of the job
+       within the 1.47 M cycles of the job. The RTL's form moves 865 and
+       480, 1.00 M and 0.55 M cycles.
    * - Prefetch efficiency on key-switching streams
      - at least 90%
      - Key and accumulator streams are each one contiguous run per

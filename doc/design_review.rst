@@ -319,7 +319,7 @@ Interface specification or agt_bconv.
        jobs and reports that context's loss, and ksw_beside_ntt does the same
        at N = 2^12.
 
-Four more faults of the plan and the specification were found while the
+Seven more faults of the plan and the specification were found while the
 units were designed and verified, outside a review.
 
 .. list-table::
@@ -370,6 +370,41 @@ units were designed and verified, outside a review.
      - agt_strm_rd_port reports a slot in allocate as not landed.
      - Top-level tests ksw_digits and ksw_levels on the small build, where
        the read port's assertion fired. No unit test reproduces it.
+   * - D5
+     - KEYSWITCH with DIN of digit 1 started behind the last conversion of
+       digit 0's DOUT. A DOUT thread still running opens a pass after the
+       phase step, and agt_ksw_pass marked a pass as earlier only at a phase
+       step, so that pass counted as DIN's. DOWN of digit 1 then waited for
+       no pass of DOUT and could read an accumulator limb of its own digit
+       while DOUT's write stream to it was still open.
+     - high
+     - A pass belongs to the phase of the thread that opens it, so one opened
+       by an older thread counts as earlier from its opening. It could not
+       happen behind the earlier phase barrier.
+     - Assertion in agt_ksw_pass on a read of a limb whose write stream is
+       open, top-level tests ksw_digits and ksw_phase_overlap (small build).
+   * - D6
+     - Rule 2 of the streaming schedule in the RTL's form, where the next
+       digit's DOUT starts only once DOWN has started its last thread and
+       every older DOUT thread has ended. Holding the last group's transforms
+       back behind the next digit's inverse transforms would hold the next
+       DOUT back with them.
+     - low (rate)
+     - Rule 2 is not built, and transforms issue oldest thread first. The
+       Key switching document gives the reason.
+     - ``python3 dv/model/ksw_budget.py --form rtl``, which models the RTL
+       without rule 2.
+   * - D7
+     - Key switching document, differences of the RTL from the schedule. It
+       gave the RTL's traffic at the target shape as 1313 limbs (833 reads),
+       which leaves out the 64 accumulator limbs that DOWN of digits 1 and 2
+       reads, and said the schedule's own-limb MAC in ModDown needs three
+       read streams, where it has two and -conv in the scratchpad, which
+       agt_alu takes.
+     - low
+     - The document gives 1345 limbs (865 reads and 480 writes) and the
+       reasons the ModDown form is not built.
+     - ``python3 dv/model/ksw_budget.py --form rtl`` counts the limbs.
 
 The first review also reasoned through the following and found that they
 hold, without a run: a kill in the cycle a commit completes (a commit implies a
