@@ -454,6 +454,78 @@ ksw_sliced_long = make_test("ksw_sliced_long")
 ksw_field_faults = make_test("ksw_field_faults")
 
 
+# Phases in flight at once
+
+
+OVERLAP_SHAPE = (12, 8, 4, 4, 8)
+# Workspace limbs whose B must arrive after the next phase has started. The last
+# conversion group leaves four outputs of two passes each to run.
+OVERLAP_LIMBS = 2
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def ksw_phase_overlap(dut):
+    """DIN of digit 1 and the first MIN start while the passes of the DOUT before them drain.
+
+    The Key switching document releases the input buffers when the last
+    conversion group of a phase ends, so the next phase's loads start while that
+    phase's last transforms and passes still run. Workspace writes of the DOUT
+    before must therefore still arrive after the probe shows the next phase, and
+    before DOWN of digit 1 (which waits for them) or the end of the job.
+    """
+    env = Env(dut, 640)
+    await env.start(AxiProfile.fixed(200))
+    builder = KeyBuilder(env.build, 640)
+    log_n, q_limbs, p_limbs, alpha, limbs = OVERLAP_SHAPE
+    params = builder.shape_params(log_n, q_limbs, p_limbs, skip=2)
+    builder.new_phase({1: builder.slot(params)})
+    job = builder.keyswitch(1, params, alpha, limbs, name="overlap")
+    plan = builder.plan
+    await prepare(env, plan)
+    work_start = job.addr[5]
+    work_end = work_start + 2 * (limbs + p_limbs) * limb_bytes(log_n)
+    phases = []
+    written = []
+
+    async def watch():
+        probe = dut.ksw_phase
+        while True:
+            phases.append((env.cycle, int(probe.value)))
+            await probe.value_change
+
+    def count(start, end):
+        if work_start <= start < work_end:
+            written.append((env.cycle, end - start))
+
+    watcher = cocotb.start_soon(watch())
+    env.b_watch = count
+    await run_phase(env, plan, plan.phases[0], "overlap")
+    watcher.cancel()
+    env.b_watch = None
+
+    def entered(kind, digit):
+        return next((cycle for cycle, value in phases
+                     if value & 7 == kind and (value >> 3) & 3 == digit), None)
+
+    din = entered(1, 1)
+    down = entered(3, 1)
+    mod_in = next((cycle for cycle, value in phases if value & 7 == 4), None)
+    if None in (din, down, mod_in):
+        env.error(f"phases not seen: DIN 1 at {din}, DOWN 1 at {down}, MIN at {mod_in}")
+    else:
+        least = OVERLAP_LIMBS * limb_bytes(log_n)
+        for label, first, last in (("DIN of digit 1", din, down),
+                                   ("the first MIN", mod_in, env.cycle)):
+            drained = sum(size for cycle, size in written if first <= cycle <= last)
+            env.log.info("%s: %d workspace bytes written behind it", label, drained)
+            if drained < least:
+                env.error(f"{label} started with {drained} workspace bytes left to write, "
+                          f"at least {least} expected")
+    if env.errors:
+        raise AssertionError(env.errors[0])
+    await env.finish()
+
+
 # Faults in mid-job
 
 
