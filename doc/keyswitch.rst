@@ -311,9 +311,12 @@ Measured rate
 ~~~~~~~~~~~~~
 
 ``make ksw-rate`` measured the small build at N = 2^14, l = Q = 24, α = 8
-and K = 8 with 200-cycle latency. The job took 880,490 cycles, a multiplier
-utilization of 42.2% against the budget's 49.3% (754,546 cycles), and the
-prefetcher claimed 99.3% of the blocks it issued (16,300 of 16,422).
+and K = 8 with 200-cycle latency. The job took 832,026 cycles, a multiplier
+utilization of 44.7%. The budget of the RTL's form gives 850,675 cycles
+(43.7%) and that of the streaming schedule 754,546 (49.3%). The prefetcher
+claimed 99.2% of the blocks it issued (13,226 of 13,337), and its degree
+reached its cap of 16. Before the phases were stepped by dependency the job
+took 880,490 cycles (42.2%).
 
 .. list-table:: Small build, cycles per phase, ``make ksw-rate``
    :header-rows: 1
@@ -326,35 +329,41 @@ prefetcher claimed 99.3% of the blocks it issued (16,300 of 16,422).
    * - Digit 0
      - 19,710
      - 15,508
-     - 138,395
+     - 112,815
    * - Digit 1
-     - 19,710
-     - 17,736
-     - 182,734
+     - 33,735
+     - 16,683
+     - 144,463
    * - Digit 2
-     - 19,710
-     - 17,324
-     - 182,960
+     - 49,366
+     - 8,712
+     - 146,835
    * - ModDown 0
-     - 34,211
+     - 56,130
      -
-     - 98,321
+     - 77,415
    * - ModDown 1
-     - 34,211
+     - 50,694
      -
      - 98,324
 
-A phase's cycles run from its start to the start of the next one, so DOWN's
-passes show under DOUT. The digits are bound by the one read port. Digit 1
-reads 144 limbs (8 source limbs in DIN, 96 key and accumulator limbs in
-DOUT, and 40 source, key and accumulator limbs in DOWN), 165,888 cycles at
-64 bytes per cycle, where the schedule reads 88, because it adds the own-limb
-products in ModDown and so reads no accumulator limb of digit 0's own limbs
-in digit 1. An earlier order with DOWN after DOUT took 887,481 cycles.
+A phase's cycles run from its start to the start of the next one. DIN of the
+next digit and MIN now start behind the last conversion of the phase before,
+so the last group's transforms and passes show under DIN or MIN, and DOWN's
+passes show under DOUT. The table load (1,400 cycles) and the cycles before
+the first phase (236) are not in the table. The digits are bound by the one
+read port. Digit 1 reads 144 limbs (8 source limbs in DIN, 40 source, key and
+accumulator limbs in DOWN and 96 key and accumulator limbs in DOUT), 165,888
+cycles at 64 bytes per cycle, where the schedule reads 88, because it adds
+the own-limb products in ModDown and so reads no accumulator limb of digit
+0's own limbs in digit 1.
 
-The same target measured the full build at the target shape. The job took
-1,834,673 cycles, a utilization of 59.8%, which misses the 70% target, and
-its phase cycles are listed in the README's measured results.
+The full build at the target shape was last measured before the phases were
+stepped by dependency, at 1,834,673 cycles and 59.8%, which misses the 70%
+target. A run of ``make ksw-rate`` on the present RTL was started but had not
+finished its first job when these figures were written. The budget of the
+RTL's form gives it 1,747,103 cycles (62.8%), still below the target, and the
+section Budget of the RTL's form gives the reasons.
 
 Differences from the streaming schedule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1173,9 +1182,13 @@ reads 288 limbs (16 source limbs in DIN, 16 source, 32 key and 32
 accumulator limbs in DOWN, and 96 key and 96 accumulator limbs in DOUT),
 about 340,000 cycles at the rate of two pass streams, against 267,255 for
 the NTT. Moving them to ModDown alone gains 4.7 points. The NTT then still
-idles for 288,613 cycles, against 130,131 in the plan, and these 7.3 points
-are the barriers before DOUT and MOUT, the missing spare input buffers and
-rule 2.
+idles for 288,613 cycles, against 130,131 in the plan. Most of the remaining
+7.3 points are the eight thread slots that the phases in flight share,
+because DIN and MIN threads hold slots that the conversion groups of the
+phase before wait for. With sixteen slots (``--threads 16``) the
+rtl-moddown form gives 70.2% (1,562,963 cycles), and the RTL form 65.6%. Waits on single accumulator
+limbs in place of the barriers before DOWN and MOUT gain nothing in the
+script, because the read ports and the NTT bind there anyway.
 
 What the RTL must provide
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -478,6 +478,14 @@ decryption check.
        transforms of its first outputs). Each kill must end within the stop
        bound with no request of the job's operands more than 16 cycles after
        the kill write, and the same KEYSWITCH must then run exactly.
+   * - ksw_phase_overlap
+     - Phase steps of the Key switching document. One KEYSWITCH at N = 2^12,
+       l = Q = 8, α = K = 4 and 200-cycle latency, exact against the model.
+       The workspace writes whose B arrives after the phase probe shows DIN
+       of digit 1 (up to DOWN of digit 1) and after it shows the first MIN
+       (up to the job's end) must add up to at least two limbs each, so DIN
+       and MIN start behind the last conversion of the DOUT before them and
+       not behind its last pass. The small build measured 13.3 and 8 limbs.
 
 In the small build (``python3 -m pytest -p no:xdist -s`` on these four tests
 of ``dv/tests/test_top_small_ops_ksw.py``), the late accumulator job took
@@ -826,6 +834,23 @@ keeps agt_ksw in K_SETUP, so ksw_digits stops on its watchdog in the same
 set, and M77 to M79 stop on the bench's cycle watchdog in
 read_streams_exact. M73 survives ksw_digits and is resolved below.
 
+When agt_ksw took over the KEYSWITCH phase steps from the sequencer, M80 to
+M89 were drawn on the lines that change added to agt_ksw and agt_cmd_seq
+(``--units cmd --files agt_ksw.sv --since bb20d9c --first-id 80`` and the same
+for agt_cmd_seq.sv from M85, both with ``--count 5``). The line of M76 went
+with that change, since the chain output it mutated is gone, and run.py
+reports it as line-gone. Most rows run ksw_digits. M83 makes DIN of slice 0
+wait for a barrier and lets DIN of a later slice chain, so it needs digit
+slices, and M87 and M89 make a phase step later or earlier on the conversion
+and special-limb state, so they run ksw_phase_overlap. In one run with
+``dv/mutants/run.py --ids M80 ... M89``, M80 stopped on agt_cmd_seq_slots'
+assertion on older threads, the jobs of M81, M85, M86 and M88 did not end
+within ksw_digits' cycle bound, M82 ended a job with a fault status, M84 gave a switching error far beyond the decryption bound, M87
+stopped on agt_cmd_seq's assertion that no special limb is loaded before its
+last write, and M89 failed ksw_phase_overlap with 8,192 and 7,168 workspace
+bytes written behind DIN and MIN against 36,864. M83 survived ksw_sliced and
+is resolved below.
+
 Survivors are resolved as follows:
 
 .. list-table::
@@ -876,6 +901,8 @@ Survivors are resolved as follows:
        fails the check reaches K_FAULT after the sequencer has left S_PHASE,
        so its fault is never taken and the job never ends.
        checked_no_workspace stops on its watchdog at its first such job.
+   * - M83
+     - M83_RESOLUTION
 
 
 The whole table was last run on the present RTL in two parts, because the

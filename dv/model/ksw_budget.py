@@ -274,7 +274,8 @@ class KeySwitchPlan:
     """Builds the task graph of one KEYSWITCH from its shape and the build's units."""
 
     def __init__(self, build, shape, late_groups=1, rates=None, pass_slots=PASS_SLOTS,
-                 load_slots=LOAD_SLOTS, loads_first=None, issue_on_inputs=False, form="plan"):
+                 load_slots=LOAD_SLOTS, loads_first=None, issue_on_inputs=False, form="plan",
+                 threads=RTL_THREADS):
         if form not in FORMS:
             raise ValueError(f"unknown form {form}")
         self.build = build
@@ -323,7 +324,7 @@ class KeySwitchPlan:
         pools = {"input": self.input_buffers, "ring": self.ring_buffers,
                  "slots": build.read_slots * self.slot_bytes}
         if self.rtl:
-            pools["threads"] = RTL_THREADS
+            pools["threads"] = threads
         # Tasks of the RTL's phase steps: the last thread start of a phase, and every
         # pass write and thread end so far, for the barriers
         self.thread_ends = []
@@ -768,9 +769,10 @@ def useful_products(build, shape):
 
 
 def evaluate(build, shape, late_groups=1, rates=None, pass_slots=PASS_SLOTS,
-             load_slots=LOAD_SLOTS, loads_first=None, issue_on_inputs=False, form="plan"):
+             load_slots=LOAD_SLOTS, loads_first=None, issue_on_inputs=False, form="plan",
+             threads=RTL_THREADS):
     plan = KeySwitchPlan(build, shape, late_groups, rates, pass_slots, load_slots, loads_first,
-                         issue_on_inputs, form)
+                         issue_on_inputs, form, threads)
     schedule = plan.build_plan()
     total = schedule.run()
     phases = []
@@ -878,6 +880,8 @@ def main(argv=None):
                        help="two pass read streams' share of the read bandwidth at --latency")
     parser.add_argument("--form", choices=FORMS, default="plan",
                         help="the streaming schedule of the plan, or the form the RTL runs")
+    parser.add_argument("--threads", type=int, default=RTL_THREADS,
+                        help="thread slots that the phases in flight share, in the rtl forms")
     parser.add_argument("--all", action="store_true",
                         help="dnum 1 to 4 at the largest shape of both builds")
     args = parser.parse_args(argv)
@@ -899,7 +903,7 @@ def main(argv=None):
         pass_slots = args.pass_slots or pass_slots_beside(build, args.other_streams)
         report(build, shape, evaluate(build, shape, args.late_groups, chosen_rates(build, args),
                                       pass_slots, args.load_slots, loads_first,
-                                      form=args.form))
+                                      form=args.form, threads=args.threads))
 
 
 def chosen_rates(build, args):
