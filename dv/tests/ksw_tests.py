@@ -526,6 +526,39 @@ async def ksw_phase_overlap(dut):
     await env.finish()
 
 
+# Every read of a later slice's source limbs answers this late, so the DOUT of
+# the slice before drains long before that slice's inputs are scaled
+LATE_SLICE_CYCLES = 20000
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def ksw_sliced_late_inputs(dut):
+    """A digit in two input slices whose second slice's source limbs load late.
+
+    DOUT of a later slice reads every input of its slice, so it must wait for
+    the whole DIN before it (Key switching, section Phase steps), and the
+    results must match the model exactly with the decryption check.
+    """
+    env = Env(dut, 641)
+    await env.start(AxiProfile.fixed(200))
+    plan = sliced_plan(env.build, True)
+    job = plan.phases[0].jobs[0]
+    params = plan.slots[plan.phases[0].binds[job.ctx]]
+    limbs = job.descriptor.limbs
+    half = -(-limbs // 2)
+    step = limb_bytes(params.log_n)
+    source = job.descriptor.addr[0]
+    for block in range(source + half * step, source + limbs * step, BLOCK_BYTES):
+        env.read_delay_ranges.append((block, block + BLOCK_BYTES, LATE_SLICE_CYCLES))
+    await prepare(env, plan)
+    await run_phase(env, plan, plan.phases[0], "sliced, late inputs")
+    if not env.delayed_reads:
+        env.error("no source read of the second slice was delayed")
+    if env.errors:
+        raise AssertionError(env.errors[0])
+    await env.finish()
+
+
 # Faults in mid-job
 
 
