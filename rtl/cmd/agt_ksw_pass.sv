@@ -396,7 +396,7 @@ module agt_ksw_pass
       if (grant) begin
         pass_q[free_pass] <= '{
             valid: 1'b1,
-            earlier: older_i[ask],
+            earlier: older_i[ask] || phase_step_i,
             special: special_i[ask],
             owner: ask,
             pc: want_pc_i[ask],
@@ -438,7 +438,9 @@ module agt_ksw_pass
   end
 
   // A pass belongs to the phase of its thread, so one that a thread of an
-  // earlier phase opens counts as earlier from the start
+  // earlier phase opens counts as earlier from the start. A pass granted in
+  // the cycle of a phase step is marked earlier too, because its thread
+  // becomes older only a cycle later and the grant overwrites the step's mark.
   logic [PASSES-1:0] pass_valid;
   logic [PASSES-1:0] pass_earlier;
   logic [PASSES-1:0] pass_special;
@@ -505,6 +507,11 @@ module agt_ksw_pass
       end
     end
   end
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   grant && phase_step_i && !start_i |=> pass_q[$past(
+      free_pass
+  )].earlier)
+  else $error("agt_ksw_pass %0d pass granted in a phase step does not count as earlier", JOB);
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant |-> !pass_q[free_pass].valid)
   else $error("agt_ksw_pass %0d more passes opened than the job slot holds", JOB);
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(begun))
