@@ -379,10 +379,13 @@ units were designed and verified, outside a review.
        while DOUT's write stream to it was still open.
      - high
      - A pass belongs to the phase of the thread that opens it, so one opened
-       by an older thread counts as earlier from its opening. It could not
-       happen behind the earlier phase barrier.
-     - Assertion in agt_ksw_pass on a read of a limb whose write stream is
-       open, top-level tests ksw_digits and ksw_phase_overlap (small build).
+       by an older thread counts as earlier from its opening, and so does
+       one granted in the cycle of the step itself, whose thread becomes
+       older a cycle later. It could not happen behind the earlier phase
+       barrier.
+     - Assertions in agt_ksw_pass on a read of a limb whose write stream is
+       open and on the mark of a pass granted in a step's cycle, top-level
+       tests ksw_digits and ksw_phase_overlap (small build).
    * - D6
      - Rule 2 of the streaming schedule in the RTL's form, where the next
        digit's DOUT starts only once DOWN has started its last thread and

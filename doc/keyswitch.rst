@@ -358,12 +358,70 @@ cycles at 64 bytes per cycle, where the schedule reads 88, because it adds
 the own-limb products in ModDown and so reads no accumulator limb of digit
 0's own limbs in digit 1.
 
-The full build at the target shape was last measured before the phases were
-stepped by dependency, at 1,834,673 cycles and 59.8%, which misses the 70%
-target. A run of ``make ksw-rate`` on the present RTL was started but had not
-finished its first job when these figures were written. The budget of the
-RTL's form gives it 1,747,103 cycles (62.8%), still below the target, and the
-section Budget of the RTL's form gives the reasons.
+The same target measured the full build at the target shape. The job took
+1,799,114 cycles, a utilization of 60.9%, which misses the 70% target. The
+budget of the RTL's form gives 1,747,103 cycles (62.8%) and that of the
+streaming schedule 1,466,407 (74.8%). The prefetcher claimed 100.0% of the
+blocks it issued (136,161 of 136,197), and its degree reached its cap of 16.
+Before the phases were stepped by dependency the job took 1,834,673 cycles
+(59.8%).
+
+.. list-table:: Full build at the target shape, cycles per phase, ``make ksw-rate``
+   :header-rows: 1
+   :widths: 22 13 13 13 13 13 13
+
+   * - Digit or ModDown
+     - DIN or MIN
+     - DOWN
+     - DOUT or MOUT
+     - Whole
+     - RTL form budget
+     - Schedule budget
+   * - Digit 0
+     - 53,336
+     - 46,211
+     - 250,280
+     - 351,227
+     - 359,902
+     - 359,717
+   * - Digit 1
+     - 68,452
+     - 61,676
+     - 287,916
+     - 418,044
+     - 401,599
+     - 293,324
+   * - Digit 2
+     - 69,795
+     - 61,782
+     - 288,302
+     - 419,879
+     - 385,931
+     - 306,990
+   * - ModDown 0
+     - 86,060
+     -
+     - 209,784
+     - 295,844
+     - 302,984
+     - 284,016
+   * - ModDown 1
+     - 84,987
+     -
+     - 228,897
+     - 313,884
+     - 296,688
+     - 222,361
+
+The whole digit 0 includes the table load and the cycles before the first
+phase. The RTL runs within 3% of the budget of its own form, phase by phase
+within 2% below to 9% above it. It stays 13.9 points below the streaming
+schedule because it is a different schedule, as the section Budget of the
+RTL's form shows. Digits 1 and 2 take 1.43 and 1.37 times the schedule's
+budget because they read 288 limbs each against the schedule's 176 and 208.
+ModDown 1 takes 1.41 times its schedule budget partly because the budget
+counts a phase from the end of the one before, and much of the schedule's
+ModDown 1 runs, on spare input buffers, before ModDown 0 ends.
 
 Differences from the streaming schedule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

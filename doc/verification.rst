@@ -600,6 +600,38 @@ the following cycles.
      - 132,535 (123,162)
      - 142,213 (136,394)
 
+Once agt_ksw stepped the phases by dependency, ``make ksw-rate`` ran the job
+alone again in both builds (the full build on commit 18cbe00, the small one
+on 9bcb102, whose RTL is the same). The fix of row D5 of the Design review
+for a pass granted in the cycle of a phase step came after these runs and was
+not measured. The runs beside NTT jobs were stopped before their end and have
+no figures on this RTL. The budget columns give
+the streaming schedule and, in parentheses, the RTL's form (``ksw_budget.py
+--form rtl``).
+
+.. list-table:: ``make ksw-rate``, phases stepped by dependency, job alone
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Build
+     - Cycles
+     - Utilization
+     - Budget (RTL form)
+     - Prefetch claimed of issued
+   * - Full
+     - 1,799,114
+     - 60.9%
+     - 74.8% (62.8%)
+     - 136,161 of 136,197 (100.0%)
+   * - Small
+     - 832,026
+     - 44.7%
+     - 49.3% (43.7%)
+     - 13,226 of 13,337 (99.2%)
+
+The largest degree of a table hit reached its cap of 16 in both runs. The
+phases are given in the Key switching document, section Measured rate.
+
 Use case acceptance
 -------------------
 
@@ -902,7 +934,13 @@ Survivors are resolved as follows:
        so its fault is never taken and the job never ends.
        checked_no_workspace stops on its watchdog at its first such job.
    * - M83
-     - M83_RESOLUTION
+     - M83 chains DOUT of a later input slice behind its DIN and puts a
+       barrier before DOWN. It survives ksw_sliced, whose digit needs no
+       slices, and ksw_sliced_long (``make ksw-long``), where the later
+       slice's DIN has ended by the time the DOUT before it has drained.
+       ksw_sliced_late_inputs, written for it, delays every read of the
+       second slice's source limbs by 20,000 cycles, so that DOUT of the
+       slice would convert inputs that are not yet scaled. M83_OUTCOME
 
 
 The whole table was last run on the present RTL in two parts, because the
