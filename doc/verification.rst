@@ -486,6 +486,13 @@ decryption check.
        (up to the job's end) must add up to at least two limbs each, so DIN
        and MIN start behind the last conversion of the DOUT before them and
        not behind its last pass. The small build measured 13.3 and 8 limbs.
+   * - ksw_sliced_late_inputs
+     - ``make ksw-long`` only. The shape of ksw_sliced_long (N = 2^14,
+       l = Q = α = K = 20, a digit in two input slices) with every read of
+       the second slice's source limbs answered 20,000 cycles late, so the
+       DOUT of the first slice has drained long before the second slice's
+       inputs are scaled. DOUT of the second slice must wait for its whole
+       DIN, and the job must be exact with the decryption check.
 
 In the small build (``python3 -m pytest -p no:xdist -s`` on these four tests
 of ``dv/tests/test_top_small_ops_ksw.py``), the late accumulator job took
@@ -940,7 +947,11 @@ Survivors are resolved as follows:
        slice's DIN has ended by the time the DOUT before it has drained.
        ksw_sliced_late_inputs, written for it, delays every read of the
        second slice's source limbs by 20,000 cycles, so that DOUT of the
-       slice would convert inputs that are not yet scaled. M83_OUTCOME
+       slice would convert inputs that are not yet scaled. Run against it
+       (``AGT_KSW_LONG=1 dv/mutants/run.py --ids M83 --test
+       "dv/tests/test_top_small_ops_ksw.py::test_top[ksw_sliced_late_inputs]"``),
+       M83 gives a switching error far beyond the decryption bound, and the
+       test passes on the RTL as it is.
 
 
 The whole table was last run on the present RTL in two parts, because the
