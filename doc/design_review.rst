@@ -384,8 +384,11 @@ units were designed and verified, outside a review.
        older a cycle later. It could not happen behind the earlier phase
        barrier.
      - Assertions in agt_ksw_pass on a read of a limb whose write stream is
-       open and on the mark of a pass granted in a step's cycle, top-level
-       tests ksw_digits and ksw_phase_overlap (small build).
+       open and on the mark of a pass granted in a step's cycle, agt_ksw_pass
+       unit tests grant_before_step and grant_in_step_cycle
+       (``dv/unit/cmd/test_ksw_pass_step_review.py``, small build, the second
+       failing before the fix), top-level tests ksw_digits and
+       ksw_phase_overlap (small build).
    * - D6
      - Rule 2 of the streaming schedule in the RTL's form, where the next
        digit's DOUT starts only once DOWN has started its last thread and
