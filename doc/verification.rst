@@ -478,6 +478,21 @@ decryption check.
        transforms of its first outputs). Each kill must end within the stop
        bound with no request of the job's operands more than 16 cycles after
        the kill write, and the same KEYSWITCH must then run exactly.
+   * - ksw_phase_overlap
+     - Phase steps of the Key switching document. One KEYSWITCH at N = 2^12,
+       l = Q = 8, α = K = 4 and 200-cycle latency, exact against the model.
+       The workspace writes whose B arrives after the phase probe shows DIN
+       of digit 1 (up to DOWN of digit 1) and after it shows the first MIN
+       (up to the job's end) must add up to at least two limbs each, so DIN
+       and MIN start behind the last conversion of the DOUT before them and
+       not behind its last pass. The small build measured 13.3 and 8 limbs.
+   * - ksw_sliced_late_inputs
+     - ``make ksw-long`` only. The shape of ksw_sliced_long (N = 2^14,
+       l = Q = α = K = 20, a digit in two input slices) with every read of
+       the second slice's source limbs answered 20,000 cycles late, so the
+       DOUT of the first slice has drained long before the second slice's
+       inputs are scaled. DOUT of the second slice must wait for its whole
+       DIN, and the job must be exact with the decryption check.
 
 In the small build (``python3 -m pytest -p no:xdist -s`` on these four tests
 of ``dv/tests/test_top_small_ops_ksw.py``), the late accumulator job took
@@ -591,6 +606,38 @@ the following cycles.
      - 307,573 (239,525)
      - 132,535 (123,162)
      - 142,213 (136,394)
+
+Once agt_ksw stepped the phases by dependency, ``make ksw-rate`` ran the job
+alone again in both builds (the full build on commit 18cbe00, the small one
+on 9bcb102, whose RTL is the same). The fix of row D5 of the Design review
+for a pass granted in the cycle of a phase step came after these runs and was
+not measured. The runs beside NTT jobs were stopped before their end and have
+no figures on this RTL. The budget columns give
+the streaming schedule and, in parentheses, the RTL's form (``ksw_budget.py
+--form rtl``).
+
+.. list-table:: ``make ksw-rate``, phases stepped by dependency, job alone
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Build
+     - Cycles
+     - Utilization
+     - Budget (RTL form)
+     - Prefetch claimed of issued
+   * - Full
+     - 1,799,114
+     - 60.9%
+     - 74.8% (62.8%)
+     - 136,161 of 136,197 (100.0%)
+   * - Small
+     - 832,026
+     - 44.7%
+     - 49.3% (43.7%)
+     - 13,226 of 13,337 (99.2%)
+
+The largest degree of a table hit reached its cap of 16 in both runs. The
+phases are given in the Key switching document, section Measured rate.
 
 Use case acceptance
 -------------------
@@ -874,7 +921,7 @@ Design review findings
 Mutants
 -------
 
-The mutants are deliberate test bugs. ``dv/mutants/mutants.tsv`` lists 85
+The mutants are deliberate test bugs. ``dv/mutants/mutants.tsv`` lists 94
 one-line faults in the RTL, each with the file, line, old text, new text and
 the unit test that must catch it. ``dv/mutants/draw.py`` drew the lines with
 ``shuf`` from a fixed random source, half from control lines and half from
@@ -958,6 +1005,23 @@ covered, because tables are built in task order. M94 survived that RTL. The
 first rule was then folded into the second, and the row's text now finds
 the merged rule, which it kills.
 
+When agt_ksw took over the KEYSWITCH phase steps from the sequencer, M80 to
+M89 were drawn on the lines that change added to agt_ksw and agt_cmd_seq
+(``--units cmd --files agt_ksw.sv --since bb20d9c --first-id 80`` and the same
+for agt_cmd_seq.sv from M85, both with ``--count 5``). The line of M76 went
+with that change, since the chain output it mutated is gone, so M76 left the
+table. Most rows run ksw_digits. M83 makes DIN of slice 0
+wait for a barrier and lets DIN of a later slice chain, so it needs digit
+slices, and M87 and M89 make a phase step later or earlier on the conversion
+and special-limb state, so they run ksw_phase_overlap. In one run with
+``dv/mutants/run.py --ids M80 ... M89``, M80 stopped on agt_cmd_seq_slots'
+assertion on older threads, the jobs of M81, M85, M86 and M88 did not end
+within ksw_digits' cycle bound, M82 ended a job with a fault status, M84 gave a switching error far beyond the decryption bound, M87
+stopped on agt_cmd_seq's assertion that no special limb is loaded before its
+last write, and M89 failed ksw_phase_overlap with 8,192 and 7,168 workspace
+bytes written behind DIN and MIN against 36,864. M83 survived ksw_sliced and
+is resolved below.
+
 Survivors are resolved as follows:
 
 .. list-table::
@@ -1034,6 +1098,18 @@ Survivors are resolved as follows:
        boxes in the proof, and their inputs are compared. A run with the
        RAMs mapped to flip-flops, as for M22, made 38,640 partitions and was
        stopped after about 2,400 of them.
+   * - M83
+     - M83 chains DOUT of a later input slice behind its DIN and puts a
+       barrier before DOWN. It survives ksw_sliced, whose digit needs no
+       slices, and ksw_sliced_long (``make ksw-long``), where the later
+       slice's DIN has ended by the time the DOUT before it has drained.
+       ksw_sliced_late_inputs, written for it, delays every read of the
+       second slice's source limbs by 20,000 cycles, so that DOUT of the
+       slice would convert inputs that are not yet scaled. Run against it
+       (``AGT_KSW_LONG=1 dv/mutants/run.py --ids M83 --test
+       "dv/tests/test_top_small_ops_ksw.py::test_top[ksw_sliced_late_inputs]"``),
+       M83 gives a switching error far beyond the decryption bound, and the
+       test passes on the RTL as it is.
 
 
 A mutant's test runs with ``COCOTB_MAX_FAILURES=1``, so a killed mutant ends
