@@ -41,6 +41,11 @@ LONG_FORMS = {
     "tests/test_top_*_ops_ksw.py::test_top[ksw_ecc_error]": "ksw-long",
     "tests/test_top_*_ops_ksw.py::test_top[ksw_bounds_error]": "ksw-long",
     "tests/test_top_*_ops_ksw.py::*[ksw_sliced_long]": "ksw-long",
+    # Digit overlap, in-place ModDown and two key switches of the full build; the
+    # small build keeps them, and AGT_KSW_LONG=1 adds digit 1 and more shapes
+    "tests/test_top_full_ksw_overlap.py::test_top[*": "ksw-long",
+    # The full build's bench of the KEYSWITCH dependency rules
+    "unit/ksw/test_ksw_unit.py::test_ksw_unit[full]": "unit-long",
     # Streaming review cases of the full build; the small build runs them all
     "tests/test_top_full_ops_ksw.py::test_top[ksw_late_accumulator]": "ksw-long",
     "tests/test_top_full_ops_ksw.py::test_top[ksw_kill_alu_wait]": "ksw-long",
@@ -127,6 +132,7 @@ START_ORDER = [
     "tests/test_top_small_ops_ksw.py::test_top[ksw_digits]",
     "tests/test_top_small_ksw_review.py::test_top[ksw_review_ring_release]",
     "tests/test_top_small_ops_ksw.py::test_top[ksw_kill]",
+    "tests/test_top_small_ksw_overlap.py::test_top[*",
     "tests/test_top_small_ops_auto.py::test_top[auto_evaluation]",
     "tests/test_top_small_usecases.py::test_top[uc1_rotate]",
     "tests/test_top_small_*",

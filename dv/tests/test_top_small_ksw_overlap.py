@@ -1,0 +1,31 @@
+"""KEYSWITCH digit overlap, in-place ModDown and two key switches at once, small build.
+
+Set AGT_KSW_LONG=1 for the longer shape lists, which stay out of make test.
+"""
+
+import pytest
+
+import top_runner
+
+import ksw_overlap_tests  # after top_runner, which puts the model on the path
+
+BUILD = "small"
+TESTS = ["ksw_overlap_kill", "ksw_overlap_key_error", "ksw_in_place_moddown", "ksw_two_at_once"]
+PLANS = ["ksw_in_place_moddown", "ksw_two_at_once"]
+
+
+@pytest.fixture(scope="module")
+def built():
+    top_runner.build(BUILD)
+
+
+@pytest.mark.parametrize("testcase", top_runner.cases(BUILD, TESTS))
+def test_top(built, testcase):
+    top_runner.run(BUILD, testcase, module="ksw_overlap_tests")
+
+
+@pytest.mark.parametrize("testcase", PLANS)
+def test_plan_on_model(testcase):
+    build = top_runner.model_build(BUILD)
+    failures = ksw_overlap_tests.run_on_model(build, ksw_overlap_tests.PLANS[testcase](build))
+    assert not failures, failures[:4]
