@@ -249,14 +249,16 @@ async def struck_run(env, requests, striker, case, kind, digit, index, overlappe
         strike.update(cycle=env.cycle, going=going)
         if kind != "read":
             return
-        waiting = [(port, read) for port, read in boundary.outstanding_keys() if not read["beat"]]
-        if going and waiting:
-            port, read = max(waiting, key=lambda entry: entry[1]["due"])
+        # The latest outstanding key read of digit j, whole if one has sent no beat yet
+        waiting = boundary.outstanding_keys()
+        whole = [(port, read) for port, read in waiting if not read["beat"]]
+        unrequested = boundary.keys - boundary.requested
+        if going and (whole or not unrequested):
+            port, read = max(whole or waiting, key=lambda entry: entry[1]["due"])
             read["resp"] = RESP_SLVERR
             block = read["range"][0]
-            strike["last_beat"] = read
         elif going:
-            block = min(boundary.keys - boundary.requested)
+            block = min(unrequested)
         else:
             block = next(address for address in boundary.next_keys
                          if address not in requests_seen(requests, strike["start"]))

@@ -1,0 +1,502 @@
+"""Dependency rules of a KEYSWITCH job slot, checked on the tasks and streams it issues.
+
+The checker sees what agt_ksw hands to the units and to agt_strm: each task with
+its rows and memory address, each completion, each stream opening, discard and
+end record. It knows the job's shape and operand addresses from the descriptor
+and nothing of the schedule, so any order that keeps the rules passes.
+"""
+
+from dataclasses import dataclass, field
+
+BLOCK_BYTES = 1024
+RECORD = 64
+
+LOAD, STORE, NTT, INTT, ALU, PERM, BCONV = range(7)
+OP_NAMES = {LOAD: "LOAD", STORE: "STORE", NTT: "NTT", INTT: "INTT", ALU: "ALU", PERM: "PERM",
+            BCONV: "BCONV"}
+
+# agt_alu_op_e
+ADD, SUB, NEG, MUL, MULC, MAC, ADDC, MULADDC, RED, RESCALE, MODSWITCH = range(11)
+TWO_OPERANDS = (ADD, SUB, MUL, MAC, RESCALE, MODSWITCH)
+WITH_TABLE = (MULC, ADDC, MULADDC, RED, RESCALE, MODSWITCH)
+
+PASS_STREAMS = 6
+STREAMS_PER_PASS = 3
+PASSES_MAX = 2
+
+
+@dataclass
+class Shape:
+    """A KEYSWITCH as the descriptor and the slot give it."""
+
+    log_n: int
+    q_limbs: int
+    p_limbs: int
+    alpha: int
+    limbs: int
+    row_width: int
+    addr: list
+
+    @property
+    def limb_bytes(self):
+        return 9 * (1 << self.log_n) // 2
+
+    @property
+    def rows(self):
+        return (1 << self.log_n) // self.row_width
+
+    @property
+    def digits(self):
+        return -(-self.limbs // self.alpha)
+
+    @property
+    def key_digits(self):
+        return -(-self.q_limbs // self.alpha)
+
+    @property
+    def extended(self):
+        return self.limbs + self.p_limbs
+
+    @property
+    def records(self):
+        return self.digits * (1 + self.extended) + 4 + self.limbs
+
+    @property
+    def table_limbs(self):
+        return -(-RECORD * self.records // (1 << self.log_n))
+
+    def own(self, digit):
+        return range(digit * self.alpha, min((digit + 1) * self.alpha, self.limbs))
+
+    def slot_limb(self, extended_limb):
+        """Slot limb of an extended limb: ciphertext limbs first, special limbs at Q."""
+        if extended_limb < self.limbs:
+            return extended_limb
+        return self.q_limbs + extended_limb - self.limbs
+
+    def key_limb(self, digit, component, extended_limb):
+        poly = (2 * digit + component) * (self.q_limbs + self.p_limbs)
+        return self.addr[4] + (poly + self.slot_limb(extended_limb)) * self.limb_bytes
+
+    def limb(self, operand, index):
+        return self.addr[operand] + index * self.limb_bytes
+
+    def range_of(self, operand):
+        lengths = {0: self.limbs, 1: self.table_limbs, 2: self.limbs, 3: self.limbs,
+                   4: 2 * self.key_digits * (self.q_limbs + self.p_limbs),
+                   5: 2 * self.extended}
+        return self.addr[operand], self.addr[operand] + lengths[operand] * self.limb_bytes
+
+    def digit_record(self, digit):
+        return digit * (1 + self.extended)
+
+    @property
+    def down_record(self):
+        return self.digits * (1 + self.extended)
+
+
+@dataclass
+class Task:
+    tag: int
+    op: int
+    subop: int = 0
+    limb: int = 0
+    src_row: int = 0
+    src1_row: int = 0
+    src2_row: int = 0
+    dst_row: int = 0
+    table_row: int = 0
+    table_idx: int = 0
+    count: int = 0
+    mem_addr: int = 0
+    # (on, sid) of a, b, c and the result
+    src_sel: tuple = (0, 0)
+    src1_sel: tuple = (0, 0)
+    src2_sel: tuple = (0, 0)
+    dst_sel: tuple = (0, 0)
+
+
+@dataclass
+class Stream:
+    sid: int
+    write: bool
+    start: int
+    end: int
+    opened: int
+    users: list = field(default_factory=list)
+    discarded: bool = False
+    ended: bool = False
+
+
+class Violation(AssertionError):
+    pass
+
+
+class Rules:
+    """Checks one job of one job slot against the dependency rules.
+
+    Every method takes the cycle of the event. Violations are collected, and
+    check_end() adds those of the whole job (coverage, streams left open).
+    """
+
+    def __init__(self, shape):
+        self.shape = shape
+        self.violations = []
+        self.cycle = 0
+        # Scratchpad buffers: last writer and the readers since, by buffer index
+        self.writer = {}
+        self.readers = {}
+        self.written = set()
+        # Issued tasks not yet complete, by tag
+        self.open_tasks = {}
+        self.tasks = []
+        # Streams by sid while open, and every stream
+        self.streams = {}
+        self.all_streams = []
+        # Memory transfers, (start, end, write, owner, finished cycle or None)
+        self.transfers = []
+        self.aborted = False
+        # Read and write streams of one range open at once, resolved when a pass takes them
+        self.pairs = []
+
+    def fail(self, message):
+        self.violations.append(f"cycle {self.cycle}: {message}")
+
+    # Scratchpad footprint
+
+    def _buffers(self, row, count=1):
+        rows = self.shape.rows
+        first = row // rows
+        return range(first, first + count)
+
+    def footprint(self, task):
+        """(buffers read, buffers written) of a task."""
+        reads, writes = [], []
+        if task.op == LOAD:
+            writes += self._buffers(task.dst_row)
+        elif task.op == STORE:
+            reads += self._buffers(task.src_row)
+        elif task.op in (NTT, INTT, PERM):
+            reads += self._buffers(task.src_row)
+            writes += self._buffers(task.dst_row)
+        elif task.op == BCONV:
+            reads += self._buffers(task.src_row, task.count)
+            reads += self._table_of(task)
+            writes += self._buffers(task.dst_row)
+        elif task.op == ALU:
+            operands = [(task.src_sel, task.src_row)]
+            if task.subop in TWO_OPERANDS:
+                operands.append((task.src1_sel, task.src1_row))
+            if task.subop == MAC:
+                operands.append((task.src2_sel, task.src2_row))
+            for (on, _), row in operands:
+                if not on:
+                    reads += self._buffers(row)
+            if task.subop in WITH_TABLE:
+                reads += self._table_of(task)
+            if not task.dst_sel[0]:
+                writes += self._buffers(task.dst_row)
+        return reads, writes
+
+    def _table_of(self, task):
+        return self._buffers(task.table_row, self.shape.table_limbs)
+
+    # Events
+
+    def issue(self, cycle, task):
+        self.cycle = cycle
+        if self.aborted:
+            self.fail(f"{OP_NAMES[task.op]} tag {task.tag} issued after the abort")
+        if task.tag in self.open_tasks:
+            self.fail(f"tag {task.tag} issued while a task of that tag is outstanding")
+        reads, writes = self.footprint(task)
+        for buffer in reads:
+            if buffer not in self.written:
+                self.fail(f"{OP_NAMES[task.op]} reads buffer {buffer} before it was written")
+            writer = self.writer.get(buffer)
+            if writer is not None and writer.tag in self.open_tasks and self.open_tasks[
+                    writer.tag] is writer:
+                self.fail(f"{OP_NAMES[task.op]} reads buffer {buffer} while "
+                          f"{OP_NAMES[writer.op]} tag {writer.tag} still writes it")
+        for buffer in writes:
+            for reader in self.readers.get(buffer, []):
+                if self.open_tasks.get(reader.tag) is reader and reader is not task:
+                    self.fail(f"{OP_NAMES[task.op]} overwrites buffer {buffer} while "
+                              f"{OP_NAMES[reader.op]} tag {reader.tag} still reads it")
+            writer = self.writer.get(buffer)
+            if writer is not None and self.open_tasks.get(writer.tag) is writer:
+                self.fail(f"{OP_NAMES[task.op]} writes buffer {buffer} while "
+                          f"{OP_NAMES[writer.op]} tag {writer.tag} still writes it")
+        for buffer in reads:
+            self.readers.setdefault(buffer, []).append(task)
+        for buffer in writes:
+            self.writer[buffer] = task
+            self.readers[buffer] = []
+            self.written.add(buffer)
+        self.open_tasks[task.tag] = task
+        self.tasks.append(task)
+        task.issued = cycle
+        task.completed = None
+        if task.op == LOAD:
+            self._memory(task.mem_addr, task.mem_addr + self.shape.limb_bytes, False, task)
+        elif task.op == STORE:
+            self._memory(task.mem_addr, task.mem_addr + self.shape.limb_bytes, True, task)
+        elif task.op == ALU:
+            self._pass(task)
+
+    def complete(self, cycle, tag, err=False):
+        self.cycle = cycle
+        task = self.open_tasks.pop(tag, None)
+        if task is None:
+            self.fail(f"completion of tag {tag}, which is not outstanding")
+            return
+        task.completed = cycle
+        task.err = err
+        for transfer in self.transfers:
+            if transfer["owner"] is task:
+                transfer["done"] = cycle
+
+    def open(self, cycle, sid, write, address, blocks):
+        self.cycle = cycle
+        if self.aborted:
+            self.fail(f"stream {sid} opened after the abort")
+        if not 0 <= sid < PASS_STREAMS:
+            self.fail(f"stream id {sid} outside the job slot's six")
+        if sid in self.streams:
+            self.fail(f"stream {sid} reopened before its end record")
+        stream = Stream(sid, bool(write), address, address + blocks * BLOCK_BYTES, cycle)
+        self.streams[sid] = stream
+        self.all_streams.append(stream)
+        self._count_passes()
+        stream.transfer = self._memory(stream.start, stream.end, stream.write, stream)
+
+    def discard(self, cycle, sids):
+        self.cycle = cycle
+        for sid in sids:
+            stream = self.streams.get(sid)
+            if stream is None:
+                self.fail(f"discard of stream {sid}, which is not open")
+            elif stream.users:
+                self.fail(f"discard of stream {sid}, which a pass already took")
+            else:
+                stream.discarded = True
+
+    def end(self, cycle, sid, err=False):
+        self.cycle = cycle
+        stream = self.streams.pop(sid, None)
+        if stream is None:
+            self.fail(f"end record of stream {sid}, which is not open")
+            return
+        stream.ended = cycle
+        stream.err = err
+        stream.transfer["done"] = cycle
+
+    def abort(self, cycle):
+        self.cycle = cycle
+        self.aborted = True
+
+    # Passes
+
+    def _count_passes(self):
+        """Passes hold stream ids 3p to 3p + 2, and two at most are open."""
+        holders = set()
+        for stream in self.streams.values():
+            holders.add(("task", id(stream.users[0])) if stream.users
+                        else ("group", stream.sid // STREAMS_PER_PASS))
+        if len(holders) > PASSES_MAX:
+            self.fail(f"{len(holders)} passes open")
+
+    def _pass(self, task):
+        named = [task.src_sel, task.dst_sel]
+        if task.subop in TWO_OPERANDS:
+            named.append(task.src1_sel)
+        if task.subop == MAC:
+            named.append(task.src2_sel)
+        for on, sid in named:
+            if not on:
+                continue
+            stream = self.streams.get(sid)
+            if stream is None:
+                self.fail(f"ALU tag {task.tag} names stream {sid}, which is not open")
+                continue
+            if stream.users:
+                self.fail(f"stream {sid} taken by a second pass")
+            if stream.discarded:
+                self.fail(f"ALU tag {task.tag} names stream {sid} after its discard")
+            stream.users.append(task)
+        groups = {sid // STREAMS_PER_PASS for on, sid in named if on}
+        if len(groups) > 1:
+            self.fail(f"ALU tag {task.tag} takes streams of {len(groups)} passes")
+        for stream in self.streams.values():
+            if stream.users and stream.users[0] is not task and any(
+                    on and sid // STREAMS_PER_PASS == stream.sid // STREAMS_PER_PASS
+                    for on, sid in named):
+                self.fail(f"ALU tag {task.tag} takes pass {stream.sid // STREAMS_PER_PASS} "
+                          f"while tag {stream.users[0].tag} still holds its stream {stream.sid}")
+                break
+        self._count_passes()
+        self._pairs(task)
+        if task.dst_sel[0] and task.dst_sel[1] in self.streams:
+            if not self.streams[task.dst_sel[1]].write:
+                self.fail(f"ALU tag {task.tag} writes to read stream {task.dst_sel[1]}")
+        for sel in (task.src_sel, task.src1_sel, task.src2_sel):
+            if sel[0] and sel[1] in self.streams and self.streams[sel[1]].write:
+                self.fail(f"ALU tag {task.tag} reads write stream {sel[1]}")
+
+    # Memory
+
+    def _memory(self, start, end, write, owner):
+        """Memory order of the job's own transfers.
+
+        A read of the workspace must follow the end of a write of the same range,
+        and a write must not start while a read of the range is still open. The one
+        exception is a read and a write stream taken by the same pass, whose ALU
+        reads each vector before it writes it, so such a pair waits for the pass.
+        """
+        shape = self.shape
+        work = shape.range_of(5)
+        source = shape.range_of(0)
+        for other in self.transfers:
+            if not (other["start"] < end and start < other["end"]):
+                continue
+            both_streams = isinstance(owner, Stream) and isinstance(other["owner"], Stream)
+            live = other["done"] is None
+            if write and not other["write"] and live:
+                if both_streams and not other["owner"].users:
+                    self.pairs.append((other["owner"], owner))
+                else:
+                    self.fail(f"write of 0x{start:x} while a read of 0x{other['start']:x} is "
+                              f"open")
+            if write and other["write"] and live:
+                self.fail(f"write of 0x{start:x} while a write of 0x{other['start']:x} is "
+                          f"open")
+            if not write and other["write"] and live:
+                if both_streams and not other["owner"].users:
+                    self.pairs.append((owner, other["owner"]))
+                else:
+                    self.fail(f"read of 0x{start:x} while a write of 0x{other['start']:x} has "
+                              f"not ended")
+            if not write and other["write"] and source[0] <= start < source[1]:
+                self.fail(f"source read of 0x{start:x} after a destination write over it")
+        if not write and work[0] <= start < work[1]:
+            written = [other for other in self.transfers if other["write"]
+                       and other["start"] <= start and end <= other["end"]]
+            if not written:
+                self.fail(f"workspace read of 0x{start:x} before any write of it")
+        transfer = {"start": start, "end": end, "write": write, "owner": owner, "done": None,
+                    "cycle": self.cycle}
+        self.transfers.append(transfer)
+        return transfer
+
+    def _pairs(self, task):
+        """Read and write streams of one range open together must belong to one pass."""
+        kept = []
+        for read, written in self.pairs:
+            if not read.users and not written.users:
+                kept.append((read, written))
+            elif not (read.users and written.users) or read.users[0] is not written.users[0]:
+                self.fail(f"read of 0x{read.start:x} while a write of 0x{written.start:x} "
+                          f"has not ended, in different passes")
+        self.pairs = kept
+
+    # The whole job
+
+    def check_end(self, cycle):
+        """Everything issued has completed and every stream has ended; then coverage."""
+        self.cycle = cycle
+        for task in self.open_tasks.values():
+            self.fail(f"{OP_NAMES[task.op]} tag {task.tag} outstanding at the job end")
+        for stream in self.streams.values():
+            self.fail(f"stream {stream.sid} open at the job end")
+        for read, written in self.pairs:
+            if not (read.discarded or written.discarded):
+                self.fail(f"read of 0x{read.start:x} and write of 0x{written.start:x} open at "
+                          f"once and never taken by one pass")
+        for stream in self.all_streams:
+            if not stream.users and not stream.discarded:
+                self.fail(f"stream {stream.sid} at 0x{stream.start:x} neither taken nor "
+                          f"discarded")
+        if not self.aborted:
+            self.coverage()
+        return self.violations
+
+    def coverage(self):
+        """Every limb of every phase exactly once."""
+        shape = self.shape
+        step = shape.limb_bytes
+        taken = [stream for stream in self.all_streams if stream.users]
+
+        # Key limbs: one read each, and none of limbs l to Q - 1 or unused digits
+        keys = {}
+        for stream in taken:
+            if not stream.write and shape.range_of(4)[0] <= stream.start < shape.range_of(4)[1]:
+                keys[stream.start] = keys.get(stream.start, 0) + 1
+                if stream.end - stream.start != step:
+                    self.fail(f"key stream at 0x{stream.start:x} of "
+                              f"{(stream.end - stream.start) // BLOCK_BYTES} blocks")
+        wanted = {shape.key_limb(digit, component, limb)
+                  for digit in range(shape.digits) for component in (0, 1)
+                  for limb in range(shape.extended)}
+        for address in sorted(wanted):
+            if keys.get(address, 0) != 1:
+                self.fail(f"key limb at 0x{address:x} read {keys.get(address, 0)} times")
+        for address in sorted(set(keys) - wanted):
+            self.fail(f"key limb at 0x{address:x} read, which the job never needs")
+
+        # Destination limbs: one write each
+        writes = {}
+        for stream in taken:
+            if stream.write:
+                writes[stream.start] = writes.get(stream.start, 0) + 1
+        for task in self.tasks:
+            if task.op == STORE:
+                writes[task.mem_addr] = writes.get(task.mem_addr, 0) + 1
+        for operand in (2, 3):
+            for limb in range(shape.limbs):
+                address = shape.limb(operand, limb)
+                if writes.get(address, 0) != 1:
+                    self.fail(f"destination limb {limb} of ADDR{operand} written "
+                              f"{writes.get(address, 0)} times")
+
+        # Table limbs and source limbs
+        loads = {}
+        for task in self.tasks:
+            if task.op == LOAD:
+                loads[task.mem_addr] = loads.get(task.mem_addr, 0) + 1
+        for limb in range(shape.table_limbs):
+            if loads.get(shape.limb(1, limb), 0) != 1:
+                self.fail(f"table limb {limb} loaded {loads.get(shape.limb(1, limb), 0)} times")
+        streamed = {stream.start for stream in taken if not stream.write}
+        for limb in range(shape.limbs):
+            address = shape.limb(0, limb)
+            if not loads.get(address) and address not in streamed:
+                self.fail(f"source limb {limb} never read")
+
+        # Conversions: the inputs of each output covered once per digit, twice in ModDown
+        covers = {}
+        for task in self.tasks:
+            if task.op == BCONV:
+                record, offset = divmod(task.table_idx, RECORD)
+                covers.setdefault(record, []).append((offset, task.count))
+        for digit in range(shape.digits):
+            base = shape.digit_record(digit)
+            size = len(shape.own(digit))
+            for limb in range(shape.extended):
+                if limb in shape.own(digit):
+                    continue
+                self._cover(covers.get(base + 1 + limb, []), size, 1,
+                            f"digit {digit} output {limb}")
+        for limb in range(shape.limbs):
+            self._cover(covers.get(shape.down_record + 4 + limb, []), shape.p_limbs, 2,
+                        f"ModDown output {limb}")
+
+    def _cover(self, pieces, size, times, label):
+        counts = [0] * size
+        for offset, count in pieces:
+            for index in range(offset, offset + count):
+                if index < size:
+                    counts[index] += 1
+                else:
+                    self.fail(f"{label}: conversion input {index} past {size}")
+        if any(count != times for count in counts):
+            self.fail(f"{label}: conversion inputs covered {counts}, {times} each intended")

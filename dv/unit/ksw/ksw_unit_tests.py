@@ -1,0 +1,175 @@
+"""cocotb tests of the KEYSWITCH sequencing in agt_cmd against the dependency rules."""
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import Timer
+
+from cmd_env import CAUSE, CODE_DONE, CODE_KILLED
+from ksw_env import KswEnv, keyswitch_word
+
+TIMEOUT = dict(timeout_time=400, timeout_unit="ms")
+SPACING = 1 << 28
+OPERAND_SPACING = 1 << 24
+
+# (log N, Q, K, alpha, l, destination at the source): dnum 1 to 4, l < Q, one-limb digits
+SHAPES = [(12, 4, 4, 4, 4, None), (12, 4, 2, 2, 4, 2), (12, 6, 3, 2, 6, 3),
+          (12, 8, 2, 2, 8, None), (12, 12, 4, 4, 10, 3), (12, 4, 1, 1, 1, None),
+          (12, 8, 2, 2, 7, 2), (12, 3, 4, 4, 3, 2)]
+
+
+def sliced_shape(env):
+    """Alpha and K above the input buffers at the largest N, so both convert in slices."""
+    return (env.geo.log_n_max, 24, 24, 24, 24, None)
+
+
+def addresses(number, in_place):
+    base = 0x1_0000_0000 + number * SPACING
+    found = [base + index * OPERAND_SPACING for index in range(6)]
+    if in_place is not None:
+        found[in_place] = found[0]
+    return found
+
+
+async def setup(dut, seed):
+    dut.rst_ni.value = 0
+    dut.clk_i.value = 0
+    await Timer(2, unit="ns")
+    cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start(start_high=False))
+    env = KswEnv(dut, seed)
+    env.max_cycles = 3_000_000
+    await env.reset()
+    return env
+
+
+async def commit(env, slot, log_n, q_limbs, p_limbs):
+    epoch = env.slots[slot].epoch
+    env.commit(slot, log_n, q_limbs, p_limbs)
+    await env.wait_for(lambda: env.slots[slot].epoch != epoch, 2000, f"commit of slot {slot}")
+
+
+def watchdog_cycles(shape):
+    """Cycles for one job at the bench's longest latencies, far above its length."""
+    log_n, q_limbs, p_limbs, alpha, limbs, _ = shape
+    digits = -(-limbs // alpha)
+    tasks = digits * (limbs + p_limbs) * 6 + 2 * (limbs + p_limbs) * 6
+    return 40_000 + tasks * 400
+
+
+def check_rules(env, label):
+    for slot, job, rules in env.finished:
+        if not rules.tasks:
+            env.fail(f"{label}: the KEYSWITCH of context {job.ctx} issued no task")
+    assert not env.failures, "\n".join(env.failures[:20])
+
+
+async def run_shapes(env, shapes, contexts, label):
+    """Each shape as one KEYSWITCH, on the given contexts in turn."""
+    wanted = {}
+    longest = max(watchdog_cycles(shape) for shape in shapes)
+    for number, shape in enumerate(shapes):
+        log_n, q_limbs, p_limbs, alpha, limbs, in_place = shape
+        ctx = contexts[number % len(contexts)]
+        slot = number % 15
+        # A binding applies at the next dispatch, so the context's last job must have ended
+        await env.wait_for(lambda c=ctx: not env.state(c)["busy"] and
+                           len(env.statuses(c)) == wanted.get(c, 0), len(contexts) * longest,
+                           f"{label}: context {ctx} idle before shape {number}")
+        if env.state(ctx)["faulted"]:
+            raise AssertionError(f"{label}: context {ctx} faulted, statuses {env.statuses(ctx)}, "
+                                 f"{env.failures[:4]}")
+        await commit(env, slot, log_n, q_limbs, p_limbs)
+        if env.ctx[ctx].enable:
+            env.bind(ctx, slot)
+        else:
+            env.set_ring(ctx, 0x4_0000 + 0x1000 * ctx, 4, slot)
+        env.put(ctx, keyswitch_word(limbs, alpha, addresses(number, in_place)))
+        wanted[ctx] = wanted.get(ctx, 0) + 1
+    limit = sum(watchdog_cycles(shape) for shape in shapes)
+    await env.wait_for(lambda: all(len(env.statuses(ctx)) >= count
+                                   for ctx, count in wanted.items()) and env.idle(),
+                       limit, f"{label}: every KEYSWITCH")
+    for ctx in wanted:
+        for status in env.statuses(ctx):
+            if (status["code"], status["cause"]) != (CODE_DONE, 0):
+                env.fail(f"{label}: context {ctx} status {status}")
+    check_rules(env, label)
+
+
+@cocotb.test(**TIMEOUT)
+async def ksw_shapes(dut):
+    """Every shape on one context, units ready 70% of cycles, streams up to 1,500 cycles late."""
+    env = await setup(dut, 51)
+    env.ready_prob = 0.7
+    await run_shapes(env, SHAPES, [1], "shapes one at a time")
+    print(f"KSW_UNIT_SHAPES build={env.geo.build} jobs={len(env.finished)} "
+          f"tasks={sum(len(rules.tasks) for _, _, rules in env.finished)} "
+          f"streams={env.opens} cycles={env.cycle}")
+    env.check()
+
+
+@cocotb.test(**TIMEOUT)
+async def ksw_two_slots(dut):
+    """Two KEYSWITCH jobs of different contexts at once, with late streams and B responses."""
+    env = await setup(dut, 52)
+    env.ready_prob = 0.6
+    env.stream_late = (0, 3000)
+    env.b_latency = (10, 2000)
+    await run_shapes(env, SHAPES[:6], [1, 2], "two job slots")
+    env.check()
+
+
+@cocotb.test(**TIMEOUT)
+async def ksw_sliced(dut):
+    """Digit and special limbs above the input buffers, converted in slices."""
+    env = await setup(dut, 53)
+    env.ready_prob = 0.8
+    await run_shapes(env, [sliced_shape(env)], [1], "sliced")
+    env.check()
+
+
+@cocotb.test(**TIMEOUT)
+async def ksw_kills(dut):
+    """Kills at random points of a dnum 3 KEYSWITCH, each followed by the same job exactly."""
+    env = await setup(dut, 54)
+    env.ready_prob = 0.7
+    shape = (12, 6, 3, 2, 6, 2)
+    log_n, q_limbs, p_limbs, alpha, limbs, in_place = shape
+    await commit(env, 0, log_n, q_limbs, p_limbs)
+    ctx = 1
+    env.set_ring(ctx, 0x4_0000, 4, 0)
+    word = keyswitch_word(limbs, alpha, addresses(0, in_place))
+    start = env.cycle
+    env.put(ctx, word)
+    await env.wait_for(lambda: env.statuses(ctx), watchdog_cycles(shape), "clean run")
+    length = env.status_writes[-1]["cycle"] - start
+    for number in range(4):
+        env.set_ring(ctx, 0x4_0000, 4, 0)
+        count = len(env.statuses(ctx))
+        start = env.cycle
+        env.put(ctx, word)
+        await env.cycles(env.rng.randint(length // 10, length * 9 // 10))
+        if len(env.statuses(ctx)) > count:
+            env.fail(f"kill {number}: the job ended before the kill")
+        events = len(env.ctx_events(ctx))
+        env.kill(ctx)
+        await env.wait_for(lambda: len(env.statuses(ctx)) > count
+                           and len(env.ctx_events(ctx)) > events
+                           and not env.state(ctx)["killing"], watchdog_cycles(shape),
+                           f"kill {number}")
+        status = env.statuses(ctx)[-1]
+        if (status["code"], status["cause"]) != (CODE_KILLED, CAUSE["KILL"]):
+            env.fail(f"kill {number}: status {status}")
+        print(f"KSW_UNIT_KILL build={env.geo.build} kill={number} "
+              f"after={env.status_writes[-1]['cycle'] - start} clean={length}")
+        await env.wait_for(env.idle, 20000, f"idle after kill {number}")
+    env.set_ring(ctx, 0x4_0000, 4, 0)
+    count = len(env.statuses(ctx))
+    env.put(ctx, word)
+    await env.wait_for(lambda: len(env.statuses(ctx)) > count, watchdog_cycles(shape),
+                       "the job after the kills")
+    status = env.statuses(ctx)[-1]
+    if (status["code"], status["cause"]) != (CODE_DONE, 0):
+        env.fail(f"the job after the kills: status {status}")
+    check_rules(env, "kills")
+    env.check()
+

@@ -1,0 +1,70 @@
+"""Builds the KEYSWITCH benches per build: agt_cmd against the dependency rules, agt_ksw alone."""
+
+import sys
+from pathlib import Path
+
+import pytest
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parent / "common"))
+
+import agt_runner  # noqa: E402
+
+SOURCES = agt_runner.rtl(
+    "pkg/agt_pkg.sv",
+    "common/agt_fifo.sv",
+    "common/agt_ram_1r1w.sv",
+    "common/agt_rr_arb.sv",
+    "common/agt_hold_mux.sv",
+    "cmd/agt_cmd_pkg.sv",
+    "cmd/agt_cmd_ring.sv",
+    "cmd/agt_cmd_disp.sv",
+    "cmd/agt_cmd_alloc.sv",
+    "cmd/agt_cmd_issue.sv",
+    "cmd/agt_cmd_plan.sv",
+    "cmd/agt_ksw_size.sv",
+    "cmd/agt_ksw_setup.sv",
+    "cmd/agt_ksw.sv",
+    "cmd/agt_ksw_pass.sv",
+    "cmd/agt_cmd_seq_const.sv",
+    "cmd/agt_cmd_seq_fault.sv",
+    "cmd/agt_cmd_seq_data.sv",
+    "cmd/agt_cmd_seq_slots.sv",
+    "cmd/agt_cmd_seq.sv",
+    "cmd/agt_cmd_const.sv",
+    "cmd/agt_cmd_end.sv",
+    "cmd/agt_cmd_open.sv",
+    "cmd/agt_cmd.sv",
+)
+
+# The bench of agt_ksw alone drives the ports of the dependency step (step_ok_o and
+# its levels), which the phase-barrier form of agt_ksw does not have
+STEP_PORTS = "step_ok_o" in (agt_runner.RTL / "cmd" / "agt_ksw.sv").read_text()
+
+# Two compile jobs, as the build rules allow
+BUILD_ARGS = [arg if previous != "-j" else "2"
+              for previous, arg in zip([None] + agt_runner.BUILD_ARGS, agt_runner.BUILD_ARGS)]
+
+
+@pytest.mark.parametrize("build", ["small", "full"])
+def test_ksw_unit(build, monkeypatch):
+    name = f"ksw_unit_{build}"
+    defines = {"AGT_BUILD_SMALL": 1} if build == "small" else {}
+    monkeypatch.setenv("AGT_BUILD", build)
+    monkeypatch.setattr(agt_runner, "BUILD_ARGS", BUILD_ARGS)
+    runner = agt_runner.build(name, SOURCES + [HERE / "tb_ksw.sv"], "tb_ksw", defines=defines)
+    agt_runner.run(runner, name, "tb_ksw", "ksw_unit_tests", seed=61,
+                   test_dirs=[HERE, HERE.parent / "cmd", HERE.parent / "common"])
+
+
+@pytest.mark.xfail(not STEP_PORTS, run=False, strict=True,
+                   reason="agt_ksw has no step_ok_o port in its phase-barrier form")
+@pytest.mark.parametrize("build", ["small", "full"])
+def test_ksw_plan(build, monkeypatch):
+    name = f"ksw_plan_{build}"
+    defines = {"AGT_BUILD_SMALL": 1} if build == "small" else {}
+    monkeypatch.setenv("AGT_BUILD", build)
+    monkeypatch.setattr(agt_runner, "BUILD_ARGS", BUILD_ARGS)
+    runner = agt_runner.build(name, SOURCES + [HERE / "tb_ksw_plan.sv"], "tb_ksw_plan",
+                              defines=defines)
+    agt_runner.run(runner, name, "tb_ksw_plan", "ksw_plan_tests", seed=71, test_dirs=[HERE])
