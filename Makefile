@@ -110,12 +110,14 @@ full-long:
 	$(PYTEST) $(PYTEST_DIST) -m long dv/tests/test_top_full_faults.py dv/tests/test_top_full_data.py \
 		dv/tests/test_top_full_commit.py
 
-# The full build's unit benches that CI leaves to the top level, and every
-# Galois element in both builds' automorphism benches
+# The full build's unit benches that CI leaves to the top level, every Galois
+# element in both builds' automorphism benches, and the small build's longer
+# KEYSWITCH rules bench
 unit-long:
 	$(need_test_tools)
 	AGT_PERM_SWEEP=1 $(PYTEST) $(PYTEST_DIST) -k "full and not rate" dv/unit
 	AGT_PERM_SWEEP=1 $(PYTEST) $(PYTEST_DIST) dv/unit/perm/test_perm_small.py
+	$(PYTEST) $(PYTEST_DIST) -k small_long dv/unit/ksw
 
 ops-long:
 	$(need_test_tools)

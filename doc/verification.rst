@@ -592,6 +592,113 @@ the following cycles.
      - 132,535 (123,162)
      - 142,213 (136,394)
 
+Digit overlap, in-place ModDown and concurrent key switches
+-----------------------------------------------------------
+
+When the sequencer lets the next digit's inputs load while the passes of the
+digit before still drain, a kill or a fault can meet two phases in flight.
+``dv/tests/ksw_overlap_tests.py`` runs from ``test_top_<build>_ksw_overlap.py``
+and looks only at the ports. A KEYSWITCH of N = 2^12, Q = l = 6, K = 3 and
+α = 2 (three digits) runs on one context while another keeps its ring filled
+with NTT, ADD and MUL jobs, at a fixed 200-cycle latency.
+
+The trigger is taken from the AXI read addresses. Every pass of digit j reads a
+key limb of an extended limb outside the digit, and with l = Q the job reads
+every such block, so digit j still reads keys while one of those blocks has not
+been requested or is outstanding at the memory. A source read of digit j + 1 at
+least 16 blocks into that digit cannot be a prefetch of digit j. A clean run
+records which of digit j + 1's source reads came while digit j still read keys,
+and the struck run hits the middle one of them. Where none did, as when the
+phases run one after the other, the strike falls back to the first source read
+of digit j + 1, and the test prints ``overlap=0``. A strike point that the clean
+run found inside the overlap must still be inside it in the struck run, or the
+test fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it runs
+   * - ksw_overlap_kill, ksw_overlap_key_error
+     - A kill at the strike point, or an SLVERR on the last key read of digit
+       j that is outstanding there (with no overlap, on a key block of digit
+       j + 1 past the prefetch reach). Status KILLED or READ with that block in
+       FAULT_ADDR, the status write within the stop bound of the Interface
+       specification (KEYSWITCH at N = 2^12 plus 200 and 512), no read or
+       write of the job's operands outstanding at the status write or issued
+       after it, no request of a killed job's operands 16 cycles after the
+       kill write, a BCONV of the largest partition on a third context, and the
+       same KEYSWITCH on a new source exact against the model and decrypted.
+       Digit 2 beside digit 1's MAC passes, and with ``AGT_KSW_LONG=1`` digit 1
+       beside digit 0 as well
+   * - ksw_in_place_moddown
+     - ADDR2 or ADDR3 equal to ADDR0 at dnum 1 to 4, l = Q and l below Q, on
+       a workspace of random words, two contexts at a time beside a third.
+       Then ADDR2 = ADDR3 = ADDR0, which faults FIELD and writes nothing, an
+       exact in-place job on the same context, and a destination one limb past
+       the source, which must end done and leave everything but both
+       destinations and the workspace as it was
+   * - ksw_two_at_once
+     - Two KEYSWITCH jobs of different contexts and slots submitted together
+       (dnum 3 with dnum 4, dnum 2 with dnum 2), each exact and decrypted.
+       Their operand requests must overlap in time. The full build adds a
+       third context's jobs, and ``AGT_KSW_LONG=1`` a pair at N = 2^13 and
+       2^12
+
+The small build runs all four in ``make test`` and the full build in ``make
+ksw-long``.
+
+Dependency rules of the KEYSWITCH sequencer
+-------------------------------------------
+
+``dv/unit/ksw`` checks the tasks and streams that agt_cmd issues for a
+KEYSWITCH against ``ksw_rules.py``, which knows the job's shape and operand
+addresses and nothing of the schedule. The rules are:
+
+* a task reads a scratchpad buffer only after the last task that wrote it has
+  completed, and only if the job wrote it;
+* a task writes a buffer only after every task that read it since its last
+  write has completed, and after that write has completed;
+* a read of a memory range (a load or a read stream) starts only after every
+  write of the range has sent its end record, and a workspace limb is never
+  read before the job has written it;
+* a write of a memory range starts only after every read of it has ended,
+  except a read and a write stream taken by the same pass, and no source block
+  is read after a destination write over it;
+* a pass takes only open streams of one pass's ids, never a stream that
+  another pass took or that was discarded, and at most two passes are open;
+* nothing is issued or opened after a kill or fault, except a task or opening
+  already offered, and at the job end nothing is outstanding or open;
+* every key limb of every used digit is read exactly once, no other key limb,
+  every destination limb is written exactly once, every table limb is loaded
+  once, every source limb is read, and the conversion inputs of every output
+  are covered once per digit and twice in ModDown, however they are sliced.
+
+``test_ksw_rules.py`` replays a legal trace of eight shapes through the rules
+and ten traces that each break one rule. ``test_ksw_unit.py`` builds agt_cmd
+with its stream ports on the harness ``tb_ksw.sv`` and runs the models of
+``dv/unit/cmd/cmd_env.py`` around it, with agt_strm's stream openings, discards
+and end records added. Units are ready on a random share of cycles and complete
+in their own order after random latencies. A read stream's first vector comes
+up to 1,500 cycles after its opening (3,000 in ksw_two_slots), and a write
+stream's end record up to 400 cycles (2,000) after its pass. The tests run eight
+shapes (dnum 1 to 4, l below Q, one-limb digits, in place), two job slots at
+once, a sliced shape at the largest N and kills at random points, each followed
+by the same job. The bench's cycle watchdog fails a job that stops making
+progress. ``make test`` runs ksw_shapes and ksw_kills on the small build, and
+``make unit-long`` the other two and the full build. Where agt_ksw steps phases by dependency, a digit's source loads must
+also meet an open key stream of an earlier digit at least once, or the bench
+never had two digits in flight.
+
+``test_ksw_plan`` drives agt_ksw alone through ``tb_ksw_plan.sv`` for ten
+shapes. It checks the order of the phases, that every limb of a phase starts
+one thread over the phase's slices, that the last digit's DOUT takes the
+special limbs first, and ``step_ok_o`` in every cycle against the step rules of
+the Key switching document, with one cycle in four showing random levels in
+which the bench does not step. It needs the step ports of agt_ksw, so on the
+phase-barrier form it is an expected failure that does not run.
+
 Use case acceptance
 -------------------
 
@@ -1024,6 +1131,16 @@ outside CI:
      - ksw_digits and ksw_levels, and the review's ring release, stall and
        fault cases, of the small build
      - ``make ksw-long``
+   * - ksw_overlap_kill, ksw_overlap_key_error, ksw_in_place_moddown and
+       ksw_two_at_once of the full build, and the first digit boundary and
+       longer shape lists with ``AGT_KSW_LONG=1``
+     - the same four tests on the small build at the second digit boundary
+     - ``make ksw-long``
+   * - test_ksw_unit and test_ksw_plan of the full build, and
+       ksw_two_slots and ksw_sliced of test_ksw_unit on the small build
+     - ksw_shapes and ksw_kills of test_ksw_unit and test_ksw_plan on the
+       small build
+     - ``make unit-long``
    * - uc1_rotate, ksw_field_faults and ksw_beside_ntt of the full build
      - the same tests on the small build, and uc1_relinearize and
        ksw_digits of the full build

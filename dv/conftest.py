@@ -46,6 +46,7 @@ LONG_FORMS = {
     "tests/test_top_full_ksw_overlap.py::test_top[*": "ksw-long",
     # The full build's bench of the KEYSWITCH dependency rules
     "unit/ksw/test_ksw_unit.py::test_ksw_unit[full]": "unit-long",
+    "unit/ksw/test_ksw_unit.py::test_ksw_unit[small_long]": "unit-long",
     "unit/ksw/test_ksw_unit.py::test_ksw_plan[full]": "unit-long",
     # Streaming review cases of the full build; the small build runs them all
     "tests/test_top_full_ops_ksw.py::test_top[ksw_late_accumulator]": "ksw-long",

@@ -115,6 +115,10 @@ class PlanBench:
     async def run(self):
         dut = self.dut
         log_n, q_limbs, p_limbs, alpha, limbs = self.shape
+        await FallingEdge(dut.clk_i)
+        dut.start_i.value = 1
+        await FallingEdge(dut.clk_i)
+        dut.start_i.value = 0
         dut.limbs_i.value = limbs
         dut.alpha_i.value = alpha
         dut.q_limbs_i.value = q_limbs
@@ -125,9 +129,6 @@ class PlanBench:
         base = 1 << 32
         dut.addr_i.value = sum((base + index * (1 << 26)) << (48 * index) for index in range(6))
         await FallingEdge(dut.clk_i)
-        dut.start_i.value = 1
-        await FallingEdge(dut.clk_i)
-        dut.start_i.value = 0
         dut.setup_i.value = 1
         await FallingEdge(dut.clk_i)
         dut.setup_i.value = 0
@@ -175,7 +176,7 @@ class PlanBench:
             go = ready and int(dut.next_valid_o.value) and started < count
             limb = int(dut.next_limb_o.value)
             await Timer(1, unit="ps")
-            if last and started == count:
+            if waiting is None and last and started == count:
                 return seen
             if go and self.rng.random() < 0.6:
                 seen[-1][2].append(limb)
@@ -261,11 +262,18 @@ async def ksw_plan_shapes(dut):
     await start(dut)
     failures = []
     for number, shape in enumerate(SHAPES):
+        dut.rst_ni.value = 0
+        for name in ("advance_i", "thread_go_i") + LEVELS:
+            getattr(dut, name).value = 0
+        await ClockCycles(dut.clk_i, 3)
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
         bench = PlanBench(dut, shape, 71 + number)
         seen = await bench.run()
         check_plan(bench, expected_plan(shape), seen)
         print(f"KSW_PLAN build={BUILD} shape={shape} phases={len(seen)} "
-              f"threads={len(bench.threads)} cycles={bench.cycle} failures={len(bench.failures)}")
+              f"threads={len(bench.threads)} cycles={bench.cycle} failures={len(bench.failures)} "
+              f"{bench.failures[:2]}")
         failures += [f"{shape}: {failure}" for failure in bench.failures[:6]]
         dut.start_i.value = 0
         await ClockCycles(dut.clk_i, 4)

@@ -158,6 +158,9 @@ class Rules:
         self.aborted = False
         # Read and write streams of one range open at once, resolved when a pass takes them
         self.pairs = []
+        # Source loads of digit j beside open key streams of an earlier digit: two
+        # digits in flight
+        self.overlapped_loads = 0
 
     def fail(self, message):
         self.violations.append(f"cycle {self.cycle}: {message}")
@@ -238,6 +241,11 @@ class Rules:
         task.issued = cycle
         task.completed = None
         if task.op == LOAD:
+            digit = self._source_digit(task.mem_addr)
+            if digit is not None and any(self._key_digit(stream.start) not in (None, digit)
+                                         and self._key_digit(stream.start) < digit
+                                         for stream in self.streams.values()):
+                self.overlapped_loads += 1
             self._memory(task.mem_addr, task.mem_addr + self.shape.limb_bytes, False, task)
         elif task.op == STORE:
             self._memory(task.mem_addr, task.mem_addr + self.shape.limb_bytes, True, task)
@@ -294,6 +302,20 @@ class Rules:
     def abort(self, cycle):
         self.cycle = cycle
         self.aborted = True
+
+    def _source_digit(self, address):
+        start, end = self.shape.range_of(0)
+        if start <= address < end:
+            return (address - start) // self.shape.limb_bytes // self.shape.alpha
+        return None
+
+    def _key_digit(self, address):
+        start, end = self.shape.range_of(4)
+        if start <= address < end:
+            poly = (address - start) // self.shape.limb_bytes // (self.shape.q_limbs
+                                                                  + self.shape.p_limbs)
+            return poly // 2
+        return None
 
     # Passes
 
@@ -434,13 +456,26 @@ class Rules:
                 if stream.end - stream.start != step:
                     self.fail(f"key stream at 0x{stream.start:x} of "
                               f"{(stream.end - stream.start) // BLOCK_BYTES} blocks")
-        wanted = {shape.key_limb(digit, component, limb)
-                  for digit in range(shape.digits) for component in (0, 1)
-                  for limb in range(shape.extended)}
-        for address in sorted(wanted):
-            if keys.get(address, 0) != 1:
-                self.fail(f"key limb at 0x{address:x} read {keys.get(address, 0)} times")
-        for address in sorted(set(keys) - wanted):
+        # A digit converted in slices multiplies each slice's partial conversion by the
+        # key limb of each outer limb, and its own limbs once
+        pieces = {}
+        for task in self.tasks:
+            if task.op == BCONV:
+                record = task.table_idx // RECORD
+                pieces[record] = pieces.get(record, 0) + 1
+        wanted = {}
+        for digit in range(shape.digits):
+            for limb in range(shape.extended):
+                times = 1
+                if limb not in shape.own(digit):
+                    times = pieces.get(shape.digit_record(digit) + 1 + limb, 0)
+                for component in (0, 1):
+                    wanted[shape.key_limb(digit, component, limb)] = times
+        for address, times in sorted(wanted.items()):
+            if keys.get(address, 0) != times or not times:
+                self.fail(f"key limb at 0x{address:x} read {keys.get(address, 0)} times, "
+                          f"intended {times}")
+        for address in sorted(set(keys) - set(wanted)):
             self.fail(f"key limb at 0x{address:x} read, which the job never needs")
 
         # Destination limbs: one write each

@@ -1,5 +1,7 @@
 """cocotb tests of the KEYSWITCH sequencing in agt_cmd against the dependency rules."""
 
+import os
+
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import Timer
@@ -8,6 +10,9 @@ from cmd_env import CAUSE, CODE_DONE, CODE_KILLED
 from ksw_env import KswEnv, keyswitch_word
 
 TIMEOUT = dict(timeout_time=400, timeout_unit="ms")
+
+# Set where agt_ksw steps phases by dependency, so that loads must meet open passes
+STEPS = os.environ.get("AGT_KSW_STEPS") == "1"
 SPACING = 1 << 28
 OPERAND_SPACING = 1 << 24
 
@@ -59,6 +64,9 @@ def check_rules(env, label):
     for slot, job, rules in env.finished:
         if not rules.tasks:
             env.fail(f"{label}: the KEYSWITCH of context {job.ctx} issued no task")
+    overlapped = sum(rules.overlapped_loads for _, _, rules in env.finished)
+    if STEPS and not overlapped:
+        env.fail(f"{label}: no input load was issued while a pass was open")
     assert not env.failures, "\n".join(env.failures[:20])
 
 
@@ -103,7 +111,8 @@ async def ksw_shapes(dut):
     await run_shapes(env, SHAPES, [1], "shapes one at a time")
     print(f"KSW_UNIT_SHAPES build={env.geo.build} jobs={len(env.finished)} "
           f"tasks={sum(len(rules.tasks) for _, _, rules in env.finished)} "
-          f"streams={env.opens} cycles={env.cycle}")
+          f"streams={env.opens} cycles={env.cycle} "
+          f"loads_beside_passes={sum(rules.overlapped_loads for _, _, rules in env.finished)}")
     env.check()
 
 
@@ -151,6 +160,7 @@ async def ksw_kills(dut):
         if len(env.statuses(ctx)) > count:
             env.fail(f"kill {number}: the job ended before the kill")
         events = len(env.ctx_events(ctx))
+        killed = env.cycle
         env.kill(ctx)
         await env.wait_for(lambda: len(env.statuses(ctx)) > count
                            and len(env.ctx_events(ctx)) > events
@@ -159,8 +169,8 @@ async def ksw_kills(dut):
         status = env.statuses(ctx)[-1]
         if (status["code"], status["cause"]) != (CODE_KILLED, CAUSE["KILL"]):
             env.fail(f"kill {number}: status {status}")
-        print(f"KSW_UNIT_KILL build={env.geo.build} kill={number} "
-              f"after={env.status_writes[-1]['cycle'] - start} clean={length}")
+        print(f"KSW_UNIT_KILL build={env.geo.build} kill={number} at={killed - start} "
+              f"stop={env.status_writes[-1]['cycle'] - killed} clean={length}")
         await env.wait_for(env.idle, 20000, f"idle after kill {number}")
     env.set_ring(ctx, 0x4_0000, 4, 0)
     count = len(env.statuses(ctx))

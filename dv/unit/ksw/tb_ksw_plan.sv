@@ -1,4 +1,7 @@
 // Test harness of agt_ksw alone, with the job's fields and the plan flattened
+//
+// In its first evaluation Verilator may see random inputs before cocotb drives
+// anything, so the unit stays in reset until the testbench has asserted reset.
 module tb_ksw_plan
   import agt_pkg::*;
   import agt_cmd_pkg::*;
@@ -34,6 +37,20 @@ module tb_ksw_plan
     output logic [     LIMB_W-1:0] next_limb_o
 );
 
+  // The initial value is the point of this flop, it holds before any reset
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic dut_rst_n;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign dut_rst_n = rst_ni && reset_seen;
+
   agt_cmd_job_t job;
 
   always_comb begin
@@ -61,7 +78,7 @@ module tb_ksw_plan
       .JOB(1)
   ) u_ksw (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_ni           (dut_rst_n),
       .job_i            (job),
       .start_i          (start_i),
       .setup_i          (setup_i),

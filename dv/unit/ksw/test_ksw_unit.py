@@ -46,14 +46,24 @@ BUILD_ARGS = [arg if previous != "-j" else "2"
               for previous, arg in zip([None] + agt_runner.BUILD_ARGS, agt_runner.BUILD_ARGS)]
 
 
-@pytest.mark.parametrize("build", ["small", "full"])
-def test_ksw_unit(build, monkeypatch):
+# The small build's short set runs in make test, the rest in make unit-long
+CONFIGS = {
+    "small": ("small", ["ksw_shapes", "ksw_kills"]),
+    "small_long": ("small", ["ksw_two_slots", "ksw_sliced"]),
+    "full": ("full", None),
+}
+
+
+@pytest.mark.parametrize("config", sorted(CONFIGS))
+def test_ksw_unit(config, monkeypatch):
+    build, tests = CONFIGS[config]
     name = f"ksw_unit_{build}"
     defines = {"AGT_BUILD_SMALL": 1} if build == "small" else {}
     monkeypatch.setenv("AGT_BUILD", build)
+    monkeypatch.setenv("AGT_KSW_STEPS", str(int(STEP_PORTS)))
     monkeypatch.setattr(agt_runner, "BUILD_ARGS", BUILD_ARGS)
     runner = agt_runner.build(name, SOURCES + [HERE / "tb_ksw.sv"], "tb_ksw", defines=defines)
-    agt_runner.run(runner, name, "tb_ksw", "ksw_unit_tests", seed=61,
+    agt_runner.run(runner, name, "tb_ksw", "ksw_unit_tests", seed=61, testcase=tests,
                    test_dirs=[HERE, HERE.parent / "cmd", HERE.parent / "common"])
 
 
