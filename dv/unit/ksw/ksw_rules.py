@@ -158,8 +158,9 @@ class Rules:
         self.aborted = False
         # Read and write streams of one range open at once, resolved when a pass takes them
         self.pairs = []
-        # Source loads of digit j beside open key streams of an earlier digit: two
-        # digits in flight
+        # Loads of the next phase's inputs beside the passes of the phase before: source
+        # loads of digit j beside key streams of an earlier digit, and accumulator loads
+        # of ModDown beside any open stream
         self.overlapped_loads = 0
 
     def fail(self, message):
@@ -242,9 +243,12 @@ class Rules:
         task.completed = None
         if task.op == LOAD:
             digit = self._source_digit(task.mem_addr)
-            if digit is not None and any(self._key_digit(stream.start) not in (None, digit)
+            work = self.shape.range_of(5)
+            if digit is not None and any(self._key_digit(stream.start) is not None
                                          and self._key_digit(stream.start) < digit
                                          for stream in self.streams.values()):
+                self.overlapped_loads += 1
+            elif work[0] <= task.mem_addr < work[1] and self.streams:
                 self.overlapped_loads += 1
             self._memory(task.mem_addr, task.mem_addr + self.shape.limb_bytes, False, task)
         elif task.op == STORE:

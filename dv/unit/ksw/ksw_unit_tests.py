@@ -11,7 +11,8 @@ from ksw_env import KswEnv, keyswitch_word
 
 TIMEOUT = dict(timeout_time=400, timeout_unit="ms")
 
-# Set where agt_ksw steps phases by dependency, so that loads must meet open passes
+# Set where agt_ksw steps phases by dependency, so that a phase's input loads must meet
+# the passes of the phase before
 STEPS = os.environ.get("AGT_KSW_STEPS") == "1"
 SPACING = 1 << 28
 OPERAND_SPACING = 1 << 24
@@ -66,7 +67,8 @@ def check_rules(env, label):
             env.fail(f"{label}: the KEYSWITCH of context {job.ctx} issued no task")
     overlapped = sum(rules.overlapped_loads for _, _, rules in env.finished)
     if STEPS and not overlapped:
-        env.fail(f"{label}: no input load was issued while a pass was open")
+        env.fail(f"{label}: no input load of a phase was issued beside the passes of the "
+                 f"phase before")
     assert not env.failures, "\n".join(env.failures[:20])
 
 
