@@ -15,6 +15,7 @@ RING = 9
 TABLE, DIN, DOUT, DOWN, MIN, MOUT, IDLE = 0, 1, 2, 3, 4, 5, 7
 NAMES = {TABLE: "TABLE", DIN: "DIN", DOUT: "DOUT", DOWN: "DOWN", MIN: "MIN", MOUT: "MOUT",
          IDLE: "idle"}
+WATCHDOG_CYCLES = 50_000
 LEVELS = ("started_all_i", "ended_all_i", "older_idle_i", "convs_done_i", "special_done_i",
           "passes_idle_i", "earlier_idle_i")
 
@@ -139,7 +140,8 @@ class PlanBench:
         count = started = 0
         # After a step ready_o falls while agt_ksw prepares the next phase, then rises
         waiting = "rise"
-        for _ in range(2_000_000):
+        # Cycle watchdog, ten times the longest shape's run
+        for _ in range(WATCHDOG_CYCLES):
             await FallingEdge(dut.clk_i)
             self.cycle += 1
             dut.thread_go_i.value = 0
@@ -188,7 +190,9 @@ class PlanBench:
                     self.fail(f"step_ok_o with {started} of {count} threads started")
                 dut.advance_i.value = 1
                 waiting = "fall"
-        self.fail("the plan did not reach its last phase")
+        self.fail(f"watchdog: the plan did not reach its last phase in {WATCHDOG_CYCLES} "
+                  f"cycles, at phase {phase} 0x{seen[-1][0] if seen else 0:02x}, "
+                  f"{started} of {count} threads started")
         return seen
 
     def position(self, plan, seen, phase):
