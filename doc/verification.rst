@@ -649,6 +649,16 @@ test fails.
 The small build runs all four in ``make test`` and the full build in ``make
 ksw-long``.
 
+On the RTL that steps phases by dependency (commit 9bcb102), 20 of digit 2's
+40 source reads past the prefetch reach came while digit 1 still read keys, in
+both builds. The kill at the middle one stopped in 772 cycles in the small
+build and 328 in the full build, against stop bounds of 36,936 and 24,520, and
+the key read error in 992 and 594 cycles. The two key switches of
+ksw_two_at_once shared 132,622 and 66,190 cycles of operand requests in the
+small build and 44,172 and 19,916 in the full build. On the phase-barrier form
+before it no source read overlapped, and the full build's kill and key read
+error at the first source read of digit 2 stopped in 229 and 3,077 cycles.
+
 Dependency rules of the KEYSWITCH sequencer
 -------------------------------------------
 
@@ -691,13 +701,22 @@ progress. ``make test`` runs ksw_shapes and ksw_kills on the small build, and
 also meet an open key stream of an earlier digit at least once, or the bench
 never had two digits in flight.
 
+On the RTL that steps phases by dependency, ksw_shapes ran 8 jobs, 1,180 tasks
+and 1,086 streams in 302,800 cycles with 15 loads of a phase beside the passes
+of the phase before, against 307,290 cycles and none on the phase-barrier
+form. There the four kills of ksw_kills ended between 55 and 384 cycles after
+the kill, and all four passed on both forms.
+
 ``test_ksw_plan`` drives agt_ksw alone through ``tb_ksw_plan.sv`` for ten
 shapes. It checks the order of the phases, that every limb of a phase starts
 one thread over the phase's slices, that the last digit's DOUT takes the
 special limbs first, and ``step_ok_o`` in every cycle against the step rules of
 the Key switching document, with one cycle in four showing random levels in
 which the bench does not step. It needs the step ports of agt_ksw, so on the
-phase-barrier form it is an expected failure that does not run.
+phase-barrier form it is an expected failure that does not run. The step rules
+it checks are those of the Key switching document, so it shows that agt_ksw
+keeps them, and test_ksw_unit shows that they keep the dependency rules. It
+killed all five mutants M80 to M84 of agt_ksw's step lines (``run.py --test``).
 
 Use case acceptance
 -------------------
