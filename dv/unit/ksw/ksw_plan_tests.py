@@ -128,7 +128,7 @@ class PlanBench:
         dut.table_limbs_i.value = table_limbs(*self.shape)
         dut.log_n_i.value = log_n
         base = 1 << 32
-        dut.addr_i.value = sum((base + index * (1 << 26)) << (48 * index) for index in range(6))
+        dut.addr_i.value = sum((base + index * (1 << 28)) << (48 * index) for index in range(6))
         await FallingEdge(dut.clk_i)
         dut.setup_i.value = 1
         await FallingEdge(dut.clk_i)

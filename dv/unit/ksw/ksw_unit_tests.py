@@ -14,8 +14,8 @@ TIMEOUT = dict(timeout_time=400, timeout_unit="ms")
 # Set where agt_ksw steps phases by dependency, so that a phase's input loads must meet
 # the passes of the phase before
 STEPS = os.environ.get("AGT_KSW_STEPS") == "1"
-SPACING = 1 << 28
-OPERAND_SPACING = 1 << 24
+SPACING = 1 << 31
+OPERAND_SPACING = 1 << 28
 
 # (log N, Q, K, alpha, l, destination at the source): dnum 1 to 4, l < Q, one-limb digits
 SHAPES = [(12, 4, 4, 4, 4, None), (12, 4, 2, 2, 4, 2), (12, 6, 3, 2, 6, 3),
