@@ -715,8 +715,15 @@ the Key switching document, with one cycle in four showing random levels in
 which the bench does not step. It needs the step ports of agt_ksw, so on the
 phase-barrier form it is an expected failure that does not run. The step rules
 it checks are those of the Key switching document, so it shows that agt_ksw
-keeps them, and test_ksw_unit shows that they keep the dependency rules. It
-killed all five mutants M80 to M84 of agt_ksw's step lines (``run.py --test``).
+keeps them, and test_ksw_unit shows that they keep the dependency rules.
+
+With ``dv/mutants/run.py --test``, test_ksw_plan killed all five mutants M80
+to M84 of agt_ksw's step lines, each on a step or thread check, and
+test_ksw_unit killed all five mutants M85 to M89 of agt_cmd_seq's: three on
+its cycle watchdog and two on agt_cmd_seq's own assertions. Built with
+``--no-assert``, the rules found those two alone, as an accumulator read
+before the end record of its write and as a load into an input buffer that a
+conversion still read.
 
 Use case acceptance
 -------------------
