@@ -625,7 +625,8 @@ test fails.
        j that is outstanding there (with no overlap, on a key block of digit
        j + 1 past the prefetch reach). Status KILLED or READ with that block in
        FAULT_ADDR, the status write within the stop bound of the Interface
-       specification (KEYSWITCH at N = 2^12 plus 200 and 512), no read or
+       specification (KEYSWITCH at N = 2^12 plus 200 and 512), counted from
+       the kill write or from the first erroneous beat, no read or
        write of the job's operands outstanding at the status write or issued
        after it, no request of a killed job's operands 16 cycles after the
        kill write, a BCONV of the largest partition on a third context, and the
@@ -653,11 +654,12 @@ On the RTL that steps phases by dependency (commit 9bcb102), 20 of digit 2's
 40 source reads past the prefetch reach came while digit 1 still read keys, in
 both builds. The kill at the middle one stopped in 772 cycles in the small
 build and 328 in the full build, against stop bounds of 36,936 and 24,520, and
-the key read error in 992 and 594 cycles. The two key switches of
+the key read error in 688 and 351 cycles. The two key switches of
 ksw_two_at_once shared 132,622 and 66,190 cycles of operand requests in the
 small build and 44,172 and 19,916 in the full build. On the phase-barrier form
-before it no source read overlapped, and the full build's kill and key read
-error at the first source read of digit 2 stopped in 229 and 3,077 cycles.
+before it no source read overlapped, and the kill at the first source read of
+digit 2 stopped in 341 cycles (small) and 229 (full), and the key read error in
+1,454 cycles (small).
 
 Dependency rules of the KEYSWITCH sequencer
 -------------------------------------------

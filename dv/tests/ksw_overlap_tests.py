@@ -265,6 +265,19 @@ async def struck_run(env, requests, striker, case, kind, digit, index, overlappe
         strike["block"] = block
         env.error_ranges.append((block, block + BLOCK_BYTES, "read"))
 
+    # The fault of a key read error is its first erroneous beat, from which the stop
+    # bound counts
+    senders = []
+    for port in env.ports:
+        send = port.r.send_nowait
+
+        def send_beat(response, send=send):
+            if int(response.rresp) != 0 and "beat" not in strike and "block" in strike:
+                strike["beat"] = env.cycle
+            return send(response)
+        port.r.send_nowait = send_beat
+        senders.append((port, send))
+
     ends = len(env.ends)
     strike["start"] = env.cycle
     striker.arm(boundary, index, hit_key)
@@ -284,8 +297,12 @@ async def struck_run(env, requests, striker, case, kind, digit, index, overlappe
         struck = env.cycle
     end = await wait_victim(env, VICTIM, ends, budget, label)
     requests.on_write = None
+    for port, send in senders:
+        port.r.send_nowait = send
     if kind == "read":
-        struck = strike["cycle"]
+        if "beat" not in strike:
+            env.error(f"{label}: no erroneous beat of 0x{strike['block']:x} was sent")
+        struck = strike.get("beat", strike["cycle"])
     status = d.decode_status(end[1].status)
     intended = (d.CODE_KILLED, d.CAUSE_KILL) if kind == "kill" else (d.CODE_FAULT, d.CAUSE_READ)
     if (status["code"], status["cause"]) != intended:
