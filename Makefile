@@ -26,7 +26,7 @@ PYTEST := python3 -m pytest -ra
 need = command -v $(1) >/dev/null || { echo "error: $(1) is not installed or not on PATH" >&2; exit 1; }
 need_python = python3 -c 'import $(1)' 2>/dev/null || { echo "error: python3 lacks $(1); install dv/requirements.txt" >&2; exit 1; }
 
-.PHONY: all ci lint elab test test-long coverage ksw-long ops-long full-long unit-long mutants mutants-ci formal model synth synth-unit ntt-rate alu-rate strm-rate tenants ksw-budget ksw-rate ksw-largest format format-check clean \
+.PHONY: all ci lint elab test test-long coverage ksw-long ops-long full-long unit-long mutants mutants-ci formal model synth synth-unit pnr pnr-unit ntt-rate alu-rate strm-rate tenants ksw-budget ksw-rate ksw-largest format format-check clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -222,6 +222,44 @@ synth-unit:
 	@$(call need,openroad)
 	@test -x syn/unit/run.sh || { echo "error: syn/unit/run.sh is missing" >&2; exit 1; }
 	for unit in $(SYNTH_UNITS); do syn/unit/run.sh $$unit; done
+
+# Layout. Each build:design of PNR_RUNS goes from RTL to a routed design in
+# build/pnr/<build>_<design>, PNR_JOBS at a time on PNR_CORES cores each, and
+# syn/pnr_check.py fails on any open, DRC violation or negative slack. About
+# 30,000 cells take an hour and up to 9 GB, so the runs are kept near that.
+PNR_RUNS ?= $(addprefix small:,agt_bconv_prod) $(addprefix full:,agt_ntt_bfly)
+PNR_JOBS ?= 2
+PNR_CORES ?= 2
+PNR_CPUS ?= 0-$$(( $(CORES) - 1 ))
+PNR_MEMORY_CAP ?= 12000000000
+PNR_WORK := build/pnr
+pnr_folders = $(foreach run,$(1),$(PNR_WORK)/$(subst :,_,$(run)))
+pnr_start = prlimit --as=$(PNR_MEMORY_CAP) taskset -c $(PNR_CPUS) nice -n 5 env NUM_CORES=$(PNR_CORES) PNR_WORK=$(abspath $(PNR_WORK))
+
+define need_pnr_tools
+	@test -n "$${FLOW_HOME:-}" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
+	@$(call need,yosys)
+	@$(call need,openroad)
+	@$(call need,prlimit)
+	@$(call need,taskset)
+endef
+
+pnr:
+	$(need_pnr_tools)
+	@mkdir -p $(PNR_WORK)
+	printf '%s\n' $(PNR_RUNS) | xargs -P $(PNR_JOBS) -I RUN sh -c \
+		'$(pnr_start) syn/pnr.sh $${0#*:} $${0%%:*} > $(PNR_WORK)/$${0%%:*}_$${0#*:}.log 2>&1 || echo "error: layout of $$0 failed, see $(PNR_WORK)/$${0%%:*}_$${0#*:}" >&2' RUN
+	python3 syn/pnr_check.py $(call pnr_folders,$(PNR_RUNS)) | tee $(PNR_WORK)/report.txt
+
+# One run, as in make pnr-unit UNIT=agt_param BUILD=full. BUILD names the
+# configuration here, and the run still works in build/pnr.
+pnr-unit:
+	$(need_pnr_tools)
+	@case "$(BUILD)" in small|full) ;; *) echo "error: give BUILD=small or BUILD=full" >&2; exit 1;; esac
+	@test -n "$(UNIT)" || { echo "error: give UNIT=<module>" >&2; exit 1; }
+	@mkdir -p $(PNR_WORK)
+	$(pnr_start) syn/pnr.sh $(UNIT) $(BUILD) || true
+	python3 syn/pnr_check.py $(call pnr_folders,$(BUILD):$(UNIT))
 
 alu-rate:
 	@$(call need_python,pytest)

@@ -39,7 +39,10 @@ export SYNTH_MEMORY_MAX_BITS = 65536
 # synthesized and timed once on their own and are black boxes everywhere else,
 # to keep the runs within this machine's time. Paths into and out of them are
 # not timed there.
-ifeq ($(filter $(DESIGN),$(LANE_DESIGNS)),)
+# A layout run (LAYOUT = 1) keeps every lane in its unit, because a black box
+# has no LEF view to place.
+LAYOUT ?= 0
+ifeq ($(filter $(DESIGN),$(LANE_DESIGNS))$(filter 1,$(LAYOUT)),)
 export SYNTH_CANONICALIZE_TCL = $(SYN_HOME)/blackbox.tcl
 endif
 
@@ -49,6 +52,7 @@ endif
 # and are boxed in the ring and in the whole agt_ntt.
 # The scratchpad banks are mapped by ABC one by one, so they are timed in the
 # run agt_spad_bank, whose parameters are the same in both builds.
+ifneq ($(LAYOUT),1)
 ifneq ($(filter $(DESIGN),agt_ntt agt_ntt_ring),)
 SYN_BLACK_BOXES ?= agt_ntt_bfly*
 endif
@@ -62,6 +66,7 @@ endif
 ifeq ($(DESIGN),agt_bconv)
 SYN_BLACK_BOXES ?= agt_bconv_mac* agt_bconv_red*
 endif
+endif
 export SYN_BLACK_BOXES ?=
 
 export CORNER = WC
@@ -71,3 +76,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE =
+
+# Layout
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+export PRE_CTS_TCL = $(SYN_HOME)/pnr_cts.tcl
+export POST_FINAL_REPORT_TCL = $(SYN_HOME)/pnr_final.tcl
