@@ -1,5 +1,5 @@
 # Time the reset from clock tree synthesis on, as recovery and removal
 set reset_port [get_ports -quiet rst_ni]
 if { [llength $reset_port] > 0 } {
-  reset_path -from $reset_port
+  unset_path_exceptions -from $reset_port
 }
