@@ -610,3 +610,60 @@ alone, because OpenROAD links only cells with a LEF view. Such a run has no
 buffer trees on its high-fanout nets, and a stage of more than a nanosecond
 on such a path is that and not logic depth. This applies to the ``agt_csr``,
 ``agt_twid`` and ``agt_alu`` rows.
+
+Layout
+------
+
+The layout flow is the stock OpenROAD flow on ASAP7, from the same
+``syn/config.mk`` and ``syn/constraint.sdc`` as synthesis. ``syn/pnr.sh
+DESIGN BUILD`` runs it in ``build/pnr/<build>_<design>`` with ``LAYOUT=1``,
+which keeps every multiplier lane in its unit because a black box has no LEF
+view to place. The floorplan is sized at 40% core utilization with a
+placement density of 0.60, and the macros keep a 2 um halo. Timing is checked
+at the slow corner (WC) and the fast corner (BC) with the 2.5 ns clock of the
+constraints.
+
+A design goes through layout whole when its synthesized netlist has at most
+40,000 cells. ``syn/pnr.sh`` stops a larger one after synthesis, and such a
+unit is laid out as its submodules, down to its replicated lanes and control
+blocks. A submodule run uses the submodule's own default parameters, which
+come from the configuration struct of the build, so most submodules need one
+run per build. Where a submodule has the same ports and the same elaborated
+logic in both builds (compared with Yosys after elaboration), one run serves
+both and the tables give its build as "both".
+
+``syn/pnr_check.py`` reads each run's reports and fails a run on any of
+these: a flow step that stopped, a missing or cut-off report, a signal net
+without wires, a violation left in the detailed router's DRC report, or a
+negative worst setup or hold slack at either corner. The setup and hold
+figures include the recovery and removal checks of the reset. The routed
+figures come from ``syn/pnr_final.tcl``, which the flow runs after its own
+final report, with parasitics extracted by OpenRCX.
+
+Constraints
+~~~~~~~~~~~
+
+Every input and output has a 500 ps maximum and a 50 ps minimum delay against
+the clock, the reset included. There is one timing exception, on the reset
+port. Synthesis and placement see the reset as a single unbuffered net, so it
+is a false path until placement has built its buffer tree. The layout flow
+removes the exception before clock tree synthesis (``syn/pnr_cts.tcl``), so
+the repair after clock tree synthesis and every later report time the reset
+as recovery and removal against the propagated clock.
+
+Running
+~~~~~~~
+
+``make pnr`` runs every ``build:design`` pair of ``PNR_RUNS``, ``PNR_JOBS``
+at a time (2), on ``PNR_CORES`` cores each (2), on the cores in ``PNR_CPUS``
+and under an address-space cap of ``PNR_MEMORY_CAP`` bytes per run (12 GB),
+and then ``syn/pnr_check.py`` prints the table below and fails on any fault.
+One run is started with ``make pnr-unit UNIT=agt_ntt_bfly BUILD=full``, where
+``BUILD`` names the configuration. A 2,000-cell run takes about 10 minutes on
+two cores and 30,000 cells about an hour and 9 GB, so each run is kept near
+or below 30,000 cells.
+
+.. code-block:: sh
+
+   make pnr PNR_RUNS="full:agt_ntt_bfly small:agt_ntt_addr" PNR_JOBS=2
+   python3 syn/pnr_check.py build/pnr/full_agt_ntt_bfly
