@@ -667,3 +667,57 @@ or below 30,000 cells.
 
    make pnr PNR_RUNS="full:agt_ntt_bfly small:agt_ntt_addr" PNR_JOBS=2
    python3 syn/pnr_check.py build/pnr/full_agt_ntt_bfly
+
+Plan
+~~~~
+
+The table gives each unit's synthesized size from the Results above and the
+form it takes in layout. Every unit of the full build is over 40,000 cells
+except ``agt_param``. In the small build only ``agt_ntt``, ``agt_perm``,
+``agt_spad`` and ``agt_twid`` have been synthesized whole, each with its lanes
+or banks boxed and already over the limit. The other units of the small
+build are smaller than in the full build but hold the same multiplier lanes
+and wide buffers, so they are split the same way. The layout runs are listed
+in the order of the plan, the smallest distinct submodules of every unit
+first.
+
+=============  ==================  ==================  ======================================================
+Unit           Cells, full         Cells, small        Form in layout (both builds unless named)
+=============  ==================  ==================  ======================================================
+agt_csr        68,546              not synthesized     ``agt_csr_ctx``, the register decode around it is not
+                                                       separable
+agt_param      30,250              not synthesized     whole
+agt_cmd        377,701             not synthesized     ``agt_cmd_open``, ``agt_cmd_alloc``, ``agt_cmd_end``,
+                                                       ``agt_cmd_const``, ``agt_cmd_plan``, ``agt_cmd_issue``,
+                                                       ``agt_cmd_disp``, ``agt_cmd_ring``, ``agt_cmd_seq`` and
+                                                       its four parts, ``agt_ksw``, ``agt_ksw_setup``,
+                                                       ``agt_ksw_pass``
+agt_strm       991,384             not synthesized     ``agt_strm_share``, ``agt_strm_ctrl``, ``agt_strm_store``,
+                                                       ``agt_strm_swb``, ``agt_strm_dfetch``, ``agt_strm_load``,
+                                                       ``agt_strm_rstream``, ``agt_strm_pf``,
+                                                       ``agt_strm_wr_port``, ``agt_strm_rd_port``,
+                                                       ``agt_strm_pack``, ``agt_strm_unpack``,
+                                                       ``agt_strm_pull``, ``agt_strm_rpool``,
+                                                       ``agt_strm_wstream``
+agt_spad       352,210 (banks      68,838 (banks       ``agt_spad_rotate`` and ``agt_spad_bank``, each the same
+               boxed)              boxed)              in both builds
+agt_ntt        not synthesized     34,121 (lanes       the lane ``agt_ntt_bfly`` with its Barrett multiplier
+               whole               boxed)              (the same in both builds), ``agt_ntt_addr``,
+                                                       ``agt_ntt_ring`` is over the limit with its lanes boxed
+agt_twid       287,094 (lanes      176,555 (lanes      ``agt_twid_seed``, ``agt_twid_derive``, and the Barrett
+               boxed)              boxed)              lane as in ``agt_ntt_bfly``
+agt_perm       not synthesized     144,379             ``agt_perm_turn``, ``agt_perm_lanes`` (83,319 in the
+               whole                                   full build)
+agt_alu        1,369,655 (lanes    not synthesized     ``agt_alu_store``, ``agt_alu_fetch`` is over the limit
+               boxed)                                  (826,605 in the full build), ``agt_alu_lanes`` holds
+                                                       two Barrett multipliers per lane
+agt_perm_auto  1,086,992           not synthesized     ``agt_perm_auto_addr``, ``agt_perm_auto_intake``,
+                                                       ``agt_perm_auto_wr``, ``agt_perm_auto_tag``,
+                                                       ``agt_perm_omega`` (the same in both builds),
+                                                       ``agt_perm_turn``
+agt_bconv      144,746 (MAC and    not synthesized     ``agt_bconv_prod`` and ``agt_bconv_recip`` (each the
+               reduction boxed)                        same in both builds), ``agt_bconv_intake``,
+                                                       ``agt_bconv_wbuf``, the MAC array and the reduction
+                                                       are over the limit (Results)
+agt_top        not finished        own logic 16        the eleven units above
+=============  ==================  ==================  ======================================================
