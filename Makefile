@@ -227,7 +227,18 @@ synth-unit:
 # build/pnr/<build>_<design>, PNR_JOBS at a time on PNR_CORES cores each, and
 # syn/pnr_check.py fails on any open, DRC violation or negative slack. About
 # 30,000 cells take an hour and up to 9 GB, so the runs are kept near that.
-PNR_RUNS ?= $(addprefix small:,agt_bconv_prod) $(addprefix full:,agt_ntt_bfly)
+# Submodules with the same logic in both builds run once. The list follows the
+# plan in doc/synthesis.rst, smallest distinct submodules first.
+PNR_SHARED := small:agt_bconv_prod full:agt_bconv_recip full:agt_ntt_bfly small:agt_spad_rotate \
+	full:agt_ksw_size full:agt_strm_gearbox full:agt_strm_row_buf full:agt_perm_omega full:agt_spad_bank
+PNR_UNITS := agt_strm_share agt_perm_auto_addr agt_twid_seed agt_cmd_open agt_csr_ctx agt_ntt_addr \
+	agt_alu_store agt_perm_turn agt_strm_ctrl agt_bconv_intake agt_cmd_alloc agt_perm_auto_intake \
+	agt_cmd_end agt_strm_store agt_strm_swb agt_strm_dfetch agt_strm_load agt_strm_rstream \
+	agt_cmd_const agt_cmd_plan agt_ksw_setup agt_cmd_seq_const agt_cmd_seq_fault agt_cmd_seq_data \
+	agt_cmd_seq_slots agt_ksw agt_ksw_pass agt_cmd_issue agt_cmd_disp agt_cmd_ring agt_strm_pf \
+	agt_strm_wr_port agt_strm_rd_port agt_twid_derive agt_bconv_wbuf agt_perm_auto_wr \
+	agt_perm_auto_tag agt_param
+PNR_RUNS ?= $(PNR_SHARED) $(foreach unit,$(PNR_UNITS),full:$(unit) small:$(unit))
 PNR_JOBS ?= 2
 PNR_CORES ?= 2
 PNR_CPUS ?= 0-$$(( $(CORES) - 1 ))
