@@ -72,8 +72,9 @@ def read_run(folder):
     run = {"design": fields[1], "build": fields[2], "status": fields[4], "wall": int(fields[6]) / 60}
     reports = one_file(folder, "reports/asap7/*/base")
     synthesized = read_stat(reports / "synth_stat.txt", set())["cells"]
+    run["synthesized"] = synthesized
     if run["status"] == "large":
-        raise ReportError(f"{folder}: {synthesized:,} cells, over the cell limit, not placed")
+        return run
     if run["status"] != "0":
         raise ReportError(f"{folder}: the flow stopped with status {run['status']}, see flow.log")
     run.update(read_summary(reports / "pnr_summary.rpt"))
@@ -81,7 +82,6 @@ def read_run(folder):
     if not drc_report.exists():
         raise ReportError(f"{folder}: no 5_route_drc.rpt")
     run["drc"] = read_drc(drc_report)
-    run["synthesized"] = synthesized
     run["memory"] = read_peak_memory(one_file(folder, "logs/asap7/*/base"))
     return run
 
@@ -115,6 +115,12 @@ def main():
             rows.append([folder.name] + ["-"] * (len(heads) - 2) + ["no figures"])
             failed += 1
             continue
+        if run["status"] == "large":
+            print(f"error: {run['design']} ({run['build']}): {run['synthesized']:,} cells, not placed", file=sys.stderr)
+            rows.append([run["design"], run["build"], f"{run['synthesized']:,}"] + ["-"] * (len(heads) - 4)
+                        + ["over limit"])
+            failed += 1
+            continue
         found = faults(run)
         failed += bool(found)
         for fault in found:
@@ -124,7 +130,8 @@ def main():
                     + [run["drc"], run["unrouted"], f"{run['wall']:.1f}", f"{run['memory']:.1f}",
                        "fail" if found else "pass"])
     widths = [max(len(str(row[column])) for row in rows + [heads]) for column in range(len(heads))]
-    for row in [heads, ["-" * width for width in widths]] + rows:
+    border = ["=" * width for width in widths]
+    for row in [border, heads, border] + rows + [border]:
         print("  ".join(str(cell).ljust(width) for cell, width in zip(row, widths)).rstrip())
     return 1 if failed else 0
 
