@@ -721,3 +721,67 @@ agt_bconv      144,746 (MAC and    not synthesized     ``agt_bconv_prod`` and ``
                                                        are over the limit (Results)
 agt_top        not finished        own logic 16        the eleven units above
 =============  ==================  ==================  ======================================================
+
+Layout results
+~~~~~~~~~~~~~~
+
+The runs below were made with ``syn/pnr.sh`` on a copy of the tree, at most
+two at a time on two cores each, and read with ``syn/pnr_check.py``. The
+machine's load average stayed between 20 and 30 from other jobs throughout, so
+each step got about half a core per thread, and the wall times are two to
+three times those of an idle machine. Cells is the synthesized count, Placed
+the count after timing repair and clock tree synthesis without fill and tap
+cells, and Area their area in square microns. Slack is in picoseconds, and
+peak memory is the largest resident size of one flow step.
+``agt_bconv_prod`` and ``agt_bconv_recip`` have the same logic in both builds,
+so their rows stand for both.
+
+LAYOUT_TABLE
+
+Every finished run routes without an open or a DRC violation and meets setup
+and hold at both corners. The worst setup path of ``agt_perm_auto_addr``,
++71 ps at WC, runs from the ``kind_i`` port through the address generator to
+``addr_o``, a path that the constraints give 1.5 ns of the cycle. In
+``agt_strm_share`` the worst setup path is the one from the caps to
+``open_room_o`` described above, +371 ps after routing against +439 ps in
+synthesis. The tightest hold checks, 2 to 8 ps, start at input ports with the
+50 ps minimum delay, or are the removal checks of the reset at the fast
+corner, which the repair after clock tree synthesis holds just above zero.
+
+The lane ``agt_ntt_bfly`` with its Barrett multiplier (27,631 cells, the
+same in both builds) did not finish. The run went through synthesis,
+placement, clock tree synthesis and global routing in 34 minutes, and a
+90-minute limit per run stopped it after 56 minutes in the detailed router,
+in its second pass, with 4,082 violations left after the first pass and 2,923
+part way through the second, at 7.8 GB. After global routing, with placement
+parasitics, its worst setup slack was +434 ps at WC and +1294 ps at BC, and
+its worst hold slack +34 ps at WC and +0.3 ps at BC. These are not routed
+figures, so the lane has no layout result, and the Barrett lane of
+``agt_twid`` and ``agt_alu_lanes`` has none either.
+
+Not run
+~~~~~~~
+
+The rest of the plan has not been laid out. Every submodule of ``make pnr``'s
+list that is not in the table above was not reached in the time of this
+session, in the order of the plan, and has no layout figure. The submodules
+below are over the 40,000-cell limit in their own default form, so they need
+a further split or a reduced configuration before they can run at all.
+
+====================  ===========================  =======================================================
+Submodule             Cells (Results above)        Cause
+====================  ===========================  =======================================================
+agt_alu_fetch         826,605 (full)               48 operand buffers of at most 4,096 bits each, built
+                                                   from flip-flops by ``agt_ram_1r1w``
+agt_alu_lanes         not synthesized              two ``agt_mulred`` of 32 lanes (full) or 8 (small),
+                                                   where one lane is 23,524 cells
+agt_bconv_mac         794,661 (full), 198,874      1,024 and 256 digit products, counted without them
+                      (small)
+agt_bconv_red         363,328 (full), 88,383       768 and 192 digit products, counted without them
+                      (small)
+agt_ntt_ring          110,721 (full, lanes boxed)  twiddle set registers and the lane interconnect
+agt_perm_lanes        83,319 (full)                the lane crossbar of the corner turn
+agt_strm_wstream      72,263 (full)                per-slot write stream state
+agt_csr around        68,546 (full, with the       the register decode cannot be laid out without
+agt_csr_ctx           context block)               ``agt_csr_ctx``
+====================  ===========================  =======================================================
