@@ -659,9 +659,12 @@ at a time (2), on ``PNR_CORES`` cores each (2), on the cores in ``PNR_CPUS``
 and under an address-space cap of ``PNR_MEMORY_CAP`` bytes per run (12 GB),
 and then ``syn/pnr_check.py`` prints the table below and fails on any fault.
 One run is started with ``make pnr-unit UNIT=agt_ntt_bfly BUILD=full``, where
-``BUILD`` names the configuration. A 2,000-cell run takes about 10 minutes on
-two cores and 30,000 cells about an hour and 9 GB, so each run is kept near
-or below 30,000 cells.
+``BUILD`` names the configuration. ``PNR_CELL_LIMIT`` sets the cell limit
+of ``syn/pnr.sh`` (40,000), and a limit of 0 stops every run after synthesis,
+which gives a design's cell count in a few minutes. Runs of 1,000 to 5,000
+cells took 10 to 22 minutes on two cores of a loaded machine, and a run of
+27,600 cells needed over 90 minutes and 7.8 GB, so each run is kept near or
+below 30,000 cells.
 
 .. code-block:: sh
 
