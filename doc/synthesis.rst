@@ -769,10 +769,12 @@ The rest of the plan has not been laid out. Every submodule of ``make pnr``'s
 list that is not in the table above was not reached in the time of this
 session, in the order of the plan, and has no layout figure. The submodules
 below are over the 40,000-cell limit in their own default form, so they need
-a further split or a reduced configuration before they can run at all.
+a further split or a reduced configuration before they can run at all. Their
+cell counts come from the Results above unless the table names
+``syn/pnr.sh``.
 
 ====================  ===========================  =======================================================
-Submodule             Cells (Results above)        Cause
+Submodule             Cells                        Cause
 ====================  ===========================  =======================================================
 agt_alu_fetch         826,605 (full)               48 operand buffers of at most 4,096 bits each, built
                                                    from flip-flops by ``agt_ram_1r1w``
@@ -787,4 +789,8 @@ agt_perm_lanes        83,319 (full)                the lane crossbar of the corn
 agt_strm_wstream      72,263 (full)                per-slot write stream state
 agt_csr around        68,546 (full, with the       the register decode cannot be laid out without
 agt_csr_ctx           context block)               ``agt_csr_ctx``
+agt_csr_ctx           60,592 (full)                the context registers of 64 contexts in flip-flops,
+                                                   and its small RAMs, measured by ``syn/pnr.sh``
+agt_spad_rotate       141,312 (both builds)        six levels of word multiplexers at its default of 64
+                                                   words, measured by ``syn/pnr.sh``
 ====================  ===========================  =======================================================
