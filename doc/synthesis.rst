@@ -767,7 +767,26 @@ Not run
 
 The rest of the plan has not been laid out. Every submodule of ``make pnr``'s
 list that is not in the table above was not reached in the time of this
-session, in the order of the plan, and has no layout figure. The submodules
+session, in the order of the plan, and has no layout figure. The sizes of the
+next ones in the plan were measured with ``PNR_CELL_LIMIT=0``, and all of
+them are under the limit:
+
+======================  =====  ======
+Submodule               Build  Cells
+======================  =====  ======
+agt_cmd_open            small  335
+agt_strm_swb            full   561
+agt_strm_store          full   963
+agt_cmd_alloc           full   2,008
+agt_strm_ctrl           full   2,101
+agt_perm_auto_intake    full   2,295
+agt_cmd_end             full   2,444
+agt_bconv_intake        full   2,971
+agt_twid_seed           small  10,424
+agt_csr_ctx             small  14,428
+agt_perm_turn           small  25,960
+======================  =====  ======
+ The submodules
 below are over the 40,000-cell limit in their own default form, so they need
 a further split or a reduced configuration before they can run at all. Their
 cell counts come from the Results above unless the table names
@@ -793,4 +812,6 @@ agt_csr_ctx           60,592 (full)                the context registers of 64 c
                                                    and its small RAMs, measured by ``syn/pnr.sh``
 agt_spad_rotate       141,312 (both builds)        six levels of word multiplexers at its default of 64
                                                    words, measured by ``syn/pnr.sh``
+agt_alu_store         87,346 (small)               its row buffers of at most 4,096 bits each in
+                                                   flip-flops, measured by ``syn/pnr.sh``
 ====================  ===========================  =======================================================
