@@ -786,8 +786,8 @@ agt_twid_seed           small  10,424
 agt_csr_ctx             small  14,428
 agt_perm_turn           small  25,960
 ======================  =====  ======
- The submodules
-below are over the 40,000-cell limit in their own default form, so they need
+
+The submodules below are over the 40,000-cell limit in their own default form, so they need
 a further split or a reduced configuration before they can run at all. Their
 cell counts come from the Results above unless the table names
 ``syn/pnr.sh``.
