@@ -736,10 +736,20 @@ three times those of an idle machine. Cells is the synthesized count, Placed
 the count after timing repair and clock tree synthesis without fill and tap
 cells, and Area their area in square microns. Slack is in picoseconds, and
 peak memory is the largest resident size of one flow step.
-``agt_bconv_prod`` and ``agt_bconv_recip`` have the same logic in both builds,
-so their rows stand for both.
+``agt_bconv_prod``, ``agt_bconv_recip`` and ``agt_ksw_size`` have the same
+logic in both builds, so their rows stand for both. The ``agt_ksw_size`` row
+was run with ``make pnr-unit UNIT=agt_ksw_size BUILD=full``.
 
-LAYOUT_TABLE
+==================  =====  =====  ======  ====  ========  =======  ========  =======  ===  ========  ========  =======  ======
+Design              Build  Cells  Placed  Area  WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Wall min  Peak GB  Result
+==================  =====  =====  ======  ====  ========  =======  ========  =======  ===  ========  ========  =======  ======
+agt_bconv_prod      small  1,975  1,994   242   +892      +47      +1490     +46      0    0         9.9       1.6      pass
+agt_bconv_recip     full   1,089  1,222   154   +1376     +8       +1722     +28      0    0         15.5      1.4      pass
+agt_strm_share      full   1,568  1,722   182   +371      +5       +985      +26      0    0         9.6       1.3      pass
+agt_perm_auto_addr  full   4,768  5,152   546   +71       +207     +870      +150     0    0         22.4      1.5      pass
+agt_cmd_open        full   1,250  1,695   139   +716      +2       +1166     +24      0    0         14.3      1.3      pass
+agt_ksw_size        full   1,162  1,252   174   +1531     +8       +1796     +28      0    0         7.1       1.3      pass
+==================  =====  =====  ======  ====  ========  =======  ========  =======  ===  ========  ========  =======  ======
 
 Every finished run routes without an open or a DRC violation and meets setup
 and hold at both corners. The worst setup path of ``agt_perm_auto_addr``,
