@@ -662,9 +662,9 @@ One run is started with ``make pnr-unit UNIT=agt_ntt_bfly BUILD=full``, where
 ``BUILD`` names the configuration. ``PNR_CELL_LIMIT`` sets the cell limit
 of ``syn/pnr.sh`` (40,000), and a limit of 0 stops every run after synthesis,
 which gives a design's cell count in a few minutes. Runs of 1,000 to 5,000
-cells took 10 to 22 minutes on two cores of a loaded machine, and a run of
-27,600 cells needed over 90 minutes and 7.8 GB, so each run is kept near or
-below 30,000 cells.
+cells took 4 to 22 minutes on two cores, 13,711 cells took 81 minutes and
+5.0 GB, and a run of 27,600 cells needed over 90 minutes and 7.8 GB, so each
+run is kept near or below 30,000 cells.
 
 .. code-block:: sh
 
@@ -730,36 +730,43 @@ Layout results
 
 The runs below were made with ``syn/pnr.sh`` on a copy of the tree, at most
 two at a time on two cores each, and read with ``syn/pnr_check.py``. The
-machine's load average stayed between 20 and 30 from other jobs throughout, so
-each step got about half a core per thread, and the wall times are two to
-three times those of an idle machine. Cells is the synthesized count, Placed
+machine's load average was 20 to 30 from other jobs for most of the runs, so
+a step got about half a core per thread, and it fell below 10 for the last
+two (``agt_ntt_addr`` and the end of ``agt_twid_seed``). Cells is the synthesized count, Placed
 the count after timing repair and clock tree synthesis without fill and tap
 cells, and Area their area in square microns. Slack is in picoseconds, and
 peak memory is the largest resident size of one flow step.
 ``agt_bconv_prod``, ``agt_bconv_recip`` and ``agt_ksw_size`` have the same
-logic in both builds, so their rows stand for both. The ``agt_ksw_size`` row
-was run with ``make pnr-unit UNIT=agt_ksw_size BUILD=full``.
+logic in both builds, so their rows stand for both. The ``agt_ksw_size``,
+``agt_ntt_addr`` and ``agt_strm_ctrl`` runs were started with ``make
+pnr-unit``, the others by a queue around ``syn/pnr.sh``.
 
-==================  =====  =====  ======  ====  ========  =======  ========  =======  ===  ========  ========  =======  ======
-Design              Build  Cells  Placed  Area  WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Wall min  Peak GB  Result
-==================  =====  =====  ======  ====  ========  =======  ========  =======  ===  ========  ========  =======  ======
-agt_bconv_prod      small  1,975  1,994   242   +892      +47      +1490     +46      0    0         9.9       1.6      pass
-agt_bconv_recip     full   1,089  1,222   154   +1376     +8       +1722     +28      0    0         15.5      1.4      pass
-agt_strm_share      full   1,568  1,722   182   +371      +5       +985      +26      0    0         9.6       1.3      pass
-agt_perm_auto_addr  full   4,768  5,152   546   +71       +207     +870      +150     0    0         22.4      1.5      pass
-agt_cmd_open        full   1,250  1,695   139   +716      +2       +1166     +24      0    0         14.3      1.3      pass
-agt_ksw_size        full   1,162  1,252   174   +1531     +8       +1796     +28      0    0         7.1       1.3      pass
-==================  =====  =====  ======  ====  ========  =======  ========  =======  ===  ========  ========  =======  ======
+==================  =====  ======  ======  =====  ========  =======  ========  =======  ===  ========  ========  =======  ======
+Design              Build  Cells   Placed  Area   WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Wall min  Peak GB  Result
+==================  =====  ======  ======  =====  ========  =======  ========  =======  ===  ========  ========  =======  ======
+agt_bconv_prod      small  1,975   1,994   242    +892      +47      +1490     +46      0    0         9.9       1.6      pass
+agt_bconv_recip     full   1,089   1,222   154    +1376     +8       +1722     +28      0    0         15.5      1.4      pass
+agt_strm_share      full   1,568   1,722   182    +371      +5       +985      +26      0    0         9.6       1.3      pass
+agt_perm_auto_addr  full   4,768   5,152   546    +71       +207     +870      +150     0    0         22.4      1.5      pass
+agt_cmd_open        full   1,250   1,695   139    +716      +2       +1166     +24      0    0         14.3      1.3      pass
+agt_ksw_size        full   1,162   1,252   174    +1531     +8       +1796     +28      0    0         7.1       1.3      pass
+agt_ntt_addr        small  1,630   1,786   180    +339      +100     +1006     +100     0    0         3.9       1.2      pass
+agt_twid_seed       full   13,711  15,096  1,942  +389      +14      +998      +11      0    0         81.2      5.0      pass
+==================  =====  ======  ======  =====  ========  =======  ========  =======  ===  ========  ========  =======  ======
 
 Every finished run routes without an open or a DRC violation and meets setup
-and hold at both corners. The worst setup path of ``agt_perm_auto_addr``,
+and hold at both corners. ``agt_strm_ctrl`` (full, 2,101 cells) stopped at
+pin placement, because its 2,555 ports need a die perimeter of 245 um and the
+floorplan at 40% utilization gives 105 um. Such a port-bound submodule needs
+a die size of its own in the configuration, which has not been added, so it
+has no layout figure. The worst setup path of ``agt_perm_auto_addr``,
 +71 ps at WC, runs from the ``kind_i`` port through the address generator to
 ``addr_o``, a path that the constraints give 1.5 ns of the cycle. In
 ``agt_strm_share`` the worst setup path is the one from the caps to
 ``open_room_o`` described above, +371 ps after routing against +439 ps in
 synthesis. The tightest hold checks, 2 to 8 ps, start at input ports with the
-50 ps minimum delay, or are the removal checks of the reset at the fast
-corner, which the repair after clock tree synthesis holds just above zero.
+50 ps minimum delay, or are removal checks of the reset, which the repair
+after clock tree synthesis holds just above zero.
 
 The lane ``agt_ntt_bfly`` with its Barrett multiplier (27,631 cells, the
 same in both builds) did not finish. The run went through synthesis,
@@ -788,7 +795,6 @@ agt_cmd_open            small  335
 agt_strm_swb            full   561
 agt_strm_store          full   963
 agt_cmd_alloc           full   2,008
-agt_strm_ctrl           full   2,101
 agt_perm_auto_intake    full   2,295
 agt_cmd_end             full   2,444
 agt_bconv_intake        full   2,971
