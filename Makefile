@@ -26,7 +26,7 @@ PYTEST := python3 -m pytest -ra
 need = command -v $(1) >/dev/null || { echo "error: $(1) is not installed or not on PATH" >&2; exit 1; }
 need_python = python3 -c 'import $(1)' 2>/dev/null || { echo "error: python3 lacks $(1); install dv/requirements.txt" >&2; exit 1; }
 
-.PHONY: all ci lint elab test test-long coverage ksw-long ops-long full-long unit-long mutants mutants-all mutants-ci formal model synth synth-unit ntt-rate alu-rate strm-rate tenants ksw-budget ksw-rate ksw-largest format format-check clean uc1-rate netlist-check \
+.PHONY: all ci lint elab test test-long coverage ksw-long ops-long full-long unit-long mutants mutants-all mutants-ci formal model synth synth-unit ntt-rate alu-rate strm-rate tenants ksw-budget ksw-rate ksw-largest format format-check clean uc1-rate netlist-check pnr pnr-unit \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -250,6 +250,48 @@ netlist-check:
 	$(need_test_tools)
 	prlimit --as=$(SYNTH_MEMORY_CAP) syn/netlist.sh agt_top small
 	prlimit --as=$(SYNTH_MEMORY_CAP) $(PYTEST) syn/netlist
+# Layout. Each build:design of PNR_RUNS goes from RTL to a routed design in
+# build/pnr/<build>_<design>, PNR_JOBS at a time on PNR_CORES cores each, and
+# syn/pnr_check.py fails on any open, DRC violation or negative slack. About
+# 30,000 cells take an hour and up to 9 GB, so the runs are kept near that.
+# Submodules with the same logic in both builds run once. The list follows the
+# plan in doc/synthesis.rst, smallest distinct submodules first.
+PNR_SHARED := small:agt_bconv_prod full:agt_bconv_recip full:agt_ntt_bfly small:agt_spad_rotate \
+	full:agt_ksw_size full:agt_strm_gearbox full:agt_strm_row_buf full:agt_perm_omega full:agt_spad_bank
+PNR_UNITS := agt_strm_share agt_perm_auto_addr agt_twid_seed agt_cmd_open agt_csr_ctx agt_ntt_addr \
+	agt_alu_store agt_perm_turn agt_strm_ctrl agt_bconv_intake agt_cmd_alloc agt_perm_auto_intake \
+	agt_cmd_end agt_strm_store agt_strm_swb agt_strm_dfetch agt_strm_load agt_strm_rstream \
+	agt_cmd_const agt_cmd_plan agt_ksw_setup agt_cmd_seq_const agt_cmd_seq_fault agt_cmd_seq_data \
+	agt_cmd_seq_slots agt_ksw agt_ksw_pass agt_cmd_issue agt_cmd_disp agt_cmd_ring agt_strm_pf \
+	agt_strm_wr_port agt_strm_rd_port agt_twid_derive agt_bconv_wbuf agt_perm_auto_wr \
+	agt_perm_auto_tag agt_param
+PNR_RUNS ?= $(PNR_SHARED) $(foreach unit,$(PNR_UNITS),full:$(unit) small:$(unit))
+PNR_JOBS ?= 2
+PNR_CORES ?= 2
+PNR_CPUS ?= 0-$$(( $(CORES) - 1 ))
+PNR_MEMORY_CAP ?= 12000000000
+PNR_WORK := build/pnr
+pnr_folders = $(foreach run,$(1),$(PNR_WORK)/$(subst :,_,$(run)))
+pnr_start = prlimit --as=$(PNR_MEMORY_CAP) taskset -c $(PNR_CPUS) nice -n 5 env NUM_CORES=$(PNR_CORES) PNR_WORK=$(abspath $(PNR_WORK))
+define need_pnr_tools
+	@$(call need,openroad)
+	@$(call need,taskset)
+endef
+pnr:
+	$(need_pnr_tools)
+	@mkdir -p $(PNR_WORK)
+	printf '%s\n' $(PNR_RUNS) | xargs -P $(PNR_JOBS) -I RUN sh -c \
+		'$(pnr_start) syn/pnr.sh $${0#*:} $${0%%:*} > $(PNR_WORK)/$${0%%:*}_$${0#*:}.log 2>&1 || echo "error: layout of $$0 failed, see $(PNR_WORK)/$${0%%:*}_$${0#*:}" >&2' RUN
+	python3 syn/pnr_check.py $(call pnr_folders,$(PNR_RUNS)) | tee $(PNR_WORK)/report.txt
+# One run, as in make pnr-unit UNIT=agt_param BUILD=full. BUILD names the
+# configuration here, and the run still works in build/pnr.
+pnr-unit:
+	$(need_pnr_tools)
+	@case "$(BUILD)" in small|full) ;; *) echo "error: give BUILD=small or BUILD=full" >&2; exit 1;; esac
+	@test -n "$(UNIT)" || { echo "error: give UNIT=<module>" >&2; exit 1; }
+	@mkdir -p $(PNR_WORK)
+	$(pnr_start) syn/pnr.sh $(UNIT) $(BUILD) || true
+	python3 syn/pnr_check.py $(call pnr_folders,$(BUILD):$(UNIT))
 
 alu-rate:
 	@$(call need_python,pytest)

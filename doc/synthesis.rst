@@ -765,3 +765,224 @@ alone, because OpenROAD links only cells with a LEF view. Such a run has no
 buffer trees on its high-fanout nets, and a stage of more than a nanosecond
 on such a path is that and not logic depth. This applies to the ``agt_csr``,
 ``agt_twid`` and ``agt_alu`` rows.
+
+Layout
+------
+
+The layout flow is the stock OpenROAD flow on ASAP7, from the same
+``syn/config.mk`` and ``syn/constraint.sdc`` as synthesis. ``syn/pnr.sh
+DESIGN BUILD`` runs it in ``build/pnr/<build>_<design>`` with ``LAYOUT=1``,
+which keeps every multiplier lane in its unit because a black box has no LEF
+view to place. The floorplan is sized at 40% core utilization with a
+placement density of 0.60, and the macros keep a 2 um halo. Timing is checked
+at the slow corner (WC) and the fast corner (BC) with the 2.5 ns clock of the
+constraints.
+
+A design goes through layout whole when its synthesized netlist has at most
+40,000 cells. ``syn/pnr.sh`` stops a larger one after synthesis, and such a
+unit is laid out as its submodules, down to its replicated lanes and control
+blocks. A submodule run uses the submodule's own default parameters, which
+come from the configuration struct of the build, so most submodules need one
+run per build. Where a submodule has the same ports and the same elaborated
+logic in both builds (compared with Yosys after elaboration), one run serves
+both and the tables give its build as "both".
+
+``syn/pnr_check.py`` reads each run's reports and fails a run on any of
+these: a flow step that stopped, a missing or cut-off report, a signal net
+without wires, a violation left in the detailed router's DRC report, or a
+negative worst setup or hold slack at either corner. The setup and hold
+figures include the recovery and removal checks of the reset. The routed
+figures come from ``syn/pnr_final.tcl``, which the flow runs after its own
+final report, with parasitics extracted by OpenRCX.
+
+Constraints
+~~~~~~~~~~~
+
+Every input and output has a 500 ps maximum and a 50 ps minimum delay against
+the clock, the reset included. There is one timing exception, on the reset
+port. Synthesis and placement see the reset as a single unbuffered net, so it
+is a false path until placement has built its buffer tree. The layout flow
+removes the exception before clock tree synthesis (``syn/pnr_cts.tcl``), so
+the repair after clock tree synthesis and every later report time the reset
+as recovery and removal against the propagated clock.
+
+Running
+~~~~~~~
+
+``make pnr`` runs every ``build:design`` pair of ``PNR_RUNS``, ``PNR_JOBS``
+at a time (2), on ``PNR_CORES`` cores each (2), on the cores in ``PNR_CPUS``
+and under an address-space cap of ``PNR_MEMORY_CAP`` bytes per run (12 GB),
+and then ``syn/pnr_check.py`` prints the table below and fails on any fault.
+One run is started with ``make pnr-unit UNIT=agt_ntt_bfly BUILD=full``, where
+``BUILD`` names the configuration. ``PNR_CELL_LIMIT`` sets the cell limit
+of ``syn/pnr.sh`` (40,000), and a limit of 0 stops every run after synthesis,
+which gives a design's cell count in a few minutes. Runs of 1,000 to 5,000
+cells took 4 to 22 minutes on two cores, 13,711 cells took 81 minutes and
+5.0 GB, and a run of 27,600 cells needed over 90 minutes and 7.8 GB, so each
+run is kept near or below 30,000 cells.
+
+.. code-block:: sh
+
+   make pnr PNR_RUNS="full:agt_ntt_bfly small:agt_ntt_addr" PNR_JOBS=2
+   python3 syn/pnr_check.py build/pnr/full_agt_ntt_bfly
+
+Plan
+~~~~
+
+The table gives each unit's synthesized size from the Results above and the
+form it takes in layout. Every unit of the full build is over 40,000 cells
+except ``agt_param``. In the small build only ``agt_ntt``, ``agt_perm``,
+``agt_spad`` and ``agt_twid`` have been synthesized whole, each with its lanes
+or banks boxed and already over the limit. The other units of the small
+build are smaller than in the full build but hold the same multiplier lanes
+and wide buffers, so they are split the same way. The layout runs are listed
+in the order of the plan, the smallest distinct submodules of every unit
+first.
+
+=============  ==================  ==================  ======================================================
+Unit           Cells, full         Cells, small        Form in layout (both builds unless named)
+=============  ==================  ==================  ======================================================
+agt_csr        68,546              not synthesized     ``agt_csr_ctx``, the register decode around it is not
+                                                       separable
+agt_param      30,250              not synthesized     whole
+agt_cmd        377,701             not synthesized     ``agt_cmd_open``, ``agt_cmd_alloc``, ``agt_cmd_end``,
+                                                       ``agt_cmd_const``, ``agt_cmd_plan``, ``agt_cmd_issue``,
+                                                       ``agt_cmd_disp``, ``agt_cmd_ring``, ``agt_cmd_seq`` and
+                                                       its four parts, ``agt_ksw``, ``agt_ksw_setup``,
+                                                       ``agt_ksw_pass``
+agt_strm       991,384             not synthesized     ``agt_strm_share``, ``agt_strm_ctrl``, ``agt_strm_store``,
+                                                       ``agt_strm_swb``, ``agt_strm_dfetch``, ``agt_strm_load``,
+                                                       ``agt_strm_rstream``, ``agt_strm_pf``,
+                                                       ``agt_strm_wr_port``, ``agt_strm_rd_port``,
+                                                       ``agt_strm_pack``, ``agt_strm_unpack``,
+                                                       ``agt_strm_pull``, ``agt_strm_rpool``,
+                                                       ``agt_strm_wstream``
+agt_spad       352,210 (banks      68,838 (banks       ``agt_spad_rotate`` and ``agt_spad_bank``, each the same
+               boxed)              boxed)              in both builds
+agt_ntt        not synthesized     34,121 (lanes       the lane ``agt_ntt_bfly`` with its Barrett multiplier
+               whole               boxed)              (the same in both builds), ``agt_ntt_addr``,
+                                                       ``agt_ntt_ring`` is over the limit with its lanes boxed
+agt_twid       287,094 (lanes      176,555 (lanes      ``agt_twid_seed``, ``agt_twid_derive``, and the Barrett
+               boxed)              boxed)              lane as in ``agt_ntt_bfly``
+agt_perm       not synthesized     144,379             ``agt_perm_turn``, ``agt_perm_lanes`` (83,319 in the
+               whole                                   full build)
+agt_alu        1,369,655 (lanes    not synthesized     ``agt_alu_store``, ``agt_alu_fetch`` is over the limit
+               boxed)                                  (826,605 in the full build), ``agt_alu_lanes`` holds
+                                                       two Barrett multipliers per lane
+agt_perm_auto  1,086,992           not synthesized     ``agt_perm_auto_addr``, ``agt_perm_auto_intake``,
+                                                       ``agt_perm_auto_wr``, ``agt_perm_auto_tag``,
+                                                       ``agt_perm_omega`` (the same in both builds),
+                                                       ``agt_perm_turn``
+agt_bconv      144,746 (MAC and    not synthesized     ``agt_bconv_prod`` and ``agt_bconv_recip`` (each the
+               reduction boxed)                        same in both builds), ``agt_bconv_intake``,
+                                                       ``agt_bconv_wbuf``, the MAC array and the reduction
+                                                       are over the limit (Results)
+agt_top        not finished        own logic 16        the eleven units above
+=============  ==================  ==================  ======================================================
+
+Layout results
+~~~~~~~~~~~~~~
+
+The runs below were made with ``syn/pnr.sh`` on a copy of the tree, at most
+two at a time on two cores each, and read with ``syn/pnr_check.py``. The
+machine's load average was 20 to 30 from other jobs for most of the runs, so
+a step got about half a core per thread, and it fell below 10 for the last
+two (``agt_ntt_addr`` and the end of ``agt_twid_seed``). Cells is the synthesized count, Placed
+the count after timing repair and clock tree synthesis without fill and tap
+cells, and Area their area in square microns. Slack is in picoseconds, and
+peak memory is the largest resident size of one flow step.
+``agt_bconv_prod``, ``agt_bconv_recip`` and ``agt_ksw_size`` have the same
+logic in both builds, so their rows stand for both. The ``agt_ksw_size``,
+``agt_ntt_addr`` and ``agt_strm_ctrl`` runs were started with ``make
+pnr-unit``, the others by a queue around ``syn/pnr.sh``.
+
+==================  =====  ======  ======  =====  ========  =======  ========  =======  ===  ========  ========  =======  ======
+Design              Build  Cells   Placed  Area   WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Wall min  Peak GB  Result
+==================  =====  ======  ======  =====  ========  =======  ========  =======  ===  ========  ========  =======  ======
+agt_bconv_prod      small  1,975   1,994   242    +892      +47      +1490     +46      0    0         9.9       1.6      pass
+agt_bconv_recip     full   1,089   1,222   154    +1376     +8       +1722     +28      0    0         15.5      1.4      pass
+agt_strm_share      full   1,568   1,722   182    +371      +5       +985      +26      0    0         9.6       1.3      pass
+agt_perm_auto_addr  full   4,768   5,152   546    +71       +207     +870      +150     0    0         22.4      1.5      pass
+agt_cmd_open        full   1,250   1,695   139    +716      +2       +1166     +24      0    0         14.3      1.3      pass
+agt_ksw_size        full   1,162   1,252   174    +1531     +8       +1796     +28      0    0         7.1       1.3      pass
+agt_ntt_addr        small  1,630   1,786   180    +339      +100     +1006     +100     0    0         3.9       1.2      pass
+agt_twid_seed       full   13,711  15,096  1,942  +389      +14      +998      +11      0    0         81.2      5.0      pass
+==================  =====  ======  ======  =====  ========  =======  ========  =======  ===  ========  ========  =======  ======
+
+Every finished run routes without an open or a DRC violation and meets setup
+and hold at both corners. ``agt_strm_ctrl`` (full, 2,101 cells) stopped at
+pin placement, because its 2,555 ports need a die perimeter of 245 um and the
+floorplan at 40% utilization gives 105 um. Such a port-bound submodule needs
+a die size of its own in the configuration, which has not been added, so it
+has no layout figure. The worst setup path of ``agt_perm_auto_addr``,
++71 ps at WC, runs from the ``kind_i`` port through the address generator to
+``addr_o``, a path that the constraints give 1.5 ns of the cycle. In
+``agt_strm_share`` the worst setup path is the one from the caps to
+``open_room_o`` described above, +371 ps after routing against +439 ps in
+synthesis. The tightest hold checks, 2 to 8 ps, start at input ports with the
+50 ps minimum delay, or are removal checks of the reset, which the repair
+after clock tree synthesis holds just above zero.
+
+The lane ``agt_ntt_bfly`` with its Barrett multiplier (27,631 cells, the
+same in both builds) did not finish. The run went through synthesis,
+placement, clock tree synthesis and global routing in 34 minutes, and a
+90-minute limit per run stopped it after 56 minutes in the detailed router,
+in its second pass, with 4,082 violations left after the first pass and 2,923
+part way through the second, at 7.8 GB. After global routing, with placement
+parasitics, its worst setup slack was +434 ps at WC and +1294 ps at BC, and
+its worst hold slack +34 ps at WC and +0.3 ps at BC. These are not routed
+figures, so the lane has no layout result, and the Barrett lane of
+``agt_twid`` and ``agt_alu_lanes`` has none either.
+
+Not run
+~~~~~~~
+
+The rest of the plan has not been laid out. Every submodule of ``make pnr``'s
+list that is not in the table above was not reached in the time of this
+session, in the order of the plan, and has no layout figure. The sizes of the
+next ones in the plan were measured with ``PNR_CELL_LIMIT=0``, and all of
+them are under the limit:
+
+======================  =====  ======
+Submodule               Build  Cells
+======================  =====  ======
+agt_cmd_open            small  335
+agt_strm_swb            full   561
+agt_strm_store          full   963
+agt_cmd_alloc           full   2,008
+agt_perm_auto_intake    full   2,295
+agt_cmd_end             full   2,444
+agt_bconv_intake        full   2,971
+agt_twid_seed           small  10,424
+agt_csr_ctx             small  14,428
+agt_perm_turn           small  25,960
+======================  =====  ======
+
+The submodules below are over the 40,000-cell limit in their own default form, so they need
+a further split or a reduced configuration before they can run at all. Their
+cell counts come from the Results above unless the table names
+``syn/pnr.sh``.
+
+====================  ===========================  =======================================================
+Submodule             Cells                        Cause
+====================  ===========================  =======================================================
+agt_alu_fetch         826,605 (full)               48 operand buffers of at most 4,096 bits each, built
+                                                   from flip-flops by ``agt_ram_1r1w``
+agt_alu_lanes         not synthesized              two ``agt_mulred`` of 32 lanes (full) or 8 (small),
+                                                   where one lane is 23,524 cells
+agt_bconv_mac         794,661 (full), 198,874      1,024 and 256 digit products, counted without them
+                      (small)
+agt_bconv_red         363,328 (full), 88,383       768 and 192 digit products, counted without them
+                      (small)
+agt_ntt_ring          110,721 (full, lanes boxed)  twiddle set registers and the lane interconnect
+agt_perm_lanes        83,319 (full)                the lane crossbar of the corner turn
+agt_strm_wstream      72,263 (full)                per-slot write stream state
+agt_csr around        68,546 (full, with the       the register decode cannot be laid out without
+agt_csr_ctx           context block)               ``agt_csr_ctx``
+agt_csr_ctx           60,592 (full)                the context registers of 64 contexts in flip-flops,
+                                                   and its small RAMs, measured by ``syn/pnr.sh``
+agt_spad_rotate       141,312 (both builds)        six levels of word multiplexers at its default of 64
+                                                   words, measured by ``syn/pnr.sh``
+agt_alu_store         87,346 (small)               its row buffers of at most 4,096 bits each in
+                                                   flip-flops, measured by ``syn/pnr.sh``
+====================  ===========================  =======================================================
