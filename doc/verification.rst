@@ -987,17 +987,15 @@ Survivors are resolved as follows:
        so its fault is never taken and the job never ends.
        checked_no_workspace stops on its watchdog at its first such job.
    * - M99
-     - Survives, and is not resolved. The fault resets ``yield_q`` to one,
-       but the register is loaded in every cycle and read only while a write
-       stream's run is in progress, which is never the first cycle after
-       reset, so no test can see it. eqy (with the row FIFO and the gearbox
-       as black boxes) reports the two versions equivalent, but it does not
-       judge reset values here: it also passes a reset value of one for
-       ``park_q``, which
-       starts a run of no length after reset that only an abort of job 0
-       ends. That the reset value of ``yield_q`` is never read therefore
-       rests on inspection, the eqy run is not kept as a proof, and the row
-       needs a waiver beyond the two that the project allows.
+     - Proved equivalent by k-induction with SymbiYosys
+       (``dv/formal/mutants/run_m99.sh``), which counts reset values. The
+       miter compares the outputs and every register of the original and the
+       mutated copy from a reset in the first step, with ``yield_q`` allowed
+       to differ only while ``group_rows_q`` is zero, so ``hold_rows`` is the
+       same in both and the proof closes at depth 2 on the small build.
+       eqy is not used for this row, because it also passed a reset value of
+       one for ``park_q``, whereas the miter fails on that copy in its second
+       step.
 
 
 A mutant's test runs with ``COCOTB_MAX_FAILURES=1``, so a killed mutant ends
