@@ -995,7 +995,9 @@ Survivors are resolved as follows:
        same in both and the proof closes at depth 2 on the small build.
        eqy is not used for this row, because it also passed a reset value of
        one for ``park_q``, whereas the miter fails on that copy in its second
-       step.
+       step. On the full build the base case passed, but the induction step
+       was stopped undecided after 29 minutes with bitwuzla and 10 minutes
+       with yices, so the proof stands for the small build only.
 
 
 A mutant's test runs with ``COCOTB_MAX_FAILURES=1``, so a killed mutant ends
