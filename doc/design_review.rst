@@ -696,3 +696,63 @@ N = 2^14 with l = Q = α = K = 20, whose digit and special limbs both run in
 two slices, also passed on the small build (``make ksw-long``, 1,004,991
 cycles for its phase of three jobs). The full build was not run in this
 review.
+
+The change of the transform datapath to four limb contexts (agt_ntt and
+agt_twid, with one twiddle set per x shared by its blocks) then went through
+a review by a reader who had not written it. It worked cases through the RTL
+and ran each suspicion as an agt_ntt unit test on both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 9 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - N1
+     - A kill while agt_ntt holds four limbs of the largest N and one more
+       waits in each job slot's task register. The last completion came
+       33,065 cycles after the kill in the full build against the 25,344 of
+       the stop bound (21,735 against 15,104 small), because the Interface
+       specification still counted C_U = 2 limbs for agt_ntt, which now
+       holds four.
+     - medium
+     - The Interface specification counts C_U = 4 limbs for agt_ntt, and the
+       NTT rows of its stop bound grow to 2624 to 33856 cycles (full) and
+       5440 to 22720 (small). A unit that holds more tasks ahead stops later,
+       and the bound says so.
+     - agt_ntt unit test stop_bound_limbs_ahead
+       (``dv/unit/ntt/test_ntt_review.py``, both builds), which failed
+       against the old bound.
+   * - N2
+     - The port table of the Transform datapath document said one twiddle
+       set per block, where one set per x is now taken by every block of that
+       x through a use count.
+     - low
+     - The row is reworded.
+     - None (document).
+
+These held, each in the same unit bench on both builds with the RTL's
+assertions on:
+
+* An N = 2^16 limb (2^14 small) followed by four N = 2^12 limbs of their own
+  moduli in both directions, with all four contexts full and the large
+  limb's context and table slot reused by the fifth limb, exact against
+  galois and completed in task order (large_then_four_small).
+* Nine limbs of every N with a slow consumer of completions and contention
+  on the scratchpad ports. Every context was reused, the set queue was full
+  for thousands of cycles, a set was pushed in the cycle the ring took one,
+  and use counts of 255 and 0 occurred (contexts_reused_under_backpressure).
+* A reset with four limbs in the datapath and sets queued in the middle of a
+  row pass, followed by exact limbs and no completion left from before the
+  reset (reset_with_four_limbs).
+
+By reading alone, the set queue and its use-count queue stay in step (the
+count is pushed about 10 cycles before its set reaches the head, and one pop
+takes both), the largest use count is 255 and fits its 8 bits, a table slot
+and a limb context are freed only after their last use, and the small
+build's borrowed product lane keeps each square's own modulus. A top-level
+kill of an NTT job, the timing of the new selects and the ASAP7 macro builds
+of the table RAM and the set queue were not checked in this review.

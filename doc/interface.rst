@@ -851,7 +851,7 @@ unit holds, and L_U its longest task among the jobs in flight.
      - L_U in cycles
    * - agt_ntt
      - NTT, INTT, RESCALE, MODSWITCH, KEYSWITCH
-     - 2 limbs
+     - 4 limbs
      - N·log2(N)/W + 64P per limb
    * - agt_alu
      - element-wise, RESCALE, MODSWITCH, BCONV, KEYSWITCH
@@ -886,11 +886,11 @@ bound without L_m + 512 is:
      - 2^15
      - 2^16
    * - NTT, INTT, RESCALE, MODSWITCH
-     - 1984
-     - 3328
-     - 6208
-     - 12352
-     - 25408
+     - 2624
+     - 4416
+     - 8256
+     - 16448
+     - 33856
    * - ADD, SUB, MUL, MAC
      - 1600
      - 2624
@@ -925,9 +925,9 @@ bound without L_m + 512 is:
      - 2^13
      - 2^14
    * - NTT, INTT, RESCALE, MODSWITCH
-     - 3648
-     - 7488
-     - 15168
+     - 5440
+     - 11200
+     - 22720
    * - ADD, SUB, MUL, MAC
      - 3520
      - 6592

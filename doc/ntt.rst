@@ -253,7 +253,8 @@ Signals                                  From, to     Meaning
                                                       bit length of q, root
 ``order_valid``, ``order``               twid, ntt    One pass to read: context and pass index,
                                                       in the order of the sets
-``set_valid``, ``set``                   twid, ntt    One twiddle set per block, in block order
+``set_valid``, ``set``                   twid, ntt    One twiddle set per x, in block order,
+                                                      taken by each block of that x
 ``cmd_valid_o``, ``cmd_o``               ntt, perm    One vector read: request, group size,
                                                       read map, block side-band
 ``blk_valid``, ``blk``, ``blk_info``     perm, ntt    Block in ring order

@@ -154,7 +154,7 @@ async def reset_with_four_limbs(dut):
 
 # The Interface specification's NTT row of the stop bound before the memory
 # term, at the largest N of each build, less its 64 cycles of sequencer time
-STOP_BOUND_NTT = {"small": 15168 - 64, "full": 25408 - 64}
+STOP_BOUND_NTT = {"small": 22720 - 64, "full": 33856 - 64}
 JOB_SLOTS = 2 if ntt_tests.SMALL else 4
 
 

@@ -28,9 +28,6 @@ def test_limb_contexts(build):
     run(build, TESTS)
 
 
-# agt_ntt holds four limbs since it got four contexts, while the stop bound
-# of the Interface specification still counts two
-@pytest.mark.xfail(strict=True, reason="NTT stop bound counts C_U = 2 limbs for agt_ntt, which holds 4")
 @pytest.mark.parametrize("build", ["small", "full"])
 def test_stop_bound_limbs_ahead(build):
     run(build, STOP_TESTS)
