@@ -334,8 +334,10 @@ twiddles per row plus log2 W block factors, spread over log2 W laps, which is
 33 products per cycle in the full build and 11.5 in the small build. We give
 them 36 and 12 multiplier lanes, and a twiddle FIFO smooths the difference
 between laps. Column-pass twiddles are the same for every block of a limb and
-are made once per limb. All of this is per limb and double-buffered ahead of
-the limb, so a change of slot or ring degree between limbs costs no stall.
+are made once per limb. All of this is per limb and built ahead of the limb
+in one of four limb contexts, while two limbs share the ring, so a change of
+slot or ring degree between limbs costs no stall. agt_ntt holds the same
+four limbs, which the stop bound of the Interface specification counts.
 
 Automorphism
 ------------
