@@ -98,6 +98,8 @@ LONG_FORMS = {
     # level runs every unit in CI
     "unit/*/test_*_full.py::test_*": "unit-long",
     "unit/cmd/test_cmd.py::test_cmd[full_narrow]": "unit-long",
+    # The full build's limb context and stop bound review cases of agt_ntt
+    "unit/ntt/test_ntt_review.py::test_*[full]": "unit-long",
     "unit/cmd/test_ksw_pass.py::test_ksw_pass[full]": "unit-long",
     "unit/csr/test_csr.py::test_csr[full]": "unit-long",
     "unit/spad/test_spad.py::test_spad*[full]": "unit-long",
