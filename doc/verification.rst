@@ -1600,6 +1600,18 @@ unit-long``. Two build settings cut the rest:
 Each test's CPU seconds, counted from its setup with the builds it ran,
 are kept in the JUnit results as the property ``cpu_seconds``.
 
+The whole ``.ci/run`` was also run on 8 cores on a clean clone of commit
+2b2282d, with an empty HOME, after the KEYSWITCH phase steps, the four limb
+contexts of the transform datapath, the packer's parking and their tests had
+been merged. Other simulations ran beside it for part of the time. It passed
+in 1,238 seconds (21 minutes) with 7,066 CPU-seconds of user and system
+time: 505 tests passed and the two ``test_ntt_rate_target`` tests failed as
+expected, every unit met the coverage target (97.7% of lines and 98.6% of
+branches in all) with all 25 cover points hit, the 30 rows of ``make
+mutants-ci`` were killed in 1,169 CPU-seconds, and the proofs of ``make
+formal`` passed. The tree of that run was not measured on two cores. By its
+CPU time it would take about an hour there.
+
 The whole ``.ci/run`` was run on a clean clone of commit dc2fa40 with an
 empty HOME, so with an empty ccache, limited to two cores (6 and 7) with
 ``taskset`` while other jobs kept the machine's other six cores busy. It
