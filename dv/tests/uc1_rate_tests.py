@@ -8,11 +8,9 @@ from cocotb.triggers import ClockCycles
 from agt_env import AxiProfile, Env
 from agt_model import block as b
 from agt_model import desc as d
-from ops_tests import descriptor, outcome_failures, phase_cycles, prepare, settle
-from usecase_tests import (CIPHER_SHAPE, LATENCY, SCALE, SequenceBuilder, Keys, automorphism,
-                           check_decryption, negacyclic, rotation_elements, useful_products)
-from agt_model.keys import evaluate
-from agt_model.ring import mul_mod
+from ops_tests import outcome_failures, phase_cycles, prepare, settle
+from usecase_tests import (CIPHER_SHAPE, LATENCY, SCALE, SequenceBuilder, Keys,
+                           relinearization_jobs, rotation_elements, rotation_jobs, useful_products)
 
 import ksw_budget
 
@@ -36,44 +34,15 @@ class ContextWork:
 
 
 def relinearization(builder, params, keys, work):
-    log_n, _, _, alpha, limbs = CIPHER_SHAPE
-    first_message, second_message = keys.message(), keys.message()
-    a0, a1, first_phase = keys.encrypt(SCALE * first_message)
-    b0, b1, second_phase = keys.encrypt(SCALE * second_message)
-    a0, a1, b0, b1 = (builder.place(rows) for rows in (a0, a1, b0, b1))
-    d0, d1, d2 = (builder.reserve(log_n, limbs) for _ in range(3))
-    relin_key = keys.switching_key(negacyclic(keys.secret, keys.secret))
-    switch = builder.keyswitch_job(params, alpha, limbs, d2, relin_key)
-    out0, out1 = builder.reserve(log_n, limbs), builder.reserve(log_n, limbs)
-    jobs = [descriptor(d.OP_MUL, limbs, a0, b0, d0),
-            descriptor(d.OP_MUL, limbs, a0, b1, d1),
-            descriptor(d.OP_MAC, limbs, a1, b0, d1),
-            descriptor(d.OP_MUL, limbs, a1, b1, d2),
-            switch,
-            descriptor(d.OP_ADD, limbs, d0, switch.addr[2], out0),
-            descriptor(d.OP_ADD, limbs, d1, switch.addr[3], out1)]
-    expected = mul_mod(evaluate(first_phase, params, range(limbs)),
-                       evaluate(second_phase, params, range(limbs)), keys.column)
-    check = check_decryption(keys, (out0, out1), expected, SCALE * SCALE,
-                             negacyclic(first_message, second_message))
+    jobs, check = relinearization_jobs(builder, params, keys)
     add_part(builder, work, "relinearization", jobs, check)
 
 
 def rotation(builder, params, keys, work, label, element):
-    log_n, _, _, alpha, limbs = CIPHER_SHAPE
     message = keys.message()
     c0, c1, phase = keys.encrypt(SCALE * message)
     c0, c1 = builder.place(c0), builder.place(c1)
-    rotated0, rotated1 = builder.reserve(log_n, limbs), builder.reserve(log_n, limbs)
-    galois_key = keys.switching_key(automorphism(keys.secret, element))
-    switch = builder.keyswitch_job(params, alpha, limbs, rotated1, galois_key)
-    out0 = builder.reserve(log_n, limbs)
-    jobs = [descriptor(d.OP_AUTOMORPHISM, limbs, c0, 0, rotated0, d.FLAG_EVAL, element),
-            descriptor(d.OP_AUTOMORPHISM, limbs, c1, 0, rotated1, d.FLAG_EVAL, element),
-            switch,
-            descriptor(d.OP_ADD, limbs, rotated0, switch.addr[2], out0)]
-    expected = evaluate(automorphism(phase, element), params, range(limbs))
-    check = check_decryption(keys, (out0, switch.addr[3]), expected, SCALE, message, element)
+    jobs, check = rotation_jobs(builder, params, keys, c0, c1, phase, message, element)
     add_part(builder, work, label, jobs, check)
 
 

@@ -201,9 +201,8 @@ def cipher_setup(build, seed):
     return builder, params, slot, keys
 
 
-def relinearize_plan(build):
-    """Tensor product of two ciphertexts by MUL and MAC, KEYSWITCH of d2, ADD into (d0, d1)."""
-    builder, params, slot, keys = cipher_setup(build, 801)
+def relinearization_jobs(builder, params, keys):
+    """Tensor product of two new ciphertexts by MUL and MAC, KEYSWITCH of d2, ADD into (d0, d1)."""
     log_n, _, _, alpha, limbs = CIPHER_SHAPE
     first_message, second_message = keys.message(), keys.message()
     a0, a1, first_phase = keys.encrypt(SCALE * first_message)
@@ -224,6 +223,12 @@ def relinearize_plan(build):
                        evaluate(second_phase, params, range(limbs)), keys.column)
     check = check_decryption(keys, (out0, out1), expected, SCALE * SCALE,
                              negacyclic(first_message, second_message))
+    return jobs, check
+
+
+def relinearize_plan(build):
+    builder, params, slot, keys = cipher_setup(build, 801)
+    jobs, check = relinearization_jobs(builder, params, keys)
     builder.sequence("relinearization", 1, slot, jobs, check)
     return builder.plan
 
@@ -234,25 +239,30 @@ def rotation_elements(log_n):
     return elements + [(CONJUGATION, galois_conjugation(log_n))]
 
 
-def rotation_plan(build):
-    """Rotations by 5^k and conjugation: AUTOMORPHISM of both parts, KEYSWITCH of c1, ADD."""
-    builder, params, slot, keys = cipher_setup(build, 802)
+def rotation_jobs(builder, params, keys, c0, c1, phase, message, element):
+    """AUTOMORPHISM of both parts of (c0, c1), KEYSWITCH of c1, ADD."""
     log_n, _, _, alpha, limbs = CIPHER_SHAPE
+    rotated0, rotated1 = builder.reserve(log_n, limbs), builder.reserve(log_n, limbs)
+    galois_key = keys.switching_key(automorphism(keys.secret, element))
+    switch = builder.keyswitch_job(params, alpha, limbs, rotated1, galois_key)
+    out0 = builder.reserve(log_n, limbs)
+    jobs = [descriptor(d.OP_AUTOMORPHISM, limbs, c0, 0, rotated0, d.FLAG_EVAL, element),
+            descriptor(d.OP_AUTOMORPHISM, limbs, c1, 0, rotated1, d.FLAG_EVAL, element),
+            switch,
+            descriptor(d.OP_ADD, limbs, rotated0, switch.addr[2], out0)]
+    expected = evaluate(automorphism(phase, element), params, range(limbs))
+    check = check_decryption(keys, (out0, switch.addr[3]), expected, SCALE, message, element)
+    return jobs, check
+
+
+def rotation_plan(build):
+    """Rotations by 5^k and conjugation of one ciphertext."""
+    builder, params, slot, keys = cipher_setup(build, 802)
     message = keys.message()
     c0, c1, phase = keys.encrypt(SCALE * message)
     c0, c1 = builder.place(c0), builder.place(c1)
-    for label, element in rotation_elements(log_n):
-        rotated0, rotated1 = builder.reserve(log_n, limbs), builder.reserve(log_n, limbs)
-        galois_key = keys.switching_key(automorphism(keys.secret, element))
-        switch = builder.keyswitch_job(params, alpha, limbs, rotated1, galois_key)
-        out0 = builder.reserve(log_n, limbs)
-        jobs = [descriptor(d.OP_AUTOMORPHISM, limbs, c0, 0, rotated0, d.FLAG_EVAL, element),
-                descriptor(d.OP_AUTOMORPHISM, limbs, c1, 0, rotated1, d.FLAG_EVAL, element),
-                switch,
-                descriptor(d.OP_ADD, limbs, rotated0, switch.addr[2], out0)]
-        expected = evaluate(automorphism(phase, element), params, range(limbs))
-        check = check_decryption(keys, (out0, switch.addr[3]), expected, SCALE, message,
-                                 element)
+    for label, element in rotation_elements(CIPHER_SHAPE[0]):
+        jobs, check = rotation_jobs(builder, params, keys, c0, c1, phase, message, element)
         builder.sequence(label, 1, slot, jobs, check)
     return builder.plan
 
