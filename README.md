@@ -64,8 +64,13 @@ as well.
   agt_alu through pass streams that agt_ksw_pass opens, issues once open,
   discards on a kill or fault and retires after their end records, with the
   landing-slot caps of the overlap rules (Key switching document, which lists
-  where the RTL differs from the streaming schedule). BCONV of more than 16
-  source limbs runs in slices
+  where the RTL differs from the streaming schedule). agt_ksw steps the
+  phases by dependency rather than one after another: the next digit's or
+  ModDown component's inputs load once the last conversion of the phase
+  before has completed, while its transforms and passes drain, and the last
+  digit converts its special limbs first so that ModDown starts behind them.
+  Concurrent assertions check the hazards of two phases in flight. BCONV of
+  more than 16 source limbs runs in slices
 - agt_param: 16 slots with active and shadow copies, epochs, reference counts
   and commits, with shadow writes refused while a commit is pending
 - agt_csr: the register map, doorbells, kill and clear, fault records,
@@ -78,11 +83,15 @@ as well.
   write-back, and pass streams: four read stream engines per job slot with
   pull ports, a landing-slot cap per stream, adaptive prefetch, error fill,
   discards and one slot budget of 32 per port, beside up to six pass write
-  streams per job slot
+  streams per job slot. A pass write stream's run is parked at the end of a
+  nine-block group while a store of another job slot waits
 - agt_ntt, agt_twid, agt_perm: 128 butterflies (32 small) with the
   eight-stage Barrett multiplier, constant-geometry recirculation in which
-  the passes of two limbs alternate, twiddles derived per limb behind the
-  other limb's pass, and the corner turn
+  the passes of two limbs alternate, four limb contexts so that the next
+  limbs' twiddle tables are built while two limbs share the ring, one twiddle
+  set per x shared by its blocks, and the corner turn. The twiddle set FIFO,
+  the corner-turn output FIFOs and the ALU row buffers are behind the RAM
+  wrapper
 - agt_perm_auto: Galois automorphisms X to X^g in both domains, including
   conjugation, through a self-routing Omega network with no permutation
   tables, in two passes per limb (three in the small build above N = 2^12)
@@ -94,7 +103,8 @@ as well.
   limbs, lazy 78-bit sums and one reduction per coefficient, and a FIELD
   fault for a conversion factor at or above its modulus
 - agt_spad: 64 banks (16 small) of 7296 words with SECDED, the conflict-free
-  bank map, vector ports for five clients and the partition check, and a
+  bank map, vector ports for five clients granted in turn, the partition
+  check, and a
   busy flag per job slot so that a job ends only after its last access is
   checked
 - Formal proofs with SymbiYosys of the FIFO, the arbiter, the partition
@@ -103,12 +113,19 @@ as well.
   with the routing and delivery checks also bound into the agt_strm unit
   benches as concurrent assertions
 - The KEYSWITCH reference model, top-level tests with a decryption check under
-  a key generated in the test, and the budget of the streaming schedule, with
-  the faults of its review
+  a key generated in the test, and the budget of the streaming schedule and
+  of the RTL's own form, with the faults of its review. Tests of two phases
+  in flight: a kill and an SLVERR on a key read timed from the AXI read
+  addresses where the next digit's source loads come beside the key reads of
+  the digit before, in-place ModDown at dnum 1 to 4, and two KEYSWITCH jobs
+  of different contexts at once. A bench of agt_cmd's KEYSWITCH tasks and
+  streams against a model of the dependency rules, and a bench of agt_ksw's
+  phase plan and step rule (`dv/unit/ksw`)
 - The acceptance tests of use case 1 (relinearization and rotations by 5^k
   and conjugation at N = 2^12, decrypted in the test) and use case 3 (an
   SLVERR on a key read and a kill in mid-KEYSWITCH, with nothing of the
-  context left at the ports afterwards)
+  context left at the ports afterwards). Use case 1 also runs with every job
+  slot on its own sequence at once (`make uc1-rate`)
 
 ## Running
 
@@ -118,18 +135,20 @@ as well.
 | `make lint` | Verilator `-Wall` and slang on each build, and a Verible format check |
 | `make elab` | Yosys reads each build and fails on any latch, logic loop, undriven or multiply driven net (`elab-small`, `elab-full` for one) |
 | `make test` | The per-landing tests: pytest over `dv/`, unit and top-level tests in parallel, every test that `dv/conftest.py` does not mark long |
-| `make coverage` | The per-landing tests on coverage builds, with line, branch and cover-point figures per unit in `build/coverage/report.txt`. A unit below the 90% target is reported as missed and does not fail the target; a failed test or a missing report section does |
+| `make coverage` | The per-landing tests on coverage builds, with line, branch and cover-point figures per unit in `build/coverage/report.txt`. A unit below 90% of lines or of branches, a cover point not hit, a failed test or a missing report section fails the target |
 | `make test-long` | Every long form: `ksw-long`, `ops-long`, `full-long`, `unit-long`, `tenants` and `strm-rate` |
 | `make full-long` | The full build's fault, data and commit tests that CI runs on the small build only |
 | `make ksw-long` | The KEYSWITCH and use-case tests of both builds with `AGT_KSW_LONG=1` |
 | `make unit-long` | The full build's unit benches other than those of agt_strm and agt_cmd, and every Galois element at N = 2^12 in both builds' automorphism benches |
 | `make ops-long` | The full build's AUTOMORPHISM, RESCALE, MODSWITCH, element-wise and field fault tests, with the sweeps over every N |
 | `make formal` | SymbiYosys proofs in `dv/formal` (the Formal proofs document lists each one) |
-| `make mutants` | The mutant table (deliberate test bugs in copies of the RTL) against its tests |
-| `make mutants-ci` | One mutant of each unit from the table, the part of `make mutants` that CI runs |
+| `make mutants` | The rows of the mutant table (deliberate test bugs in copies of the RTL) whose recorded run in `dv/mutants/runs.tsv` no longer stands (a new row, a changed fault or test, or a change to the mutated file or the test's folder since the recorded commit); the others are reported from their records |
+| `make mutants-all` | Every row of the mutant table, recorded in `dv/mutants/runs.tsv` |
+| `make mutants-ci` | 30 rows of the mutant table, every unit with rows, 15 in control logic, each against a unit bench |
 | `make ntt-rate` | NTT rate measurement, prints `NTT_RATE` lines |
 | `make alu-rate` | Rate of ADD and MUL jobs against the read bandwidth of the ports, prints `ALU_RATE` lines |
 | `make strm-rate` | Rate of one job slot's load stream and prefetch efficiency in the agt_strm unit bench, prints `STRM_LOAD_RATE` lines |
+| `make uc1-rate` | Use case 1 one context at a time and with every job slot busy, both builds: cycles and multiplier utilization per context and overall, from counts at the unit boundaries, in `build/reports/uc1_rate.txt` (`UC1_RATE` lines) |
 | `make ksw-rate` | One KEYSWITCH per build from doorbell to status: cycles, multiplier utilization, phase lengths and prefetch efficiency, in `build/reports/ksw_rate.txt` |
 | `make ksw-largest` | KEYSWITCH at N = 2^16 with 48 limbs at dnum 1 and 2 against the model (several hours each) |
 | `make tenants` | Tenant load, reconfiguration, job overlap and fault tests in their long form, prints `TENANT_` lines |
@@ -137,6 +156,9 @@ as well.
 | `make model` | Murphi models of the read slot protocol with rumur (outside CI) |
 | `make synth` | Synthesis and slow-corner timing on ASAP7, the small build whole and the full build unit by unit (outside CI) |
 | `make synth-unit` | Synthesis and timing of datapath lanes on ASAP7 through clock tree synthesis (outside CI) |
+| `make pnr` | Layout of every planned unit of both builds through the stock OpenROAD flow on ASAP7, with `syn/pnr_check.py` failing any open, router DRC violation, negative setup or hold slack at WC or BC, or missing report (outside CI; `PNR_JOBS`, `PNR_CORES` and `PNR_MEMORY_CAP` set its runs) |
+| `make pnr-unit UNIT=<module> BUILD=small\|full` | One layout run of that plan |
+| `make netlist-check` | The small build's synthesized netlist: one NTT job against the model in Verilator, and a reset from X in Icarus with every control output read in the first cycles (outside CI) |
 | `make format` | Verible formatting of `rtl/` in place |
 | `make clean` | Removes `build/` |
 
@@ -161,16 +183,18 @@ CI does not run the following, each of which has its own target.
 
 | Not in CI | Target |
 |---|---|
-| Full build ksw_sliced, ksw_levels, ksw_kill, ksw_late_accumulator, ksw_kill_alu_wait and ksw_kill_transform; ksw_key_error and the three injected mid-job faults on both builds; ksw_sliced_long; the full build's uc1_rotate, ksw_field_faults, ksw_beside_ntt and use case 3 tests; the small build's uc3_key_error; the small build's review cases ksw_review_digits_alone, ksw_review_edge_shapes and ksw_review_table_limbs | `make ksw-long` |
+| Full build ksw_sliced, ksw_levels, ksw_kill, ksw_late_accumulator, ksw_kill_alu_wait and ksw_kill_transform; ksw_key_error and the three injected mid-job faults on both builds; ksw_sliced_long; the full build's uc1_rotate, ksw_field_faults, ksw_beside_ntt and use case 3 tests; the small build's uc3_key_error; the small build's review cases ksw_review_digits_alone, ksw_review_edge_shapes and ksw_review_table_limbs; the full build's digit overlap, in-place ModDown and two-at-once tests, and with `AGT_KSW_LONG=1` the overlap at digit 1, ksw_sliced_late_inputs and the longer shape lists | `make ksw-long` |
 | Full build rescale_both_domains, modswitch_both_domains, auto_coefficient, alu_every_degree, alu_wide_and_top, bconv_shapes, ops_field_faults | `make ops-long` |
-| The full build's unit benches of agt_alu, agt_bconv, agt_ntt, agt_perm, agt_spad, agt_csr and agt_ksw_pass, the narrow agt_cmd bench and the drop and eviction benches of agt_strm; every Galois element at N = 2^12 | `make unit-long` |
+| The full build's unit benches of agt_alu, agt_bconv, agt_ntt, agt_perm, agt_spad, agt_csr and agt_ksw_pass, the narrow agt_cmd bench and the drop and eviction benches of agt_strm, the full build's KEYSWITCH rules and plan benches and the small build's long set of the rules bench; every Galois element at N = 2^12 | `make unit-long` |
 | large_job_waiting of both builds, the short forms of the full build's tenant tests other than fault_containment, and the tenant throughput targets | `make tenants` |
 | Full build stop_bound_bconv, factor_keyswitch, prefetch_key_limbs, late_ecc_units, checked_no_workspace, many_contexts, stale_prefetch and mixed_set_refused | `make full-long` |
 | agt_strm load-rate benches | `make strm-rate` |
-| The whole mutant table (CI runs one mutant of each unit) | `make mutants` |
+| The mutant table's rows outside CI's 30 | `make mutants`, `make mutants-all` |
+| Use case 1 with every job slot busy | `make uc1-rate` |
 | KEYSWITCH at N = 2^16 with 48 limbs | `make ksw-largest` |
 | Rate measurements at the largest shapes, the agt_ntt rate benches of both builds among them | `make ntt-rate`, `make alu-rate`, `make ksw-rate` |
 | Full-build elaboration | `make elab-full` |
+| Layout and the netlist checks | `make pnr`, `make netlist-check` |
 
 ## Measured results
 
@@ -179,26 +203,29 @@ development machine (8 cores), most of them while other builds shared it.
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
-| NTT butterfly utilization, 6 back-to-back limbs under different moduli through the transform datapath, full build N = 2^16 | at least 90% | 98.09% forward, 98.08% inverse (99.13% each in steady state) | `make ntt-rate` (agt_ntt unit) |
-| Same, small build N = 2^14 | at least 90% | 98.05% forward, 98.00% inverse (98.83% and 98.86% in steady state) | `make ntt-rate` (agt_ntt unit) |
-| Same, 8 limbs, full build N = 2^12 (no target of its own) | none stated | 68.15% forward, 62.87% inverse | `make ntt-rate` (agt_ntt unit) |
-| NTT butterfly utilization of one 8-limb job from doorbell to status, full build N = 2^16 | at least 90% | 86.75% forward, 86.57% inverse (missed) | `make ntt-rate` (top level) |
-| Same, small build N = 2^14 | at least 90% | 88.70% forward, 86.71% inverse (missed) | `make ntt-rate` (top level) |
+| NTT butterfly utilization, 6 back-to-back limbs under different moduli through the transform datapath, full build N = 2^16 | at least 90% | 98.85% forward, 98.67% inverse (99.91% and 99.95% in steady state) with four limb contexts; 98.09% and 98.08% with two | `make ntt-rate` (agt_ntt unit) |
+| Same, small build N = 2^14 | at least 90% | 98.87% forward, 98.65% inverse (99.75% and 99.72% in steady state); 98.05% and 98.00% with two limb contexts | `make ntt-rate` (agt_ntt unit) |
+| Same, 8 limbs, full build N = 2^12 (use case 1's degree) | at least 90%, for use case 1 | 81.66% forward, 80.46% inverse over the whole run (missed), 91.65% and 92.31% in steady state, with four limb contexts; 68.15% and 62.87% with two | `make ntt-rate` (agt_ntt unit) |
+| Same, 8 limbs, small build N = 2^12 | none stated | 96.88% forward, 96.21% inverse (93.53% and 93.50% with two limb contexts) | `make ntt-rate` (agt_ntt unit) |
+| NTT butterfly utilization of one 8-limb job from doorbell to status, full build N = 2^16 | at least 90% | 90.54% forward, 90.80% inverse with four limb contexts (86.75% and 86.57% with two) | `make ntt-rate` (top level) |
+| Same, small build N = 2^14 | at least 90% | 89.32% forward, 87.26% inverse (missed) with four limb contexts (88.70% and 86.71% with two) | `make ntt-rate` (top level) |
 | NTT butterfly utilization of 8 jobs of 8 limbs from 4 contexts back to back, N = 2^16 full, 2^14 small | at least 90% | 96.21% full, 95.47% small | `make tenants` |
 | NTT butterfly utilization of one 48-limb job from doorbell to status, full build N = 2^16 | at least 90% | 95.79% forward, 95.58% inverse | `make ntt-rate` (top level) |
-| Multiplier utilization in KEYSWITCH, N = 2^16, 48 limbs, dnum 3, 200-cycle latency | at least 70% | 59.8% (1,834,673 cycles) on the streaming form, against 74.8% (1,466,407 cycles) in the budget at the measured unit rates (missed); 28.2% (3,891,081 cycles) on the staged form before it. Digits 0 to 2 took 374,559, 430,813 and 431,548 cycles (budget 359,717, 293,324 and 306,990), the ModDown components 298,757 and 298,760 (budget 284,016 and 222,361) | `make ksw-rate` |
-| Same, small build at N = 2^14, 24 limbs, α = 8, K = 8 (no target of its own) | none stated | 42.2% (880,490 cycles) on the streaming form, against 49.3% (754,546 cycles) in the budget at the measured unit rates; 41.3% on the staged form before it. Phase cycles: DIN 19,710, DOWN 15,508 to 17,736 and DOUT 138,395 to 182,960 per digit, MIN 34,211 and MOUT 98,321 per ModDown phase; the same cycle count again after the cap change of review row V1. Beside one context's NTT jobs 38.5% (965,692 cycles), the NTT context losing 74.4% | `make ksw-rate` |
-| Same full-build KEYSWITCH beside one context's NTT jobs (no target of its own) | none stated | 1,874,786 cycles, 58.5%, against 71.5% (1,533,547 cycles) in the budget at the measured unit rates; the NTT context lost 81.3% (0.0225 to 0.0042 result blocks per cycle) | `make ksw-rate` |
+| Multiplier utilization in KEYSWITCH, N = 2^16, 48 limbs, dnum 3, 200-cycle latency | at least 70% | 60.9% (1,799,114 cycles) with the phases stepped by dependency (missed), against 62.8% (1,747,103 cycles) in the budget of the RTL's form and 74.8% (1,466,407 cycles) in the plan's schedule; 59.8% (1,834,673 cycles) with the phase barrier before it and 28.2% on the staged form. Digits 0 to 2 took 351,227, 418,044 and 419,879 cycles (RTL-form budget 359,902, 401,599 and 385,931), the ModDown components 295,844 and 313,884 (302,984 and 296,688) | `make ksw-rate` |
+| Same, small build at N = 2^14, 24 limbs, α = 8, K = 8 (no target of its own) | none stated | 44.7% (832,026 cycles) with the phases stepped by dependency, against 43.7% (850,675 cycles) in the budget of the RTL's form and 49.3% (754,546 cycles) in the plan's schedule; 42.2% (880,490 cycles) with the phase barrier. Beside one context's NTT jobs 38.5% (965,692 cycles) with the phase barrier, the NTT context losing 74.4%, not run again | `make ksw-rate` |
+| Same full-build KEYSWITCH beside one context's NTT jobs (no target of its own) | none stated | 1,874,786 cycles, 58.5%, with the phase barrier, against 71.5% in the plan's budget; the NTT context lost 81.3%. The run on the dependency-stepped RTL was stopped unfinished | `make ksw-rate` |
 | Other contexts' loss beside a KEYSWITCH at N = 2^12, l = Q = 4, dnum 2 (ksw_beside_ntt, review row T2) | none stated | 19.6% to 22.5% full (three NTT contexts), 25.0% small (one), on the staged form and not read again on the streaming form, where the test passes in both builds | `make test` (small), `make ksw-long` (full) (ksw_beside_ntt) |
 | Wait of another context's queued ADD behind a stalled or failing KEYSWITCH pass, beyond its time alone, small build N = 2^12 | within the bound of a stalled pass in the Key switching document (section Streams), 8,448 cycles here | 855 cycles with an SLVERR on the pass's accumulator stream, 589 with a kill while the pass waits on a block answered 20,000 cycles late | `make test` (ksw_review_accumulator_error, ksw_review_stalled_kill) |
+| Kill and key read error where digit 2's source loads come beside digit 1's key reads, N = 2^12, 200-cycle latency, to the status write | the Interface specification's stop bound, 36,936 cycles small, 24,520 full | kill 772 small, 328 full; key read error 688 small, 351 full (RTL of the dependency steps before the fix of review row R1) | `make test` (small), `make ksw-long` (full) (ksw_overlap tests, `KSW_OVERLAP_FAULT` lines) |
+| Store of another job slot behind a pass write stream at the full vector rate | the bound in the Memory streaming document | 55 cycles full, 195 small | `make test` (agt_strm unit, store_behind_write_stream) |
 | Multiplier utilization of the plan's streaming schedule at the target shape (the RTL differs, see Known issues) | at least 70%, and 73% in the budget | 74.8% (1,466,407 cycles) at the measured unit rates (transforms 98.09% and 98.08%, limb loads 99.6% and two pass streams in step 97.4% of the read ports); 71.5% while one other job slot streams | `make ksw-budget` (a list schedule, not a simulation), test_budget_at_measured_rates |
-| Multiplier utilization of use case 1 at N = 2^12, 8 limbs, dnum 3 (no target of its own) | none stated | relinearization 17.0% small, 8.5% full; each rotation or conjugation 20.6% small, 10.3% full | `make test` (small), `make ksw-long` (full) (usecase_tests, `UC1_UTILIZATION` lines) |
+| Multiplier utilization of use case 1 at N = 2^12, 8 limbs, dnum 3, 200-cycle latency (no target of its own) | none stated | one context at a time: 11.0% full (99,546 cycles a context; relinearization 10.2%, rotation 12.0%), 19.5% small (333,482 cycles; 17.6% and 20.7%). Every job slot busy at once: 22.3% full over 4 contexts (196,720 cycles, 5.6% to 5.8% each), 2.02 times the one-at-a-time rate; 23.4% small over 2 (555,297 cycles), 1.20 times. Every result exact and decrypted. Measured on the RTL before the four limb contexts and the dependency-stepped KEYSWITCH | `make uc1-rate` |
 | KEYSWITCH at N = 2^16, l = Q = 48, in slices, full build, doorbell to status | runs to the end, exact against the model and decrypted within the noise bound | both passed: dnum 1 (α = K = 48, 200-cycle latency) in 3,071,101 cycles, dnum 2 (α = K = 24, random latency and stalls) in 3,064,861 cycles, 72 and 99 minutes of simulation on two threads each, on the RTL of commit 14da128 | `make ksw-largest` (with `AGT_SIM_THREADS=2`) |
-| Prefetch efficiency on key-switching streams | at least 90% | 100.0% full on the streaming form (143,593 of 143,619 prefetched blocks claimed, 99.9% beside NTT jobs), 99.3% small (16,300 of 16,422), degree at its cap of 16 in both | `make ksw-rate` |
+| Prefetch efficiency on key-switching streams | at least 90% | 100.0% full (136,161 of 136,197 prefetched blocks claimed), 99.2% small (13,226 of 13,337), degree at its cap of 16 in both, with the phases stepped by dependency | `make ksw-rate` |
 | One job slot's load stream, back-to-back limbs, 200-cycle latency, share of the read bandwidth | none stated | 99.6% full (N = 2^16), 99.6% small (N = 2^14); 75.4% and 60.5% at 400 cycles | `make strm-rate` |
 | Pass read streams at 200-cycle latency, coefficients per cycle per stream | none stated | one stream 32.00 full and 8.00 small (100% of the pull rate); two in step 27.70 full (97.4% of the read ports) and 5.56 small (78.1% of its port) | `make strm-rate` (STRM_READ_RATE) |
-| Line and branch coverage of the per-landing tests (unit benches and the small build's top level) | at least 90% of lines and of branches per unit | every unit met, 97.7% of lines and 98.5% of branches in all, lowest agt_perm 92.9% / 95.7% and agt_ntt 94.7% / 96.5%; all 25 cover points hit | `make coverage` (the final CI run, commit d081156) |
-| CI time, `.ci/run` from a clean clone with an empty HOME | about 30 minutes on 8 cores, well inside 120 minutes on 2 | 19 minutes (1,125 s, 8,443 CPU-seconds, 407 passed and 2 expected failures) on 8 cores for commit d081156, with a mutant run at the lowest priority beside it; 77 minutes (4,595 s, 9,136 CPU-seconds) on 2 cores, limited with `taskset` while other jobs ran on the other six, commit 24758a0. The small build's uc1_rotate came back into CI after the 2-core run (about 320 CPU-seconds in an earlier run), not measured on 2 cores | `.ci/run` (`make ci`) |
+| Line and branch coverage of the per-landing tests (unit benches and the small build's top level) | at least 90% of lines and of branches per unit, every cover point hit | every unit met, 97.7% of lines and 98.6% of branches in all, lowest agt_perm 92.9% / 95.7% and agt_ntt 94.9% / 96.6%; all 25 cover points hit | `make coverage` (the final CI run, commit 2b2282d) |
+| CI time, `.ci/run` from a clean clone with an empty HOME | about 30 minutes on 8 cores, well inside 120 minutes on 2 | 21 minutes (1,238 s, 7,066 CPU-seconds; 505 passed and 2 expected failures; the 30 mutants of `make mutants-ci` killed in 1,169 CPU-seconds) on 8 cores for commit 2b2282d, with other simulations beside it for part of the time; 50 minutes (3,025 s, 5,650 CPU-seconds) on 2 cores, limited with `taskset` while other jobs ran on the other six, commit dc2fa40 | `.ci/run` (`make ci`) |
 | Added read traffic over degree one, interleaved short streams | at most 10% | +3.1% full (459 against 445 bursts), +1.4% small (222 against 219) | `make test` (agt_strm unit) |
 | Throughput loss of four contexts running the load mix (NTT, MUL, AUTOMORPHISM, INTT, ADD, MAC, RESCALE) while a fifth context's slot is rewritten and committed again and again | at most 5% | -0.96% full (a gain), 3.93% small | `make tenants` |
 | Same with a KEYSWITCH load context added | at most 5% | -12.25% full (a gain), 1.70% small, with the KEYSWITCH of the staged form | `make tenants` |
@@ -216,27 +243,27 @@ development machine (8 cores), most of them while other builds shared it.
 | AUTOMORPHISM cycles per limb, back-to-back | none stated | 553 coefficient, 551 evaluation at N = 2^16 full; 822 both at N = 2^14 small | `make test` (agt_perm_auto unit, cycles_per_limb) |
 | Butterfly lane with Barrett multiplier, ASAP7 slow corner, 2.5 ns, after clock tree synthesis | no negative slack | +316 ps | `make synth-unit` |
 | Twiddle lane (Barrett multiplier), same conditions | no negative slack | +612 ps | `make synth-unit` |
-| Units synthesized and timed before placement, slow corner, 2.5 ns (full build) | no negative slack | agt_strm +11 ps with the read pass streams after their timing changes (−1197 ps at 2,549 endpoints before them); agt_cmd +480 ps with the pass streams; agt_alu whole +1072 ps with the pull ports (+1152 ps before them), agt_alu_fetch alone +1332 ps; agt_perm_auto +1074 ps, agt_param +1171 ps, agt_csr +1280 ps, agt_twid +1380 ps; agt_ntt_ring +677 ps with its butterfly lanes as black boxes, butterfly lane +594 ps, conversion product lane +877 ps; agt_bconv whole (hierarchical, MAC array and reduction boxed) +1244 ps, agt_bconv_red +1676 ps (full) and +1747 ps (small), agt_bconv_mac +1475 ps (full, products boxed) and +1533 ps (small); agt_spad (banks boxed, barrel rotation) +834 ps (full) and +972 ps (small); small build whole: agt_ntt +468 ps (butterfly lanes boxed), agt_perm +1368 ps, agt_twid +1263 ps; other submodules in the Synthesis document; the small-build top level did not finish whole (missed), and its own logic with its units boxed is 16 cells at +1941 ps | `make synth` (agt_strm, agt_alu, agt_alu_fetch and the small agt_ntt, agt_perm and agt_twid by hand with syn/run.sh) |
-| Full build, sum of the unit runs with each black box counted per instance (agt_top's own logic, agt_ntt outside its ring and address generators and agt_perm outside its lane networks left out) | none stated | 16,886,566 cells, 5.38 mm², 11,199 fakeregfile_128x64 and 2,302 fakeregfile_32x46 macros; lowest unit slack +11 ps (agt_strm), next +326 ps (agt_ntt) | `make synth` (read from its unit runs, Synthesis document) |
+| Units synthesized and timed before placement, slow corner, 2.5 ns (full build) | no negative slack | agt_strm +11 ps; agt_cmd +480 ps; agt_ntt whole +477 ps (butterfly lanes boxed, before the four limb contexts); agt_perm whole +1308 ps (810 register-file macros); agt_twid +1276 ps with its set FIFO in RAM (two limb contexts); agt_alu whole +1054 ps with its row buffers in RAM; agt_top's own logic 16 cells at +1941 ps; agt_perm_auto +1074 ps, agt_param +1171 ps, agt_csr +1280 ps; agt_ntt_ring +677 ps, butterfly lane +594 ps, conversion product lane +877 ps; agt_bconv whole +1244 ps; agt_spad +834 ps (full) and +972 ps (small). Small build: agt_ntt +466 ps and agt_twid +853 ps with four limb contexts, agt_perm +1368 ps; the small-build top level synthesized whole (2,433,061 cells, 1.14 mm² without its 60 Barrett and 448 digit-product lanes, 4,729,301 cells and 1.43 mm² with them) but was not timed (missed). Other submodules in the Synthesis document | `make synth` (some rows by hand with syn/run.sh) |
+| Full build, sum of the unit runs with each black box counted per instance, every unit counted | none stated | 16,004,203 cells, 5.39 mm², 11,199 fakeregfile_128x64 and 4,144 fakeregfile_32x46 macros; lowest unit slack +11 ps (agt_strm), next +477 ps (agt_ntt) | `make synth` (read from its unit runs, Synthesis document) |
+| Layout at 400 MHz, ASAP7, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 8 of 85 planned runs routed and passed (agt_bconv_prod, agt_bconv_recip, agt_strm_share, agt_perm_auto_addr, agt_cmd_open, agt_ksw_size, agt_ntt_addr, agt_twid_seed, 1,089 to 13,711 cells; worst WC setup +71 ps, worst hold +2 ps); the rest not run or over the cell limit (missed) | `make pnr` (run by run with `make pnr-unit`) |
 
-The mutant table holds 71 deliberate one-line test bugs, 30 from the first
-draw, 12 for agt_alu, agt_bconv and the automorphism path, 3 for the
-KEYSWITCH operand overlap check (agt_ksw_setup), 5 for the read pass streams
-of agt_strm (agt_strm_rstream and agt_strm_share), 8 for the pass stream
-logic of agt_ksw_pass and the opening port agt_cmd_open, 2 for the stream
-fetch of agt_alu, 3 for the timing changes of agt_strm_wstream and
-agt_strm_share, 1 for the sequencer's load order, 4 for the KEYSWITCH phase
-planner agt_ksw and 3 for the pull ports agt_strm_pull. Rows whose fault did
-not build or whose line was rewritten left the table and were replaced, as
-the Verification plan's mutant section lists. One row is proved equivalent
-with eqy and two are waived with their reasons in `dv/mutants/waivers.tsv`.
-M69 is killed by the full build's agt_strm bench, since the small build's
-one port never acknowledges a stream twice in a cycle. M73, which reports
-agt_ksw ready outside K_READY, survives ksw_digits and is killed by
-checked_no_workspace. The whole table ran on the present RTL in two parts
-(the first run stopped when the disk filled), except M70 to M79, which ran
-when they were written. Every row was killed, proved or waived. CI runs one row of each unit (`make
-mutants-ci`).
+The mutant table holds 94 deliberate one-line test bugs, each drawn by
+`dv/mutants/draw.py`: 30 from the first draw and later draws on each
+change, the latest ones M80 to M89 on the KEYSWITCH phase steps, M90 to M94
+on the four limb contexts of the transform datapath, M95 to M99 on the
+packer's parking and M100 to M103 on agt_spad and agt_param. Rows whose
+fault did not build or whose line was rewritten left the table (M76 last,
+whose line went with the phase steps), as the Verification plan's mutant
+section lists. Three rows are proved equivalent (M22 with eqy, and on the
+small build M102 with eqy and M99 with a SymbiYosys miter that counts reset
+values, whose full-build induction step did not finish) and two are waived with
+their reasons in `dv/mutants/waivers.tsv` (M13 and M28). Every other row was
+killed when it last ran. `dv/mutants/runs.tsv` records each row's last run
+and its commit, and `make mutants` runs only the rows whose record no longer
+stands. M80 to M99 ran on the branches where they were drawn, before the
+merge, and the final tree has not had a whole `make mutants`: 74 rows would
+run again, most because their test folders changed. CI runs 30 rows, 15 in
+control logic, every unit with rows among them (`make mutants-ci`).
 
 The top-level rate of a single job includes loading its first limb and
 storing its last one, with 200-cycle memory latency, which the transform
@@ -247,52 +274,70 @@ datapath cannot hide inside the job. Jobs of several contexts hide it, as the
 
 Features not built yet:
 
-- Of the streaming schedule's overlap rules, rules 1 (spare input buffers
-  loaded early), 2 (transforms of a phase's last group behind the next
-  phase's inverse transforms), 6 (accumulator passes spread among the others)
-  and 7 (the last digit converts the special limbs first) are not built.
-  Own-limb products are added in DOWN with the source limb loaded into the
-  scratchpad, not in ModDown, because agt_alu takes at most two read
-  streams per pass. The Key switching document lists every difference.
-- `make pnr` is not set up. `make synth` has synthesized and timed every
-  unit of the full build, whole or by its submodules, and no unit has
-  negative slack (agt_strm +11 ps after its timing changes). agt_ntt and
-  agt_perm have been
-  run whole only in the small build, and agt_top's own logic of the full
-  build not at all. The small-build top level did not finish in 90 minutes
-  in ABC and was run again only with its units boxed, and seven small-build
-  units have runs of their own, so the small build's total area is unknown.
-- The NTT rate of a single 8-limb job at the top level is 86.6 to 87.7%,
-  below 90%, because loading the first limb and storing the last are not
-  hidden inside one job. The test `test_ntt_rate_target` stays in the suite
-  as an expected failure. Jobs of several contexts back to back reach 95.5%
-  (small) and 96.2% (full).
-- KEYSWITCH multiplier utilization at the target shape is 59.8% in the full
-  build (1,834,673 cycles, `make ksw-rate`), against the target of 70%. The
-  target is missed after three designs: the staged form (28.2% full), its
-  second attempt with more output threads (41.3% small) and the streaming
-  form (59.8%, the best figure). `test_ksw_utilization_target` of `make
-  ksw-rate` checks the target and stays in the suite as an expected
-  failure. The small build reaches 42.2% (880,490 cycles) against the 49.3%
-  that the budget gives that shape. In the full build, digits 1 and 2 take
-  1.47 and 1.41 times their budget and the second ModDown component 1.34
-  times; each later digit's DOUT takes about 42,000 cycles more than digit
-  0's. The small build's digits are bound by its one read port, because
-  DOWN loads the source limb and the digit's DOUT reads 144 limbs where the
-  budget's schedule reads 88. The RTL differs from the budget's schedule as
-  the Key switching document lists: spare input buffers (rule 1), early
-  transforms of the next phase (rule 2), the spreading of two-stream passes
-  (rule 6), the special limbs first in the last digit (rule 7) and the
-  budget's priority order of pass openings are not built. We judged these
-  to gain little behind the phase barrier, while the own-limb products in
-  ModDown (a MAC with three read streams in agt_alu) and a DOUT that runs on
-  into the next digit's DIN would gain most. Neither is built. The budget
-  of 74.8% at the measured unit rates models the plan's schedule, not the
-  RTL, and falls to 71.5% with one other job slot streaming, 66.1% with two
-  and about 55.3% at 400-cycle latency, where pass streams take their
-  200-cycle rate because no run has measured them at 400 cycles. A context
-  running NTT jobs beside the full build's KEYSWITCH loses 81.3% of its
-  rate.
+- Of the streaming schedule's overlap rules, rule 7 (the last digit
+  converts the special limbs first) is built with the phase steps by
+  dependency. Spare input buffers (rule 1), the last group's transforms
+  behind the next phase's inverse transforms (rule 2), the spreading of
+  two-stream passes (rule 6), pass openings in the budget's priority order
+  and the own-limb products in ModDown from streams are not built. Own-limb
+  products are added in DOWN with the source limb loaded into the
+  scratchpad, so the target shape moves 1345 limbs rather than 1201. agt_alu
+  can take that pass, and the work left is in agt_ksw, agt_ksw_pass and
+  agt_cmd_issue. The Key switching document lists every difference.
+- `make pnr` does not pass yet. It takes each planned unit through the
+  stock OpenROAD flow on ASAP7 from `syn/config.mk` and `syn/constraint.sdc`
+  at 400 MHz, with separate minimum and maximum delays on every port and the
+  reset timed as recovery and removal from clock tree synthesis on, and
+  `syn/pnr_check.py` fails a run on an open, a router DRC violation, negative
+  setup or hold slack at WC or BC, or a missing report. Every unit but
+  agt_param is over the 40,000-cell limit, so units run as their
+  submodules, 85 runs in the plan (Synthesis and timing, section Layout).
+  Eight have routed, each with no open, no DRC violation and positive slack
+  at both corners: agt_bconv_prod, agt_bconv_recip, agt_strm_share,
+  agt_perm_auto_addr, agt_cmd_open, agt_ksw_size, agt_ntt_addr and
+  agt_twid_seed (worst WC hold +2 ps). The rest were not reached. The
+  butterfly lane agt_ntt_bfly (27,631 cells) was stopped in detailed route
+  by the run's 90-minute limit, agt_strm_ctrl needs a die size for its 2,555
+  ports, and agt_alu_fetch, agt_alu_lanes, agt_alu_store, agt_bconv_mac,
+  agt_bconv_red, agt_ntt_ring, agt_perm_lanes, agt_strm_wstream, the full
+  agt_csr_ctx and agt_spad_rotate are over the limit and need a further
+  split or a reduced configuration, which the configuration struct does not
+  offer yet. `make synth-unit` still times the lanes from a second config
+  (`syn/unit/config.mk`) beside the one that `make pnr` uses.
+- The small-build top level has been synthesized whole (4.73 million cells
+  and 1.43 mm² with its lanes) but not timed. `make netlist-check` fails:
+  the small build's netlist (344 MB) does not compile in Icarus (over 14 GB)
+  or in Verilator (a line past its token limit, then the 7 GB cap), and no
+  reduced configuration of the whole top level exists yet, so neither the
+  netlist NTT test nor the reset-from-X test has passed.
+- The NTT rate of a single 8-limb job at the top level is 89.3% forward and
+  87.3% inverse in the small build at N = 2^14, below 90%, because loading
+  the first limb and storing the last are not hidden inside one job. The
+  full build at N = 2^16 reaches 90.5% and 90.8%. The test
+  `test_ntt_rate_target` stays in the suite as an expected failure (its short
+  CI form is below 90%, and the full build's form now passes unexpectedly).
+  Jobs of several contexts back to back reach 95.5% (small) and 96.2% (full),
+  measured before the four limb contexts.
+- KEYSWITCH multiplier utilization at the target shape is 60.9% in the full
+  build (1,799,114 cycles, `make ksw-rate`), against the target of 70%, with
+  the phases stepped by dependency. It was 59.8% with the phase barrier,
+  41.3% (small) on the second staged attempt and 28.2% on the staged form.
+  The RTL is within 3% of the budget of its own form (62.8%), so the rest of
+  the gap to the plan's 74.8% lies in the parts not built (see above): the
+  own-limb products in ModDown are worth 4.7 points in the budget, and the
+  eight thread slots that phases in flight share cost about 2.7 (a model
+  estimate with 16 slots). The full schedule has not been built, so this is
+  not yet a finished attempt at the figure. `test_ksw_utilization_target` of
+  `make ksw-rate` checks the target and stays in the suite as an expected
+  failure. The small build reaches 44.7% (832,026 cycles) against 43.7% in
+  its form's budget and 49.3% in the plan's. The budget of 74.8% falls to
+  71.5% with one other job slot streaming, 66.1% with two and about 55.3% at
+  400-cycle latency, where pass streams take their 200-cycle rate because no
+  run has measured them at 400 cycles. A context running NTT jobs beside the
+  full build's KEYSWITCH lost 81.3% of its rate with the phase barrier; the
+  run on the present RTL was stopped unfinished. The fix of review row R1 (a
+  pass granted in the cycle of a phase step) came after the rate runs and
+  was not measured.
 - A large BCONV runs in slices of 16 source limbs but still takes 6912 of
   the 7296 rows at the largest N, so it stops the other contexts while it
   runs: 81.2% loss over its wait and run in the small build and 65.5% in the
@@ -321,16 +366,30 @@ Features not built yet:
   2,304 cycles of reads per limb pair and 2,079 cycles for an ADD pass alone.
   We suspect the pass loses scratchpad read cycles to the unpacker and packer
   beside it. This is not confirmed inside the block.
-- In the full build at N = 2^12, back-to-back limbs transform at 68.2%
-  (forward) and 62.9% (inverse) of peak. Twiddle tables now take 132 cycles
-  against 192 for the limb, but the ring holds only two limbs, so the next
-  limb's tables start only when one completes, and the short column pass
-  waits about 40 cycles behind a row pass. A third limb context would fix
-  it. The small build at N = 2^12 reaches 93.5%.
-- The top-level NTT rate of a single 8-limb job in the small build rose
-  forward (87.71% to 88.70%) but fell inverse (87.12% to 86.71%) with the
-  alternating pass order, for a reason not found. The full build's
-  top-level rows were not rerun.
+- In the full build at N = 2^12, 8 back-to-back limbs transform at 81.7%
+  (forward) and 80.5% (inverse) of peak over the whole run, against 90% for
+  use case 1 (missed), and at 91.7% and 92.3% in steady state. Before the
+  first block of the first limb can enter, its root squares and table take
+  about 140 cycles, and the last row pass drains for about 80, which alone
+  hold an 8-limb run near 87%. The rest, about 19 cycles a limb, comes from
+  the twiddle unit making a row set in exactly the 8 cycles that a full ring
+  uses one, and from the short column pass waiting behind a row pass. The
+  rates were measured before the twiddle set FIFO moved into RAM, which adds
+  one cycle from a set's completion to the ring. The four limb contexts
+  depart from the plan's double-buffered tables and have not had a design
+  review of their own. agt_twid's worst path in the small build fell from
+  +1263 ps to +853 ps with them (control logic, no multiply added), and its
+  working power array (4,608 bits in the full build) stays in flip-flops,
+  because three lanes read and write it at any index in one cycle.
+- Use case 1 with every job slot busy reaches 2.02 times the one-at-a-time
+  rate in the full build (4 slots) and 1.20 times in the small build (2
+  slots), measured before the four limb contexts and the KEYSWITCH phase
+  steps (`make uc1-rate`). The openings of pass streams wait for landing
+  slots: agt_strm refused the waiting opening for lack of room in 67% of the
+  cycles (full) and 56% (small), against 2,528 and 3,348 cycles alone, and
+  each job slot's openings waited about as long as its context lost. NTT
+  tasks then waited 44,672 to 65,351 cycles per job slot (full). The packer
+  costs 157 cycles and no job waited for scratchpad space.
 
 Known weaknesses:
 
@@ -342,12 +401,26 @@ Known weaknesses:
   small build's KEYSWITCH tests, with the four mid-job fault forms of `make
   ksw-long`, ran on the streaming form after passes were made to open one
   at a time across the job slots, and the small build's ksw_sliced_long
-  passed once before that change.
-- agt_ksw has no unit test of its own. Its pass stream logic (agt_ksw_pass)
-  has one, and the openings of every job slot through agt_cmd_open have
-  another (test_ksw_open), and its phases are tested through the top-level KEYSWITCH tests.
-  A phase waits for every pass of the phase before, because the next phase
-  reads what they wrote.
+  passed once before that change. On the RTL whose KEYSWITCH phases step by
+  dependency, the full build's `make ksw-long` forms and `make ksw-largest`
+  have not been run. Of the long forms only the small build's ksw_levels,
+  ksw_sliced_long and ksw_sliced_late_inputs ran, and the full build ran its
+  per-landing KEYSWITCH tests, the rate run and the overlap tests.
+- agt_ksw's phase plan and step rule have a bench of their own
+  (test_ksw_plan), and agt_cmd's KEYSWITCH tasks and streams a bench against
+  a model of the dependency rules (test_ksw_unit). That bench emulates the
+  units and checks control order, not data, and takes the rows each task
+  reads and writes from the Architecture document's task table. The step
+  rule that test_ksw_plan checks is the Key switching document's. The
+  overlap trigger of the kill and key read error tests uses key reads only,
+  and strikes in the middle of the overlap window rather than exactly at the
+  last DOUT passes. The small build's usecase and ksw_review tests ran on the
+  dependency-stepped RTL before the R1 fix and in the final CI run.
+- agt_ntt holds four limbs since the four limb contexts, so the Interface
+  specification's stop bound of transform jobs before the memory term rose
+  to 33,856 cycles at N = 2^16 (full) and 22,720 at N = 2^14 (small), from
+  25,408 and 15,168 (design review row N1). No top-level kill of an NTT job
+  with four limbs held has been run.
 - The model does not predict ECC, BOUNDS or workspace WRITE faults, so the
   mid-job fault tests set the expected cause on the model themselves.
 - The other context's loss in the mid-job KEYSWITCH fault tests is within 5%
@@ -383,9 +456,10 @@ Known weaknesses:
 - Two pass read streams in step reach only 78.1% of the small build's one
   port at 200 cycles of latency (`make strm-rate`), because their caps of 7
   blocks each cover about 224 cycles of that port's data.
-- A pass write stream holds the packer of agt_strm for its whole pass, so
-  stores of other job slots wait until it ends. A write stream's length must
-  be a multiple of 9 blocks (every limb is).
+- A pass write stream's run parks only at the end of a nine-block group, so
+  a write stream's length must be a multiple of 9 blocks (every limb is). No
+  top-level test aims at a store behind a write stream; the agt_strm unit
+  test does, and `make uc1-rate` counts the waits.
 - The late-ECC tests (late_ecc_store, late_ecc_units) also pass on the RTL
   before the scratchpad busy flag, because every unit completes a task well
   after the few cycles an ECC fault takes. The busy flag makes the order
@@ -399,10 +473,12 @@ Known weaknesses:
 - The conversion factor check of agt_bconv has not been synthesized.
 - Synthesis timing is before placement, and the multiplier and product
   lanes are black boxes outside their own runs, modelled as registers at
-  their edges, so logic inside a lane is timed only in the lane's run. Some
-  arrays over 4,096 bits stay in flip-flops (agt_twid's set FIFO, agt_perm's
-  output FIFOs, agt_alu's row buffers, about 166 kbit in the full build).
-  The Synthesis document lists them.
+  their edges, so logic inside a lane is timed only in the lane's run. Two
+  arrays over 4,096 bits stay in flip-flops: agt_bconv's factors
+  (`factor_q`, 2 x 6912, read by row and by column in one cycle) and the
+  write-side output FIFO of agt_perm_auto (2 x 2528 in the small build),
+  beside agt_twid_derive's working power array. The Synthesis document
+  lists them.
 - The prefetch miss queue of each port holds two misses and drops a miss
   when full (2,780 on the small build's key switch). A run with 16-entry
   queues was 0.1% faster on that key switch with the same 99.9% efficiency,
@@ -447,16 +523,21 @@ Known weaknesses:
   return, even where it runs, so `make coverage` counts such lines as missed
   (24 in agt_cmd, 18 in agt_ntt, 13 in agt_alu, 24 in agt_perm). A function
   that returns once at the end is counted.
-- The kill on a reconfiguration's commit cycle is reached by one of the
+- CI on two cores was measured at 50 minutes on commit dc2fa40, before the
+  KEYSWITCH, transform, packer and scratchpad tests of later merges. The
+  final tree's 8-core run used 7,066 CPU-seconds against 5,650, so about 60
+  minutes on two cores is expected, inside the 120 that CI allows, but that
+  was not measured. Most of the time is simulation, so every new per-landing
+  test adds about half of its CPU time to it (Verification plan, Continuous
+  integration).
+- `make coverage` fails on a unit below 90% or a cover point not hit. The
+  kill on a reconfiguration's commit cycle is reached by one of the
   three timed trials of kill_at_commit's short form, so a change of commit
-  latency can leave that cover point missed in `make coverage`.
-- CI on two cores took 77 minutes (Measured results), inside the 120 that
-  CI allows with about 40 to spare, before the small build's uc1_rotate came
-  back into CI. The final tree was not measured on two cores; its CI run on
-  8 cores used 8,443 CPU-seconds against 9,136 for the 2-core run, but the
-  two figures were taken under different loads. Most of the time is
-  simulation, so every new per-landing test adds about half of its CPU time
-  to it (Verification plan, Continuous integration).
+  latency can move it off that cycle and fail CI.
+- The mutant records of `dv/mutants/runs.tsv` do not watch bench files
+  outside a test's own folder (`dv/unit/common`, `dv/tb`, the `dv/formal`
+  checkers, `dv/conftest.py`), so after a change there `make mutants-all` is
+  needed. The table has no rows in `rtl/pkg` or `rtl/top`.
 - pytest-xdist's group marks (`--dist loadgroup`) do not reach its scheduler
   with pytest 9.2 and pytest-xdist 3.8, so tests of one file can run on
   different workers at once. Two unit benches that share a build folder
