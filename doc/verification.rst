@@ -876,6 +876,16 @@ and how many KEYSWITCH jobs are inside a phase at once.
      - 23.4% (1.20 times one at a time)
      - 552,943 and 555,293 cycles, 11.8% and 11.7%
 
+The table above was measured before the four limb contexts of the
+transform datapath and the KEYSWITCH phase steps were merged. ``make
+uc1-rate`` ran again on the merged tree (commit 2b2282d). One context at a
+time took 92,740 cycles in the full build (11.8%) and 317,301 in the small
+build (20.5%). Every job slot at once took 190,614 cycles in the full build
+(23.0%, 1.95 times one at a time) and 553,138 in the small build (23.5%,
+1.15 times), every result exact and decrypted. agt_strm refused the waiting
+opening for lack of landing slots in 134,447 cycles of the full build's run.
+The tables below give the waits of the earlier run.
+
 Every result of both runs matched the model and decrypted to the expected
 message, rotation or conjugation. The counts at the unit boundaries show
 where the sequences wait for each other.

@@ -219,7 +219,7 @@ development machine (8 cores), most of them while other builds shared it.
 | Kill and key read error where digit 2's source loads come beside digit 1's key reads, N = 2^12, 200-cycle latency, to the status write | the Interface specification's stop bound, 36,936 cycles small, 24,520 full | kill 772 small, 328 full; key read error 688 small, 351 full (RTL of the dependency steps before the fix of review row R1) | `make test` (small), `make ksw-long` (full) (ksw_overlap tests, `KSW_OVERLAP_FAULT` lines) |
 | Store of another job slot behind a pass write stream at the full vector rate | the bound in the Memory streaming document | 55 cycles full, 195 small | `make test` (agt_strm unit, store_behind_write_stream) |
 | Multiplier utilization of the plan's streaming schedule at the target shape (the RTL differs, see Known issues) | at least 70%, and 73% in the budget | 74.8% (1,466,407 cycles) at the measured unit rates (transforms 98.09% and 98.08%, limb loads 99.6% and two pass streams in step 97.4% of the read ports); 71.5% while one other job slot streams | `make ksw-budget` (a list schedule, not a simulation), test_budget_at_measured_rates |
-| Multiplier utilization of use case 1 at N = 2^12, 8 limbs, dnum 3, 200-cycle latency (no target of its own) | none stated | one context at a time: 11.0% full (99,546 cycles a context; relinearization 10.2%, rotation 12.0%), 19.5% small (333,482 cycles; 17.6% and 20.7%). Every job slot busy at once: 22.3% full over 4 contexts (196,720 cycles, 5.6% to 5.8% each), 2.02 times the one-at-a-time rate; 23.4% small over 2 (555,297 cycles), 1.20 times. Every result exact and decrypted. Measured on the RTL before the four limb contexts and the dependency-stepped KEYSWITCH | `make uc1-rate` |
+| Multiplier utilization of use case 1 at N = 2^12, 8 limbs, dnum 3, 200-cycle latency (no target of its own) | none stated | one context at a time: 11.8% full (92,740 cycles a context; relinearization 51,985 cycles, each rotation or conjugation 40,755), 20.5% small (317,301 cycles; 122,817 and 97,242). Every job slot busy at once: 23.0% full over 4 contexts (190,614 cycles, 5.7% to 6.0% each), 1.95 times the one-at-a-time rate; 23.5% small over 2 (553,138 cycles), 1.15 times. Every result exact and decrypted | `make uc1-rate` (commit 2b2282d) |
 | KEYSWITCH at N = 2^16, l = Q = 48, in slices, full build, doorbell to status | runs to the end, exact against the model and decrypted within the noise bound | both passed: dnum 1 (α = K = 48, 200-cycle latency) in 3,071,101 cycles, dnum 2 (α = K = 24, random latency and stalls) in 3,064,861 cycles, 72 and 99 minutes of simulation on two threads each, on the RTL of commit 14da128 | `make ksw-largest` (with `AGT_SIM_THREADS=2`) |
 | Prefetch efficiency on key-switching streams | at least 90% | 100.0% full (136,161 of 136,197 prefetched blocks claimed), 99.2% small (13,226 of 13,337), degree at its cap of 16 in both, with the phases stepped by dependency | `make ksw-rate` |
 | One job slot's load stream, back-to-back limbs, 200-cycle latency, share of the read bandwidth | none stated | 99.6% full (N = 2^16), 99.6% small (N = 2^14); 75.4% and 60.5% at 400 cycles | `make strm-rate` |
@@ -381,15 +381,16 @@ Features not built yet:
   +1263 ps to +853 ps with them (control logic, no multiply added), and its
   working power array (4,608 bits in the full build) stays in flip-flops,
   because three lanes read and write it at any index in one cycle.
-- Use case 1 with every job slot busy reaches 2.02 times the one-at-a-time
-  rate in the full build (4 slots) and 1.20 times in the small build (2
-  slots), measured before the four limb contexts and the KEYSWITCH phase
-  steps (`make uc1-rate`). The openings of pass streams wait for landing
-  slots: agt_strm refused the waiting opening for lack of room in 67% of the
-  cycles (full) and 56% (small), against 2,528 and 3,348 cycles alone, and
-  each job slot's openings waited about as long as its context lost. NTT
-  tasks then waited 44,672 to 65,351 cycles per job slot (full). The packer
-  costs 157 cycles and no job waited for scratchpad space.
+- Use case 1 with every job slot busy reaches 1.95 times the one-at-a-time
+  rate in the full build (4 slots) and 1.15 times in the small build (2
+  slots) on the merged RTL (`make uc1-rate`, commit 2b2282d). The openings of
+  pass streams wait for landing slots: agt_strm refused the waiting opening
+  for lack of room in 134,447 of 190,614 cycles (full), against a few
+  thousand alone, and each job slot's openings waited about as long as its
+  context lost (110,785 to 120,738 cycles, full). NTT tasks then waited
+  20,549 to 42,817 cycles per job slot (full). No job waited for scratchpad
+  space. The landing-slot budget was not changed, so what lifting it would
+  gain is not measured.
 
 Known weaknesses:
 
