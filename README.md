@@ -203,12 +203,12 @@ development machine (8 cores), most of them while other builds shared it.
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
-| NTT butterfly utilization, 6 back-to-back limbs under different moduli through the transform datapath, full build N = 2^16 | at least 90% | 98.85% forward, 98.67% inverse (99.91% and 99.95% in steady state) with four limb contexts; 98.09% and 98.08% with two | `make ntt-rate` (agt_ntt unit) |
-| Same, small build N = 2^14 | at least 90% | 98.87% forward, 98.65% inverse (99.75% and 99.72% in steady state); 98.05% and 98.00% with two limb contexts | `make ntt-rate` (agt_ntt unit) |
-| Same, 8 limbs, full build N = 2^12 (use case 1's degree) | at least 90%, for use case 1 | 81.66% forward, 80.46% inverse over the whole run (missed), 91.65% and 92.31% in steady state, with four limb contexts; 68.15% and 62.87% with two | `make ntt-rate` (agt_ntt unit) |
-| Same, 8 limbs, small build N = 2^12 | none stated | 96.88% forward, 96.21% inverse (93.53% and 93.50% with two limb contexts) | `make ntt-rate` (agt_ntt unit) |
-| NTT butterfly utilization of one 8-limb job from doorbell to status, full build N = 2^16 | at least 90% | 90.54% forward, 90.80% inverse with four limb contexts (86.75% and 86.57% with two) | `make ntt-rate` (top level) |
-| Same, small build N = 2^14 | at least 90% | 89.32% forward, 87.26% inverse (missed) with four limb contexts (88.70% and 86.71% with two) | `make ntt-rate` (top level) |
+| NTT butterfly utilization, 6 back-to-back limbs under different moduli through the transform datapath, full build N = 2^16 | at least 90% | 98.84% forward, 98.64% inverse (99.91% and 99.92% in steady state) with four limb contexts; 98.09% and 98.08% with two | `make ntt-rate` (agt_ntt unit) |
+| Same, small build N = 2^14 | at least 90% | 98.86% forward, 98.64% inverse (99.75% and 99.72% in steady state); 98.05% and 98.00% with two limb contexts | `make ntt-rate` (agt_ntt unit) |
+| Same, 8 limbs, full build N = 2^12 (use case 1's degree) | at least 90%, for use case 1 | 80.55% forward, 80.25% inverse over the whole run (missed), 90.57% and 92.09% in steady state, with four limb contexts; 68.15% and 62.87% with two | `make ntt-rate` (agt_ntt unit) |
+| Same, 8 limbs, small build N = 2^12 | none stated | 96.85% forward, 96.18% inverse (93.53% and 93.50% with two limb contexts) | `make ntt-rate` (agt_ntt unit) |
+| NTT butterfly utilization of one 8-limb job from doorbell to status, full build N = 2^16 | at least 90% | 90.54% forward, 90.80% inverse with four limb contexts, measured before the twiddle set FIFO moved into RAM (86.75% and 86.57% with two) | `make ntt-rate` (top level) |
+| Same, small build N = 2^14 | at least 90% | 89.32% forward, 87.26% inverse (missed) with four limb contexts, measured before the twiddle set FIFO moved into RAM (88.70% and 86.71% with two) | `make ntt-rate` (top level) |
 | NTT butterfly utilization of 8 jobs of 8 limbs from 4 contexts back to back, N = 2^16 full, 2^14 small | at least 90% | 96.21% full, 95.47% small | `make tenants` |
 | NTT butterfly utilization of one 48-limb job from doorbell to status, full build N = 2^16 | at least 90% | 95.79% forward, 95.58% inverse | `make ntt-rate` (top level) |
 | Multiplier utilization in KEYSWITCH, N = 2^16, 48 limbs, dnum 3, 200-cycle latency | at least 70% | 60.9% (1,799,114 cycles) with the phases stepped by dependency (missed), against 62.8% (1,747,103 cycles) in the budget of the RTL's form and 74.8% (1,466,407 cycles) in the plan's schedule; 59.8% (1,834,673 cycles) with the phase barrier before it and 28.2% on the staged form. Digits 0 to 2 took 351,227, 418,044 and 419,879 cycles (RTL-form budget 359,902, 401,599 and 385,931), the ModDown components 295,844 and 313,884 (302,984 and 296,688) | `make ksw-rate` |
@@ -366,16 +366,16 @@ Features not built yet:
   2,304 cycles of reads per limb pair and 2,079 cycles for an ADD pass alone.
   We suspect the pass loses scratchpad read cycles to the unpacker and packer
   beside it. This is not confirmed inside the block.
-- In the full build at N = 2^12, 8 back-to-back limbs transform at 81.7%
-  (forward) and 80.5% (inverse) of peak over the whole run, against 90% for
-  use case 1 (missed), and at 91.7% and 92.3% in steady state. Before the
+- In the full build at N = 2^12, 8 back-to-back limbs transform at 80.6%
+  (forward) and 80.3% (inverse) of peak over the whole run, against 90% for
+  use case 1 (missed), and at 90.6% and 92.1% in steady state. Before the
   first block of the first limb can enter, its root squares and table take
   about 140 cycles, and the last row pass drains for about 80, which alone
   hold an 8-limb run near 87%. The rest, about 19 cycles a limb, comes from
   the twiddle unit making a row set in exactly the 8 cycles that a full ring
   uses one, and from the short column pass waiting behind a row pass. The
-  rates were measured before the twiddle set FIFO moved into RAM, which adds
-  one cycle from a set's completion to the ring. The four limb contexts
+  twiddle set FIFO in RAM adds one cycle from a set's completion to the ring,
+  which cost about a point (81.7% and 80.5% before it moved). The four limb contexts
   depart from the plan's double-buffered tables and have not had a design
   review of their own. agt_twid's worst path in the small build fell from
   +1263 ps to +853 ps with them (control logic, no multiply added), and its
