@@ -289,19 +289,21 @@ limb. The steady figure counts the limbs that complete after the second
 completion, from it to the last, which is the cadence of a long run. The
 tables column is the longest time one limb's lane table was being built and
 copied, in cycles. The root squares run before and beside it and are not
-counted.
+counted. The figures are of the RTL with the twiddle set queue in RAM,
+whose extra cycle from a set's completion to the ring cost the full build at
+N = 4096 about a point (81.66% and 80.46% before it).
 
 =====  =========  =====  =====  ======  ======  ======
 Build  Direction  N      Limbs  Whole   Steady  Tables
 =====  =========  =====  =====  ======  ======  ======
-full   forward    65536  6      98.85%  99.91%  177
-full   inverse    65536  6      98.67%  99.95%  177
-full   forward    4096   8      81.66%  91.65%  141
-full   inverse    4096   8      80.46%  92.31%  141
-small  forward    16384  6      98.87%  99.75%  335
-small  inverse    16384  6      98.65%  99.72%  335
-small  forward    4096   8      96.88%  99.78%  311
-small  inverse    4096   8      96.21%  99.98%  279
+full   forward    65536  6      98.84%  99.91%  177
+full   inverse    65536  6      98.64%  99.92%  177
+full   forward    4096   8      80.55%  90.57%  141
+full   inverse    4096   8      80.25%  92.09%  141
+small  forward    16384  6      98.86%  99.75%  334
+small  inverse    16384  6      98.64%  99.72%  334
+small  forward    4096   8      96.85%  99.78%  310
+small  inverse    4096   8      96.18%  99.98%  278
 =====  =========  =====  =====  ======  ======  ======
 
 At the largest ``N`` what is left of the loss is the first limb's tables and
