@@ -735,7 +735,7 @@ shapes (dnum 1 to 4, l below Q, one-limb digits, in place), two job slots at
 once, a sliced shape at the largest N and kills at random points, each followed
 by the same job. The bench's cycle watchdog fails a job that stops making
 progress. ``make test`` runs ksw_shapes and ksw_kills on the small build, and
-``make unit-long`` the other two and the full build. Where agt_ksw steps phases by dependency, a digit's source loads must
+``make unit-long`` the other two and the full build. Because agt_ksw steps phases by dependency, a digit's source loads must
 also meet an open key stream of an earlier digit at least once, or the bench
 never had two digits in flight.
 On the RTL that steps phases by dependency, ksw_shapes ran 8 jobs, 1,180 tasks
@@ -748,8 +748,7 @@ shapes. It checks the order of the phases, that every limb of a phase starts
 one thread over the phase's slices, that the last digit's DOUT takes the
 special limbs first, and ``step_ok_o`` in every cycle against the step rules of
 the Key switching document, with one cycle in four showing random levels in
-which the bench does not step. It needs the step ports of agt_ksw, so on the
-phase-barrier form it is an expected failure that does not run. The step rules
+which the bench does not step. The step rules
 it checks are those of the Key switching document, so it shows that agt_ksw
 keeps them, and test_ksw_unit shows that they keep the dependency rules.
 With ``dv/mutants/run.py --test``, test_ksw_plan killed all five mutants M80

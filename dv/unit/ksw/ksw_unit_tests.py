@@ -1,6 +1,5 @@
 """cocotb tests of the KEYSWITCH sequencing in agt_cmd against the dependency rules."""
 
-import os
 
 import cocotb
 from cocotb.clock import Clock
@@ -11,9 +10,6 @@ from ksw_env import KswEnv, keyswitch_word
 
 TIMEOUT = dict(timeout_time=400, timeout_unit="ms")
 
-# Set where agt_ksw steps phases by dependency, so that a phase's input loads must meet
-# the passes of the phase before
-STEPS = os.environ.get("AGT_KSW_STEPS") == "1"
 SPACING = 1 << 31
 OPERAND_SPACING = 1 << 28
 
@@ -66,7 +62,9 @@ def check_rules(env, label):
         if not rules.tasks:
             env.fail(f"{label}: the KEYSWITCH of context {job.ctx} issued no task")
     overlapped = sum(rules.overlapped_loads for _, _, rules in env.finished)
-    if STEPS and not overlapped:
+    # agt_ksw steps phases by dependency, so a phase's input loads meet the passes
+    # of the phase before
+    if not overlapped:
         env.fail(f"{label}: no input load of a phase was issued beside the passes of the "
                  f"phase before")
     assert not env.failures, "\n".join(env.failures[:20])

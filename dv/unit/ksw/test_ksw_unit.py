@@ -37,10 +37,6 @@ SOURCES = agt_runner.rtl(
     "cmd/agt_cmd.sv",
 )
 
-# The bench of agt_ksw alone drives the ports of the dependency step (step_ok_o and
-# its levels), which the phase-barrier form of agt_ksw does not have
-STEP_PORTS = "step_ok_o" in (agt_runner.RTL / "cmd" / "agt_ksw.sv").read_text()
-
 # Two compile jobs, as the build rules allow
 BUILD_ARGS = [arg if previous != "-j" else "2"
               for previous, arg in zip([None] + agt_runner.BUILD_ARGS, agt_runner.BUILD_ARGS)]
@@ -60,15 +56,12 @@ def test_ksw_unit(config, monkeypatch):
     name = f"ksw_unit_{build}"
     defines = {"AGT_BUILD_SMALL": 1} if build == "small" else {}
     monkeypatch.setenv("AGT_BUILD", build)
-    monkeypatch.setenv("AGT_KSW_STEPS", str(int(STEP_PORTS)))
     monkeypatch.setattr(agt_runner, "BUILD_ARGS", BUILD_ARGS)
     runner = agt_runner.build(name, SOURCES + [HERE / "tb_ksw.sv"], "tb_ksw", defines=defines)
     agt_runner.run(runner, name, "tb_ksw", "ksw_unit_tests", seed=61, testcase=tests,
                    test_dirs=[HERE, HERE.parent / "cmd", HERE.parent / "common"])
 
 
-@pytest.mark.xfail(not STEP_PORTS, run=False, strict=True,
-                   reason="agt_ksw has no step_ok_o port in its phase-barrier form")
 @pytest.mark.parametrize("build", ["small", "full"])
 def test_ksw_plan(build, monkeypatch):
     name = f"ksw_plan_{build}"
