@@ -9,37 +9,11 @@ from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
-RTL = ROOT / "rtl"
 sys.path.insert(0, str(HERE.parent / "common"))
 
 import agt_runner  # noqa: E402
 
-SOURCES = [RTL / name for name in (
-    "pkg/agt_pkg.sv",
-    "common/agt_fifo.sv",
-    "common/agt_ram_1r1w.sv",
-    "common/agt_rr_arb.sv",
-    "common/agt_hold_mux.sv",
-    "cmd/agt_cmd_pkg.sv",
-    "cmd/agt_cmd_ring.sv",
-    "cmd/agt_cmd_disp.sv",
-    "cmd/agt_cmd_alloc.sv",
-    "cmd/agt_cmd_issue.sv",
-    "cmd/agt_cmd_plan.sv",
-    "cmd/agt_ksw_size.sv",
-    "cmd/agt_ksw_setup.sv",
-    "cmd/agt_ksw.sv",
-    "cmd/agt_ksw_pass.sv",
-    "cmd/agt_cmd_seq_const.sv",
-    "cmd/agt_cmd_seq_fault.sv",
-    "cmd/agt_cmd_seq_data.sv",
-    "cmd/agt_cmd_seq_slots.sv",
-    "cmd/agt_cmd_seq.sv",
-    "cmd/agt_cmd_const.sv",
-    "cmd/agt_cmd_end.sv",
-    "cmd/agt_cmd_open.sv",
-    "cmd/agt_cmd.sv",
-)] + [HERE / "tb_cmd.sv"]
+SOURCES = agt_runner.CMD_SOURCES + [HERE / "tb_cmd.sv"]
 
 UNIT_TESTS = [
     "single_ntt_job",

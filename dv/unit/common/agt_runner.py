@@ -30,6 +30,35 @@ def rtl(*names):
     return [RTL / name for name in names]
 
 
+# agt_cmd with its sequencers, for the benches of agt_cmd and of its KEYSWITCH tasks
+CMD_SOURCES = rtl(
+    "pkg/agt_pkg.sv",
+    "common/agt_fifo.sv",
+    "common/agt_ram_1r1w.sv",
+    "common/agt_rr_arb.sv",
+    "common/agt_hold_mux.sv",
+    "cmd/agt_cmd_pkg.sv",
+    "cmd/agt_cmd_ring.sv",
+    "cmd/agt_cmd_disp.sv",
+    "cmd/agt_cmd_alloc.sv",
+    "cmd/agt_cmd_issue.sv",
+    "cmd/agt_cmd_plan.sv",
+    "cmd/agt_ksw_size.sv",
+    "cmd/agt_ksw_setup.sv",
+    "cmd/agt_ksw.sv",
+    "cmd/agt_ksw_pass.sv",
+    "cmd/agt_cmd_seq_const.sv",
+    "cmd/agt_cmd_seq_fault.sv",
+    "cmd/agt_cmd_seq_data.sv",
+    "cmd/agt_cmd_seq_slots.sv",
+    "cmd/agt_cmd_seq.sv",
+    "cmd/agt_cmd_const.sv",
+    "cmd/agt_cmd_end.sv",
+    "cmd/agt_cmd_open.sv",
+    "cmd/agt_cmd.sv",
+)
+
+
 # Folders held by this process, from a build to the end of its run
 _HELD = {}
 
