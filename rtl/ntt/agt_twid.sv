@@ -31,7 +31,7 @@ module agt_twid
   localparam int unsigned SEED_LANE = PRODUCT_LANES;
   localparam bit DERIVE_OWN_LANES = (LANES > PRODUCT_LANES + 1);
   localparam int unsigned DERIVE_LANES = DERIVE_OWN_LANES ? LANES - PRODUCT_LANES - 1 : 1;
-  localparam int unsigned SET_DEPTH = (BANKS > 16) ? 4 : 12;
+  localparam int unsigned SET_DEPTH = 12;
   localparam int unsigned MUL_LATENCY = 8;
   localparam int unsigned PARITIES = TWID_PARITIES;
   localparam int unsigned CHUNK_W = $clog2(CHUNKS + 1);

@@ -285,7 +285,15 @@ module agt_twid_derive
   assign side_o = pre_side;
   assign a_o = pre_a;
   assign b_o = pre_b;
-  assign table_ready_o = table_ready_q;
+  // A slot's table is ready once the copy has written its first row. The set
+  // generator reads at most one row a cycle from row 0 up, a cycle after the
+  // address, so it stays behind the copy.
+  always_comb begin
+    table_ready_o = table_ready_q;
+    if (copy_active_q && (copy_row_q != '0)) begin
+      table_ready_o[pre_slot_q] = 1'b1;
+    end
+  end
   assign roots_ready_o = ~square_active_q;
   assign roots_o = root_q;
 

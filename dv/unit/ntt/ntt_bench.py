@@ -32,6 +32,7 @@ TRANSFORM_TESTS = [
     "backpressure_and_contention",
     "reset_in_traffic",
     "pass_order",
+    "sets_follow_copy",
 ]
 RATE_TESTS = ["rate_forward", "rate_inverse", "rate_forward_smallest", "rate_inverse_smallest"]
 

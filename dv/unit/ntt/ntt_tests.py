@@ -20,10 +20,10 @@ BUILD = "small" if SMALL else "full"
 WATCHDOG = {
     "small": dict(forward_inverse_each_n=32000, largest_operands=30000,
                   mixed_degrees_back_to_back=32000, backpressure_and_contention=13000,
-                  reset_in_traffic=4500, pass_order=50000),
+                  reset_in_traffic=4500, pass_order=50000, sets_follow_copy=4000),
     "full": dict(forward_inverse_each_n=44000, largest_operands=40000,
                  mixed_degrees_back_to_back=25000, backpressure_and_contention=5000,
-                 reset_in_traffic=3000, pass_order=50000),
+                 reset_in_traffic=3000, pass_order=50000, sets_follow_copy=3000),
 }[BUILD]
 
 
@@ -323,6 +323,35 @@ async def pass_order(dut):
     contexts = [3, 0, 1, 2]
     firsts = [order.index((context, 0)) for context in contexts]
     assert firsts == sorted(firsts), f"first passes out of task order: {order}"
+
+
+async def watch_copy(dut, seen):
+    """Count the set chunks that agt_twid issues while a table is still being copied."""
+    twid = dut.u_twid
+    while True:
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        if twid.u_derive.copy_active_q.value == 1 and twid.gen_issue.value == 1:
+            seen[0] += 1
+
+
+@cocotb.test()
+async def sets_follow_copy(dut):
+    """The first sets of a lone limb start while its table is still copied, and are right.
+
+    The set generator reads the table RAM one row a cycle behind the copy, so
+    the first limb's sets must not wait for the whole table.
+    """
+    rng = random.Random(9)
+    bench = Bench(dut)
+    await bench.start(WATCHDOG["sets_follow_copy"])
+    seen = [0]
+    cocotb.start_soon(watch_copy(dut, seen))
+    for inverse in (False, True):
+        before = seen[0]
+        limb = Limb(rng, 12, inverse, base=0, q=ntt_ref.ntt_prime_random(12, rng))
+        await run_limbs(bench, [limb], back_to_back=False)
+        assert seen[0] > before, "sets waited for the whole table copy"
 
 
 @cocotb.test()
