@@ -31,6 +31,7 @@ module agt_twid
   localparam int unsigned SEED_LANE = PRODUCT_LANES;
   localparam bit DERIVE_OWN_LANES = (LANES > PRODUCT_LANES + 1);
   localparam int unsigned DERIVE_LANES = DERIVE_OWN_LANES ? LANES - PRODUCT_LANES - 1 : 1;
+  localparam int unsigned BULK_LANES = DERIVE_OWN_LANES ? PRODUCT_LANES : PRODUCT_LANES - 1;
   localparam int unsigned SET_DEPTH = 12;
   localparam int unsigned MUL_LATENCY = 8;
   localparam int unsigned PARITIES = TWID_PARITIES;
@@ -123,6 +124,16 @@ module agt_twid
   limb_ctx_t table_row_slot;
   logic [CHUNK_ROW_W-1:0] table_row_chunk;
   agt_coef_t [PRODUCT_LANES-1:0] table_row;
+  logic bulk_free;
+  logic bulk_issue;
+  logic [BULK_LANES-1:0] bulk_valid;
+  limb_ctx_t bulk_slot;
+  twid_side_t [BULK_LANES-1:0] bulk_side;
+  agt_coef_t [BULK_LANES-1:0] bulk_a;
+  agt_coef_t bulk_b;
+  logic [BULK_LANES-1:0] bulk_result_valid;
+  logic [BULK_LANES-1:0][7:0] bulk_result_index;
+  agt_coef_t [BULK_LANES-1:0] bulk_result;
 
   for (genvar p = 0; p < DERIVE_LANES; p++) begin : g_derive_port
     assign derive_result_valid[p] = lane_out_valid[derive_lane(
@@ -134,35 +145,52 @@ module agt_twid
     assign derive_result[p] = lane_out[derive_lane(p)];
   end
 
+  for (genvar l = 0; l < BULK_LANES; l++) begin : g_bulk_port
+    assign bulk_result_valid[l] = lane_out_valid[l] && (lane_out_side[l].op == TWID_TABLE);
+    assign bulk_result_index[l] = lane_out_side[l].index;
+    assign bulk_result[l] = lane_out[l];
+  end
+
   agt_twid_derive #(
-      .LANES    (DERIVE_LANES),
-      .ROW_LANES(PRODUCT_LANES),
-      .CHUNKS   (CHUNKS)
+      .LANES     (DERIVE_LANES),
+      .ROW_LANES (PRODUCT_LANES),
+      .CHUNKS    (CHUNKS),
+      .BULK_LANES(BULK_LANES)
   ) u_derive (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .job_take_i    (job_take),
-      .job_ctx_i     (job_i.ctx),
-      .job_inverse_i (job_i.inverse),
-      .job_log_n_i   (job_i.log_n),
-      .job_q_i       (job_i.q),
-      .job_root_i    (job_i.root),
-      .lane_free_i   (derive_free),
-      .active_o      (derive_active),
-      .issue_o       (derive_issue),
-      .slot_o        (derive_slot),
-      .side_o        (derive_side),
-      .a_o           (derive_a),
-      .b_o           (derive_b),
-      .result_valid_i(derive_result_valid),
-      .result_index_i(derive_result_index),
-      .result_i      (derive_result),
-      .table_ready_o (table_ready),
-      .roots_ready_o (roots_ready),
-      .roots_o       (roots),
-      .row_slot_i    (table_row_slot),
-      .row_chunk_i   (table_row_chunk),
-      .row_o         (table_row)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .job_take_i         (job_take),
+      .job_ctx_i          (job_i.ctx),
+      .job_inverse_i      (job_i.inverse),
+      .job_log_n_i        (job_i.log_n),
+      .job_q_i            (job_i.q),
+      .job_root_i         (job_i.root),
+      .lane_free_i        (derive_free),
+      .active_o           (derive_active),
+      .issue_o            (derive_issue),
+      .slot_o             (derive_slot),
+      .side_o             (derive_side),
+      .a_o                (derive_a),
+      .b_o                (derive_b),
+      .result_valid_i     (derive_result_valid),
+      .result_index_i     (derive_result_index),
+      .result_i           (derive_result),
+      .bulk_free_i        (bulk_free),
+      .bulk_issue_o       (bulk_issue),
+      .bulk_valid_o       (bulk_valid),
+      .bulk_slot_o        (bulk_slot),
+      .bulk_side_o        (bulk_side),
+      .bulk_a_o           (bulk_a),
+      .bulk_b_o           (bulk_b),
+      .bulk_result_valid_i(bulk_result_valid),
+      .bulk_result_index_i(bulk_result_index),
+      .bulk_result_i      (bulk_result),
+      .table_ready_o      (table_ready),
+      .roots_ready_o      (roots_ready),
+      .roots_o            (roots),
+      .row_slot_i         (table_row_slot),
+      .row_chunk_i        (table_row_chunk),
+      .row_o              (table_row)
   );
 
   // ---------------------------------------------------------------------------
@@ -409,6 +437,17 @@ module agt_twid
       lane_side[l] = '{op: TWID_SET, index: '0};
     end
 
+    // The set generator is out of its run while the derivation borrows the lanes
+    for (int unsigned l = 0; l < BULK_LANES; l++) begin
+      if (bulk_issue) begin
+        lane_valid[l] = bulk_valid[l];
+        lane_side[l]  = bulk_side[l];
+        lane_slot[l]  = bulk_slot;
+        lane_a[l]     = bulk_a[l];
+        lane_b[l]     = bulk_b;
+      end
+    end
+
     lane_valid[SEED_LANE] = seed_issue;
     lane_side[SEED_LANE] = seed_side;
     lane_a[SEED_LANE] = seed_a;
@@ -424,6 +463,8 @@ module agt_twid
       end
     end
   end
+
+  assign bulk_free = (gen_state_q != GEN_RUN);
 
   // A borrowed lane is free when the chunk leaves it idle
   assign derive_free = {DERIVE_LANES{DERIVE_OWN_LANES || !(gen_issue
@@ -539,6 +580,8 @@ module agt_twid
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    gen_state_q == GEN_RUN |-> slot_busy_q[gen_slot_q])
   else $error("agt_twid sets for a slot without a limb");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bulk_issue |-> !gen_issue)
+  else $error("agt_twid derivation and set generator on one lane");
   assert property (@(posedge clk_i) disable iff (!rst_ni) set_push |-> set_in_ready)
   else $error("agt_twid set queue overflow");
   assert property (@(posedge clk_i) disable iff (!rst_ni) gen_block_end |-> set_uses_ready)

@@ -16,6 +16,7 @@ module agt_twid_derive
     parameter int unsigned LANES = 1,
     parameter int unsigned ROW_LANES = 1,
     parameter int unsigned CHUNKS = 1,
+    parameter int unsigned BULK_LANES = 1,
     localparam int unsigned CHUNK_ROW_W = $clog2(CHUNKS)
 ) (
     input  logic                                           clk_i,
@@ -36,6 +37,16 @@ module agt_twid_derive
     input  logic       [        LANES-1:0]                 result_valid_i,
     input  logic       [        LANES-1:0][           7:0] result_index_i,
     input  agt_coef_t  [        LANES-1:0]                 result_i,
+    input  logic                                           bulk_free_i,
+    output logic                                           bulk_issue_o,
+    output logic       [   BULK_LANES-1:0]                 bulk_valid_o,
+    output limb_ctx_t                                      bulk_slot_o,
+    output twid_side_t [   BULK_LANES-1:0]                 bulk_side_o,
+    output agt_coef_t  [   BULK_LANES-1:0]                 bulk_a_o,
+    output agt_coef_t                                      bulk_b_o,
+    input  logic       [   BULK_LANES-1:0]                 bulk_result_valid_i,
+    input  logic       [   BULK_LANES-1:0][           7:0] bulk_result_index_i,
+    input  agt_coef_t  [   BULK_LANES-1:0]                 bulk_result_i,
     output logic       [LIMB_CONTEXTS-1:0]                 table_ready_o,
     output logic       [LIMB_CONTEXTS-1:0]                 roots_ready_o,
     output agt_coef_t  [LIMB_CONTEXTS-1:0][TWID_ROOTS-1:0] roots_o,
@@ -48,6 +59,9 @@ module agt_twid_derive
   localparam int unsigned TABLE = ROW_COEFS / 2;
   localparam int unsigned COUNT_W = $clog2(TABLE + LANES + 1);
   localparam int unsigned INDEX_W = $clog2(TABLE);
+  localparam int unsigned HALF = TABLE / 2;
+  localparam int unsigned QUARTER = TABLE / 4;
+  localparam int unsigned BULK_STEPS = (HALF + BULK_LANES - 1) / BULK_LANES;
 
   typedef logic [COUNT_W-1:0] count_t;
 
@@ -70,6 +84,8 @@ module agt_twid_derive
   logic square_back;
   limb_ctx_t square_back_slot;
   logic [4:0] square_back_step;
+  logic square_chain;
+  logic square_forward;
   count_t pre_next_q;
   count_t pre_written_q;
   logic pre_done;
@@ -79,7 +95,11 @@ module agt_twid_derive
   agt_coef_t [LANES-1:0] pre_b;
   twid_side_t [LANES-1:0] pre_side;
   logic [LANES-1:0] table_result;
+  logic [BULK_LANES-1:0] bulk_result;
   count_t table_results;
+  logic bulk_issue;
+  logic bulk_ready;
+  count_t bulk_count;
   agt_coef_t table_init;
 
   // Round of a table index: the position of its top bit
@@ -95,7 +115,9 @@ module agt_twid_derive
   endfunction
 
   // Squares go first on lane 0, one per limb at a time because each needs the
-  // last, the limb of the table being built first
+  // last, the limb of the table being built first. A square coming back
+  // issues the next one of its limb in the same cycle, so the chain of the
+  // first limb, which nothing else hides, takes eight cycles a step.
   always_comb begin
     square_issue = 1'b0;
     square_slot  = pre_slot_q;
@@ -107,19 +129,31 @@ module agt_twid_derive
         square_slot  = c;
       end
     end
+    if (square_forward) begin
+      square_issue = 1'b1;
+      square_slot  = square_back_slot;
+    end
   end
 
   assign square_back = result_valid_i[0] && !result_index_i[0][7];
   assign square_back_slot = limb_ctx_t'(result_index_i[0][6:5]);
   assign square_back_step = result_index_i[0][4:0];
+  assign square_chain = square_back && (square_back_step != log_n_q[square_back_slot]);
+  assign square_forward = square_chain && lane_free_i[0];
 
-  // Table entries take the lanes from the top, in index order
+  // Table entries take the lanes from the top, in index order. The last two
+  // rounds are left to the wide steps when the borrowed lanes are free as
+  // they begin. Once past their start we carry on here, because a wide step
+  // only starts at its own index.
   always_comb begin
     logic chain;
+    count_t index_limit;
     count_t index;
     count_t operand;
     logic [4:0] root_index;
-    chain = pre_active_q;
+    chain = pre_active_q && !bulk_issue;
+    index_limit = (bulk_free_i && pre_next_q <= count_t'(QUARTER)) ? count_t'(QUARTER)
+        : count_t'(TABLE);
     for (int unsigned t = 0; t < LANES; t++) begin
       int unsigned lane;
       lane = LANES - 1 - t;
@@ -128,7 +162,7 @@ module agt_twid_derive
       operand = index - (count_t'(1) << pre_round[lane]);
       root_index = log_n_q[pre_slot_q] + 5'd1 - 5'(L) + 5'(pre_round[lane]);
       chain = chain && lane_free_i[lane] && !(lane == 0 && square_issue)
-          && (index < count_t'(TABLE)) && (operand < pre_written_q)
+          && (index < index_limit) && (operand < pre_written_q)
           && (root_index < square_step_q[pre_slot_q]);
       pre_issue[lane] = chain;
       pre_a[lane] = power_q[INDEX_W'(operand)];
@@ -137,17 +171,71 @@ module agt_twid_derive
     end
     if (square_issue) begin
       pre_issue[0] = 1'b1;
-      pre_a[0] = root_q[square_slot][square_step_q[square_slot]-1'b1];
-      pre_b[0] = root_q[square_slot][square_step_q[square_slot]-1'b1];
-      pre_side[0] = '{op: TWID_TABLE, index: {1'b0, 2'(square_slot), square_step_q[square_slot]}};
+      pre_side[0]  = '{op: TWID_TABLE, index: {1'b0, 2'(square_slot), square_step_q[square_slot]}};
+      // The operand select leaves out the lane's state, which is late in the
+      // small build, where lane 0 is borrowed
+      if (square_chain) begin
+        pre_a[0] = result_i[0];
+        pre_b[0] = result_i[0];
+        pre_side[0].index[4:0] = square_back_step + 1'b1;
+      end else begin
+        pre_a[0] = root_q[square_slot][square_step_q[square_slot]-1'b1];
+        pre_b[0] = root_q[square_slot][square_step_q[square_slot]-1'b1];
+      end
     end
   end
+
+  // The last two rounds take the borrowed lanes in a few wide steps whenever
+  // the set generator leaves them idle, which it does while the first limb's
+  // table is built. Each step starts at a fixed index, so a lane's operand is
+  // one of a few entries.
+  assign bulk_ready = bulk_free_i && pre_active_q;
+
+  always_comb begin
+    bulk_issue   = 1'b0;
+    bulk_count   = '0;
+    bulk_valid_o = '0;
+    bulk_side_o  = '0;
+    bulk_a_o     = '0;
+    bulk_b_o     = '0;
+    for (int unsigned r = L - 3; r < L - 1; r++) begin
+      logic [4:0] root_index;
+      root_index = log_n_q[pre_slot_q] + 5'd1 - 5'(L) + 5'(r);
+      for (int unsigned c = 0; c < BULK_STEPS; c++) begin
+        int unsigned first;
+        int unsigned last;
+        first = (1 << r) + c * BULK_LANES;
+        last  = (first + BULK_LANES < (2 << r)) ? first + BULK_LANES : (2 << r);
+        if (first < (2 << r) && pre_next_q == count_t'(first)
+            && pre_written_q >= count_t'(last - (1 << r))
+            && root_index < square_step_q[pre_slot_q]) begin
+          bulk_issue = bulk_ready;
+          bulk_count = count_t'(last - first);
+          bulk_b_o   = root_q[pre_slot_q][root_index];
+          for (int unsigned l = 0; l < BULK_LANES; l++) begin
+            if (first + l < last) begin
+              bulk_valid_o[l] = bulk_ready;
+              bulk_side_o[l]  = '{op: TWID_TABLE, index: 8'(first + l) | 8'h80};
+              bulk_a_o[l]     = power_q[c*BULK_LANES+l];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  assign bulk_issue_o = bulk_issue;
+  assign bulk_slot_o  = pre_slot_q;
 
   always_comb begin
     table_results = '0;
     for (int unsigned l = 0; l < LANES; l++) begin
       table_result[l] = result_valid_i[l] && result_index_i[l][7];
       table_results   = table_results + count_t'(table_result[l]);
+    end
+    for (int unsigned l = 0; l < BULK_LANES; l++) begin
+      bulk_result[l] = bulk_result_valid_i[l] && bulk_result_index_i[l][7];
+      table_results  = table_results + count_t'(bulk_result[l]);
     end
   end
 
@@ -176,15 +264,16 @@ module agt_twid_derive
         square_active_q[job_ctx_i] <= 1'b1;
         square_step_q[job_ctx_i]   <= 5'd1;
       end
-      if (square_issue) begin
-        square_pending_q[square_slot] <= 1'b1;
-      end
       if (square_back) begin
         square_pending_q[square_back_slot] <= 1'b0;
         square_step_q[square_back_slot] <= square_back_step + 1'b1;
         if (square_back_step == log_n_q[square_back_slot]) begin
           square_active_q[square_back_slot] <= 1'b0;
         end
+      end
+      // A forwarded square keeps its limb pending
+      if (square_issue) begin
+        square_pending_q[square_slot] <= 1'b1;
       end
       if (copy_active_q) begin
         copy_row_q <= copy_last ? '0 : copy_row_q + 1'b1;
@@ -201,7 +290,9 @@ module agt_twid_derive
           pre_written_q <= count_t'(1);
         end
       end else begin
-        pre_next_q <= pre_next_q + count_t'($countones(pre_issue)) - count_t'(square_issue);
+        pre_next_q <= pre_next_q + count_t'($countones(
+            pre_issue
+        )) - count_t'(square_issue) + (bulk_issue ? bulk_count : '0);
         pre_written_q <= pre_written_q + table_results;
         if (pre_done) begin
           pre_active_q  <= 1'b0;
@@ -239,6 +330,17 @@ module agt_twid_derive
       for (int unsigned l = 0; l < LANES; l++) begin
         if (table_result[l] && (result_index_i[l][INDEX_W-1:0] == INDEX_W'(i))) begin
           power_q[i] <= result_i[l];
+        end
+      end
+    end
+    for (int unsigned r = L - 3; r < L - 1; r++) begin
+      for (int unsigned c = 0; c < BULK_STEPS; c++) begin
+        for (int unsigned l = 0; l < BULK_LANES; l++) begin
+          if (c * BULK_LANES + l < (1 << r) && bulk_result[l]
+              && (bulk_result_index_i[l][INDEX_W-1:0] == INDEX_W'((1 << r) + c * BULK_LANES + l)))
+          begin
+            power_q[(1<<r)+c*BULK_LANES+l] <= bulk_result_i[l];
+          end
         end
       end
     end
@@ -310,8 +412,16 @@ module agt_twid_derive
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    pre_active_q |-> pre_written_q <= pre_next_q)
   else $error("agt_twid_derive table entry back before it issued");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !pre_active_q |-> table_result == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !pre_active_q |-> table_result == '0 && bulk_result == '0)
   else $error("agt_twid_derive table entry while idle");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pre_active_q |-> pre_next_q <= count_t'(TABLE))
+  else $error("agt_twid_derive table index past the table");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bulk_issue |-> $countones(
+      pre_issue
+  ) == 32'(square_issue))
+  else $error("agt_twid_derive table lanes issue beside a wide step");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(pre_active_q && copy_active_q))
   else $error("agt_twid_derive copy during a derivation");
 `endif
