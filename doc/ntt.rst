@@ -57,7 +57,7 @@ for a whole pass of ``Y``. The tables of ``Z`` and ``W`` are built while
 ``X`` and ``Y`` run, and the context of ``X`` takes the fifth limb as soon as
 ``X`` completes, which is a whole pair of limbs before that limb is needed.
 Four contexts are needed at ``N = 2^12``, where a limb takes 192 ring cycles
-and its tables about 140. With two, the next limb could only be taken when a
+and its tables up to about 130. With two, the next limb could only be taken when a
 limb completed, too late to hide its tables.
 
 ``agt_twid`` picks the order, because it has to make the sets in the order
@@ -202,12 +202,20 @@ blocks. Every block of one ``x`` has the same set, so we make it once and
 give it a use count, the number of blocks of that ``x``. A column pass of the
 full build has only ``x = 0`` and makes one set for the whole pass (16 uses
 at ``N = 2^12``, 256 at ``N = 2^16``). A set leaves its queue with the last
-block that takes it. The queue holds 4 (full) or 12 (small) sets. It keeps
-its entries in ``agt_ram_1r1w`` (``agt_ram_fifo``) and reads the head ahead
-into the RAM's output register, so a set reaches the ring two cycles after it
-is complete instead of one. Because a
-column pass costs the product lanes almost nothing, the generator gets ahead
-during it, and the row pass that follows starts with sets in the queue.
+block that takes it. The queue keeps its entries in ``agt_ram_1r1w``
+(``agt_ram_fifo``) and reads the head ahead into the RAM's output register,
+so a set reaches the ring two cycles after it is complete instead of one.
+
+Because a row set takes as long to make as a full ring takes to accept a row
+block, the generator cannot catch up once a row pass has started. It has to
+be ahead when the pass begins, since the column blocks of the pass before
+leave the ring twice as fast as row sets come. A column pass costs the product
+lanes almost nothing, so the generator gets ahead during it, as far as the
+queue lets it. The queue therefore holds 12 sets in both builds. With 4, as
+the full build first had, a row pass at ``N = 2^12`` started with at most two
+sets in hand and lost about 12 cycles to gaps in the ring. A full-build set is
+9,180 bits wide, so the RAM takes the same 200 register files at a depth of
+12 as at 4.
 
 The seed lane loads the factors of ``x = 0`` for every lap in the cycle a
 pass starts, and then forms ``a_k^3``, ``a_k^5`` and ``a_k^7``. Each of these
@@ -218,7 +226,10 @@ The derivation works per limb, with one table slot per limb context. The
 squares form a chain of ``n`` products on the first derivation lane, each
 waiting for the one before. The chains of every limb taken run side by side
 on that lane, one square in flight per limb, so the chain of the next limb
-is done by the time its table is started. The powers ``P[j] = Psi^j`` behind
+is done by the time its table is started. A square that comes back issues
+the next square of its limb in the same cycle, so a step takes the
+multiplier's eight cycles. This matters only for the first limb of a run,
+whose chain nothing else hides. The powers ``P[j] = Psi^j`` behind
 the lane table (``T[m] = P[brv(m)]``) are made one limb at a time, in index
 order, as ``P[2^r + e] = P[e] x Psi^(2^r)``, starting from ``P[0]`` equal to
 1, or ``1/2`` for the inverse, which scales the whole table. ``Psi^(2^r)`` is
@@ -228,13 +239,29 @@ uses every derivation lane the chain leaves free. The full build has three
 derivation lanes of its own. The small build has no spare lane, so the
 derivation borrows the top product lane whenever a chunk leaves it idle.
 
+The last two rounds hold three quarters of the table, ``P[W/8]`` to
+``P[W/2 - 1]``, and take 32 cycles on the three derivation lanes of the full
+build. When the set
+generator is out of its run as the first of these rounds begins, which is the
+case while the first limb's table is built or while the generator waits for
+this very table, the two rounds go to the product lanes instead. They issue
+in wide steps of 32 entries (10 in the small build, where the top lane stays
+with the derivation), one step for the first round and two for the last, each
+step as soon as its operands are back and its square is made. A step starts
+at a fixed index, so lane ``l`` takes its operand from ``P[l]`` or
+``P[l + 32]`` (``P[l + 10]`` in the small build) and needs no wide select. Once the index-order issue has passed
+the start of these rounds, because the generator was busy then, it finishes
+the table itself.
+
 The powers are built in a working array of ``W/2`` entries in flip-flops,
 which the derivation lanes read and write in any order. When the table is
 done we copy it, one row per cycle, into the limb's slot of the table RAM.
 The RAM has one row per chunk of set entries, each entry holding
 ``P[brv(m)]`` for the entry's ``m``, so the product lanes read one row per
 cycle and need no select. The set generator reads the row of its next chunk a
-cycle ahead. The RAM has 8 rows per slot and 4 slots, 32 x 1152 bits in the
+cycle ahead. It may start on a table as soon as the copy has written the
+first row, because it reads at most one row a cycle, from row 0 up, and
+always a cycle behind the copy. The RAM has 8 rows per slot and 4 slots, 32 x 1152 bits in the
 full build and 32 x 396 bits in the small one, behind ``agt_ram_1r1w``. The
 working array stays in flip-flops although it is 4,608 bits in the full
 build, because three lanes read and write it at any index in the same cycle,
@@ -289,22 +316,24 @@ limb. The steady figure counts the limbs that complete after the second
 completion, from it to the last, which is the cadence of a long run. The
 tables column is the longest time one limb's lane table was being built and
 copied, in cycles. The root squares run before and beside it and are not
-counted. The figures are of the RTL with the twiddle set queue in RAM,
-whose extra cycle from a set's completion to the ring cost the full build at
-N = 4096 about a point (81.66% and 80.46% before it).
+counted. The first form of four limb contexts, with four queued sets in the
+full build, measured 80.55% and 80.25% at ``N = 4096`` (see Limits).
 
-=====  =========  =====  =====  ======  ======  ======
-Build  Direction  N      Limbs  Whole   Steady  Tables
-=====  =========  =====  =====  ======  ======  ======
-full   forward    65536  6      98.84%  99.91%  177
-full   inverse    65536  6      98.64%  99.92%  177
-full   forward    4096   8      80.55%  90.57%  141
-full   inverse    4096   8      80.25%  92.09%  141
-small  forward    16384  6      98.86%  99.75%  334
-small  inverse    16384  6      98.64%  99.72%  334
-small  forward    4096   8      96.85%  99.78%  310
-small  inverse    4096   8      96.18%  99.98%  278
-=====  =========  =====  =====  ======  ======  ======
+=====  =========  =====  =====  ======  =======  ======
+Build  Direction  N      Limbs  Whole   Steady   Tables
+=====  =========  =====  =====  ======  =======  ======
+full   forward    65536  6      99.07%  99.91%   162
+full   inverse    65536  6      98.85%  100.01%  162
+full   forward    4096   8      85.24%  95.05%   130
+full   inverse    4096   8      83.34%  94.89%   131
+small  forward    16384  6      98.98%  99.75%   334
+small  inverse    16384  6      98.76%  99.72%   334
+small  forward    4096   8      97.22%  99.78%   310
+small  inverse    4096   8      96.54%  99.98%   278
+=====  =========  =====  =====  ======  =======  ======
+
+A steady figure can pass 100% slightly, because part of the work of the
+limbs it counts is done before its window opens.
 
 At the largest ``N`` what is left of the loss is the first limb's tables and
 the fill and drain of the ring at the start and end of the run. The small
@@ -330,13 +359,50 @@ Limits
 ------
 
 At ``N = 2^12`` in the full build a limb takes 192 ring cycles, and eight
-limbs take 1,536. The whole run also holds the first limb's root squares and
-table, about 140 cycles before its first block can enter, and the drain of
-the last row pass, whose last block needs 80 cycles in the ring before it is
-written. These alone hold the whole figure of an 8-limb run below about 87%,
-so it stays under 90%. The steady run loses about 19 cycles per limb, mostly
-at the start of each row pass: a row set takes 8 cycles on the product
-lanes, the rate at which a full ring takes row blocks, so the ring fills
-with row blocks only as fast as the sets come. The short column pass that
-follows a row pass also waits behind it, because blocks leave the ring in the
-order they entered. The requirements set no target below the largest ``N``.
+limbs take 1,536. Use case 1 asks for 90% at this degree over the whole run,
+and the figures above miss it. We counted, cycle by cycle on the unit bench,
+every cycle in which the ring had a phase free and took no block, and split
+them by what the waiting block lacked. The first form is the one with four
+limb contexts and four queued sets.
+
+==========================================  ===========  ===========  ===========  ===========
+Cause of an idle ring cycle                 First form   First form   This form    This form
+                                            forward      inverse      forward      inverse
+==========================================  ===========  ===========  ===========  ===========
+First limb's tables, to its first block     155          162          121          128
+Set missing, generator waiting for a table  13           0            8            0
+Set missing, generator running              117          149          27           78
+Column block held behind row blocks         36           37           51           64
+Drain after the last block entered          50           30           59           31
+Other                                       0            0            0            6
+Run length in cycles                        1,907        1,914        1,802        1,843
+==========================================  ===========  ===========  ===========  ===========
+
+The first limb cannot start sooner than its root squares allow. The last
+round of its table needs ``psi^(2^(n-1))``, the end of a chain of ``n - 1``
+squares of eight cycles each, and the results of the round before it, so at
+``N = 2^12`` the table is done 107 cycles after the task is taken, and the
+first set reaches the ring 14 cycles later. At the other end, a forward run
+ends with a row pass. The ring is then full of row blocks that entered
+eight cycles apart, and it empties over the 80 cycles that the last one
+needs, which together with the last write costs about 59 cycles. An
+inverse run ends with a column pass and loses about 31 there, but it starts
+with a row pass, which fills the ring only as fast as row sets are made
+(65 of its 78 set cycles). With every other loss gone, a forward run would
+take about 1,716 cycles (89.5%) and an inverse run about 1,760 (87.3%), so
+this datapath cannot reach 90% at ``N = 2^12`` over an 8-limb run.
+
+Two changes outside the transform datapath would move the bound. The
+parameter slot could hold the root squares of each limb, which the
+requirements' twiddle seeds allow, so that the first table starts with its
+squares done, and its first block would enter about 40 cycles sooner. And the ring could let a column block
+of the next limb leave before the row blocks ahead of it, which needs the
+scatter side of ``agt_perm`` to take two passes at once. Neither is built.
+
+What remains of the steady loss is the rule that blocks leave the ring in the
+order they entered. A column block entering after row blocks waits until it
+would leave after them, about 16 cycles at each change from a row pass to
+a column pass. Taking the limbs in turn, so that the first passes of all four
+run back to back, halves those changes but makes the second limb wait for its
+table at the start and the fifth for its context, and measured lower (84.30%
+and 83.16%).
