@@ -1051,7 +1051,7 @@ Design review findings
 Mutants
 -------
 
-The mutants are deliberate test bugs. ``dv/mutants/mutants.tsv`` lists 94
+The mutants are deliberate test bugs. ``dv/mutants/mutants.tsv`` lists 109
 one-line faults in the RTL, each with the file, line, old text, new text and
 the unit test that must catch it. ``dv/mutants/draw.py`` drew the lines with
 ``shuf`` from a fixed random source, half from control lines and half from
@@ -1134,6 +1134,23 @@ built, which the next rule (another limb with its root squares done) already
 covered, because tables are built in task order. M94 survived that RTL. The
 first rule was then folded into the second, and the row's text now finds
 the merged rule, which it kills.
+
+The second form of the twiddle unit's table derivation (wide table steps on
+the product lanes, forwarded root squares, a set generator that follows the
+table copy) got M104 to M119 (``--units ntt --count 16 --since 15ff51e
+--first-id 104``), drawn from the lines changed since that commit and run
+against ``test_transforms_small`` with ``dv/mutants/run.py --ids M104 ...
+M119``. Fifteen were killed. M104, M114, M115 and M118 give wrong table
+entries, and forward_inverse_each_n finds 3,696 to 4,096 wrong coefficients
+at N = 2^12. M105 to M108, M110 and M113 stop the table derivation, and the
+same test ends on its cycle watchdog. M111 lends the product lanes while the
+set generator runs, and the assertion that the two never share a lane stops
+it. M112 and M119 issue a square that is not outstanding, and M117 marks a
+square as a table entry, and the derivation's own assertions stop them. M109
+never lets the generator start before a table is fully copied, which only
+costs time, and the bench's sets_follow_copy test kills it. M116 turned a
+nonblocking assignment into a comparison, which does not build, so its row
+left the table, and no id of the draw was left for a row in its place.
 
 When agt_ksw took over the KEYSWITCH phase steps from the sequencer, M80 to
 M89 were drawn on the lines that change added to agt_ksw and agt_cmd_seq
