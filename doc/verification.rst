@@ -1145,8 +1145,10 @@ entries, and forward_inverse_each_n finds 3,696 to 4,096 wrong coefficients
 at N = 2^12. M105 to M108, M110 and M113 stop the table derivation, and the
 same test ends on its cycle watchdog. M111 lends the product lanes while the
 set generator runs, and the assertion that the two never share a lane stops
-it. M112 and M119 issue a square that is not outstanding, and M117 marks a
-square as a table entry, and the derivation's own assertions stop them. M109
+it. M112 forwards a square when none has come back and M119 forwards one
+with the step of the square before, and the assertion on returning squares
+stops both. M117 marks a square as a table entry, and the assertion that no
+entry comes back before it issued stops it. M109
 never lets the generator start before a table is fully copied, which only
 costs time, and the bench's sets_follow_copy test kills it. M116 turned a
 nonblocking assignment into a comparison, which does not build, so its row
