@@ -5,10 +5,11 @@
 // every lane we have. The squares of every limb taken run side by side. The
 // powers are made in index order as P[2^r + e] = P[e] * root(r), so an entry
 // can issue as soon as its operand is back and its root has been squared.
-// When they are done we copy them into the limb's slot of the table RAM, one
-// chunk of set entries per row, so the product lanes read a row and need no
-// select. One slot per limb context lets the tables of the next limbs build
-// behind the limbs in the ring.
+// While the set generator is idle, the last two rounds borrow its product
+// lanes. When they are done we copy them into the limb's slot of the table
+// RAM, one chunk of set entries per row, so the product lanes read a row and
+// need no select. One slot per limb context lets the tables of the next
+// limbs build behind the limbs in the ring.
 module agt_twid_derive
   import agt_pkg::*;
   import agt_ntt_pkg::*;
