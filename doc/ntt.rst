@@ -357,8 +357,9 @@ stage, which holds three 37-bit sums and a selection.
 
 ``agt_twid`` of the full build, synthesized whole with its Barrett lanes
 boxed (``syn/run.sh agt_twid full``), has +1,048 ps of slack at the slow
-corner with the wide table steps and the forwarded squares, against +1,276
-ps before them. Its worst path runs from the derivation's slot register
+corner with four limb contexts, the wide table steps and the forwarded
+squares. The last full-build run before them, with two limb contexts, had
++1,276 ps. Its worst path runs from the derivation's slot register
 through the issue chain of the table entries to the operand of a derivation
 lane. As in every run with boxed lanes, the lane's own first product stage
 after that operand is timed only in the lane's run.
