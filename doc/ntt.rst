@@ -213,7 +213,7 @@ leave the ring twice as fast as row sets come. A column pass costs the product
 lanes almost nothing, so the generator gets ahead during it, as far as the
 queue lets it. The queue therefore holds 12 sets in both builds. With 4, as
 the full build first had, a row pass at ``N = 2^12`` started with at most two
-sets in hand and lost about 12 cycles to gaps in the ring. A full-build set is
+sets in hand and lost 12 to 15 cycles to gaps in the ring. A full-build set is
 9,180 bits wide, so the RAM takes the same 200 register files at a depth of
 12 as at 4.
 
