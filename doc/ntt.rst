@@ -53,11 +53,11 @@ passes of two limbs so that the wait between two passes of one limb is filled
 by a pass of the other. For back-to-back limbs ``X``, ``Y``, ``Z`` and ``W``
 of two passes each the order is ``X0``, ``Y0``, ``X1``, ``Y1``, ``Z0``,
 ``W0``, ``Z1``, ``W1``. By the time ``X1`` is read, ``X0`` has been written
-for a whole pass of ``Y``. The tables of ``Z`` and ``W`` are built while
-``X`` and ``Y`` run, and the context of ``X`` takes the fifth limb as soon as
-``X`` completes, which is a whole pair of limbs before that limb is needed.
-Four contexts are needed at ``N = 2^12``, where a limb takes 192 ring cycles
-and its tables up to about 130. With two, the next limb could only be taken when a
+for a whole pass of ``Y``. The tables of ``Z`` and ``W`` are built while ``X``
+and ``Y`` run, and the context of ``X`` takes the fifth limb as soon as ``X``
+completes, which is a whole pair of limbs before that limb is needed. Four
+contexts are needed at ``N = 2^12``, where a limb takes 192 ring cycles and
+its tables up to about 130. With two, the next limb could only be taken when a
 limb completed, too late to hide its tables.
 
 ``agt_twid`` picks the order, because it has to make the sets in the order
@@ -241,31 +241,31 @@ derivation borrows the top product lane whenever a chunk leaves it idle.
 
 The last two rounds hold three quarters of the table, ``P[W/8]`` to
 ``P[W/2 - 1]``, and take 32 cycles on the three derivation lanes of the full
-build. When the set
-generator is out of its run as the first of these rounds begins, which is the
-case while the first limb's table is built or while the generator waits for
-this very table, the two rounds go to the product lanes instead. They issue
-in wide steps of 32 entries (10 in the small build, where the top lane stays
-with the derivation), one step for the first round and two for the last, each
-step as soon as its operands are back and its square is made. A step starts
-at a fixed index, so lane ``l`` takes its operand from ``P[l]`` or
-``P[l + 32]`` (``P[l + 10]`` in the small build) and needs no wide select. Once the index-order issue has passed
-the start of these rounds, because the generator was busy then, it finishes
-the table itself.
+build. When
+the set generator is out of its run as the first of these rounds begins, which
+is the case while the first limb's table is built or while the generator waits
+for this very table, the two rounds go to the product lanes instead. They
+issue in wide steps of 32 entries (10 in the small build, where the top lane
+stays with the derivation), one step for the first round and two for the last,
+each step as soon as its operands are back and its square is made. A step
+starts at a fixed index, so lane ``l`` takes its operand from ``P[l]`` or
+``P[l + 32]`` (``P[l + 10]`` in the small build) and needs no wide select.
+Once the index-order issue has passed the start of these rounds, because the
+generator was busy then, it finishes the table itself.
 
 The powers are built in a working array of ``W/2`` entries in flip-flops,
-which the derivation lanes read and write in any order. When the table is
-done we copy it, one row per cycle, into the limb's slot of the table RAM.
-The RAM has one row per chunk of set entries, each entry holding
-``P[brv(m)]`` for the entry's ``m``, so the product lanes read one row per
-cycle and need no select. The set generator reads the row of its next chunk a
-cycle ahead. It may start on a table as soon as the copy has written the
-first row, because it reads at most one row a cycle, from row 0 up, and
-always a cycle behind the copy. The RAM has 8 rows per slot and 4 slots, 32 x 1152 bits in the
-full build and 32 x 396 bits in the small one, behind ``agt_ram_1r1w``. The
-working array stays in flip-flops although it is 4,608 bits in the full
-build, because three lanes read and write it at any index in the same cycle,
-which a one-read one-write RAM cannot serve.
+which the derivation lanes read and write in any order. When the table is done
+we copy it, one row per cycle, into the limb's slot of the table RAM. The RAM
+has one row per chunk of set entries, each entry holding ``P[brv(m)]`` for the
+entry's ``m``, so the product lanes read one row per cycle and need no select.
+The set generator reads the row of its next chunk a cycle ahead. It may start
+on a table as soon as the copy has written the first row, because it reads at
+most one row a cycle, from row 0 up, and always a cycle behind the copy. The
+RAM has 8 rows per slot and 4 slots, 32 x 1152 bits in the full build and 32 x
+396 bits in the small one, behind ``agt_ram_1r1w``. The working array stays in
+flip-flops although it is 4,608 bits in the full build, because three lanes
+read and write it at any index in the same cycle, which a one-read one-write
+RAM cannot serve.
 
 Ports between the units
 -----------------------
@@ -370,8 +370,8 @@ Limits
 At ``N = 2^12`` in the full build a limb takes 192 ring cycles, and eight
 limbs take 1,536. Use case 1 asks for 90% at this degree over the whole run,
 and the figures above miss it. We counted, cycle by cycle on the unit bench,
-every cycle in which the ring had a phase free and took no block, and split
-them by what the waiting block lacked. The first form is the one with four
+every cycle in which the butterfly lanes were idle, and split them by what
+the waiting block lacked. The first form is the one with four
 limb contexts and four queued sets.
 
 ==========================================  ===========  ===========  ===========  ===========
@@ -401,12 +401,13 @@ with a row pass, which fills the ring only as fast as row sets are made
 take about 1,716 cycles (89.5%) and an inverse run about 1,760 (87.3%), so
 this datapath cannot reach 90% at ``N = 2^12`` over an 8-limb run.
 
-Two changes outside the transform datapath would move the bound. The
-parameter slot could hold the root squares of each limb, which the
-requirements' twiddle seeds allow, so that the first table starts with its
-squares done, and its first block would enter about 40 cycles sooner. And the ring could let a column block
-of the next limb leave before the row blocks ahead of it, which needs the
-scatter side of ``agt_perm`` to take two passes at once. Neither is built.
+Two changes outside the transform datapath would move the bound. The parameter
+slot could hold the root squares of each limb, which the requirements' twiddle
+seeds allow, so that the first table starts with its squares done, and its
+first block would enter about 40 cycles sooner. And the ring could let a
+column block of the next limb leave before the row blocks ahead of it, which
+needs the scatter side of ``agt_perm`` to take two passes at once. Neither is
+built.
 
 What remains of the steady loss is the rule that blocks leave the ring in the
 order they entered. A column block entering after row blocks waits until it
