@@ -89,7 +89,8 @@ as well.
   eight-stage Barrett multiplier, constant-geometry recirculation in which
   the passes of two limbs alternate, four limb contexts so that the next
   limbs' twiddle tables are built while two limbs share the ring, one twiddle
-  set per x shared by its blocks, and the corner turn. The twiddle set FIFO,
+  set per x shared by its blocks, twelve queued sets in both builds, table
+  rounds that borrow the idle product lanes, and the corner turn. The twiddle set FIFO,
   the corner-turn output FIFOs and the ALU row buffers are behind the RAM
   wrapper
 - agt_perm_auto: Galois automorphisms X to X^g in both domains, including
@@ -203,14 +204,14 @@ development machine (8 cores), most of them while other builds shared it.
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
-| NTT butterfly utilization, 6 back-to-back limbs under different moduli through the transform datapath, full build N = 2^16 | at least 90% | 98.84% forward, 98.64% inverse (99.91% and 99.92% in steady state) with four limb contexts; 98.09% and 98.08% with two | `make ntt-rate` (agt_ntt unit) |
-| Same, small build N = 2^14 | at least 90% | 98.86% forward, 98.64% inverse (99.75% and 99.72% in steady state); 98.05% and 98.00% with two limb contexts | `make ntt-rate` (agt_ntt unit) |
-| Same, 8 limbs, full build N = 2^12 (use case 1's degree) | at least 90%, for use case 1 | 80.55% forward, 80.25% inverse over the whole run (missed), 90.57% and 92.09% in steady state, with four limb contexts; 68.15% and 62.87% with two | `make ntt-rate` (agt_ntt unit) |
-| Same, 8 limbs, small build N = 2^12 | none stated | 96.85% forward, 96.18% inverse (93.53% and 93.50% with two limb contexts) | `make ntt-rate` (agt_ntt unit) |
-| NTT butterfly utilization of one 8-limb job from doorbell to status, full build N = 2^16 | at least 90% | 90.54% forward, 90.80% inverse with four limb contexts, measured before the twiddle set FIFO moved into RAM (86.75% and 86.57% with two) | `make ntt-rate` (top level) |
-| Same, small build N = 2^14 | at least 90% | 89.32% forward, 87.26% inverse (missed) with four limb contexts, measured before the twiddle set FIFO moved into RAM (88.70% and 86.71% with two) | `make ntt-rate` (top level) |
+| NTT butterfly utilization, 6 back-to-back limbs under different moduli through the transform datapath, full build N = 2^16 | at least 90% | 99.07% forward, 98.85% inverse (99.91% and 100.01% in steady state) | `make ntt-rate` (agt_ntt unit) |
+| Same, small build N = 2^14 | at least 90% | 98.98% forward, 98.76% inverse (99.75% and 99.72% in steady state) | `make ntt-rate` (agt_ntt unit) |
+| Same, 8 limbs, full build N = 2^12 (use case 1's degree) | at least 90%, for use case 1 | 85.24% forward, 83.34% inverse over the whole run (missed after two attempts), 95.05% and 94.89% in steady state; 80.55% and 80.25% in the first form of four limb contexts, 68.15% and 62.87% with two | `make ntt-rate` (agt_ntt unit) |
+| Same, 8 limbs, small build N = 2^12 | none stated | 97.22% forward, 96.54% inverse | `make ntt-rate` (agt_ntt unit) |
+| NTT butterfly utilization of one 8-limb job from doorbell to status, full build N = 2^16 | at least 90% | 90.77% forward, 90.94% inverse (99.61% per limb without the job's fill and drain) | `make ntt-rate` (top level) |
+| Same, small build N = 2^14 | at least 90% | 89.36% forward, 87.32% inverse (missed), 99.75% per limb | `make ntt-rate` (top level) |
 | NTT butterfly utilization of 8 jobs of 8 limbs from 4 contexts back to back, N = 2^16 full, 2^14 small | at least 90% | 96.21% full, 95.47% small | `make tenants` |
-| NTT butterfly utilization of one 48-limb job from doorbell to status, full build N = 2^16 | at least 90% | 95.79% forward, 95.58% inverse | `make ntt-rate` (top level) |
+| NTT butterfly utilization of one 48-limb job from doorbell to status, full build N = 2^16 | at least 90% | 98.33% forward, 98.37% inverse | `make ntt-rate` (top level) |
 | Multiplier utilization in KEYSWITCH, N = 2^16, 48 limbs, dnum 3, 200-cycle latency | at least 70% | 60.9% (1,799,114 cycles) with the phases stepped by dependency (missed), against 62.8% (1,747,103 cycles) in the budget of the RTL's form and 74.8% (1,466,407 cycles) in the plan's schedule; 59.8% (1,834,673 cycles) with the phase barrier before it and 28.2% on the staged form. Digits 0 to 2 took 351,227, 418,044 and 419,879 cycles (RTL-form budget 359,902, 401,599 and 385,931), the ModDown components 295,844 and 313,884 (302,984 and 296,688) | `make ksw-rate` |
 | Same, small build at N = 2^14, 24 limbs, α = 8, K = 8 (no target of its own) | none stated | 44.7% (832,026 cycles) with the phases stepped by dependency, against 43.7% (850,675 cycles) in the budget of the RTL's form and 49.3% (754,546 cycles) in the plan's schedule; 42.2% (880,490 cycles) with the phase barrier. Beside one context's NTT jobs 38.5% (965,692 cycles) with the phase barrier, the NTT context losing 74.4%, not run again | `make ksw-rate` |
 | Same full-build KEYSWITCH beside one context's NTT jobs (no target of its own) | none stated | 1,874,786 cycles, 58.5%, with the phase barrier, against 71.5% in the plan's budget; the NTT context lost 81.3%. The run on the dependency-stepped RTL was stopped unfinished | `make ksw-rate` |
@@ -243,7 +244,7 @@ development machine (8 cores), most of them while other builds shared it.
 | AUTOMORPHISM cycles per limb, back-to-back | none stated | 553 coefficient, 551 evaluation at N = 2^16 full; 822 both at N = 2^14 small | `make test` (agt_perm_auto unit, cycles_per_limb) |
 | Butterfly lane with Barrett multiplier, ASAP7 slow corner, 2.5 ns, after clock tree synthesis | no negative slack | +316 ps | `make synth-unit` |
 | Twiddle lane (Barrett multiplier), same conditions | no negative slack | +612 ps | `make synth-unit` |
-| Units synthesized and timed before placement, slow corner, 2.5 ns (full build) | no negative slack | agt_strm +11 ps; agt_cmd +480 ps; agt_ntt whole +477 ps (butterfly lanes boxed, before the four limb contexts); agt_perm whole +1308 ps (810 register-file macros); agt_twid +1276 ps with its set FIFO in RAM (two limb contexts); agt_alu whole +1054 ps with its row buffers in RAM; agt_top's own logic 16 cells at +1941 ps; agt_perm_auto +1074 ps, agt_param +1171 ps, agt_csr +1280 ps; agt_ntt_ring +677 ps, butterfly lane +594 ps, conversion product lane +877 ps; agt_bconv whole +1244 ps; agt_spad +834 ps (full) and +972 ps (small). Small build: agt_ntt +466 ps and agt_twid +853 ps with four limb contexts, agt_perm +1368 ps; the small-build top level synthesized whole (2,433,061 cells, 1.14 mm² without its 60 Barrett and 448 digit-product lanes, 4,729,301 cells and 1.43 mm² with them) but was not timed (missed). Other submodules in the Synthesis document | `make synth` (some rows by hand with syn/run.sh) |
+| Units synthesized and timed before placement, slow corner, 2.5 ns (full build) | no negative slack | agt_strm +11 ps; agt_cmd +480 ps; agt_ntt whole +477 ps (butterfly lanes boxed, before the four limb contexts); agt_perm whole +1308 ps (810 register-file macros); agt_twid +1048 ps with four limb contexts and the table rounds on the product lanes (+1276 ps with two limb contexts); agt_alu whole +1054 ps with its row buffers in RAM; agt_top's own logic 16 cells at +1941 ps; agt_perm_auto +1074 ps, agt_param +1171 ps, agt_csr +1280 ps; agt_ntt_ring +677 ps, butterfly lane +594 ps, conversion product lane +877 ps; agt_bconv whole +1244 ps; agt_spad +834 ps (full) and +972 ps (small). Small build: agt_ntt +466 ps and agt_twid +853 ps with four limb contexts, agt_perm +1368 ps; the small-build top level synthesized whole (2,433,061 cells, 1.14 mm² without its 60 Barrett and 448 digit-product lanes, 4,729,301 cells and 1.43 mm² with them) but was not timed (missed). Other submodules in the Synthesis document | `make synth` (some rows by hand with syn/run.sh) |
 | Full build, sum of the unit runs with each black box counted per instance, every unit counted | none stated | 16,004,203 cells, 5.39 mm², 11,199 fakeregfile_128x64 and 4,144 fakeregfile_32x46 macros; lowest unit slack +11 ps (agt_strm), next +477 ps (agt_ntt) | `make synth` (read from its unit runs, Synthesis document) |
 | Layout at 400 MHz, ASAP7, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 8 of 85 planned runs routed and passed (agt_bconv_prod, agt_bconv_recip, agt_strm_share, agt_perm_auto_addr, agt_cmd_open, agt_ksw_size, agt_ntt_addr, agt_twid_seed, 1,089 to 13,711 cells; worst WC setup +71 ps, worst hold +2 ps); the rest not run or over the cell limit (missed) | `make pnr` (run by run with `make pnr-unit`) |
 
@@ -366,21 +367,24 @@ Features not built yet:
   2,304 cycles of reads per limb pair and 2,079 cycles for an ADD pass alone.
   We suspect the pass loses scratchpad read cycles to the unpacker and packer
   beside it. This is not confirmed inside the block.
-- In the full build at N = 2^12, 8 back-to-back limbs transform at 80.6%
-  (forward) and 80.3% (inverse) of peak over the whole run, against 90% for
-  use case 1 (missed), and at 90.6% and 92.1% in steady state. Before the
-  first block of the first limb can enter, its root squares and table take
-  about 140 cycles, and the last row pass drains for about 80, which alone
-  hold an 8-limb run near 87%. The rest, about 19 cycles a limb, comes from
-  the twiddle unit making a row set in exactly the 8 cycles that a full ring
-  uses one, and from the short column pass waiting behind a row pass. The
-  twiddle set FIFO in RAM adds one cycle from a set's completion to the ring,
-  which cost about a point (81.7% and 80.5% before it moved). The four limb contexts
+- In the full build at N = 2^12, 8 back-to-back limbs transform at 85.2%
+  (forward) and 83.3% (inverse) of peak over the whole run, against 90% for
+  use case 1, missed after two attempts (the first reached 80.6% and 80.3%),
+  and at 95.1% and 94.9% in steady state. The first limb's root squares and
+  table keep the ring idle for 121 cycles (forward). A forward run drains its
+  last row pass for 59 cycles, and an inverse run fills its first row pass at
+  the row-set rate (65 cycles). With every other loss gone the datapath would
+  reach about 89.5% forward and 87.3% inverse, so it cannot reach 90% at this
+  degree. The largest loss left is the in-order exit rule of the ring, about
+  16 cycles at each change from a row pass to a column pass. Moving the bound
+  needs the root squares kept in the parameter slot and a ring whose blocks
+  may leave out of order, with agt_perm's scatter side taking two passes at
+  once (Transform datapath, Limits). The four limb contexts, the deeper set
+  queue, the table rounds on the product lanes and the forwarded squares
   depart from the plan's double-buffered tables and have not had a design
-  review of their own. agt_twid's worst path in the small build fell from
-  +1263 ps to +853 ps with them (control logic, no multiply added), and its
-  working power array (4,608 bits in the full build) stays in flip-flops,
-  because three lanes read and write it at any index in one cycle.
+  review of their own. agt_twid's working power array (4,608 bits in the
+  full build) stays in flip-flops, because three lanes read and write it at
+  any index in one cycle.
 - Use case 1 with every job slot busy reaches 1.95 times the one-at-a-time
   rate in the full build (4 slots) and 1.15 times in the small build (2
   slots) on the merged RTL (`make uc1-rate`, commit 2b2282d). The openings of
