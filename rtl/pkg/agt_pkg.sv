@@ -65,7 +65,32 @@ package agt_pkg;
       loads_before_passes: 0
   };
 
-`ifdef AGT_BUILD_SMALL
+  // Verification only: the small build with N = 2^12 and 8 + 8 limbs, small
+  // enough that the synthesized netlist of the whole top level simulates
+  localparam agt_cfg_t AGT_CFG_REDUCED = '{
+      butterflies: 32,
+      bank_depth: 7296,
+      log_n_min: 12,
+      log_n_max: 12,
+      q_limbs: 8,
+      p_limbs: 8,
+      axi_ports: 1,
+      contexts: 16,
+      param_slots: 16,
+      job_slots: 2,
+      alu_lanes: 8,
+      bconv_lanes: 64,
+      twid_lanes: 12,
+      read_slots: 32,
+      write_slots: 32,
+      prefetch_entries: 8,
+      prefetch_degree_max: 16,
+      loads_before_passes: 0
+  };
+
+`ifdef AGT_BUILD_REDUCED
+  localparam agt_cfg_t AGT_CFG = AGT_CFG_REDUCED;
+`elsif AGT_BUILD_SMALL
   localparam agt_cfg_t AGT_CFG = AGT_CFG_SMALL;
 `else
   localparam agt_cfg_t AGT_CFG = AGT_CFG_FULL;

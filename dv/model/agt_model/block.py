@@ -45,7 +45,10 @@ FULL = Build("full", contexts=64, job_slots=4, axi_ports=4, butterflies=128, log
              q_limbs=48, p_limbs=48)
 SMALL = Build("small", contexts=16, job_slots=2, axi_ports=1, butterflies=32, log_n_max=14,
               q_limbs=24, p_limbs=24)
-BUILDS = {"full": FULL, "small": SMALL}
+# Verification only: the netlist checks simulate the synthesized top level of this one
+REDUCED = Build("reduced", contexts=16, job_slots=2, axi_ports=1, butterflies=32, log_n_max=12,
+                q_limbs=8, p_limbs=8)
+BUILDS = {"full": FULL, "small": SMALL, "reduced": REDUCED}
 
 # Register map
 ID_VALUE = 0x41475446
