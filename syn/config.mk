@@ -11,7 +11,8 @@ export DESIGN_NAME = $(DESIGN)
 export DESIGN_NICKNAME = $(DESIGN)_$(BUILD)
 export VERILOG_FILES = $(addprefix $(RTL_HOME)/,$(shell grep '\.sv$$' $(RTL_HOME)/agt_full.f)) \
 	$(RTL_HOME)/common/agt_ram_1r1w_macro.sv
-export VERILOG_DEFINES = -D AGT_ASAP7_MACROS $(if $(filter small,$(BUILD)),-D AGT_BUILD_SMALL)
+export VERILOG_DEFINES = -D AGT_ASAP7_MACROS $(if $(filter small,$(BUILD)),-D AGT_BUILD_SMALL) \
+	$(if $(filter reduced,$(BUILD)),-D AGT_BUILD_REDUCED)
 export SDC_FILE = $(SYN_HOME)/constraint.sdc
 
 export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(MACRO_HOME)/lef/$(macro).lef)
