@@ -237,9 +237,15 @@ synth-unit:
 	@test -x syn/unit/run.sh || { echo "error: syn/unit/run.sh is missing" >&2; exit 1; }
 	for unit in $(SYNTH_UNITS); do syn/unit/run.sh $$unit; done
 
-# The small build's synthesized netlist, outside CI: one NTT job against the
-# model in Verilator, and a reset from X in Icarus. The netlist is made in
-# the synthesis folder of make synth and is never committed.
+# The synthesized netlist of the reduced build (a verification configuration
+# of the whole top level, because the small build's netlist does not compile
+# in either simulator here), outside CI because synthesis alone takes about
+# an hour: the reduced RTL and then its netlist run one NTT job against the
+# model in Verilator, and the netlist leaves a reset from X in Icarus. The
+# netlist is made in build/syn_reduced_agt_top and is never committed. Each
+# step stops at NETLIST_TIMEOUT and at NETLIST_MEMORY_CAP bytes.
+NETLIST_TIMEOUT ?= 3h
+NETLIST_MEMORY_CAP ?= 12000000000
 
 netlist-check:
 	@test -n "$${FLOW_HOME:-}" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
@@ -247,9 +253,10 @@ netlist-check:
 	@$(call need,iverilog)
 	@$(call need,verilator)
 	@$(call need,prlimit)
+	@$(call need,timeout)
 	$(need_test_tools)
-	prlimit --as=$(SYNTH_MEMORY_CAP) syn/netlist.sh agt_top small
-	prlimit --as=$(SYNTH_MEMORY_CAP) $(PYTEST) syn/netlist
+	timeout $(NETLIST_TIMEOUT) prlimit --as=$(NETLIST_MEMORY_CAP) syn/netlist.sh agt_top reduced
+	timeout $(NETLIST_TIMEOUT) prlimit --as=$(NETLIST_MEMORY_CAP) $(PYTEST) syn/netlist
 # Layout. Each build:design of PNR_RUNS goes from RTL to a routed design in
 # build/pnr/<build>_<design>, PNR_JOBS at a time on PNR_CORES cores each, and
 # syn/pnr_check.py fails on any open, DRC violation or negative slack. About

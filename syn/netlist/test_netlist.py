@@ -1,4 +1,4 @@
-"""pytest entry: the synthesized agt_top netlist of the small build, made by syn/netlist.sh."""
+"""pytest entry: the synthesized agt_top netlist of the reduced build, made by syn/netlist.sh."""
 
 import os
 import re
@@ -15,26 +15,52 @@ sys.path.insert(0, str(ROOT / "dv" / "tests"))
 import top_runner  # noqa: E402
 from cocotb_tools.runner import get_runner  # noqa: E402
 
-BUILD = "small"
+BUILD = "reduced"
+DEFINE = "AGT_BUILD_REDUCED"
 WORK = Path(os.environ.get("AGT_NETLIST_WORK", ROOT / "build" / f"syn_{BUILD}_agt_top"))
 BASE = WORK / "results" / "asap7" / f"agt_top_{BUILD}" / "base"
 SIM_DIR = ROOT / "build" / f"netlist_{BUILD}"
 BUILD_JOBS = os.environ.get("AGT_BUILD_JOBS", str(len(os.sched_getaffinity(0))))
 
+# Verilator stops at a line of more than 40,000 preprocessor tokens, and Yosys
+# writes a wide port connection as one concatenation on one line
+LINE_LIMIT = 20000
 
-def netlist_files():
-    """The netlist, its lanes, the macro models and the platform's cell models."""
+
+def cell_folder():
     flow_home = os.environ.get("FLOW_HOME")
     if not flow_home:
         pytest.fail("FLOW_HOME is not set, so the ASAP7 cell models cannot be found")
-    cells = Path(flow_home) / "platforms" / "asap7" / "verilog" / "stdcell"
-    files = [BASE / "1_2_yosys.v", BASE / "netlist_lanes.v"]
-    files += sorted((ROOT / "syn" / "models").glob("fakeregfile_*.sv"))
-    files += sorted(cells.glob("*RVT*.v")) + [cells / "empty.v"]
+    return Path(flow_home) / "platforms" / "asap7" / "verilog" / "stdcell"
+
+
+def require(files):
     for path in files:
         if not path.is_file():
             pytest.fail(f"{path} is missing (make netlist-check makes the netlist)")
     return files
+
+
+def design_files():
+    """The netlist, its lanes and the macro models."""
+    files = [BASE / "1_2_yosys.v", BASE / "netlist_lanes.v"]
+    files += sorted((ROOT / "syn" / "models").glob("fakeregfile_*.sv"))
+    return require(files)
+
+
+def split_netlist(netlist):
+    """A copy of the netlist with its long lines broken after commas, for Verilator."""
+    copy = SIM_DIR / "netlist_split.v"
+    SIM_DIR.mkdir(parents=True, exist_ok=True)
+    if copy.exists() and copy.stat().st_mtime > netlist.stat().st_mtime:
+        return copy
+    with open(netlist) as source, open(copy, "w") as target:
+        for line in source:
+            # Only whitespace changes, so names and values stay as written
+            if len(line) > LINE_LIMIT:
+                line = line.replace(", ", ",\n")
+            target.write(line)
+    return copy
 
 
 def port_params():
@@ -42,7 +68,7 @@ def port_params():
     directory = SIM_DIR / "ports"
     directory.mkdir(parents=True, exist_ok=True)
     subprocess.run(
-        ["verilator", "--binary", "--quiet", "-Wno-fatal", "-DAGT_BUILD_SMALL", "-Mdir", str(directory),
+        ["verilator", "--binary", "--quiet", "-Wno-fatal", f"-D{DEFINE}", "-Mdir", str(directory),
          "--top-module", "agt_netlist_ports", str(ROOT / "rtl" / "pkg" / "agt_pkg.sv"),
          str(HERE / "agt_netlist_ports.sv")],
         check=True, capture_output=True, text=True)
@@ -56,9 +82,16 @@ def port_params():
     return header
 
 
+def test_rtl_ntt_job():
+    """The reduced build's RTL passes the same NTT job, so a netlist failure is the netlist's."""
+    top_runner.build(BUILD)
+    top_runner.run(BUILD, "single_ntt")
+
+
 def test_reset_known():
     """From X in Icarus, every control output is known at and after the release of reset."""
-    files = netlist_files()
+    cells = cell_folder()
+    files = design_files() + require(sorted(cells.glob("*RVT*.v")) + [cells / "empty.v"])
     header = port_params()
     binary = SIM_DIR / "reset_tb.vvp"
     subprocess.run(
@@ -73,28 +106,38 @@ def test_reset_known():
 
 def test_ntt_job():
     """One NTT job from doorbell to status write-back, checked against the model, on the netlist."""
-    files = netlist_files()
+    cells = cell_folder()
+    files = design_files()
+    files[0] = split_netlist(files[0])
+    # Verilator does not read the sequential UDP tables of the platform's
+    # flip-flop models, so the flow's dff.v and our view of the reset flip-flop
+    # stand in for the sequential file
+    files += require(sorted(cells.glob("asap7sc7p5t_*_RVT_*.v")))
+    files = [f for f in files if "_SEQ_" not in f.name]
+    files += require([cells / "dff.v", cells / "empty.v", HERE / "agt_netlist_flops.v"])
+    directory = SIM_DIR / "verilator"
     runner = get_runner("verilator")
     runner.build(
         sources=[ROOT / "rtl" / "pkg" / "agt_pkg.sv", ROOT / "dv" / "tb" / "agt_tb_top.sv"] + files,
         build_args=["--build-jobs", BUILD_JOBS, "-Wno-lint", "-Wno-style", "-Wno-MULTIDRIVEN",
-                    "-Wno-UNOPTFLAT", "-Wno-PINMISSING", "-Wno-IMPLICIT"] + top_runner.BUILD_ARGS,
-        defines={"AGT_BUILD_SMALL": 1, "AGT_NETLIST": 1},
+                    "-Wno-UNOPTFLAT", "-Wno-PINMISSING", "-Wno-IMPLICIT", "-MAKEFLAGS", "OPT_FAST=-O1"]
+        + top_runner.BUILD_ARGS,
+        defines={DEFINE: 1, "AGT_NETLIST": 1},
         hdl_toplevel=top_runner.TOPLEVEL,
-        build_dir=SIM_DIR,
+        build_dir=directory,
         timescale=("1ns", "1ps"),
     )
-    results = SIM_DIR / "results"
+    results = directory / "results"
     results.mkdir(exist_ok=True)
     runner.test(
         test_module="top_tests",
         hdl_toplevel=top_runner.TOPLEVEL,
         hdl_toplevel_lang="verilog",
         testcase="single_ntt",
-        build_dir=SIM_DIR,
+        build_dir=directory,
         test_dir=results,
         seed=top_runner.SEED,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{top_runner.SEED % 1000 + 1}"],
-        extra_env={"AGT_BUILD": BUILD, "AGT_RESULTS_DIR": str(SIM_DIR)},
+        extra_env={"AGT_BUILD": BUILD, "AGT_RESULTS_DIR": str(directory)},
         results_xml=str(results / "single_ntt.xml"),
     )
