@@ -6,7 +6,7 @@ SHELL := bash
 MAKEFLAGS += --no-builtin-rules
 
 TOP ?= agt_top
-BUILDS := full small
+BUILDS := full small reduced
 BUILD := build
 # Cores this make may use, as taskset limits them
 CORES := $(shell nproc)
@@ -15,6 +15,7 @@ SYNTH_UNITS ?= agt_ntt_bfly agt_mulred
 
 FLIST_full := rtl/agt_full.f
 FLIST_small := rtl/agt_small.f
+FLIST_reduced := rtl/agt_reduced.f
 RTL_SOURCES := $(shell find rtl -name '*.sv' | sort)
 MURPHI_MODELS := $(wildcard dv/murphi/*.m)
 
@@ -64,7 +65,7 @@ format:
 
 elab: $(addprefix elab-,$(BUILDS))
 
-# Both builds are checked flattened. The full build takes Yosys over half an
+# Every build is checked flattened. The full build takes Yosys over half an
 # hour, so CI runs the small build only.
 
 $(addprefix elab-,$(BUILDS)): elab-%:
