@@ -102,6 +102,14 @@ small build is chosen with the ``AGT_BUILD_SMALL`` define.
      - 8, 16
      - 8, 16
 
+A third preset, ``AGT_CFG_REDUCED`` (``rtl/agt_reduced.f``, the
+``AGT_BUILD_REDUCED`` define), is a verification configuration and not a
+product build. It is the small build with N = 2^12 only and 8 Q and 8 P
+limbs per slot, and it exists so that the synthesized netlist of the whole
+top level can be simulated (Synthesis and timing, section Netlist checks).
+Every unit is in it with the small build's geometry, lanes, contexts and
+job slots. ``make lint`` checks it beside the two builds.
+
 The datapath, AXI and APB all run on one 400 MHz clock. There is a single
 active-low asynchronous reset, and its release is synchronized inside the
 block by a two-stage synchronizer. A context kill is the only partial reset.

@@ -90,6 +90,11 @@ document holds for both.
      - 16
      - 16
 
+The reduced configuration of the netlist checks (Architecture, section
+Builds) is the small build with N = 2^12 only and 8 and 8 limbs per slot,
+and its BUILD0 and BUILD1 registers say so. It is used for verification
+only.
+
 The structs are defined in ``agt_pkg``. Fields are listed there from most to
 least significant bit. The AXI ports have 48-bit addresses, 512-bit data and
 6-bit IDs, and carry no region or user signals.
