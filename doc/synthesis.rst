@@ -499,9 +499,9 @@ Total                                   4,729,301   1,428,298  as the run
 The lanes are counted with the figures of their one-lane runs. The Barrett
 lanes are 32 in ``agt_ntt``, 12 in ``agt_twid`` and 16 in ``agt_alu``. The
 scratchpad's 2,736 register-file macros are 0.75 of the 1.43 mm². Two arrays over 4,096 bits
-stay in flip-flops in this build, the factors of ``agt_bconv`` (2 x 6912) and
+stay in flip-flops in this run, the factors of ``agt_bconv`` (2 x 6912) and
 the two-entry output FIFO ``u_out`` of ``agt_perm_auto``'s write side
-(2 x 2528). We did not extract the cells of each unit from the run.
+(2 x 2528), which has since moved into RAM (see Limits). We did not extract the cells of each unit from the run.
 
 Ready path of agt_strm
 ----------------------
@@ -734,19 +734,25 @@ minutes.
 The twiddle set FIFO of ``agt_twid`` (``u_sets``), the output FIFOs of
 ``agt_perm`` (``u_gout`` and ``u_sout``) and the row buffers of ``agt_alu``,
 which were split into halves of at most 4,096 bits, now sit behind
-``agt_ram_1r1w`` (see RAM macros). Two arrays over 4,096 bits still stay in
-flip-flops. The factors of the two group banks of ``agt_bconv``
+``agt_ram_1r1w`` (see RAM macros). One array over 4,096 bits still stays in
+flip-flops in both builds, beside the power array below. The factors of the two group banks of ``agt_bconv``
 (``factor_q``, 2 x 6912) are read by the range check as every input of one
 output in a cycle, and by the MAC array as one input of every output in the
 same cycle, so one register file with a single read port cannot hold them
 without a second copy or a change to the check. The output FIFO ``u_out`` of
-``agt_perm_auto``'s write side (2 x 2528 in the small build) was found in the
-small build's whole run and has not been moved. ``SYNTH_MEMORY_MAX_BITS`` stays at
+``agt_perm_auto``'s write side (2 x 2528 in the small build), found in the
+small build's whole run, was the other one and is now an ``agt_ram_fifo`` of three entries, one
+more than the register FIFO had because an entry shows a cycle later. The
+``agt_perm_auto`` unit benches of both builds pass on it, and back-to-back
+limbs take 824 cycles in the small build (822 before) and 554 and 551 in the
+full build (553 and 551). It has not been synthesized since, and the small
+build's whole run and the reduced build's netlist (see Netlist checks) are
+of the RTL before the move. ``SYNTH_MEMORY_MAX_BITS`` stays at
 65,536 so that it passes the flow's check, and ``syn/report.py`` lists every
 such array per run.
 
 The working power array of ``agt_twid_derive`` (``power_q``, 128 x 36 in the
-full build and 32 x 36 in the small one) also stays in flip-flops. Three
+full build, over 4,096 bits, and 32 x 36 in the small one) also stays in flip-flops. Three
 derivation lanes read and write it at any index in one cycle, which a
 one-read one-write macro cannot serve. The lane tables of the four limb
 slots that it fills are in the lane table RAM above.

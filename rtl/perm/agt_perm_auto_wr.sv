@@ -33,7 +33,9 @@ module agt_perm_auto_wr
 );
 
   localparam int unsigned SCATTER_W = $clog2(SCATTER_SLOTS);
-  localparam int unsigned OUT_DEPTH = 2;
+  // One entry more than a register FIFO needs, because an entry of the RAM
+  // FIFO reaches its output a cycle later
+  localparam int unsigned OUT_DEPTH = 3;
   localparam int unsigned FINISH_DEPTH = 2;
 
   typedef logic [SCATTER_W-1:0] sslot_t;
@@ -213,13 +215,12 @@ module agt_perm_auto_wr
   assign out_in.header = header_q;
   assign out_in.data = retwist(agt_vec_t'(scatter_data), header_q.twist);
 
-  agt_fifo #(
+  agt_ram_fifo #(
       .T    (out_t),
       .DEPTH(OUT_DEPTH)
   ) u_out (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
       .in_valid_i (s_issue_q),
       .in_ready_o (out_in_ready),
       .in_i       (out_in),
