@@ -1,11 +1,11 @@
-// Verilator view of the ASAP7 flip-flop with asynchronous set and reset
+// View of the ASAP7 flip-flop with asynchronous set and reset, for the NTT job in Verilator
 //
 // The platform's model of this cell is built on sequential UDP tables, which
-// Verilator does not read, so the NTT job on the netlist uses this view. It
-// follows the table of the platform's model: SETN low wins and drives QN low,
-// RESETN low drives QN high, and otherwise QN takes the inverse of D at the
-// rising clock. The flow's own dff.v covers the flip-flops without reset, and
-// Icarus runs the platform's models unchanged.
+// our simulator for cocotb does not read. This view follows the table of the
+// platform's model: SETN low wins and drives QN low, RESETN low drives QN
+// high, and otherwise QN takes the inverse of D at the rising clock. The
+// flow's own dff.v covers the flip-flops without reset, and Icarus runs the
+// platform's models unchanged.
 module DFFASRHQNx1_ASAP7_75t_R (
     output reg QN,
     input D,

@@ -13,7 +13,6 @@ ROOT = HERE.parents[1]
 sys.path.insert(0, str(ROOT / "dv" / "tests"))
 
 import top_runner  # noqa: E402
-from cocotb_tools.runner import get_runner  # noqa: E402
 
 BUILD = "reduced"
 DEFINE = "AGT_BUILD_REDUCED"
@@ -82,6 +81,24 @@ def port_params():
     return header
 
 
+def netlist_runner():
+    """The top-level tests' Verilator runner, compiling without optimization.
+
+    Only the testbench's ports are public, as in the top-level tests, and gcc
+    runs at -O0 because it takes far longer to optimize the netlist's model
+    than the short NTT job takes to run without it.
+    """
+    base = type(top_runner._runner())
+
+    class Runner(base):
+        def _build_command(self):
+            commands = super()._build_command()
+            commands[1] += ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
+            return commands
+
+    return Runner()
+
+
 def test_rtl_ntt_job():
     """The reduced build's RTL passes the same NTT job, so a netlist failure is the netlist's."""
     top_runner.build(BUILD)
@@ -116,11 +133,11 @@ def test_ntt_job():
     files = [f for f in files if "_SEQ_" not in f.name]
     files += require([cells / "dff.v", cells / "empty.v", HERE / "agt_netlist_flops.v"])
     directory = SIM_DIR / "verilator"
-    runner = get_runner("verilator")
+    runner = netlist_runner()
     runner.build(
         sources=[ROOT / "rtl" / "pkg" / "agt_pkg.sv", ROOT / "dv" / "tb" / "agt_tb_top.sv"] + files,
         build_args=["--build-jobs", BUILD_JOBS, "-Wno-lint", "-Wno-style", "-Wno-MULTIDRIVEN",
-                    "-Wno-UNOPTFLAT", "-Wno-PINMISSING", "-Wno-IMPLICIT", "-MAKEFLAGS", "OPT_FAST=-O1"]
+                    "-Wno-UNOPTFLAT", "-Wno-PINMISSING", "-Wno-IMPLICIT", "-Wno-SPECIFYIGN"]
         + top_runner.BUILD_ARGS,
         defines={DEFINE: 1, "AGT_NETLIST": 1},
         hdl_toplevel=top_runner.TOPLEVEL,
