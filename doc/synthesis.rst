@@ -652,50 +652,93 @@ opening port ``open_ready_o`` +368 ps, ``u_share`` +873 ps and ``u_wstream``
 Netlist checks
 --------------
 
-``make netlist-check`` runs two tests (``syn/netlist/test_netlist.py``) on
-the synthesized netlist of the small build's ``agt_top``. ``syn/netlist.sh``
-makes the netlist with the flow in the folder that ``make synth`` uses
-(``build/syn_small_agt_top``), or takes it from there when it is up to date,
-and no netlist is committed. The Barrett and digit-product lanes are black
-boxes in the netlist, so the script writes them beside it as RTL elaborated
-by Yosys, from the sources and frontend arguments of the flow and under the
-module names of the boxes. The lanes are therefore simulated from RTL, the
-rest of the design as ASAP7 cells from the platform's Verilog models
-(``*RVT*.v`` and ``empty.v``), and the register files as the behavioural
-models of ``syn/models``.
+The netlist checks run on the reduced configuration (``AGT_CFG_REDUCED``,
+``rtl/agt_reduced.f``), a verification configuration of the whole top level
+and not a product build. It is the small build with N = 2^12 only and 8 Q
+and 8 P limbs per slot, and it keeps the small build's 32 butterflies, 16
+banks, lanes, 16 contexts, 16 parameter slots and two job slots, so every
+unit is in it with the same logic. The small build's netlist (2,433,061
+cells without its lane boxes, 344 MB) does not compile here, in Icarus (14 GB
+after two minutes) or in Verilator (7 GB cap), and the reduced build was
+meant to be small enough to do so. The RTL of the reduced build lints clean
+(``make lint-reduced``, Verilator ``-Wall`` and slang) and passes
+``single_ntt`` of the top-level tests (about 3,100 cycles).
+
+``make netlist-check`` makes the netlist with ``syn/netlist.sh agt_top
+reduced`` in ``build/syn_reduced_agt_top`` and then runs the three tests of
+``syn/netlist/test_netlist.py``, each step under ``NETLIST_TIMEOUT`` (3 h)
+and an address-space cap of ``NETLIST_MEMORY_CAP`` (12 GB). No netlist is
+committed. The Barrett and digit-product lanes are black boxes in the
+netlist, so ``syn/netlist.sh`` writes them beside it as RTL elaborated by
+Yosys under the module names of the boxes. The register files are the
+behavioural models of ``syn/models``.
 
 ================  ==========  ==================================================
 Test              Simulator   What it checks
 ================  ==========  ==================================================
-test_ntt_job      Verilator   ``single_ntt`` of the top-level tests, one NTT job
-                              of two limbs at N = 2^12 from the doorbell to the
-                              status write-back, checked against the model
-test_reset_known  Icarus      every register, RAM and the reset input start
-                              unknown, the reset is held for eight cycles, and
-                              the AXI valids and readies, the APB ready and
-                              error and the interrupts are sampled at the
-                              release and in each of the 32 cycles after it.
-                              An X or Z on any of them fails.
+test_rtl_ntt_job  Verilator   ``single_ntt`` on the reduced build's RTL, so that
+                              a failure of the netlist is the netlist's
+test_reset_known  Icarus      the platform's cell models (``*RVT*.v`` and
+                              ``empty.v``) as they are. Every register, RAM and
+                              the reset input start unknown, the reset is held
+                              for eight cycles, and the AXI valids and readies,
+                              the APB ready and error and the interrupts are
+                              sampled at the release and in each of the 32
+                              cycles after it. An X or Z on any of them fails.
+test_ntt_job      Verilator   ``single_ntt``, one NTT job of two limbs at
+                              N = 2^12 from the doorbell to the status
+                              write-back, checked against the model
 ================  ==========  ==================================================
 
-Neither test has passed. The small build's netlist (2,433,061 cells without
-its 463 lane boxes, a 344 MB Verilog file) does not compile on this machine.
-Icarus's compiler grew to 14 GB in two minutes and was killed by the system
-for memory. Verilator stopped at a line of the netlist with more than 40,000
-preprocessor tokens (one port connection written as a single concatenation)
-and then ran out of memory under the 7 GB cap. A reduced configuration of
-the whole top level would need its own synthesis run, which did not fit the
-time we had. The Icarus testbench, the port figures and the verdict were
-tried on the netlist of the full ``agt_top`` with its units boxed (the
-register shells), where it compiles in 2 minutes and runs in 43 seconds, and
-they work. That run checks the test and not the design, because the shells
-hold no reset.
+Verilator does not read the sequential UDP tables of the platform's
+flip-flop models, so ``test_ntt_job`` takes the platform's combinational
+cell files, the flow's ``dff.v`` for the flip-flops without reset, and
+``syn/netlist/agt_netlist_flops.v`` for the flip-flop with asynchronous set
+and reset, which follows the platform's table. Yosys writes some wide port
+connections as one concatenation on one line, past Verilator's limit of
+40,000 preprocessor tokens a line, so the test compiles a copy in
+``build/netlist_reduced`` with those lines broken after their commas, and
+gcc runs at ``-O0``. A trial of one cell showed that Icarus runs the
+platform's reset flip-flop with ``-gno-specify``: its unknown state clears on
+reset and it takes data after the release.
 
-The testbench of the top-level tests reaches into the RTL for its fault hooks
-and probes. With ``AGT_NETLIST`` defined these are left out and their outputs
-tie to zero, which ``single_ntt`` does not use. The control bit positions in
-the flattened ports come from the package, through a small Verilator program
-(``syn/netlist/agt_netlist_ports.sv``).
+The reduced build did not get smaller. Its whole synthesis (``syn/netlist.sh
+agt_top reduced``, 76.9 minutes on a machine with a load of 10 to 16, 46 CPU
+minutes, 5.2 GB) gave 2,436,701 cells and 1,126,616 um² without the lanes,
+in a 343.5 MB netlist, against 2,433,061 cells in the small build. The
+largest log N and the limb count set only a few widths and FIFO depths, and
+the cells are in the rows, banks and lanes, which the configuration keeps.
+The cells of each unit, counted from the run's statistics, are these:
+
+=============  =========
+Unit           Cells
+=============  =========
+agt_bconv      554,362
+agt_spad       409,648
+agt_alu        351,992
+agt_perm_auto  262,500
+agt_strm       257,685
+agt_ntt        228,131
+agt_cmd        177,608
+agt_perm       101,831
+agt_twid       50,741
+agt_param      22,211
+agt_csr        19,339
+=============  =========
+
+Neither netlist test has run on it. A netlist of this size did not compile
+in either simulator for the small build, Verilator's preprocessor alone ran
+out of a 4 GB cap on the split copy of this one (``verilator -E``), and the
+machine had less than 8 GB free when the netlist was ready, with the timing
+of the small build running beside it. A smaller reduced build needs
+changes that the configuration struct does not offer today. The row
+geometry is fixed at 16 or 64 banks (``agt_ntt_pkg``, ``agt_perm_auto_pkg``
+and ``agt_twid`` choose their passes and maps for exactly these), so the
+scratchpad, the transform datapath and the automorphism unit cannot shrink.
+One job slot fails slang in ``agt_strm_wstream``, where the job index is
+shifted out of a three-bit entry index. Fewer ALU or base-conversion lanes
+change their chunk counts, which neither build has run (8 ALU chunks and 4
+conversion chunks in both).
 
 Misses
 ------
@@ -716,8 +759,9 @@ and the engines                                          other and added the cho
 ``agt_top`` (small), timing        no slack              synthesis finished (see Small build whole), timing of 2.4
                                                          million cells stopped at its start, because it does not fit
                                                          the time left and the netlist checks took its place
-``make netlist-check``             both tests fail       the small build's netlist does not compile in Icarus (14 GB)
-                                                         or Verilator (line length, 7 GB cap), see Netlist checks
+``make netlist-check``             netlist tests not     the reduced build's netlist has as many cells as the small
+                                   run                   build's, whose netlist does not compile in Icarus (14 GB) or
+                                                         Verilator (7 GB cap), see Netlist checks
 =================================  ====================  ==============================================================
 
 Limits
