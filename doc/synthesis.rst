@@ -464,13 +464,16 @@ and its worst path, +1308 ps, runs from the ``whdr_valid_i`` port to the
 Small build whole
 -----------------
 
-The small build's ``agt_top`` went through synthesis whole, with only the
+The small build's ``agt_top`` goes through synthesis whole, with only the
 Barrett lanes and the digit products boxed as in every run (``syn/run.sh
-agt_top small``). Synthesis took 76 minutes of wall time on a loaded machine
-(99.6 minutes less two pauses of 23.5 minutes, while the full ``agt_top`` and
-``agt_perm`` ran), 44.8 CPU minutes and 5.1 GB at most, and ABC spent 24
-minutes of it. Its timing was not run (see Misses). The macros of each unit
-are read from the run's statistics.
+agt_top small``). The last run, on the RTL before the move of
+``agt_perm_auto``'s output FIFO (see Limits), took 77.1 minutes of wall time
+on a machine with a load of 10 to 16, 46 CPU minutes and 5.0 GB at most,
+and ABC spent 27 minutes of it. The run before it, on the RTL before the
+four limb contexts, had 2,433,061 cells and 1,136,646 um² with 703
+register-file macros of 32 x 46. The macros of each unit are read from the
+first run's statistics, and the last run has 9 more of 32 x 46, the lane
+tables of ``agt_twid``.
 
 ==============  ========================================================
 Unit            Macros
@@ -482,26 +485,59 @@ agt_bconv       221 x 32x46
 agt_perm        206 x 32x46 (104 corner-turn banks, 51 per output FIFO)
 agt_perm_auto   104 x 32x46
 agt_ntt         50 x 32x46 (twiddle sets of the ring)
-agt_twid        50 x 32x46 (set FIFO)
+agt_twid        50 x 32x46 (set FIFO), 9 x 32x46 in the last run (lane tables)
 agt_cmd         10 x 32x46
 agt_alu         none (its chunk RAMs of 288 bits a word stay in flip-flops)
 ==============  ========================================================
 
 ======================================  ==========  =========  ========================================
-Counted                                 Cells       Area       Macros
+Counted (last run)                      Cells       Area       Macros
 ======================================  ==========  =========  ========================================
-``agt_top`` run, lanes boxed            2,433,061   1,136,646  2,828 x 128x64, 8 x 64x64, 703 x 32x46
+``agt_top`` run, lanes boxed            2,482,384   1,140,437  2,828 x 128x64, 8 x 64x64, 712 x 32x46
 60 Barrett lanes of ``agt_mulred``      1,411,440   182,340    none
 448 digit products ``agt_bconv_prod``   884,800     109,312    none
-Total                                   4,729,301   1,428,298  as the run
+Total                                   4,778,624   1,432,089  as the run
 ======================================  ==========  =========  ========================================
 
 The lanes are counted with the figures of their one-lane runs. The Barrett
 lanes are 32 in ``agt_ntt``, 12 in ``agt_twid`` and 16 in ``agt_alu``. The
-scratchpad's 2,736 register-file macros are 0.75 of the 1.43 mm². Two arrays over 4,096 bits
-stay in flip-flops in this run, the factors of ``agt_bconv`` (2 x 6912) and
-the two-entry output FIFO ``u_out`` of ``agt_perm_auto``'s write side
-(2 x 2528), which has since moved into RAM (see Limits). We did not extract the cells of each unit from the run.
+scratchpad's 2,736 register-file macros are 0.75 of the 1.43 mm². Two arrays
+over 4,096 bits stay in flip-flops in this run, the factors of ``agt_bconv``
+(2 x 6912) and the two-entry output FIFO ``u_out`` of ``agt_perm_auto``'s
+write side (2 x 2528), which has since moved into RAM (see Limits).
+
+The timing of the whole netlist in OpenROAD, as ``syn/run.sh`` runs it, did
+not finish. Its buffer repair (``repair_design``) had grown to 9.9 GB in four
+minutes when the machine had no memory left for the other jobs on it, and we
+stopped it. The netlist was then timed in OpenSTA alone with the same
+``syn/sta.tcl``, constraints and slow-corner libraries, which took 3.0
+minutes and 7.8 GB. OpenSTA builds no buffer trees, so every flip-flop output
+and select of high fanout is one unbuffered cell (see Limits), and every
+failing path below has such a stage of 0.86 to 3.6 ns. These figures say
+where the fanout is, not whether the logic meets 400 MHz.
+
+===============  ==========  =========  =====================================
+Group            Endpoints   Slack      Longest single stage on the path
+===============  ==========  =========  =====================================
+u_bconv          124,556     -3179.7    3619.5 ps (``drain_chunk_q`` select)
+u_ntt            25,335      -2744.0    1634.0 ps
+u_perm           24,564      -2491.1    1659.3 ps
+u_param          18,374      -1917.1    1934.9 ps
+u_twid           16,699      -1610.2    862.8 ps
+u_spad           401,581     -1398.6    1847.3 ps
+u_perm_auto      32,409      -617.9     892.9 ps
+u_strm           60,827      -483.3     1649.4 ps
+u_alu            60,146      +609.4     95.1 ps
+u_cmd            31,385      +450.2     91.6 ps
+u_csr            7,597       +1665.6    99.5 ps
+u_reset_sync     6           +2370.8    76.7 ps
+ports            791         +1477.7    264.7 ps
+===============  ==========  =========  =====================================
+
+The whole netlist has a worst slack of -3179.7 ps, a total negative slack of
+-8,020 ns and 8,116 failing endpoints in OpenSTA alone. ``agt_alu``,
+``agt_cmd`` and ``agt_csr``, whose worst paths have no stage over 100 ps,
+meet the clock with +450 ps or more, as in their own runs with buffer trees.
 
 Ready path of agt_strm
 ----------------------
@@ -756,9 +792,9 @@ Engine state to ``open_ready_o``   -135 ps               ``agt_strm_share`` summ
 and the engines                                          other and added the chosen raise after the admission choice,
                                                          fixed, +439 ps alone and +103 ps in the whole ``agt_strm``
 ``agt_top`` (small), first run     no figure             90 min limit reached in ABC, at ``agt_twid``'s set FIFO
-``agt_top`` (small), timing        no slack              synthesis finished (see Small build whole), timing of 2.4
-                                                         million cells stopped at its start, because it does not fit
-                                                         the time left and the netlist checks took its place
+``agt_top`` (small), timing        -3179.7 ps without    OpenROAD's buffer repair of 2.5 million cells stopped at
+                                   buffer trees          9.9 GB for the machine's memory, OpenSTA alone has no buffer
+                                                         trees (see Small build whole)
 ``make netlist-check``             netlist tests not     the reduced build's netlist has as many cells as the small
                                    run                   build's, whose netlist does not compile in Icarus (14 GB) or
                                                          Verilator (7 GB cap), see Netlist checks
