@@ -509,7 +509,9 @@ write side (2 x 2528), which has since moved into RAM (see Limits).
 The timing of the whole netlist in OpenROAD, as ``syn/run.sh`` runs it, did
 not finish. Its buffer repair (``repair_design``) had grown to 9.9 GB in four
 minutes when the machine had no memory left for the other jobs on it, and we
-stopped it. The netlist was then timed in OpenSTA alone with the same
+stopped it. A second attempt on two threads was stopped in the same step at
+8.4 GB after two and a half minutes, for the same reason. Neither reached a
+report. The netlist was then timed in OpenSTA alone with the same
 ``syn/sta.tcl``, constraints and slow-corner libraries, which took 3.0
 minutes and 7.8 GB. OpenSTA builds no buffer trees, so every flip-flop output
 and select of high fanout is one unbuffered cell (see Limits), and every
