@@ -695,12 +695,14 @@ The netlist checks run on the reduced configuration (``AGT_CFG_REDUCED``,
 and not a product build. It is the small build with N = 2^12 only and 8 Q
 and 8 P limbs per slot, and it keeps the small build's 32 butterflies, 16
 banks, lanes, 16 contexts, 16 parameter slots and two job slots, so every
-unit is in it with the same logic. The small build's netlist (2,433,061
-cells without its lane boxes, 344 MB) does not compile here, in Icarus (14 GB
+unit is in it with the same logic. The small build's netlist of the run
+before (2,433,061 cells without its lane boxes, 344 MB) does not compile here, in Icarus (14 GB
 after two minutes) or in Verilator (7 GB cap), and the reduced build was
 meant to be small enough to do so. The RTL of the reduced build lints clean
 (``make lint-reduced``, Verilator ``-Wall`` and slang) and passes
-``single_ntt`` of the top-level tests (about 3,100 cycles).
+``single_ntt`` of the top-level tests (about 3,100 cycles), also after the
+FIFO move of Limits (``python3 -m pytest syn/netlist -k rtl``, 2 minutes
+with its build).
 
 ``make netlist-check`` makes the netlist with ``syn/netlist.sh agt_top
 reduced`` in ``build/syn_reduced_agt_top`` and then runs the three tests of
@@ -743,7 +745,8 @@ reset and it takes data after the release.
 The reduced build did not get smaller. Its whole synthesis (``syn/netlist.sh
 agt_top reduced``, 76.9 minutes on a machine with a load of 10 to 16, 46 CPU
 minutes, 5.2 GB) gave 2,436,701 cells and 1,126,616 um² without the lanes,
-in a 343.5 MB netlist, against 2,433,061 cells in the small build. The
+in a 343.5 MB netlist, against 2,482,384 cells in the small build's run
+of the same RTL, 1.8% fewer. The
 largest log N and the limb count set only a few widths and FIFO depths, and
 the cells are in the rows, banks and lanes, which the configuration keeps.
 The cells of each unit, counted from the run's statistics, are these:
