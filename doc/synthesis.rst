@@ -828,7 +828,9 @@ without a second copy or a change to the check. The output FIFO ``u_out`` of
 ``agt_perm_auto``'s write side (2 x 2528 in the small build), found in the
 small build's whole run, was the other one and is now an ``agt_ram_fifo`` of three entries, one
 more than the register FIFO had because an entry shows a cycle later. The
-``agt_perm_auto`` unit benches of both builds pass on it, and back-to-back
+``agt_perm_auto`` unit benches of both builds and the small build's
+top-level automorphism tests (``dv/tests/test_top_small_ops_auto.py``) pass
+on it, and back-to-back
 limbs take 824 cycles in the small build (822 before) and 554 and 551 in the
 full build (553 and 551). It has not been synthesized since, and the small
 build's whole run and the reduced build's netlist (see Netlist checks) are
