@@ -699,7 +699,8 @@ unit is in it with the same logic. The small build's netlist of the run
 before (2,433,061 cells without its lane boxes, 344 MB) does not compile here, in Icarus (14 GB
 after two minutes) or in Verilator (7 GB cap), and the reduced build was
 meant to be small enough to do so. The RTL of the reduced build lints clean
-(``make lint-reduced``, Verilator ``-Wall`` and slang) and passes
+(``make lint-reduced``, Verilator ``-Wall`` and slang), passes ``make
+elab-reduced`` (5 minutes) and passes
 ``single_ntt`` of the top-level tests (about 3,100 cycles), also after the
 FIFO move of Limits (``python3 -m pytest syn/netlist -k rtl``, 2 minutes
 with its build).
