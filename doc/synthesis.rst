@@ -768,11 +768,14 @@ agt_param      22,211
 agt_csr        19,339
 =============  =========
 
-Neither netlist test has run on it. A netlist of this size did not compile
-in either simulator for the small build, Verilator's preprocessor alone ran
-out of a 4 GB cap on the split copy of this one (``verilator -E``), and the
-machine had less than 8 GB free when the netlist was ready, with the timing
-of the small build running beside it. A smaller reduced build needs
+Neither netlist test passes on it. ``test_reset_known`` fails because
+Icarus's compiler ran out of the 12 GB cap (``std::bad_alloc``) after about
+a minute (``python3 -m pytest syn/netlist -k reset``). ``test_ntt_job`` was
+not run. Verilator's preprocessor alone ran out of a 4 GB cap on the split
+copy of this netlist (``verilator -E``), the small build's netlist of the
+same size needed more than 7 GB in Verilator, and the machine did not have
+12 GB to spare while the layout runs and the small build's timing shared it.
+A smaller reduced build needs
 changes that the configuration struct does not offer today. The row
 geometry is fixed at 16 or 64 banks (``agt_ntt_pkg``, ``agt_perm_auto_pkg``
 and ``agt_twid`` choose their passes and maps for exactly these), so the
@@ -801,9 +804,9 @@ and the engines                                          other and added the cho
 ``agt_top`` (small), timing        -3179.7 ps without    OpenROAD's buffer repair of 2.5 million cells stopped at
                                    buffer trees          9.9 GB for the machine's memory, OpenSTA alone has no buffer
                                                          trees (see Small build whole)
-``make netlist-check``             netlist tests not     the reduced build's netlist has as many cells as the small
-                                   run                   build's, whose netlist does not compile in Icarus (14 GB) or
-                                                         Verilator (7 GB cap), see Netlist checks
+``make netlist-check``             reset test fails,     the reduced build's netlist has as many cells as the small
+                                   NTT job not run       build's, Icarus ran out of its 12 GB cap on it, and Verilator
+                                                         needs more than 7 GB, see Netlist checks
 =================================  ====================  ==============================================================
 
 Limits
