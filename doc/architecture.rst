@@ -105,8 +105,9 @@ small build is chosen with the ``AGT_BUILD_SMALL`` define.
 A third preset, ``AGT_CFG_REDUCED`` (``rtl/agt_reduced.f``, the
 ``AGT_BUILD_REDUCED`` define), is a verification configuration and not a
 product build. It is the small build with N = 2^12 only and 8 Q and 8 P
-limbs per slot, and it exists so that the synthesized netlist of the whole
-top level can be simulated (Synthesis and timing, section Netlist checks).
+limbs per slot, and it is meant for simulating the synthesized netlist of
+the whole top level (Synthesis and timing, section Netlist checks, which
+says that its netlist is still too large for that).
 Every unit is in it with the small build's geometry, lanes, contexts and
 job slots. ``make lint`` checks it beside the two builds.
 
