@@ -464,13 +464,16 @@ and its worst path, +1308 ps, runs from the ``whdr_valid_i`` port to the
 Small build whole
 -----------------
 
-The small build's ``agt_top`` went through synthesis whole, with only the
+The small build's ``agt_top`` goes through synthesis whole, with only the
 Barrett lanes and the digit products boxed as in every run (``syn/run.sh
-agt_top small``). Synthesis took 76 minutes of wall time on a loaded machine
-(99.6 minutes less two pauses of 23.5 minutes, while the full ``agt_top`` and
-``agt_perm`` ran), 44.8 CPU minutes and 5.1 GB at most, and ABC spent 24
-minutes of it. Its timing was not run (see Misses). The macros of each unit
-are read from the run's statistics.
+agt_top small``). The last run, on the RTL before the move of
+``agt_perm_auto``'s output FIFO (see Limits), took 77.1 minutes of wall time
+on a machine with a load of 10 to 16, 46 CPU minutes and 5.0 GB at most,
+and ABC spent 27 minutes of it. The run before it, on the RTL before the
+four limb contexts, had 2,433,061 cells and 1,136,646 um² with 703
+register-file macros of 32 x 46. The macros of each unit are read from the
+first run's statistics, and the last run has 9 more of 32 x 46, the lane
+tables of ``agt_twid``.
 
 ==============  ========================================================
 Unit            Macros
@@ -482,26 +485,61 @@ agt_bconv       221 x 32x46
 agt_perm        206 x 32x46 (104 corner-turn banks, 51 per output FIFO)
 agt_perm_auto   104 x 32x46
 agt_ntt         50 x 32x46 (twiddle sets of the ring)
-agt_twid        50 x 32x46 (set FIFO)
+agt_twid        50 x 32x46 (set FIFO), 9 x 32x46 in the last run (lane tables)
 agt_cmd         10 x 32x46
 agt_alu         none (its chunk RAMs of 288 bits a word stay in flip-flops)
 ==============  ========================================================
 
 ======================================  ==========  =========  ========================================
-Counted                                 Cells       Area       Macros
+Counted (last run)                      Cells       Area       Macros
 ======================================  ==========  =========  ========================================
-``agt_top`` run, lanes boxed            2,433,061   1,136,646  2,828 x 128x64, 8 x 64x64, 703 x 32x46
+``agt_top`` run, lanes boxed            2,482,384   1,140,437  2,828 x 128x64, 8 x 64x64, 712 x 32x46
 60 Barrett lanes of ``agt_mulred``      1,411,440   182,340    none
 448 digit products ``agt_bconv_prod``   884,800     109,312    none
-Total                                   4,729,301   1,428,298  as the run
+Total                                   4,778,624   1,432,089  as the run
 ======================================  ==========  =========  ========================================
 
 The lanes are counted with the figures of their one-lane runs. The Barrett
 lanes are 32 in ``agt_ntt``, 12 in ``agt_twid`` and 16 in ``agt_alu``. The
-scratchpad's 2,736 register-file macros are 0.75 of the 1.43 mm². Two arrays over 4,096 bits
-stay in flip-flops in this build, the factors of ``agt_bconv`` (2 x 6912) and
-the two-entry output FIFO ``u_out`` of ``agt_perm_auto``'s write side
-(2 x 2528). We did not extract the cells of each unit from the run.
+scratchpad's 2,736 register-file macros are 0.75 of the 1.43 mm². Two arrays
+over 4,096 bits stay in flip-flops in this run, the factors of ``agt_bconv``
+(2 x 6912) and the two-entry output FIFO ``u_out`` of ``agt_perm_auto``'s
+write side (2 x 2528), which has since moved into RAM (see Limits).
+
+The timing of the whole netlist in OpenROAD, as ``syn/run.sh`` runs it, did
+not finish. Its buffer repair (``repair_design``) had grown to 9.9 GB in four
+minutes when the machine had no memory left for the other jobs on it, and we
+stopped it. A second attempt on two threads was stopped in the same step at
+8.4 GB after two and a half minutes, for the same reason. Neither reached a
+report. The netlist was then timed in OpenSTA alone with the same
+``syn/sta.tcl``, constraints and slow-corner libraries, which took 3.0
+minutes and 7.8 GB. OpenSTA builds no buffer trees, so every flip-flop output
+and select of high fanout is one unbuffered cell (see Limits), and every
+failing path below has such a stage of 0.86 to 3.6 ns. These figures say
+where the fanout is, not whether the logic meets 400 MHz.
+
+===============  ==========  =========  =====================================
+Group            Endpoints   Slack      Longest single stage on the path
+===============  ==========  =========  =====================================
+u_bconv          124,556     -3179.7    3619.5 ps (``drain_chunk_q`` select)
+u_ntt            25,335      -2744.0    1634.0 ps
+u_perm           24,564      -2491.1    1659.3 ps
+u_param          18,374      -1917.1    1934.9 ps
+u_twid           16,699      -1610.2    862.8 ps
+u_spad           401,581     -1398.6    1847.3 ps
+u_perm_auto      32,409      -617.9     892.9 ps
+u_strm           60,827      -483.3     1649.4 ps
+u_alu            60,146      +609.4     95.1 ps
+u_cmd            31,385      +450.2     91.6 ps
+u_csr            7,597       +1665.6    99.5 ps
+u_reset_sync     6           +2370.8    76.7 ps
+ports            791         +1477.7    264.7 ps
+===============  ==========  =========  =====================================
+
+The whole netlist has a worst slack of -3179.7 ps, a total negative slack of
+-8,020 ns and 8,116 failing endpoints in OpenSTA alone. ``agt_alu``,
+``agt_cmd`` and ``agt_csr``, whose worst paths have no stage over 100 ps,
+meet the clock with +450 ps or more, as in their own runs with buffer trees.
 
 Ready path of agt_strm
 ----------------------
@@ -652,50 +690,100 @@ opening port ``open_ready_o`` +368 ps, ``u_share`` +873 ps and ``u_wstream``
 Netlist checks
 --------------
 
-``make netlist-check`` runs two tests (``syn/netlist/test_netlist.py``) on
-the synthesized netlist of the small build's ``agt_top``. ``syn/netlist.sh``
-makes the netlist with the flow in the folder that ``make synth`` uses
-(``build/syn_small_agt_top``), or takes it from there when it is up to date,
-and no netlist is committed. The Barrett and digit-product lanes are black
-boxes in the netlist, so the script writes them beside it as RTL elaborated
-by Yosys, from the sources and frontend arguments of the flow and under the
-module names of the boxes. The lanes are therefore simulated from RTL, the
-rest of the design as ASAP7 cells from the platform's Verilog models
-(``*RVT*.v`` and ``empty.v``), and the register files as the behavioural
-models of ``syn/models``.
+The netlist checks run on the reduced configuration (``AGT_CFG_REDUCED``,
+``rtl/agt_reduced.f``), a verification configuration of the whole top level
+and not a product build. It is the small build with N = 2^12 only and 8 Q
+and 8 P limbs per slot, and it keeps the small build's 32 butterflies, 16
+banks, lanes, 16 contexts, 16 parameter slots and two job slots, so every
+unit is in it with the same logic. The small build's netlist of the run
+before (2,433,061 cells without its lane boxes, 344 MB) does not compile here, in Icarus (14 GB
+after two minutes) or in Verilator (7 GB cap), and the reduced build was
+meant to be small enough to do so. The RTL of the reduced build lints clean
+(``make lint-reduced``, Verilator ``-Wall`` and slang), passes ``make
+elab-reduced`` (5 minutes) and passes
+``single_ntt`` of the top-level tests (about 3,100 cycles), also after the
+FIFO move of Limits (``python3 -m pytest syn/netlist -k rtl``, 2 minutes
+with its build).
+
+``make netlist-check`` makes the netlist with ``syn/netlist.sh agt_top
+reduced`` in ``build/syn_reduced_agt_top`` and then runs the three tests of
+``syn/netlist/test_netlist.py``, each step under ``NETLIST_TIMEOUT`` (3 h)
+and an address-space cap of ``NETLIST_MEMORY_CAP`` (12 GB). No netlist is
+committed. The Barrett and digit-product lanes are black boxes in the
+netlist, so ``syn/netlist.sh`` writes them beside it as RTL elaborated by
+Yosys under the module names of the boxes. The register files are the
+behavioural models of ``syn/models``.
 
 ================  ==========  ==================================================
 Test              Simulator   What it checks
 ================  ==========  ==================================================
-test_ntt_job      Verilator   ``single_ntt`` of the top-level tests, one NTT job
-                              of two limbs at N = 2^12 from the doorbell to the
-                              status write-back, checked against the model
-test_reset_known  Icarus      every register, RAM and the reset input start
-                              unknown, the reset is held for eight cycles, and
-                              the AXI valids and readies, the APB ready and
-                              error and the interrupts are sampled at the
-                              release and in each of the 32 cycles after it.
-                              An X or Z on any of them fails.
+test_rtl_ntt_job  Verilator   ``single_ntt`` on the reduced build's RTL, so that
+                              a failure of the netlist is the netlist's
+test_reset_known  Icarus      the platform's cell models (``*RVT*.v`` and
+                              ``empty.v``) as they are. Every register, RAM and
+                              the reset input start unknown, the reset is held
+                              for eight cycles, and the AXI valids and readies,
+                              the APB ready and error and the interrupts are
+                              sampled at the release and in each of the 32
+                              cycles after it. An X or Z on any of them fails.
+test_ntt_job      Verilator   ``single_ntt``, one NTT job of two limbs at
+                              N = 2^12 from the doorbell to the status
+                              write-back, checked against the model
 ================  ==========  ==================================================
 
-Neither test has passed. The small build's netlist (2,433,061 cells without
-its 463 lane boxes, a 344 MB Verilog file) does not compile on this machine.
-Icarus's compiler grew to 14 GB in two minutes and was killed by the system
-for memory. Verilator stopped at a line of the netlist with more than 40,000
-preprocessor tokens (one port connection written as a single concatenation)
-and then ran out of memory under the 7 GB cap. A reduced configuration of
-the whole top level would need its own synthesis run, which did not fit the
-time we had. The Icarus testbench, the port figures and the verdict were
-tried on the netlist of the full ``agt_top`` with its units boxed (the
-register shells), where it compiles in 2 minutes and runs in 43 seconds, and
-they work. That run checks the test and not the design, because the shells
-hold no reset.
+Verilator does not read the sequential UDP tables of the platform's
+flip-flop models, so ``test_ntt_job`` takes the platform's combinational
+cell files, the flow's ``dff.v`` for the flip-flops without reset, and
+``syn/netlist/agt_netlist_flops.v`` for the flip-flop with asynchronous set
+and reset, which follows the platform's table. Yosys writes some wide port
+connections as one concatenation on one line, past Verilator's limit of
+40,000 preprocessor tokens a line, so the test compiles a copy in
+``build/netlist_reduced`` with those lines broken after their commas, and
+gcc runs at ``-O0``. A trial of one cell showed that Icarus runs the
+platform's reset flip-flop with ``-gno-specify``: its unknown state clears on
+reset and it takes data after the release.
 
-The testbench of the top-level tests reaches into the RTL for its fault hooks
-and probes. With ``AGT_NETLIST`` defined these are left out and their outputs
-tie to zero, which ``single_ntt`` does not use. The control bit positions in
-the flattened ports come from the package, through a small Verilator program
-(``syn/netlist/agt_netlist_ports.sv``).
+The reduced build did not get smaller. Its whole synthesis (``syn/netlist.sh
+agt_top reduced``, 76.9 minutes on a machine with a load of 10 to 16, 46 CPU
+minutes, 5.2 GB) gave 2,436,701 cells and 1,126,616 um² without the lanes,
+in a 343.5 MB netlist, against 2,482,384 cells in the small build's run
+of the same RTL, 1.8% fewer. The
+largest log N and the limb count set only a few widths and FIFO depths, and
+the cells are in the rows, banks and lanes, which the configuration keeps.
+The cells of each unit, counted from the run's statistics, are these:
+
+=============  =========
+Unit           Cells
+=============  =========
+agt_bconv      554,362
+agt_spad       409,648
+agt_alu        351,992
+agt_perm_auto  262,500
+agt_strm       257,685
+agt_ntt        228,131
+agt_cmd        177,608
+agt_perm       101,831
+agt_twid       50,741
+agt_param      22,211
+agt_csr        19,339
+=============  =========
+
+Neither netlist test passes on it. ``test_reset_known`` fails because
+Icarus's compiler ran out of the 12 GB cap (``std::bad_alloc``) after about
+a minute (``python3 -m pytest syn/netlist -k reset``). ``test_ntt_job`` was
+not run. Verilator's preprocessor alone ran out of a 4 GB cap on the split
+copy of this netlist (``verilator -E``), the small build's netlist of the
+same size needed more than 7 GB in Verilator, and the machine did not have
+12 GB to spare while the layout runs and the small build's timing shared it.
+A smaller reduced build needs
+changes that the configuration struct does not offer today. The row
+geometry is fixed at 16 or 64 banks (``agt_ntt_pkg``, ``agt_perm_auto_pkg``
+and ``agt_twid`` choose their passes and maps for exactly these), so the
+scratchpad, the transform datapath and the automorphism unit cannot shrink.
+One job slot fails slang in ``agt_strm_wstream``, where the job index is
+shifted out of a three-bit entry index. Fewer ALU or base-conversion lanes
+change their chunk counts, which neither build has run (8 ALU chunks and 4
+conversion chunks in both).
 
 Misses
 ------
@@ -713,11 +801,12 @@ Engine state to ``open_ready_o``   -135 ps               ``agt_strm_share`` summ
 and the engines                                          other and added the chosen raise after the admission choice,
                                                          fixed, +439 ps alone and +103 ps in the whole ``agt_strm``
 ``agt_top`` (small), first run     no figure             90 min limit reached in ABC, at ``agt_twid``'s set FIFO
-``agt_top`` (small), timing        no slack              synthesis finished (see Small build whole), timing of 2.4
-                                                         million cells stopped at its start, because it does not fit
-                                                         the time left and the netlist checks took its place
-``make netlist-check``             both tests fail       the small build's netlist does not compile in Icarus (14 GB)
-                                                         or Verilator (line length, 7 GB cap), see Netlist checks
+``agt_top`` (small), timing        -3179.7 ps without    OpenROAD's buffer repair of 2.5 million cells stopped at
+                                   buffer trees          9.9 GB for the machine's memory, OpenSTA alone has no buffer
+                                                         trees (see Small build whole)
+``make netlist-check``             reset test fails,     the reduced build's netlist has as many cells as the small
+                                   NTT job not run       build's, Icarus ran out of its 12 GB cap on it, and Verilator
+                                                         needs more than 7 GB, see Netlist checks
 =================================  ====================  ==============================================================
 
 Limits
@@ -734,19 +823,27 @@ minutes.
 The twiddle set FIFO of ``agt_twid`` (``u_sets``), the output FIFOs of
 ``agt_perm`` (``u_gout`` and ``u_sout``) and the row buffers of ``agt_alu``,
 which were split into halves of at most 4,096 bits, now sit behind
-``agt_ram_1r1w`` (see RAM macros). Two arrays over 4,096 bits still stay in
-flip-flops. The factors of the two group banks of ``agt_bconv``
+``agt_ram_1r1w`` (see RAM macros). One array over 4,096 bits still stays in
+flip-flops in both builds, beside the power array below. The factors of the two group banks of ``agt_bconv``
 (``factor_q``, 2 x 6912) are read by the range check as every input of one
 output in a cycle, and by the MAC array as one input of every output in the
 same cycle, so one register file with a single read port cannot hold them
 without a second copy or a change to the check. The output FIFO ``u_out`` of
-``agt_perm_auto``'s write side (2 x 2528 in the small build) was found in the
-small build's whole run and has not been moved. ``SYNTH_MEMORY_MAX_BITS`` stays at
+``agt_perm_auto``'s write side (2 x 2528 in the small build), found in the
+small build's whole run, was the other one and is now an ``agt_ram_fifo`` of three entries, one
+more than the register FIFO had because an entry shows a cycle later. The
+``agt_perm_auto`` unit benches of both builds and the small build's
+top-level automorphism tests (``dv/tests/test_top_small_ops_auto.py``) pass
+on it, and back-to-back
+limbs take 824 cycles in the small build (822 before) and 554 and 551 in the
+full build (553 and 551). It has not been synthesized since, and the small
+build's whole run and the reduced build's netlist (see Netlist checks) are
+of the RTL before the move. ``SYNTH_MEMORY_MAX_BITS`` stays at
 65,536 so that it passes the flow's check, and ``syn/report.py`` lists every
 such array per run.
 
 The working power array of ``agt_twid_derive`` (``power_q``, 128 x 36 in the
-full build and 32 x 36 in the small one) also stays in flip-flops. Three
+full build, over 4,096 bits, and 32 x 36 in the small one) also stays in flip-flops. Three
 derivation lanes read and write it at any index in one cycle, which a
 one-read one-write macro cannot serve. The lane tables of the four limb
 slots that it fills are in the lane table RAM above.
