@@ -87,6 +87,9 @@ LONG_FORMS = {
     "tests/test_top_full_tenants.py::test_pending_head_of_line": "tenants",
     "tests/test_top_full_tenants.py::test_kill_at_commit": "tenants",
     "tests/test_top_full_tenants.py::test_job_overlap": "tenants",
+    # The KEYSWITCH schedule tests of the full build, and the small build's sliced one
+    "tests/test_top_full_ksw_sched.py::test_top[*": "ksw-long",
+    "tests/test_top_small_ksw_sched.py::test_top[ksw_sliced_single]": "ksw-long",
     # The small build's transform rate bench
     "unit/ntt/test_ntt_small.py::test_rate_small": "ntt-rate",
     # A large BCONV waiting, a figure of make tenants in both builds
