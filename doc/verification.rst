@@ -700,6 +700,69 @@ small build and 44,172 and 19,916 in the full build. On the phase-barrier form
 before it no source read overlapped, and the kill at the first source read of
 digit 2 stopped in 341 cycles (small) and 229 (full), and the key read error in
 1,454 cycles (small).
+KEYSWITCH schedule tests
+------------------------
+``dv/tests/ksw_sched_tests.py`` runs from ``test_top_<build>_ksw_sched.py``
+and checks the shapes and operand placements where a change of the KEYSWITCH
+schedule is most likely to break, every result against the model and, where
+the job ends done with defined destinations, by decryption. Each plan also
+runs on the model alone (``test_plan_on_model``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - What it runs
+   * - ksw_single_digit
+     - One digit (ceil(l/α) = 1) at dnum 1 to 4 and N = 2^12 and 2^13, with
+       l = Q, l = α and l below α, α = K = 1, ADDR2 or ADDR3 equal to ADDR0,
+       and the source read from key polynomial (0, 0), which passes the
+       overlap check because both are only read. Two contexts at a time beside
+       a third context's jobs, on a workspace of random words
+   * - ksw_sliced_single
+     - One digit above the slicing limit at the build's largest N (Q = K =
+       α = 20, l = 3) with ADDR3 = ADDR0
+   * - ksw_sched_in_place
+     - ADDR2 or ADDR3 equal to ADDR0 at one to four digits. Then the partial
+       overlaps the specification allows (a destination ending on source limb
+       0, starting in the source's last block or on limb 2, one block past
+       ADDR0 with the other destination below it), each of which must end done
+       and leave everything outside both destinations and the workspace
+       unchanged, followed on the same context by an exact in-place job. Then,
+       with a destination at the source, a second destination, the workspace,
+       the key or the table overlapping it, each of which faults FIELD with
+       FAULT_ADDR zero and writes nothing, and the context's next job
+   * - ksw_sched_two_at_once
+     - Two KEYSWITCH jobs of different contexts and slots at once, one of
+       them in place, under random latency of 1 to 200 cycles with 30% stalls
+       and then 50 to 400 cycles with 50% stalls on every channel. Their
+       operand requests must overlap in time
+   * - ksw_random_shapes
+     - Two phases of two random shapes (dnum 1 to 4, α 1 to 4, K from α to 5,
+       any l, N = 2^12 or 2^13, a destination at the source in half of them),
+       each phase under a drawn memory profile. ``AGT_KSW_SEED`` sets the
+       draw (7301 by default), which the test prints as ``KSW_RANDOM``.
+       ``AGT_KSW_LONG=1`` draws four phases and a sliced shape at the largest N
+   * - ksw_moddown_kill, ksw_moddown_read_errors
+     - The KEYSWITCH of N = 2^12, Q = l = 6, K = 3 and α = 2 beside another
+       context's stream at 200 cycles of latency. ModDown of component 0 is
+       taken to start at the first write of destination 0, or earlier at a
+       read of a special limb of accumulator 0's workspace limbs after every
+       digit has written it. A kill strikes while the last digit's key reads
+       still go after that mark, and an SLVERR hits the first read of a
+       source block and of a key block after it. Where the clean run has no
+       such request, the strike falls back to the mark or to the last such
+       read before it, and the test prints ``aimed=0``. The checks after the
+       strike are those of ksw_overlap_kill, with the job's source, table and
+       key compared with the model right after its status
+
+The small build runs all of them in ``make test`` except ksw_sliced_single,
+which is a long form of ``make ksw-long``, as is every test of the full build.
+A source read inside ModDown exists only on a schedule that adds the own-limb
+products there. On the schedule of this tree every source limb is read in the
+digit phases, so the source read error falls back to the last source read.
+
 Dependency rules of the KEYSWITCH sequencer
 -------------------------------------------
 ``dv/unit/ksw`` checks the tasks and streams that agt_cmd issues for a

@@ -2,6 +2,7 @@
 
 import os
 import random
+from pathlib import Path
 
 import cocotb
 from cocotb.triggers import ClockCycles
@@ -30,6 +31,15 @@ VICTIM = 1
 STREAM_CTX = 2
 LARGE_CTX = 3
 PLAIN_CTX = 3
+
+RESULTS = Path(os.environ.get("AGT_RESULTS_DIR", "."))
+
+
+def report(line):
+    """Prints a figure line and appends it to ksw_sched.txt in the build folder."""
+    print(line)
+    with open(RESULTS / "ksw_sched.txt", "a") as log:
+        log.write(line + "\n")
 
 
 # Placing one KEYSWITCH
@@ -345,7 +355,7 @@ async def run_plan(dut, name, seed, profiles=None, concurrent=False):
                 raise AssertionError(f"phase {number}: {job.name} requested no operand")
             windows.append(window)
         shared = min(window[1] for window in windows) - max(window[0] for window in windows)
-        print(f"KSW_SCHED_TWO_AT_ONCE build={env.build.name} phase={number} "
+        report(f"KSW_SCHED_TWO_AT_ONCE build={env.build.name} phase={number} "
               f"windows={windows} shared_cycles={shared}")
         if shared <= 0:
             env.error(f"phase {number}: the two KEYSWITCH jobs did not stream at once, "
@@ -382,7 +392,7 @@ async def ksw_random_shapes(dut):
     """Random KEYSWITCH shapes, destinations and memory timing from AGT_KSW_SEED."""
     build = os.environ.get("AGT_BUILD", "full")
     draws = random_draws(b.BUILDS[build], RANDOM_SEED)
-    print(f"KSW_RANDOM seed={RANDOM_SEED} build={build} draws={draws}")
+    report(f"KSW_RANDOM seed={RANDOM_SEED} build={build} draws={draws}")
     await run_plan(dut, "ksw_random_shapes", RANDOM_SEED,
                    [profile_of(kind, latency) for _, kind, latency in draws])
 
@@ -395,10 +405,13 @@ MODDOWN_SHAPE = (12, 6, 3, 2, 6)
 
 
 class ModDownTracker:
-    """Requests of one KEYSWITCH, with ModDown of component 0 marked by its first write.
+    """Requests of one KEYSWITCH, with the start of ModDown of component 0 marked.
 
     Destination 0 is written only by ModDown of accumulator 0, which runs
-    first when ADDR2 differs from ADDR0. The last digit's passes still run while
+    first when ADDR2 differs from ADDR0. Where the accumulators are kept in the
+    workspace, every digit writes each special limb of accumulator 0 once, so a
+    read of such a block after its last write is ModDown loading it. The first
+    of these two marks the start. The last digit's passes still run while
     one of its key blocks of an extended limb outside the digit has not been
     requested or is outstanding at the memory. With l = Q every key block of the
     key range is read, so an error on the first read of one faults the job.
@@ -412,6 +425,9 @@ class ModDownTracker:
         self.source = (job.addr[0], job.addr[0] + lengths[0])
         self.key = (job.addr[4], job.addr[4] + lengths[4])
         self.destination = (job.addr[2], job.addr[2] + lengths[2])
+        self.digits = -(-limbs // alpha)
+        special = job.addr[5] + limbs * step
+        self.special = (special, special + params.p_limbs * step)
         self.operands = [(address, address + length + PREFETCH_REACH * BLOCK_BYTES)
                          for address, length in zip(job.addr, lengths)]
         last = -(-limbs // alpha) - 1
@@ -432,6 +448,8 @@ class ModDownTracker:
         self.read_blocks = set()
         self.after_reads = set()
         self.moddown = False
+        self.mark = None
+        self.special_writes = {}
         self.events = {"any": [], "source": [], "key": []}
         self.before = {"source": 0, "key": 0}
         self.action = None
@@ -454,8 +472,14 @@ class ModDownTracker:
     def see(self, kind, port, address, size):
         if kind == "ar" and address in self.last_keys:
             self.requested.add(address)
-        if kind == "aw" and self.destination[0] <= address < self.destination[1]:
-            self.moddown = True
+        if not self.moddown and self.destination[0] <= address < self.destination[1]:
+            self.moddown, self.mark = True, "destination write"
+        if self.special[0] <= address < self.special[1]:
+            writes = self.special_writes.get(address, 0)
+            if kind == "aw":
+                self.special_writes[address] = writes + 1
+            elif writes >= self.digits and not self.moddown:
+                self.moddown, self.mark = True, "accumulator read"
         if not any(low <= address < high for low, high in self.operands):
             return
         category = self.category(kind, address)
@@ -517,17 +541,17 @@ async def moddown_faults(dut, seed, kinds):
 
     The KEYSWITCH of MODDOWN_SHAPE runs on context 1 while context 2 keeps its
     ring filled with NTT, ADD and MUL jobs, at a fixed latency of 200 cycles.
-    A clean run records the requests after the first write of destination 0.
-    A kill strikes at the middle one of those that came while the last digit's
-    key reads were still going (the first of them where none did). A source or
-    key read error answers SLVERR to the middle one of the first reads of a
-    source or key block after that write. Where the clean run has none, as on
-    a schedule whose ModDown reads no source limb, it takes the last such read
-    before it. Each struck run must end with its status within the stop bound,
-    with nothing of the job outstanding or issued afterwards and nothing
-    written outside its destinations and workspace. A BCONV of the largest
-    partition then runs on context 3, and the same KEYSWITCH on a new source
-    must be exact and decrypt.
+    A clean run records the requests from the start of ModDown of component 0
+    as ModDownTracker marks it. A kill strikes at the middle one of those that
+    came while the last digit's key reads were still going (at the mark where
+    none did). A source or key read error answers SLVERR to the middle one of
+    the first reads of a source or key block after the mark. Where the clean
+    run has none, as on a schedule whose ModDown reads no source limb, it takes
+    the last such read before the mark. Each struck run must end with its
+    status within the stop bound, with nothing of the job outstanding or
+    issued afterwards and nothing written outside its destinations and
+    workspace. A BCONV of the largest partition then runs on context 3, and
+    the same KEYSWITCH on a new source must be exact and decrypt.
     """
     env = Env(dut, seed)
     await env.start(AxiProfile.fixed(STREAM_LATENCY))
@@ -561,15 +585,16 @@ async def moddown_faults(dut, seed, kinds):
     end = await wait_victim(env, VICTIM, ends, budget, "clean run")
     clean_cycles = end[3] - doorbell
     points = [(kind, *tracker.point(kind)) for kind in kinds]
-    env.log.info("after the first destination 0 write: %d requests, %d while the last digit's "
-                 "keys were going, %d fresh source and %d fresh key reads",
-                 len(tracker.events["any"]), sum(tracker.events["any"]),
-                 len(tracker.events["source"]), len(tracker.events["key"]))
+    report(f"KSW_MODDOWN_CLEAN build={build.name} cycles={clean_cycles} mark={tracker.mark!r} "
+           f"requests_after_mark={len(tracker.events['any'])} "
+           f"beside_last_digit_keys={sum(tracker.events['any'])} "
+           f"source_reads_after={len(tracker.events['source'])} "
+           f"key_reads_after={len(tracker.events['key'])}")
 
     for kind, point, aimed in points:
         label = f"{kind} at {point}"
         await moddown_struck(env, requests, case, kind, point, aimed, label)
-        print(f"KSW_MODDOWN_FAULT build={build.name} kind={kind} point={point} "
+        report(f"KSW_MODDOWN_FAULT build={build.name} kind={kind} point={point} "
               f"aimed={int(aimed)} clean_cycles={clean_cycles} stop={case['stop']} "
               f"stop_bound={stop_bound(build, STREAM_LATENCY)}")
     stream.stop()
@@ -629,7 +654,7 @@ async def moddown_struck(env, requests, case, kind, point, aimed, label):
     tracker.action = None
     if kind == "kill":
         if aimed and not strike["going"]:
-            env.error(f"{label}: the clean run wrote destination 0 while the last digit's keys "
+            env.error(f"{label}: the clean run's ModDown started while the last digit's keys "
                       f"were going, but they had ended at the strike")
         await env.write(b.ctx_reg(VICTIM, b.CTX_CTRL), b.CTRL_KILL)
         struck = env.cycle
