@@ -181,6 +181,10 @@ PARTIAL_JOBS = [
                         "undefined": True, "name": "ADDR2 one block past ADDR0, ADDR3 below"}),
     ((12, 4, 2, 2, 4), {"moves": {3: shifted(0, limbs=2)}, "undefined": True,
                         "name": "ADDR3 on source limb 2"}),
+    ((12, 6, 3, 2, 6), {"moves": {2: shifted(0, limbs=1)}, "undefined": True,
+                        "name": "ADDR2 on source limb 1"}),
+    ((12, 4, 4, 4, 4), {"moves": {3: shifted(0, limbs=1)}, "undefined": True,
+                        "name": "one digit, ADDR3 on source limb 1"}),
 ]
 
 # Overlaps that fault FIELD with a destination at the source, shape (12, 6, 3, 2, 4)
@@ -403,14 +407,18 @@ async def ksw_random_shapes(dut):
 # Three digits with l = Q, so that every key block of the key range is read
 MODDOWN_SHAPE = (12, 6, 3, 2, 6)
 
+# One digit with l = Q and ADDR2 = ADDR0, so ModDown of component 1 runs first
+SINGLE_MODDOWN_SHAPE = (12, 4, 4, 4, 4)
+
 
 class ModDownTracker:
-    """Requests of one KEYSWITCH, with the start of ModDown of component 0 marked.
+    """Requests of one KEYSWITCH, with the start of the first ModDown marked.
 
-    Destination 0 is written only by ModDown of accumulator 0, which runs
-    first when ADDR2 differs from ADDR0. Where the accumulators are kept in the
-    workspace, every digit writes each special limb of accumulator 0 once, so a
-    read of such a block after its last write is ModDown loading it. The first
+    Destination c is written only by ModDown of accumulator c, and that of
+    component 0 runs first unless ADDR2 equals ADDR0. Where the accumulators are
+    kept in the workspace, every digit writes each special limb of the first
+    component's accumulator once, so a read of such a block after its last
+    write is ModDown loading it. The first
     of these two marks the start. The last digit's passes still run while
     one of its key blocks of an extended limb outside the digit has not been
     requested or is outstanding at the memory. With l = Q every key block of the
@@ -424,9 +432,10 @@ class ModDownTracker:
         lengths = spec_lengths(params.log_n, params.q_limbs, params.p_limbs, alpha, limbs)
         self.source = (job.addr[0], job.addr[0] + lengths[0])
         self.key = (job.addr[4], job.addr[4] + lengths[4])
-        self.destination = (job.addr[2], job.addr[2] + lengths[2])
+        first = 1 if job.addr[2] == job.addr[0] else 0
+        self.destination = (job.addr[2 + first], job.addr[2 + first] + lengths[2])
         self.digits = -(-limbs // alpha)
-        special = job.addr[5] + limbs * step
+        special = job.addr[5] + (first * (limbs + params.p_limbs) + limbs) * step
         self.special = (special, special + params.p_limbs * step)
         self.operands = [(address, address + length + PREFETCH_REACH * BLOCK_BYTES)
                          for address, length in zip(job.addr, lengths)]
@@ -525,24 +534,23 @@ class ModDownTracker:
         return ("before", category, self.before[category] - 1), False
 
 
-def moddown_keyswitch(builder):
-    shape = MODDOWN_SHAPE
+def moddown_keyswitch(builder, shape, in_place):
     params = builder.shape_params(*shape[:3], skip=3)
     slot = builder.slot(params)
     plain = builder.shape_params(12, 2, 0, skip=9)
     plain_slot = builder.slot(plain)
     builder.new_phase({VICTIM: slot})
-    job = builder.keyswitch(VICTIM, params, shape[3], shape[4])
+    job = builder.keyswitch(VICTIM, params, shape[3], shape[4], in_place=in_place)
     return params, slot, plain_slot, job
 
 
-async def moddown_faults(dut, seed, kinds):
-    """Kills and read errors in ModDown of the first component, one struck run each.
+async def moddown_faults(dut, seed, kinds, shape=MODDOWN_SHAPE, in_place=None):
+    """Kills and read errors in the first ModDown, one struck run each.
 
-    The KEYSWITCH of MODDOWN_SHAPE runs on context 1 while context 2 keeps its
+    The KEYSWITCH of the shape runs on context 1 while context 2 keeps its
     ring filled with NTT, ADD and MUL jobs, at a fixed latency of 200 cycles.
-    A clean run records the requests from the start of ModDown of component 0
-    as ModDownTracker marks it. A kill strikes at the middle one of those that
+    A clean run records the requests from the start of the first ModDown as
+    ModDownTracker marks it. A kill strikes at the middle one of those that
     came while the last digit's key reads were still going (at the mark where
     none did). A source or key read error answers SLVERR to the middle one of
     the first reads of a source or key block after the mark. Where the clean
@@ -558,7 +566,7 @@ async def moddown_faults(dut, seed, kinds):
     serialize_apb(env)
     build = env.build
     builder = KeyBuilder(build, seed)
-    params, slot, plain_slot, job = moddown_keyswitch(builder)
+    params, slot, plain_slot, job = moddown_keyswitch(builder, shape, in_place)
     plain = builder.plan.slots[plain_slot]
     stream = Stream(env, builder, plain, STREAM_CTX)
     _, large_slot, large_job = largest_partition_job(builder, build)
@@ -585,7 +593,7 @@ async def moddown_faults(dut, seed, kinds):
     end = await wait_victim(env, VICTIM, ends, budget, "clean run")
     clean_cycles = end[3] - doorbell
     points = [(kind, *tracker.point(kind)) for kind in kinds]
-    report(f"KSW_MODDOWN_CLEAN build={build.name} cycles={clean_cycles} mark={tracker.mark!r} "
+    report(f"KSW_MODDOWN_CLEAN build={build.name} shape={shape} in_place={in_place} cycles={clean_cycles} mark={tracker.mark!r} "
            f"requests_after_mark={len(tracker.events['any'])} "
            f"beside_last_digit_keys={sum(tracker.events['any'])} "
            f"source_reads_after={len(tracker.events['source'])} "
@@ -594,7 +602,7 @@ async def moddown_faults(dut, seed, kinds):
     for kind, point, aimed in points:
         label = f"{kind} at {point}"
         await moddown_struck(env, requests, case, kind, point, aimed, label)
-        report(f"KSW_MODDOWN_FAULT build={build.name} kind={kind} point={point} "
+        report(f"KSW_MODDOWN_FAULT build={build.name} shape={shape} kind={kind} point={point} "
               f"aimed={int(aimed)} clean_cycles={clean_cycles} stop={case['stop']} "
               f"stop_bound={stop_bound(build, STREAM_LATENCY)}")
     stream.stop()
@@ -751,3 +759,9 @@ async def ksw_moddown_kill(dut):
 async def ksw_moddown_read_errors(dut):
     """SLVERR on a source read and on a key read in ModDown of the first component."""
     await moddown_faults(dut, 732, ["source", "key"])
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def ksw_moddown_single_digit(dut):
+    """A kill and source and key read errors in the first ModDown of one digit, ADDR2 = ADDR0."""
+    await moddown_faults(dut, 733, ["kill", "source", "key"], SINGLE_MODDOWN_SHAPE, 2)

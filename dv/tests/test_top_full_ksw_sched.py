@@ -12,7 +12,8 @@ import ksw_sched_tests  # after top_runner, which puts the model on the path
 
 BUILD = "full"
 TESTS = ["ksw_single_digit", "ksw_sliced_single", "ksw_sched_in_place", "ksw_sched_two_at_once",
-         "ksw_random_shapes", "ksw_moddown_kill", "ksw_moddown_read_errors"]
+         "ksw_random_shapes", "ksw_moddown_kill", "ksw_moddown_read_errors",
+         "ksw_moddown_single_digit"]
 PLANS = ["ksw_single_digit", "ksw_sliced_single", "ksw_sched_in_place",
          "ksw_sched_two_at_once", "ksw_random_shapes"]
 
