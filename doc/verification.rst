@@ -744,12 +744,13 @@ runs on the model alone (``test_plan_on_model``).
        each phase under a drawn memory profile. ``AGT_KSW_SEED`` sets the
        draw (7301 by default), which the test prints as ``KSW_RANDOM``.
        ``AGT_KSW_LONG=1`` draws four phases and a sliced shape at the largest N
-   * - ksw_moddown_kill, ksw_moddown_read_errors
+   * - ksw_moddown_kill, ksw_moddown_read_errors, ksw_moddown_single_digit
      - The KEYSWITCH of N = 2^12, Q = l = 6, K = 3 and α = 2 beside another
-       context's stream at 200 cycles of latency. ModDown of component 0 is
-       taken to start at the first write of destination 0, or earlier at a
-       read of a special limb of accumulator 0's workspace limbs after every
-       digit has written it. A kill strikes while the last digit's key reads
+       context's stream at 200 cycles of latency, and for the last test one
+       digit of Q = K = α = l = 4 with ADDR2 = ADDR0, whose ModDown of
+       component 1 runs first. The first ModDown is taken to start at the
+       first write of its destination, or earlier at a read of a special limb
+       of its accumulator's workspace limbs after every digit has written it. A kill strikes while the last digit's key reads
        still go after that mark, and an SLVERR hits the first read of a
        source block and of a key block after it. Where the clean run has no
        such request, the strike falls back to the mark or to the last such
@@ -762,6 +763,20 @@ which is a long form of ``make ksw-long``, as is every test of the full build.
 A source read inside ModDown exists only on a schedule that adds the own-limb
 products there. On the schedule of this tree every source limb is read in the
 digit phases, so the source read error falls back to the last source read.
+``MODDOWN_READS_SOURCE`` in the test file is set once the Interface
+specification has ModDown read the source, and the source and key strikes
+must then land in ModDown.
+
+On the small build of this tree, the three-digit clean run (85,024 cycles)
+had 942 requests after the ModDown mark, a read of accumulator 0's special
+limbs, 443 of them while the last digit's key reads still went, 127 first key
+reads and no source read. The kill stopped in 1,426 cycles, the key read error
+in 3,688 and the source read error, at the last source read before the mark,
+in 948, against the stop bound of 36,936. The one-digit run (37,128 cycles)
+had no source or key read after its mark, so all three strikes fell back, and
+stopped in 367 (kill), 1,136 (source) and 310 (key) cycles. The two jobs of
+ksw_sched_two_at_once shared 130,010 cycles of operand requests in their first
+phase.
 
 Dependency rules of the KEYSWITCH sequencer
 -------------------------------------------

@@ -410,6 +410,13 @@ MODDOWN_SHAPE = (12, 6, 3, 2, 6)
 # One digit with l = Q and ADDR2 = ADDR0, so ModDown of component 1 runs first
 SINGLE_MODDOWN_SHAPE = (12, 4, 4, 4, 4)
 
+# Whether the Interface specification has ModDown read the source and the own
+# digit's key limbs. This tree's text reads every source limb before any
+# destination write, so the source and key strikes may fall back to reads before
+# ModDown. With the rule that a ModDown writes destination limb i only after it
+# has read source limb i, set it, and both strikes must then land in ModDown.
+MODDOWN_READS_SOURCE = False
+
 
 class ModDownTracker:
     """Requests of one KEYSWITCH, with the start of the first ModDown marked.
@@ -593,6 +600,9 @@ async def moddown_faults(dut, seed, kinds, shape=MODDOWN_SHAPE, in_place=None):
     end = await wait_victim(env, VICTIM, ends, budget, "clean run")
     clean_cycles = end[3] - doorbell
     points = [(kind, *tracker.point(kind)) for kind in kinds]
+    for kind, point, aimed in points:
+        if MODDOWN_READS_SOURCE and kind != "kill" and not aimed:
+            raise AssertionError(f"clean run: no {kind} read after the start of ModDown")
     report(f"KSW_MODDOWN_CLEAN build={build.name} shape={shape} in_place={in_place} cycles={clean_cycles} mark={tracker.mark!r} "
            f"requests_after_mark={len(tracker.events['any'])} "
            f"beside_last_digit_keys={sum(tracker.events['any'])} "
