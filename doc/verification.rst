@@ -1797,6 +1797,10 @@ outside CI:
        longer shape lists with ``AGT_KSW_LONG=1``
      - the same four tests on the small build at the second digit boundary
      - ``make ksw-long``
+   * - Every test of ``test_top_full_ksw_sched.py``, the small build's
+       ksw_sliced_single, and the longer random draw with ``AGT_KSW_LONG=1``
+     - the same tests on the small build, ksw_sliced_single excepted
+     - ``make ksw-long``
    * - test_ksw_unit and test_ksw_plan of the full build, and
        ksw_two_slots and ksw_sliced of test_ksw_unit on the small build
      - ksw_shapes and ksw_kills of test_ksw_unit and test_ksw_plan on the
