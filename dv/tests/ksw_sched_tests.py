@@ -600,14 +600,15 @@ async def moddown_faults(dut, seed, kinds, shape=MODDOWN_SHAPE, in_place=None):
     end = await wait_victim(env, VICTIM, ends, budget, "clean run")
     clean_cycles = end[3] - doorbell
     points = [(kind, *tracker.point(kind)) for kind in kinds]
-    for kind, point, aimed in points:
-        if MODDOWN_READS_SOURCE and kind != "kill" and not aimed:
-            raise AssertionError(f"clean run: no {kind} read after the start of ModDown")
-    report(f"KSW_MODDOWN_CLEAN build={build.name} shape={shape} in_place={in_place} cycles={clean_cycles} mark={tracker.mark!r} "
+    report(f"KSW_MODDOWN_CLEAN build={build.name} shape={shape} in_place={in_place} "
+           f"cycles={clean_cycles} mark={tracker.mark!r} "
            f"requests_after_mark={len(tracker.events['any'])} "
            f"beside_last_digit_keys={sum(tracker.events['any'])} "
            f"source_reads_after={len(tracker.events['source'])} "
            f"key_reads_after={len(tracker.events['key'])}")
+    for kind, point, aimed in points:
+        if MODDOWN_READS_SOURCE and kind != "kill" and not aimed:
+            raise AssertionError(f"clean run: no {kind} read after the start of ModDown")
 
     for kind, point, aimed in points:
         label = f"{kind} at {point}"
