@@ -73,6 +73,7 @@ TOP_UNITS := csr param cmd strm spad ntt twid perm alu perm_auto bconv
 ifeq ($(DESIGN)-$(BUILD),agt_top-full)
 SYN_BLACK_BOXES ?= $(foreach unit,$(TOP_UNITS),agt_$(unit)?agt_top*)
 endif
+endif
 export SYN_BLACK_BOXES ?=
 
 export CORNER = WC
