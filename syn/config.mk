@@ -85,7 +85,18 @@ export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE =
 
 # Layout
+# A submodule with many ports for its logic gets a die of its own, because
+# the floorplan at 40% utilization leaves too little edge for its pins.
+# agt_strm_ctrl (full) has 2,555 ports, which need 245 um of edge, and 40%
+# utilization gives it 105 um, so it gets an 80 um square (320 um of edge).
+DIE_AREA.agt_strm_ctrl = 0 0 80 80
+CORE_AREA.agt_strm_ctrl = 5 5 75 75
+ifneq ($(DIE_AREA.$(DESIGN)),)
+export DIE_AREA = $(DIE_AREA.$(DESIGN))
+export CORE_AREA = $(CORE_AREA.$(DESIGN))
+else
 export CORE_UTILIZATION ?= 40
+endif
 export PLACE_DENSITY ?= 0.60
 export PRE_CTS_TCL = $(SYN_HOME)/pnr_cts.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_HOME)/pnr_final.tcl
