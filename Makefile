@@ -287,7 +287,7 @@ pnr:
 # configuration here, and the run still works in build/pnr.
 pnr-unit:
 	$(need_pnr_tools)
-	@case "$(BUILD)" in small|full) ;; *) echo "error: give BUILD=small or BUILD=full" >&2; exit 1;; esac
+	@case "$(BUILD)" in small|full|layout) ;; *) echo "error: give BUILD=small, full or layout" >&2; exit 1;; esac
 	@test -n "$(UNIT)" || { echo "error: give UNIT=<module>" >&2; exit 1; }
 	@mkdir -p $(PNR_WORK)
 	$(pnr_start) syn/pnr.sh $(UNIT) $(BUILD) || true

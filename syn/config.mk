@@ -11,7 +11,8 @@ export DESIGN_NAME = $(DESIGN)
 export DESIGN_NICKNAME = $(DESIGN)_$(BUILD)
 export VERILOG_FILES = $(addprefix $(RTL_HOME)/,$(shell grep '\.sv$$' $(RTL_HOME)/agt_full.f)) \
 	$(RTL_HOME)/common/agt_ram_1r1w_macro.sv
-export VERILOG_DEFINES = -D AGT_ASAP7_MACROS $(if $(filter small,$(BUILD)),-D AGT_BUILD_SMALL)
+export VERILOG_DEFINES = -D AGT_ASAP7_MACROS $(if $(filter small,$(BUILD)),-D AGT_BUILD_SMALL) \
+	$(if $(filter layout,$(BUILD)),-D AGT_BUILD_LAYOUT)
 export SDC_FILE = $(SYN_HOME)/constraint.sdc
 
 export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(MACRO_HOME)/lef/$(macro).lef)
@@ -96,6 +97,15 @@ export DIE_AREA = $(DIE_AREA.$(DESIGN))
 export CORE_AREA = $(CORE_AREA.$(DESIGN))
 else
 export CORE_UTILIZATION ?= 40
+endif
+
+# BUILD = layout selects the configuration AGT_CFG_LAYOUT of agt_pkg, a
+# reduced size for submodules that are over the cell limit in both builds.
+# agt_spad_rotate takes its word count from agt_spad rather than from the
+# configuration, so a run gets the count of its build's instance (one word a
+# bank).
+ifeq ($(DESIGN),agt_spad_rotate)
+export VERILOG_TOP_PARAMS = WORDS $(if $(filter full,$(BUILD)),64,16)
 endif
 export PLACE_DENSITY ?= 0.60
 export PRE_CTS_TCL = $(SYN_HOME)/pnr_cts.tcl

@@ -65,7 +65,33 @@ package agt_pkg;
       loads_before_passes: 0
   };
 
-`ifdef AGT_BUILD_SMALL
+  // Layout only. The small build with twice its contexts and one position of
+  // base conversion, so that agt_csr_ctx and the conversion arrays can be
+  // placed and routed in one run each. It is never simulated or shipped.
+  localparam agt_cfg_t AGT_CFG_LAYOUT = '{
+      butterflies: 32,
+      bank_depth: 7296,
+      log_n_min: 12,
+      log_n_max: 14,
+      q_limbs: 24,
+      p_limbs: 24,
+      axi_ports: 1,
+      contexts: 32,
+      param_slots: 16,
+      job_slots: 2,
+      alu_lanes: 8,
+      bconv_lanes: 4,
+      twid_lanes: 12,
+      read_slots: 32,
+      write_slots: 32,
+      prefetch_entries: 8,
+      prefetch_degree_max: 16,
+      loads_before_passes: 0
+  };
+
+`ifdef AGT_BUILD_LAYOUT
+  localparam agt_cfg_t AGT_CFG = AGT_CFG_LAYOUT;
+`elsif AGT_BUILD_SMALL
   localparam agt_cfg_t AGT_CFG = AGT_CFG_SMALL;
 `else
   localparam agt_cfg_t AGT_CFG = AGT_CFG_FULL;
