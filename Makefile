@@ -265,7 +265,11 @@ PNR_UNITS := agt_strm_share agt_perm_auto_addr agt_twid_seed agt_cmd_open agt_cs
 	agt_cmd_seq_slots agt_ksw agt_ksw_pass agt_cmd_issue agt_cmd_disp agt_cmd_ring agt_strm_pf \
 	agt_strm_wr_port agt_strm_rd_port agt_twid_derive agt_bconv_wbuf agt_perm_auto_wr \
 	agt_perm_auto_tag agt_param
-PNR_RUNS ?= $(PNR_SHARED) $(foreach unit,$(PNR_UNITS),full:$(unit) small:$(unit))
+# Over the limit in a build and laid out at the reduced size of BUILD=layout
+# instead (60,592 cells in the full build against 30,836)
+PNR_REDUCED := full:agt_csr_ctx=layout:agt_csr_ctx
+PNR_RUNS ?= $(PNR_SHARED) $(foreach run,$(foreach unit,$(PNR_UNITS),full:$(unit) small:$(unit)), \
+	$(firstword $(patsubst $(run)=%,%,$(filter $(run)=%,$(PNR_REDUCED))) $(run)))
 PNR_JOBS ?= 2
 PNR_CORES ?= 2
 PNR_CPUS ?= 0-$$(( $(CORES) - 1 ))
