@@ -268,8 +268,11 @@ PNR_UNITS := agt_strm_share agt_perm_auto_addr agt_twid_seed agt_cmd_open agt_cs
 # Over the limit in a build and laid out at the reduced size of BUILD=layout
 # instead (60,592 cells in the full build against 30,836)
 PNR_REDUCED := full:agt_csr_ctx=layout:agt_csr_ctx
+# Over the limit in the full build only, so the small build's run stands for both
+PNR_SMALL := agt_perm_lanes agt_strm_wstream
 PNR_RUNS ?= $(PNR_SHARED) $(foreach run,$(foreach unit,$(PNR_UNITS),full:$(unit) small:$(unit)), \
-	$(firstword $(patsubst $(run)=%,%,$(filter $(run)=%,$(PNR_REDUCED))) $(run)))
+	$(firstword $(patsubst $(run)=%,%,$(filter $(run)=%,$(PNR_REDUCED))) $(run))) \
+	$(addprefix small:,$(PNR_SMALL))
 PNR_JOBS ?= 2
 PNR_CORES ?= 2
 PNR_CPUS ?= 0-$$(( $(CORES) - 1 ))

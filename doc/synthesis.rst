@@ -774,9 +774,12 @@ The layout flow is the stock OpenROAD flow on ASAP7, from the same
 DESIGN BUILD`` runs it in ``build/pnr/<build>_<design>`` with ``LAYOUT=1``,
 which keeps every multiplier lane in its unit because a black box has no LEF
 view to place. The floorplan is sized at 40% core utilization with a
-placement density of 0.60, and the macros keep a 2 um halo. Timing is checked
-at the slow corner (WC) and the fast corner (BC) with the 2.5 ns clock of the
-constraints.
+placement density of 0.60, and the macros keep a 2 um halo. A submodule
+with many ports for its logic needs more die edge for its pins than that
+floorplan gives, so ``syn/config.mk`` sets a fixed die for it by design name
+(an 80 um square for ``agt_strm_ctrl`` with 2,555 ports, and 30 um for
+``agt_strm_store`` with 774 ports). Timing is checked at the slow corner (WC)
+and the fast corner (BC) with the 2.5 ns clock of the constraints.
 
 A design goes through layout whole when its synthesized netlist has at most
 40,000 cells. ``syn/pnr.sh`` stops a larger one after synthesis, and such a
@@ -786,6 +789,16 @@ come from the configuration struct of the build, so most submodules need one
 run per build. Where a submodule has the same ports and the same elaborated
 logic in both builds (compared with Yosys after elaboration), one run serves
 both and the tables give its build as "both".
+
+A submodule that is over the limit in both builds runs at a reduced size.
+``BUILD=layout`` selects the configuration ``AGT_CFG_LAYOUT`` of ``agt_pkg``,
+which is the small build with 32 contexts instead of 16 and four
+base-conversion lanes (one output position) instead of 64. It is used by
+layout runs only. ``agt_spad_rotate`` takes its word count from ``agt_spad``
+rather than from the configuration, so its run is given the word count of its
+build's instance (16 in the small build, 64 in the full one), and the small
+build's rotation stands for the full build's, which has two more multiplexer
+levels.
 
 ``syn/pnr_check.py`` reads each run's reports and fails a run on any of
 these: a flow step that stopped, a missing or cut-off report, a signal net
@@ -842,8 +855,9 @@ first.
 =============  ==================  ==================  ======================================================
 Unit           Cells, full         Cells, small        Form in layout (both builds unless named)
 =============  ==================  ==================  ======================================================
-agt_csr        68,546              not synthesized     ``agt_csr_ctx``, the register decode around it is not
-                                                       separable
+agt_csr        68,546              not synthesized     ``agt_csr_ctx``, in the full build at the reduced size
+                                                       of ``BUILD=layout`` (30,836 cells against 60,592), the
+                                                       register decode around it is not separable
 agt_param      30,250              not synthesized     whole
 agt_cmd        377,701             not synthesized     ``agt_cmd_open``, ``agt_cmd_alloc``, ``agt_cmd_end``,
                                                        ``agt_cmd_const``, ``agt_cmd_plan``, ``agt_cmd_issue``,
@@ -855,46 +869,53 @@ agt_strm       991,384             not synthesized     ``agt_strm_share``, ``agt
                                                        ``agt_strm_rstream``, ``agt_strm_pf``,
                                                        ``agt_strm_wr_port``, ``agt_strm_rd_port``,
                                                        ``agt_strm_pack``, ``agt_strm_unpack``,
-                                                       ``agt_strm_pull``, ``agt_strm_rpool``,
-                                                       ``agt_strm_wstream``
-agt_spad       352,210 (banks      68,838 (banks       ``agt_spad_rotate`` and ``agt_spad_bank``, each the same
-               boxed)              boxed)              in both builds
+                                                       ``agt_strm_pull``, ``agt_strm_rpool``, and
+                                                       ``agt_strm_wstream`` in the small build only (23,735
+                                                       cells against 72,263 in the full build)
+agt_spad       352,210 (banks      68,838 (banks       ``agt_spad_bank`` (the same in both builds), and
+               boxed)              boxed)              ``agt_spad_rotate`` at the small build's 16 words
+                                                       (25,088 cells), which stands for the full build's 64
+                                                       words (141,312)
 agt_ntt        not synthesized     34,121 (lanes       the lane ``agt_ntt_bfly`` with its Barrett multiplier
-               whole               boxed)              (the same in both builds), ``agt_ntt_addr``,
-                                                       ``agt_ntt_ring`` is over the limit with its lanes boxed
+               whole               boxed)              (the same in both builds), ``agt_ntt_addr``.
+                                                       ``agt_ntt_ring`` holds 32 or 128 such lanes, so its own
+                                                       logic has no layout
 agt_twid       287,094 (lanes      176,555 (lanes      ``agt_twid_seed``, ``agt_twid_derive``, and the Barrett
                boxed)              boxed)              lane as in ``agt_ntt_bfly``
-agt_perm       not synthesized     144,379             ``agt_perm_turn``, ``agt_perm_lanes`` (83,319 in the
-               whole                                   full build)
-agt_alu        1,369,655 (lanes    not synthesized     ``agt_alu_store``, ``agt_alu_fetch`` is over the limit
-               boxed)                                  (826,605 in the full build), ``agt_alu_lanes`` holds
-                                                       two Barrett multipliers per lane
+agt_perm       not synthesized     144,379             ``agt_perm_turn``, and ``agt_perm_lanes`` in the small
+               whole                                   build only (17,170 cells against 83,319)
+agt_alu        1,369,655 (lanes    not synthesized     ``agt_alu_store``. ``agt_alu_fetch`` is over the limit
+               boxed)                                  (826,605 in the full build), and ``agt_alu_lanes``
+                                                       holds two Barrett multipliers per lane, the one of
+                                                       ``agt_ntt_bfly``
 agt_perm_auto  1,086,992           not synthesized     ``agt_perm_auto_addr``, ``agt_perm_auto_intake``,
                                                        ``agt_perm_auto_wr``, ``agt_perm_auto_tag``,
                                                        ``agt_perm_omega`` (the same in both builds),
                                                        ``agt_perm_turn``
 agt_bconv      144,746 (MAC and    not synthesized     ``agt_bconv_prod`` and ``agt_bconv_recip`` (each the
                reduction boxed)                        same in both builds), ``agt_bconv_intake``,
-                                                       ``agt_bconv_wbuf``, the MAC array and the reduction
-                                                       are over the limit (Results)
+                                                       ``agt_bconv_wbuf``. The MAC array and the reduction are
+                                                       over the limit even at one output position (Not run)
 agt_top        not finished        own logic 16        the eleven units above
 =============  ==================  ==================  ======================================================
 
 Layout results
 ~~~~~~~~~~~~~~
 
-The runs below were made with ``syn/pnr.sh`` on a copy of the tree, at most
-two at a time on two cores each, and read with ``syn/pnr_check.py``. The
-machine's load average was 20 to 30 from other jobs for most of the runs, so
-a step got about half a core per thread, and it fell below 10 for the last
-two (``agt_ntt_addr`` and the end of ``agt_twid_seed``). Cells is the synthesized count, Placed
-the count after timing repair and clock tree synthesis without fill and tap
-cells, and Area their area in square microns. Slack is in picoseconds, and
-peak memory is the largest resident size of one flow step.
-``agt_bconv_prod``, ``agt_bconv_recip`` and ``agt_ksw_size`` have the same
-logic in both builds, so their rows stand for both. The ``agt_ksw_size``,
-``agt_ntt_addr`` and ``agt_strm_ctrl`` runs were started with ``make
-pnr-unit``, the others by a queue around ``syn/pnr.sh``.
+The runs below were made with ``syn/pnr.sh`` on a copy of the tree and read
+with ``syn/pnr_check.py``. The first eight ran at most two at a time on two
+cores each, while the machine's load average was 20 to 30 from other jobs for
+most of them, so a step got about half a core per thread. It fell below 10
+for the last two (``agt_ntt_addr`` and the end of ``agt_twid_seed``). The
+later runs ran in two queues, one on two cores and one on one core, under
+``nice`` and an address-space cap of 9 GB each, at a load average of 12 to
+16. Cells is the synthesized count, Placed the count after timing repair and
+clock tree synthesis without fill and tap cells, and Area their area in
+square microns. Slack is in picoseconds, and peak memory is the largest
+resident size of one flow step. ``agt_bconv_prod``, ``agt_bconv_recip`` and
+``agt_ksw_size`` have the same logic in both builds, so their rows stand for
+both. The ``agt_ksw_size`` and ``agt_ntt_addr`` runs were started with
+``make pnr-unit``, the others by a queue around ``syn/pnr.sh``.
 
 ==================  =====  ======  ======  =====  ========  =======  ========  =======  ===  ========  ========  =======  ======
 Design              Build  Cells   Placed  Area   WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Wall min  Peak GB  Result
@@ -907,82 +928,91 @@ agt_cmd_open        full   1,250   1,695   139    +716      +2       +1166     +
 agt_ksw_size        full   1,162   1,252   174    +1531     +8       +1796     +28      0    0         7.1       1.3      pass
 agt_ntt_addr        small  1,630   1,786   180    +339      +100     +1006     +100     0    0         3.9       1.2      pass
 agt_twid_seed       full   13,711  15,096  1,942  +389      +14      +998      +11      0    0         81.2      5.0      pass
+agt_cmd_open        small  335     619     51     +1154     +13      +1353     +29      0    0         2.9       1.0      pass
+agt_strm_swb        full   561     1,110   120    +1624     +5       +1828     +28      0    0         7.2       1.0      pass
+agt_strm_store      full   963     1,557   165    +1312     +6       +1414     +23      0    0         16.0      1.2      pass
+agt_strm_ctrl       full   2,101   3,164   316    +1050     +12      +1294     +18      0    0         33.2      3.0      pass
 ==================  =====  ======  ======  =====  ========  =======  ========  =======  ===  ========  ========  =======  ======
 
 Every finished run routes without an open or a DRC violation and meets setup
-and hold at both corners. ``agt_strm_ctrl`` (full, 2,101 cells) stopped at
-pin placement, because its 2,555 ports need a die perimeter of 245 um and the
-floorplan at 40% utilization gives 105 um. Such a port-bound submodule needs
-a die size of its own in the configuration, which has not been added, so it
-has no layout figure. The worst setup path of ``agt_perm_auto_addr``,
-+71 ps at WC, runs from the ``kind_i`` port through the address generator to
-``addr_o``, a path that the constraints give 1.5 ns of the cycle. In
-``agt_strm_share`` the worst setup path is the one from the caps to
-``open_room_o`` described above, +371 ps after routing against +439 ps in
-synthesis. The tightest hold checks, 2 to 8 ps, start at input ports with the
-50 ps minimum delay, or are removal checks of the reset, which the repair
-after clock tree synthesis holds just above zero.
+and hold at both corners. ``agt_strm_ctrl`` and ``agt_strm_store`` first
+stopped at pin placement, because the floorplan at 40% utilization gave too
+little die edge for their ports, and they passed on the fixed dies described
+under Layout. ``agt_strm_ctrl`` is placed at 5% utilization on its 80 um die,
+which is why a design of 2,101 cells took 33 minutes and 3.0 GB. The worst
+setup path of ``agt_perm_auto_addr``, +71 ps at WC, runs from the ``kind_i``
+port through the address generator to ``addr_o``, a path that the constraints
+give 1.5 ns of the cycle. In ``agt_strm_share`` the worst setup path is the
+one from the caps to ``open_room_o`` described above, +371 ps after routing
+against +439 ps in synthesis. The tightest hold checks, 2 to 13 ps, start at
+input ports with the 50 ps minimum delay, or are removal checks of the reset,
+which the repair after clock tree synthesis holds just above zero.
 
 The lane ``agt_ntt_bfly`` with its Barrett multiplier (27,631 cells, the
-same in both builds) did not finish. The run went through synthesis,
-placement, clock tree synthesis and global routing in 34 minutes, and a
-90-minute limit per run stopped it after 56 minutes in the detailed router,
-in its second pass, with 4,082 violations left after the first pass and 2,923
-part way through the second, at 7.8 GB. After global routing, with placement
-parasitics, its worst setup slack was +434 ps at WC and +1294 ps at BC, and
-its worst hold slack +34 ps at WC and +0.3 ps at BC. These are not routed
-figures, so the lane has no layout result, and the Barrett lane of
-``agt_twid`` and ``agt_alu_lanes`` has none either.
+same in both builds) has no routed figure. Its first run went through
+synthesis, placement, clock tree synthesis and global routing in 34 minutes,
+and a 90-minute limit per run stopped it after 56 minutes in the detailed
+router, in its second pass, with 4,082 violations left after the first pass
+and 2,923 part way through the second, at 7.8 GB. With placement parasitics
+its worst setup slack was +434 ps at WC and +1294 ps at BC, and its worst
+hold slack +34 ps at WC and +0.3 ps at BC. A second run without the time limit was killed by the kernel's out-of-memory
+killer at 6.9 GB, 21 minutes into the detailed router, while other jobs held
+most of the machine's memory. It was resumed from its global routing, which
+had no overflow and used 10.5% of the routing resources. The detailed router
+again left 4,082 violations after its first pass, nearly all on M2 (1,488
+end-of-line keep-out, 971 recheck, 275 shorts, 248 end-of-line) and on M3,
+and it used 7.7 GB. The run had not ended when this table was written.
 
 Not run
 ~~~~~~~
 
-The rest of the plan has not been laid out. Every submodule of ``make pnr``'s
-list that is not in the table above was not reached in the time of this
-session, in the order of the plan, and has no layout figure. The sizes of the
-next ones in the plan were measured with ``PNR_CELL_LIMIT=0``, and all of
-them are under the limit:
+The rest of the plan has not been laid out. Every run of ``make pnr``'s list
+that is not in the table above was not reached in the time of the sessions,
+and has no layout figure. The sizes of the next ones in the plan were measured
+with ``PNR_CELL_LIMIT=0``, and all of them are under the limit:
 
-======================  =====  ======
-Submodule               Build  Cells
-======================  =====  ======
-agt_cmd_open            small  335
-agt_strm_swb            full   561
-agt_strm_store          full   963
-agt_cmd_alloc           full   2,008
-agt_perm_auto_intake    full   2,295
-agt_cmd_end             full   2,444
-agt_bconv_intake        full   2,971
-agt_twid_seed           small  10,424
-agt_csr_ctx             small  14,428
-agt_perm_turn           small  25,960
-======================  =====  ======
+======================  ======  ======
+Submodule               Build   Cells
+======================  ======  ======
+agt_cmd_alloc           full    2,008
+agt_perm_auto_intake    full    2,295
+agt_cmd_end             full    2,444
+agt_bconv_intake        full    2,971
+agt_twid_seed           small   10,424
+agt_csr_ctx             small   14,428
+agt_perm_lanes          small   17,170
+agt_strm_wstream        small   23,735
+agt_spad_rotate         small   25,088
+agt_perm_turn           small   25,960
+agt_csr_ctx             layout  30,836
+======================  ======  ======
 
-The submodules below are over the 40,000-cell limit in their own default form, so they need
-a further split or a reduced configuration before they can run at all. Their
-cell counts come from the Results above unless the table names
-``syn/pnr.sh``.
+The submodules below are over the 40,000-cell limit in their own default
+form and have no reduced form under the limit. Their cell counts come from
+the Results above unless the table names ``syn/pnr.sh``.
 
 ====================  ===========================  =======================================================
 Submodule             Cells                        Cause
 ====================  ===========================  =======================================================
 agt_alu_fetch         826,605 (full)               48 operand buffers of at most 4,096 bits each, built
-                                                   from flip-flops by ``agt_ram_1r1w``
-agt_alu_lanes         not synthesized              two ``agt_mulred`` of 32 lanes (full) or 8 (small),
-                                                   where one lane is 23,524 cells
-agt_bconv_mac         794,661 (full), 198,874      1,024 and 256 digit products, counted without them
-                      (small)
-agt_bconv_red         363,328 (full), 88,383       768 and 192 digit products, counted without them
-                      (small)
+                                                   from flip-flops by ``agt_ram_1r1w``. They scale with
+                                                   the row of 64 or 256 coefficients, which the stream
+                                                   geometry does not let the configuration shrink
+agt_alu_lanes         not synthesized              two ``agt_mulred`` per lane, where one is 23,524
+                                                   cells, so even one lane is over the limit. The Barrett
+                                                   lane is laid out in ``agt_ntt_bfly``, and the adders
+                                                   around it are not
+agt_alu_store         87,346 (small), measured by  its row buffers of at most 4,096 bits each in
+                      ``syn/pnr.sh``               flip-flops. The full build keeps them in macros and is
+                                                   in the plan
+agt_bconv_mac         794,661 (full), 198,874      1,024 and 256 digit products, counted without them.
+                      (small), 63,843 at one       ``BUILD=layout`` has four lanes, which is one output
+                      position (``syn/pnr.sh``)    position, the least the array allows
+agt_bconv_red         363,328 (full), 88,383       768 and 192 digit products, counted without them, and
+                      (small), 44,356 at one       twelve products per position
+                      position (``syn/pnr.sh``)
 agt_ntt_ring          110,721 (full, lanes boxed)  twiddle set registers and the lane interconnect
-agt_perm_lanes        83,319 (full)                the lane crossbar of the corner turn
-agt_strm_wstream      72,263 (full)                per-slot write stream state
+                                                   around 32 or 128 lanes of 27,631 cells
 agt_csr around        68,546 (full, with the       the register decode cannot be laid out without
 agt_csr_ctx           context block)               ``agt_csr_ctx``
-agt_csr_ctx           60,592 (full)                the context registers of 64 contexts in flip-flops,
-                                                   and its small RAMs, measured by ``syn/pnr.sh``
-agt_spad_rotate       141,312 (both builds)        six levels of word multiplexers at its default of 64
-                                                   words, measured by ``syn/pnr.sh``
-agt_alu_store         87,346 (small)               its row buffers of at most 4,096 bits each in
-                                                   flip-flops, measured by ``syn/pnr.sh``
 ====================  ===========================  =======================================================
