@@ -777,8 +777,9 @@ view to place. The floorplan is sized at 40% core utilization with a
 placement density of 0.60, and the macros keep a 2 um halo. A submodule
 with many ports for its logic needs more die edge for its pins than that
 floorplan gives, so ``syn/config.mk`` sets a fixed die for it by design name
-(an 80 um square for ``agt_strm_ctrl`` with 2,555 ports, and 30 um for
-``agt_strm_store`` with 774 ports). Timing is checked at the slow corner (WC)
+(an 80 um square for ``agt_strm_ctrl`` with 2,555 ports, 70 um for
+``agt_perm_auto_intake`` with 2,124 and 30 um for ``agt_strm_store`` with
+774). Timing is checked at the slow corner (WC)
 and the fast corner (BC) with the 2.5 ns clock of the constraints.
 
 A design goes through layout whole when its synthesized netlist has at most
@@ -932,6 +933,7 @@ agt_cmd_open        small  335     619     51     +1154     +13      +1353     +
 agt_strm_swb        full   561     1,110   120    +1624     +5       +1828     +28      0    0         7.2       1.0      pass
 agt_strm_store      full   963     1,557   165    +1312     +6       +1414     +23      0    0         16.0      1.2      pass
 agt_strm_ctrl       full   2,101   3,164   316    +1050     +12      +1294     +18      0    0         33.2      3.0      pass
+agt_cmd_alloc       full   2,008   2,245   260    +359      +2       +988      +27      0    0         28.2      3.5      pass
 ==================  =====  ======  ======  =====  ========  =======  ========  =======  ===  ========  ========  =======  ======
 
 Every finished run routes without an open or a DRC violation and meets setup
@@ -939,7 +941,10 @@ and hold at both corners. ``agt_strm_ctrl`` and ``agt_strm_store`` first
 stopped at pin placement, because the floorplan at 40% utilization gave too
 little die edge for their ports, and they passed on the fixed dies described
 under Layout. ``agt_strm_ctrl`` is placed at 5% utilization on its 80 um die,
-which is why a design of 2,101 cells took 33 minutes and 3.0 GB. The worst
+which is why a design of 2,101 cells took 33 minutes and 3.0 GB.
+``agt_perm_auto_intake`` (full, 2,295 cells) stopped at pin placement in the
+same way, with 2,124 ports against 1,164 pin positions. It now has a 70 um
+die, and its run on that die was not reached. The worst
 setup path of ``agt_perm_auto_addr``, +71 ps at WC, runs from the ``kind_i``
 port through the address generator to ``addr_o``, a path that the constraints
 give 1.5 ns of the cycle. In ``agt_strm_share`` the worst setup path is the
@@ -974,8 +979,6 @@ with ``PNR_CELL_LIMIT=0``, and all of them are under the limit:
 ======================  ======  ======
 Submodule               Build   Cells
 ======================  ======  ======
-agt_cmd_alloc           full    2,008
-agt_perm_auto_intake    full    2,295
 agt_cmd_end             full    2,444
 agt_bconv_intake        full    2,971
 agt_twid_seed           small   10,424
