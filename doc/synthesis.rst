@@ -934,6 +934,7 @@ agt_strm_swb        full   561     1,110   120    +1624     +5       +1828     +
 agt_strm_store      full   963     1,557   165    +1312     +6       +1414     +23      0    0         16.0      1.2      pass
 agt_strm_ctrl       full   2,101   3,164   316    +1050     +12      +1294     +18      0    0         33.2      3.0      pass
 agt_cmd_alloc       full   2,008   2,245   260    +359      +2       +988      +27      0    0         28.2      3.5      pass
+agt_ntt_bfly        full   27,631  28,659  3,847  +359      +55      +1275     +24      0    0         86.7      8.3      pass
 ==================  =====  ======  ======  =====  ========  =======  ========  =======  ===  ========  ========  =======  ======
 
 Every finished run routes without an open or a DRC violation and meets setup
@@ -954,19 +955,19 @@ input ports with the 50 ps minimum delay, or are removal checks of the reset,
 which the repair after clock tree synthesis holds just above zero.
 
 The lane ``agt_ntt_bfly`` with its Barrett multiplier (27,631 cells, the
-same in both builds) has no routed figure. Its first run went through
-synthesis, placement, clock tree synthesis and global routing in 34 minutes,
-and a 90-minute limit per run stopped it after 56 minutes in the detailed
-router, in its second pass, with 4,082 violations left after the first pass
-and 2,923 part way through the second, at 7.8 GB. With placement parasitics
-its worst setup slack was +434 ps at WC and +1294 ps at BC, and its worst
-hold slack +34 ps at WC and +0.3 ps at BC. A second run without the time limit was killed by the kernel's out-of-memory
-killer at 6.9 GB, 21 minutes into the detailed router, while other jobs held
-most of the machine's memory. It was resumed from its global routing, which
-had no overflow and used 10.5% of the routing resources. The detailed router
-again left 4,082 violations after its first pass, nearly all on M2 (1,488
-end-of-line keep-out, 971 recheck, 275 shorts, 248 end-of-line) and on M3,
-and it used 7.7 GB. The run had not ended when this table was written.
+same in both builds) is the Barrett lane of ``agt_ntt``, ``agt_twid`` and
+``agt_alu_lanes``. Its first run was stopped by a 90-minute limit per run
+after 56 minutes in the detailed router. The run in the table had no time
+limit. The kernel's out-of-memory killer stopped its detailed router once, at
+6.9 GB, while other jobs held most of the machine's memory, and the run was
+resumed from its global routing with the same settings. Its wall time is the
+16 minutes up to global routing plus the resumed part. Global routing had no
+overflow and used 10.5% of the routing resources. The detailed router left
+4,082 violations after its first pass, three quarters of them on M2 where the
+cell pins are reached, then 286, 100, 4, 1 and 1, and none after the seventh
+pass, in 68 minutes at up to 8.3 GB. The utilization and placement density
+were therefore left at 40% and 0.60. Its worst setup path at WC has +359 ps,
+against +434 ps with placement parasitics.
 
 Not run
 ~~~~~~~
