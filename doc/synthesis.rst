@@ -831,9 +831,11 @@ One run is started with ``make pnr-unit UNIT=agt_ntt_bfly BUILD=full``, where
 ``BUILD`` names the configuration. ``PNR_CELL_LIMIT`` sets the cell limit
 of ``syn/pnr.sh`` (40,000), and a limit of 0 stops every run after synthesis,
 which gives a design's cell count in a few minutes. Runs of 1,000 to 5,000
-cells took 4 to 22 minutes on two cores, 13,711 cells took 81 minutes and
-5.0 GB, and a run of 27,600 cells needed over 90 minutes and 7.8 GB, so each
-run is kept near or below 30,000 cells.
+cells took 4 to 33 minutes on one or two cores, 13,711 cells took 81 minutes
+and 5.0 GB, and 27,631 cells took 87 minutes and 8.3 GB, so each run is kept
+near or below 30,000 cells. The cap limits one run only. Two large runs
+beside other jobs can still exhaust the machine's memory, and then the
+kernel stops the largest process.
 
 .. code-block:: sh
 
