@@ -91,11 +91,14 @@ export ADDER_MAP_FILE =
 # agt_strm_ctrl (full) has 2,555 ports, which need 245 um of edge, and 40%
 # utilization gives it 105 um, so it gets an 80 um square (320 um of edge).
 # agt_strm_store (full) has 774 ports for 963 cells and gets 30 um, and
-# agt_perm_auto_intake (full) has 2,124 ports, needs 204 um and gets 70 um.
+# agt_perm_auto_intake and agt_bconv_intake (full) have 2,124 and 2,230 ports,
+# need 204 and 214 um and get 70 um.
 DIE_AREA.agt_strm_ctrl = 0 0 80 80
 CORE_AREA.agt_strm_ctrl = 5 5 75 75
 DIE_AREA.agt_perm_auto_intake = 0 0 70 70
 CORE_AREA.agt_perm_auto_intake = 5 5 65 65
+DIE_AREA.agt_bconv_intake = 0 0 70 70
+CORE_AREA.agt_bconv_intake = 5 5 65 65
 DIE_AREA.agt_strm_store = 0 0 30 30
 CORE_AREA.agt_strm_store = 2 2 28 28
 ifneq ($(DIE_AREA.$(DESIGN)),)
