@@ -937,6 +937,9 @@ agt_strm_store      full   963     1,557   165    +1312     +6       +1414     +
 agt_strm_ctrl       full   2,101   3,164   316    +1050     +12      +1294     +18      0    0         33.2      3.0      pass
 agt_cmd_alloc       full   2,008   2,245   260    +359      +2       +988      +27      0    0         28.2      3.5      pass
 agt_ntt_bfly        full   27,631  28,659  3,847  +359      +55      +1275     +24      0    0         86.7      8.3      pass
+agt_cmd_end         full   2,444   3,581   373    +763      +4       +1146     +29      0    0         12.8      1.3      pass
+agt_cmd_alloc       small  1,063   1,198   135    +543      +21      +1063     +32      0    0         4.8       1.3      pass
+agt_cmd_end         small  987     1,763   208    +830      +9       +1209     +30      0    0         6.2       2.3      pass
 ==================  =====  ======  ======  =====  ========  =======  ========  =======  ===  ========  ========  =======  ======
 
 Every finished run routes without an open or a DRC violation and meets setup
@@ -945,9 +948,12 @@ stopped at pin placement, because the floorplan at 40% utilization gave too
 little die edge for their ports, and they passed on the fixed dies described
 under Layout. ``agt_strm_ctrl`` is placed at 5% utilization on its 80 um die,
 which is why a design of 2,101 cells took 33 minutes and 3.0 GB.
-``agt_perm_auto_intake`` (full, 2,295 cells) stopped at pin placement in the
-same way, with 2,124 ports against 1,164 pin positions. It now has a 70 um
-die, and its run on that die was not reached. The worst
+``agt_perm_auto_intake`` (full, 2,295 cells) and ``agt_bconv_intake`` (full,
+2,971 cells) stopped at pin placement in the same way, with 2,124 and 2,230
+ports against 1,164 and 1,360 pin positions. They now have 70 um dies, and
+their runs on those dies had not ended when the session's time ran out
+(``agt_bconv_intake`` full and ``agt_perm_auto_intake`` small were running),
+so they have no layout figure. The worst
 setup path of ``agt_perm_auto_addr``, +71 ps at WC, runs from the ``kind_i``
 port through the address generator to ``addr_o``, a path that the constraints
 give 1.5 ns of the cycle. In ``agt_strm_share`` the worst setup path is the
@@ -974,16 +980,16 @@ against +434 ps with placement parasitics.
 Not run
 ~~~~~~~
 
-The rest of the plan has not been laid out. Every run of ``make pnr``'s list
-that is not in the table above was not reached in the time of the sessions,
-and has no layout figure. The sizes of the next ones in the plan were measured
+The rest of the plan has not been laid out. Of the 87 runs of ``make pnr``'s
+list, the 17 in the table above passed, and every other run was not reached
+in the time of the sessions and has no layout figure. ``make pnr`` as a whole
+has not been run, and it fails on ``agt_alu_store`` of the small build, which
+is over the limit (below). The sizes of the next ones in the plan were measured
 with ``PNR_CELL_LIMIT=0``, and all of them are under the limit:
 
 ======================  ======  ======
 Submodule               Build   Cells
 ======================  ======  ======
-agt_cmd_end             full    2,444
-agt_bconv_intake        full    2,971
 agt_twid_seed           small   10,424
 agt_csr_ctx             small   14,428
 agt_perm_lanes          small   17,170
