@@ -920,27 +920,28 @@ resident size of one flow step. ``agt_bconv_prod``, ``agt_bconv_recip`` and
 both. The ``agt_ksw_size`` and ``agt_ntt_addr`` runs were started with
 ``make pnr-unit``, the others by a queue around ``syn/pnr.sh``.
 
-==================  =====  ======  ======  =====  ========  =======  ========  =======  ===  ========  ========  =======  ======
-Design              Build  Cells   Placed  Area   WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Wall min  Peak GB  Result
-==================  =====  ======  ======  =====  ========  =======  ========  =======  ===  ========  ========  =======  ======
-agt_bconv_prod      small  1,975   1,994   242    +892      +47      +1490     +46      0    0         9.9       1.6      pass
-agt_bconv_recip     full   1,089   1,222   154    +1376     +8       +1722     +28      0    0         15.5      1.4      pass
-agt_strm_share      full   1,568   1,722   182    +371      +5       +985      +26      0    0         9.6       1.3      pass
-agt_perm_auto_addr  full   4,768   5,152   546    +71       +207     +870      +150     0    0         22.4      1.5      pass
-agt_cmd_open        full   1,250   1,695   139    +716      +2       +1166     +24      0    0         14.3      1.3      pass
-agt_ksw_size        full   1,162   1,252   174    +1531     +8       +1796     +28      0    0         7.1       1.3      pass
-agt_ntt_addr        small  1,630   1,786   180    +339      +100     +1006     +100     0    0         3.9       1.2      pass
-agt_twid_seed       full   13,711  15,096  1,942  +389      +14      +998      +11      0    0         81.2      5.0      pass
-agt_cmd_open        small  335     619     51     +1154     +13      +1353     +29      0    0         2.9       1.0      pass
-agt_strm_swb        full   561     1,110   120    +1624     +5       +1828     +28      0    0         7.2       1.0      pass
-agt_strm_store      full   963     1,557   165    +1312     +6       +1414     +23      0    0         16.0      1.2      pass
-agt_strm_ctrl       full   2,101   3,164   316    +1050     +12      +1294     +18      0    0         33.2      3.0      pass
-agt_cmd_alloc       full   2,008   2,245   260    +359      +2       +988      +27      0    0         28.2      3.5      pass
-agt_ntt_bfly        full   27,631  28,659  3,847  +359      +55      +1275     +24      0    0         86.7      8.3      pass
-agt_cmd_end         full   2,444   3,581   373    +763      +4       +1146     +29      0    0         12.8      1.3      pass
-agt_cmd_alloc       small  1,063   1,198   135    +543      +21      +1063     +32      0    0         4.8       1.3      pass
-agt_cmd_end         small  987     1,763   208    +830      +9       +1209     +30      0    0         6.2       2.3      pass
-==================  =====  ======  ======  =====  ========  =======  ========  =======  ===  ========  ========  =======  ======
+====================  =====  ======  ======  =====  ========  =======  ========  =======  ===  ========  ========  =======  ======
+Design                Build  Cells   Placed  Area   WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Wall min  Peak GB  Result
+====================  =====  ======  ======  =====  ========  =======  ========  =======  ===  ========  ========  =======  ======
+agt_bconv_prod        small  1,975   1,994   242    +892      +47      +1490     +46      0    0         9.9       1.6      pass
+agt_bconv_recip       full   1,089   1,222   154    +1376     +8       +1722     +28      0    0         15.5      1.4      pass
+agt_strm_share        full   1,568   1,722   182    +371      +5       +985      +26      0    0         9.6       1.3      pass
+agt_perm_auto_addr    full   4,768   5,152   546    +71       +207     +870      +150     0    0         22.4      1.5      pass
+agt_cmd_open          full   1,250   1,695   139    +716      +2       +1166     +24      0    0         14.3      1.3      pass
+agt_ksw_size          full   1,162   1,252   174    +1531     +8       +1796     +28      0    0         7.1       1.3      pass
+agt_ntt_addr          small  1,630   1,786   180    +339      +100     +1006     +100     0    0         3.9       1.2      pass
+agt_twid_seed         full   13,711  15,096  1,942  +389      +14      +998      +11      0    0         81.2      5.0      pass
+agt_cmd_open          small  335     619     51     +1154     +13      +1353     +29      0    0         2.9       1.0      pass
+agt_strm_swb          full   561     1,110   120    +1624     +5       +1828     +28      0    0         7.2       1.0      pass
+agt_strm_store        full   963     1,557   165    +1312     +6       +1414     +23      0    0         16.0      1.2      pass
+agt_strm_ctrl         full   2,101   3,164   316    +1050     +12      +1294     +18      0    0         33.2      3.0      pass
+agt_cmd_alloc         full   2,008   2,245   260    +359      +2       +988      +27      0    0         28.2      3.5      pass
+agt_ntt_bfly          full   27,631  28,659  3,847  +359      +55      +1275     +24      0    0         86.7      8.3      pass
+agt_cmd_end           full   2,444   3,581   373    +763      +4       +1146     +29      0    0         12.8      1.3      pass
+agt_cmd_alloc         small  1,063   1,198   135    +543      +21      +1063     +32      0    0         4.8       1.3      pass
+agt_cmd_end           small  987     1,763   208    +830      +9       +1209     +30      0    0         6.2       2.3      pass
+agt_perm_auto_intake  small  1,828   2,393   299    +1224     +14      +1376     +18      0    0         7.2       2.6      pass
+====================  =====  ======  ======  =====  ========  =======  ========  =======  ===  ========  ========  =======  ======
 
 Every finished run routes without an open or a DRC violation and meets setup
 and hold at both corners. ``agt_strm_ctrl`` and ``agt_strm_store`` first
@@ -950,10 +951,11 @@ under Layout. ``agt_strm_ctrl`` is placed at 5% utilization on its 80 um die,
 which is why a design of 2,101 cells took 33 minutes and 3.0 GB.
 ``agt_perm_auto_intake`` (full, 2,295 cells) and ``agt_bconv_intake`` (full,
 2,971 cells) stopped at pin placement in the same way, with 2,124 and 2,230
-ports against 1,164 and 1,360 pin positions. They now have 70 um dies, and
-their runs on those dies had not ended when the session's time ran out
-(``agt_bconv_intake`` full and ``agt_perm_auto_intake`` small were running),
-so they have no layout figure. The worst
+ports against 1,164 and 1,360 pin positions. They now have 70 um dies. The
+small build's ``agt_perm_auto_intake`` passed on its die, and the full
+build's runs of both on theirs were not reached or stopped unfinished in the
+detailed router when the session's time ran out, so they have no layout
+figure. The worst
 setup path of ``agt_perm_auto_addr``, +71 ps at WC, runs from the ``kind_i``
 port through the address generator to ``addr_o``, a path that the constraints
 give 1.5 ns of the cycle. In ``agt_strm_share`` the worst setup path is the
@@ -981,7 +983,7 @@ Not run
 ~~~~~~~
 
 The rest of the plan has not been laid out. Of the 87 runs of ``make pnr``'s
-list, the 17 in the table above passed, and every other run was not reached
+list, the 18 in the table above passed, and every other run was not reached
 in the time of the sessions and has no layout figure. ``make pnr`` as a whole
 has not been run, and it fails on ``agt_alu_store`` of the small build, which
 is over the limit (below). The sizes of the next ones in the plan were measured
