@@ -941,6 +941,7 @@ agt_cmd_end           full   2,444   3,581   373    +763      +4       +1146    
 agt_cmd_alloc         small  1,063   1,198   135    +543      +21      +1063     +32      0    0         4.8       1.3      pass
 agt_cmd_end           small  987     1,763   208    +830      +9       +1209     +30      0    0         6.2       2.3      pass
 agt_perm_auto_intake  small  1,828   2,393   299    +1224     +14      +1376     +18      0    0         7.2       2.6      pass
+agt_bconv_intake      full   2,971   3,832   481    +1168     +41      +1347     +33      0    0         15.8      2.6      pass
 ====================  =====  ======  ======  =====  ========  =======  ========  =======  ===  ========  ========  =======  ======
 
 Every finished run routes without an open or a DRC violation and meets setup
@@ -951,11 +952,10 @@ under Layout. ``agt_strm_ctrl`` is placed at 5% utilization on its 80 um die,
 which is why a design of 2,101 cells took 33 minutes and 3.0 GB.
 ``agt_perm_auto_intake`` (full, 2,295 cells) and ``agt_bconv_intake`` (full,
 2,971 cells) stopped at pin placement in the same way, with 2,124 and 2,230
-ports against 1,164 and 1,360 pin positions. They now have 70 um dies. The
-small build's ``agt_perm_auto_intake`` passed on its die, and the full
-build's runs of both on theirs were not reached or stopped unfinished in the
-detailed router when the session's time ran out, so they have no layout
-figure. The worst
+ports against 1,164 and 1,360 pin positions. They now have 70 um dies, and
+``agt_bconv_intake`` (full) and ``agt_perm_auto_intake`` (small) passed on
+them. The full build's ``agt_perm_auto_intake`` was not run again on its die
+and has no layout figure. The worst
 setup path of ``agt_perm_auto_addr``, +71 ps at WC, runs from the ``kind_i``
 port through the address generator to ``addr_o``, a path that the constraints
 give 1.5 ns of the cycle. In ``agt_strm_share`` the worst setup path is the
@@ -983,7 +983,7 @@ Not run
 ~~~~~~~
 
 The rest of the plan has not been laid out. Of the 87 runs of ``make pnr``'s
-list, the 18 in the table above passed, and every other run was not reached
+list, the 19 in the table above passed, and every other run was not reached
 in the time of the sessions and has no layout figure. ``make pnr`` as a whole
 has not been run, and it fails on ``agt_alu_store`` of the small build, which
 is over the limit (below). The sizes of the next ones in the plan were measured
