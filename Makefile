@@ -274,7 +274,14 @@ PNR_UNITS := agt_strm_share agt_perm_auto_addr agt_twid_seed agt_cmd_open agt_cs
 	agt_cmd_seq_slots agt_ksw agt_ksw_pass agt_cmd_issue agt_cmd_disp agt_cmd_ring agt_strm_pf \
 	agt_strm_wr_port agt_strm_rd_port agt_twid_derive agt_bconv_wbuf agt_perm_auto_wr \
 	agt_perm_auto_tag agt_param
-PNR_RUNS ?= $(PNR_SHARED) $(foreach unit,$(PNR_UNITS),full:$(unit) small:$(unit))
+# Over the limit in a build and laid out at the reduced size of BUILD=layout
+# instead (60,592 cells in the full build against 30,836)
+PNR_REDUCED := full:agt_csr_ctx=layout:agt_csr_ctx
+# Over the limit in the full build only, so the small build's run stands for both
+PNR_SMALL := agt_perm_lanes agt_strm_wstream
+PNR_RUNS ?= $(PNR_SHARED) $(foreach run,$(foreach unit,$(PNR_UNITS),full:$(unit) small:$(unit)), \
+	$(firstword $(patsubst $(run)=%,%,$(filter $(run)=%,$(PNR_REDUCED))) $(run))) \
+	$(addprefix small:,$(PNR_SMALL))
 PNR_JOBS ?= 2
 PNR_CORES ?= 2
 PNR_CPUS ?= 0-$$(( $(CORES) - 1 ))
@@ -296,7 +303,7 @@ pnr:
 # configuration here, and the run still works in build/pnr.
 pnr-unit:
 	$(need_pnr_tools)
-	@case "$(BUILD)" in small|full) ;; *) echo "error: give BUILD=small or BUILD=full" >&2; exit 1;; esac
+	@case "$(BUILD)" in small|full|layout) ;; *) echo "error: give BUILD=small, full or layout" >&2; exit 1;; esac
 	@test -n "$(UNIT)" || { echo "error: give UNIT=<module>" >&2; exit 1; }
 	@mkdir -p $(PNR_WORK)
 	$(pnr_start) syn/pnr.sh $(UNIT) $(BUILD) || true

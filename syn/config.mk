@@ -12,7 +12,7 @@ export DESIGN_NICKNAME = $(DESIGN)_$(BUILD)
 export VERILOG_FILES = $(addprefix $(RTL_HOME)/,$(shell grep '\.sv$$' $(RTL_HOME)/agt_full.f)) \
 	$(RTL_HOME)/common/agt_ram_1r1w_macro.sv
 export VERILOG_DEFINES = -D AGT_ASAP7_MACROS $(if $(filter small,$(BUILD)),-D AGT_BUILD_SMALL) \
-	$(if $(filter reduced,$(BUILD)),-D AGT_BUILD_REDUCED)
+	$(if $(filter reduced,$(BUILD)),-D AGT_BUILD_REDUCED) $(if $(filter layout,$(BUILD)),-D AGT_BUILD_LAYOUT)
 export SDC_FILE = $(SYN_HOME)/constraint.sdc
 
 export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(MACRO_HOME)/lef/$(macro).lef)
@@ -86,7 +86,36 @@ export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE =
 
 # Layout
+# A submodule with many ports for its logic gets a die of its own, because
+# the floorplan at 40% utilization leaves too little edge for its pins.
+# agt_strm_ctrl (full) has 2,555 ports, which need 245 um of edge, and 40%
+# utilization gives it 105 um, so it gets an 80 um square (320 um of edge).
+# agt_strm_store (full) has 774 ports for 963 cells and gets 30 um, and
+# agt_perm_auto_intake and agt_bconv_intake (full) have 2,124 and 2,230 ports,
+# need 204 and 214 um and get 70 um.
+DIE_AREA.agt_strm_ctrl = 0 0 80 80
+CORE_AREA.agt_strm_ctrl = 5 5 75 75
+DIE_AREA.agt_perm_auto_intake = 0 0 70 70
+CORE_AREA.agt_perm_auto_intake = 5 5 65 65
+DIE_AREA.agt_bconv_intake = 0 0 70 70
+CORE_AREA.agt_bconv_intake = 5 5 65 65
+DIE_AREA.agt_strm_store = 0 0 30 30
+CORE_AREA.agt_strm_store = 2 2 28 28
+ifneq ($(DIE_AREA.$(DESIGN)),)
+export DIE_AREA = $(DIE_AREA.$(DESIGN))
+export CORE_AREA = $(CORE_AREA.$(DESIGN))
+else
 export CORE_UTILIZATION ?= 40
+endif
+
+# BUILD = layout selects the configuration AGT_CFG_LAYOUT of agt_pkg, a
+# reduced size for submodules that are over the cell limit in both builds.
+# agt_spad_rotate takes its word count from agt_spad rather than from the
+# configuration, so a run gets the count of its build's instance (one word a
+# bank).
+ifeq ($(DESIGN),agt_spad_rotate)
+export VERILOG_TOP_PARAMS = WORDS $(if $(filter full,$(BUILD)),64,16)
+endif
 export PLACE_DENSITY ?= 0.60
 export PRE_CTS_TCL = $(SYN_HOME)/pnr_cts.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_HOME)/pnr_final.tcl
