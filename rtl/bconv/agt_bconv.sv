@@ -22,7 +22,6 @@ module agt_bconv
     input  logic    [SEQS-1:0] task_valid_i,
     output logic    [SEQS-1:0] task_ready_o,
     input  task_t   [SEQS-1:0] task_i,
-    input  logic    [SEQS-1:0] abort_i,
     output logic               done_valid_o,
     input  logic               done_ready_i,
     output done_t              done_o,
@@ -69,7 +68,6 @@ module agt_bconv
       .task_valid_i (task_valid_i),
       .task_ready_o (task_ready_o),
       .task_i       (task_i),
-      .abort_i      (abort_i),
       .group_valid_o(group_valid),
       .group_ready_i(group_ready),
       .group_o      (group_in)

@@ -4,9 +4,7 @@
 // gathered into a group of up to four output limbs. Once the first task of a
 // group is taken, the arbiter is held on that sequencer until the group is
 // closed by SUBOP_GROUP_LAST or by its fourth task. A closed group waits here
-// until the unit takes it, and no task is accepted meanwhile. A sequencer
-// issues nothing after its job is aborted, so a group held on it is closed
-// with the tasks taken so far, which must still complete.
+// until the unit takes it, and no task is accepted meanwhile.
 module agt_bconv_intake
   import agt_pkg::*;
   import agt_bconv_pkg::*;
@@ -19,7 +17,6 @@ module agt_bconv_intake
     input  logic             [SEQS-1:0] task_valid_i,
     output logic             [SEQS-1:0] task_ready_o,
     input  task_t            [SEQS-1:0] task_i,
-    input  logic             [SEQS-1:0] abort_i,
     output logic                        group_valid_o,
     input  logic                        group_ready_i,
     output agt_bconv_group_t            group_o
@@ -47,7 +44,6 @@ module agt_bconv_intake
   logic                         open;
   logic                         take;
   logic                         closing;
-  logic                         cut;
   logic             [OUT_W-1:0] count_q;
   logic                         closed_q;
   agt_bconv_group_t             group_q;
@@ -94,8 +90,6 @@ module agt_bconv_intake
   assign closing = picked.subop[SUBOP_GROUP_LAST] || (count_q == OUT_W'(OUTS - 1));
 
   // Group state
-  assign cut = hold_q && abort_i[hold_seq_q] && !take;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_q     <= 1'b0;
@@ -108,10 +102,6 @@ module agt_bconv_intake
         hold_seq_q <= pick_idx;
         count_q <= closing ? '0 : count_q + 1'b1;
         closed_q <= closing;
-      end else if (cut) begin
-        hold_q   <= 1'b0;
-        count_q  <= '0;
-        closed_q <= 1'b1;
       end else if (group_valid_o && group_ready_i) begin
         closed_q <= 1'b0;
       end
@@ -160,8 +150,6 @@ module agt_bconv_intake
                    && picked.src_row == group_q.src_row && picked.table_row == group_q.table_row
                    && picked.log_n == group_q.log_n && INPUT_W'(picked.count) == group_q.inputs)
   else $error("agt_bconv_intake tasks of one group differ in their inputs");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_q |-> !closed_q && count_q != '0)
-  else $error("agt_bconv_intake held group without a task");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    group_valid_o && !group_ready_i |=> group_valid_o && $stable(
       group_o

@@ -534,7 +534,6 @@ module agt_top
       .task_valid_i  (bconv_task_valid),
       .task_ready_o  (bconv_task_ready),
       .task_i        (bconv_task),
-      .abort_i       (job_abort),
       .done_valid_o  (bconv_done_valid),
       .done_ready_i  (bconv_done_ready),
       .done_o        (bconv_done),

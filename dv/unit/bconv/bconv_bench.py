@@ -26,7 +26,6 @@ TESTS = [
     "group_sizes",
     "sequencers_back_to_back",
     "backpressure_and_contention",
-    "abort_inside_group",
     "crt_definition",
     "reset_in_traffic",
     "record_offsets",

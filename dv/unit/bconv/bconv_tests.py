@@ -121,7 +121,7 @@ class Bench(unit_bench.UnitBench):
     async def start(self, watchdog_cycles):
         self._apply()
         self.partition(1)
-        idle = dict(done_ready_i=1, task_abort_i=0, unit_rd_hold_i=0, unit_wr_hold_i=0, tb_wr_valid_i=0,
+        idle = dict(done_ready_i=1, unit_rd_hold_i=0, unit_wr_hold_i=0, tb_wr_valid_i=0,
                     tb_rd_valid_i=0, tb_job_i=0)
         await super().start(watchdog_cycles, idle)
 
@@ -169,19 +169,15 @@ class Bench(unit_bench.UnitBench):
             out.tag = self.next_tag
             self.next_tag = (self.next_tag + 1) % 256
 
-    async def submit(self, seq, group, gap=0.0, close=True):
-        """Send the tasks of one group from one sequencer, with random idle cycles.
-
-        Without close, the last task goes without SUBOP_GROUP_LAST and the group
-        stays open.
-        """
+    async def submit(self, seq, group, gap=0.0):
+        """Send the tasks of one group from one sequencer, with random idle cycles."""
         dut = self.dut
         count = len(group.moduli)
         for j, out in enumerate(group.outputs):
             while gap and self.rng.random() < gap:
                 await FallingEdge(dut.clk_i)
             f = self.fields
-            f["last"][seq] = int(close and j == len(group.outputs) - 1)
+            f["last"][seq] = int(j == len(group.outputs) - 1)
             f["job"][seq] = group.job
             f["tag"][seq] = out.tag
             f["count"][seq] = count
@@ -407,47 +403,6 @@ async def backpressure_and_contention(dut):
             plan[seq].append(Group(rng, 12, moduli, make_outputs(rng, primes, count),
                                    job=seq % (1 << JOB_W)))
     await bench.run(plan, gap=0.2, traffic=True)
-
-
-@cocotb.test()
-async def abort_inside_group(dut):
-    """A sequencer aborted after two of a group's four tasks.
-
-    The intake closes the group with the tasks taken, which complete exactly,
-    and the other sequencers' groups go on.
-    """
-    rng = random.Random(9)
-    bench = Bench(dut, rng)
-    await bench.start(400000)
-    bench.partition(SEQS)
-    cut = Group(rng, 12, width_primes(rng, [30, 31, 32]),
-                make_outputs(rng, width_primes(rng, [33, 34, 35, 36]), 3), job=0)
-    others = [Group(rng, 12, width_primes(rng, [29, 30]),
-                    make_outputs(rng, width_primes(rng, [31, 32, 33]), 2), job=seq)
-              for seq in range(1, SEQS)]
-    for group in [cut] + others:
-        await bench.place(group)
-        group.compute()
-    cut.outputs = cut.outputs[:2]
-    await bench.submit(0, cut, close=False)
-    for _ in range(rng.randrange(5, 40)):
-        await FallingEdge(dut.clk_i)
-    dut.task_abort_i.value = 1
-    drivers = [cocotb.start_soon(bench.submit(seq, group))
-               for seq, group in enumerate(others, start=1)]
-    await bench.wait_done([cut] + others)
-    dut.task_abort_i.value = 0
-    for driver in drivers:
-        await driver
-    for group in [cut] + others:
-        await bench.check(group)
-    after = Group(rng, 12, width_primes(rng, [28]), make_outputs(rng, width_primes(rng, [30]), 1),
-                  job=0)
-    await bench.place(after)
-    after.compute()
-    await bench.submit(0, after)
-    await bench.wait_done([after])
-    await bench.check(after)
 
 
 @cocotb.test()
