@@ -284,8 +284,8 @@ class KeySwitchPlan:
         # Own-limb products added in ModDown from source streams, as the plan has them
         self.own_in_moddown = form != "rtl"
         if self.rtl:
-            # Rule 2 is not built, so no group's transforms wait for the next phase
-            late_groups = 0
+            # The RTL holds back the last group behind a later slice's DIN or behind MIN only
+            late_groups = min(late_groups, 1)
         self.issue_on_inputs = issue_on_inputs
         self.loads_first = build.loads_first if loads_first is None else loads_first
         self.shape = shape
@@ -334,6 +334,9 @@ class KeySwitchPlan:
         self.next_inputs = set()
         self.windows = 0
         self.late_transforms = []
+        # Tasks that every pass of the current phase waits for, in the RTL's form
+        self.pass_gate = []
+        self.min_gate = []
         self.schedule = Schedule(pools)
         self.last_write = {}
         self.last_acquire = {}
@@ -449,7 +452,7 @@ class KeySwitchPlan:
         # agt_alu runs its tasks in order and stalls the pass at its head while a stream
         # is empty, so a pass holds the ALU from its issue. The issue waits for the
         # pass's streams to open, or with issue_on_inputs only for its scratchpad operand.
-        issue_deps = list(deps)
+        issue_deps = list(deps) + list(self.pass_gate)
         if closing is not None and not self.issue_on_inputs:
             issue_deps.append(closing)
         issue = schedule.add(f"{name}.issue", "alu", 0, phase, priority, issue_deps, lock=lock)
@@ -469,6 +472,7 @@ class KeySwitchPlan:
                 read_deps = []
                 if chunk == 0:
                     read_deps = stream_deps + ([closing] if closing is not None else [])
+                    read_deps += list(self.pass_gate)
                 read = schedule.add(f"{name}.rd{chunk}", "rd",
                                     self.read_cycles(len(streams_in) * chunk_bytes,
                                                      self.stream_rate),
@@ -599,12 +603,12 @@ class KeySwitchPlan:
         last = self.last_write.get(acc)
         return [] if last is None else [("acc", last)]
 
-    def groups(self, phase, phases, outputs):
+    def groups(self, phase, phases, outputs, late_ok=True):
         count = math.ceil(len(outputs) / GROUP_OUTPUTS)
         for g in range(count):
             members = outputs[g * GROUP_OUTPUTS:(g + 1) * GROUP_OUTPUTS]
             # A group whose outputs the next phase loads cannot wait for that phase
-            late = (g >= count - self.late_groups and phase < phases - 1
+            late = (late_ok and g >= count - self.late_groups and phase < phases - 1
                     and not self.next_inputs.intersection(members))
             yield g, members, late
 
@@ -616,17 +620,26 @@ class KeySwitchPlan:
                 self._expand(phase, phases, inputs, outputs, scaled, last_slice,
                              self._inner_product)
                 continue
-            # DIN waits for the table, and a later slice's DOUT for everything before it
+            # DIN waits for the table. A later slice's DOUT converts once its DIN has
+            # ended, and its passes wait for every older thread and earlier pass.
             before = self._barrier()
             scaled = self.own_stage(phase, inputs, lambda limb: None,
                                     [self.table_load] if phase == 0 and s == 0 else [])
             gate = []
+            pass_gate = []
             if s == 0 and not self.own_in_moddown:
                 gate = self.own_products(phase, own, before)
-            else:
+            elif s == 0:
                 gate = self._barrier()
+            else:
+                pass_gate = before
+            if phase == len(self.shape.digits) - 1 and last_slice:
+                # MIN steps once DOWN and DIN have ended, not behind the whole DOUT
+                self.min_gate = list(self.thread_ends)
+            # The last group holds back its transforms where a later slice or MIN follows
+            late_ok = not last_slice or phase == len(self.shape.digits) - 1
             self._expand(phase, phases, inputs, outputs, scaled, last_slice, self._inner_product,
-                         gate)
+                         gate, late_ok, pass_gate)
 
     def own_products(self, phase, own, before):
         """DOWN of the RTL: each own limb loaded into a ring buffer and multiplied in the digit.
@@ -651,11 +664,13 @@ class KeySwitchPlan:
             self.thread_ends.append(end)
         return [("start", last_start)]
 
-    def _expand(self, phase, phases, inputs, outputs, scaled, last_slice, finish, gate=()):
+    def _expand(self, phase, phases, inputs, outputs, scaled, last_slice, finish, gate=(),
+                late_ok=True, pass_gate=()):
         conversions = []
         deps = list(scaled) + [d for d in gate if not isinstance(d, tuple)]
         start_deps = [d[1] for d in gate if isinstance(d, tuple)]
-        for g, members, late in self.groups(phase, phases, outputs):
+        self.pass_gate = list(pass_gate)
+        for g, members, late in self.groups(phase, phases, outputs, late_ok):
             rank = 2 * phase + (2.5 if late else 1)
             convert = self.convert(f"P{phase} bconv {g}", phase, (rank, g), inputs, members,
                                    deps if g == 0 else scaled)
@@ -670,6 +685,7 @@ class KeySwitchPlan:
                 release = ["ring"] + self._thread_release()
                 finish(phase, priority, limb, forward, release, last_slice)
         conversions[-1].release_on_end.extend(["input"] * len(inputs))
+        self.pass_gate = []
 
     def _inner_product(self, phase, priority, limb, forward, release, last_slice):
         for component in range(2):
@@ -690,13 +706,16 @@ class KeySwitchPlan:
 
             if self.rtl:
                 # The first MIN waits for every special limb of both accumulators and
-                # for the last digit's DOWN, and MOUT for everything before it
+                # for the last digit's DIN and DOWN. MOUT converts once MIN has ended,
+                # and its passes wait for every older thread and earlier pass.
                 first = [self.last_write.get((f"acc{c}", k)) for c in range(2) for k in special]
+                before = self._barrier()
                 scaled = self.own_stage(phase, inputs, load_deps,
-                                        first + self.thread_ends if component == 0 and s == 0
+                                        first + self.min_gate if component == 0 and s == 0
                                         else [])
+                late_ok = not (component == 1 and last_slice)
                 self._expand(phase, phases, inputs, ciphertext, scaled, last_slice,
-                             self._rtl_finish(component), self._barrier())
+                             self._rtl_finish(component), (), late_ok, before)
                 continue
             scaled = self.own_stage(phase, inputs, load_deps)
 

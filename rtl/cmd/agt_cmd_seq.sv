@@ -150,6 +150,8 @@ module agt_cmd_seq
   logic ksw_ready;
   logic ksw_overlap;
   logic ksw_step_ok;
+  logic ksw_yield;
+  logic ksw_acc_wait;
   logic [7:0] ksw_phase;
   logic ksw_started_all;
   logic ksw_ended_all;
@@ -241,6 +243,8 @@ module agt_cmd_seq
       .ready_o          (ksw_ready),
       .overlap_o        (ksw_overlap),
       .step_ok_o        (ksw_step_ok),
+      .yield_o          (ksw_yield),
+      .acc_wait_o       (ksw_acc_wait),
       .phase_o          (ksw_phase),
       .prog_o           (ksw_prog),
       .count_o          (ksw_count),
@@ -371,6 +375,8 @@ module agt_cmd_seq
 
   // Task issue
   thread_set_t slot_ready;
+  thread_set_t input_pending;
+  thread_set_t ntt_held;
 
   agt_cmd_step_t [THREADS-1:0] offer_step;
   logic [THREADS-1:0][PC_W-1:0] offer_pc;
@@ -387,7 +393,21 @@ module agt_cmd_seq
     assign slot_busy[s] = slot_q[s].busy;
     assign slot_ready[s] = running && slot_q[s].active && (!slot_q[s].busy || follow[s]) &&
         (offer_step[s].unit != UNIT_NONE) && (!offer_step[s].consts || slot_q[s].const_ok) &&
-        (!offer_step[s].pass || pass_ready[s]);
+        (!offer_step[s].pass || pass_ready[s]) && !ntt_held[s];
+  end
+
+  // Late transforms of a key switch. An older thread's forward transform waits
+  // while a thread of the current input phase has not yet issued its inverse
+  // transform. A held thread never blocks the input threads, so once those
+  // that could start are past their transforms the hold lifts.
+  for (genvar s = 0; s < THREADS; s++) begin : g_yield
+    assign input_pending[s] = slot_q[s].active && !slot_q[s].older &&
+        (slot_q[s].prog inside {PROG_KS_IN, PROG_KS_MIN}) &&
+        ((slot_q[s].step.unit == UNIT_LOAD) ||
+         ((slot_q[s].step.unit == UNIT_NTT) && !slot_q[s].busy));
+    assign ntt_held[s] = ksw_job && ksw_yield && slot_q[s].older &&
+        (offer_step[s].unit == UNIT_NTT) && (offer_step[s].op == TASK_NTT) &&
+        (input_pending != '0);
   end
 
 
@@ -508,13 +528,23 @@ module agt_cmd_seq
   assign ksw_convs_done = (slot_converting == '0);
   assign ksw_special_done = (slot_special_run == '0) && pass_special_idle;
 
+  // A phase that started behind older output threads opens no pass until
+  // they and every earlier pass have ended, because its passes read
+  // accumulator limbs those may still write.
+  thread_set_t acc_hold;
+
+  for (genvar s = 0; s < THREADS; s++) begin : g_acc_hold
+    assign acc_hold[s] = ksw_job && ksw_acc_wait && !slot_q[s].older &&
+        (!ksw_older_idle || !pass_earlier_idle);
+  end
+
   for (genvar s = 0; s < THREADS; s++) begin : g_pass_want
     logic here;
 
     assign here = slot_q[s].step.pass && !slot_q[s].busy;
     // A pass behind a load opens only once the load has completed. Its caps
     // would otherwise hold landing slots that the load may still wait for.
-    assign pass_want[s] = running && slot_q[s].active &&
+    assign pass_want[s] = running && slot_q[s].active && !acc_hold[s] &&
         (here || (slot_q[s].busy && next_step[s].pass && (slot_q[s].step.unit != UNIT_LOAD)));
     assign pass_want_pc[s] = here ? slot_q[s].pc : slot_q[s].pc + 1'b1;
     assign pass_want_step[s] = here ? slot_q[s].step : next_step[s];
@@ -762,6 +792,65 @@ module agt_cmd_seq
                    issue_valid && ksw_job && (slot_q[issue_slot].step.unit == UNIT_LOAD) &&
                    (slot_q[issue_slot].step.mem == MEM_0) |-> !dest_written_q)
   else $error("agt_cmd_seq %0d source read after a destination write", JOB);
+  // Pass streams open at once, from the openings and end records
+  localparam int unsigned SIDS = 2 ** $bits(agt_sid_t);
+  logic [SIDS-1:0] sid_open_q;
+  logic [SIDS-1:0] sid_write_q;
+  agt_addr_t [SIDS-1:0] sid_addr_q;
+  logic open_fire;
+  logic read_on_open_write;
+  int unsigned writes_open;
+
+  assign open_fire = open_valid_o && open_ready_i;
+
+  always_comb begin
+    read_on_open_write = 1'b0;
+    writes_open = 0;
+    for (int unsigned i = 0; i < SIDS; i++) begin
+      if (sid_open_q[i] && sid_write_q[i]) begin
+        writes_open = writes_open + 1;
+        if (!open_o.write && (open_o.addr == sid_addr_q[i])) begin
+          read_on_open_write = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sid_open_q <= '0;
+    end else begin
+      if (stream_end_valid_i) begin
+        sid_open_q[stream_end_i.sid] <= 1'b0;
+      end
+      if (open_fire) begin
+        sid_open_q[open_o.sid] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (open_fire) begin
+      sid_write_q[open_o.sid] <= open_o.write;
+      sid_addr_q[open_o.sid]  <= open_o.addr;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) open_fire |-> !sid_open_q[open_o.sid])
+  else $error("agt_cmd_seq %0d stream %0d opened again before its end record", JOB, open_o.sid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) open_fire |-> !read_on_open_write)
+  else $error("agt_cmd_seq %0d limb read while a write stream to it has not ended", JOB);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) writes_open <= 2)
+  else $error("agt_cmd_seq %0d more than two passes hold a write stream", JOB);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(sid_open_q) <= 6)
+  else $error("agt_cmd_seq %0d more pass streams open than two passes have", JOB);
+
+  // Rule 2 and the accumulator wait
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   issue_valid && ksw_job && slot_q[issue_slot].older &&
+                   (slot_q[issue_slot].step.unit == UNIT_NTT) && ksw_yield |->
+                   (input_pending == '0))
+  else $error("agt_cmd_seq %0d late transform ahead of an inverse transform", JOB);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ksw_job && (state_q == S_RUN) && (phase_prog == PROG_KS_MIN) &&
                    (started_q != '0) |-> (special_writer == '0) && pass_special_idle)

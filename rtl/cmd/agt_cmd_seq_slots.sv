@@ -191,7 +191,8 @@ module agt_cmd_seq_slots
       if (phase_step_i) begin
         started_q  <= '0;
         ended_q    <= '0;
-        old_left_q <= started_q - ended_q - count_t'(end_count);
+        old_left_q <= old_left_q - count_t'(end_old_count) + started_q - ended_q -
+            count_t'(end_count);
         if (started_q - ended_q == count_t'(end_count)) begin
           tail_q <= '0;
         end

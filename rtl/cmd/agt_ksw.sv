@@ -31,6 +31,8 @@ module agt_ksw
     output logic                            ready_o,
     output logic                            overlap_o,
     output logic                            step_ok_o,
+    output logic                            yield_o,
+    output logic                            acc_wait_o,
     output logic          [            7:0] phase_o,
     output agt_cmd_prog_e                   prog_o,
     output logic          [    COUNT_W-1:0] count_o,
@@ -558,33 +560,54 @@ module agt_ksw
 
   // Phase issue by dependency
   //
-  // A phase that reads what the one before wrote waits for every thread and
-  // pass of it (barrier). DOWN reads and writes only the digit's own
-  // accumulator limbs and no input buffer, so it starts behind the digit's
+  // TABLE waits for nothing but itself. DOWN reads and writes only the digit's
+  // own accumulator limbs and no input buffer, so it starts behind the digit's
   // first DIN once the passes of the phases before DIN have ended, and DOUT
   // starts behind DOWN once the DIN threads have ended. The next DIN or MIN
   // only loads the input buffers, so it starts once every conversion of DOUT
   // or MOUT has completed, while their transforms and passes drain. MIN behind
   // the last digit also waits for the special limbs, which that digit converts
   // first, to be written back.
+  //
+  // DOUT of a later slice and MOUT convert only the inputs that DIN or MIN
+  // just produced, so they start once those threads have ended, with the last
+  // group of the phase before still running. Their passes read accumulator
+  // limbs that those older threads may still write, so the sequencer holds
+  // every pass of the phase until no older output thread runs and every
+  // earlier pass has ended (acc_wait_o).
   logic step_barrier;
   logic step_chain;
   logic step_inputs;
+  logic step_loaded;
   logic step_rule;
 
   assign step_barrier = started_all_i && ended_all_i && older_idle_i && passes_idle_i;
   assign step_chain   = started_all_i && older_idle_i && earlier_idle_i;
   assign step_inputs  = started_all_i && older_idle_i && convs_done_i;
+  assign step_loaded  = started_all_i && ended_all_i;
 
   always_comb begin
     unique case (kind_q)
-      KIND_DIN:  step_rule = (slice_q == '0) ? step_chain : step_barrier;
+      KIND_DIN:  step_rule = (slice_q == '0) ? step_chain : step_loaded;
       KIND_DOWN: step_rule = step_chain;
       KIND_DOUT: step_rule = step_inputs && (slice_more || digit_more || special_done_i);
+      KIND_MIN:  step_rule = step_loaded;
       KIND_MOUT: step_rule = step_inputs;
       default:   step_rule = step_barrier;
     endcase
   end
+
+  // Late transforms and accumulator waits
+  //
+  // While DIN of a later slice or MIN loads and inverse transforms, the older
+  // output threads of the phase before hold back their forward transforms
+  // (yield_o), so the NTT takes the new inputs first and the held transforms
+  // run while agt_bconv converts the next phase's first group. A DIN of a
+  // first slice does not ask for it, because DOWN behind it waits for every
+  // older thread.
+  assign yield_o = (state_q == K_READY) &&
+      (((kind_q == KIND_DIN) && (slice_q != '0)) || (kind_q == KIND_MIN));
+  assign acc_wait_o = ((kind_q == KIND_DOUT) && (slice_q != '0)) || (kind_q == KIND_MOUT);
 
   assign step_ok_o = (state_q == K_READY) && !last_q_phase && step_rule;
   assign phase_o = phase_code_q;

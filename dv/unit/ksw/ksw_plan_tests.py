@@ -61,10 +61,13 @@ def step_rule(kind, last_digit_slice, levels):
     barrier = started and ended and older and passes
     chain = started and older and earlier
     inputs = started and older and convs
-    if kind in (TABLE, MIN):
+    loaded = started and ended
+    if kind == TABLE:
         return barrier
+    if kind == MIN:
+        return loaded
     if kind == DIN:
-        return chain if last_digit_slice == "first" else barrier
+        return chain if last_digit_slice == "first" else loaded
     if kind == DOWN:
         return chain
     if kind == DOUT:
@@ -175,6 +178,16 @@ class PlanBench:
             if waiting is None and step_ok != wanted:
                 self.fail(f"{NAMES[code & 7]} phase 0x{code:02x}: step_ok_o {step_ok} with "
                           f"levels {shown}, ready {ready} last {last}, intended {wanted}")
+            # Late transforms behind a later slice's DIN or behind MIN, and the
+            # accumulator wait of a later slice's DOUT and of MOUT
+            kind, later_slice = code & 7, (code >> 5) != 0
+            if waiting is None:
+                yielded = int(bool(ready and (kind == MIN or (kind == DIN and later_slice))))
+                acc_wait = int(kind == MOUT or (kind == DOUT and later_slice))
+                if int(dut.yield_o.value) != yielded or int(dut.acc_wait_o.value) != acc_wait:
+                    self.fail(f"{NAMES[kind]} phase 0x{code:02x}: yield_o "
+                              f"{int(dut.yield_o.value)} acc_wait_o {int(dut.acc_wait_o.value)}, "
+                              f"intended {yielded} {acc_wait}")
             go = ready and int(dut.next_valid_o.value) and started < count
             limb = int(dut.next_limb_o.value)
             await Timer(1, unit="ps")

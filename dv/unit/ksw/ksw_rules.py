@@ -162,6 +162,14 @@ class Rules:
         # loads of digit j beside key streams of an earlier digit, and accumulator loads
         # of ModDown beside any open stream
         self.overlapped_loads = 0
+        # Forward transforms of a group converted before the next phase's inverse
+        # transforms, issued after one of them (late transforms), and conversions
+        # issued while a write stream opened before the last inverse transform is
+        # still open (a phase that starts beside the passes of the one before)
+        self.converted_at = {}
+        self.last_inverse = None
+        self.late_transforms = 0
+        self.early_conversions = 0
 
     def fail(self, message):
         self.violations.append(f"cycle {self.cycle}: {message}")
@@ -241,6 +249,19 @@ class Rules:
         self.tasks.append(task)
         task.issued = cycle
         task.completed = None
+        if task.op == INTT:
+            self.last_inverse = cycle
+        elif task.op == BCONV:
+            for buffer in writes:
+                self.converted_at[buffer] = cycle
+            if self.last_inverse is not None and any(
+                    stream.write and stream.opened < self.last_inverse
+                    for stream in self.streams.values()):
+                self.early_conversions += 1
+        elif task.op == NTT and self.last_inverse is not None:
+            converted = min((self.converted_at.get(b, cycle) for b in writes), default=cycle)
+            if converted < self.last_inverse:
+                self.late_transforms += 1
         if task.op == LOAD:
             digit = self._source_digit(task.mem_addr)
             work = self.shape.range_of(5)

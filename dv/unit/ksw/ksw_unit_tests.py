@@ -112,7 +112,9 @@ async def ksw_shapes(dut):
     print(f"KSW_UNIT_SHAPES build={env.geo.build} jobs={len(env.finished)} "
           f"tasks={sum(len(rules.tasks) for _, _, rules in env.finished)} "
           f"streams={env.opens} cycles={env.cycle} "
-          f"loads_beside_passes={sum(rules.overlapped_loads for _, _, rules in env.finished)}")
+          f"loads_beside_passes={sum(rules.overlapped_loads for _, _, rules in env.finished)} "
+          f"late_transforms={sum(rules.late_transforms for _, _, rules in env.finished)} "
+          f"early_conversions={sum(rules.early_conversions for _, _, rules in env.finished)}")
     env.check()
 
 
