@@ -626,18 +626,17 @@ class KeySwitchPlan:
             scaled = self.own_stage(phase, inputs, lambda limb: None,
                                     [self.table_load] if phase == 0 and s == 0 else [])
             gate = []
-            pass_gate = []
+            pass_gate = before
             if s == 0 and not self.own_in_moddown:
                 gate = self.own_products(phase, own, before)
-            elif s == 0:
-                gate = self._barrier()
-            else:
-                pass_gate = before
+                pass_gate = []
             if phase == len(self.shape.digits) - 1 and last_slice:
                 # MIN steps once DOWN and DIN have ended, not behind the whole DOUT
                 self.min_gate = list(self.thread_ends)
-            # The last group holds back its transforms where a later slice or MIN follows
-            late_ok = not last_slice or phase == len(self.shape.digits) - 1
+            # The last group holds back its transforms where the next phase is a DIN
+            # or MIN that no older thread holds up. DOWN waits for the older threads.
+            late_ok = (self.own_in_moddown or not last_slice
+                       or phase == len(self.shape.digits) - 1)
             self._expand(phase, phases, inputs, outputs, scaled, last_slice, self._inner_product,
                          gate, late_ok, pass_gate)
 

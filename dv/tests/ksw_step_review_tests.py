@@ -29,12 +29,47 @@ def late_write_plan(build):
     return builder.plan
 
 
-PLANS = {"ksw_step_late_write": late_write_plan}
+# Accumulator limbs written by the last group of one output phase and read by the
+# next output phase, which starts beside that group: the special limb p0 of
+# component 0 (workspace limb l), which digit 0 writes last and the last digit reads
+# first, and ciphertext limbs that the last digit writes last and MOUT reads.
+LATE_OLDER_CASES = [((12, 4, 2, 2, 4), 4), ((12, 4, 2, 2, 4), 1), ((12, 2, 1, 1, 2), 0)]
+
+
+def late_older_plan(build):
+    builder = KeyBuilder(build, 443)
+    for index, ((log_n, q_limbs, p_limbs, alpha, limbs), limb) in enumerate(LATE_OLDER_CASES):
+        params = builder.shape_params(log_n, q_limbs, p_limbs, skip=index)
+        builder.new_phase({1: builder.slot(params)})
+        builder.keyswitch(1, params, alpha, limbs,
+                          name=f"Q={q_limbs} K={p_limbs} alpha={alpha} l={limbs} late limb {limb}")
+    return builder.plan
+
+
+PLANS = {"ksw_step_late_write": late_write_plan, "ksw_step_late_older": late_older_plan}
 
 
 def run_on_model(build, plan):
     from ops_tests import run_on_model as run
     return run(build, plan)
+
+
+async def late_writes(dut, seed, plan_of, cases, label):
+    env = Env(dut, seed)
+    await env.start(AxiProfile.fixed(STREAM_LATENCY))
+    plan = plan_of(env.build)
+    await prepare(env, plan)
+    for number, (phase, (_, limb)) in enumerate(zip(plan.phases, cases)):
+        job = [job for job in phase.jobs if job.descriptor.opcode == d.OP_KEYSWITCH][0]
+        params = plan.slots[phase.binds[1]]
+        step = limb_bytes(params.log_n)
+        start = job.descriptor.addr[5] + limb * step
+        env.delay_ranges[:] = [(start, start + step, WRITE_HOLD_CYCLES)]
+        budget = phase_cycles(env.build, plan, phase) + 4 * WRITE_HOLD_CYCLES
+        await run_phase(env, plan, phase, f"{job.name}, phase {number}", budget=budget)
+        print(f"{label} build={env.build.name} case={job.name} cycles={env.cycle}")
+    env.delay_ranges.clear()
+    await env.finish()
 
 
 async def late_write(dut, seed):
@@ -68,3 +103,17 @@ async def late_write(dut, seed):
 async def ksw_step_late_write(dut):
     """The next digit's DOWN behind a late write of a DOUT pass."""
     await late_write(dut, 641)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def ksw_step_late_older(dut):
+    """An output phase whose passes read a limb that the older threads before it write late.
+
+    DOUT of a later digit or slice and MOUT start once their inputs are loaded,
+    beside the last group of the output phase before. That group's write of one
+    accumulator limb answers WRITE_HOLD_CYCLES late, and the new phase reads the
+    limb, so its passes must wait for the older threads and their write streams.
+    The memory responder reports any read issued over a write that waits for B,
+    and the job must match the model.
+    """
+    await late_writes(dut, 643, late_older_plan, LATE_OLDER_CASES, "KSW_STEP_LATE_OLDER")
