@@ -1,12 +1,17 @@
 """Review cases of the KEYSWITCH phase steps, against the model."""
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
 from agt_env import AxiProfile, Env
 from agt_model import desc as d
 from agt_model.memory import limb_bytes
-from ksw_tests import STREAM_LATENCY, TIMEOUT_US, KeyBuilder, phase_cycles, run_phase
-from ops_tests import prepare
+from ksw_tests import (STREAM_LATENCY, TIMEOUT_US, KeyBuilder, kill_and_rerun, kill_setup,
+                       phase_cycles, run_phase, stop_bound)
+from ops_tests import prepare, settle
+
+# Phase kinds of the testbench's phase probe
+MIN_KIND, MOUT_KIND = 4, 5
 
 # B response delay of every write of one accumulator limb
 WRITE_HOLD_CYCLES = 20000
@@ -117,3 +122,44 @@ async def ksw_step_late_older(dut):
     and the job must match the model.
     """
     await late_writes(dut, 643, late_older_plan, LATE_OLDER_CASES, "KSW_STEP_LATE_OLDER")
+
+
+async def older_kill(dut, seed):
+    """Kills in the first cycle of MIN and of MOUT, each followed by the same job exactly.
+
+    MIN starts behind the last conversion of the last digit's DOUT, whose last
+    group then holds back its transforms, and MOUT starts once MIN has ended,
+    beside DOUT threads that may still run. A kill there stops two phases at
+    once and must still end within the stop bound of the Interface
+    specification, with nothing of the job requested after it. Context 2 keeps
+    its ring filled with NTT and ADD jobs.
+    """
+    env, watch, stream, case = await kill_setup(dut, seed, (d.OP_NTT, d.OP_ADD))
+    build = env.build
+
+    def at_kind(kind):
+        async def wait():
+            for _ in range(case["budget"]):
+                await RisingEdge(dut.clk_i)
+                if int(dut.ksw_phase.value) & 7 == kind:
+                    return
+            raise AssertionError(f"no phase of kind {kind} within {case['budget']} cycles")
+        return wait
+
+    stream.start()
+    for label, kind in (("kill at the start of MIN", MIN_KIND),
+                        ("kill at the start of MOUT", MOUT_KIND)):
+        killed, stop = await kill_and_rerun(env, watch, case, label, lambda *_: True, 0,
+                                            beside=at_kind(kind))
+        print(f"KSW_STEP_OLDER_KILL build={build.name} point={label!r} stop={stop} "
+              f"stop_bound={stop_bound(build, STREAM_LATENCY)}")
+    stream.stop()
+    await settle(env, 400000, "the stream's last jobs")
+    await env.check_registers()
+    await env.finish()
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def ksw_step_older_kill(dut):
+    """Kills while MIN or MOUT runs beside the older threads of the phase before."""
+    await older_kill(dut, 645)

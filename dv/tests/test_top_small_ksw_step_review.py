@@ -7,7 +7,7 @@ import top_runner
 import ksw_step_review_tests  # after top_runner, which puts the model on the path
 
 BUILD = "small"
-TESTS = ["ksw_step_late_write", "ksw_step_late_older"]
+TESTS = ["ksw_step_late_write", "ksw_step_late_older", "ksw_step_older_kill"]
 
 
 @pytest.fixture(scope="module")

@@ -189,8 +189,8 @@ module agt_cmd_seq_slots
 
       // Next phase; threads still running finish as older ones
       if (phase_step_i) begin
-        started_q  <= '0;
-        ended_q    <= '0;
+        started_q <= '0;
+        ended_q <= '0;
         old_left_q <= old_left_q - count_t'(end_old_count) + started_q - ended_q -
             count_t'(end_count);
         if (started_q - ended_q == count_t'(end_count)) begin

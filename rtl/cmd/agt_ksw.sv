@@ -575,24 +575,28 @@ module agt_ksw
   // limbs that those older threads may still write, so the sequencer holds
   // every pass of the phase until no older output thread runs and every
   // earlier pass has ended (acc_wait_o).
+  // A held thread must not become an older one, which would lift its hold,
+  // so DOUT and MOUT step only once every earlier pass has ended.
   logic step_barrier;
   logic step_chain;
   logic step_inputs;
   logic step_loaded;
+  logic step_drained;
   logic step_rule;
 
   assign step_barrier = started_all_i && ended_all_i && older_idle_i && passes_idle_i;
   assign step_chain   = started_all_i && older_idle_i && earlier_idle_i;
   assign step_inputs  = started_all_i && older_idle_i && convs_done_i;
   assign step_loaded  = started_all_i && ended_all_i;
+  assign step_drained = step_inputs && earlier_idle_i;
 
   always_comb begin
     unique case (kind_q)
       KIND_DIN:  step_rule = (slice_q == '0) ? step_chain : step_loaded;
       KIND_DOWN: step_rule = step_chain;
-      KIND_DOUT: step_rule = step_inputs && (slice_more || digit_more || special_done_i);
+      KIND_DOUT: step_rule = step_drained && (slice_more || digit_more || special_done_i);
       KIND_MIN:  step_rule = step_loaded;
-      KIND_MOUT: step_rule = step_inputs;
+      KIND_MOUT: step_rule = step_drained;
       default:   step_rule = step_barrier;
     endcase
   end

@@ -61,6 +61,7 @@ def step_rule(kind, last_digit_slice, levels):
     barrier = started and ended and older and passes
     chain = started and older and earlier
     inputs = started and older and convs
+    drained = inputs and earlier
     loaded = started and ended
     if kind == TABLE:
         return barrier
@@ -71,9 +72,9 @@ def step_rule(kind, last_digit_slice, levels):
     if kind == DOWN:
         return chain
     if kind == DOUT:
-        return inputs and special if last_digit_slice == "last" else inputs
+        return drained and special if last_digit_slice == "last" else drained
     if kind == MOUT:
-        return inputs
+        return drained
     return False
 
 

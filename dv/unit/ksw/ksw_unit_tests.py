@@ -119,6 +119,31 @@ async def ksw_shapes(dut):
 
 
 @cocotb.test(**TIMEOUT)
+async def ksw_late_transforms(dut):
+    """A transform unit that takes the next task only while one runs, so transforms back up.
+
+    The last conversion group of an output phase then waits at the NTT when the
+    next DIN or MIN starts, and its forward transforms must yield to that phase's
+    inverse transforms (rule 2), while the next DOUT or MOUT converts beside its
+    passes.
+    """
+    env = await setup(dut, 55)
+    env.ready_prob = 0.8
+    env.rate_model = True
+    await run_shapes(env, [SHAPES[2], SHAPES[4], SHAPES[6]], [1], "late transforms")
+    late = sum(rules.late_transforms for _, _, rules in env.finished)
+    early = sum(rules.early_conversions for _, _, rules in env.finished)
+    print(f"KSW_UNIT_LATE build={env.geo.build} jobs={len(env.finished)} cycles={env.cycle} "
+          f"late_transforms={late} early_conversions={early}")
+    if not late:
+        env.fail("no forward transform of an older group waited for an inverse transform")
+    if not early:
+        env.fail("no conversion ran beside a pass of the phase before")
+    assert not env.failures, "\n".join(env.failures[:20])
+    env.check()
+
+
+@cocotb.test(**TIMEOUT)
 async def ksw_two_slots(dut):
     """Two KEYSWITCH jobs of different contexts at once, with late streams and B responses."""
     env = await setup(dut, 52)
