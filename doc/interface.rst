@@ -647,9 +647,12 @@ limbs first. The job never reads a workspace limb before it has written it,
 so the workspace needs no initial contents, and its contents after the job
 are undefined.
 
-The job reads every source limb before it writes any destination limb, so
-ADDR2 or ADDR3 may equal ADDR0. A partial overlap of a destination with the
-source gives undefined destination contents.
+The job reads the source in its digits and again in the ModDown of each
+accumulator. A ModDown writes destination limb i only after it has read source
+limb i, and the job runs the ModDown of destination 0 first unless ADDR2
+equals ADDR0, in which case it runs that of destination 1 first. ADDR2 or
+ADDR3 may therefore equal ADDR0. A destination that partly overlaps the source
+gives undefined destination contents.
 
 The table at ADDR1 has T = ceil(64·R/N) limbs with R = ceil(l/α)·(1 + l + K) +
 4 + l records. Values not listed are ignored.

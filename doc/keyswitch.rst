@@ -65,27 +65,36 @@ partition, and agt_ksw_pass opens, tracks and closes the pass streams.
        component c a pass that multiplies the buffer with key limb (j, c, m)
        and adds accumulator limb m unless this is its first write, with the
        result written back to accumulator limb m
-   * - DOWN
-     - the own limbs t of digit j
-     - load source limb t into the thread's buffer, then per component as in
-       DOUT
    * - MIN
      - the slice's special limbs k of component c
      - load accumulator limb l + k, INTT under p_k, MULC by (P/p_k)^-1
    * - MOUT
      - every ciphertext limb i
      - BCONV with the negated factors into the thread's buffer (-conv), NTT,
-       then a pass that forms MODSWITCH of accumulator limb i and -conv with
-       c0 = P^-1 and c2 = q_i - 1 into destination limb i on the last slice,
-       or adds -conv into accumulator limb i on an earlier one
+       then on an earlier slice a pass that adds -conv into accumulator limb
+       i, and on the last slice a MAC of source limb i, key limb (t, c, i) of
+       its own digit t and -conv into the buffer (w), and a pass that forms
+       MODSWITCH of accumulator limb i and w with c0 = P^-1 and c2 = q_i - 1
+       into destination limb i
 
-Each digit runs DIN of its first input slice, then DOWN and DOUT of that
-slice, and then DIN and DOUT of every further slice. Each component runs MIN
-and MOUT once per slice of the special limbs. The first write of an
-accumulator limb is a MUL (digit 0, slice 0 in DOUT, and digit 0 in DOWN),
-every later one a MAC, so the workspace needs no initial contents.
-Every source limb is read in the digit phases, before any destination limb is
-written, so a destination may equal the source.
+Each digit runs DIN and DOUT once per input slice, and each component runs
+MIN and MOUT once per slice of the special limbs. The workspace needs no
+initial contents, because the first write of every accumulator limb stores.
+agt_ksw gives each DOUT thread its own program for that. A thread whose limb
+is written for the first time runs MUL, which is every thread of digit 0's
+first slice and, in digit 1's first slice, the threads of digit 0's own limbs.
+Every later write is a MAC. When the source is a single digit (l ≤ α), no
+digit writes a ciphertext limb. The first ModDown slice then stores -conv with
+ADDC of the zero record instead of adding it, and a ModDown in one slice
+finishes with MULC by P^-1 instead of MODSWITCH and reads no accumulator
+limb.
+
+The MOUT threads walk the limbs in order, so agt_ksw steps the key polynomial
+of the own digit on every α-th thread. A MOUT thread reads its source limb in
+the MAC and writes its destination limb in the pass after it, which issues
+only once the MAC has completed. agt_ksw runs the ModDown of component 1 first
+when ADDR2 equals ADDR0, so a destination equal to the source is written only
+in the last ModDown, limb by limb behind its reads.
 
 .. list-table:: Operands of the pass of each program
    :header-rows: 1
@@ -107,9 +116,21 @@ written, so a destination may equal the source.
      - -conv
      - accumulator limb
      - accumulator limb
-   * - MODSWITCH, last ModDown slice
+   * - store, first ModDown slice of a single digit
      - -conv
+     -
      - accumulator limb
+   * - own-limb MAC, last ModDown slice
+     - -conv, overwritten by w
+     - source limb, key limb of the own digit
+     -
+   * - MODSWITCH, last ModDown slice
+     - w
+     - accumulator limb
+     - destination limb
+   * - MULC, single digit in one ModDown slice
+     - w
+     -
      - destination limb
 
 Every output thread holds one buffer of a ring of nine, so eight output
@@ -125,11 +146,14 @@ Passes and their streams
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 agt_ksw_pass keeps two passes of the job slot. Pass p owns stream ids 3p
-(first read stream, the key limb or the accumulator limb), 3p + 1 (second
-read stream, the accumulator limb of a MAC) and 3p + 2 (write stream). A
+(first read stream, the key limb, the accumulator limb or the source limb),
+3p + 1 (second read stream, the accumulator limb of a MAC or the key limb of
+the own-limb MAC) and 3p + 2 (write stream). A pass opens only the streams
+that its operands and result name, so the own-limb MAC has no write stream
+and the store and MULC passes have no read stream. A
 thread asks for the pass of its current step when that step is a pass, or for
 the pass of its next step once the task before it has issued, because that
-task produces the pass's scratchpad operand. A pass behind a load (in DOWN) is
+task produces the pass's scratchpad operand. A pass behind a load is
 asked for only once the load has completed. With KEYSWITCH jobs on two job
 slots, the caps of the open passes of both could otherwise take the landing
 slots that their loads wait for, and no pass would issue. The oldest thread
@@ -222,13 +246,7 @@ it opens afterwards counts as earlier from its opening.
    * - TABLE
      - DIN
      - barrier
-   * - DIN of slice 0
-     - DOWN
-     - started_all, older_idle and earlier_idle
-   * - DOWN
-     - DOUT
-     - started_all, older_idle and earlier_idle
-   * - DIN of a later slice
+   * - DIN
      - DOUT
      - barrier
    * - DOUT with a slice or digit after it
@@ -245,13 +263,9 @@ it opens afterwards counts as earlier from its opening.
      - started_all, older_idle and convs_done
 
 The barriers stay where the next phase reads what the one before wrote. DOUT
-of a later slice and MOUT read accumulator limbs that the passes before them
-wrote, and the data is in memory only after the write stream's last B
-response. DOWN reads and writes only the digit's own accumulator limbs, which
-DIN leaves alone, so it starts once DIN has started its last thread and every
-pass of the phases before DIN has ended. DOUT starts once DOWN has started its
-last thread and every DIN thread has ended, with DOWN's last threads running
-on.
+and MOUT read accumulator limbs that the passes before them wrote, and the
+data is in memory only after the write stream's last B response. DOUT also
+converts the inputs that every DIN thread must have scaled.
 
 DIN and MIN only load their inputs, transform and scale them, so they need
 nothing from the phase before except its input buffers. agt_bconv reads those
@@ -277,11 +291,13 @@ last pass that reads it (rule 3), whichever phase runs meanwhile.
 Concurrent assertions in agt_cmd_seq and agt_ksw_pass check the hazards of
 phases in flight at once. No input buffer is loaded while any thread has a
 BCONV step outstanding, no accumulator limb is read by a pass while another
-pass's write stream to that limb is open, no source limb is loaded after the
+pass's write stream to that limb is open, no workspace limb is read before
+the end record of a write to it, no destination pass issues for limb i before
+as many passes have read source limb i as destination limb i has had writes
+(so each ModDown reads before it writes), no source limb is loaded after the
 first destination pass has issued and no destination pass issues while a DIN
-or DOWN thread runs, MIN loads no special limb while a special-limb thread or
-pass of DOUT is still open, and no pass is opened into a pass entry that is
-in use.
+thread runs, MIN loads no special limb while a special-limb thread or pass of
+DOUT is still open, and no pass is opened into a pass entry that is in use.
 
 Kill and fault
 ~~~~~~~~~~~~~~
@@ -426,40 +442,24 @@ ModDown 1 runs, on spare input buffers, before ModDown 0 ends.
 Differences from the streaming schedule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The RTL keeps the phase and thread structure of agt_ksw and differs from the
-schedule below in these points.
+The RTL keeps the phase and thread structure of agt_ksw. It adds the
+own-limb products in ModDown as the schedule does, so the target shape moves
+the schedule's 1201 limbs (817 reads, the table included, and 384 writes),
+and it differs from the schedule below in these points.
 
-* The product of a digit's own limb with its key limb is added during the
-  digit, in DOWN, with the source limb loaded into the scratchpad. The
-  schedule adds it during ModDown with the source and key limbs streamed and
-  -conv in the scratchpad, which agt_alu can take (two read streams and a
-  scratchpad operand, with the result in the scratchpad). That form is not
-  built. It needs a first-write program per thread in DOUT, because the own
-  limbs of digit 0 are then first written in digit 1, a pass without a write
-  stream in agt_ksw_pass, the own digit's key limb per thread in MOUT, and
-  the store and MULC forms of the pass table for shapes where no digit writes
-  a ciphertext limb. Ours writes each own limb's accumulator once more per
-  component and reads it back in every digit after the first, so the target
-  shape moves 1345 limbs (865 reads, the table included, and 480 writes)
-  instead of 1201 (817 and 384), and ModDown reads no source limb. Every
-  source read then falls in the digit phases, before the first destination
-  write.
 * Phases overlap only as the section Phase steps gives it. The next DIN or
   MIN starts once the last conversion of the phase before has completed, and
   the last digit converts its special limbs first (rules 1 and 7). There are
   no spare input buffers, so no input of the next window loads before that
-  conversion. DOUT of a later slice and MOUT start behind a barrier, and DOWN
-  waits for every pass of the DOUT before it, rather than for the passes of
-  its own accumulator limbs only.
+  conversion. DOUT and MOUT start behind a barrier, rather than waiting for
+  the passes of their own accumulator limbs only.
 * The transforms of a phase's last group do not wait for the next phase's
   inverse transforms (rule 2). In our form the next digit's DOUT starts only
-  once DOWN has started its last thread and the older DOUT threads have
-  ended, so holding back those transforms would hold back the next DOUT with
-  them. Transforms issue oldest thread first.
-* Two-stream passes are not spread among single-stream ones (rule 6). With
-  the own-limb products in DOWN, every DOUT pass of digit 0 is a MUL with one
-  read stream and every DOUT pass of a later digit a MAC with two, so a DOUT
-  has nothing to spread them among.
+  once the older DOUT threads and their passes have ended, so holding back
+  those transforms would hold back the next DOUT with them. Transforms issue oldest thread first.
+* Two-stream passes are not spread among single-stream ones (rule 6). Only
+  the DOUT of digit 1 has both, the MULs of digit 0's own limbs and the MACs
+  of the other limbs, and its threads run in limb order.
 * The ring has nine buffers and eight threads instead of ten buffers, so F is
   C - T - 9 rather than C - T - 10.
 * Passes open in the order of the threads, oldest first, and not in the

@@ -14,9 +14,9 @@ from ksw_tests import (STREAM_LATENCY, TIMEOUT_US, KeyBuilder, Stream, alu_wait_
                        wait_victim)
 from ops_tests import background, prepare, ring_base, settle
 
-# Workspace limb and block of MID_JOB_SHAPE that digit 1's DOWN reads first.
-# Digit 0 writes accumulator limb 2 of component 0, and the MAC of the digit's
-# own limb 2 reads it back on its second read stream.
+# Workspace limb and block of MID_JOB_SHAPE that the first ModDown reads first.
+# Digit 0 writes accumulator limb 2 of component 0, an own limb of digit 1, and
+# the MODSWITCH pass of limb 2 reads it back.
 OWN_ACCUMULATOR_LIMB = 2
 MID_PASS_BLOCK = 5
 
@@ -221,9 +221,10 @@ def own_accumulator_block(case):
 
 
 async def accumulator_error(dut, seed):
-    """SLVERR on the second read stream of a MAC pass, with another context's ADD queued.
+    """SLVERR on the accumulator read stream of a ModDown pass, with another context's ADD
+    queued.
 
-    The block is in the accumulator limb that digit 1's DOWN reads back first.
+    The block is in the accumulator limb that the first ModDown reads back first.
     An ADD of context 2 is submitted at that block's AR. The job must end with
     READ and the block's address in FAULT_ADDR (Key switching, Streams), the
     ADD must wait at most four agt_alu tasks at the largest N beyond its time

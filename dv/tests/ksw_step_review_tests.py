@@ -13,8 +13,8 @@ WRITE_HOLD_CYCLES = 20000
 
 # Shapes whose output phases are one conversion group of two or three limbs,
 # (log N, Q, K, alpha, l), with the accumulator limb of component 0 whose writes
-# answer late. The limb belongs to the next digit, whose DOWN reads it back with
-# a MAC. At l = 2 digit 0 writes limb 1 with its first output, and at l = 3
+# answer late. The limb is an own limb of the next digit, which ModDown reads
+# back. At l = 2 digit 0 writes limb 1 with its first output, and at l = 3
 # digit 1 writes limb 2 with its second.
 LATE_WRITE_CASES = [((12, 2, 1, 1, 2), 1), ((12, 3, 1, 1, 3), 2), ((12, 4, 1, 1, 3), 2)]
 
@@ -38,14 +38,13 @@ def run_on_model(build, plan):
 
 
 async def late_write(dut, seed):
-    """The next digit's DOWN behind a DOUT pass whose write waits for B.
+    """The phases after a DOUT pass whose write waits for B.
 
     The B responses of one accumulator limb come WRITE_HOLD_CYCLES late. The
-    digit that owns the limb reads it back with a MAC in its DOWN, which starts
-    while the DOUT before it may still have passes open, so the step to DOWN
-    must wait for every pass of that DOUT to end. The memory responder reports
-    any read issued over a write that waits for B, and the job must match the
-    model.
+    next phase starts while the DOUT before it may still have passes open, and
+    the limb is read back by a later phase, which must wait for every pass of
+    that DOUT to end. The memory responder reports any read issued over a write
+    that waits for B, and the job must match the model.
     """
     env = Env(dut, seed)
     await env.start(AxiProfile.fixed(STREAM_LATENCY))
@@ -66,5 +65,5 @@ async def late_write(dut, seed):
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def ksw_step_late_write(dut):
-    """The next digit's DOWN behind a late write of a DOUT pass."""
+    """The phases behind a late write of a DOUT pass."""
     await late_write(dut, 641)

@@ -383,7 +383,7 @@ LARGEST_SHAPES = {"ksw_largest_dnum1": (16, 48, 48, 48, 48),
                   "ksw_largest_dnum2": (16, 48, 24, 24, 48)}
 
 # Probe ksw_phase: [2:0] kind, [4:3] digit or component, [7:5] slice
-PHASE_KINDS = {0: "TABLE", 1: "DIN", 2: "DOUT", 3: "DOWN", 4: "MIN", 5: "MOUT", 7: "idle"}
+PHASE_KINDS = {0: "TABLE", 1: "DIN", 2: "DOUT", 4: "MIN", 5: "MOUT", 7: "idle"}
 
 
 def phase_label(value):
@@ -471,7 +471,7 @@ async def ksw_phase_overlap(dut):
     conversion group of a phase ends, so the next phase's loads start while that
     phase's last transforms and passes still run. Workspace writes of the DOUT
     before must therefore still arrive after the probe shows the next phase, and
-    before DOWN of digit 1 (which waits for them) or the end of the job.
+    before DOUT of digit 1 (which waits for them) or the end of the job.
     """
     env = Env(dut, 640)
     await env.start(AxiProfile.fixed(200))
@@ -508,13 +508,13 @@ async def ksw_phase_overlap(dut):
                      if value & 7 == kind and (value >> 3) & 3 == digit), None)
 
     din = entered(1, 1)
-    down = entered(3, 1)
+    dout = entered(2, 1)
     mod_in = next((cycle for cycle, value in phases if value & 7 == 4), None)
-    if None in (din, down, mod_in):
-        env.error(f"phases not seen: DIN 1 at {din}, DOWN 1 at {down}, MIN at {mod_in}")
+    if None in (din, dout, mod_in):
+        env.error(f"phases not seen: DIN 1 at {din}, DOUT 1 at {dout}, MIN at {mod_in}")
     else:
         least = OVERLAP_LIMBS * limb_bytes(log_n)
-        for label, first, last in (("DIN of digit 1", din, down),
+        for label, first, last in (("DIN of digit 1", din, dout),
                                    ("the first MIN", mod_in, env.cycle)):
             drained = sum(size for cycle, size in written if first <= cycle <= last)
             env.log.info("%s: %d workspace bytes written behind it", label, drained)
@@ -688,10 +688,10 @@ MID_KINDS = {"ksw_work_write_error": "write", "ksw_ecc_error": "ecc",
 
 # Phase codes of ksw_phase for MID_JOB_SHAPE, whose second digit is its last
 PHASE_DOUT_FIRST = 2
-PHASE_DOWN_LAST = 3 | 1 << 3
+PHASE_DOUT_LAST = 2 | 1 << 3
 PHASE_MOUT_FIRST = 5
 PHASE_MOUT_LAST = 5 | 1 << 3
-FAULT_POINTS = {"write": (PHASE_DOUT_FIRST, PHASE_DOWN_LAST),
+FAULT_POINTS = {"write": (PHASE_DOUT_FIRST, PHASE_DOUT_LAST),
                 "ecc": (PHASE_DOUT_FIRST, PHASE_MOUT_LAST),
                 "bounds": (PHASE_DOUT_FIRST, PHASE_MOUT_FIRST)}
 FAULT_CAUSES = {"write": d.CAUSE_WRITE, "ecc": d.CAUSE_ECC, "bounds": d.CAUSE_BOUNDS}
@@ -709,15 +709,14 @@ def work_block(params, job, point):
     """A workspace block that a KEYSWITCH first stores at the given point.
 
     In the first DOUT the accumulator of component 1 takes the last special limb. In
-    the DOWN of the last digit, the accumulator of component 0 takes the digit's
-    first own limb, which only DOUT of the first digit wrote before.
+    the DOUT of the second digit, the accumulator of component 0 takes limb 0, an own
+    limb of the first digit, which no phase wrote before.
     """
-    limbs, alpha = job.limbs, job.alpha
-    extended = limbs + params.p_limbs
+    extended = job.limbs + params.p_limbs
     if point == PHASE_DOUT_FIRST:
         limb = 2 * extended - 1
     else:
-        limb = (-(-limbs // alpha) - 1) * alpha
+        limb = 0
     return job.addr[5] + limb * limb_bytes(params.log_n) + 3 * BLOCK_BYTES
 
 

@@ -61,7 +61,7 @@ def phase_rows(segments, start, end):
 def budget_rows(rows):
     """Measured probe cycles gathered into the budget's phases.
 
-    The probe's TABLE, DIN, DOUT and DOWN of digit j count as digit j, and
+    The probe's TABLE, DIN and DOUT of digit j count as digit j, and
     MIN and MOUT of component c as ModDown acc c. Cycles outside every phase
     (dispatch and the status write) are kept apart.
     """
@@ -72,7 +72,7 @@ def budget_rows(rows):
         words = label.split()
         if words[0] == "TABLE":
             name = "digit 0"
-        elif words[0] in ("DIN", "DOUT", "DOWN"):
+        elif words[0] in ("DIN", "DOUT"):
             name = f"digit {words[1]}"
         elif words[0] in ("MIN", "MOUT"):
             name = f"ModDown acc{words[1]}"

@@ -194,7 +194,7 @@ module agt_cmd_issue
           payload.src_sel  = pass_sel(step.src, pass_i[pick]);
           payload.src1_sel = pass_sel(step.src1, pass_i[pick]);
           payload.src2_sel = pass_sel(step.src2, pass_i[pick]);
-          payload.dst_sel  = '{on: 1'b1, sid: agt_sid_t'(3 * 32'(pass_i[pick]) + 2)};
+          payload.dst_sel  = '{on: !step.to_rows, sid: agt_sid_t'(3 * 32'(pass_i[pick]) + 2)};
         end
       end
       UNIT_PERM: begin

@@ -111,10 +111,10 @@ package agt_cmd_pkg;
     PROG_KS_IN,
     PROG_KS_OUT_MUL,
     PROG_KS_OUT_MAC,
-    PROG_KS_DOWN_MUL,
-    PROG_KS_DOWN_MAC,
+    PROG_KS_MOD_STORE,
     PROG_KS_MOD_ADD,
     PROG_KS_MOD_LAST,
+    PROG_KS_MOD_ONLY,
     PROG_KS_MIN
   } agt_cmd_prog_e;
 
@@ -172,6 +172,7 @@ package agt_cmd_pkg;
     agt_cmd_mem_e mem1;
     agt_cmd_mem_e mem2;
     logic pass;
+    logic to_rows;
     logic consts;
     logic table2;
     logic shared;
@@ -190,6 +191,7 @@ package agt_cmd_pkg;
       mem1: MEM_0,
       mem2: MEM_0,
       pass: 1'b0,
+      to_rows: 1'b0,
       consts: 1'b0,
       table2: 1'b0,
       shared: 1'b0
@@ -252,7 +254,7 @@ package agt_cmd_pkg;
 
   // ALU pass of a key switch on pass streams. Operands BUF_READ0 and BUF_READ1
   // come from the read streams of mem and mem1, and the result goes to the
-  // write stream of mem2.
+  // write stream of mem2, or to the rows of BUF_A with to_rows.
   function automatic agt_cmd_step_t step_pass(input agt_alu_op_e alu, input agt_cmd_buf_e src,
                                               input agt_cmd_buf_e src1, input agt_cmd_buf_e src2,
                                               input agt_cmd_mem_e mem, input agt_cmd_mem_e mem1,
@@ -279,17 +281,27 @@ package agt_cmd_pkg;
     return step_pass(ALU_MUL, BUF_A, BUF_READ0, BUF_A, key, key, acc);
   endfunction
 
-  // Streams a pass step opens, the second read stream only where an operand names it
-  function automatic logic pass_second_read(input agt_alu_op_e alu, input agt_cmd_buf_e src,
-                                            input agt_cmd_buf_e src1, input agt_cmd_buf_e src2);
+  // Own-limb product of a ModDown thread, source limb times the key limb of its
+  // own digit added to -conv in the rows
+  function automatic agt_cmd_step_t step_own();
+    agt_cmd_step_t step;
+    step = step_pass(ALU_MAC, BUF_READ0, BUF_READ1, BUF_A, MEM_0, MEM_3, MEM_0);
+    step.to_rows = 1'b1;
+    return step;
+  endfunction
+
+  // Streams a pass step opens, a read stream only where an operand names it
+  function automatic logic pass_reads(input agt_alu_op_e alu, input agt_cmd_buf_e src,
+                                      input agt_cmd_buf_e src1, input agt_cmd_buf_e src2,
+                                      input agt_cmd_buf_e stream);
     logic [2:0] reads;
     unique case (alu)
       ALU_MAC: reads = 3'b111;
       ALU_MUL, ALU_ADD, ALU_MODSWITCH: reads = 3'b011;
       default: reads = 3'b001;
     endcase
-    return (reads[0] && (src == BUF_READ1)) || (reads[1] && (src1 == BUF_READ1)) ||
-        (reads[2] && (src2 == BUF_READ1));
+    return (reads[0] && (src == stream)) || (reads[1] && (src1 == stream)) ||
+        (reads[2] && (src2 == stream));
   endfunction
 
   function automatic agt_cmd_step_t step_transform(input agt_task_op_e op,
@@ -443,25 +455,34 @@ package agt_cmd_pkg;
           default: step = STEP_END;
         endcase
       end
-      PROG_KS_DOWN_MUL, PROG_KS_DOWN_MAC: begin
-        unique case (pc)
-          4'd0: step = step_load(MEM_0, BUF_A);
-          4'd1: step = step_key(1'b0, prog == PROG_KS_DOWN_MAC);
-          4'd2: step = step_key(1'b1, prog == PROG_KS_DOWN_MAC);
-          default: step = STEP_END;
-        endcase
-      end
-      PROG_KS_MOD_ADD, PROG_KS_MOD_LAST: begin
+      PROG_KS_MOD_STORE, PROG_KS_MOD_ADD: begin
         unique case (pc)
           4'd0: step = step_bconv(BUF_A);
           4'd1: step = step_transform(TASK_NTT, BUF_A);
           4'd2: begin
-            if (prog == PROG_KS_MOD_LAST) begin
-              step = step_pass(ALU_MODSWITCH, BUF_READ0, BUF_A, BUF_READ0, MEM_2, MEM_2, MEM_1);
+            if (prog == PROG_KS_MOD_STORE) begin
+              // ADDC of the zero record, so c1 is value 64(d + 2) + i
+              step = step_pass(ALU_ADDC, BUF_A, BUF_A, BUF_A, MEM_2, MEM_2, MEM_2);
               step.table2 = 1'b1;
             end else begin
               step = step_pass(ALU_ADD, BUF_READ0, BUF_A, BUF_READ0, MEM_2, MEM_2, MEM_2);
             end
+          end
+          default: step = STEP_END;
+        endcase
+      end
+      PROG_KS_MOD_LAST, PROG_KS_MOD_ONLY: begin
+        unique case (pc)
+          4'd0: step = step_bconv(BUF_A);
+          4'd1: step = step_transform(TASK_NTT, BUF_A);
+          4'd2: step = step_own();
+          4'd3: begin
+            if (prog == PROG_KS_MOD_LAST) begin
+              step = step_pass(ALU_MODSWITCH, BUF_READ0, BUF_A, BUF_READ0, MEM_2, MEM_2, MEM_1);
+            end else begin
+              step = step_pass(ALU_MULC, BUF_A, BUF_A, BUF_A, MEM_1, MEM_1, MEM_1);
+            end
+            step.table2 = 1'b1;
           end
           default: step = STEP_END;
         endcase

@@ -536,6 +536,7 @@ module agt_cmd_seq
       .ctx_i          (job_q.ctx),
       .epoch_i        (job_q.epoch),
       .log_n_i        (job_q.log_n),
+      .job_i          (job_q),
       .abort_i        (abort_q),
       .want_i         (pass_want),
       .older_i        (slot_older),
@@ -732,8 +733,7 @@ module agt_cmd_seq
   logic dest_written_q;
 
   for (genvar s = 0; s < THREADS; s++) begin : g_source_reader
-    assign source_reader[s] = slot_q[s].active &&
-        (slot_q[s].prog inside {PROG_KS_IN, PROG_KS_DOWN_MUL, PROG_KS_DOWN_MAC});
+    assign source_reader[s] = slot_q[s].active && (slot_q[s].prog == PROG_KS_IN);
     assign slot_reading_inputs[s] = slot_q[s].active && (slot_q[s].step.unit == UNIT_BCONV);
     assign special_writer[s] = slot_q[s].active && slot_special[s] &&
         (slot_q[s].prog inside {PROG_KS_OUT_MUL, PROG_KS_OUT_MAC});

@@ -3,11 +3,11 @@
 // A KEYSWITCH job runs as a list of phases on the sequencer's thread machinery:
 // the table load, then per digit and input slice an inverse transform of the
 // digit's limbs (DIN) and the conversion and key products of every other limb
-// (DOUT), then the key products of the digit's own limbs (DOWN), and last the
-// ModDown of each component in slices (MIN, MOUT). We hold the phase state,
-// load the next phase's plan while the sequencer waits, and prepare each
-// thread's limb, table indices and five operand and stream addresses ahead of
-// its start.
+// (DOUT), and last the ModDown of each component in slices (MIN, MOUT), which
+// also adds the products of the source limbs with the keys of their own digits.
+// We hold the phase state, load the next phase's plan while the sequencer
+// waits, and prepare each thread's program, limb, table indices and five operand
+// and stream addresses ahead of its start.
 module agt_ksw
   import agt_pkg::*;
   import agt_cmd_pkg::*;
@@ -62,7 +62,6 @@ module agt_ksw
     KIND_TABLE = 3'd0,
     KIND_DIN   = 3'd1,
     KIND_DOUT  = 3'd2,
-    KIND_DOWN  = 3'd3,
     KIND_MIN   = 3'd4,
     KIND_MOUT  = 3'd5,
     KIND_IDLE  = 3'd7
@@ -85,11 +84,15 @@ module agt_ksw
   count_t alpha;
   count_t p_limbs;
   count_t in_bufs;
+  logic single;
 
   assign limbs   = job_i.limbs;
   assign alpha   = job_i.alpha;
   assign p_limbs = job_i.p_limbs;
   assign in_bufs = job_i.in_bufs;
+
+  // One digit writes no ciphertext limb of the accumulators
+  assign single  = !(limbs > alpha);
 
   // Job geometry and the operand overlap check
   num_t qk_q;
@@ -201,6 +204,7 @@ module agt_ksw
   agt_addr_t [MEMS-1:0] base_q;
   num_t [MEMS-1:0] unit_base_q;
   logic [MEMS-1:0] by_slot_q;
+  logic by_digit_q;
   agt_addr_t [MEMS-1:0] oper_end_q;
   logic load_plan;
 
@@ -223,6 +227,7 @@ module agt_ksw
       base_q <= '0;
       unit_base_q <= '0;
       by_slot_q <= '0;
+      by_digit_q <= 1'b0;
       oper_end_q <= '0;
       unique case (kind_q)
         KIND_TABLE: begin
@@ -243,7 +248,7 @@ module agt_ksw
           by_index_q <= 1'b1;
           buf_base_q <= BUF_IDX_W'(job_i.table_limbs);
           shift_index_q <= 1'b0;
-          // DOWN threads may still run, so the operand ends stay those of DOWN
+          // DOUT threads may still run, so the operand ends stay those of DOUT
           oper_end_q[MEM_0] <= last_q[KSW_OPER_SOURCE];
           oper_end_q[MEM_1] <= last_q[KSW_OPER_KEY];
           oper_end_q[MEM_2] <= last_q[KSW_OPER_WORK];
@@ -260,25 +265,19 @@ module agt_ksw
             unit_base_q[MEM_2] <= comp_q ? lk_q : '0;
           end
         end
-        KIND_DOUT, KIND_DOWN: begin
-          if (kind_q == KIND_DOUT) begin
-            prog_q  <= ((digit_q == '0) && (slice_q == '0)) ? PROG_KS_OUT_MUL : PROG_KS_OUT_MAC;
-            count_q <= count_t'(lk_q) - dlen_q;
-            // The last digit converts the special limbs first and then wraps to
-            // limb 0, so ModDown can load them while its other limbs still run
-            if (!digit_more) begin
-              m_start_q   <= dend_q;
-              skip_from_q <= count_t'(lk_q);
-              skip_to_q   <= '0;
-            end else begin
-              m_start_q   <= (dstart_q == '0) ? dend_q : '0;
-              skip_from_q <= dstart_q;
-              skip_to_q   <= dend_q;
-            end
+        KIND_DOUT: begin
+          prog_q  <= PROG_KS_OUT_MAC;
+          count_q <= count_t'(lk_q) - dlen_q;
+          // The last digit converts the special limbs first and then wraps to
+          // limb 0, so ModDown can load them while its other limbs still run
+          if (!digit_more) begin
+            m_start_q   <= dend_q;
+            skip_from_q <= count_t'(lk_q);
+            skip_to_q   <= '0;
           end else begin
-            prog_q <= (digit_q == '0) ? PROG_KS_DOWN_MUL : PROG_KS_DOWN_MAC;
-            count_q <= dlen_q;
-            m_start_q <= dstart_q;
+            m_start_q   <= (dstart_q == '0) ? dend_q : '0;
+            skip_from_q <= dstart_q;
+            skip_to_q   <= dend_q;
           end
           base_q[MEM_0] <= job_i.addr0;
           base_q[MEM_1] <= job_i.addr4;
@@ -297,14 +296,26 @@ module agt_ksw
           oper_end_q[MEM_4] <= last_q[KSW_OPER_WORK];
         end
         default: begin
-          prog_q <= (k0_q + n_in_q < p_limbs) ? PROG_KS_MOD_ADD : PROG_KS_MOD_LAST;
+          // Where one digit wrote no ciphertext limb, the first slice stores and
+          // a lone slice finishes with MULC instead of MODSWITCH
+          if (k0_q + n_in_q < p_limbs) begin
+            prog_q <= (single && (slice_q == '0)) ? PROG_KS_MOD_STORE : PROG_KS_MOD_ADD;
+          end else begin
+            prog_q <= (single && (slice_q == '0)) ? PROG_KS_MOD_ONLY : PROG_KS_MOD_LAST;
+          end
           count_q <= limbs;
           last_q_phase <= second_q && !(k0_q + n_in_q < p_limbs);
+          base_q[MEM_0] <= job_i.addr0;
           base_q[MEM_1] <= comp_q ? job_i.addr3 : job_i.addr2;
           base_q[MEM_2] <= job_i.addr5;
+          base_q[MEM_3] <= job_i.addr4;
           unit_base_q[MEM_2] <= comp_q ? lk_q : '0;
+          unit_base_q[MEM_3] <= comp_q ? qk_q : '0;
+          by_digit_q <= 1'b1;
+          oper_end_q[MEM_0] <= last_q[KSW_OPER_SOURCE];
           oper_end_q[MEM_1] <= comp_q ? last_q[KSW_OPER_DEST1] : last_q[KSW_OPER_DEST0];
           oper_end_q[MEM_2] <= last_q[KSW_OPER_WORK];
+          oper_end_q[MEM_3] <= last_q[KSW_OPER_KEY];
         end
       endcase
     end
@@ -380,9 +391,6 @@ module agt_ksw
                 kind_q <= KIND_DIN;
               end
               KIND_DIN: begin
-                kind_q <= (slice_q == '0) ? KIND_DOWN : KIND_DOUT;
-              end
-              KIND_DOWN: begin
                 kind_q <= KIND_DOUT;
               end
               KIND_DOUT: begin
@@ -443,6 +451,21 @@ module agt_ksw
       (gen_count_q != count_q);
   assign cursor_next = (cursor_q + 1'b1 == skip_from_q) ? skip_to_q : cursor_q + 1'b1;
 
+  // Key of the own digit of a ModDown limb. MOUT walks limbs 0 to l - 1 in
+  // order, so the digit's key polynomial steps on every alpha-th limb.
+  num_t   own_key_q;
+  count_t own_end_q;
+
+  always_ff @(posedge clk_i) begin
+    if (state_q != K_READY) begin
+      own_key_q <= '0;
+      own_end_q <= alpha;
+    end else if (gen_start && (cursor_q + 1'b1 == own_end_q)) begin
+      own_key_q <= own_key_q + qk2_q;
+      own_end_q <= own_end_q + alpha;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gen_stage_q  <= '0;
@@ -486,6 +509,8 @@ module agt_ksw
   num_t   g1_slot_alt_q;
   logic   g1_special_q;
   logic   g1_group_last_q;
+  logic   g1_first_q;
+  num_t   g1_own_key_q;
 
   always_ff @(posedge clk_i) begin
     if (gen_start) begin
@@ -493,6 +518,9 @@ module agt_ksw
       g1_slot_alt_q <= num_t'(cursor_q) + q_less_l_q;
       g1_special_q <= (cursor_q >= limbs);
       g1_group_last_q <= (group_q == GROUP_END) || (gen_count_q + 1'b1 == count_q);
+      // The own limbs of digit 0 are first written by digit 1, every other limb by digit 0
+      g1_first_q <= (slice_q == '0) && ((digit_q == '0) || ((digit_q == 2'd1) && (cursor_q < dstart_q)));
+      g1_own_key_q <= by_digit_q ? own_key_q : '0;
     end
   end
 
@@ -503,13 +531,16 @@ module agt_ksw
   index_t g2_index_q;
   index_t g2_index2_q;
   logic g2_group_last_q;
+  logic g2_first_q;
 
   assign g2_slot = g1_special_q ? g1_slot_alt_q : num_t'(g1_limb_q);
 
   always_ff @(posedge clk_i) begin
     for (int unsigned x = 0; x < MEMS; x++) begin
-      g2_unit_q[x] <= unit_base_q[x] + (by_slot_q[x] ? g2_slot : num_t'(g1_limb_q));
+      g2_unit_q[x] <= unit_base_q[x] + ((x == 32'(MEM_3)) ? g1_own_key_q : '0) +
+          (by_slot_q[x] ? g2_slot : num_t'(g1_limb_q));
     end
+    g2_first_q <= g1_first_q;
     g2_slot_q <= agt_limb_t'(g2_slot);
     g2_index_q <= index_base_q + (shift_index_q ? index_t'(g1_limb_q) << 6 : index_t'(g1_limb_q));
     g2_index2_q <= index2_base_q + index_t'(g1_limb_q);
@@ -522,6 +553,7 @@ module agt_ksw
   index_t g3_index_q;
   index_t g3_index2_q;
   logic g3_group_last_q;
+  logic g3_first_q;
 
   always_ff @(posedge clk_i) begin
     for (int unsigned x = 0; x < MEMS; x++) begin
@@ -531,6 +563,7 @@ module agt_ksw
     g3_index_q <= g2_index_q;
     g3_index2_q <= g2_index2_q;
     g3_group_last_q <= g2_group_last_q;
+    g3_first_q <= g2_first_q;
   end
 
   // Generation stage 4: addresses
@@ -539,6 +572,7 @@ module agt_ksw
   index_t next_index_q;
   index_t next_index2_q;
   logic next_group_last_q;
+  logic next_first_q;
 
   always_ff @(posedge clk_i) begin
     if (gen_stage_q == 3'(GEN_STAGES - 1)) begin
@@ -549,6 +583,7 @@ module agt_ksw
       next_index_q <= g3_index_q;
       next_index2_q <= g3_index2_q;
       next_group_last_q <= g3_group_last_q;
+      next_first_q <= g3_first_q;
     end
   end
 
@@ -559,36 +594,32 @@ module agt_ksw
   // Phase issue by dependency
   //
   // A phase that reads what the one before wrote waits for every thread and
-  // pass of it (barrier). DOWN reads and writes only the digit's own
-  // accumulator limbs and no input buffer, so it starts behind the digit's
-  // first DIN once the passes of the phases before DIN have ended, and DOUT
-  // starts behind DOWN once the DIN threads have ended. The next DIN or MIN
-  // only loads the input buffers, so it starts once every conversion of DOUT
-  // or MOUT has completed, while their transforms and passes drain. MIN behind
-  // the last digit also waits for the special limbs, which that digit converts
-  // first, to be written back.
+  // pass of it (barrier). The next DIN or MIN only loads the input buffers, so
+  // it starts once every conversion of DOUT or MOUT has completed, while their
+  // transforms and passes drain. MIN behind the last digit also waits for the
+  // special limbs, which that digit converts first, to be written back.
   logic step_barrier;
-  logic step_chain;
   logic step_inputs;
   logic step_rule;
 
   assign step_barrier = started_all_i && ended_all_i && older_idle_i && passes_idle_i;
-  assign step_chain   = started_all_i && older_idle_i && earlier_idle_i;
   assign step_inputs  = started_all_i && older_idle_i && convs_done_i;
 
   always_comb begin
     unique case (kind_q)
-      KIND_DIN:  step_rule = (slice_q == '0) ? step_chain : step_barrier;
-      KIND_DOWN: step_rule = step_chain;
       KIND_DOUT: step_rule = step_inputs && (slice_more || digit_more || special_done_i);
       KIND_MOUT: step_rule = step_inputs;
       default:   step_rule = step_barrier;
     endcase
   end
 
+  logic unused_earlier;
+  assign unused_earlier = earlier_idle_i;
+
   assign step_ok_o = (state_q == K_READY) && !last_q_phase && step_rule;
   assign phase_o = phase_code_q;
-  assign prog_o = prog_q;
+  // A DOUT thread's program is MUL on the first write of its limb
+  assign prog_o = ((prog_q == PROG_KS_OUT_MAC) && next_first_q) ? PROG_KS_OUT_MUL : prog_q;
   assign count_o = count_q;
   assign width_o = width_q;
   assign per_o = per_q;

@@ -26,6 +26,7 @@ module agt_ksw_pass
     input  agt_ctx_t                                 ctx_i,
     input  agt_epoch_t                               epoch_i,
     input  agt_logn_t                                log_n_i,
+    input  agt_cmd_job_t                             job_i,
     input  logic                                     abort_i,
     input  logic          [ THREADS-1:0]             want_i,
     input  logic          [ THREADS-1:0]             older_i,
@@ -163,7 +164,7 @@ module agt_ksw_pass
 
   // Caps from the other job slots' load streams at the opening
   logic [JOB_W:0] others;
-  logic second;
+  roles_t ask_need;
 
   always_comb begin
     others = '0;
@@ -174,9 +175,23 @@ module agt_ksw_pass
     end
   end
 
-  assign second = pass_second_read(
-      want_step_i[ask].alu, want_step_i[ask].src, want_step_i[ask].src1, want_step_i[ask].src2
+  // Roles of the asked pass. Every pass has at least one stream, and a pass
+  // whose result stays in the rows has no write stream.
+  assign ask_need[0] = pass_reads(
+      want_step_i[ask].alu,
+      want_step_i[ask].src,
+      want_step_i[ask].src1,
+      want_step_i[ask].src2,
+      BUF_READ0
   );
+  assign ask_need[1] = pass_reads(
+      want_step_i[ask].alu,
+      want_step_i[ask].src,
+      want_step_i[ask].src1,
+      want_step_i[ask].src2,
+      BUF_READ1
+  );
+  assign ask_need[ROLE_WRITE] = !want_step_i[ask].to_rows;
 
   // Opening, one stream at a time and never while aborting
   logic open_any;
@@ -402,8 +417,8 @@ module agt_ksw_pass
             pc: want_pc_i[ask],
             issued: 1'b0,
             completed: 1'b0,
-            need: {1'b1, second, 1'b1},
-            to_open: {1'b1, second, 1'b1},
+            need: ask_need,
+            to_open: ask_need,
             opened: '0,
             ended: '0,
             discarded: '0,
@@ -520,6 +535,107 @@ module agt_ksw_pass
   else $error("agt_ksw_pass %0d job started with streams open", JOB);
   assert property (@(posedge clk_i) disable iff (!rst_ni) end_valid_i |-> (end_i.job == agt_job_t'(JOB)))
   else $error("agt_ksw_pass %0d end record of another job slot", JOB);
+
+  // Limb order of a key switch, by limb index into its operands. A ModDown
+  // writes destination limb i only after a pass has read source limb i, and a
+  // workspace limb is read only after the end record of a write to it.
+  localparam int unsigned ORDER_LIMBS = 256;
+
+  typedef logic [7:0] order_limb_t;
+
+  longint unsigned limb_bytes;
+  longint unsigned source_bytes;
+  longint unsigned work_bytes;
+  int unsigned source_reads[ORDER_LIMBS];
+  int unsigned dest_writes[ORDER_LIMBS];
+  bit work_written[ORDER_LIMBS];
+  agt_addr_t [1:0] dest_base;
+  logic dest_early;
+  logic work_unwritten;
+  logic unused_job;
+
+  assign dest_base = {job_i.addr3, job_i.addr2};
+  assign unused_job = ^job_i;
+
+  assign limb_bytes = longint'(9) << (job_i.log_n - 1);
+  assign source_bytes = limb_bytes * longint'(job_i.limbs);
+  assign work_bytes = limb_bytes * 2 * (longint'(job_i.limbs) + longint'(job_i.p_limbs));
+
+  function automatic logic in_range(input agt_addr_t addr, input agt_addr_t base,
+                                    input longint unsigned bytes);
+    return (longint'(addr) >= longint'(base)) && (longint'(addr) < longint'(base) + bytes);
+  endfunction
+
+  function automatic order_limb_t limb_of(input agt_addr_t addr, input agt_addr_t base,
+                                          input longint unsigned bytes);
+    return order_limb_t'((longint'(addr) - longint'(base)) / bytes);
+  endfunction
+
+  always_comb begin
+    order_limb_t limb;
+    limb = '0;
+    dest_early = 1'b0;
+    work_unwritten = 1'b0;
+    if (job_i.opcode == OP_KEYSWITCH) begin
+      for (int unsigned p = 0; p < PASSES; p++) begin
+        for (int unsigned c = 0; c < 2; c++) begin
+          if (issue_hit[p] && pass_q[p].need[ROLE_WRITE] && in_range(
+                  pass_addr_q[p][ROLE_WRITE], dest_base[c], source_bytes
+              )) begin
+            limb = limb_of(pass_addr_q[p][ROLE_WRITE], dest_base[c], limb_bytes);
+            dest_early = dest_early || (source_reads[limb] <= dest_writes[limb]);
+          end
+        end
+      end
+      if (open_load && (open_role != 2'(ROLE_WRITE)) && in_range(
+              pass_addr_q[open_pass][open_role], job_i.addr5, work_bytes
+          )) begin
+        limb = limb_of(pass_addr_q[open_pass][open_role], job_i.addr5, limb_bytes);
+        work_unwritten = !work_written[limb];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    order_limb_t limb;
+    if (start_i) begin
+      for (int unsigned i = 0; i < ORDER_LIMBS; i++) begin
+        source_reads[i] <= 0;
+        dest_writes[i]  <= 0;
+        work_written[i] <= 1'b0;
+      end
+    end else if (job_i.opcode == OP_KEYSWITCH) begin
+      for (int unsigned p = 0; p < PASSES; p++) begin
+        for (int unsigned r = 0; r < ROLE_WRITE; r++) begin
+          if (done_hit[p] && pass_q[p].need[r] && in_range(
+                  pass_addr_q[p][r], job_i.addr0, source_bytes
+              )) begin
+            limb = limb_of(pass_addr_q[p][r], job_i.addr0, limb_bytes);
+            source_reads[limb] <= source_reads[limb] + 1;
+          end
+        end
+        for (int unsigned c = 0; c < 2; c++) begin
+          if (issue_hit[p] && pass_q[p].need[ROLE_WRITE] && in_range(
+                  pass_addr_q[p][ROLE_WRITE], dest_base[c], source_bytes
+              )) begin
+            limb = limb_of(pass_addr_q[p][ROLE_WRITE], dest_base[c], limb_bytes);
+            dest_writes[limb] <= dest_writes[limb] + 1;
+          end
+        end
+        if (end_valid_i && (end_pass == pass_t'(p)) && (end_role == 2'(ROLE_WRITE)) && in_range(
+                pass_addr_q[p][ROLE_WRITE], job_i.addr5, work_bytes
+            )) begin
+          limb = limb_of(pass_addr_q[p][ROLE_WRITE], job_i.addr5, limb_bytes);
+          work_written[limb] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !dest_early)
+  else $error("agt_ksw_pass %0d destination limb written before its source limb was read", JOB);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !work_unwritten)
+  else $error("agt_ksw_pass %0d workspace limb read before its first write ended", JOB);
 `endif
 
 endmodule

@@ -30,6 +30,7 @@ TESTS = [
     "rate_add",
     "rate_modswitch",
     "stream_operands",
+    "moddown_own_limb_passes",
     "stream_degrees_and_moduli",
     "stream_mixed_traffic",
     "stream_err_mid_pass",

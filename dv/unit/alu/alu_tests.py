@@ -9,7 +9,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, Lock, ReadOnly, RisingEdge
 
 import alu_ref
 import unit_bench
-from alu_ref import ADD, MAC, MODSWITCH, MUL, RED
+from alu_ref import ADD, MAC, MODSWITCH, MUL, MULC, RED
 
 SMALL = os.environ.get("AGT_ALU_BUILD") == "small"
 BUILD = "small" if SMALL else "full"
@@ -783,6 +783,32 @@ async def stream_operands(dut):
         await run_stream_batch(bench, rng, tasks)
         count += len(tasks)
     dut._log.info(f"{count} stream tasks exact")
+
+
+@cocotb.test()
+async def moddown_own_limb_passes(dut):
+    """The ModDown passes of a key switch: a MAC of two read streams (source and key limb)
+    and -conv in the rows, with w written over -conv, then MODSWITCH of an accumulator
+    stream and w, or MULC of w, to a write stream."""
+    rng = random.Random(23)
+    bench = Bench(dut)
+    await bench.start(400000)
+    for log_n in (LOG_N[0], LOG_N[-1]):
+        layout = layouts()
+        q = alu_ref.random_prime(rng, rng.randrange(18, 37))
+        macs = [Task(rng, MAC, log_n, q, layout, seq=k % SEQS, dst_as="c", streams="ab")
+                for k in range(4)]
+        await run_stream_batch(bench, rng, macs)
+        finish = []
+        for k, mac in enumerate(macs):
+            if k % 2 == 0:
+                finish.append(Task(rng, MODSWITCH, log_n, q, layout, seq=mac.seq, b=mac.expected,
+                                   share={"b": mac.dst}, streams="a", dst_stream=True))
+            else:
+                finish.append(Task(rng, MULC, log_n, q, layout, seq=mac.seq, a=mac.expected,
+                                   share={"a": mac.dst}, dst_stream=True))
+        await run_stream_batch(bench, rng, finish)
+    dut._log.info("own-limb MAC and finishing passes exact")
 
 
 @cocotb.test()

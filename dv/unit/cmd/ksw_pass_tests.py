@@ -14,7 +14,7 @@ JOB = 1
 JOB_SLOTS = {"full": 4, "small": 2}[BUILD]
 LOAD_BASE = {"full": 4, "small": 8}[BUILD]
 CAUSE_READ, CAUSE_WRITE, CAUSE_ECC = 0x06, 0x07, 0x08
-MUL, MAC, ADD, MODSWITCH = 0, 1, 2, 3
+MUL, MAC, ADD, MODSWITCH, OWN, STORE, MULC = range(7)
 MEM_BITS = 20
 
 
@@ -23,16 +23,22 @@ def pass_cap(others):
     return min(14, (32 - 4 - others * LOAD_BASE) // 2)
 
 
+# Operand address (MEM index) of the first and second read stream and of the write stream
+MEMS_OF_KIND = {MUL: (1, None, 2), MAC: (3, 4, 4), ADD: (2, None, 2), MODSWITCH: (2, None, 1),
+                OWN: (0, 3, None), STORE: (None, None, 2), MULC: (None, None, 1)}
+
+
 def streams(thread, kind, log_n, others=0):
     """(role, write, address, cap) of each stream the pass of a step kind opens."""
     base = (thread + 1) << 24
-    mem = {MUL: (1, None, 2), MAC: (3, 4, 4), ADD: (2, None, 2), MODSWITCH: (2, None, 1)}[kind]
-    reads = 2 if mem[1] is not None else 1
-    cap = pass_cap(others) // reads
-    expected = [(0, 0, base + (mem[0] << MEM_BITS), cap)]
-    if mem[1] is not None:
-        expected.append((1, 0, base + (mem[1] << MEM_BITS), cap))
-    expected.append((2, 1, base + (mem[2] << MEM_BITS), 0))
+    mem = MEMS_OF_KIND[kind]
+    reads = sum(m is not None for m in mem[:2])
+    cap = pass_cap(others) // max(reads, 1)
+    expected = []
+    for role, index in enumerate(mem):
+        if index is not None:
+            write = int(role == 2)
+            expected.append((role, write, base + (index << MEM_BITS), 0 if write else cap))
     return expected
 
 
@@ -89,7 +95,7 @@ class Bench:
         for thread, (pc, kind) in self.want.items():
             mask |= 1 << thread
             pcs |= pc << (4 * thread)
-            kinds |= kind << (2 * thread)
+            kinds |= kind << (3 * thread)
         self.dut.want_i.value = mask
         self.dut.want_pc_i.value = pcs
         self.dut.want_kind_i.value = kinds
@@ -168,8 +174,8 @@ async def open_issue_retire(dut):
     bench = Bench(dut, 1)
     for log_n in (12, 14, 16):
         dut.log_n_i.value = log_n
-        for kind in (MUL, MAC, ADD, MODSWITCH):
-            thread = kind + 2
+        for kind in (MUL, MAC, ADD, MODSWITCH, OWN, STORE, MULC):
+            thread = kind
             bench.opens.clear()
             bench.set_pc(thread, 2)
             bench.set_want(thread, 2, kind)
@@ -357,3 +363,102 @@ async def earlier_phase_passes(dut):
     await bench.wait_idle()
     if not int(dut.earlier_idle_o.value):
         raise AssertionError("earlier passes left after the retire")
+
+
+@cocotb.test()
+async def moddown_own_then_finish(dut):
+    """A ModDown thread's own-limb MAC opens two read streams and no write stream, and its
+    finishing pass opens behind it in the other entry while it runs."""
+    await start(dut)
+    bench = Bench(dut, 25)
+    for finish in (MODSWITCH, MULC):
+        bench.opens.clear()
+        bench.set_pc(5, 2)
+        bench.set_want(5, 2, OWN)
+        own = await bench.wait_ready(5)
+        check_opens(bench.opens, 5, OWN, 13, own)
+        await bench.issue(5)
+        # The thread asks for the pass of its next step once the MAC has issued
+        bench.opens.clear()
+        bench.set_want(5, 3, finish)
+        await ClockCycles(dut.clk_i, 30)
+        later = [entry for entry in bench.opens]
+        if later and later[0][0] // 3 == own:
+            raise AssertionError(f"finishing pass opened into the entry of the MAC: {later}")
+        await bench.done(5)
+        for role in (0, 1):
+            await bench.end(3 * own + role)
+        bench.set_pc(5, 3)
+        last = await bench.wait_ready(5)
+        bench.clear_want(5)
+        if last == own:
+            raise AssertionError("finishing pass shares the entry of the MAC")
+        check_opens(bench.opens, 5, finish, 13, last)
+        await bench.issue(5)
+        await bench.done(5)
+        for sid, *_ in bench.opens:
+            await bench.end(sid)
+        await bench.wait_idle()
+        bench.set_pc(5, 0)
+    if bench.faults:
+        raise AssertionError(f"fault without an error: {bench.faults}")
+
+
+@cocotb.test()
+async def moddown_abort_discards_open_roles(dut):
+    """An abort discards only the roles that the unissued passes opened: the two reads of an
+    own-limb MAC and the write of a store."""
+    await start(dut)
+    bench = Bench(dut, 29)
+    bench.set_pc(0, 2)
+    bench.set_want(0, 2, OWN)
+    own = await bench.wait_ready(0)
+    bench.set_pc(1, 2)
+    bench.set_want(1, 2, STORE)
+    store = await bench.wait_ready(1)
+    await FallingEdge(dut.clk_i)
+    dut.abort_i.value = 1
+    bench.clear_want(0)
+    bench.clear_want(1)
+    for _ in range(50):
+        await RisingEdge(dut.clk_i)
+        if bench.discards:
+            break
+    expected = (0b011 << (3 * own)) | (0b100 << (3 * store))
+    if bench.discards != [expected]:
+        raise AssertionError(f"discards {bench.discards}, expected [{expected:#b}]")
+    for sid in (3 * own, 3 * own + 1, 3 * store + 2):
+        await bench.end(sid, err=1)
+    await bench.wait_idle()
+    await ClockCycles(dut.clk_i, 2)
+    if bench.faults:
+        raise AssertionError(f"discarded passes gave a cause: {bench.faults}")
+    await FallingEdge(dut.clk_i)
+    dut.abort_i.value = 0
+
+
+@cocotb.test()
+async def moddown_causes(dut):
+    """A failed source read of the own-limb MAC gives READ with its block, and a failed write
+    of a MULC pass gives WRITE."""
+    await start(dut)
+    bench = Bench(dut, 33)
+    cases = [(OWN, {1: 0x6400}, 1, CAUSE_READ, (CAUSE_READ, 0x6400)),
+             (MULC, {2: 0x7000}, 0, 0, (CAUSE_WRITE, 0x7000))]
+    for kind, errors, alu_err, cause, expected in cases:
+        bench.faults.clear()
+        bench.opens.clear()
+        bench.set_pc(6, 2)
+        bench.set_want(6, 2, kind)
+        pass_index = await bench.wait_ready(6)
+        bench.clear_want(6)
+        await bench.issue(6)
+        await bench.done(6, err=alu_err, cause=cause)
+        for sid, *_ in bench.opens:
+            role = sid - 3 * pass_index
+            address = errors.get(role)
+            await bench.end(sid, err=int(address is not None), err_addr=address or 0)
+        await bench.wait_idle()
+        await ClockCycles(dut.clk_i, 2)
+        if bench.faults != [expected]:
+            raise AssertionError(f"kind {kind}: faults {bench.faults}, expected {expected}")

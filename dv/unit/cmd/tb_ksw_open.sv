@@ -50,7 +50,7 @@ module tb_ksw_open
           2'd0: want_step[j][s] = prog_step(PROG_KS_OUT_MUL, 4'd2);
           2'd1: want_step[j][s] = prog_step(PROG_KS_OUT_MAC, 4'd3);
           2'd2: want_step[j][s] = prog_step(PROG_KS_MOD_ADD, 4'd2);
-          default: want_step[j][s] = prog_step(PROG_KS_MOD_LAST, 4'd2);
+          default: want_step[j][s] = prog_step(PROG_KS_MOD_LAST, 4'd3);
         endcase
       end
     end
@@ -66,6 +66,7 @@ module tb_ksw_open
         .ctx_i          (agt_ctx_t'(j + 1)),
         .epoch_i        ('0),
         .log_n_i        (agt_logn_t'(12)),
+        .job_i          ('0),
         .abort_i        (1'b0),
         .want_i         (want_i[j]),
         .older_i        ('0),

@@ -10,7 +10,7 @@ module tb_ksw_pass
     input  logic      [4:0]                           log_n_i,
     input  logic      [THREADS-1:0]                   want_i,
     input  logic      [THREADS-1:0][PC_W-1:0]         want_pc_i,
-    input  logic      [THREADS-1:0][1:0]              want_kind_i,
+    input  logic      [THREADS-1:0][2:0]              want_kind_i,
     input  logic      [THREADS-1:0][PC_W-1:0]         pc_i,
     input  logic      [THREAD_W-1:0]                  oldest_i,
     output logic      [THREADS-1:0]                   ready_o,
@@ -47,17 +47,21 @@ module tb_ksw_pass
 
   localparam int unsigned JOB = 1;
 
-  // Pass steps by kind: key product of component 0 as MUL or MAC, ModDown ADD or MODSWITCH
+  // Pass steps by kind: key product as MUL or MAC, ModDown ADD, MODSWITCH, own-limb
+  // MAC into the rows, store and MULC
   agt_cmd_step_t [THREADS-1:0] want_step;
   agt_addr_t [THREADS-1:0][MEMS-1:0] addr;
 
   for (genvar s = 0; s < THREADS; s++) begin : g_thread
     always_comb begin
       unique case (want_kind_i[s])
-        2'd0: want_step[s] = prog_step(PROG_KS_OUT_MUL, 4'd2);
-        2'd1: want_step[s] = prog_step(PROG_KS_OUT_MAC, 4'd3);
-        2'd2: want_step[s] = prog_step(PROG_KS_MOD_ADD, 4'd2);
-        default: want_step[s] = prog_step(PROG_KS_MOD_LAST, 4'd2);
+        3'd0: want_step[s] = prog_step(PROG_KS_OUT_MUL, 4'd2);
+        3'd1: want_step[s] = prog_step(PROG_KS_OUT_MAC, 4'd3);
+        3'd2: want_step[s] = prog_step(PROG_KS_MOD_ADD, 4'd2);
+        3'd3: want_step[s] = prog_step(PROG_KS_MOD_LAST, 4'd3);
+        3'd4: want_step[s] = prog_step(PROG_KS_MOD_LAST, 4'd2);
+        3'd5: want_step[s] = prog_step(PROG_KS_MOD_STORE, 4'd2);
+        default: want_step[s] = prog_step(PROG_KS_MOD_ONLY, 4'd3);
       endcase
     end
     for (genvar m = 0; m < MEMS; m++) begin : g_mem
@@ -81,6 +85,7 @@ module tb_ksw_pass
       .ctx_i          (agt_ctx_t'(5)),
       .epoch_i        (agt_epoch_t'(7)),
       .log_n_i        (agt_logn_t'(log_n_i)),
+      .job_i          ('0),
       .abort_i        (abort_i),
       .want_i         (want_i),
       .older_i        ('0),

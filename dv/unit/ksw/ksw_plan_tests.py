@@ -12,9 +12,15 @@ ROW_WIDTH = {"full": 256, "small": 64}[BUILD]
 LOG_N_MAX = {"full": 16, "small": 14}[BUILD]
 BANK_DEPTH = 7296
 RING = 9
-TABLE, DIN, DOUT, DOWN, MIN, MOUT, IDLE = 0, 1, 2, 3, 4, 5, 7
-NAMES = {TABLE: "TABLE", DIN: "DIN", DOUT: "DOUT", DOWN: "DOWN", MIN: "MIN", MOUT: "MOUT",
-         IDLE: "idle"}
+TABLE, DIN, DOUT, MIN, MOUT, IDLE = 0, 1, 2, 4, 5, 7
+NAMES = {TABLE: "TABLE", DIN: "DIN", DOUT: "DOUT", MIN: "MIN", MOUT: "MOUT", IDLE: "idle"}
+# Limb programs of agt_cmd_prog_e that the threads of DOUT and MOUT run
+PROG_KS_OUT_MUL, PROG_KS_OUT_MAC = 14, 15
+PROG_KS_MOD_STORE, PROG_KS_MOD_ADD, PROG_KS_MOD_LAST, PROG_KS_MOD_ONLY = 16, 17, 18, 19
+PROG_NAMES = {14: "OUT_MUL", 15: "OUT_MAC", 16: "MOD_STORE", 17: "MOD_ADD", 18: "MOD_LAST",
+              19: "MOD_ONLY"}
+ADDR_BASE = 1 << 32
+ADDR_STRIDE = 1 << 28
 WATCHDOG_CYCLES = 50_000
 LEVELS = ("started_all_i", "ended_all_i", "older_idle_i", "convs_done_i", "special_done_i",
           "passes_idle_i", "earlier_idle_i")
@@ -47,7 +53,6 @@ def expected_plan(shape):
         outer = [limb for limb in range(limbs) if limb not in own] + specials
         slices = -(-len(own) // buffers)
         plan.append((DIN, digit, own, slices))
-        plan.append((DOWN, digit, own, 1))
         plan.append((DOUT, digit, outer, slices))
     slices = -(-p_limbs // buffers)
     for component in (0, 1):
@@ -59,14 +64,9 @@ def expected_plan(shape):
 def step_rule(kind, last_digit_slice, levels):
     started, ended, older, convs, special, passes, earlier = levels
     barrier = started and ended and older and passes
-    chain = started and older and earlier
     inputs = started and older and convs
-    if kind in (TABLE, MIN):
+    if kind in (TABLE, MIN, DIN):
         return barrier
-    if kind == DIN:
-        return chain if last_digit_slice == "first" else barrier
-    if kind == DOWN:
-        return chain
     if kind == DOUT:
         return inputs and special if last_digit_slice == "last" else inputs
     if kind == MOUT:
@@ -127,8 +127,8 @@ class PlanBench:
         dut.in_bufs_i.value = input_buffers(*self.shape)
         dut.table_limbs_i.value = table_limbs(*self.shape)
         dut.log_n_i.value = log_n
-        base = 1 << 32
-        dut.addr_i.value = sum((base + index * (1 << 28)) << (48 * index) for index in range(6))
+        dut.addr_i.value = sum((ADDR_BASE + index * ADDR_STRIDE) << (48 * index)
+                               for index in range(6))
         await FallingEdge(dut.clk_i)
         dut.setup_i.value = 1
         await FallingEdge(dut.clk_i)
@@ -177,10 +177,13 @@ class PlanBench:
                           f"levels {shown}, ready {ready} last {last}, intended {wanted}")
             go = ready and int(dut.next_valid_o.value) and started < count
             limb = int(dut.next_limb_o.value)
+            prog = int(dut.prog_o.value)
+            addresses = int(dut.next_addr_o.value)
             await Timer(1, unit="ps")
             if waiting is None and last and started == count:
                 return seen
             if go and self.rng.random() < 0.6:
+                self.check_thread(code, limb, prog, addresses)
                 seen[-1][2].append(limb)
                 self.threads.append(Thread(phase, limb, limb >= q_limbs, self.cycle, self.rng))
                 started += 1
@@ -194,6 +197,40 @@ class PlanBench:
                   f"cycles, at phase {phase} 0x{seen[-1][0] if seen else 0:02x}, "
                   f"{started} of {count} threads started")
         return seen
+
+    def check_thread(self, code, limb, prog, addresses):
+        """The program and the ModDown operand addresses of a thread at its start."""
+        log_n, q_limbs, p_limbs, alpha, limbs = self.shape
+        kind, index, slice_ = code & 7, (code >> 3) & 3, code >> 5
+        single = limbs <= alpha
+        wanted = None
+        if kind == DOUT:
+            # Digit 0 writes every limb outside it first, digit 1 the own limbs of digit 0
+            first = slice_ == 0 and (index == 0 or (index == 1 and limb < alpha))
+            wanted = PROG_KS_OUT_MUL if first else PROG_KS_OUT_MAC
+        elif kind == MOUT:
+            slices = -(-p_limbs // input_buffers(*self.shape))
+            last = slice_ == slices - 1
+            if single and slice_ == 0:
+                wanted = PROG_KS_MOD_ONLY if last else PROG_KS_MOD_STORE
+            else:
+                wanted = PROG_KS_MOD_LAST if last else PROG_KS_MOD_ADD
+            limb_bytes = 9 << (log_n - 1)
+            address = [(addresses >> (48 * m)) & ((1 << 48) - 1) for m in range(5)]
+            poly = 2 * (limb // alpha) + index
+            expected = {0: ADDR_BASE + limb * limb_bytes,
+                        1: ADDR_BASE + (2 + index) * ADDR_STRIDE + limb * limb_bytes,
+                        2: ADDR_BASE + 5 * ADDR_STRIDE
+                        + (index * (limbs + p_limbs) + limb) * limb_bytes,
+                        3: ADDR_BASE + 4 * ADDR_STRIDE
+                        + (poly * (q_limbs + p_limbs) + limb) * limb_bytes}
+            for mem, value in expected.items():
+                if address[mem] != value:
+                    self.fail(f"MOUT {index} limb {limb}: operand {mem} at 0x{address[mem]:x}, "
+                              f"intended 0x{value:x}")
+        if wanted is not None and prog != wanted:
+            self.fail(f"{NAMES[kind]} {index} slice {slice_} limb {limb}: program "
+                      f"{PROG_NAMES.get(prog, prog)}, intended {PROG_NAMES[wanted]}")
 
     def position(self, plan, seen, phase):
         """first, last or other: the DIN of a digit's first slice, the DOUT of the last digit's
@@ -233,7 +270,7 @@ def check_plan(bench, plan, seen):
         wanted, count = sorted(entry[2]), entry[3]
         if len(slices) != count:
             bench.fail(f"{label}: {len(slices)} slices, intended {count}")
-        if kind in (DIN, MIN, DOWN):
+        if kind in (DIN, MIN):
             limbs_seen = sorted(limb for _, threads in slices for limb in threads)
             if limbs_seen != wanted:
                 bench.fail(f"{label}: limbs {limbs_seen}, intended {wanted}")

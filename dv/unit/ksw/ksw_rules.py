@@ -158,6 +158,9 @@ class Rules:
         self.aborted = False
         # Read and write streams of one range open at once, resolved when a pass takes them
         self.pairs = []
+        # A write stream opened over a read stream that a pass already took, resolved when
+        # a pass takes the write stream, which must issue after the reading pass completed
+        self.after = []
         # Loads of the next phase's inputs beside the passes of the phase before: source
         # loads of digit j beside key streams of an earlier digit, and accumulator loads
         # of ModDown beside any open stream
@@ -390,6 +393,8 @@ class Rules:
             if write and not other["write"] and live:
                 if both_streams and not other["owner"].users:
                     self.pairs.append((other["owner"], owner))
+                elif both_streams:
+                    self.after.append((other["owner"], owner))
                 else:
                     self.fail(f"write of 0x{start:x} while a read of 0x{other['start']:x} is "
                               f"open")
@@ -415,7 +420,16 @@ class Rules:
         return transfer
 
     def _pairs(self, task):
-        """Read and write streams of one range open together must belong to one pass."""
+        """Read and write streams of one range open together must belong to one pass, or the
+        pass that writes must issue after the pass that read has completed."""
+        waiting = []
+        for read, written in self.after:
+            if not written.users:
+                waiting.append((read, written))
+            elif written.users[0] is task and read.users[0].completed is None:
+                self.fail(f"write of 0x{written.start:x} while a read of 0x{read.start:x} is "
+                          f"open")
+        self.after = waiting
         kept = []
         for read, written in self.pairs:
             if not read.users and not written.users:

@@ -68,12 +68,10 @@ class Trace:
                 self.task(NTT, limb=shape.slot_limb(limb), src_row=self.ring, dst_row=self.ring)
                 for component in (0, 1):
                     self.key_pass(digit, component, limb, self.ring)
-            for limb in own:
-                self.task(LOAD, limb=limb, dst_row=self.ring, mem_addr=shape.limb(0, limb))
-                for component in (0, 1):
-                    self.key_pass(digit, component, limb, self.ring)
         down = shape.down_record
-        for component in (0, 1):
+        # The ModDown that writes over the source runs second
+        components = (1, 0) if shape.addr[2] == shape.addr[0] else (0, 1)
+        for component in components:
             for special in range(shape.p_limbs):
                 row = self.input_row(special)
                 limb = shape.limbs + special
@@ -87,12 +85,25 @@ class Trace:
                           dst_row=self.ring, table_row=self.table,
                           table_idx=RECORD * (down + 4 + limb))
                 self.task(NTT, limb=limb, src_row=self.ring, dst_row=self.ring)
-                self.stream(0, False, shape.limb(5, component * shape.extended + limb))
-                self.stream(2, True, shape.limb(2 + component, limb))
-                self.task(ALU, subop=MODSWITCH, limb=limb, src_sel=(1, 0), src1_row=self.ring,
-                          dst_sel=(1, 2), table_row=self.table,
-                          table_idx=RECORD * (down + 1) + limb)
+                # Own-limb product added to -conv in the ring buffer
+                self.stream(0, False, shape.limb(0, limb))
+                self.stream(1, False, shape.key_limb(limb // shape.alpha, component, limb))
+                self.task(ALU, subop=MAC, limb=limb, src_sel=(1, 0), src1_sel=(1, 1),
+                          src2_row=self.ring, dst_row=self.ring)
                 self.events.append(("end", 0))
+                self.events.append(("end", 1))
+                # One digit writes no ciphertext limb, so MULC finishes without it
+                if shape.digits > 1:
+                    self.stream(0, False, shape.limb(5, component * shape.extended + limb))
+                self.stream(2, True, shape.limb(2 + component, limb))
+                if shape.digits > 1:
+                    self.task(ALU, subop=MODSWITCH, limb=limb, src_sel=(1, 0),
+                              src1_row=self.ring, dst_sel=(1, 2), table_row=self.table,
+                              table_idx=RECORD * (down + 1) + limb)
+                    self.events.append(("end", 0))
+                else:
+                    self.task(ALU, subop=MULC, limb=limb, src_row=self.ring, dst_sel=(1, 2),
+                              table_row=self.table, table_idx=RECORD * (down + 1) + limb)
                 self.events.append(("end", 2))
         return self.events
 

@@ -34,7 +34,9 @@ module tb_ksw_plan
     output logic [    COUNT_W-1:0] count_o,
     output logic                   last_o,
     output logic                   next_valid_o,
-    output logic [     LIMB_W-1:0] next_limb_o
+    output logic [     LIMB_W-1:0] next_limb_o,
+    output logic [            7:0] prog_o,
+    output agt_addr_t [MEMS-1:0]   next_addr_o
 );
 
   // The initial value is the point of this flop, it holds before any reset
@@ -73,6 +75,7 @@ module tb_ksw_plan
 
   logic [COUNT_W-1:0] count;
   agt_limb_t next_limb;
+  agt_cmd_prog_e prog;
 
   agt_ksw #(
       .JOB(1)
@@ -95,7 +98,7 @@ module tb_ksw_plan
       .overlap_o        (overlap_o),
       .step_ok_o        (step_ok_o),
       .phase_o          (phase_o),
-      .prog_o           (),
+      .prog_o           (prog),
       .count_o          (count),
       .width_o          (),
       .per_o            (),
@@ -109,10 +112,11 @@ module tb_ksw_plan
       .next_table_idx_o (),
       .next_table_idx2_o(),
       .next_group_last_o(),
-      .next_addr_o      ()
+      .next_addr_o      (next_addr_o)
   );
 
   assign count_o = COUNT_W'(count);
   assign next_limb_o = next_limb;
+  assign prog_o = 8'(prog);
 
 endmodule
