@@ -88,7 +88,7 @@ RING_BUFFERS = 10
 # phase in flight
 RTL_RING_BUFFERS = 9
 RTL_THREADS = 8
-FORMS = ("plan", "rtl", "rtl-moddown")
+FORMS = ("plan", "rtl", "rtl-down")
 # Landing slots per port that a KEYSWITCH owns while its passes run: each of the
 # two open ALU passes and the limb load stream have a fixed cap
 PASS_SLOTS = 14
@@ -281,8 +281,9 @@ class KeySwitchPlan:
         self.build = build
         self.form = form
         self.rtl = form != "plan"
-        # Own-limb products added in ModDown from source streams, as the plan has them
-        self.own_in_moddown = form != "rtl"
+        # Own-limb products added in ModDown from source streams, as the plan has them,
+        # or in a DOWN phase of each digit, as an earlier form of the RTL did
+        self.own_in_moddown = form != "rtl-down"
         if self.rtl:
             # The RTL holds back the last group behind a later slice's DIN or behind MIN only
             late_groups = min(late_groups, 1)

@@ -36,7 +36,9 @@ module tb_ksw_plan
     output logic [    COUNT_W-1:0] count_o,
     output logic                   last_o,
     output logic                   next_valid_o,
-    output logic [     LIMB_W-1:0] next_limb_o
+    output logic [     LIMB_W-1:0] next_limb_o,
+    output logic [            7:0] prog_o,
+    output agt_addr_t [MEMS-1:0]   next_addr_o
 );
 
   // The initial value is the point of this flop, it holds before any reset
@@ -75,6 +77,7 @@ module tb_ksw_plan
 
   logic [COUNT_W-1:0] count;
   agt_limb_t next_limb;
+  agt_cmd_prog_e prog;
 
   agt_ksw #(
       .JOB(1)
@@ -99,7 +102,7 @@ module tb_ksw_plan
       .yield_o          (yield_o),
       .acc_wait_o       (acc_wait_o),
       .phase_o          (phase_o),
-      .prog_o           (),
+      .prog_o           (prog),
       .count_o          (count),
       .width_o          (),
       .per_o            (),
@@ -113,10 +116,11 @@ module tb_ksw_plan
       .next_table_idx_o (),
       .next_table_idx2_o(),
       .next_group_last_o(),
-      .next_addr_o      ()
+      .next_addr_o      (next_addr_o)
   );
 
   assign count_o = COUNT_W'(count);
   assign next_limb_o = next_limb;
+  assign prog_o = 8'(prog);
 
 endmodule
