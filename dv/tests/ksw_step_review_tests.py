@@ -123,8 +123,8 @@ async def ksw_step_late_older(dut):
     await late_writes(dut, 643, late_older_plan, LATE_OLDER_CASES, "KSW_STEP_LATE_OLDER")
 
 
-async def older_kill(dut, seed):
-    """Kills in the first cycle of MIN and of MOUT, each followed by the same job exactly.
+async def older_kill(dut, seed, points):
+    """Kills in the first cycle of MIN or of MOUT, each followed by the same job exactly.
 
     MIN starts behind the last conversion of the last digit's DOUT, whose last
     group then holds back its transforms, and MOUT starts once MIN has ended,
@@ -146,8 +146,7 @@ async def older_kill(dut, seed):
         return wait
 
     stream.start()
-    for label, kind in (("kill at the start of MIN", MIN_KIND),
-                        ("kill at the start of MOUT", MOUT_KIND)):
+    for label, kind in points:
         killed, stop = await kill_and_rerun(env, watch, case, label, lambda *_: True, 0,
                                             beside=at_kind(kind))
         print(f"KSW_STEP_OLDER_KILL build={build.name} point={label!r} stop={stop} "
@@ -158,7 +157,23 @@ async def older_kill(dut, seed):
     await env.finish()
 
 
+KILL_AT_MIN = ("kill at the start of MIN", MIN_KIND)
+KILL_AT_MOUT = ("kill at the start of MOUT", MOUT_KIND)
+
+
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
-async def ksw_step_older_kill(dut):
-    """Kills while MIN or MOUT runs beside the older threads of the phase before."""
-    await older_kill(dut, 645)
+async def ksw_step_min_kill(dut):
+    """A kill while MIN runs beside the held transforms of the last digit's DOUT."""
+    await older_kill(dut, 645, [KILL_AT_MIN])
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def ksw_step_mout_kill(dut):
+    """A kill while MOUT starts beside the older threads of the phase before."""
+    await older_kill(dut, 646, [KILL_AT_MOUT])
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def ksw_step_kill_twice(dut):
+    """A kill at the start of MIN, the exact job after it, then a kill at the start of MOUT."""
+    await older_kill(dut, 645, [KILL_AT_MIN, KILL_AT_MOUT])
