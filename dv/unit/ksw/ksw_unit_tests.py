@@ -135,6 +135,8 @@ async def ksw_late_transforms(dut):
     early = sum(rules.early_conversions for _, _, rules in env.finished)
     print(f"KSW_UNIT_LATE build={env.geo.build} jobs={len(env.finished)} cycles={env.cycle} "
           f"late_transforms={late} early_conversions={early}")
+    if not late:
+        env.fail("no forward transform of an older group waited for an inverse transform")
     if not early:
         env.fail("no conversion ran beside a pass of the phase before")
     assert not env.failures, "\n".join(env.failures[:20])
