@@ -204,10 +204,22 @@ class PlanBench:
         kind, index, slice_ = code & 7, (code >> 3) & 3, code >> 5
         single = limbs <= alpha
         wanted = None
+        limb_bytes = 9 << (log_n - 1)
+        address = [(addresses >> (48 * m)) & ((1 << 48) - 1) for m in range(5)]
+        expected = {}
         if kind == DOUT:
             # Digit 0 writes every limb outside it first, digit 1 the own limbs of digit 0
             first = slice_ == 0 and (index == 0 or (index == 1 and limb < alpha))
             wanted = PROG_KS_OUT_MUL if first else PROG_KS_OUT_MAC
+            # Key limbs by slot limb, accumulator limbs by extended limb
+            extended = limb if limb < q_limbs else limbs + limb - q_limbs
+            for component in (0, 1):
+                poly = 2 * index + component
+                expected[1 + 2 * component] = (ADDR_BASE + 4 * ADDR_STRIDE
+                                               + (poly * (q_limbs + p_limbs) + limb) * limb_bytes)
+                expected[2 + 2 * component] = (ADDR_BASE + 5 * ADDR_STRIDE
+                                               + (component * (limbs + p_limbs) + extended)
+                                               * limb_bytes)
         elif kind == MOUT:
             slices = -(-p_limbs // input_buffers(*self.shape))
             last = slice_ == slices - 1
@@ -215,8 +227,6 @@ class PlanBench:
                 wanted = PROG_KS_MOD_ONLY if last else PROG_KS_MOD_STORE
             else:
                 wanted = PROG_KS_MOD_LAST if last else PROG_KS_MOD_ADD
-            limb_bytes = 9 << (log_n - 1)
-            address = [(addresses >> (48 * m)) & ((1 << 48) - 1) for m in range(5)]
             poly = 2 * (limb // alpha) + index
             expected = {0: ADDR_BASE + limb * limb_bytes,
                         1: ADDR_BASE + (2 + index) * ADDR_STRIDE + limb * limb_bytes,
@@ -224,10 +234,10 @@ class PlanBench:
                         + (index * (limbs + p_limbs) + limb) * limb_bytes,
                         3: ADDR_BASE + 4 * ADDR_STRIDE
                         + (poly * (q_limbs + p_limbs) + limb) * limb_bytes}
-            for mem, value in expected.items():
-                if address[mem] != value:
-                    self.fail(f"MOUT {index} limb {limb}: operand {mem} at 0x{address[mem]:x}, "
-                              f"intended 0x{value:x}")
+        for mem, value in expected.items():
+            if address[mem] != value:
+                self.fail(f"{NAMES[kind]} {index} limb {limb}: operand {mem} at "
+                          f"0x{address[mem]:x}, intended 0x{value:x}")
         if wanted is not None and prog != wanted:
             self.fail(f"{NAMES[kind]} {index} slice {slice_} limb {limb}: program "
                       f"{PROG_NAMES.get(prog, prog)}, intended {PROG_NAMES[wanted]}")
