@@ -418,8 +418,8 @@ land on entry to these phases.
    * - Workspace store error
      - first DOUT, on the accumulator limb of component 1 for the last
        special limb
-     - DOWN of the last digit, on the accumulator limb of component 0 for
-       the digit's first own limb
+     - DOUT of the last digit, on the accumulator limb of component 0 for
+       limb 0, which that DOUT writes first
    * - Double-bit error
      - first DOUT, the next word the job stores in bank 0
      - MOUT of component 1, likewise
@@ -482,7 +482,7 @@ decryption check.
      - Phase steps of the Key switching document. One KEYSWITCH at N = 2^12,
        l = Q = 8, α = K = 4 and 200-cycle latency, exact against the model.
        The workspace writes whose B arrives after the phase probe shows DIN
-       of digit 1 (up to DOWN of digit 1) and after it shows the first MIN
+       of digit 1 (up to DOUT of digit 1) and after it shows the first MIN
        (up to the job's end) must add up to at least two limbs each, so DIN
        and MIN start behind the last conversion of the DOUT before them and
        not behind its last pass. The small build measured 13.3 and 8 limbs.
@@ -519,7 +519,7 @@ reports the same figures against the budget with that context streaming
 (``ksw_budget.py --other-streams 1``) together with the NTT context's result
 blocks per cycle alone and beside the job. Only the full build's job alone
 is held to a target, by a test of its own. For each run the probe's phases are also gathered into the
-budget's phases (TABLE, DIN, DOUT and DOWN of digit j as digit j, MIN and
+budget's phases (TABLE, DIN and DOUT of digit j as digit j, MIN and
 MOUT of component c as ModDown) and printed beside the budget's cycles. The
 largest degree of a prefetch table hit, from the probe ``pf_degree_max``,
 is printed with whether it reached the cap of 16, and a degree above 16

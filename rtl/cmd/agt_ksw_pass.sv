@@ -506,22 +506,6 @@ module agt_ksw_pass
                      pass_q[p].valid |-> ((pass_q[p].opened | pass_q[p].to_open) & ~pass_q[p].need) == '0)
     else $error("agt_ksw_pass %0d stream opened that its pass does not use", JOB);
   end
-  // An accumulator limb is read only after the write stream of the pass
-  // before it on that limb has ended, which with phases in flight at once
-  // depends on the sequencer's step rules rather than on a barrier
-  for (genvar p = 0; p < PASSES; p++) begin : g_hazard
-    for (genvar q = 0; q < PASSES; q++) begin : g_other
-      if (p != q) begin : g_pair
-        assert property (@(posedge clk_i) disable iff (!rst_ni)
-                         open_load && (open_pass == pass_t'(p)) &&
-                         (open_role != 2'(ROLE_WRITE)) &&
-                         pass_q[q].valid && pass_q[q].need[ROLE_WRITE] &&
-                         !pass_q[q].ended[ROLE_WRITE] |->
-                         (pass_addr_q[p][open_role] != pass_addr_q[q][ROLE_WRITE]))
-        else $error("agt_ksw_pass %0d read of a limb whose write stream is still open", JOB);
-      end
-    end
-  end
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    grant && phase_step_i && !start_i |=> pass_q[$past(
       free_pass
@@ -628,6 +612,36 @@ module agt_ksw_pass
           limb = limb_of(pass_addr_q[p][ROLE_WRITE], job_i.addr5, limb_bytes);
           work_written[limb] <= 1'b1;
         end
+      end
+    end
+  end
+
+  // An accumulator limb is read only after the write stream of the pass
+  // before it on that limb has ended, which with phases in flight at once
+  // depends on the sequencer's step rules rather than on a barrier. Source
+  // reads are left out, because a destination that partly overlaps the
+  // source is allowed and only leaves the destination undefined.
+  logic open_work;
+
+  assign open_work = (job_i.opcode != OP_KEYSWITCH) || in_range(
+      pass_addr_q[open_pass][open_role], job_i.addr5, work_bytes
+  );
+
+  for (genvar p = 0; p < PASSES; p++) begin : g_hazard
+    for (genvar q = 0; q < PASSES; q++) begin : g_other
+      if (p != q) begin : g_pair
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+                         open_load && (open_pass == pass_t'(p)) &&
+                         (open_role != 2'(ROLE_WRITE)) && open_work &&
+                         pass_q[q].valid && pass_q[q].need[ROLE_WRITE] &&
+                         !pass_q[q].ended[ROLE_WRITE] |->
+                         (pass_addr_q[p][open_role] != pass_addr_q[q][ROLE_WRITE]))
+        else
+          $error(
+              "agt_ksw_pass %0d read of limb 0x%0h whose write stream is still open",
+              JOB,
+              pass_addr_q[p][open_role]
+          );
       end
     end
   end
