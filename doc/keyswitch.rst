@@ -327,54 +327,50 @@ Measured rate
 ~~~~~~~~~~~~~
 
 ``make ksw-rate`` measured the small build at N = 2^14, l = Q = 24, α = 8
-and K = 8 with 200-cycle latency. The job took 832,026 cycles, a multiplier
-utilization of 44.7%. The budget of the RTL's form gives 850,675 cycles
-(43.7%) and that of the streaming schedule 754,546 (49.3%). The prefetcher
-claimed 99.2% of the blocks it issued (13,226 of 13,337), and its degree
-reached its cap of 16. Before the phases were stepped by dependency the job
-took 880,490 cycles (42.2%).
+and K = 8 with 200-cycle latency. The job took 792,074 cycles, a multiplier
+utilization of 46.9%. The budget of the streaming schedule gives 754,546
+cycles (49.3%), and the script's rtl-moddown form, which like the RTL adds
+the own-limb products in ModDown, 828,564 (44.9%). The prefetcher claimed
+99.5% of the blocks it issued (13,047 of 13,106), and its degree reached its
+cap of 16. With the own-limb products in DOWN the job took 832,026 cycles
+(44.7%), and before the phases were stepped by dependency 880,490 (42.2%).
 
 .. list-table:: Small build, cycles per phase, ``make ksw-rate``
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 40 30 30
 
    * - Digit or ModDown
      - DIN or MIN
-     - DOWN
      - DOUT or MOUT
    * - Digit 0
-     - 19,710
-     - 15,508
-     - 112,815
+     - 34,002
+     - 90,095
    * - Digit 1
-     - 33,735
-     - 16,683
-     - 144,463
+     - 45,721
+     - 102,231
    * - Digit 2
-     - 49,366
-     - 8,712
-     - 146,835
+     - 55,821
+     - 115,701
    * - ModDown 0
-     - 56,130
-     -
-     - 77,415
+     - 56,576
+     - 103,004
    * - ModDown 1
-     - 50,694
-     -
-     - 98,324
+     - 53,250
+     - 134,037
 
 A phase's cycles run from its start to the start of the next one. DIN of the
-next digit and MIN now start behind the last conversion of the phase before,
-so the last group's transforms and passes show under DIN or MIN, and DOWN's
-passes show under DOUT. The table load (1,400 cycles) and the cycles before
-the first phase (236) are not in the table. The digits are bound by the one
-read port. Digit 1 reads 144 limbs (8 source limbs in DIN, 40 source, key and
-accumulator limbs in DOWN and 96 key and accumulator limbs in DOUT), 165,888
-cycles at 64 bytes per cycle, where the schedule reads 88, because it adds
-the own-limb products in ModDown and so reads no accumulator limb of digit
-0's own limbs in digit 1.
+next digit and MIN start behind the last conversion of the phase before, so
+the last group's transforms and passes show under DIN or MIN. The table load
+(1,400 cycles) and the cycles before the first phase (236) are not in the
+table. The digits are bound by the one read port. Digit 1 reads 88 limbs (8
+source limbs in DIN, and 48 key and 32 accumulator limbs in DOUT, whose
+passes on digit 0's own limbs are its first writes), 101,376 cycles at 64
+bytes per cycle. Each ModDown reads 80 limbs (8 special, 24 source, 24 key
+and 24 accumulator limbs) and holds the ALU and the NTT for 114,688 cycles
+each, so it is now the longest part of the job after digit 2.
 
-The same target measured the full build at the target shape. The job took
+The same target measured the full build at the target shape, with the
+own-limb products still added in DOWN. The job took
 1,799,114 cycles, a utilization of 60.9%, which misses the 70% target. The
 budget of the RTL's form gives 1,747,103 cycles (62.8%) and that of the
 streaming schedule 1,466,407 (74.8%). The prefetcher claimed 100.0% of the
@@ -382,7 +378,7 @@ blocks it issued (136,161 of 136,197), and its degree reached its cap of 16.
 Before the phases were stepped by dependency the job took 1,834,673 cycles
 (59.8%).
 
-.. list-table:: Full build at the target shape, cycles per phase, ``make ksw-rate``
+.. list-table:: Full build at the target shape with the own-limb products in DOWN, cycles per phase, ``make ksw-rate``
    :header-rows: 1
    :widths: 22 13 13 13 13 13 13
 
