@@ -799,9 +799,13 @@ module agt_cmd_seq
   agt_addr_t [SIDS-1:0] sid_addr_q;
   logic open_fire;
   logic read_on_open_write;
+  logic in_workspace;
   int unsigned writes_open;
 
+  // A destination may partly overlap the source, which leaves its contents
+  // undefined, so only workspace limbs are checked
   assign open_fire = open_valid_o && open_ready_i;
+  assign in_workspace = (open_o.addr >= job_q.addr5) && (open_o.addr < ksw_end[MEM_2]);
 
   always_comb begin
     read_on_open_write = 1'b0;
@@ -809,7 +813,7 @@ module agt_cmd_seq
     for (int unsigned i = 0; i < SIDS; i++) begin
       if (sid_open_q[i] && sid_write_q[i]) begin
         writes_open = writes_open + 1;
-        if (!open_o.write && (open_o.addr == sid_addr_q[i])) begin
+        if (!open_o.write && (open_o.addr == sid_addr_q[i]) && in_workspace) begin
           read_on_open_write = 1'b1;
         end
       end
