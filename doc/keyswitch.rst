@@ -318,7 +318,7 @@ thread runs, MIN loads no special limb while a special-limb thread or pass of
 DOUT is still open, and no pass is opened into a pass entry that is in use.
 agt_cmd_seq also follows every stream opening and end record of its job slot.
 No stream id opens again before its end record, no stream opens to read a
-limb while a write stream to it has not ended, at most six streams and two
+workspace limb while a write stream to it has not ended, at most six streams and two
 write streams are open at once, and no older thread issues a forward
 transform while the hold of rule 2 applies.
 
