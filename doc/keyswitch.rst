@@ -395,71 +395,68 @@ bytes per cycle. Each ModDown reads 80 limbs (8 special, 24 source, 24 key
 and 24 accumulator limbs) and holds the ALU and the NTT for 114,688 cycles
 each, so it is now the longest part of the job after digit 2.
 
-The same target measured the full build at the target shape, with the
-own-limb products still added in DOWN. The job took
-1,799,114 cycles, a utilization of 60.9%, which misses the 70% target. The
-budget of the RTL's form gives 1,747,103 cycles (62.8%) and that of the
-streaming schedule 1,466,407 (74.8%). The prefetcher claimed 100.0% of the
-blocks it issued (136,161 of 136,197), and its degree reached its cap of 16.
-Before the phases were stepped by dependency the job took 1,834,673 cycles
-(59.8%).
+The same target measured the full build at the target shape with the phase
+steps, the accumulator wait and the late transforms of this page, but with
+the own-limb products still added in DOWN (the rtl-down form of the budget).
+The job took 1,794,841 cycles, a utilization of 61.1%, which misses the 70%
+target. The budget of that form gives 1,715,405 cycles (63.9%) and that of
+the streaming schedule 1,466,407 (74.8%). The prefetcher claimed 100.0% of
+the blocks it issued (136,858 of 136,887), and its degree reached its cap of
+16. Before the accumulator wait and the late transforms the same form took
+1,799,114 cycles (60.9%), and before the phases were stepped by dependency
+1,834,673 (59.8%). The full build has not been measured with the own-limb
+products in ModDown and these rules together, whose budget is 1,570,597
+cycles (69.8%).
 
 .. list-table:: Full build at the target shape with the own-limb products in DOWN, cycles per phase, ``make ksw-rate``
    :header-rows: 1
-   :widths: 22 13 13 13 13 13 13
+   :widths: 22 15 15 16 16 16
 
    * - Digit or ModDown
      - DIN or MIN
      - DOWN
      - DOUT or MOUT
      - Whole
-     - RTL form budget
-     - Schedule budget
+     - rtl-down budget
    * - Digit 0
-     - 53,336
-     - 46,211
-     - 250,280
-     - 351,227
+     - 52,994
+     - 46,130
+     - 249,975
+     - 350,499
      - 359,902
-     - 359,717
    * - Digit 1
-     - 68,452
-     - 61,676
-     - 287,916
-     - 418,044
+     - 67,954
+     - 61,708
+     - 287,507
+     - 417,169
      - 401,599
-     - 293,324
    * - Digit 2
-     - 69,795
-     - 61,782
-     - 288,302
-     - 419,879
-     - 385,931
-     - 306,990
+     - 69,445
+     - 61,810
+     - 288,244
+     - 419,499
+     - 456,667
    * - ModDown 0
-     - 86,060
+     - 85,933
      -
-     - 209,784
-     - 295,844
-     - 302,984
-     - 284,016
+     - 209,072
+     - 295,005
+     - 284,072
    * - ModDown 1
-     - 84,987
+     - 84,364
      -
-     - 228,897
-     - 313,884
-     - 296,688
-     - 222,361
+     - 228,069
+     - 312,433
+     - 213,166
 
-The whole digit 0 includes the table load and the cycles before the first
-phase. The RTL runs within 3% of the budget of its own form, phase by phase
-within 2% below to 9% above it. It stays 13.9 points below the streaming
-schedule because it is a different schedule, as the section Budget of the
-RTL's form shows. Digits 1 and 2 take 1.43 and 1.37 times the schedule's
-budget because they read 288 limbs each against the schedule's 176 and 208.
-ModDown 1 takes 1.41 times its schedule budget partly because the budget
-counts a phase from the end of the one before, and much of the schedule's
-ModDown 1 runs, on spare input buffers, before ModDown 0 ends.
+The whole digit 0 includes the table load (1,400 cycles) and the cycles
+before the first phase (236). With DOWN between DIN and DOUT, only MIN asks
+the last group of the phase before for its transforms (rule 2), and in the
+RTL those transforms have mostly been issued to agt_ntt before MIN starts,
+so the late transforms gain about 1,500 cycles at each MIN instead of the
+budget's 19,000. The budget charges the held transforms to the phase after
+them, which is why digit 2 and ModDown 1 differ most from it. Digits 1 and 2
+are bound by the read ports, which move 288 limbs in each.
 
 Differences from the streaming schedule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
