@@ -450,13 +450,15 @@ cycles (69.8%).
      - 213,166
 
 The whole digit 0 includes the table load (1,400 cycles) and the cycles
-before the first phase (236). With DOWN between DIN and DOUT, only MIN asks
-the last group of the phase before for its transforms (rule 2), and in the
-RTL those transforms have mostly been issued to agt_ntt before MIN starts,
-so the late transforms gain about 1,500 cycles at each MIN instead of the
-budget's 19,000. The budget charges the held transforms to the phase after
-them, which is why digit 2 and ModDown 1 differ most from it. Digits 1 and 2
-are bound by the read ports, which move 288 limbs in each.
+before the first phase (236). With DOWN between DIN and DOUT, only MIN holds
+back the last group of the phase before (rule 2). The new steps save 4,273
+cycles in all, where the budget of that form expects 19,389 from the late
+transforms alone. We have not traced why. A likely reason is that agt_ntt
+takes up to four transforms into its limb contexts, so most of the last
+group's transforms have left the sequencer before MIN starts, while the
+budget holds all four. The budget charges the held transforms to the phase
+after them, which is why digit 2 and ModDown 1 differ most from it. Digits 1
+and 2 are bound by the read ports, which move 288 limbs in each.
 
 Differences from the streaming schedule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
