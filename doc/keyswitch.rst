@@ -346,8 +346,11 @@ specification still holds, because it counts the tasks each unit holds and
 not the phases they belong to, and a phase step never lets the sequencer
 hand a unit more tasks than its queue takes. A thread held by rule 2 or by
 the accumulator wait has issued nothing for the held step, so it adds nothing
-to the stop time. ``ksw_step_older_kill`` kills a job in the first cycle of
-MIN and of MOUT, beside the older threads of the phase before.
+to the stop time. ``ksw_step_min_kill`` and ``ksw_step_mout_kill`` kill a job
+in the first cycle of MIN and of MOUT, beside the older threads of the phase
+before. A second kill at the start of MOUT, after a kill at the start of MIN
+and an exact job, ends no job (``ksw_step_kill_twice``, a known issue that the
+tree before these phase steps shares).
 
 Measured rate
 ~~~~~~~~~~~~~
