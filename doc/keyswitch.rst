@@ -346,11 +346,21 @@ specification still holds, because it counts the tasks each unit holds and
 not the phases they belong to, and a phase step never lets the sequencer
 hand a unit more tasks than its queue takes. A thread held by rule 2 or by
 the accumulator wait has issued nothing for the held step, so it adds nothing
-to the stop time. ``ksw_step_min_kill`` and ``ksw_step_mout_kill`` kill a job
+to the stop time.
+
+agt_bconv takes the BCONV tasks of a conversion group one by one and holds
+the group open, with its arbiter on the job slot, until the group's last
+task. A kill or fault between two tasks of one group would leave the group
+open, its issued tasks without completion and the job without an end. The
+sequencer therefore issues a group's first BCONV only once every member has
+started and holds its constants, and after an abort it still issues the
+BCONV tasks of a group that has begun, so every group closes and completes.
+
+``ksw_step_min_kill`` and ``ksw_step_mout_kill`` kill a job
 in the first cycle of MIN and of MOUT, beside the older threads of the phase
-before. A second kill at the start of MOUT, after a kill at the start of MIN
-and an exact job, ends no job (``ksw_step_kill_twice``, a known issue that the
-tree before these phase steps shares).
+before, and ``ksw_step_kill_twice`` does both in one run. Without the group
+rule, ``ksw_ecc_error`` left its job without an end after a scratchpad error
+in the second MOUT.
 
 Measured rate
 ~~~~~~~~~~~~~

@@ -377,6 +377,8 @@ module agt_cmd_seq
   thread_set_t slot_ready;
   thread_set_t input_pending;
   thread_set_t ntt_held;
+  thread_set_t group_armed;
+  thread_set_t group_finish;
 
   agt_cmd_step_t [THREADS-1:0] offer_step;
   logic [THREADS-1:0][PC_W-1:0] offer_pc;
@@ -391,9 +393,79 @@ module agt_cmd_seq
     assign offer_pc[s] = follow[s] ? slot_pc[s] + 1'b1 : slot_pc[s];
     assign slot_pc[s] = slot_q[s].pc;
     assign slot_busy[s] = slot_q[s].busy;
-    assign slot_ready[s] = running && slot_q[s].active && (!slot_q[s].busy || follow[s]) &&
+    assign slot_ready[s] = (running && slot_q[s].active && (!slot_q[s].busy || follow[s]) &&
         (offer_step[s].unit != UNIT_NONE) && (!offer_step[s].consts || slot_q[s].const_ok) &&
-        (!offer_step[s].pass || pass_ready[s]) && !ntt_held[s];
+        (!offer_step[s].pass || pass_ready[s]) && !ntt_held[s] &&
+        ((offer_step[s].unit != UNIT_BCONV) || group_armed[s])) || group_finish[s];
+  end
+
+  // Conversion groups
+  //
+  // agt_bconv holds a group open, with its arbiter on this sequencer, until the
+  // group's last BCONV task. A kill or fault between two tasks of a group would
+  // leave the group open and the issued tasks without completion. A group's
+  // first BCONV therefore issues only once every member has started and holds
+  // its constants, and after an abort the members of a group that has begun
+  // still issue their BCONV tasks, so the group always closes.
+  localparam int unsigned GROUP_IDS = 4;
+  typedef logic [$clog2(GROUP_IDS)-1:0] group_id_t;
+
+  group_id_t [THREADS-1:0] slot_group_q;
+  group_id_t group_next_q;
+  logic [GROUP_IDS-1:0] group_started_q;
+  logic [GROUP_IDS-1:0] group_begun_q;
+  logic [GROUP_IDS-1:0] group_waiting;
+  logic go_group_last;
+  logic bconv_issue;
+
+  assign go_group_last = ksw_job ? ksw_next_group_last :
+      ((started_q[1:0] == 2'd3) || (started_q + 1'b1 == phase_count));
+  assign bconv_issue = issue_valid && (offer_step[issue_slot].unit == UNIT_BCONV);
+
+  always_comb begin
+    group_waiting = '0;
+    for (int unsigned t = 0; t < THREADS; t++) begin
+      if (slot_q[t].active && !slot_q[t].busy && (slot_q[t].step.unit == UNIT_BCONV) &&
+          slot_q[t].step.consts && !slot_q[t].const_ok) begin
+        group_waiting[slot_group_q[t]] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar s = 0; s < THREADS; s++) begin : g_group
+    assign group_armed[s] = group_started_q[slot_group_q[s]] && !group_waiting[slot_group_q[s]];
+    assign group_finish[s] = (state_q == S_RUN) && abort_q && slot_q[s].active &&
+        !slot_q[s].busy && (slot_q[s].step.unit == UNIT_BCONV) &&
+        group_begun_q[slot_group_q[s]] && (!slot_q[s].step.consts || slot_q[s].const_ok);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_next_q <= '0;
+      group_started_q <= '0;
+      group_begun_q <= '0;
+    end else if (start_i) begin
+      group_next_q <= '0;
+      group_started_q <= '0;
+      group_begun_q <= '0;
+    end else begin
+      if (bconv_issue) begin
+        group_begun_q[slot_group_q[issue_slot]] <= 1'b1;
+      end
+      if (thread_go) begin
+        group_started_q[group_next_q] <= go_group_last;
+        group_begun_q[group_next_q]   <= 1'b0;
+        if (go_group_last) begin
+          group_next_q <= group_next_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (thread_go) begin
+      slot_group_q[tail_q] <= group_next_q;
+    end
   end
 
   // Late transforms of a key switch. An older thread's forward transform waits
@@ -848,6 +920,17 @@ module agt_cmd_seq
   else $error("agt_cmd_seq %0d more than two passes hold a write stream", JOB);
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(sid_open_q) <= 6)
   else $error("agt_cmd_seq %0d more pass streams open than two passes have", JOB);
+
+  // Conversion groups close
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   bconv_issue |-> group_started_q[slot_group_q[issue_slot]])
+  else $error("agt_cmd_seq %0d conversion issued before its group has started", JOB);
+  for (genvar s = 0; s < THREADS; s++) begin : g_group_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     end_req_o |-> !(slot_q[s].active && (slot_q[s].step.unit == UNIT_BCONV) &&
+                                     group_begun_q[slot_group_q[s]]))
+    else $error("agt_cmd_seq %0d job ends with a conversion group open", JOB);
+  end
 
   // Rule 2 and the accumulator wait
   assert property (@(posedge clk_i) disable iff (!rst_ni)
