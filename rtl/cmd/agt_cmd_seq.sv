@@ -378,6 +378,7 @@ module agt_cmd_seq
   thread_set_t input_pending;
   thread_set_t ntt_held;
   thread_set_t group_armed;
+  thread_set_t slot_run;
   thread_set_t group_finish;
 
   agt_cmd_step_t [THREADS-1:0] offer_step;
@@ -393,10 +394,11 @@ module agt_cmd_seq
     assign offer_pc[s] = follow[s] ? slot_pc[s] + 1'b1 : slot_pc[s];
     assign slot_pc[s] = slot_q[s].pc;
     assign slot_busy[s] = slot_q[s].busy;
-    assign slot_ready[s] = (running && slot_q[s].active && (!slot_q[s].busy || follow[s]) &&
+    assign slot_run[s] = running && slot_q[s].active && (!slot_q[s].busy || follow[s]) &&
         (offer_step[s].unit != UNIT_NONE) && (!offer_step[s].consts || slot_q[s].const_ok) &&
-        (!offer_step[s].pass || pass_ready[s]) && !ntt_held[s] &&
-        ((offer_step[s].unit != UNIT_BCONV) || group_armed[s])) || group_finish[s];
+        (!offer_step[s].pass || pass_ready[s]) && !ntt_held[s];
+    assign slot_ready[s] = (slot_run[s] && ((offer_step[s].unit != UNIT_BCONV) || group_armed[s])) ||
+        group_finish[s];
   end
 
   // Conversion groups
