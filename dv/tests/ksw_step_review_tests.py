@@ -136,11 +136,24 @@ async def older_kill(dut, seed, points):
     env, watch, stream, case = await kill_setup(dut, seed, (d.OP_NTT, d.OP_ADD))
     build = env.build
 
+    slots = len(dut.ksw_phase_job.value) // 8
+
+    def kinds():
+        value = int(dut.ksw_phase_job.value)
+        return [(value >> (8 * slot)) & 7 for slot in range(slots)]
+
     def at_kind(kind):
+        # A job slot keeps the phase code of its last job, so we follow the slot
+        # that enters a digit phase, which only the new job does
         async def wait():
+            fresh = []
             for _ in range(case["budget"]):
                 await RisingEdge(dut.clk_i)
-                if int(dut.ksw_phase.value) & 7 == kind:
+                if not fresh:
+                    fresh = [slot for slot, seen in enumerate(kinds()) if seen < MIN_KIND]
+                    if len(fresh) > 1:
+                        raise AssertionError(f"two job slots in a digit phase: {kinds()}")
+                elif kinds()[fresh[0]] == kind:
                     return
             raise AssertionError(f"no phase of kind {kind} within {case['budget']} cycles")
         return wait

@@ -7,16 +7,8 @@ import top_runner
 import ksw_step_review_tests  # after top_runner, which puts the model on the path
 
 BUILD = "small"
-# The second kill of ksw_step_kill_twice leaves the job without an end. It fails
-# the same way on the tree before the phase step changes. A likely cause, not yet
-# confirmed, is that agt_bconv holds a conversion group open until its last task,
-# while a kill stops the sequencer between two BCONV tasks of one group.
-KILL_TWICE_REASON = ("a kill at the start of MOUT, after a kill at the start of MIN and the "
-                     "exact job after it, ends no job, with write responses pending at port 0")
 TESTS = ["ksw_step_late_write", "ksw_step_late_older", "ksw_step_min_kill",
-         "ksw_step_mout_kill",
-         pytest.param("ksw_step_kill_twice",
-                      marks=pytest.mark.xfail(strict=False, reason=KILL_TWICE_REASON))]
+         "ksw_step_mout_kill", "ksw_step_kill_twice"]
 
 
 @pytest.fixture(scope="module")
