@@ -367,9 +367,11 @@ Measured rate
 
 ``make ksw-rate`` measured the small build at N = 2^14, l = Q = 24, α = 8
 and K = 8 with 200-cycle latency. The job took 792,074 cycles, a multiplier
-utilization of 46.9%. The budget of the streaming schedule gives 754,546
-cycles (49.3%), and the script's rtl-moddown form, which like the RTL adds
-the own-limb products in ModDown, 828,564 (44.9%). The prefetcher claimed
+utilization of 46.9%. That RTL added the own-limb products in ModDown but
+did not yet have the accumulator wait and the late transforms of the section
+Phase steps, with which the small build has not been measured. The budget of
+the streaming schedule gives 754,546 cycles (49.3%), and that of the RTL's
+form with those rules 806,471 (46.1%). The prefetcher claimed
 99.5% of the blocks it issued (13,047 of 13,106), and its degree reached its
 cap of 16. With the own-limb products in DOWN the job took 832,026 cycles
 (44.7%), and before the phases were stepped by dependency 880,490 (42.2%).
