@@ -65,27 +65,36 @@ partition, and agt_ksw_pass opens, tracks and closes the pass streams.
        component c a pass that multiplies the buffer with key limb (j, c, m)
        and adds accumulator limb m unless this is its first write, with the
        result written back to accumulator limb m
-   * - DOWN
-     - the own limbs t of digit j
-     - load source limb t into the thread's buffer, then per component as in
-       DOUT
    * - MIN
      - the slice's special limbs k of component c
      - load accumulator limb l + k, INTT under p_k, MULC by (P/p_k)^-1
    * - MOUT
      - every ciphertext limb i
      - BCONV with the negated factors into the thread's buffer (-conv), NTT,
-       then a pass that forms MODSWITCH of accumulator limb i and -conv with
-       c0 = P^-1 and c2 = q_i - 1 into destination limb i on the last slice,
-       or adds -conv into accumulator limb i on an earlier one
+       then on an earlier slice a pass that adds -conv into accumulator limb
+       i, and on the last slice a MAC of source limb i, key limb (t, c, i) of
+       its own digit t and -conv into the buffer (w), and a pass that forms
+       MODSWITCH of accumulator limb i and w with c0 = P^-1 and c2 = q_i - 1
+       into destination limb i
 
-Each digit runs DIN of its first input slice, then DOWN and DOUT of that
-slice, and then DIN and DOUT of every further slice. Each component runs MIN
-and MOUT once per slice of the special limbs. The first write of an
-accumulator limb is a MUL (digit 0, slice 0 in DOUT, and digit 0 in DOWN),
-every later one a MAC, so the workspace needs no initial contents.
-Every source limb is read in the digit phases, before any destination limb is
-written, so a destination may equal the source.
+Each digit runs DIN and DOUT once per input slice, and each component runs
+MIN and MOUT once per slice of the special limbs. The workspace needs no
+initial contents, because the first write of every accumulator limb stores.
+agt_ksw gives each DOUT thread its own program for that. A thread whose limb
+is written for the first time runs MUL, which is every thread of digit 0's
+first slice and, in digit 1's first slice, the threads of digit 0's own limbs.
+Every later write is a MAC. When the source is a single digit (l ≤ α), no
+digit writes a ciphertext limb. The first ModDown slice then stores -conv with
+ADDC of the zero record instead of adding it, and a ModDown in one slice
+finishes with MULC by P^-1 instead of MODSWITCH and reads no accumulator
+limb.
+
+The MOUT threads walk the limbs in order, so agt_ksw steps the key polynomial
+of the own digit on every α-th thread. A MOUT thread reads its source limb in
+the MAC and writes its destination limb in the pass after it, which issues
+only once the MAC has completed. agt_ksw runs the ModDown of component 1 first
+when ADDR2 equals ADDR0, so a destination equal to the source is written only
+in the last ModDown, limb by limb behind its reads.
 
 .. list-table:: Operands of the pass of each program
    :header-rows: 1
@@ -107,9 +116,21 @@ written, so a destination may equal the source.
      - -conv
      - accumulator limb
      - accumulator limb
-   * - MODSWITCH, last ModDown slice
+   * - store, first ModDown slice of a single digit
      - -conv
+     -
      - accumulator limb
+   * - own-limb MAC, last ModDown slice
+     - -conv, overwritten by w
+     - source limb, key limb of the own digit
+     -
+   * - MODSWITCH, last ModDown slice
+     - w
+     - accumulator limb
+     - destination limb
+   * - MULC, single digit in one ModDown slice
+     - w
+     -
      - destination limb
 
 Every output thread holds one buffer of a ring of nine, so eight output
@@ -125,11 +146,14 @@ Passes and their streams
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 agt_ksw_pass keeps two passes of the job slot. Pass p owns stream ids 3p
-(first read stream, the key limb or the accumulator limb), 3p + 1 (second
-read stream, the accumulator limb of a MAC) and 3p + 2 (write stream). A
+(first read stream, the key limb, the accumulator limb or the source limb),
+3p + 1 (second read stream, the accumulator limb of a MAC or the key limb of
+the own-limb MAC) and 3p + 2 (write stream). A pass opens only the streams
+that its operands and result name, so the own-limb MAC has no write stream
+and the store and MULC passes have no read stream. A
 thread asks for the pass of its current step when that step is a pass, or for
 the pass of its next step once the task before it has issued, because that
-task produces the pass's scratchpad operand. A pass behind a load (in DOWN) is
+task produces the pass's scratchpad operand. A pass behind a load is
 asked for only once the load has completed. With KEYSWITCH jobs on two job
 slots, the caps of the open passes of both could otherwise take the landing
 slots that their loads wait for, and no pass would issue. The oldest thread
@@ -222,45 +246,53 @@ it opens afterwards counts as earlier from its opening.
    * - TABLE
      - DIN
      - barrier
-   * - DIN of slice 0
-     - DOWN
-     - started_all, older_idle and earlier_idle
-   * - DOWN
+   * - DIN
      - DOUT
-     - started_all, older_idle and earlier_idle
-   * - DIN of a later slice
-     - DOUT
-     - barrier
+     - started_all and ended_all
    * - DOUT with a slice or digit after it
      - DIN
-     - started_all, older_idle and convs_done
+     - started_all, older_idle, convs_done and earlier_idle
    * - DOUT of the last digit's last slice
      - MIN
-     - started_all, older_idle, convs_done and special_done
+     - started_all, older_idle, convs_done, earlier_idle and special_done
    * - MIN
      - MOUT
-     - barrier
+     - started_all and ended_all
    * - MOUT before the last
      - MIN
-     - started_all, older_idle and convs_done
+     - started_all, older_idle, convs_done and earlier_idle
 
-The barriers stay where the next phase reads what the one before wrote. DOUT
-of a later slice and MOUT read accumulator limbs that the passes before them
-wrote, and the data is in memory only after the write stream's last B
-response. DOWN reads and writes only the digit's own accumulator limbs, which
-DIN leaves alone, so it starts once DIN has started its last thread and every
-pass of the phases before DIN has ended. DOUT starts once DOWN has started its
-last thread and every DIN thread has ended, with DOWN's last threads running
-on.
+DOUT and MOUT convert the inputs that every DIN or MIN thread must have
+scaled, so they start once those threads have ended. The last group of the
+output phase before may still run then, and its passes write accumulator
+limbs that the new phase reads back. The data is in memory only after the
+write stream's last B response, so the sequencer opens no pass of a DOUT or
+MOUT thread while any older thread runs or any earlier pass is open
+(``acc_wait_o`` of agt_ksw). Meanwhile the new phase converts and transforms
+its first groups. A held thread must still be held when the phase steps
+again, and it would not be as an older thread, so DOUT and MOUT step on only
+once every earlier pass has ended. That costs nothing in practice, because
+the hold lifts a few hundred cycles after the older threads end and DOUT
+steps only at its last conversion.
 
 DIN and MIN only load their inputs, transform and scale them, so they need
 nothing from the phase before except its input buffers. agt_bconv reads those
 only for conversions, and a conversion that has completed has read every
 input row it needs. The next DIN or MIN therefore starts as soon as the last
 conversion of DOUT or MOUT has completed (rule 1), while that phase's last
-group still transforms and its passes still stream. At the target shape this
-hides the last group's four transforms and eight passes behind the next
-phase's loads at every change of digit and between the ModDown components.
+group still transforms and its passes still stream.
+
+The NTT has nothing to do while agt_bconv converts the first group of a DOUT
+or MOUT, 16,384 cycles at the target shape. The last group of the phase
+before fills that gap (rule 2). While DIN or MIN runs (``yield_o`` of
+agt_ksw), an older thread's forward transform is not issued as long as a
+thread of the new phase has started and not yet issued its inverse
+transform. The held transforms run once the last inputs are transformed,
+beside the next phase's first conversion. The hold never waits for a thread
+that has not started, so a held thread that keeps its slot can delay the
+next input thread only until the started ones are past their transforms. The
+document's exception for a group that holds a limb the next phase loads does
+not arise, because MIN starts only once every special-limb thread has ended.
 
 The first MIN loads the special limbs of the accumulator, which the last
 digit's DOUT writes. That DOUT therefore converts the special limbs first and
@@ -277,11 +309,18 @@ last pass that reads it (rule 3), whichever phase runs meanwhile.
 Concurrent assertions in agt_cmd_seq and agt_ksw_pass check the hazards of
 phases in flight at once. No input buffer is loaded while any thread has a
 BCONV step outstanding, no accumulator limb is read by a pass while another
-pass's write stream to that limb is open, no source limb is loaded after the
+pass's write stream to that limb is open, no workspace limb is read before
+the end record of a write to it, no destination pass issues for limb i before
+as many passes have read source limb i as destination limb i has had writes
+(so each ModDown reads before it writes), no source limb is loaded after the
 first destination pass has issued and no destination pass issues while a DIN
-or DOWN thread runs, MIN loads no special limb while a special-limb thread or
-pass of DOUT is still open, and no pass is opened into a pass entry that is
-in use.
+thread runs, MIN loads no special limb while a special-limb thread or pass of
+DOUT is still open, and no pass is opened into a pass entry that is in use.
+agt_cmd_seq also follows every stream opening and end record of its job slot.
+No stream id opens again before its end record, no stream opens to read a
+workspace limb while a write stream to it has not ended, at most six streams and two
+write streams are open at once, and no older thread issues a forward
+transform while the hold of rule 2 applies.
 
 Kill and fault
 ~~~~~~~~~~~~~~
@@ -305,165 +344,171 @@ of both phases are in the same two pass entries, so the discard and the wait
 for end records cover them alike. The stop time of the Interface
 specification still holds, because it counts the tasks each unit holds and
 not the phases they belong to, and a phase step never lets the sequencer
-hand a unit more tasks than its queue takes.
+hand a unit more tasks than its queue takes. A thread held by rule 2 or by
+the accumulator wait has issued nothing for the held step, so it adds nothing
+to the stop time.
+
+agt_bconv takes the BCONV tasks of a conversion group one by one and holds
+the group open, with its arbiter on the job slot, until the group's last
+task. A kill or fault between two tasks of one group would leave the group
+open, its issued tasks without completion and the job without an end. The
+sequencer therefore issues a group's first BCONV only once every member has
+started and holds its constants, and after an abort it still issues the
+BCONV tasks of a group that has begun, so every group closes and completes.
+
+``ksw_step_min_kill`` and ``ksw_step_mout_kill`` kill a job
+in the first cycle of MIN and of MOUT, beside the older threads of the phase
+before, and ``ksw_step_kill_twice`` does both in one run. Without the group
+rule, ``ksw_ecc_error`` left its job without an end after a scratchpad error
+in the second MOUT.
 
 Measured rate
 ~~~~~~~~~~~~~
 
 ``make ksw-rate`` measured the small build at N = 2^14, l = Q = 24, α = 8
-and K = 8 with 200-cycle latency. The job took 832,026 cycles, a multiplier
-utilization of 44.7%. The budget of the RTL's form gives 850,675 cycles
-(43.7%) and that of the streaming schedule 754,546 (49.3%). The prefetcher
-claimed 99.2% of the blocks it issued (13,226 of 13,337), and its degree
-reached its cap of 16. Before the phases were stepped by dependency the job
-took 880,490 cycles (42.2%).
+and K = 8 with 200-cycle latency. The job took 792,074 cycles, a multiplier
+utilization of 46.9%. That RTL added the own-limb products in ModDown but
+did not yet have the accumulator wait and the late transforms of the section
+Phase steps, with which the small build has not been measured. The budget of
+the streaming schedule gives 754,546 cycles (49.3%), and that of the RTL's
+form with those rules 806,471 (46.1%). The prefetcher claimed
+99.5% of the blocks it issued (13,047 of 13,106), and its degree reached its
+cap of 16. With the own-limb products in DOWN the job took 832,026 cycles
+(44.7%), and before the phases were stepped by dependency 880,490 (42.2%).
 
 .. list-table:: Small build, cycles per phase, ``make ksw-rate``
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 40 30 30
 
    * - Digit or ModDown
      - DIN or MIN
-     - DOWN
      - DOUT or MOUT
    * - Digit 0
-     - 19,710
-     - 15,508
-     - 112,815
+     - 34,002
+     - 90,095
    * - Digit 1
-     - 33,735
-     - 16,683
-     - 144,463
+     - 45,721
+     - 102,231
    * - Digit 2
-     - 49,366
-     - 8,712
-     - 146,835
+     - 55,821
+     - 115,701
    * - ModDown 0
-     - 56,130
-     -
-     - 77,415
+     - 56,576
+     - 103,004
    * - ModDown 1
-     - 50,694
-     -
-     - 98,324
+     - 53,250
+     - 134,037
 
 A phase's cycles run from its start to the start of the next one. DIN of the
-next digit and MIN now start behind the last conversion of the phase before,
-so the last group's transforms and passes show under DIN or MIN, and DOWN's
-passes show under DOUT. The table load (1,400 cycles) and the cycles before
-the first phase (236) are not in the table. The digits are bound by the one
-read port. Digit 1 reads 144 limbs (8 source limbs in DIN, 40 source, key and
-accumulator limbs in DOWN and 96 key and accumulator limbs in DOUT), 165,888
-cycles at 64 bytes per cycle, where the schedule reads 88, because it adds
-the own-limb products in ModDown and so reads no accumulator limb of digit
-0's own limbs in digit 1.
+next digit and MIN start behind the last conversion of the phase before, so
+the last group's transforms and passes show under DIN or MIN. The table load
+(1,400 cycles) and the cycles before the first phase (236) are not in the
+table. The digits are bound by the one read port. Digit 1 reads 88 limbs (8
+source limbs in DIN, and 48 key and 32 accumulator limbs in DOUT, whose
+passes on digit 0's own limbs are its first writes), 101,376 cycles at 64
+bytes per cycle. Each ModDown reads 80 limbs (8 special, 24 source, 24 key
+and 24 accumulator limbs) and holds the ALU and the NTT for 114,688 cycles
+each, so it is now the longest part of the job after digit 2.
 
-The same target measured the full build at the target shape. The job took
-1,799,114 cycles, a utilization of 60.9%, which misses the 70% target. The
-budget of the RTL's form gives 1,747,103 cycles (62.8%) and that of the
-streaming schedule 1,466,407 (74.8%). The prefetcher claimed 100.0% of the
-blocks it issued (136,161 of 136,197), and its degree reached its cap of 16.
-Before the phases were stepped by dependency the job took 1,834,673 cycles
-(59.8%).
+The same target measured the full build at the target shape with the phase
+steps, the accumulator wait and the late transforms of this page, but with
+the own-limb products still added in DOWN (the rtl-down form of the budget).
+The job took 1,794,841 cycles, a utilization of 61.1%, which misses the 70%
+target. The budget of that form gives 1,715,405 cycles (63.9%) and that of
+the streaming schedule 1,466,407 (74.8%). The prefetcher claimed 100.0% of
+the blocks it issued (136,858 of 136,887), and its degree reached its cap of
+16. Before the accumulator wait and the late transforms the same form took
+1,799,114 cycles (60.9%), and before the phases were stepped by dependency
+1,834,673 (59.8%). The full build has not been measured with the own-limb
+products in ModDown and these rules together, whose budget is 1,570,597
+cycles (69.8%).
 
-.. list-table:: Full build at the target shape, cycles per phase, ``make ksw-rate``
+.. list-table:: Full build at the target shape with the own-limb products in DOWN, cycles per phase, ``make ksw-rate``
    :header-rows: 1
-   :widths: 22 13 13 13 13 13 13
+   :widths: 22 15 15 16 16 16
 
    * - Digit or ModDown
      - DIN or MIN
      - DOWN
      - DOUT or MOUT
      - Whole
-     - RTL form budget
-     - Schedule budget
+     - rtl-down budget
    * - Digit 0
-     - 53,336
-     - 46,211
-     - 250,280
-     - 351,227
+     - 52,994
+     - 46,130
+     - 249,975
+     - 350,499
      - 359,902
-     - 359,717
    * - Digit 1
-     - 68,452
-     - 61,676
-     - 287,916
-     - 418,044
+     - 67,954
+     - 61,708
+     - 287,507
+     - 417,169
      - 401,599
-     - 293,324
    * - Digit 2
-     - 69,795
-     - 61,782
-     - 288,302
-     - 419,879
-     - 385,931
-     - 306,990
+     - 69,445
+     - 61,810
+     - 288,244
+     - 419,499
+     - 456,667
    * - ModDown 0
-     - 86,060
+     - 85,933
      -
-     - 209,784
-     - 295,844
-     - 302,984
-     - 284,016
+     - 209,072
+     - 295,005
+     - 284,072
    * - ModDown 1
-     - 84,987
+     - 84,364
      -
-     - 228,897
-     - 313,884
-     - 296,688
-     - 222,361
+     - 228,069
+     - 312,433
+     - 213,166
 
-The whole digit 0 includes the table load and the cycles before the first
-phase. The RTL runs within 3% of the budget of its own form, phase by phase
-within 2% below to 9% above it. It stays 13.9 points below the streaming
-schedule because it is a different schedule, as the section Budget of the
-RTL's form shows. Digits 1 and 2 take 1.43 and 1.37 times the schedule's
-budget because they read 288 limbs each against the schedule's 176 and 208.
-ModDown 1 takes 1.41 times its schedule budget partly because the budget
-counts a phase from the end of the one before, and much of the schedule's
-ModDown 1 runs, on spare input buffers, before ModDown 0 ends.
+The whole digit 0 includes the table load (1,400 cycles) and the cycles
+before the first phase (236). With DOWN between DIN and DOUT, only MIN holds
+back the last group of the phase before (rule 2). The new steps save 4,273
+cycles in all, where the budget of that form expects 19,389 from the late
+transforms alone. We have not traced why. A likely reason is that agt_ntt
+takes up to four transforms into its limb contexts, so most of the last
+group's transforms have left the sequencer before MIN starts, while the
+budget holds all four. The budget charges the held transforms to the phase
+after them, which is why digit 2 and ModDown 1 differ most from it. Digits 1
+and 2 are bound by the read ports, which move 288 limbs in each.
 
 Differences from the streaming schedule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The RTL keeps the phase and thread structure of agt_ksw and differs from the
-schedule below in these points.
+The RTL keeps the phase and thread structure of agt_ksw. It adds the
+own-limb products in ModDown as the schedule does, so the target shape moves
+the schedule's 1201 limbs (817 reads, the table included, and 384 writes),
+and it differs from the schedule below in these points.
 
-* The product of a digit's own limb with its key limb is added during the
-  digit, in DOWN, with the source limb loaded into the scratchpad. The
-  schedule adds it during ModDown with the source and key limbs streamed and
-  -conv in the scratchpad, which agt_alu can take (two read streams and a
-  scratchpad operand, with the result in the scratchpad). That form is not
-  built. It needs a first-write program per thread in DOUT, because the own
-  limbs of digit 0 are then first written in digit 1, a pass without a write
-  stream in agt_ksw_pass, the own digit's key limb per thread in MOUT, and
-  the store and MULC forms of the pass table for shapes where no digit writes
-  a ciphertext limb. Ours writes each own limb's accumulator once more per
-  component and reads it back in every digit after the first, so the target
-  shape moves 1345 limbs (865 reads, the table included, and 480 writes)
-  instead of 1201 (817 and 384), and ModDown reads no source limb. Every
-  source read then falls in the digit phases, before the first destination
-  write.
-* Phases overlap only as the section Phase steps gives it. The next DIN or
-  MIN starts once the last conversion of the phase before has completed, and
-  the last digit converts its special limbs first (rules 1 and 7). There are
-  no spare input buffers, so no input of the next window loads before that
-  conversion. DOUT of a later slice and MOUT start behind a barrier, and DOWN
-  waits for every pass of the DOUT before it, rather than for the passes of
-  its own accumulator limbs only.
-* The transforms of a phase's last group do not wait for the next phase's
-  inverse transforms (rule 2). In our form the next digit's DOUT starts only
-  once DOWN has started its last thread and the older DOUT threads have
-  ended, so holding back those transforms would hold back the next DOUT with
-  them. Transforms issue oldest thread first.
-* Two-stream passes are not spread among single-stream ones (rule 6). With
-  the own-limb products in DOWN, every DOUT pass of digit 0 is a MUL with one
-  read stream and every DOUT pass of a later digit a MAC with two, so a DOUT
-  has nothing to spread them among.
+* There are no spare input buffers (rule 1). The next DIN or MIN starts once
+  the last conversion of the phase before has completed, so no input of the
+  next window loads before that conversion, and the input window does not
+  alternate between the ends of the input area. Spares need a larger
+  partition reservation and a per-thread load gate on the conversions of the
+  phase before. In the budget of the RTL's form they would gain 1.1 points
+  at the target shape (70.9% instead of 69.8%).
+* DOUT and MOUT start once their inputs are loaded, but their passes wait
+  for every older thread and every earlier pass, not only for the writes of
+  their own accumulator limbs. The older threads are the last group of the
+  phase before, which at the target shape ends while the new phase converts
+  its first group, so the coarser wait costs little.
+* The late transforms of rule 2 are held while a started thread of the next
+  phase has not issued its inverse transform, not until the last inverse
+  transform of that phase. A held thread keeps its thread slot, so a strict
+  wait could hold back the very input thread it waits for.
+* Two-stream passes are not spread among single-stream ones (rule 6). Only
+  the DOUT of digit 1 has both, the MULs of digit 0's own limbs and the MACs
+  of the other limbs, and its threads run in limb order. Spreading them gains
+  0.1 points in the budget of the RTL's form.
 * The ring has nine buffers and eight threads instead of ten buffers, so F is
   C - T - 9 rather than C - T - 10.
-* Passes open in the order of the threads, oldest first, and not in the
-  priority order of the budget script.
+* Threads share eight thread slots, which the schedule does not limit. Older
+  threads of the phase before hold slots that the next phase's threads wait
+  for. With twelve slots the budget of the RTL's form gives 73.1% at the
+  target shape.
 * A pass whose scratchpad operand comes from a load opens after the load
   completes rather than when it starts (rule 4), as the previous section
   explains. Rule 4 does not cover two KEYSWITCH jobs at once, and their caps
@@ -1151,14 +1196,19 @@ Budget of the RTL's form
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The same script builds the schedule that the RTL runs with ``--form rtl``.
-It keeps the own-limb products in DOWN, has nine ring buffers and no spare
-input buffers, no late transforms (rule 2) and no spreading (rule 6), takes
-the outputs in the RTL's thread order, and lets every thread of every phase in
+It adds the own-limb products in ModDown as the plan does, has nine ring
+buffers and no spare input buffers, takes the outputs in the RTL's thread
+order without spreading (rule 6), and lets every thread of every phase in
 flight hold one of eight thread slots from its first task to its last. Its
-phases step as the section Phase steps gives it. ``--form rtl-moddown`` is
-the same with the own-limb products added in ModDown, to show what that part
-of the schedule alone is worth. ``test_budget_rtl_forms_never_deadlock`` runs
-both forms at the shapes of the deadlock tests above and at the largest shapes.
+phases step as the section Phase steps gives it. DOUT and MOUT convert once
+their inputs are scaled, and their passes wait for every thread and pass of
+the phases before their DIN or MIN. The last group of every output phase but
+the last holds back its transforms behind the next phase's inverse
+transforms (rule 2), which the script models as a wait for the last of them.
+``--form rtl-down`` is the earlier form of the RTL, with the own-limb
+products in a DOWN phase of each digit and the source limb loaded into the
+scratchpad. ``test_budget_rtl_forms_never_deadlock`` runs both forms at the
+shapes of the deadlock tests above and at the largest shapes.
 
 .. list-table:: Forms of the schedule at dnum 3, 200-cycle latency, measured rates, ``python3 dv/model/ksw_budget.py --form``
    :header-rows: 1
@@ -1172,13 +1222,13 @@ both forms at the shapes of the deadlock tests above and at the largest shapes.
      - 1,466,407 cycles, 74.8%
      - 754,546 cycles, 49.3%
      - 817 read, 384 written
-   * - rtl-moddown
-     - 1,624,889 cycles, 67.5%
-     - 828,564 cycles, 44.9%
-     - 817 read, 384 written
    * - rtl (the RTL as built)
-     - 1,747,103 cycles, 62.8%
-     - 850,675 cycles, 43.7%
+     - 1,570,597 cycles, 69.8%
+     - 806,471 cycles, 46.1%
+     - 817 read, 384 written
+   * - rtl-down
+     - 1,715,405 cycles, 63.9%
+     - 827,428 cycles, 44.9%
      - 865 read, 480 written
 
 .. list-table:: RTL form at the target shape, busy cycles per unit
@@ -1193,60 +1243,56 @@ both forms at the shapes of the deadlock tests above and at the largest shapes.
      - Read ports
      - Write ports
    * - Digit 0
-     - 359,902
+     - 390,344
      - 267,255
      - 198,547
-     - 294,912
-     - 189,561
-     - 147,456
+     - 229,376
+     - 133,207
+     - 110,592
    * - Digit 1
-     - 401,599
+     - 314,514
      - 267,255
      - 198,547
-     - 294,912
-     - 339,796
-     - 147,456
+     - 229,376
+     - 207,746
+     - 110,592
    * - Digit 2
-     - 385,931
+     - 321,353
      - 267,255
      - 198,547
-     - 294,912
-     - 339,796
-     - 147,456
+     - 229,376
+     - 245,594
+     - 110,592
    * - ModDown 0
-     - 302,984
+     - 307,653
      - 267,255
      - 198,547
-     - 131,072
-     - 75,278
+     - 229,376
+     - 188,822
      - 55,296
    * - ModDown 1
-     - 296,688
+     - 236,734
      - 267,255
      - 198,547
-     - 131,072
-     - 75,278
+     - 229,376
+     - 188,822
      - 55,296
    * - Total
-     - 1,747,103
+     - 1,570,597
      - 1,336,276
      - 992,735
      - 1,146,880
-     - 1,019,710
-     - 552,960
+     - 964,192
+     - 442,368
 
-The own-limb products in DOWN cost digits 1 and 2 their read ports. Each
-reads 288 limbs (16 source limbs in DIN, 16 source, 32 key and 32
-accumulator limbs in DOWN, and 96 key and 96 accumulator limbs in DOUT),
-about 340,000 cycles at the rate of two pass streams, against 267,255 for
-the NTT. Moving them to ModDown alone gains 4.7 points. The NTT then still
-idles for 288,613 cycles, against 130,131 in the plan. Most of the remaining
-7.3 points are the eight thread slots that the phases in flight share,
-because DIN and MIN threads hold slots that the conversion groups of the
-phase before wait for. With sixteen slots (``--threads 16``) the
-rtl-moddown form gives 70.2% (1,562,963 cycles), and the RTL form 65.6%. Waits on single accumulator
-limbs in place of the barriers before DOWN and MOUT gain nothing in the
-script, because the read ports and the NTT bind there anyway.
+The RTL's form moves the plan's limbs and keeps every unit as busy, so the
+5.0 points it loses against the plan are idle time of the NTT, 234,321
+cycles against 130,131. The late transforms of rule 2 are worth 1.8 points
+(68.0% without them). Most of the rest are the eight thread slots that the
+phases in flight share, because DIN and MIN threads hold slots that the
+conversion groups of the phase before wait for. With twelve slots
+(``--threads 12``) the form gives 73.1%. Spare input buffers would add 1.1
+points and spreading 0.1.
 
 What the RTL must provide
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -493,7 +493,7 @@ def test_budget_small_shapes_never_deadlock(build_name, log_n, limbs, alpha, spe
     assert schedule.low["slots"] >= 0
 
 
-@pytest.mark.parametrize("form", ["rtl", "rtl-moddown"])
+@pytest.mark.parametrize("form", ["rtl", "rtl-down"])
 @pytest.mark.parametrize("build_name", ["full", "small"])
 @pytest.mark.parametrize("log_n, limbs, alpha, special",
                          SMALL_SHAPES + [(None, None, alpha, alpha) for alpha in (16, 24, 48)])

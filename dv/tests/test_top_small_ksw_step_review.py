@@ -7,7 +7,8 @@ import top_runner
 import ksw_step_review_tests  # after top_runner, which puts the model on the path
 
 BUILD = "small"
-TESTS = ["ksw_step_late_write"]
+TESTS = ["ksw_step_late_write", "ksw_step_late_older", "ksw_step_min_kill",
+         "ksw_step_mout_kill", "ksw_step_kill_twice"]
 
 
 @pytest.fixture(scope="module")

@@ -158,10 +158,21 @@ class Rules:
         self.aborted = False
         # Read and write streams of one range open at once, resolved when a pass takes them
         self.pairs = []
+        # A write stream opened over a read stream that a pass already took, resolved when
+        # a pass takes the write stream, which must issue after the reading pass completed
+        self.after = []
         # Loads of the next phase's inputs beside the passes of the phase before: source
         # loads of digit j beside key streams of an earlier digit, and accumulator loads
         # of ModDown beside any open stream
         self.overlapped_loads = 0
+        # Forward transforms of a group converted before the next phase's inverse
+        # transforms, issued after one of them (late transforms), and conversions
+        # issued while a write stream opened before the last inverse transform is
+        # still open (a phase that starts beside the passes of the one before)
+        self.converted_at = {}
+        self.last_inverse = None
+        self.late_transforms = 0
+        self.early_conversions = 0
 
     def fail(self, message):
         self.violations.append(f"cycle {self.cycle}: {message}")
@@ -241,6 +252,19 @@ class Rules:
         self.tasks.append(task)
         task.issued = cycle
         task.completed = None
+        if task.op == INTT:
+            self.last_inverse = cycle
+        elif task.op == BCONV:
+            for buffer in writes:
+                self.converted_at[buffer] = cycle
+            if self.last_inverse is not None and any(
+                    stream.write and stream.opened < self.last_inverse
+                    for stream in self.streams.values()):
+                self.early_conversions += 1
+        elif task.op == NTT and self.last_inverse is not None:
+            converted = min((self.converted_at.get(b, cycle) for b in writes), default=cycle)
+            if converted < self.last_inverse:
+                self.late_transforms += 1
         if task.op == LOAD:
             digit = self._source_digit(task.mem_addr)
             work = self.shape.range_of(5)
@@ -390,6 +414,8 @@ class Rules:
             if write and not other["write"] and live:
                 if both_streams and not other["owner"].users:
                     self.pairs.append((other["owner"], owner))
+                elif both_streams:
+                    self.after.append((other["owner"], owner))
                 else:
                     self.fail(f"write of 0x{start:x} while a read of 0x{other['start']:x} is "
                               f"open")
@@ -415,7 +441,16 @@ class Rules:
         return transfer
 
     def _pairs(self, task):
-        """Read and write streams of one range open together must belong to one pass."""
+        """Read and write streams of one range open together must belong to one pass, or the
+        pass that writes must issue after the pass that read has completed."""
+        waiting = []
+        for read, written in self.after:
+            if not written.users:
+                waiting.append((read, written))
+            elif written.users[0] is task and read.users[0].completed is None:
+                self.fail(f"write of 0x{written.start:x} while a read of 0x{read.start:x} is "
+                          f"open")
+        self.after = waiting
         kept = []
         for read, written in self.pairs:
             if not read.users and not written.users:
