@@ -369,71 +369,59 @@ bytes per cycle. Each ModDown reads 80 limbs (8 special, 24 source, 24 key
 and 24 accumulator limbs) and holds the ALU and the NTT for 114,688 cycles
 each, so it is now the longest part of the job after digit 2.
 
-The same target measured the full build at the target shape, with the
-own-limb products still added in DOWN. The job took
-1,799,114 cycles, a utilization of 60.9%, which misses the 70% target. The
-budget of the RTL's form gives 1,747,103 cycles (62.8%) and that of the
-streaming schedule 1,466,407 (74.8%). The prefetcher claimed 100.0% of the
-blocks it issued (136,161 of 136,197), and its degree reached its cap of 16.
-Before the phases were stepped by dependency the job took 1,834,673 cycles
-(59.8%).
+The same target measured the full build at the target shape. The job took
+1,675,820 cycles, a utilization of 65.4%, which misses the 70% target. The
+budget of the streaming schedule gives 1,466,407 cycles (74.8%), and that of
+the rtl-moddown form 1,624,889 (67.5%). The prefetcher claimed 100.0% of the
+blocks it issued (143,431 of 143,435), and its degree reached its cap of 16.
+With the own-limb products in DOWN the job took 1,799,114 cycles (60.9%),
+and before the phases were stepped by dependency 1,834,673 (59.8%).
 
-.. list-table:: Full build at the target shape with the own-limb products in DOWN, cycles per phase, ``make ksw-rate``
+.. list-table:: Full build at the target shape, cycles per phase, ``make ksw-rate``
    :header-rows: 1
-   :widths: 22 13 13 13 13 13 13
+   :widths: 28 18 18 18 18
 
    * - Digit or ModDown
      - DIN or MIN
-     - DOWN
      - DOUT or MOUT
      - Whole
-     - RTL form budget
      - Schedule budget
    * - Digit 0
-     - 53,336
-     - 46,211
-     - 250,280
-     - 351,227
-     - 359,902
+     - 69,392
+     - 231,016
+     - 301,808
      - 359,717
    * - Digit 1
-     - 68,452
-     - 61,676
-     - 287,916
-     - 418,044
-     - 401,599
+     - 84,351
+     - 251,273
+     - 335,624
      - 293,324
    * - Digit 2
-     - 69,795
-     - 61,782
-     - 288,302
-     - 419,879
-     - 385,931
+     - 86,480
+     - 262,367
+     - 348,847
      - 306,990
    * - ModDown 0
-     - 86,060
-     -
-     - 209,784
-     - 295,844
-     - 302,984
+     - 85,829
+     - 246,300
+     - 332,129
      - 284,016
    * - ModDown 1
-     - 84,987
-     -
-     - 228,897
-     - 313,884
-     - 296,688
+     - 84,351
+     - 272,825
+     - 357,176
      - 222,361
 
 The whole digit 0 includes the table load and the cycles before the first
-phase. The RTL runs within 3% of the budget of its own form, phase by phase
-within 2% below to 9% above it. It stays 13.9 points below the streaming
-schedule because it is a different schedule, as the section Budget of the
-RTL's form shows. Digits 1 and 2 take 1.43 and 1.37 times the schedule's
-budget because they read 288 limbs each against the schedule's 176 and 208.
-ModDown 1 takes 1.41 times its schedule budget partly because the budget
-counts a phase from the end of the one before, and much of the schedule's
-ModDown 1 runs, on spare input buffers, before ModDown 0 ends.
+phase. The RTL runs 3.1% above the budget of the rtl-moddown form. Digits 1
+and 2 now take 1.14 times the schedule's budget, against 1.43 and 1.37 with
+the own-limb products in DOWN, since they read the schedule's 176 and 208
+limbs. The ModDowns take 1.17 and 1.61 times theirs. Each MOUT thread now
+runs two passes and holds its ring buffer and thread slot until the second
+has completed, which we take to be most of the ModDown loss, although no run
+has measured that part alone. ModDown 1 also loses, as before, because much
+of the schedule's ModDown 1 runs on spare input buffers before ModDown 0
+ends.
 
 Differences from the streaming schedule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
