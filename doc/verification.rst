@@ -379,6 +379,11 @@ catches an error that the model and the RTL share.
      - a kill and an SLVERR on a key block in mid job while another context
        runs NTT, ADD and MUL jobs, which must stay exact (ksw_kill of the
        small build per landing, the others in ``make ksw-long``)
+   * - ksw_own_key_error
+     - an SLVERR on a block of key limb (0, 1, 0), which only the own-limb
+       MAC of the second ModDown reads, beside the same jobs. The KEYSWITCH
+       must end with READ and the block in FAULT_ADDR, and then run exactly
+       (small build)
    * - ksw_work_write_error, ksw_ecc_error, ksw_bounds_error
      - an SLVERR on a workspace store, a double-bit error in a stored
        scratchpad word and an emptied partition, each injected twice on

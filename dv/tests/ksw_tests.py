@@ -585,13 +585,21 @@ def key_error_block(params, job):
             + 5 * BLOCK_BYTES)
 
 
+def own_key_block(params, job):
+    """A block of key limb (0, 1, 0), the key of an own limb that only ModDown reads."""
+    step = limb_bytes(params.log_n)
+    return job.addr[4] + (params.q_limbs + params.p_limbs) * step + 5 * BLOCK_BYTES
+
+
 async def mid_job(dut, seed, kind):
     """A KEYSWITCH killed, or hit by SLVERR on a key read, while another context streams.
 
     A clean run of the same job first gives its length, and the kill lands at
     KILL_POINT of it. The SLVERR is on a block of the last digit's second key
-    polynomial. The other context's NTT and ADD jobs and every status word
-    must match the model, and the same KEYSWITCH must then run exactly.
+    polynomial or, for kind own_key, on a block of key limb (0, 1, 0), which
+    only the ModDown of component 1 reads. The other context's NTT and ADD
+    jobs and every status word must match the model, and the same KEYSWITCH
+    must then run exactly.
     """
     env = Env(dut, seed)
     await env.start(AxiProfile.random())
@@ -622,8 +630,8 @@ async def mid_job(dut, seed, kind):
 
     # The same job with the fault, the stream alongside it
     await env.submit(2, stream[:4])
-    if kind == "read":
-        block = key_error_block(params, job)
+    if kind in ("read", "own_key"):
+        block = (key_error_block if kind == "read" else own_key_block)(params, job)
         env.error_ranges.append((block, block + BLOCK_BYTES, "read"))
     await env.submit(victim, [job])
     if kind == "kill":
@@ -639,7 +647,7 @@ async def mid_job(dut, seed, kind):
     if (status["code"], status["cause"]) != intended:
         env.error(f"{kind}: status {status}, intended code and cause {intended}")
     await env.check_registers()
-    if kind == "read":
+    if kind != "kill":
         low = await env.read(b.ctx_reg(victim, b.CTX_FAULT_ADDR_LO))
         high = await env.read(b.ctx_reg(victim, b.CTX_FAULT_ADDR_HI))
         if low | high << 32 != block:
@@ -678,6 +686,12 @@ async def ksw_kill(dut):
 async def ksw_key_error(dut):
     """SLVERR on a key read in mid KEYSWITCH while another context streams NTT and ADD jobs."""
     await mid_job(dut, 612, "read")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def ksw_own_key_error(dut):
+    """SLVERR on the own-limb key read of a ModDown while another context streams."""
+    await mid_job(dut, 616, "own_key")
 
 
 # Faults at two points of a KEYSWITCH, timed by the phase probe, while another context streams
