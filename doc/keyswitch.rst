@@ -332,8 +332,9 @@ utilization of 46.9%. The budget of the streaming schedule gives 754,546
 cycles (49.3%), and the script's rtl-moddown form, which like the RTL adds
 the own-limb products in ModDown, 828,564 (44.9%). The prefetcher claimed
 99.5% of the blocks it issued (13,047 of 13,106), and its degree reached its
-cap of 16. With the own-limb products in DOWN the job took 832,026 cycles
-(44.7%), and before the phases were stepped by dependency 880,490 (42.2%).
+cap of 16. With the own-limb products added during the digits the job took
+832,026 cycles (44.7%), and before the phases were stepped by dependency
+880,490 (42.2%).
 
 .. list-table:: Small build, cycles per phase, ``make ksw-rate``
    :header-rows: 1
@@ -374,8 +375,9 @@ The same target measured the full build at the target shape. The job took
 budget of the streaming schedule gives 1,466,407 cycles (74.8%), and that of
 the rtl-moddown form 1,624,889 (67.5%). The prefetcher claimed 100.0% of the
 blocks it issued (143,431 of 143,435), and its degree reached its cap of 16.
-With the own-limb products in DOWN the job took 1,799,114 cycles (60.9%),
-and before the phases were stepped by dependency 1,834,673 (59.8%).
+With the own-limb products added during the digits the job took 1,799,114
+cycles (60.9%), and before the phases were stepped by dependency 1,834,673
+(59.8%).
 
 .. list-table:: Full build at the target shape, cycles per phase, ``make ksw-rate``
    :header-rows: 1
@@ -415,8 +417,8 @@ and before the phases were stepped by dependency 1,834,673 (59.8%).
 The whole digit 0 includes the table load and the cycles before the first
 phase. The RTL runs 3.1% above the budget of the rtl-moddown form. Digits 1
 and 2 now take 1.14 times the schedule's budget, against 1.43 and 1.37 with
-the own-limb products in DOWN, since they read the schedule's 176 and 208
-limbs. The ModDowns take 1.17 and 1.61 times theirs. Each MOUT thread now
+the own-limb products added during the digits, since they read the
+schedule's 176 and 208 limbs. The ModDowns take 1.17 and 1.61 times theirs. Each MOUT thread now
 runs two passes and holds its ring buffer and thread slot until the second
 has completed, which we take to be most of the ModDown loss, although no run
 has measured that part alone. ModDown 1 also loses, as before, because much
