@@ -373,8 +373,9 @@ Phase steps, with which the small build has not been measured. The budget of
 the streaming schedule gives 754,546 cycles (49.3%), and that of the RTL's
 form with those rules 806,471 (46.1%). The prefetcher claimed
 99.5% of the blocks it issued (13,047 of 13,106), and its degree reached its
-cap of 16. With the own-limb products in DOWN the job took 832,026 cycles
-(44.7%), and before the phases were stepped by dependency 880,490 (42.2%).
+cap of 16. With the own-limb products added during the digits the job took
+832,026 cycles (44.7%), and before the phases were stepped by dependency
+880,490 (42.2%).
 
 .. list-table:: Small build, cycles per phase, ``make ksw-rate``
    :header-rows: 1
@@ -410,6 +411,64 @@ bytes per cycle. Each ModDown reads 80 limbs (8 special, 24 source, 24 key
 and 24 accumulator limbs) and holds the ALU and the NTT for 114,688 cycles
 each, so it is now the longest part of the job after digit 2.
 
+Two intermediate forms were measured by the same target at the target shape,
+each with part of the final RTL.
+
+The same target measured the full build at the target shape. The job took
+1,675,820 cycles, a utilization of 65.4%, which misses the 70% target. The
+budget of the streaming schedule gives 1,466,407 cycles (74.8%), and that of
+the rtl-moddown form 1,624,889 (67.5%). The prefetcher claimed 100.0% of the
+blocks it issued (143,431 of 143,435), and its degree reached its cap of 16.
+With the own-limb products added during the digits the job took 1,799,114
+cycles (60.9%), and before the phases were stepped by dependency 1,834,673
+(59.8%).
+
+.. list-table:: Full build at the target shape, own-limb products in ModDown before the new phase steps, ``make ksw-rate``
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Digit or ModDown
+     - DIN or MIN
+     - DOUT or MOUT
+     - Whole
+     - Schedule budget
+   * - Digit 0
+     - 69,392
+     - 231,016
+     - 301,808
+     - 359,717
+   * - Digit 1
+     - 84,351
+     - 251,273
+     - 335,624
+     - 293,324
+   * - Digit 2
+     - 86,480
+     - 262,367
+     - 348,847
+     - 306,990
+   * - ModDown 0
+     - 85,829
+     - 246,300
+     - 332,129
+     - 284,016
+   * - ModDown 1
+     - 84,351
+     - 272,825
+     - 357,176
+     - 222,361
+
+The whole digit 0 includes the table load and the cycles before the first
+phase. The RTL runs 3.1% above the budget of the rtl-moddown form. Digits 1
+and 2 now take 1.14 times the schedule's budget, against 1.43 and 1.37 with
+the own-limb products added during the digits, since they read the
+schedule's 176 and 208 limbs. The ModDowns take 1.17 and 1.61 times theirs. Each MOUT thread now
+runs two passes and holds its ring buffer and thread slot until the second
+has completed, which we take to be most of the ModDown loss, although no run
+has measured that part alone. ModDown 1 also loses, as before, because much
+of the schedule's ModDown 1 runs on spare input buffers before ModDown 0
+ends.
+
 The same target measured the full build at the target shape with the phase
 steps, the accumulator wait and the late transforms of this page, but with
 the own-limb products still added in DOWN (the rtl-down form of the budget).
@@ -423,7 +482,7 @@ the blocks it issued (136,858 of 136,887), and its degree reached its cap of
 products in ModDown and these rules together, whose budget is 1,570,597
 cycles (69.8%).
 
-.. list-table:: Full build at the target shape with the own-limb products in DOWN, cycles per phase, ``make ksw-rate``
+.. list-table:: Full build at the target shape, new phase steps with the own-limb products in DOUT and DOWN, ``make ksw-rate``
    :header-rows: 1
    :widths: 22 15 15 16 16 16
 
