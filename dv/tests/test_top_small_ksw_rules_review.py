@@ -1,0 +1,35 @@
+"""Review cases of the KEYSWITCH overlap rules and ModDown form on the small build."""
+
+import os
+
+import pytest
+
+import top_runner
+
+import ksw_rules_review_tests  # after top_runner, which puts the model on the path
+
+BUILD = "small"
+TESTS = ["ksw_rules_single_digit", "ksw_rules_digits", "ksw_rules_source_error",
+         "ksw_rules_own_key_error", "ksw_rules_finish_write_error", "ksw_rules_kill_moddown",
+         "ksw_rules_kill_in_place"]
+# Digit and ModDown slices need N = 2^14 in the small build, so that case is a long form
+if os.environ.get("AGT_KSW_LONG") == "1":
+    TESTS.append("ksw_rules_sliced")
+
+
+@pytest.fixture(scope="module")
+def built():
+    top_runner.build(BUILD)
+
+
+@pytest.mark.parametrize("testcase", top_runner.cases(BUILD, TESTS))
+def test_top(built, testcase):
+    top_runner.run(BUILD, testcase, module="ksw_rules_review_tests")
+
+
+@pytest.mark.parametrize("testcase", sorted(ksw_rules_review_tests.PLANS))
+def test_plan_on_model(testcase):
+    build = top_runner.model_build(BUILD)
+    failures = ksw_rules_review_tests.run_on_model(
+        build, ksw_rules_review_tests.PLANS[testcase](build))
+    assert not failures, failures[:4]
