@@ -304,12 +304,19 @@ async def moddown_kill(dut, seed, in_place):
     def own_key_read(kind, address):
         return kind == "ar" and in_mout() and any(low <= address < high for low, high in own_keys)
 
+    # An in-place job overwrites its source, so every run starts from the placed one
+    source = next(limbs for address, limbs in plan.placements if address == job.addr[0])
+
+    async def submit():
+        env.place_limbs(job.addr[0], source)
+        await env.submit(1, [job])
+
     stream.start()
     await ClockCycles(dut.clk_i, 2000)
     for label, trigger in (("kill at ModDown's first source read", source_read),
                            ("kill at ModDown's first own key read", own_key_read)):
         ends = len(env.ends)
-        await env.submit(1, [job])
+        await submit()
         await watch.wait(trigger, budget, label)
         if env.model.contexts[1].job is None:
             raise AssertionError(f"{label}: the KEYSWITCH ended before the kill")
@@ -333,7 +340,7 @@ async def moddown_kill(dut, seed, in_place):
         await env.write(b.ctx_reg(1, b.CTX_IRQ_STATUS), b.IRQ_KILLED | b.IRQ_DONE)
         await env.write(b.ctx_reg(1, b.CTX_CTRL), b.CTRL_ENABLE)
         ends = len(env.ends)
-        await env.submit(1, [job])
+        await submit()
         end = await wait_victim(env, 1, ends, budget, f"the job after the {label}")
         if d.decode_status(end[1].status)["code"] != d.CODE_DONE:
             env.error(f"the job after the {label}: status {d.decode_status(end[1].status)}")
