@@ -370,3 +370,85 @@ async def ksw_rules_kill_moddown(dut):
 async def ksw_rules_kill_in_place(dut):
     """The same kills with ADDR3 = ADDR0, so the rerun must still see the whole source."""
     await moddown_kill(dut, 832, 3)
+
+
+# A workspace write error whose B comes while the next digit's DOUT holds its passes
+
+LATE_ERROR_SHAPE = (12, 6, 3, 2, 6)
+LATE_ERROR_CYCLES = 6000
+
+
+async def late_write_error(dut, seed):
+    """SLVERR on digit 0's last accumulator write, answered while digit 1 runs.
+
+    Digit 0's last output thread writes special limb K - 1 of accumulator 1
+    with its MUL. That write's B carries SLVERR and comes LATE_ERROR_CYCLES
+    late, by when DIN of digit 1 has ended and DOUT of digit 1 holds its
+    passes behind the older threads. The job must end with cause WRITE and the
+    block in FAULT_ADDR, and then run exactly. The model does not predict a
+    workspace WRITE fault, so the test sets the cause on it.
+    """
+    env = Env(dut, seed)
+    await env.start(AxiProfile.fixed(STREAM_LATENCY))
+    builder, params, slot, job = fault_builder(env.build, seed, LATE_ERROR_SHAPE)
+    plan = builder.plan
+    await prepare(env, plan)
+    await env.write(b.ctx_reg(1, b.CTX_BIND), slot)
+    budget = keyswitch_cycles(env.build, params, plan.phases[0].jobs[0])
+    step = limb_bytes(params.log_n)
+    extended = job.limbs + params.p_limbs
+    block = job.addr[5] + (2 * extended - 1) * step + 2 * BLOCK_BYTES
+    label = f"late SLVERR on the accumulator write of 0x{block:x}"
+    env.error_ranges.append((block, block + BLOCK_BYTES, "write"))
+    env.delay_ranges.append((block, block + BLOCK_BYTES, LATE_ERROR_CYCLES))
+    answered = []
+
+    def b_seen(start, end):
+        if start <= block < end:
+            answered.append((env.cycle, int(dut.ksw_phase.value)))
+
+    env.b_watch = b_seen
+    ends = len(env.ends)
+    await env.submit(1, [job])
+    while env.model.contexts[1].job is None:
+        await ClockCycles(dut.clk_i, 1)
+    model_job = env.model.contexts[1].job
+    model_job.cause, model_job.fault_addr = d.CAUSE_WRITE, block
+    env.model.ignore += env.model.destination_ranges(model_job)
+    end = await wait_victim(env, 1, ends, budget + 4 * LATE_ERROR_CYCLES, label)
+    await settle(env, budget, label)
+    env.b_watch = None
+    status = d.decode_status(end[1].status)
+    if (status["code"], status["cause"]) != (d.CODE_FAULT, d.CAUSE_WRITE):
+        env.error(f"{label}: status {status}, intended cause WRITE")
+    fault_addr = await recover(env, 1, label)
+    if fault_addr != block:
+        env.error(f"{label}: FAULT_ADDR 0x{fault_addr:x}, intended 0x{block:x}")
+    phases = [phase_label(value) for _, value in answered]
+    print(f"KSW_RULES_LATE_ERROR build={env.build.name} b_answered_in={phases}")
+    if not any(value & 7 == 2 and (value >> 3) & 3 == 1 for _, value in answered):
+        env.error(f"{label}: the B response came in {phases}, not in DOUT of digit 1")
+    env.error_ranges.clear()
+    env.delay_ranges.clear()
+    await env.check_registers()
+
+    ends = len(env.ends)
+    await env.submit(1, [job])
+    end = await wait_victim(env, 1, ends, budget, f"the job after the {label}")
+    await settle(env, budget, f"the job after the {label}")
+    if d.decode_status(end[1].status)["code"] != d.CODE_DONE:
+        env.error(f"the job after the {label}: status {d.decode_status(end[1].status)}")
+    message = plan.phases[0].jobs[0].check(env.memory)
+    if message:
+        env.error(f"the job after the {label}: {message}")
+    for failure in destination_failures(env, job, params, f"the job after the {label}"):
+        env.error(failure)
+    if env.errors:
+        raise AssertionError(env.errors[0])
+    await env.finish()
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def ksw_rules_late_write_error(dut):
+    """A failed accumulator write of digit 0 answered while digit 1's DOUT waits for it."""
+    await late_write_error(dut, 841)

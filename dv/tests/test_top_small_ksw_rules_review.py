@@ -11,7 +11,7 @@ import ksw_rules_review_tests  # after top_runner, which puts the model on the p
 BUILD = "small"
 TESTS = ["ksw_rules_single_digit", "ksw_rules_digits", "ksw_rules_source_error",
          "ksw_rules_own_key_error", "ksw_rules_finish_write_error", "ksw_rules_kill_moddown",
-         "ksw_rules_kill_in_place"]
+         "ksw_rules_kill_in_place", "ksw_rules_late_write_error"]
 # Digit and ModDown slices need N = 2^14 in the small build, so that case is a long form
 if os.environ.get("AGT_KSW_LONG") == "1":
     TESTS.append("ksw_rules_sliced")
