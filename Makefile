@@ -102,7 +102,8 @@ ksw-long:
 	$(need_test_tools)
 	AGT_KSW_LONG=1 $(PYTEST) $(PYTEST_DIST) dv/tests/test_top_full_ops_ksw.py dv/tests/test_top_small_ops_ksw.py \
 		dv/tests/test_top_full_usecases.py dv/tests/test_top_small_usecases.py dv/tests/test_top_small_ksw_review.py \
-		dv/tests/test_top_full_ksw_overlap.py dv/tests/test_top_small_ksw_overlap.py
+		dv/tests/test_top_full_ksw_overlap.py dv/tests/test_top_small_ksw_overlap.py \
+		dv/tests/test_top_small_ksw_rules_review.py
 
 # The full build's top-level tests that CI leaves to the small build
 full-long:

@@ -48,6 +48,7 @@ LONG_FORMS = {
     "unit/ksw/test_ksw_unit.py::test_ksw_unit[full]": "unit-long",
     "unit/ksw/test_ksw_unit.py::test_ksw_unit[small_long]": "unit-long",
     "unit/ksw/test_ksw_unit.py::test_ksw_plan[full]": "unit-long",
+    "unit/ksw/test_ksw_rules_review.py::*[small_long-*": "unit-long",
     # Streaming review cases of the full build; the small build runs them all
     "tests/test_top_full_ops_ksw.py::test_top[ksw_late_accumulator]": "ksw-long",
     "tests/test_top_full_ops_ksw.py::test_top[ksw_kill_alu_wait]": "ksw-long",

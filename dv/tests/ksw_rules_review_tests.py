@@ -18,6 +18,7 @@ WORK_HOLD_CYCLES = 1500
 
 MIN_KIND = 4
 MOUT_KIND = 5
+DOUT_DIGIT1 = 2 | 1 << 3
 
 # Shapes (log N, Q, K, alpha, l) with the destination placed on the source, and
 # the context that runs them. Pairs run at once on two contexts.
@@ -267,9 +268,11 @@ async def ksw_rules_finish_write_error(dut):
 async def moddown_kill(dut, seed, in_place):
     """Kills at ModDown's first source read and at its first own-digit key read.
 
-    Each kill lands in the cycle of the first AR of the source, or of an own
-    digit's key limb, after the probe has shown a MOUT, with context 2
-    streaming NTT and ADD jobs. The job must end killed within the stop bound,
+    Without a destination in place a third kill lands on the first cycle of
+    DOUT of digit 1, which starts behind digit 0's older output threads. The
+    first two land in the cycle of the first AR of the source, or of an own
+    digit's key limb, after the probe has shown a MOUT. Context 2 streams NTT
+    and ADD jobs throughout. The job must end killed within the stop bound,
     request nothing of its operands after the kill, and then run exactly.
     """
     env = Env(dut, seed)
@@ -311,13 +314,27 @@ async def moddown_kill(dut, seed, in_place):
         env.place_limbs(job.addr[0], source)
         await env.submit(1, [job])
 
+    async def at_phase(value, label):
+        start = env.cycle
+        while int(dut.ksw_phase.value) != value:
+            if env.cycle - start > budget:
+                raise AssertionError(f"{label}: ksw_phase never showed {phase_label(value)}")
+            await dut.ksw_phase.value_change
+
+    points = [("kill at ModDown's first source read", source_read),
+              ("kill at ModDown's first own key read", own_key_read)]
+    if in_place is None:
+        # DOUT of digit 1 starts behind digit 0's older threads and holds its passes
+        points.append(("kill at the start of DOUT of digit 1", DOUT_DIGIT1))
     stream.start()
     await ClockCycles(dut.clk_i, 2000)
-    for label, trigger in (("kill at ModDown's first source read", source_read),
-                           ("kill at ModDown's first own key read", own_key_read)):
+    for label, trigger in points:
         ends = len(env.ends)
         await submit()
-        await watch.wait(trigger, budget, label)
+        if trigger == DOUT_DIGIT1:
+            await at_phase(DOUT_DIGIT1, label)
+        else:
+            await watch.wait(trigger, budget, label)
         if env.model.contexts[1].job is None:
             raise AssertionError(f"{label}: the KEYSWITCH ended before the kill")
         phase = int(dut.ksw_phase.value)

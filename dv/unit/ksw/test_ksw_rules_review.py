@@ -15,7 +15,9 @@ SOURCES = agt_runner.CMD_SOURCES
 BUILD_ARGS = [arg if previous != "-j" else "1"
               for previous, arg in zip([None] + agt_runner.BUILD_ARGS, agt_runner.BUILD_ARGS)]
 
-TESTS = ["ksw_review_two_forms", "ksw_review_late_kills", "ksw_review_sliced_digits"]
+# The sliced shapes run at N = 2^14, so make unit-long runs them (-k small_long)
+TESTS = ["ksw_review_two_forms", "ksw_review_late_kills",
+         pytest.param("ksw_review_sliced_digits", id="small_long-ksw_review_sliced_digits")]
 
 
 @pytest.mark.parametrize("testcase", TESTS)
