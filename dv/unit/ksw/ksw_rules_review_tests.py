@@ -4,6 +4,7 @@ import cocotb
 
 from cmd_env import CAUSE, CODE_DONE, CODE_KILLED
 from ksw_env import keyswitch_word
+from ksw_rules import LOAD
 from ksw_unit_tests import TIMEOUT, addresses, check_rules, commit, run_shapes, setup, watchdog_cycles
 
 # (log N, Q, K, alpha, l, destination at the source). At N = 2^14 the small
@@ -40,29 +41,34 @@ async def ksw_review_two_forms(dut):
 
 @cocotb.test(**TIMEOUT)
 async def ksw_review_late_kills(dut):
-    """Kills in the second half of one-digit and dnum 4 jobs, then the same job exactly."""
+    """Kills in ModDown of one-digit and dnum 4 jobs, then the same job exactly.
+
+    Kill k lands up to 1,500 cycles after the job's (k + 1)-th load of a
+    workspace limb, which only MIN issues, so every kill falls in ModDown
+    while its loads, transforms and own-limb passes run.
+    """
     env = await setup(dut, 93)
     env.ready_prob = 0.7
     env.b_latency = (10, 1500)
     ctx = 1
     for number, shape in enumerate([FORM_SHAPES[0], FORM_SHAPES[2]]):
         log_n, q_limbs, p_limbs, alpha, limbs, in_place = shape
+        work = addresses(number, in_place)[5]
+        work_end = work + 2 * (limbs + p_limbs) * 9 * (1 << log_n) // 2
+
+        def min_loads():
+            return sum(1 for rules in env.rules.values() for task in rules.tasks
+                       if task.op == LOAD and work <= task.mem_addr < work_end)
+
         await commit(env, number, log_n, q_limbs, p_limbs)
-        env.set_ring(ctx, 0x4_0000, 4, number)
         word = keyswitch_word(limbs, alpha, addresses(number, in_place))
-        count = len(env.statuses(ctx))
-        start = env.cycle
-        env.put(ctx, word)
-        await env.wait_for(lambda: len(env.statuses(ctx)) > count, watchdog_cycles(shape),
-                           f"clean run {number}")
-        length = env.status_writes[-1]["cycle"] - start
         for kill in range(3):
             env.set_ring(ctx, 0x4_0000, 4, number)
             count = len(env.statuses(ctx))
-            start = env.cycle
             env.put(ctx, word)
-            # Units ready at random make a run up to about a tenth shorter than the clean one
-            await env.cycles(env.rng.randint(length * 5 // 10, length * 8 // 10))
+            await env.wait_for(lambda k=kill: min_loads() > k, watchdog_cycles(shape),
+                               f"shape {shape} kill {kill}: MIN load")
+            await env.cycles(env.rng.randint(0, 1500))
             if len(env.statuses(ctx)) > count:
                 env.fail(f"shape {shape} kill {kill}: the job ended before the kill")
             events = len(env.ctx_events(ctx))
