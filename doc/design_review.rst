@@ -319,8 +319,8 @@ Interface specification or agt_bconv.
        jobs and reports that context's loss, and ksw_beside_ntt does the same
        at N = 2^12.
 
-Seven more faults of the plan and the specification were found while the
-units were designed and verified, outside a review.
+Eight more faults of the plan, the specification and the RTL were found
+while the units were designed and verified, outside a review.
 
 .. list-table::
    :header-rows: 1
@@ -411,6 +411,17 @@ units were designed and verified, outside a review.
      - The document gives 1345 limbs (865 reads and 480 writes) and the
        reasons the ModDown form is not built.
      - ``python3 dv/model/ksw_budget.py --form rtl`` counts the limbs.
+   * - D8
+     - KEYSWITCH at N = 2^12, l = Q = 12, α = K = 4, killed while the third
+       conversion group of digit 0's DOUT is partly issued (thread 8's BCONV
+       issued, thread 9's waiting for thread 1 to end). The context stays busy
+       and killing and the job never ends. A kill 300 cycles earlier ends
+       within the stop bound. The suspected cause is that the sequencer issues
+       no task after the abort while agt_bconv holds the group open until its
+       last task, not confirmed inside the block.
+     - high
+     - open
+     - Top-level test ksw_rules_group_kill (small build), an expected failure.
 
 The first review also reasoned through the following and found that they
 hold, without a run: a kill in the cycle a commit completes (a commit implies a

@@ -469,3 +469,93 @@ async def late_write_error(dut, seed):
 async def ksw_rules_late_write_error(dut):
     """A failed accumulator write of digit 0 answered while digit 1's DOUT waits for it."""
     await late_write_error(dut, 841)
+
+
+# A kill inside a conversion group
+
+# Twelve outputs per digit, so the third group's threads start one by one as
+# the first group's threads end
+GROUP_SHAPE = (12, 12, 4, 4, 12)
+GROUP_KILL_DELAYS = (100, 400)
+
+
+async def group_kill(dut, seed):
+    """Kills while the third conversion group of digit 0's DOUT is partly issued.
+
+    With eight output threads in flight, thread 8 starts when thread 0 ends
+    and thread 9 when thread 1 ends, so the group of threads 8 to 11 gathers
+    its BCONV tasks over about two passes. The first AR of the key limb of
+    thread 1's second pass comes after thread 0 has ended, and each kill lands
+    a delay after it. The job must end killed within the stop bound and then
+    run exactly, with context 2 streaming NTT and ADD jobs.
+    """
+    env = Env(dut, seed)
+    await env.start(AxiProfile.fixed(STREAM_LATENCY))
+    serialize_apb(env)
+    builder, params, slot, job = fault_builder(env.build, seed, GROUP_SHAPE)
+    plain = builder.shape_params(12, 2, 0, skip=9)
+    stream = Stream(env, builder, plain, 2, opcodes=(d.OP_NTT, d.OP_ADD))
+    plain_slot = builder.slot(plain)
+    plan = builder.plan
+    await prepare(env, plan)
+    await env.setup_ring(2, ring_base(2), log2=RING_LOG2, bind=plain_slot)
+    await env.write(b.ctx_reg(1, b.CTX_BIND), slot)
+    watch = Watch(env)
+    budget = keyswitch_cycles(env.build, params, plan.phases[0].jobs[0])
+    step = limb_bytes(params.log_n)
+    key = key_poly_address(params, job, 0, 1) + (job.alpha + 1) * step
+
+    def trigger(kind, address):
+        return kind == "ar" and key <= address < key + step
+
+    stream.start()
+    await ClockCycles(dut.clk_i, 2000)
+    for delay in GROUP_KILL_DELAYS:
+        label = f"kill {delay} cycles after thread 1's second key read"
+        ends = len(env.ends)
+        await env.submit(1, [job])
+        doorbell = env.cycle
+        await watch.wait(trigger, budget, label)
+        await ClockCycles(dut.clk_i, delay)
+        if env.model.contexts[1].job is None:
+            raise AssertionError(f"{label}: the KEYSWITCH ended before the kill")
+        phase = int(dut.ksw_phase.value)
+        await env.write(b.ctx_reg(1, b.CTX_CTRL), b.CTRL_KILL)
+        killed = env.cycle
+        # Four stop bounds, so that a kill that never ends fails early
+        end = await wait_victim(env, 1, ends, 4 * stop_bound(env.build, STREAM_LATENCY),
+                                f"{label}, {killed - doorbell} cycles after the doorbell")
+        status = d.decode_status(end[1].status)
+        if (status["code"], status["cause"]) != (d.CODE_KILLED, d.CAUSE_KILL):
+            env.error(f"{label}: status {status}, intended killed with cause KILL")
+        stop = end[3] - killed
+        if stop > stop_bound(env.build, STREAM_LATENCY):
+            env.error(f"{label}: status write {stop} cycles after the kill, above the stop "
+                      f"bound {stop_bound(env.build, STREAM_LATENCY)}")
+        await ClockCycles(dut.clk_i, 64)
+        await env.read(b.ctx_reg(1, b.CTX_STATUS))
+        await env.write(b.ctx_reg(1, b.CTX_IRQ_STATUS), b.IRQ_KILLED | b.IRQ_DONE)
+        await env.write(b.ctx_reg(1, b.CTX_CTRL), b.CTRL_ENABLE)
+        ends = len(env.ends)
+        await env.submit(1, [job])
+        end = await wait_victim(env, 1, ends, budget, f"the job after the {label}")
+        if d.decode_status(end[1].status)["code"] != d.CODE_DONE:
+            env.error(f"the job after the {label}: status {d.decode_status(end[1].status)}")
+        message = plan.phases[0].jobs[0].check(env.memory)
+        if message:
+            env.error(f"the job after the {label}: {message}")
+        print(f"KSW_RULES_GROUP_KILL build={env.build.name} point={label!r} "
+              f"phase={phase_label(phase)!r} stop={stop} "
+              f"stop_bound={stop_bound(env.build, STREAM_LATENCY)}")
+        if env.errors:
+            raise AssertionError(env.errors[0])
+    stream.stop()
+    await settle(env, 400000, "the stream's last jobs")
+    await env.check_registers()
+    await env.finish()
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def ksw_rules_group_kill(dut):
+    """Kills while a conversion group of DOUT is partly issued, beside another context."""
+    await group_kill(dut, 851)

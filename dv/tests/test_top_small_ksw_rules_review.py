@@ -11,7 +11,7 @@ import ksw_rules_review_tests  # after top_runner, which puts the model on the p
 BUILD = "small"
 TESTS = ["ksw_rules_single_digit", "ksw_rules_digits", "ksw_rules_source_error",
          "ksw_rules_own_key_error", "ksw_rules_finish_write_error", "ksw_rules_kill_moddown",
-         "ksw_rules_kill_in_place", "ksw_rules_late_write_error"]
+         "ksw_rules_kill_in_place", "ksw_rules_late_write_error", "ksw_rules_group_kill"]
 # Digit and ModDown slices need N = 2^14 in the small build, so that case is a long form
 if os.environ.get("AGT_KSW_LONG") == "1":
     TESTS.append("ksw_rules_sliced")
@@ -22,7 +22,19 @@ def built():
     top_runner.build(BUILD)
 
 
-@pytest.mark.parametrize("testcase", top_runner.cases(BUILD, TESTS))
+# A kill while a conversion group of DOUT is partly issued leaves the job killing
+# with no end. The suspected cause is that no BCONV task issues after the abort while
+# agt_bconv holds the group open until its last task.
+KNOWN = {"ksw_rules_group_kill": "a kill while a DOUT conversion group is partly issued "
+                                 "never ends the job (context left BUSY and KILLING)"}
+
+
+def cases():
+    return [pytest.param(name, marks=pytest.mark.xfail(strict=False, reason=KNOWN[name]))
+            if name in KNOWN else name for name in top_runner.cases(BUILD, TESTS)]
+
+
+@pytest.mark.parametrize("testcase", cases())
 def test_top(built, testcase):
     top_runner.run(BUILD, testcase, module="ksw_rules_review_tests")
 
