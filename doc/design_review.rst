@@ -418,7 +418,8 @@ while the units were designed and verified, outside a review.
        and killing and the job never ends. A kill 300 cycles earlier ends
        within the stop bound. The suspected cause is that the sequencer issues
        no task after the abort while agt_bconv holds the group open until its
-       last task, not confirmed inside the block.
+       last task, not confirmed inside the block. A KEYSWITCH of another
+       context submitted after the hang did not end either.
      - high
      - open
      - Top-level test ksw_rules_group_kill (small build), an expected failure.
