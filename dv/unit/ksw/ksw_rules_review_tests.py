@@ -5,7 +5,8 @@ import cocotb
 from cmd_env import CAUSE, CODE_DONE, CODE_KILLED
 from ksw_env import keyswitch_word
 from ksw_rules import LOAD
-from ksw_unit_tests import TIMEOUT, addresses, check_rules, commit, run_shapes, setup, watchdog_cycles
+from ksw_unit_tests import (TIMEOUT, addresses, check_rules, commit, run_shapes, setup,
+                            watchdog_cycles)
 
 # (log N, Q, K, alpha, l, destination at the source). At N = 2^14 the small
 # build keeps 18 input buffers, so alpha = 19 or l = 20 converts a digit in two
@@ -19,7 +20,7 @@ FORM_SHAPES = [(12, 4, 4, 4, 3, 2), (12, 8, 2, 2, 2, 3), (12, 8, 2, 2, 7, 2),
 
 @cocotb.test(**TIMEOUT)
 async def ksw_review_sliced_digits(dut):
-    """A digit and the special limbs in slices at dnum 2 and at one digit, with B up to 3,000 late."""
+    """A digit and the special limbs in slices at dnum 2 and at one digit, B up to 3,000 late."""
     env = await setup(dut, 91)
     env.ready_prob = 0.7
     env.stream_late = (0, 2000)
