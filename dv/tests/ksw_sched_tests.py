@@ -410,12 +410,10 @@ MODDOWN_SHAPE = (12, 6, 3, 2, 6)
 # One digit with l = Q and ADDR2 = ADDR0, so ModDown of component 1 runs first
 SINGLE_MODDOWN_SHAPE = (12, 4, 4, 4, 4)
 
-# Whether the Interface specification has ModDown read the source and the own
-# digit's key limbs. This tree's text reads every source limb before any
-# destination write, so the source and key strikes may fall back to reads before
-# ModDown. With the rule that a ModDown writes destination limb i only after it
-# has read source limb i, set it, and both strikes must then land in ModDown.
-MODDOWN_READS_SOURCE = False
+# ModDown reads the source and the own digit's key limbs, and writes destination
+# limb i only after it has read source limb i, so both strikes must land in
+# ModDown. Cleared, the strikes may fall back to reads before ModDown.
+MODDOWN_READS_SOURCE = True
 
 
 class ModDownTracker:
