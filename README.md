@@ -244,27 +244,29 @@ development machine (8 cores), most of them while other builds shared it.
 | AUTOMORPHISM cycles per limb, back-to-back | none stated | 553 coefficient, 551 evaluation at N = 2^16 full; 822 both at N = 2^14 small | `make test` (agt_perm_auto unit, cycles_per_limb) |
 | Butterfly lane with Barrett multiplier, ASAP7 slow corner, 2.5 ns, after clock tree synthesis | no negative slack | +316 ps | `make synth-unit` |
 | Twiddle lane (Barrett multiplier), same conditions | no negative slack | +612 ps | `make synth-unit` |
-| Units synthesized and timed before placement, slow corner, 2.5 ns (full build) | no negative slack | agt_strm +11 ps; agt_cmd +480 ps; agt_ntt whole +477 ps (butterfly lanes boxed, before the four limb contexts); agt_perm whole +1308 ps (810 register-file macros); agt_twid +1048 ps with four limb contexts and the table rounds on the product lanes (+1276 ps with two limb contexts); agt_alu whole +1054 ps with its row buffers in RAM; agt_top's own logic 16 cells at +1941 ps; agt_perm_auto +1074 ps, agt_param +1171 ps, agt_csr +1280 ps; agt_ntt_ring +677 ps, butterfly lane +594 ps, conversion product lane +877 ps; agt_bconv whole +1244 ps; agt_spad +834 ps (full) and +972 ps (small). Small build: agt_ntt +466 ps and agt_twid +853 ps with four limb contexts, agt_perm +1368 ps; the small-build top level synthesized whole (2,433,061 cells, 1.14 mm² without its 60 Barrett and 448 digit-product lanes, 4,729,301 cells and 1.43 mm² with them) but was not timed (missed). Other submodules in the Synthesis document | `make synth` (some rows by hand with syn/run.sh) |
+| Units synthesized and timed before placement, slow corner, 2.5 ns (full build) | no negative slack | agt_strm +11 ps; agt_cmd +480 ps; agt_ntt whole +477 ps (butterfly lanes boxed, before the four limb contexts); agt_perm whole +1308 ps (810 register-file macros); agt_twid +1048 ps with four limb contexts and the table rounds on the product lanes (+1276 ps with two limb contexts); agt_alu whole +1054 ps with its row buffers in RAM; agt_top's own logic 16 cells at +1941 ps; agt_perm_auto +1074 ps, agt_param +1171 ps, agt_csr +1280 ps; agt_ntt_ring +677 ps, butterfly lane +594 ps, conversion product lane +877 ps; agt_bconv whole +1244 ps; agt_spad +834 ps (full) and +972 ps (small). Small build: agt_ntt +466 ps and agt_twid +853 ps with four limb contexts, agt_perm +1368 ps; the small-build top level synthesized whole (next row). Other submodules in the Synthesis document | `make synth` (some rows by hand with syn/run.sh) |
 | Full build, sum of the unit runs with each black box counted per instance, every unit counted | none stated | 16,004,203 cells, 5.39 mm², 11,199 fakeregfile_128x64 and 4,144 fakeregfile_32x46 macros; lowest unit slack +11 ps (agt_strm), next +477 ps (agt_ntt) | `make synth` (read from its unit runs, Synthesis document) |
-| Layout at 400 MHz, ASAP7, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 8 of 85 planned runs routed and passed (agt_bconv_prod, agt_bconv_recip, agt_strm_share, agt_perm_auto_addr, agt_cmd_open, agt_ksw_size, agt_ntt_addr, agt_twid_seed, 1,089 to 13,711 cells; worst WC setup +71 ps, worst hold +2 ps); the rest not run or over the cell limit (missed) | `make pnr` (run by run with `make pnr-unit`) |
+| Layout at 400 MHz, ASAP7, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 19 of 87 planned runs routed and passed, each with no open, no DRC violation and positive setup and hold slack at both corners, among them the Barrett butterfly lane agt_ntt_bfly (27,631 cells, +359 ps WC setup, +55 ps WC hold, 87 minutes, 8.3 GB), agt_strm_ctrl, agt_cmd_alloc and agt_cmd_end of both builds and the intakes of agt_bconv and agt_perm_auto on fixed dies (335 to 27,631 cells; worst WC setup +71 ps, worst hold +2 ps); the rest not run or over the cell limit (missed) | `make pnr` (run by run with `make pnr-unit`) |
+| Small-build top level synthesized whole and timed, slow corner, 2.5 ns | no negative slack | 2,482,384 cells and 1.14 mm² with its lanes boxed (4,778,624 cells and 1.43 mm² with them); timing in OpenROAD stopped for memory at 9.9 GB; OpenSTA alone, without buffer trees, gives -3180 ps on unbuffered high-fanout nets, which is not a sign-off figure (missed) | `syn/run.sh agt_top small` with `syn/sta.tcl` |
+| Netlist of the whole top level, an NTT job from doorbell to status and a reset from X | passes | not passed: the reduced build's netlist (2,436,701 cells, 344 MB) does not compile in Icarus within 12 GB, and the NTT job on the netlist has not run (missed) | `make netlist-check` |
 
-The mutant table holds 94 deliberate one-line test bugs, each drawn by
+The mutant table holds 129 deliberate one-line test bugs, each drawn by
 `dv/mutants/draw.py`: 30 from the first draw and later draws on each
-change, the latest ones M80 to M89 on the KEYSWITCH phase steps, M90 to M94
-on the four limb contexts of the transform datapath, M95 to M99 on the
-packer's parking and M100 to M103 on agt_spad and agt_param. Rows whose
-fault did not build or whose line was rewritten left the table (M76 last,
-whose line went with the phase steps), as the Verification plan's mutant
-section lists. Three rows are proved equivalent (M22 with eqy, and on the
-small build M102 with eqy and M99 with a SymbiYosys miter that counts reset
-values, whose full-build induction step did not finish) and two are waived with
-their reasons in `dv/mutants/waivers.tsv` (M13 and M28). Every other row was
-killed when it last ran. `dv/mutants/runs.tsv` records each row's last run
-and its commit, and `make mutants` runs only the rows whose record no longer
-stands. M80 to M99 ran on the branches where they were drawn, before the
-merge, and the final tree has not had a whole `make mutants`: 74 rows would
-run again, most because their test folders changed. CI runs 30 rows, 15 in
-control logic, every unit with rows among them (`make mutants-ci`).
+change, the latest ones M104 to M119 on the twiddle unit's table rounds and
+set queue (M116 left the table, its fault does not build), M120 to M129 on
+the own-limb products in ModDown and M140 to M149 on the KEYSWITCH phase
+steps, all 35 killed on their branches. Rows whose fault did not build or
+whose line was rewritten left the table, as the Verification plan's mutant
+section lists. M75, M82 and M83 point at lines that went with the DOWN
+phase and have not been run again. Three rows are proved equivalent (M22
+with eqy, and on the small build M102 with eqy and M99 with a SymbiYosys
+miter that counts reset values, whose full-build induction step did not
+finish) and two are waived with their reasons in `dv/mutants/waivers.tsv`
+(M13 and M28). Every other row was killed when it last ran.
+`dv/mutants/runs.tsv` records each row's last run and its commit, and `make
+mutants` runs only the rows whose record no longer stands. The final tree
+has not had a whole `make mutants`. CI runs 30 rows, 15 in control logic,
+every unit with rows among them (`make mutants-ci`).
 
 The top-level rate of a single job includes loading its first limb and
 storing its last one, with 200-cycle memory latency, which the transform
@@ -292,29 +294,42 @@ Features not built yet:
   `syn/pnr_check.py` fails a run on an open, a router DRC violation, negative
   setup or hold slack at WC or BC, or a missing report. Every unit but
   agt_param is over the 40,000-cell limit, so units run as their
-  submodules, 85 runs in the plan (Synthesis and timing, section Layout).
-  Eight have routed, each with no open, no DRC violation and positive slack
-  at both corners: agt_bconv_prod, agt_bconv_recip, agt_strm_share,
-  agt_perm_auto_addr, agt_cmd_open, agt_ksw_size, agt_ntt_addr and
-  agt_twid_seed (worst WC hold +2 ps). The rest were not reached. The
-  butterfly lane agt_ntt_bfly (27,631 cells) was stopped in detailed route
-  by the run's 90-minute limit, agt_strm_ctrl needs a die size for its 2,555
-  ports, and agt_alu_fetch, agt_alu_lanes, agt_alu_store, agt_bconv_mac,
-  agt_bconv_red, agt_ntt_ring, agt_perm_lanes, agt_strm_wstream, the full
-  agt_csr_ctx and agt_spad_rotate are over the limit and need a further
-  split or a reduced configuration, which the configuration struct does not
-  offer yet. `make synth-unit` still times the lanes from a second config
+  submodules, 87 runs in the plan (Synthesis and timing, section Layout).
+  19 have routed, each with no open, no DRC violation and positive slack at
+  both corners, the butterfly lane agt_ntt_bfly among them. Its detailed
+  route was resumed from its saved global route after the kernel's
+  out-of-memory killer stopped it beside other jobs. The other 68 runs were
+  not reached, and the small build's agt_alu_store (87,346 cells) is over the
+  limit, so `make pnr` as a whole would fail. Port-bound submodules
+  (agt_strm_ctrl, agt_strm_store and the intakes of agt_bconv and
+  agt_perm_auto) have fixed dies in `syn/config.mk`. A layout configuration
+  (`AGT_CFG_LAYOUT`, `BUILD=layout`, the small build with 32 contexts and 4
+  base-conversion lanes) lays out the full agt_csr_ctx at a reduced size. It
+  is used by layout runs only and is not simulated. agt_alu_fetch,
+  agt_alu_lanes, agt_bconv_mac, agt_bconv_red, the own logic of agt_ntt_ring
+  and agt_csr's register decode have no layout, because they are over 40,000
+  cells even at the smallest size the configuration struct allows. `make
+  synth-unit` still times the lanes from a second config
   (`syn/unit/config.mk`) beside the one that `make pnr` uses.
-- The small-build top level has been synthesized whole (4.73 million cells
-  and 1.43 mm² with its lanes) but not timed. `make netlist-check` fails:
-  the small build's netlist (344 MB) does not compile in Icarus (over 14 GB)
-  or in Verilator (a line past its token limit, then the 7 GB cap), and no
-  reduced configuration of the whole top level exists yet, so neither the
-  netlist NTT test nor the reset-from-X test has passed.
-- The NTT rate of a single 8-limb job at the top level is 89.3% forward and
+- The small-build top level has been synthesized whole (2.48 million cells
+  with its lanes boxed, 4.78 million and 1.43 mm² with them) but not timed
+  to sign-off. OpenROAD's timing repair passed 9.9 GB and was stopped for
+  memory; OpenSTA alone on the unbuffered netlist gives -3180 ps, all on
+  single high-fanout stages that buffering would change, so it does not say
+  whether the logic meets 400 MHz. `make netlist-check` fails. It runs on the
+  reduced build (`AGT_CFG_REDUCED`, `rtl/agt_reduced.f`: the small build at
+  N = 2^12 with 8 + 8 limbs, a verification configuration, not a product
+  build), whose RTL passes its NTT job, but its netlist came out as large as
+  the small build's (2.44 million cells, 344 MB), Icarus runs out of 12 GB
+  on it, and the NTT job on the netlist has not run. A smaller verification
+  build needs RTL that supports fewer than 16 banks or one job slot. The
+  arrays over 4,096 bits still in flip-flops are agt_bconv's factor_q (read
+  by row and by column in one cycle) and agt_twid_derive's power array (full
+  build); agt_perm_auto's write-side output FIFO moved into RAM.
+- The NTT rate of a single 8-limb job at the top level is 89.4% forward and
   87.3% inverse in the small build at N = 2^14, below 90%, because loading
   the first limb and storing the last are not hidden inside one job. The
-  full build at N = 2^16 reaches 90.5% and 90.8%. The test
+  full build at N = 2^16 reaches 90.8% and 90.9%. The test
   `test_ntt_rate_target` stays in the suite as an expected failure (its short
   CI form is below 90%, and the full build's form now passes unexpectedly).
   Jobs of several contexts back to back reach 95.5% (small) and 96.2% (full),
