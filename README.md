@@ -69,8 +69,14 @@ as well.
   ModDown component's inputs load once the last conversion of the phase
   before has completed, while its transforms and passes drain, and the last
   digit converts its special limbs first so that ModDown starts behind them.
-  Concurrent assertions check the hazards of two phases in flight. BCONV of
-  more than 16 source limbs runs in slices
+  DOUT and MOUT start once their inputs are scaled, with their passes held
+  behind older threads, and the last conversion group's transforms yield to
+  the next phase's inverse transforms. The own-limb products are added in
+  ModDown from source and key streams, as the streaming schedule does, so
+  the target shape moves 1201 limbs. Conversion groups issue only whole, so
+  a kill or fault always closes them. Concurrent assertions check the
+  hazards of two phases in flight. BCONV of more than 16 source limbs runs
+  in slices
 - agt_param: 16 slots with active and shadow copies, epochs, reference counts
   and commits, with shadow writes refused while a commit is pending
 - agt_csr: the register map, doorbells, kill and clear, fault records,
@@ -184,7 +190,7 @@ CI does not run the following, each of which has its own target.
 
 | Not in CI | Target |
 |---|---|
-| Full build ksw_sliced, ksw_levels, ksw_kill, ksw_late_accumulator, ksw_kill_alu_wait and ksw_kill_transform; ksw_key_error and the three injected mid-job faults on both builds; ksw_sliced_long; the full build's uc1_rotate, ksw_field_faults, ksw_beside_ntt and use case 3 tests; the small build's uc3_key_error; the small build's review cases ksw_review_digits_alone, ksw_review_edge_shapes and ksw_review_table_limbs; the full build's digit overlap, in-place ModDown and two-at-once tests, and with `AGT_KSW_LONG=1` the overlap at digit 1, ksw_sliced_late_inputs and the longer shape lists | `make ksw-long` |
+| Full build ksw_sliced, ksw_levels, ksw_kill, ksw_late_accumulator, ksw_kill_alu_wait and ksw_kill_transform; ksw_key_error and the three injected mid-job faults on both builds; ksw_sliced_long; the full build's uc1_rotate, ksw_field_faults, ksw_beside_ntt and use case 3 tests; the small build's uc3_key_error; the small build's review cases ksw_review_digits_alone, ksw_review_edge_shapes and ksw_review_table_limbs; the full build's digit overlap, in-place ModDown and two-at-once tests; the full build's KEYSWITCH schedule tests (`dv/tests/ksw_sched_tests.py`), the small build's ksw_sliced_single and the sliced form of the overlap-rule review tests; and with `AGT_KSW_LONG=1` the overlap at digit 1, ksw_sliced_late_inputs, the longer random draw and the longer shape lists | `make ksw-long` |
 | Full build rescale_both_domains, modswitch_both_domains, auto_coefficient, alu_every_degree, alu_wide_and_top, bconv_shapes, ops_field_faults | `make ops-long` |
 | The full build's unit benches of agt_alu, agt_bconv, agt_ntt, agt_perm, agt_spad, agt_csr and agt_ksw_pass, the narrow agt_cmd bench and the drop and eviction benches of agt_strm, the full build's KEYSWITCH rules and plan benches and the small build's long set of the rules bench; every Galois element at N = 2^12 | `make unit-long` |
 | large_job_waiting of both builds, the short forms of the full build's tenant tests other than fault_containment, and the tenant throughput targets | `make tenants` |
@@ -277,16 +283,12 @@ datapath cannot hide inside the job. Jobs of several contexts hide it, as the
 
 Features not built yet:
 
-- Of the streaming schedule's overlap rules, rule 7 (the last digit
-  converts the special limbs first) is built with the phase steps by
-  dependency. Spare input buffers (rule 1), the last group's transforms
-  behind the next phase's inverse transforms (rule 2), the spreading of
-  two-stream passes (rule 6), pass openings in the budget's priority order
-  and the own-limb products in ModDown from streams are not built. Own-limb
-  products are added in DOWN with the source limb loaded into the
-  scratchpad, so the target shape moves 1345 limbs rather than 1201. agt_alu
-  can take that pass, and the work left is in agt_ksw, agt_ksw_pass and
-  agt_cmd_issue. The Key switching document lists every difference.
+- Of the streaming schedule's overlap rules, spare input buffers (rule 1,
+  worth 1.1 points in the budget, which needs partition sizing in
+  agt_ksw_size) and the spreading of two-stream passes (rule 6, 0.1 points)
+  are not built. DOUT and MOUT hold their pass openings while any older
+  thread runs or any earlier pass is open, rather than for their own
+  accumulator limbs only. The Key switching document lists every difference.
 - `make pnr` does not pass yet. It takes each planned unit through the
   stock OpenROAD flow on ASAP7 from `syn/config.mk` and `syn/constraint.sdc`
   at 400 MHz, with separate minimum and maximum delays on every port and the
