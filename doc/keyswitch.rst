@@ -366,16 +366,17 @@ Measured rate
 ~~~~~~~~~~~~~
 
 ``make ksw-rate`` measured the small build at N = 2^14, l = Q = 24, α = 8
-and K = 8 with 200-cycle latency. The job took 792,074 cycles, a multiplier
-utilization of 46.9%. That RTL added the own-limb products in ModDown but
-did not yet have the accumulator wait and the late transforms of the section
-Phase steps, with which the small build has not been measured. The budget of
-the streaming schedule gives 754,546 cycles (49.3%), and that of the RTL's
-form with those rules 806,471 (46.1%). The prefetcher claimed
-99.5% of the blocks it issued (13,047 of 13,106), and its degree reached its
-cap of 16. With the own-limb products added during the digits the job took
-832,026 cycles (44.7%), and before the phases were stepped by dependency
-880,490 (42.2%).
+and K = 8 with 200-cycle latency, on the RTL of this page (the own-limb
+products in ModDown with the phase steps above). The job took 790,116
+cycles, a multiplier utilization of 47.1%. The budget of the RTL's form
+gives 806,471 cycles (46.1%) and that of the streaming schedule 754,546
+(49.3%). The prefetcher claimed 99.5% of the blocks it issued (13,329 of
+13,392), and its degree reached its cap of 16. Beside one context running
+NTT jobs the job took 849,132 cycles (43.8%), and that context lost 65.9% of
+its transform rate. With the own-limb products in ModDown but without the
+accumulator wait and the late transforms the job took 792,074 cycles
+(46.9%), with the own-limb products added during the digits 832,026 (44.7%),
+and before the phases were stepped by dependency 880,490 (42.2%).
 
 .. list-table:: Small build, cycles per phase, ``make ksw-rate``
    :header-rows: 1
@@ -385,20 +386,20 @@ cap of 16. With the own-limb products added during the digits the job took
      - DIN or MIN
      - DOUT or MOUT
    * - Digit 0
-     - 34,002
-     - 90,095
+     - 33,979
+     - 90,083
    * - Digit 1
-     - 45,721
-     - 102,231
+     - 45,697
+     - 102,954
    * - Digit 2
-     - 55,821
-     - 115,701
+     - 55,951
+     - 115,689
    * - ModDown 0
-     - 56,576
-     - 103,004
+     - 55,951
+     - 102,196
    * - ModDown 1
-     - 53,250
-     - 134,037
+     - 51,960
+     - 134,020
 
 A phase's cycles run from its start to the start of the next one. DIN of the
 next digit and MIN start behind the last conversion of the phase before, so
