@@ -219,7 +219,7 @@ development machine (8 cores), most of them while other builds shared it.
 | NTT butterfly utilization of 8 jobs of 8 limbs from 4 contexts back to back, N = 2^16 full, 2^14 small | at least 90% | 96.21% full, 95.47% small | `make tenants` |
 | NTT butterfly utilization of one 48-limb job from doorbell to status, full build N = 2^16 | at least 90% | 98.33% forward, 98.37% inverse | `make ntt-rate` (top level) |
 | Multiplier utilization in KEYSWITCH, N = 2^16, 48 limbs, dnum 3, 200-cycle latency | at least 70% | 60.9% (1,799,114 cycles) with the phases stepped by dependency (missed), against 62.8% (1,747,103 cycles) in the budget of the RTL's form and 74.8% (1,466,407 cycles) in the plan's schedule; 59.8% (1,834,673 cycles) with the phase barrier before it and 28.2% on the staged form. Digits 0 to 2 took 351,227, 418,044 and 419,879 cycles (RTL-form budget 359,902, 401,599 and 385,931), the ModDown components 295,844 and 313,884 (302,984 and 296,688) | `make ksw-rate` |
-| Same, small build at N = 2^14, 24 limbs, α = 8, K = 8 (no target of its own) | none stated | 44.7% (832,026 cycles) with the phases stepped by dependency, against 43.7% (850,675 cycles) in the budget of the RTL's form and 49.3% (754,546 cycles) in the plan's schedule; 42.2% (880,490 cycles) with the phase barrier. Beside one context's NTT jobs 38.5% (965,692 cycles) with the phase barrier, the NTT context losing 74.4%, not run again | `make ksw-rate` |
+| Same, small build at N = 2^14, 24 limbs, α = 8, K = 8 (no target of its own) | none stated | 47.1% (790,116 cycles) with the own-limb products in ModDown and the phase steps, against 46.1% (806,471 cycles) in the budget of the RTL's form and 49.3% (754,546 cycles) in the plan's schedule; 44.7% with the own-limb products added during the digits and 42.2% with the phase barrier. Beside one context's NTT jobs 43.8% (849,132 cycles), the NTT context losing 65.9% | `make ksw-rate` |
 | Same full-build KEYSWITCH beside one context's NTT jobs (no target of its own) | none stated | 1,874,786 cycles, 58.5%, with the phase barrier, against 71.5% in the plan's budget; the NTT context lost 81.3%. The run on the dependency-stepped RTL was stopped unfinished | `make ksw-rate` |
 | Other contexts' loss beside a KEYSWITCH at N = 2^12, l = Q = 4, dnum 2 (ksw_beside_ntt, review row T2) | none stated | 19.6% to 22.5% full (three NTT contexts), 25.0% small (one), on the staged form and not read again on the streaming form, where the test passes in both builds | `make test` (small), `make ksw-long` (full) (ksw_beside_ntt) |
 | Wait of another context's queued ADD behind a stalled or failing KEYSWITCH pass, beyond its time alone, small build N = 2^12 | within the bound of a stalled pass in the Key switching document (section Streams), 8,448 cycles here | 855 cycles with an SLVERR on the pass's accumulator stream, 589 with a kill while the pass waits on a block answered 20,000 cycles late | `make test` (ksw_review_accumulator_error, ksw_review_stalled_kill) |
