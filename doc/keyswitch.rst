@@ -412,8 +412,64 @@ bytes per cycle. Each ModDown reads 80 limbs (8 special, 24 source, 24 key
 and 24 accumulator limbs) and holds the ALU and the NTT for 114,688 cycles
 each, so it is now the longest part of the job after digit 2.
 
+The same target measured the full build at the target shape on the RTL of
+this page. The job took 1,673,522 cycles, a utilization of 65.5%, which
+misses the 70% target. The budget of the RTL's form gives 1,570,597 cycles
+(69.8%) and that of the streaming schedule 1,466,407 (74.8%). The prefetcher
+claimed 100.0% of the blocks it issued (144,831 of 144,835), and its degree
+reached its cap of 16.
+
+.. list-table:: Full build at the target shape, cycles per phase, ``make ksw-rate``
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Digit or ModDown
+     - DIN or MIN
+     - DOUT or MOUT
+     - Whole
+     - RTL-form budget
+   * - Digit 0
+     - 69,306
+     - 230,657
+     - 301,363
+     - 390,344
+   * - Digit 1
+     - 84,213
+     - 250,974
+     - 335,187
+     - 314,514
+   * - Digit 2
+     - 86,328
+     - 262,056
+     - 348,384
+     - 321,353
+   * - ModDown 0
+     - 85,795
+     - 245,968
+     - 331,763
+     - 307,653
+   * - ModDown 1
+     - 84,213
+     - 272,376
+     - 356,589
+     - 236,734
+
+The whole digit 0 includes the table load (1,400 cycles) and the cycles
+before the first phase (236). The RTL runs 6.6% (103,000 cycles) above the
+budget of its own form. ModDown 1 alone runs 120,000 cycles over its budget,
+and digit 0 runs 89,000 under it, because the budget charges the transforms
+that rule 2 holds to the phase after them. Each MOUT thread runs two
+passes, the own-limb MAC and the finishing pass, and keeps its ring buffer
+and thread slot until the second has completed, which the budget does not
+model. We take this to be most of the ModDown loss, although no run has
+measured that part alone. The accumulator wait and the late transforms
+saved 2,298 cycles against the same RTL without them, where the budget
+expects about 54,000. As on the rtl-down form below, agt_ntt takes up to four
+transforms into its limb contexts before the hold of rule 2 applies, which
+the budget does not model either.
+
 Two intermediate forms were measured by the same target at the target shape,
-each with part of the final RTL.
+each with part of this RTL.
 
 The same target measured the full build at the target shape. The job took
 1,675,820 cycles, a utilization of 65.4%, which misses the 70% target. The
