@@ -457,8 +457,9 @@ reached its cap of 16.
 The whole digit 0 includes the table load (1,400 cycles) and the cycles
 before the first phase (236). The RTL runs 6.6% (103,000 cycles) above the
 budget of its own form. ModDown 1 alone runs 120,000 cycles over its budget,
-and digit 0 runs 89,000 under it, because the budget charges the transforms
-that rule 2 holds to the phase after them. Each MOUT thread runs two
+and digit 0 runs 89,000 under it. The budget and the probe do not place the
+phase boundaries alike when phases overlap, so single phases compare less
+well than the whole job. Each MOUT thread runs two
 passes, the own-limb MAC and the finishing pass, and keeps its ring buffer
 and thread slot until the second has completed, which the budget does not
 model. We take this to be most of the ModDown loss, although no run has
