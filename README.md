@@ -218,7 +218,7 @@ development machine (8 cores), most of them while other builds shared it.
 | Same, small build N = 2^14 | at least 90% | 89.36% forward, 87.32% inverse (missed), 99.75% per limb | `make ntt-rate` (top level) |
 | NTT butterfly utilization of 8 jobs of 8 limbs from 4 contexts back to back, N = 2^16 full, 2^14 small | at least 90% | 96.21% full, 95.47% small | `make tenants` |
 | NTT butterfly utilization of one 48-limb job from doorbell to status, full build N = 2^16 | at least 90% | 98.33% forward, 98.37% inverse | `make ntt-rate` (top level) |
-| Multiplier utilization in KEYSWITCH, N = 2^16, 48 limbs, dnum 3, 200-cycle latency | at least 70% | 60.9% (1,799,114 cycles) with the phases stepped by dependency (missed), against 62.8% (1,747,103 cycles) in the budget of the RTL's form and 74.8% (1,466,407 cycles) in the plan's schedule; 59.8% (1,834,673 cycles) with the phase barrier before it and 28.2% on the staged form. Digits 0 to 2 took 351,227, 418,044 and 419,879 cycles (RTL-form budget 359,902, 401,599 and 385,931), the ModDown components 295,844 and 313,884 (302,984 and 296,688) | `make ksw-rate` |
+| Multiplier utilization in KEYSWITCH, N = 2^16, 48 limbs, dnum 3, 200-cycle latency | at least 70% | 65.5% (1,673,522 cycles) with the own-limb products in ModDown and the phase steps (missed), against 69.8% (1,570,597 cycles) in the budget of the RTL's form and 74.8% (1,466,407 cycles) in the plan's schedule; 60.9% with the own-limb products added during the digits, 59.8% with the phase barrier and 28.2% on the staged form. Digits 0 to 2 took 301,363, 335,187 and 348,384 cycles (RTL-form budget 390,344, 314,514 and 321,353), the ModDown components 331,763 and 356,589 (307,653 and 236,734) | `make ksw-rate` |
 | Same, small build at N = 2^14, 24 limbs, α = 8, K = 8 (no target of its own) | none stated | 47.1% (790,116 cycles) with the own-limb products in ModDown and the phase steps, against 46.1% (806,471 cycles) in the budget of the RTL's form and 49.3% (754,546 cycles) in the plan's schedule; 44.7% with the own-limb products added during the digits and 42.2% with the phase barrier. Beside one context's NTT jobs 43.8% (849,132 cycles), the NTT context losing 65.9% | `make ksw-rate` |
 | Same full-build KEYSWITCH beside one context's NTT jobs (no target of its own) | none stated | 1,874,786 cycles, 58.5%, with the phase barrier, against 71.5% in the plan's budget; the NTT context lost 81.3%. The run on the dependency-stepped RTL was stopped unfinished | `make ksw-rate` |
 | Other contexts' loss beside a KEYSWITCH at N = 2^12, l = Q = 4, dnum 2 (ksw_beside_ntt, review row T2) | none stated | 19.6% to 22.5% full (three NTT contexts), 25.0% small (one), on the staged form and not read again on the streaming form, where the test passes in both builds | `make test` (small), `make ksw-long` (full) (ksw_beside_ntt) |
@@ -228,7 +228,7 @@ development machine (8 cores), most of them while other builds shared it.
 | Multiplier utilization of the plan's streaming schedule at the target shape (the RTL differs, see Known issues) | at least 70%, and 73% in the budget | 74.8% (1,466,407 cycles) at the measured unit rates (transforms 98.09% and 98.08%, limb loads 99.6% and two pass streams in step 97.4% of the read ports); 71.5% while one other job slot streams | `make ksw-budget` (a list schedule, not a simulation), test_budget_at_measured_rates |
 | Multiplier utilization of use case 1 at N = 2^12, 8 limbs, dnum 3, 200-cycle latency (no target of its own) | none stated | one context at a time: 11.8% full (92,740 cycles a context; relinearization 51,985 cycles, each rotation or conjugation 40,755), 20.5% small (317,301 cycles; 122,817 and 97,242). Every job slot busy at once: 23.0% full over 4 contexts (190,614 cycles, 5.7% to 6.0% each), 1.95 times the one-at-a-time rate; 23.5% small over 2 (553,138 cycles), 1.15 times. Every result exact and decrypted | `make uc1-rate` (commit 2b2282d) |
 | KEYSWITCH at N = 2^16, l = Q = 48, in slices, full build, doorbell to status | runs to the end, exact against the model and decrypted within the noise bound | both passed: dnum 1 (α = K = 48, 200-cycle latency) in 3,071,101 cycles, dnum 2 (α = K = 24, random latency and stalls) in 3,064,861 cycles, 72 and 99 minutes of simulation on two threads each, on the RTL of commit 14da128 | `make ksw-largest` (with `AGT_SIM_THREADS=2`) |
-| Prefetch efficiency on key-switching streams | at least 90% | 100.0% full (136,161 of 136,197 prefetched blocks claimed), 99.2% small (13,226 of 13,337), degree at its cap of 16 in both, with the phases stepped by dependency | `make ksw-rate` |
+| Prefetch efficiency on key-switching streams | at least 90% | 100.0% full (144,831 of 144,835 prefetched blocks claimed), 99.5% small (13,329 of 13,392), degree at its cap of 16 in both | `make ksw-rate` |
 | One job slot's load stream, back-to-back limbs, 200-cycle latency, share of the read bandwidth | none stated | 99.6% full (N = 2^16), 99.6% small (N = 2^14); 75.4% and 60.5% at 400 cycles | `make strm-rate` |
 | Pass read streams at 200-cycle latency, coefficients per cycle per stream | none stated | one stream 32.00 full and 8.00 small (100% of the pull rate); two in step 27.70 full (97.4% of the read ports) and 5.56 small (78.1% of its port) | `make strm-rate` (STRM_READ_RATE) |
 | Line and branch coverage of the per-landing tests (unit benches and the small build's top level) | at least 90% of lines and of branches per unit, every cover point hit | every unit met, 97.7% of lines and 98.6% of branches in all, lowest agt_perm 92.9% / 95.7% and agt_ntt 94.9% / 96.6%; all 25 cover points hit | `make coverage` (the final CI run, commit 2b2282d) |
@@ -336,26 +336,28 @@ Features not built yet:
   CI form is below 90%, and the full build's form now passes unexpectedly).
   Jobs of several contexts back to back reach 95.5% (small) and 96.2% (full),
   measured before the four limb contexts.
-- KEYSWITCH multiplier utilization at the target shape is 60.9% in the full
-  build (1,799,114 cycles, `make ksw-rate`), against the target of 70%, with
-  the phases stepped by dependency. It was 59.8% with the phase barrier,
-  41.3% (small) on the second staged attempt and 28.2% on the staged form.
-  The RTL is within 3% of the budget of its own form (62.8%), so the rest of
-  the gap to the plan's 74.8% lies in the parts not built (see above): the
-  own-limb products in ModDown are worth 4.7 points in the budget, and the
-  eight thread slots that phases in flight share cost about 2.7 (a model
-  estimate with 16 slots). The full schedule has not been built, so this is
-  not yet a finished attempt at the figure. `test_ksw_utilization_target` of
-  `make ksw-rate` checks the target and stays in the suite as an expected
-  failure. The small build reaches 44.7% (832,026 cycles) against 43.7% in
-  its form's budget and 49.3% in the plan's. The budget of 74.8% falls to
-  71.5% with one other job slot streaming, 66.1% with two and about 55.3% at
-  400-cycle latency, where pass streams take their 200-cycle rate because no
-  run has measured them at 400 cycles. A context running NTT jobs beside the
-  full build's KEYSWITCH lost 81.3% of its rate with the phase barrier; the
-  run on the present RTL was stopped unfinished. The fix of review row R1 (a
-  pass granted in the cycle of a phase step) came after the rate runs and
-  was not measured.
+- KEYSWITCH multiplier utilization at the target shape is 65.5% in the full
+  build (1,673,522 cycles, `make ksw-rate`), against the target of 70%, with
+  the own-limb products in ModDown and the phase steps. It was 60.9% with
+  the own-limb products added during the digits, 59.8% with the phase
+  barrier and 28.2% on the staged form. The budget of the RTL's form gives
+  69.8% and the plan's schedule 74.8%. The RTL runs 6.6% above its form's
+  budget, most of it in the second ModDown, where each MOUT thread keeps its
+  ring buffer and thread slot through two passes, which the budget does not
+  model (not measured alone). The accumulator wait and the late transforms
+  saved 2,298 cycles where the budget expects about 54,000, probably because
+  agt_ntt takes up to four transforms into its limb contexts before the hold
+  applies (not traced). Rules 1 and 6 are not built (see above), and the
+  eight thread slots cost about 3 points in the budget (73.1% with twelve),
+  so the schedule is not yet built in full and this is not a finished
+  attempt at the figure. `test_ksw_utilization_target` of `make ksw-rate`
+  checks the target and stays in the suite as an expected failure. The
+  small build reaches 47.1% (790,116 cycles) against 46.1% in its form's
+  budget and 49.3% in the plan's. The budget of 74.8% falls to 71.5% with
+  one other job slot streaming, 66.1% with two and about 55.3% at 400-cycle
+  latency, where pass streams take their 200-cycle rate because no run has
+  measured them at 400 cycles. A context running NTT jobs beside the small
+  build's KEYSWITCH lost 65.9% of its rate.
 - A large BCONV runs in slices of 16 source limbs but still takes 6912 of
   the 7296 rows at the largest N, so it stops the other contexts while it
   runs: 81.2% loss over its wait and run in the small build and 65.5% in the
@@ -424,10 +426,14 @@ Known weaknesses:
   ksw-long`, ran on the streaming form after passes were made to open one
   at a time across the job slots, and the small build's ksw_sliced_long
   passed once before that change. On the RTL whose KEYSWITCH phases step by
-  dependency, the full build's `make ksw-long` forms and `make ksw-largest`
-  have not been run. Of the long forms only the small build's ksw_levels,
-  ksw_sliced_long and ksw_sliced_late_inputs ran, and the full build ran its
-  per-landing KEYSWITCH tests, the rate run and the overlap tests.
+  dependency and add the own-limb products in ModDown, `make ksw-largest`
+  has not been run. Of the full build's long forms, the tests of
+  `test_top_full_ops_ksw.py` and `test_top_full_ksw_overlap.py` passed on
+  the final RTL, and the long forms kill, key_error, work_write_error,
+  bounds_error, kill_alu_wait, kill_transform, levels, ecc_error and
+  late_accumulator passed on the own-limb branch before the phase steps were
+  merged with it. The full build's KEYSWITCH schedule tests
+  (`test_top_full_ksw_sched.py`) ran only on the model.
 - agt_ksw's phase plan and step rule have a bench of their own
   (test_ksw_plan), and agt_cmd's KEYSWITCH tasks and streams a bench against
   a model of the dependency rules (test_ksw_unit). That bench emulates the
