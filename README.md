@@ -427,7 +427,7 @@ Known weaknesses:
   at a time across the job slots, and the small build's ksw_sliced_long
   passed once before that change. On the RTL whose KEYSWITCH phases step by
   dependency and add the own-limb products in ModDown, `make ksw-largest`
-  has not been run. Of the full build's long forms, the tests of
+  has not been run. Of the full build's tests, the short forms of
   `test_top_full_ops_ksw.py` and `test_top_full_ksw_overlap.py` passed on
   the final RTL, and the long forms kill, key_error, work_write_error,
   bounds_error, kill_alu_wait, kill_transform, levels, ecc_error and
