@@ -231,8 +231,8 @@ development machine (8 cores), most of them while other builds shared it.
 | Prefetch efficiency on key-switching streams | at least 90% | 100.0% full (144,831 of 144,835 prefetched blocks claimed), 99.5% small (13,329 of 13,392), degree at its cap of 16 in both | `make ksw-rate` |
 | One job slot's load stream, back-to-back limbs, 200-cycle latency, share of the read bandwidth | none stated | 99.6% full (N = 2^16), 99.6% small (N = 2^14); 75.4% and 60.5% at 400 cycles | `make strm-rate` |
 | Pass read streams at 200-cycle latency, coefficients per cycle per stream | none stated | one stream 32.00 full and 8.00 small (100% of the pull rate); two in step 27.70 full (97.4% of the read ports) and 5.56 small (78.1% of its port) | `make strm-rate` (STRM_READ_RATE) |
-| Line and branch coverage of the per-landing tests (unit benches and the small build's top level) | at least 90% of lines and of branches per unit, every cover point hit | every unit met, 97.7% of lines and 98.6% of branches in all, lowest agt_perm 92.9% / 95.7% and agt_ntt 94.9% / 96.6%; all 25 cover points hit | `make coverage` (the final CI run, commit 2b2282d) |
-| CI time, `.ci/run` from a clean clone with an empty HOME | about 30 minutes on 8 cores, well inside 120 minutes on 2 | 21 minutes (1,238 s, 7,066 CPU-seconds; 505 passed and 2 expected failures; the 30 mutants of `make mutants-ci` killed in 1,169 CPU-seconds) on 8 cores for commit 2b2282d, with other simulations beside it for part of the time; 50 minutes (3,025 s, 5,650 CPU-seconds) on 2 cores, limited with `taskset` while other jobs ran on the other six, commit dc2fa40 | `.ci/run` (`make ci`) |
+| Line and branch coverage of the per-landing tests (unit benches and the small build's top level) | at least 90% of lines and of branches per unit, every cover point hit | every unit met, 97.8% of lines and 98.6% of branches in all, lowest agt_perm 92.9% / 95.7% and agt_ntt 95.5% / 97.0%; all 25 cover points hit | `make coverage` (the final CI run, commit 057a0ba) |
+| CI time, `.ci/run` from a clean clone with an empty HOME | about 30 minutes on 8 cores, well inside 120 minutes on 2 | 20 minutes (1,199 s, about 7,750 CPU-seconds; 544 passed and 2 expected failures; the 30 mutants of `make mutants-ci` killed in 1,064 CPU-seconds) on 8 cores for commit 057a0ba, with a rate simulation beside it; 50 minutes (3,025 s, 5,650 CPU-seconds) on 2 cores, limited with `taskset` while other jobs ran on the other six, for the older commit dc2fa40. The final tree was not run on 2 cores; from its CPU time it should take about 65 to 70 minutes there | `.ci/run` (`make ci`) |
 | Added read traffic over degree one, interleaved short streams | at most 10% | +3.1% full (459 against 445 bursts), +1.4% small (222 against 219) | `make test` (agt_strm unit) |
 | Throughput loss of four contexts running the load mix (NTT, MUL, AUTOMORPHISM, INTT, ADD, MAC, RESCALE) while a fifth context's slot is rewritten and committed again and again | at most 5% | -0.96% full (a gain), 3.93% small | `make tenants` |
 | Same with a KEYSWITCH load context added | at most 5% | -12.25% full (a gain), 1.70% small, with the KEYSWITCH of the staged form | `make tenants` |
@@ -553,9 +553,9 @@ Known weaknesses:
   that returns once at the end is counted.
 - CI on two cores was measured at 50 minutes on commit dc2fa40, before the
   KEYSWITCH, transform, packer and scratchpad tests of later merges. The
-  final tree's 8-core run used 7,066 CPU-seconds against 5,650, so about 60
-  minutes on two cores is expected, inside the 120 that CI allows, but that
-  was not measured. Most of the time is simulation, so every new per-landing
+  final tree's 8-core run used about 7,750 CPU-seconds against 5,650, so
+  about 65 to 70 minutes on two cores is expected, inside the 120 that CI
+  allows, but that was not measured. Most of the time is simulation, so every new per-landing
   test adds about half of its CPU time to it (Verification plan, Continuous
   integration).
 - `make coverage` fails on a unit below 90% or a cover point not hit. The
