@@ -418,6 +418,9 @@ misses the 70% target. The budget of the RTL's form gives 1,570,597 cycles
 (69.8%) and that of the streaming schedule 1,466,407 (74.8%). The prefetcher
 claimed 100.0% of the blocks it issued (144,831 of 144,835), and its degree
 reached its cap of 16.
+Beside one context running NTT jobs the job took 1,701,238 cycles (64.5%),
+against 1,622,947 (67.6%) in the budget of the RTL's form, and that context
+lost 76.4% of its transform rate.
 
 .. list-table:: Full build at the target shape, cycles per phase, ``make ksw-rate``
    :header-rows: 1

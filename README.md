@@ -220,7 +220,7 @@ development machine (8 cores), most of them while other builds shared it.
 | NTT butterfly utilization of one 48-limb job from doorbell to status, full build N = 2^16 | at least 90% | 98.33% forward, 98.37% inverse | `make ntt-rate` (top level) |
 | Multiplier utilization in KEYSWITCH, N = 2^16, 48 limbs, dnum 3, 200-cycle latency | at least 70% | 65.5% (1,673,522 cycles) with the own-limb products in ModDown and the phase steps (missed), against 69.8% (1,570,597 cycles) in the budget of the RTL's form and 74.8% (1,466,407 cycles) in the plan's schedule; 60.9% with the own-limb products added during the digits, 59.8% with the phase barrier and 28.2% on the staged form. Digits 0 to 2 took 301,363, 335,187 and 348,384 cycles (RTL-form budget 390,344, 314,514 and 321,353), the ModDown components 331,763 and 356,589 (307,653 and 236,734) | `make ksw-rate` |
 | Same, small build at N = 2^14, 24 limbs, α = 8, K = 8 (no target of its own) | none stated | 47.1% (790,116 cycles) with the own-limb products in ModDown and the phase steps, against 46.1% (806,471 cycles) in the budget of the RTL's form and 49.3% (754,546 cycles) in the plan's schedule; 44.7% with the own-limb products added during the digits and 42.2% with the phase barrier. Beside one context's NTT jobs 43.8% (849,132 cycles), the NTT context losing 65.9% | `make ksw-rate` |
-| Same full-build KEYSWITCH beside one context's NTT jobs (no target of its own) | none stated | 1,874,786 cycles, 58.5%, with the phase barrier, against 71.5% in the plan's budget; the NTT context lost 81.3%. The run on the dependency-stepped RTL was stopped unfinished | `make ksw-rate` |
+| Same full-build KEYSWITCH beside one context's NTT jobs (no target of its own) | none stated | 1,701,238 cycles, 64.5%, against 67.6% in the budget of the RTL's form and 71.5% in the plan's; the NTT context lost 76.4% (81.3% with the phase barrier) | `make ksw-rate` |
 | Other contexts' loss beside a KEYSWITCH at N = 2^12, l = Q = 4, dnum 2 (ksw_beside_ntt, review row T2) | none stated | 19.6% to 22.5% full (three NTT contexts), 25.0% small (one), on the staged form and not read again on the streaming form, where the test passes in both builds | `make test` (small), `make ksw-long` (full) (ksw_beside_ntt) |
 | Wait of another context's queued ADD behind a stalled or failing KEYSWITCH pass, beyond its time alone, small build N = 2^12 | within the bound of a stalled pass in the Key switching document (section Streams), 8,448 cycles here | 855 cycles with an SLVERR on the pass's accumulator stream, 589 with a kill while the pass waits on a block answered 20,000 cycles late | `make test` (ksw_review_accumulator_error, ksw_review_stalled_kill) |
 | Kill and key read error where digit 2's source loads come beside digit 1's key reads, N = 2^12, 200-cycle latency, to the status write | the Interface specification's stop bound, 36,936 cycles small, 24,520 full | kill 772 small, 328 full; key read error 688 small, 351 full (RTL of the dependency steps before the fix of review row R1) | `make test` (small), `make ksw-long` (full) (ksw_overlap tests, `KSW_OVERLAP_FAULT` lines) |
@@ -356,8 +356,9 @@ Features not built yet:
   budget and 49.3% in the plan's. The budget of 74.8% falls to 71.5% with
   one other job slot streaming, 66.1% with two and about 55.3% at 400-cycle
   latency, where pass streams take their 200-cycle rate because no run has
-  measured them at 400 cycles. A context running NTT jobs beside the small
-  build's KEYSWITCH lost 65.9% of its rate.
+  measured them at 400 cycles. A context running NTT jobs beside the
+  KEYSWITCH lost 76.4% of its rate in the full build and 65.9% in the small
+  build.
 - A large BCONV runs in slices of 16 source limbs but still takes 6912 of
   the 7296 rows at the largest N, so it stops the other contexts while it
   runs: 81.2% loss over its wait and run in the small build and 65.5% in the
