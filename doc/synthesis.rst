@@ -1080,8 +1080,8 @@ Not run
 ~~~~~~~
 
 The rest of the plan has not been laid out. Of the 87 runs of ``make pnr``'s
-list, the 19 in the table above passed, and every other run was not reached
-in the time of the sessions and has no layout figure. ``make pnr`` as a whole
+list, the 19 in the table above passed, and every other run has not been
+started and has no layout figure. ``make pnr`` as a whole
 has not been run, and it fails on ``agt_alu_store`` of the small build, which
 is over the limit (below). The sizes of the next ones in the plan were measured
 with ``PNR_CELL_LIMIT=0``, and all of them are under the limit:
