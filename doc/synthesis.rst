@@ -1009,7 +1009,9 @@ most of them, so a step got about half a core per thread. It fell below 10
 for the last two (``agt_ntt_addr`` and the end of ``agt_twid_seed``). The
 later runs ran in two queues, one on two cores and one on one core, under
 ``nice`` and an address-space cap of 9 GB each, at a load average of 12 to
-16. Cells is the synthesized count, Placed the count after timing repair and
+16. The last ten rows ran in two queues on two cores each, with ``nice``
+and the 12 GB address-space cap of ``make pnr``, at a load average of about
+4. Cells is the synthesized count, Placed the count after timing repair and
 clock tree synthesis without fill and tap cells, and Area their area in
 square microns. Slack is in picoseconds, and peak memory is the largest
 resident size of one flow step. ``agt_bconv_prod``, ``agt_bconv_recip`` and
@@ -1039,10 +1041,27 @@ agt_cmd_alloc         small  1,063   1,198   135    +543      +21      +1063    
 agt_cmd_end           small  987     1,763   208    +830      +9       +1209     +30      0    0         6.2       2.3      pass
 agt_perm_auto_intake  small  1,828   2,393   299    +1224     +14      +1376     +18      0    0         7.2       2.6      pass
 agt_bconv_intake      full   2,971   3,832   481    +1168     +41      +1347     +33      0    0         15.8      2.6      pass
+agt_strm_share        small  807     886     92     +713      +5       +1140     +24      0    0         6.2       1.2      pass
+agt_strm_store        small  683     1,224   132    +1352     +7       +1431     +28      0    0         10.2      2.0      pass
+agt_cmd_const         small  165     221     28     +1269     +10      +1394     +32      0    0         5.5       1.0      pass
+agt_cmd_const         full   329     414     47     +1194     +9       +1360     +32      0    0         5.9       1.1      pass
+agt_perm_auto_addr    small  1,602   1,760   178    +276      +199     +960      +146     0    0         6.0       1.2      pass
+agt_ntt_addr          full   10,608  10,876  1,078  +77       +100     +857      +100     0    0         26.3      5.7      pass
+agt_bconv_intake      small  1,532   2,522   327    +1214     +11      +1376     +16      0    0         11.4      2.7      pass
+agt_cmd_plan          small  5,656   6,144   718    +831      +14      +1200     +23      0    0         25.2      3.8      pass
+agt_cmd_plan          full   5,722   6,212   725    +844      +14      +1198     +25      0    0         25.2      3.7      pass
+agt_strm_swb          small  654     -       -      -         -        -         -        -    -         2.6       0.4      fail
 ====================  =====  ======  ======  =====  ========  =======  ========  =======  ===  ========  ========  =======  ======
 
-Every finished run routes without an open or a DRC violation and meets setup
-and hold at both corners. ``agt_strm_ctrl`` and ``agt_strm_store`` first
+Every run that reached routing has no open or DRC violation and meets setup
+and hold at both corners. ``agt_strm_swb`` of the small build stopped in
+clock tree synthesis, where the hold repair reached its buffer limit. It found
+169 endpoints with hold violations, the worst at -64 ps on ``state_q[2]``,
+inserted 227 buffers and still left -36 ps at the ``beat_o`` registers, so
+the run has no figures after placement. Its row gives the synthesized count
+and the flow's wall time and peak memory up to that step. The full build's
+``agt_strm_swb`` passed with the same constraints. Neither the repair's
+buffer limit nor the constraints were changed, and the run was not repeated. ``agt_strm_ctrl`` and ``agt_strm_store`` first
 stopped at pin placement, because the floorplan at 40% utilization gave too
 little die edge for their ports, and they passed on the fixed dies described
 under Layout. ``agt_strm_ctrl`` is placed at 5% utilization on its 80 um die,
@@ -1052,7 +1071,9 @@ which is why a design of 2,101 cells took 33 minutes and 3.0 GB.
 ports against 1,164 and 1,360 pin positions. They now have 70 um dies, and
 ``agt_bconv_intake`` (full) and ``agt_perm_auto_intake`` (small) passed on
 them. The full build's ``agt_perm_auto_intake`` was not run again on its die
-and has no layout figure. The worst
+and has no layout figure. The dies are set per design, so the small build's
+``agt_strm_store`` and ``agt_bconv_intake`` were placed on the same 30 um and
+70 um dies as the full build's. The worst
 setup path of ``agt_perm_auto_addr``, +71 ps at WC, runs from the ``kind_i``
 port through the address generator to ``addr_o``, a path that the constraints
 give 1.5 ns of the cycle. In ``agt_strm_share`` the worst setup path is the
@@ -1080,10 +1101,50 @@ Not run
 ~~~~~~~
 
 The rest of the plan has not been laid out. Of the 87 runs of ``make pnr``'s
-list, the 19 in the table above passed, and every other run has not been
-started and has no layout figure. ``make pnr`` as a whole
-has not been run, and it fails on ``agt_alu_store`` of the small build, which
-is over the limit (below). The sizes of the next ones in the plan were measured
+list, 28 in the table above passed and one (``agt_strm_swb``, small) failed.
+The other 58 have not been started and have no layout figure:
+
+========================  =============
+Design                    Builds
+========================  =============
+``agt_spad_rotate``       small
+``agt_strm_gearbox``      full
+``agt_strm_row_buf``      full
+``agt_perm_omega``        full
+``agt_spad_bank``         full
+``agt_twid_seed``         small
+``agt_csr_ctx``           layout, small
+``agt_alu_store``         full, small
+``agt_perm_turn``         full, small
+``agt_strm_ctrl``         small
+``agt_perm_auto_intake``  full
+``agt_strm_dfetch``       full, small
+``agt_strm_load``         full, small
+``agt_strm_rstream``      full, small
+``agt_ksw_setup``         full, small
+``agt_cmd_seq_const``     full, small
+``agt_cmd_seq_fault``     full, small
+``agt_cmd_seq_data``      full, small
+``agt_cmd_seq_slots``     full, small
+``agt_ksw``               full, small
+``agt_ksw_pass``          full, small
+``agt_cmd_issue``         full, small
+``agt_cmd_disp``          full, small
+``agt_cmd_ring``          full, small
+``agt_strm_pf``           full, small
+``agt_strm_wr_port``      full, small
+``agt_strm_rd_port``      full, small
+``agt_twid_derive``       full, small
+``agt_bconv_wbuf``        full, small
+``agt_perm_auto_wr``      full, small
+``agt_perm_auto_tag``     full, small
+``agt_param``             full, small
+``agt_perm_lanes``        small
+``agt_strm_wstream``      small
+========================  =============
+
+``make pnr`` as a whole has not been run, and it fails on ``agt_alu_store``
+of the small build, which is over the limit (below). The sizes of the next ones in the plan were measured
 with ``PNR_CELL_LIMIT=0``, and all of them are under the limit:
 
 ======================  ======  ======
