@@ -1061,8 +1061,8 @@ inserted 227 buffers and still left -36 ps at the ``beat_o`` registers, so
 the run has no figures after placement. Its row gives the synthesized count
 and the flow's wall time and peak memory up to that step. The full build's
 ``agt_strm_swb`` passed with the same constraints. Neither the repair's
-buffer limit nor the constraints were changed, and the run was not repeated. ``agt_strm_ctrl`` and ``agt_strm_store`` first
-stopped at pin placement, because the floorplan at 40% utilization gave too
+buffer limit nor the constraints were changed, and the run was not repeated.
+``agt_strm_ctrl`` and ``agt_strm_store`` first stopped at pin placement, because the floorplan at 40% utilization gave too
 little die edge for their ports, and they passed on the fixed dies described
 under Layout. ``agt_strm_ctrl`` is placed at 5% utilization on its 80 um die,
 which is why a design of 2,101 cells took 33 minutes and 3.0 GB.
