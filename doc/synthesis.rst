@@ -775,7 +775,14 @@ not run. Verilator's preprocessor alone ran out of a 4 GB cap on the split
 copy of this netlist (``verilator -E``), the small build's netlist of the
 same size needed more than 7 GB in Verilator, and the machine did not have
 12 GB to spare while the layout runs and the small build's timing shared it.
-A smaller reduced build needs
+The reduced build's netlist was made again on the present RTL (``syn/netlist.sh agt_top
+reduced`` under an 8 GB cap, nice and a machine load near 1): 67.0 minutes
+and 5.2 GB peak, 1,130,842 um² without the lanes in a 345.2 MB netlist, with
+the lanes beside it in ``netlist_lanes.v``. Neither netlist test was run on
+it, in Verilator or in Icarus, so both still fail. A Verilator build with
+the cell functions read from the Liberty files, the hierarchy kept, ``-O1``,
+``--output-split`` and ``--x-assign unique --x-initial unique`` is the route
+to try next, under a 12 GB cap and only with 13 GB free. A smaller reduced build needs
 changes that the configuration struct does not offer today. The row
 geometry is fixed at 16 or 64 banks (``agt_ntt_pkg``, ``agt_perm_auto_pkg``
 and ``agt_twid`` choose their passes and maps for exactly these), so the
@@ -805,8 +812,9 @@ and the engines                                          other and added the cho
                                    buffer trees          9.9 GB for the machine's memory, OpenSTA alone has no buffer
                                                          trees (see Small build whole)
 ``make netlist-check``             reset test fails,     the reduced build's netlist has as many cells as the small
-                                   NTT job not run       build's, Icarus ran out of its 12 GB cap on it, and Verilator
-                                                         needs more than 7 GB, see Netlist checks
+                                   NTT job not run       build's, Icarus ran out of its 12 GB cap on it, Verilator
+                                                         needs more than 7 GB, and neither ran on the present RTL's
+                                                         netlist (67 min, 5.2 GB), see Netlist checks
 =================================  ====================  ==============================================================
 
 Limits
