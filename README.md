@@ -252,7 +252,7 @@ development machine (8 cores), most of them while other builds shared it.
 | Twiddle lane (Barrett multiplier), same conditions | no negative slack | +612 ps | `make synth-unit` |
 | Units synthesized and timed before placement, slow corner, 2.5 ns (full build) | no negative slack | agt_strm +11 ps; agt_cmd +480 ps; agt_ntt whole +477 ps (butterfly lanes boxed, before the four limb contexts); agt_perm whole +1308 ps (810 register-file macros); agt_twid +1048 ps with four limb contexts and the table rounds on the product lanes (+1276 ps with two limb contexts); agt_alu whole +1054 ps with its row buffers in RAM; agt_top's own logic 16 cells at +1941 ps; agt_perm_auto +1074 ps, agt_param +1171 ps, agt_csr +1280 ps; agt_ntt_ring +677 ps, butterfly lane +594 ps, conversion product lane +877 ps; agt_bconv whole +1244 ps; agt_spad +834 ps (full) and +972 ps (small). Small build: agt_ntt +466 ps and agt_twid +853 ps with four limb contexts, agt_perm +1368 ps; the small-build top level synthesized whole (next row). Other submodules in the Synthesis document | `make synth` (some rows by hand with syn/run.sh) |
 | Full build, sum of the unit runs with each black box counted per instance, every unit counted | none stated | 16,004,203 cells, 5.39 mm², 11,199 fakeregfile_128x64 and 4,144 fakeregfile_32x46 macros; lowest unit slack +11 ps (agt_strm), next +477 ps (agt_ntt) | `make synth` (read from its unit runs, Synthesis document) |
-| Layout at 400 MHz, ASAP7, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 19 of 87 planned runs routed and passed, each with no open, no DRC violation and positive setup and hold slack at both corners, among them the Barrett butterfly lane agt_ntt_bfly (27,631 cells, +359 ps WC setup, +55 ps WC hold, 87 minutes, 8.3 GB), agt_strm_ctrl, agt_cmd_alloc and agt_cmd_end of both builds and the intakes of agt_bconv and agt_perm_auto on fixed dies (335 to 27,631 cells; worst WC setup +71 ps, worst hold +2 ps); the rest not run or over the cell limit (missed) | `make pnr` (run by run with `make pnr-unit`) |
+| Layout at 400 MHz, ASAP7, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 28 of 87 planned runs routed and passed, each with no open, no DRC violation and positive setup and hold slack at both corners, among them the Barrett butterfly lane agt_ntt_bfly (27,631 cells, +359 ps WC setup, +55 ps WC hold, 87 minutes, 8.3 GB), agt_ntt_addr (full, 10,608 cells, +77 ps WC setup), agt_cmd_plan of both builds, and agt_strm_ctrl, agt_cmd_alloc and agt_cmd_end of both builds and the intakes of agt_bconv and agt_perm_auto on fixed dies (165 to 27,631 cells; worst WC setup +71 ps, worst hold +2 ps). agt_strm_swb (small) failed, with -36 ps of hold left after clock tree synthesis; 58 runs not started or over the cell limit (missed) | `make pnr` (run by run with `syn/pnr.sh`) |
 | Small-build top level synthesized whole and timed, slow corner, 2.5 ns | no negative slack | 2,482,384 cells and 1.14 mm² with its lanes boxed (4,778,624 cells and 1.43 mm² with them); timing in OpenROAD stopped for memory at 9.9 GB; OpenSTA alone, without buffer trees, gives -3180 ps on unbuffered high-fanout nets, which is not a sign-off figure (missed) | `syn/run.sh agt_top small` with `syn/sta.tcl` |
 | Netlist of the whole top level, an NTT job from doorbell to status and a reset from X | passes | not passed: the reduced build's netlist (2,436,701 cells, 344 MB) does not compile in Icarus within 12 GB, and the NTT job on the netlist has not run (missed) | `make netlist-check` |
 
@@ -289,6 +289,16 @@ Features not built yet:
   are not built. DOUT and MOUT hold their pass openings while any older
   thread runs or any earlier pass is open, rather than for their own
   accumulator limbs only. The Key switching document lists every difference.
+- The KEYSWITCH overlap tests strike (kill or key SLVERR) only the unsliced
+  three-digit shape. These cases have no test yet: a strike at a slice
+  boundary of a sliced digit, a kill in the last ModDown in place (ADDR2
+  equal to ADDR0) after some destination limbs are written, a strike in the
+  overlap window while a second context's KEYSWITCH runs, the last digit's
+  special-limb writes held at their B responses when MIN is due with K above
+  the free buffers, and the strikes at dnum 4 and with l < Q.
+- `make ksw-largest` last ran to the end on the RTL of commit 14da128, before
+  the own-limb products in ModDown and the phase steps, and has not run on
+  the present RTL.
 - `make pnr` does not pass yet. It takes each planned unit through the
   stock OpenROAD flow on ASAP7 from `syn/config.mk` and `syn/constraint.sdc`
   at 400 MHz, with separate minimum and maximum delays on every port and the
@@ -297,10 +307,14 @@ Features not built yet:
   setup or hold slack at WC or BC, or a missing report. Every unit but
   agt_param is over the 40,000-cell limit, so units run as their
   submodules, 87 runs in the plan (Synthesis and timing, section Layout).
-  19 have routed, each with no open, no DRC violation and positive slack at
-  both corners, the butterfly lane agt_ntt_bfly among them. Its detailed
+  28 have routed, each with no open, no DRC violation and positive slack at
+  both corners, the butterfly lane agt_ntt_bfly among them. The small
+  build's agt_strm_swb fails hold after clock tree synthesis: the hold
+  repair stopped at its buffer limit (RSZ-0060) with -36 ps left at the
+  `beat_o` registers, where the full build's run of the same design passes.
+  It was not run again. Its detailed
   route was resumed from its saved global route after the kernel's
-  out-of-memory killer stopped it beside other jobs. The other 68 runs were
+  out-of-memory killer stopped it beside other jobs. The other 58 runs were
   not reached, and the small build's agt_alu_store (87,346 cells) is over the
   limit, so `make pnr` as a whole would fail. Port-bound submodules
   (agt_strm_ctrl, agt_strm_store and the intakes of agt_bconv and
@@ -323,7 +337,9 @@ Features not built yet:
   N = 2^12 with 8 + 8 limbs, a verification configuration, not a product
   build), whose RTL passes its NTT job, but its netlist came out as large as
   the small build's (2.44 million cells, 344 MB), Icarus runs out of 12 GB
-  on it, and the NTT job on the netlist has not run. A smaller verification
+  on it, and the NTT job on the netlist has not run. The netlist of the
+  present RTL was synthesized again (67 minutes, 5.2 GB), and neither test
+  has run on it. A smaller verification
   build needs RTL that supports fewer than 16 banks or one job slot. The
   arrays over 4,096 bits still in flip-flops are agt_bconv's factor_q (read
   by row and by column in one cycle) and agt_twid_derive's power array (full
