@@ -308,13 +308,13 @@ Features not built yet:
   agt_param is over the 40,000-cell limit, so units run as their
   submodules, 87 runs in the plan (Synthesis and timing, section Layout).
   28 have routed, each with no open, no DRC violation and positive slack at
-  both corners, the butterfly lane agt_ntt_bfly among them. The small
-  build's agt_strm_swb fails hold after clock tree synthesis: the hold
-  repair stopped at its buffer limit (RSZ-0060) with -36 ps left at the
-  `beat_o` registers, where the full build's run of the same design passes.
-  It was not run again. Its detailed
+  both corners, the butterfly lane agt_ntt_bfly among them. Its detailed
   route was resumed from its saved global route after the kernel's
-  out-of-memory killer stopped it beside other jobs. The other 58 runs were
+  out-of-memory killer stopped it beside other jobs. The small build's
+  agt_strm_swb fails hold after clock tree synthesis: the hold repair
+  stopped at its buffer limit (RSZ-0060) with -36 ps left at the `beat_o`
+  registers, where the full build's run of the same design passes. It was
+  not run again. The other 58 runs were
   not reached, and the small build's agt_alu_store (87,346 cells) is over the
   limit, so `make pnr` as a whole would fail. Port-bound submodules
   (agt_strm_ctrl, agt_strm_store and the intakes of agt_bconv and
