@@ -1242,7 +1242,11 @@ M89 were drawn on the lines that change added to agt_ksw and agt_cmd_seq
 (``--units cmd --files agt_ksw.sv --since bb20d9c --first-id 80`` and the same
 for agt_cmd_seq.sv from M85, both with ``--count 5``). The line of M76 went
 with that change, since the chain output it mutated is gone, so M76 left the
-table. Most rows run ksw_digits. M83 makes DIN of slice 0
+table. The lines of M75 (the DOWN program choice), M82 (the chained step) and
+M83 (the step rule of a later slice) went when the own-limb products moved
+into ModDown and DOUT and MOUT started once their inputs were loaded, so
+those three rows left the table as well. What they found is told below as
+it was run, on the RTL of that time. Most rows run ksw_digits. M83 makes DIN of slice 0
 wait for a barrier and lets DIN of a later slice chain, so it needs digit
 slices, and M87 and M89 make a phase step later or earlier on the conversion
 and special-limb state, so they run ksw_phase_overlap. In one run with

@@ -256,15 +256,14 @@ development machine (8 cores), most of them while other builds shared it.
 | Small-build top level synthesized whole and timed, slow corner, 2.5 ns | no negative slack | 2,482,384 cells and 1.14 mm² with its lanes boxed (4,778,624 cells and 1.43 mm² with them); timing in OpenROAD stopped for memory at 9.9 GB; OpenSTA alone, without buffer trees, gives -3180 ps on unbuffered high-fanout nets, which is not a sign-off figure (missed) | `syn/run.sh agt_top small` with `syn/sta.tcl` |
 | Netlist of the whole top level, an NTT job from doorbell to status and a reset from X | passes | not passed: the reduced build's netlist (2,436,701 cells, 344 MB) does not compile in Icarus within 12 GB, and the NTT job on the netlist has not run (missed) | `make netlist-check` |
 
-The mutant table holds 129 deliberate one-line test bugs, each drawn by
+The mutant table holds 126 deliberate one-line test bugs, each drawn by
 `dv/mutants/draw.py`: 30 from the first draw and later draws on each
 change, the latest ones M104 to M119 on the twiddle unit's table rounds and
 set queue (M116 left the table, its fault does not build), M120 to M129 on
 the own-limb products in ModDown and M140 to M149 on the KEYSWITCH phase
 steps, all 35 killed on their branches. Rows whose fault did not build or
 whose line was rewritten left the table, as the Verification plan's mutant
-section lists. M75, M82 and M83 point at lines that went with the DOWN
-phase and have not been run again. Three rows are proved equivalent (M22
+section lists, M75, M82 and M83 among them. Three rows are proved equivalent (M22
 with eqy, and on the small build M102 with eqy and M99 with a SymbiYosys
 miter that counts reset values, whose full-build induction step did not
 finish) and two are waived with their reasons in `dv/mutants/waivers.tsv`
