@@ -104,6 +104,7 @@ ksw-long:
 	AGT_KSW_LONG=1 $(PYTEST) $(PYTEST_DIST) dv/tests/test_top_full_ops_ksw.py dv/tests/test_top_small_ops_ksw.py \
 		dv/tests/test_top_full_usecases.py dv/tests/test_top_small_usecases.py dv/tests/test_top_small_ksw_review.py \
 		dv/tests/test_top_full_ksw_overlap.py dv/tests/test_top_small_ksw_overlap.py \
+		dv/tests/test_top_full_ksw_strike.py dv/tests/test_top_small_ksw_strike.py \
 		dv/tests/test_top_full_ksw_sched.py dv/tests/test_top_small_ksw_sched.py \
 		dv/tests/test_top_small_ksw_rules_review.py
 

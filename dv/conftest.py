@@ -44,6 +44,11 @@ LONG_FORMS = {
     # Digit overlap, in-place ModDown and two key switches of the full build; the
     # small build keeps them, and AGT_KSW_LONG=1 adds digit 1 and more shapes
     "tests/test_top_full_ksw_overlap.py::test_top[*": "ksw-long",
+    # Strikes at a slice boundary and beside held special-limb writes run at the
+    # build's largest N in both builds, and the full build's strikes all are long
+    "tests/test_top_*_ksw_strike.py::test_top[ksw_strike_slice_*": "ksw-long",
+    "tests/test_top_*_ksw_strike.py::test_top[ksw_strike_held_*": "ksw-long",
+    "tests/test_top_full_ksw_strike.py::test_top[*": "ksw-long",
     # The full build's bench of the KEYSWITCH dependency rules
     "unit/ksw/test_ksw_unit.py::test_ksw_unit[full]": "unit-long",
     "unit/ksw/test_ksw_unit.py::test_ksw_unit[small_long]": "unit-long",
@@ -141,6 +146,7 @@ START_ORDER = [
     "tests/test_top_small_ksw_review.py::test_top[ksw_review_ring_release]",
     "tests/test_top_small_ops_ksw.py::test_top[ksw_kill]",
     "tests/test_top_small_ksw_overlap.py::test_top[*",
+    "tests/test_top_small_ksw_strike.py::test_top[*",
     "tests/test_top_small_ops_auto.py::test_top[auto_evaluation]",
     "tests/test_top_small_usecases.py::test_top[uc1_rotate]",
     "tests/test_top_small_*",
