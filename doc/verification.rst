@@ -705,6 +705,75 @@ small build and 44,172 and 19,916 in the full build. On the phase-barrier form
 before it no source read overlapped, and the kill at the first source read of
 digit 2 stopped in 341 cycles (small) and 229 (full), and the key read error in
 1,454 cycles (small).
+
+Strikes at slices, in place and beside a second key switch
+----------------------------------------------------------
+``dv/tests/ksw_strike_tests.py`` runs from ``test_top_<build>_ksw_strike.py``
+and strikes a KEYSWITCH where the overlap tests above do not: at a slice
+boundary, in the last ModDown run in place, beside a second context's
+KEYSWITCH, with the special-limb writes held at the B channel, at dnum 4 and
+with l below Q. Each test runs one KEYSWITCH on context 1 at a fixed 200-cycle
+latency, beside context 2's stream of NTT, ADD and MUL jobs or, in the
+beside tests, context 2's own KEYSWITCH (N = 2^12, Q = l = 8, K = 2, α = 2)
+on another job slot. The strike point is taken from the AXI addresses of a
+clean run, which must itself end done, exact and decrypted, and the struck
+run kills the job there or answers SLVERR to the latest outstanding key read
+of the job that has sent no beat (to the next key block of the clean run's
+order if none is outstanding). Where the clean run has no point where the test
+aims, the strike falls back as given below and the test prints ``aimed=0``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Shape and strike point
+   * - ksw_strike_slice_kill, ksw_strike_slice_key_error
+     - The build's largest N, Q = K = α = l = 20, one digit of 20 limbs, which
+       converts in two input slices of 10 because a slice takes at most 18.
+       The middle one of the first reads of the second slice's source blocks
+       (past the 16-block prefetch reach) that came while a key read or a
+       workspace read or write of the job was outstanding, else the first one
+   * - ksw_strike_in_place_kill
+     - N = 2^12, Q = l = 6, K = 3, α = 2 with ADDR2 = ADDR0, so the ModDown of
+       component 0 runs last and writes over the source. The middle one of
+       the writes of ADDR2 issued once at least one destination limb had
+       every block written and before the last one had
+   * - ksw_strike_beside_kill, ksw_strike_beside_key_error
+     - The three-digit shape of ksw_overlap_kill at the same point (digit 2's
+       source beside digit 1's key reads), while context 2's KEYSWITCH runs.
+       That job must still be in flight at the strike, end done and be exact
+       and decrypted
+   * - ksw_strike_held_kill, ksw_strike_held_key_error
+     - The build's largest N, Q = l = α = 2 and K = 20, more special limbs
+       than a slice takes. Every write of the last digit to the special limbs
+       of the first ModDown's accumulator (taken at workspace limbs l to
+       l + K - 1) gets 3,000 cycles of extra B latency, in every run. The
+       last of those writes, when MIN of that component is due, aimed while an
+       earlier one still waits for its B response
+   * - ksw_strike_dnum4_kill, ksw_strike_dnum4_key_error
+     - N = 2^12, Q = l = 8, K = 2, α = 2 (four digits), digit 3's source
+       beside digit 2's key reads, as in ksw_overlap_kill
+   * - ksw_strike_levels_kill, ksw_strike_levels_key_error
+     - N = 2^12, Q = 6, l = 5, K = 3, α = 2, digit 2 (one limb) beside digit
+       1's key reads
+
+After the strike each test checks what ksw_overlap_kill checks: status
+KILLED, or FAULT with cause READ and the failed block in FAULT_ADDR, the
+status write within the stop bound (the Interface specification's KEYSWITCH
+row at the job's N, plus 200 cycles of latency and 512, and the 3,000 cycles
+of the hold in the held tests), no read or write of the job's operands
+outstanding at the status write or issued after it, no request of a killed
+job's operands 16 cycles after the kill write, the registers of the context
+and slot, a BCONV of the largest partition on context 3 and the same
+KEYSWITCH on a new source exact and decrypted. Right after the status the
+whole memory must match the model outside the job's destinations and
+workspace and outside the other contexts' rings and jobs in flight, so the
+in-place test allows the killed job to change its source only because ADDR2
+lies on it.
+``test_plan_on_model`` runs each shape's KEYSWITCH on the model alone with the
+decryption check, so the layouts of the long forms are checked in CI too.
+RESULTS_PLACEHOLDER
 KEYSWITCH schedule tests
 ------------------------
 ``dv/tests/ksw_sched_tests.py`` runs from ``test_top_<build>_ksw_sched.py``
@@ -1820,6 +1889,10 @@ outside CI:
        ksw_two_at_once of the full build, and the first digit boundary and
        longer shape lists with ``AGT_KSW_LONG=1``
      - the same four tests on the small build at the second digit boundary
+     - ``make ksw-long``
+   * - Every test of ``test_top_full_ksw_strike.py``, and the slice and
+       held tests of the small build
+     - the in-place, beside, dnum 4 and l below Q tests of the small build
      - ``make ksw-long``
    * - Every test of ``test_top_full_ksw_sched.py``, the small build's
        ksw_sliced_single, and the longer random draw with ``AGT_KSW_LONG=1``

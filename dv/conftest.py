@@ -49,6 +49,8 @@ LONG_FORMS = {
     "tests/test_top_*_ksw_strike.py::test_top[ksw_strike_slice_*": "ksw-long",
     "tests/test_top_*_ksw_strike.py::test_top[ksw_strike_held_*": "ksw-long",
     "tests/test_top_full_ksw_strike.py::test_top[*": "ksw-long",
+    "tests/test_top_full_ksw_strike.py::test_plan_on_model[slice]": "ksw-long",
+    "tests/test_top_full_ksw_strike.py::test_plan_on_model[held]": "ksw-long",
     # The full build's bench of the KEYSWITCH dependency rules
     "unit/ksw/test_ksw_unit.py::test_ksw_unit[full]": "unit-long",
     "unit/ksw/test_ksw_unit.py::test_ksw_unit[small_long]": "unit-long",

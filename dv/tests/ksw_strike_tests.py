@@ -1,4 +1,4 @@
-"""KEYSWITCH kills and key read errors at slice boundaries, in place, beside a second job and at dnum 4."""
+"""KEYSWITCH kills and key read errors where slices, phases and two jobs meet."""
 
 import os
 from pathlib import Path
@@ -72,7 +72,7 @@ BOUNDARY_DIGIT = {"beside": 1, "dnum4": 2, "levels": 1}
 
 
 def key_blocks(params, job):
-    """Every key block the job reads: both polynomials of each used digit, limbs below l and the special limbs."""
+    """Key blocks of both polynomials of every used digit, limbs below l and special limbs."""
     step = limb_bytes(params.log_n)
     blocks = set()
     for digit in range(-(-job.limbs // job.alpha)):
@@ -424,16 +424,16 @@ async def run_strike(dut, seed, scenario, kind):
     index, aimed = tracker.choose()
     tracker.recording = False
     report(f"KSW_STRIKE_CLEAN build={build.name} scenario={scenario} shape={shape} "
-          f"cycles={clean_cycles} points={len(tracker.points)} aimed_points={sum(tracker.points)} "
-          f"strike_point={index} aimed={int(aimed)}")
+           f"cycles={clean_cycles} points={len(tracker.points)} "
+           f"aimed_points={sum(tracker.points)} strike_point={index} aimed={int(aimed)}")
     if env.errors:
         raise AssertionError(f"clean run: {env.errors[0]}")
 
     label = f"{kind} at {tracker.name} {index} of {scenario}"
     await struck_run(env, requests, case, kind, index, aimed, label)
-    report(f"KSW_STRIKE build={build.name} scenario={scenario} kind={kind} strike_point={index} "
-          f"aimed={int(aimed)} clean_cycles={clean_cycles} stop={case['stop']} "
-          f"stop_bound={bound}")
+    report(f"KSW_STRIKE build={build.name} scenario={scenario} kind={kind} "
+           f"strike_point={index} aimed={int(aimed)} clean_cycles={clean_cycles} "
+           f"stop={case['stop']} stop_bound={bound} key_block={case['key_block']}")
     if stream is not None:
         stream.stop()
     await env.wait_idle(RECOVERY_BUDGET)
@@ -496,12 +496,14 @@ async def struck_run(env, requests, case, kind, index, aimed, label):
             port, read = max(waiting, key=lambda entry: entry[1]["due"])
             read["resp"] = RESP_SLVERR
             block = read["range"][0]
+            strike["path"] = "outstanding"
         else:
             later = [address for address in tracker.key_order if address not in tracker.requested]
             if not later:
                 env.error(f"{label}: no key read left to fail")
                 return
             block = later[0]
+            strike["path"] = "next"
         strike["block"] = block
         env.error_ranges.append((block, block + BLOCK_BYTES, "read"))
 
@@ -554,6 +556,7 @@ async def struck_run(env, requests, case, kind, index, aimed, label):
         env.error(f"{label}: no status write of the victim's entry was seen")
     status_cycle = snapshot.get("cycle", end[3])
     case["stop"] = status_cycle - struck
+    case["key_block"] = strike.get("path", "none")
     if case["stop"] > case["bound"]:
         env.error(f"{label}: status write {case['stop']} cycles after the strike, above the "
                   f"stop bound {case['bound']}")
