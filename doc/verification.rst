@@ -720,7 +720,8 @@ clean run, which must itself end done, exact and decrypted, and the struck
 run kills the job there or answers SLVERR to the latest outstanding key read
 of the job that has sent no beat (to the next key block of the clean run's
 order if none is outstanding). Where the clean run has no point where the test
-aims, the strike falls back as given below and the test prints ``aimed=0``.
+aims, the strike falls back to the first point of the kind named below, and
+the test prints ``aimed=0``.
 
 .. list-table::
    :header-rows: 1
@@ -733,7 +734,7 @@ aims, the strike falls back as given below and the test prints ``aimed=0``.
        converts in two input slices of 10 because a slice takes at most 18.
        The middle one of the first reads of the second slice's source blocks
        (past the 16-block prefetch reach) that came while a key read or a
-       workspace read or write of the job was outstanding, else the first one
+       workspace read or write of the job was outstanding
    * - ksw_strike_in_place_kill
      - N = 2^12, Q = l = 6, K = 3, α = 2 with ADDR2 = ADDR0, so the ModDown of
        component 0 runs last and writes over the source. The middle one of
@@ -773,7 +774,22 @@ in-place test allows the killed job to change its source only because ADDR2
 lies on it.
 ``test_plan_on_model`` runs each shape's KEYSWITCH on the model alone with the
 decryption check, so the layouts of the long forms are checked in CI too.
-RESULTS_PLACEHOLDER
+The small build runs the in-place, beside, dnum 4 and l below Q tests in
+``make test``. The slice and held tests of both builds and every test of the
+full build are long forms of ``make ksw-long``.
+
+On the RTL of commit 95f097a all seven tests of ``make test`` passed on the
+small build. Every
+strike landed where it aimed. The status write came 756 cycles after the kill
+in place (77,133-cycle clean run, strike at the 63rd of 108 writes of ADDR2),
+1,597 and 1,422 cycles after the kill and the key read error beside the other
+context's KEYSWITCH (124,462 cycles with both jobs), 546 and 396 at dnum 4
+(108,271 cycles) and 1,223 and 2,074 with l below Q (69,918 cycles), against
+the stop bound of 36,936. On the full build the kill in place stopped in 221
+cycles, the kill and key read error beside the other KEYSWITCH in 536 and 539
+and the kill with l below Q in 532, against 24,520, and all four passed.
+The full build's dnum 4 tests and its key read error with l below Q, and the
+slice and held tests of both builds, have not been run.
 KEYSWITCH schedule tests
 ------------------------
 ``dv/tests/ksw_sched_tests.py`` runs from ``test_top_<build>_ksw_sched.py``
