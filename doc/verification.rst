@@ -779,9 +779,9 @@ The small build runs the in-place, beside, dnum 4 and l below Q tests in
 full build are long forms of ``make ksw-long``.
 
 On the RTL of commit 95f097a all seven tests of ``make test`` passed on the
-small build. Every
-strike landed where it aimed. The status write came 756 cycles after the kill
-in place (77,133-cycle clean run, strike at the 63rd of 108 writes of ADDR2),
+small build. Every strike landed where it aimed. The status write came 756
+cycles after the kill in place (77,133-cycle clean run, strike at the 63rd of
+108 writes of ADDR2),
 1,597 and 1,422 cycles after the kill and the key read error beside the other
 context's KEYSWITCH (124,462 cycles with both jobs), 546 and 396 at dnum 4
 (108,271 cycles) and 1,223 and 2,074 with l below Q (69,918 cycles), against
