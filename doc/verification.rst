@@ -785,11 +785,11 @@ cycles after the kill in place (77,133-cycle clean run, strike at the 63rd of
 1,597 and 1,422 cycles after the kill and the key read error beside the other
 context's KEYSWITCH (124,462 cycles with both jobs), 546 and 396 at dnum 4
 (108,271 cycles) and 1,223 and 2,074 with l below Q (69,918 cycles), against
-the stop bound of 36,936. On the full build the kill in place stopped in 221
-cycles, the kill and key read error beside the other KEYSWITCH in 536 and 539
-and the kill with l below Q in 532, against 24,520, and all four passed.
-The full build's dnum 4 tests and its key read error with l below Q, and the
-slice and held tests of both builds, have not been run.
+the stop bound of 36,936. On the full build the same seven tests passed. The
+kill in place stopped in 221 cycles, the kill and key read error beside the
+other KEYSWITCH in 536 and 539, at dnum 4 in 281 and 433, and with l below Q
+in 532 and 509, against 24,520. The slice and held tests have not been run
+on either build.
 KEYSWITCH schedule tests
 ------------------------
 ``dv/tests/ksw_sched_tests.py`` runs from ``test_top_<build>_ksw_sched.py``
