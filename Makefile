@@ -275,14 +275,19 @@ PNR_UNITS := agt_strm_share agt_perm_auto_addr agt_twid_seed agt_cmd_open agt_cs
 	agt_cmd_seq_slots agt_ksw agt_ksw_pass agt_cmd_issue agt_cmd_disp agt_cmd_ring agt_strm_pf \
 	agt_strm_wr_port agt_strm_rd_port agt_twid_derive agt_bconv_wbuf agt_perm_auto_wr \
 	agt_perm_auto_tag agt_param
-# Over the limit in a build and laid out at the reduced size of BUILD=layout
-# instead (60,592 cells in the full build against 30,836)
-PNR_REDUCED := full:agt_csr_ctx=layout:agt_csr_ctx
+# Over the limit in a build and laid out in a smaller form instead: the
+# context block at the reduced size of BUILD=layout (60,592 cells in the full
+# build against 30,836), and the small build's ALU row buffer, one of the eight
+# flip-flop buffers of agt_alu_store (87,346 cells)
+PNR_REDUCED := full:agt_csr_ctx=layout:agt_csr_ctx small:agt_alu_store=small:agt_ram_1r1w
 # Over the limit in the full build only, so the small build's run stands for both
 PNR_SMALL := agt_perm_lanes agt_strm_wstream
+# Units whose own logic has no submodule of its own: the register decode of
+# agt_csr, in the small build and, for the full build, at the reduced size
+PNR_WHOLE := small:agt_csr layout:agt_csr
 PNR_RUNS ?= $(PNR_SHARED) $(foreach run,$(foreach unit,$(PNR_UNITS),full:$(unit) small:$(unit)), \
 	$(firstword $(patsubst $(run)=%,%,$(filter $(run)=%,$(PNR_REDUCED))) $(run))) \
-	$(addprefix small:,$(PNR_SMALL))
+	$(addprefix small:,$(PNR_SMALL)) $(PNR_WHOLE)
 PNR_JOBS ?= 2
 PNR_CORES ?= 2
 PNR_CPUS ?= 0-$$(( $(CORES) - 1 ))
