@@ -101,7 +101,15 @@ DIE_AREA.agt_bconv_intake = 0 0 70 70
 CORE_AREA.agt_bconv_intake = 5 5 65 65
 DIE_AREA.agt_strm_store = 0 0 30 30
 CORE_AREA.agt_strm_store = 2 2 28 28
-ifneq ($(DIE_AREA.$(DESIGN)),)
+# agt_bconv_wbuf (full) has 12,473 pins, which need 1,197 um of edge, against
+# 926 um at 40% utilization, so it gets a 310 um square. The small build's
+# buffer has 3,202 pins and keeps the usual floorplan.
+DIE_AREA.agt_bconv_wbuf-full = 0 0 310 310
+CORE_AREA.agt_bconv_wbuf-full = 5 5 305 305
+ifneq ($(DIE_AREA.$(DESIGN)-$(BUILD)),)
+export DIE_AREA = $(DIE_AREA.$(DESIGN)-$(BUILD))
+export CORE_AREA = $(CORE_AREA.$(DESIGN)-$(BUILD))
+else ifneq ($(DIE_AREA.$(DESIGN)),)
 export DIE_AREA = $(DIE_AREA.$(DESIGN))
 export CORE_AREA = $(CORE_AREA.$(DESIGN))
 else
