@@ -883,8 +883,8 @@ placement density of 0.60, and the macros keep a 2 um halo. A submodule
 with many ports for its logic needs more die edge for its pins than that
 floorplan gives, so ``syn/config.mk`` sets a fixed die for it by design name
 (an 80 um square for ``agt_strm_ctrl`` with 2,555 ports, 70 um for
-``agt_perm_auto_intake`` with 2,124 and 30 um for ``agt_strm_store`` with
-774). Timing is checked at the slow corner (WC)
+``agt_perm_auto_intake`` with 2,124, 30 um for ``agt_strm_store`` with
+774, and 310 um for the full build's ``agt_bconv_wbuf`` with 12,473). Timing is checked at the slow corner (WC)
 and the fast corner (BC) with the 2.5 ns clock of the constraints.
 
 A design goes through layout whole when its synthesized netlist has at most
@@ -925,6 +925,25 @@ removes the exception before clock tree synthesis (``syn/pnr_cts.tcl``), so
 the repair after clock tree synthesis and every later report time the reset
 as recovery and removal against the propagated clock.
 
+From clock tree synthesis on, the input delays are also counted from the
+clock at a register of the design rather than from the ideal clock edge.
+``syn/pnr_cts.tcl`` gives every input delay the clock pin of the first
+edge-triggered register as its reference pin. In the whole chip each input
+of a unit comes from a register on the same clock tree, so its launch clock
+arrives with about the insertion delay of the capturing register, and the
+50 ps minimum stands for that register's clock-to-output time and wire less
+the skew between the two. Counted from the ideal edge, every input hold and
+reset removal check lost the whole insertion delay. In the small
+``agt_strm_swb`` the tree takes 126 ps at WC (two buffer levels). Before
+the repair the worst removal slack was -50 ps and the worst input hold slack
+-64 ps, and the repair gave up at its buffer limit (RSZ-0060) after 227 hold
+buffers. With the reference pin, the same placed design has
++38 ps of hold slack before any repair. OpenSTA keeps one reference pin for
+the minimum and the maximum delay of a port, so the setup checks from the
+inputs start at the same register's clock. The runs before this change
+timed both from the ideal edge, and the results below keep them in a table
+of their own.
+
 Running
 ~~~~~~~
 
@@ -964,8 +983,9 @@ first.
 Unit           Cells, full         Cells, small        Form in layout (both builds unless named)
 =============  ==================  ==================  ======================================================
 agt_csr        68,546              not synthesized     ``agt_csr_ctx``, in the full build at the reduced size
-                                                       of ``BUILD=layout`` (30,836 cells against 60,592), the
-                                                       register decode around it is not separable
+                                                       of ``BUILD=layout`` (30,836 cells against 60,592), and
+                                                       the whole ``agt_csr`` with its register decode in the
+                                                       small build and at ``BUILD=layout``
 agt_param      30,250              not synthesized     whole
 agt_cmd        377,701             not synthesized     ``agt_cmd_open``, ``agt_cmd_alloc``, ``agt_cmd_end``,
                                                        ``agt_cmd_const``, ``agt_cmd_plan``, ``agt_cmd_issue``,
@@ -992,10 +1012,13 @@ agt_twid       287,094 (lanes      176,555 (lanes      ``agt_twid_seed``, ``agt_
                boxed)              boxed)              lane as in ``agt_ntt_bfly``
 agt_perm       not synthesized     144,379             ``agt_perm_turn``, and ``agt_perm_lanes`` in the small
                whole                                   build only (17,170 cells against 83,319)
-agt_alu        1,369,655 (lanes    not synthesized     ``agt_alu_store``. ``agt_alu_fetch`` is over the limit
-               boxed)                                  (826,605 in the full build), and ``agt_alu_lanes``
-                                                       holds two Barrett multipliers per lane, the one of
-                                                       ``agt_ntt_bfly``
+agt_alu        1,369,655 (lanes    not synthesized     ``agt_alu_store`` in the full build, and in the small
+               boxed)                                  build one of its eight row buffers (``agt_ram_1r1w``
+                                                       at 288 bits by six rows), which also stands for the
+                                                       24 operand buffers of ``agt_alu_fetch`` (288 bits by
+                                                       four rows). ``agt_alu_fetch`` is over the limit in
+                                                       both builds, and ``agt_alu_lanes`` holds two Barrett
+                                                       multipliers per lane, the one of ``agt_ntt_bfly``
 agt_perm_auto  1,086,992           not synthesized     ``agt_perm_auto_addr``, ``agt_perm_auto_intake``,
                                                        ``agt_perm_auto_wr``, ``agt_perm_auto_tag``,
                                                        ``agt_perm_omega`` (the same in both builds),
