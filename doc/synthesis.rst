@@ -1191,31 +1191,40 @@ agt_csr_ctx             layout  30,836
 ======================  ======  ======
 
 The submodules below are over the 40,000-cell limit in their own default
-form and have no reduced form under the limit. Their cell counts come from
-the Results above unless the table names ``syn/pnr.sh``.
+form. Their cell counts come from the Results above unless the table names
+``syn/pnr.sh``, and the last column gives the form that stands for them in
+``make pnr``, if any.
 
 ====================  ===========================  =======================================================
-Submodule             Cells                        Cause
+Submodule             Cells                        Cause and form in layout
 ====================  ===========================  =======================================================
-agt_alu_fetch         826,605 (full)               48 operand buffers of at most 4,096 bits each, built
-                                                   from flip-flops by ``agt_ram_1r1w``. They scale with
-                                                   the row of 64 or 256 coefficients, which the stream
-                                                   geometry does not let the configuration shrink
+agt_alu_fetch         826,605 (full, buffers in    24 operand buffers (three operands by eight chunks).
+                      flip-flops)                  In the small build each is 1,152 bits in flip-flops,
+                                                   and the row-buffer run of ``agt_alu_store`` below,
+                                                   with six rows instead of four, stands for them. In the
+                                                   full build each is 4,608 bits in 26 register-file
+                                                   macros (624 macros). The task table and feeder around
+                                                   the buffers have no layout
 agt_alu_lanes         not synthesized              two ``agt_mulred`` per lane, where one is 23,524
                                                    cells, so even one lane is over the limit. The Barrett
                                                    lane is laid out in ``agt_ntt_bfly``, and the adders
                                                    around it are not
-agt_alu_store         87,346 (small), measured by  its row buffers of at most 4,096 bits each in
-                      ``syn/pnr.sh``               flip-flops. The full build keeps them in macros and is
-                                                   in the plan
+agt_alu_store         87,346 (small), measured by  eight row buffers of 288 bits by six rows in
+                      ``syn/pnr.sh``               flip-flops. One of them is laid out as
+                                                   ``agt_ram_1r1w`` (small, 10,281 cells). The full build
+                                                   keeps the buffers in macros and is in the plan
+agt_bconv_wbuf        60,847 (small), measured by  four row buffers of 2,880 bits in flip-flops, where the
+                      ``syn/pnr.sh``               full build (2,086 cells) has macros. No smaller form is
+                                                   in ``make pnr``, which fails on this run
 agt_bconv_mac         794,661 (full), 198,874      1,024 and 256 digit products, counted without them.
                       (small), 63,843 at one       ``BUILD=layout`` has four lanes, which is one output
-                      position (``syn/pnr.sh``)    position, the least the array allows
+                      position (``syn/pnr.sh``)    position, the least the array allows. No form
 agt_bconv_red         363,328 (full), 88,383       768 and 192 digit products, counted without them, and
-                      (small), 44,356 at one       twelve products per position
+                      (small), 44,356 at one       twelve products per position. No form
                       position (``syn/pnr.sh``)
 agt_ntt_ring          110,721 (full, lanes boxed)  twiddle set registers and the lane interconnect
-                                                   around 32 or 128 lanes of 27,631 cells
-agt_csr around        68,546 (full, with the       the register decode cannot be laid out without
-agt_csr_ctx           context block)               ``agt_csr_ctx``
+                                                   around 32 or 128 lanes of 27,631 cells. No form
+agt_csr around        68,546 (full, with the       the register decode is laid out with the whole
+agt_csr_ctx           context block)               ``agt_csr``, in the small build and at
+                                                   ``BUILD=layout`` (35,763 cells, ``syn/pnr.sh``)
 ====================  ===========================  =======================================================
