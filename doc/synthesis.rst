@@ -1040,9 +1040,14 @@ most of them, so a step got about half a core per thread. It fell below 10
 for the last two (``agt_ntt_addr`` and the end of ``agt_twid_seed``). The
 later runs ran in two queues, one on two cores and one on one core, under
 ``nice`` and an address-space cap of 9 GB each, at a load average of 12 to
-16. The last ten rows ran in two queues on two cores each, with ``nice``
-and the 12 GB address-space cap of ``make pnr``, at a load average of about
-4. Cells is the synthesized count, Placed the count after timing repair and
+16. The ten rows from ``agt_strm_share`` (small) to ``agt_strm_swb`` (small)
+ran in two queues on two cores each, with ``nice`` and the 12 GB
+address-space cap of ``make pnr``, at a load average of about 4. The last
+three rows, and the runs of the next table, ran in the tree of the branch in
+two queues around ``syn/pnr.sh``, at most two runs at once, on two cores
+each (``NUM_CORES=2``) under ``nice -n 15`` and a 7 GB address-space cap
+(``prlimit --as=7000000000``), while other jobs held the load average at 18
+to 25. Cells is the synthesized count, Placed the count after timing repair and
 clock tree synthesis without fill and tap cells, and Area their area in
 square microns. Slack is in picoseconds, and peak memory is the largest
 resident size of one flow step. ``agt_bconv_prod``, ``agt_bconv_recip`` and
@@ -1082,6 +1087,9 @@ agt_bconv_intake      small  1,532   2,522   327    +1214     +11      +1376    
 agt_cmd_plan          small  5,656   6,144   718    +831      +14      +1200     +23      0    0         25.2      3.8      pass
 agt_cmd_plan          full   5,722   6,212   725    +844      +14      +1198     +25      0    0         25.2      3.7      pass
 agt_strm_swb          small  654     -       -      -         -        -         -        -    -         2.6       0.4      fail
+agt_strm_ctrl         small  995     1,703   170    +1076     +23      +1318     +21      0    0         21.8      2.9      pass
+agt_perm_auto_intake  full   2,295   3,019   363    +1139     +8       +1335     +15      0    0         29.5      2.8      pass
+agt_strm_row_buf      full   1,457   1,627   239    +1612     +5       +1816     +23      0    0         18.8      1.4      pass
 ====================  =====  ======  ======  =====  ========  =======  ========  =======  ===  ========  ========  =======  ======
 
 Every run that reached routing has no open or DRC violation and meets setup
@@ -1090,9 +1098,11 @@ clock tree synthesis, where the hold repair reached its buffer limit. It found
 169 endpoints with hold violations, the worst at -64 ps on ``state_q[2]``,
 inserted 227 buffers and still left -36 ps at the ``beat_o`` registers, so
 the run has no figures after placement. Its row gives the synthesized count
-and the flow's wall time and peak memory up to that step. The full build's
-``agt_strm_swb`` passed with the same constraints. Neither the repair's
-buffer limit nor the constraints were changed, and the run was not repeated.
+and the flow's wall time and peak memory up to that step. The cause is the
+insertion delay of the clock tree against the input delays counted from the
+ideal clock edge, described under Constraints. The repair's buffer limit was
+not raised. With the input delays counted from a register clock the run
+passed without a hold buffer (next table).
 ``agt_strm_ctrl`` and ``agt_strm_store`` first stopped at pin placement, because the floorplan at 40% utilization gave too
 little die edge for their ports, and they passed on the fixed dies described
 under Layout. ``agt_strm_ctrl`` is placed at 5% utilization on its 80 um die,
@@ -1101,8 +1111,7 @@ which is why a design of 2,101 cells took 33 minutes and 3.0 GB.
 2,971 cells) stopped at pin placement in the same way, with 2,124 and 2,230
 ports against 1,164 and 1,360 pin positions. They now have 70 um dies, and
 ``agt_bconv_intake`` (full) and ``agt_perm_auto_intake`` (small) passed on
-them. The full build's ``agt_perm_auto_intake`` was not run again on its die
-and has no layout figure. The dies are set per design, so the small build's
+them, and so did the full build's ``agt_perm_auto_intake`` later. The dies are set per design, so the small build's
 ``agt_strm_store`` and ``agt_bconv_intake`` were placed on the same 30 um and
 70 um dies as the full build's. The worst
 setup path of ``agt_perm_auto_addr``, +71 ps at WC, runs from the ``kind_i``
