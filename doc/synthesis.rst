@@ -1043,7 +1043,7 @@ later runs ran in two queues, one on two cores and one on one core, under
 16. The ten rows from ``agt_strm_share`` (small) to ``agt_strm_swb`` (small)
 ran in two queues on two cores each, with ``nice`` and the 12 GB
 address-space cap of ``make pnr``, at a load average of about 4. The last
-three rows, and the runs of the next table, ran in the tree of the branch in
+three rows, and the runs of the next table, ran in this tree's ``build/pnr`` in
 two queues around ``syn/pnr.sh``, at most two runs at once, on two cores
 each (``NUM_CORES=2``) under ``nice -n 15`` and a 7 GB address-space cap
 (``prlimit --as=7000000000``), while other jobs held the load average at 18
@@ -1137,55 +1137,76 @@ pass, in 68 minutes at up to 8.3 GB. The utilization and placement density
 were therefore left at 40% and 0.60. Its worst setup path at WC has +359 ps,
 against +434 ps with placement parasitics.
 
+The runs below were made after the input delays were counted from a register
+clock (Constraints), in the queues described above, and were read with
+``syn/pnr_check.py``, which printed this table. ``agt_ram_1r1w`` is the
+small build's ALU row buffer, 288 bits by six rows.
+
+================  =====  =====  ======  ====  ========  =======  ========  =======  ===  ========  ========  =======  ======
+Design            Build  Cells  Placed  Area  WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Wall min  Peak GB  Result
+================  =====  =====  ======  ====  ========  =======  ========  =======  ===  ========  ========  =======  ======
+agt_strm_swb      small  654    1,008   125   +1578     +47      +1820     +36      0    0         12.4      1.2      pass
+agt_strm_rstream  small  3,932  4,470   524   +790      +45      +1265     +37      0    0         57.8      3.3      pass
+================  =====  =====  ======  ====  ========  =======  ========  =======  ===  ========  ========  =======  ======
+
+Both passed, and the repair after clock tree synthesis found no hold
+violation in ``agt_strm_swb``. The run of ``agt_ram_1r1w`` (small, 10,281
+cells) was still in the first pass of the detailed router when the queues
+were stopped, and it has no layout figure. The full build's
+``agt_bconv_wbuf`` stopped at pin placement, with 12,473 pins against 9,580
+positions on the floorplan at 40% utilization. It now has the 310 um die
+described under Layout and was not run again on it. The small build's
+``agt_bconv_wbuf`` stopped after synthesis with 60,847 cells, over the limit
+(below).
+
 Not run
 ~~~~~~~
 
-The rest of the plan has not been laid out. Of the 87 runs of ``make pnr``'s
-list, 28 in the table above passed and one (``agt_strm_swb``, small) failed.
-The other 58 have not been started and have no layout figure:
+The rest of the plan has not been laid out. Of the 89 runs of ``make pnr``'s
+list, 33 in the tables above passed, and the three runs named above failed,
+stopped over the cell limit or did not finish. The other 53 have not been
+started and have no layout figure:
 
-========================  =============
-Design                    Builds
-========================  =============
-``agt_spad_rotate``       small
-``agt_strm_gearbox``      full
-``agt_strm_row_buf``      full
-``agt_perm_omega``        full
-``agt_spad_bank``         full
-``agt_twid_seed``         small
-``agt_csr_ctx``           layout, small
-``agt_alu_store``         full, small
-``agt_perm_turn``         full, small
-``agt_strm_ctrl``         small
-``agt_perm_auto_intake``  full
-``agt_strm_dfetch``       full, small
-``agt_strm_load``         full, small
-``agt_strm_rstream``      full, small
-``agt_ksw_setup``         full, small
-``agt_cmd_seq_const``     full, small
-``agt_cmd_seq_fault``     full, small
-``agt_cmd_seq_data``      full, small
-``agt_cmd_seq_slots``     full, small
-``agt_ksw``               full, small
-``agt_ksw_pass``          full, small
-``agt_cmd_issue``         full, small
-``agt_cmd_disp``          full, small
-``agt_cmd_ring``          full, small
-``agt_strm_pf``           full, small
-``agt_strm_wr_port``      full, small
-``agt_strm_rd_port``      full, small
-``agt_twid_derive``       full, small
-``agt_bconv_wbuf``        full, small
-``agt_perm_auto_wr``      full, small
-``agt_perm_auto_tag``     full, small
-``agt_param``             full, small
-``agt_perm_lanes``        small
-``agt_strm_wstream``      small
-========================  =============
+=====================  =============
+Design                 Builds
+=====================  =============
+``agt_spad_rotate``    small
+``agt_strm_gearbox``   full
+``agt_perm_omega``     full
+``agt_spad_bank``      full
+``agt_twid_seed``      small
+``agt_csr_ctx``        layout, small
+``agt_alu_store``      full
+``agt_perm_turn``      full, small
+``agt_strm_dfetch``    full, small
+``agt_strm_load``      full, small
+``agt_strm_rstream``   full
+``agt_ksw_setup``      full, small
+``agt_cmd_seq_const``  full, small
+``agt_cmd_seq_fault``  full, small
+``agt_cmd_seq_data``   full, small
+``agt_cmd_seq_slots``  full, small
+``agt_ksw``            full, small
+``agt_ksw_pass``       full, small
+``agt_cmd_issue``      full, small
+``agt_cmd_disp``       full, small
+``agt_cmd_ring``       full, small
+``agt_strm_pf``        full, small
+``agt_strm_wr_port``   full, small
+``agt_strm_rd_port``   full, small
+``agt_twid_derive``    full, small
+``agt_perm_auto_wr``   full, small
+``agt_perm_auto_tag``  full, small
+``agt_param``          full, small
+``agt_perm_lanes``     small
+``agt_strm_wstream``   small
+``agt_csr``            small, layout
+=====================  =============
 
-``make pnr`` as a whole has not been run, and it fails on ``agt_alu_store``
-of the small build, which is over the limit (below). The sizes of the next ones in the plan were measured
-with ``PNR_CELL_LIMIT=0``, and all of them are under the limit:
+``make pnr`` as a whole has not been run, and it fails on ``agt_bconv_wbuf``
+of the small build, which is over the limit (below). The sizes of the next
+ones in the plan were measured with ``PNR_CELL_LIMIT=0``, and all of them are
+under the limit:
 
 ======================  ======  ======
 Submodule               Build   Cells
@@ -1197,6 +1218,7 @@ agt_strm_wstream        small   23,735
 agt_spad_rotate         small   25,088
 agt_perm_turn           small   25,960
 agt_csr_ctx             layout  30,836
+agt_csr                 layout  35,763
 ======================  ======  ======
 
 The submodules below are over the 40,000-cell limit in their own default
