@@ -884,8 +884,9 @@ with many ports for its logic needs more die edge for its pins than that
 floorplan gives, so ``syn/config.mk`` sets a fixed die for it by design name
 (an 80 um square for ``agt_strm_ctrl`` with 2,555 ports, 70 um for
 ``agt_perm_auto_intake`` with 2,124, 30 um for ``agt_strm_store`` with
-774, and 310 um for the full build's ``agt_bconv_wbuf`` with 12,473). Timing is checked at the slow corner (WC)
-and the fast corner (BC) with the 2.5 ns clock of the constraints.
+774, and 310 um for the full build's ``agt_bconv_wbuf`` with 12,473). Timing
+is checked at the slow corner (WC) and the fast corner (BC) with the 2.5 ns
+clock of the constraints.
 
 A design goes through layout whole when its synthesized netlist has at most
 40,000 cells. ``syn/pnr.sh`` stops a larger one after synthesis, and such a
@@ -935,10 +936,10 @@ arrives with about the insertion delay of the capturing register, and the
 the skew between the two. Counted from the ideal edge, every input hold and
 reset removal check lost the whole insertion delay. In the small
 ``agt_strm_swb`` the tree takes 126 ps at WC (two buffer levels). Before
-the repair the worst removal slack was -50 ps and the worst input hold slack
--64 ps, and the repair gave up at its buffer limit (RSZ-0060) after 227 hold
-buffers. With the reference pin, the same placed design has
-+38 ps of hold slack before any repair. OpenSTA keeps one reference pin for
+the repair the worst removal slack at WC was -50 ps and the worst input hold
+slack -64 ps, and the repair gave up at its buffer limit (RSZ-0060) after 227
+hold buffers. With the reference pin, the same placed design has a worst hold
+slack of +38 ps before any repair. OpenSTA keeps one reference pin for
 the minimum and the maximum delay of a port, so the setup checks from the
 inputs start at the same register's clock. The runs before this change
 timed both from the ideal edge, and the results below keep them in a table
@@ -1047,8 +1048,8 @@ three rows, and the runs of the next table, ran in this tree's ``build/pnr`` in
 two queues around ``syn/pnr.sh``, at most two runs at once, on two cores
 each (``NUM_CORES=2``) under ``nice -n 15`` and a 7 GB address-space cap
 (``prlimit --as=7000000000``), while other jobs held the load average at 18
-to 25. Cells is the synthesized count, Placed the count after timing repair and
-clock tree synthesis without fill and tap cells, and Area their area in
+to 25. Cells is the synthesized count, Placed the count after timing repair
+and clock tree synthesis without fill and tap cells, and Area their area in
 square microns. Slack is in picoseconds, and peak memory is the largest
 resident size of one flow step. ``agt_bconv_prod``, ``agt_bconv_recip`` and
 ``agt_ksw_size`` have the same logic in both builds, so their rows stand for
@@ -1111,10 +1112,10 @@ which is why a design of 2,101 cells took 33 minutes and 3.0 GB.
 2,971 cells) stopped at pin placement in the same way, with 2,124 and 2,230
 ports against 1,164 and 1,360 pin positions. They now have 70 um dies, and
 ``agt_bconv_intake`` (full) and ``agt_perm_auto_intake`` (small) passed on
-them, and so did the full build's ``agt_perm_auto_intake`` later. The dies are set per design, so the small build's
-``agt_strm_store`` and ``agt_bconv_intake`` were placed on the same 30 um and
-70 um dies as the full build's. The worst
-setup path of ``agt_perm_auto_addr``, +71 ps at WC, runs from the ``kind_i``
+them, and so did the full build's ``agt_perm_auto_intake`` later. The dies
+are set per design, so the small build's ``agt_strm_store`` and
+``agt_bconv_intake`` were placed on the same 30 um and 70 um dies as the full
+build's. The worst setup path of ``agt_perm_auto_addr``, +71 ps at WC, runs from the ``kind_i``
 port through the address generator to ``addr_o``, a path that the constraints
 give 1.5 ns of the cycle. In ``agt_strm_share`` the worst setup path is the
 one from the caps to ``open_room_o`` described above, +371 ps after routing
