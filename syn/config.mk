@@ -125,9 +125,9 @@ ifeq ($(DESIGN),agt_spad_rotate)
 export VERILOG_TOP_PARAMS = WORDS $(if $(filter full,$(BUILD)),64,16)
 endif
 # The row buffer of agt_alu_store in the small build (8 lanes of 36 bits, six
-# rows) stays in flip-flops, eight of them put the unit over the cell limit,
-# so one buffer is laid out on its own. The operand buffers of agt_alu_fetch
-# have the same form with four rows.
+# rows) stays in flip-flops, and eight of them put the unit over the cell
+# limit, so one buffer (10,281 cells) is laid out on its own. The operand
+# buffers of agt_alu_fetch have the same form with four rows.
 ifeq ($(DESIGN)-$(BUILD),agt_ram_1r1w-small)
 export VERILOG_TOP_PARAMS = WIDTH 288 DEPTH 6
 endif
