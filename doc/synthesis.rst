@@ -1152,8 +1152,9 @@ agt_strm_rstream  small  3,932  4,470   524   +790      +45      +1265     +37  
 
 Both passed, and the repair after clock tree synthesis found no hold
 violation in ``agt_strm_swb``. The run of ``agt_ram_1r1w`` (small, 10,281
-cells) was still in the first pass of the detailed router when the queues
-were stopped, and it has no layout figure. The full build's
+cells) was stopped after 74 minutes in the second pass of the detailed
+router, which had 1,058 violations left from its first, so it has no layout
+figure. Its global routing alone took 19 minutes. The full build's
 ``agt_bconv_wbuf`` stopped at pin placement, with 12,473 pins against 9,580
 positions on the floorplan at 40% utilization. It now has the 310 um die
 described under Layout and was not run again on it. The small build's
