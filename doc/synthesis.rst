@@ -883,9 +883,10 @@ placement density of 0.60, and the macros keep a 2 um halo. A submodule
 with many ports for its logic needs more die edge for its pins than that
 floorplan gives, so ``syn/config.mk`` sets a fixed die for it by design name
 (an 80 um square for ``agt_strm_ctrl`` with 2,555 ports, 70 um for
-``agt_perm_auto_intake`` with 2,124 and 30 um for ``agt_strm_store`` with
-774). Timing is checked at the slow corner (WC)
-and the fast corner (BC) with the 2.5 ns clock of the constraints.
+``agt_perm_auto_intake`` with 2,124, 30 um for ``agt_strm_store`` with
+774, and 310 um for the full build's ``agt_bconv_wbuf`` with 12,473). Timing
+is checked at the slow corner (WC) and the fast corner (BC) with the 2.5 ns
+clock of the constraints.
 
 A design goes through layout whole when its synthesized netlist has at most
 40,000 cells. ``syn/pnr.sh`` stops a larger one after synthesis, and such a
@@ -924,6 +925,25 @@ is a false path until placement has built its buffer tree. The layout flow
 removes the exception before clock tree synthesis (``syn/pnr_cts.tcl``), so
 the repair after clock tree synthesis and every later report time the reset
 as recovery and removal against the propagated clock.
+
+From clock tree synthesis on, the input delays are also counted from the
+clock at a register of the design rather than from the ideal clock edge.
+``syn/pnr_cts.tcl`` gives every input delay the clock pin of the first
+edge-triggered register as its reference pin. In the whole chip each input
+of a unit comes from a register on the same clock tree, so its launch clock
+arrives with about the insertion delay of the capturing register, and the
+50 ps minimum stands for that register's clock-to-output time and wire less
+the skew between the two. Counted from the ideal edge, every input hold and
+reset removal check lost the whole insertion delay. In the small
+``agt_strm_swb`` the tree takes 126 ps at WC (two buffer levels). Before
+the repair the worst removal slack at WC was -50 ps and the worst input hold
+slack -64 ps, and the repair gave up at its buffer limit (RSZ-0060) after 227
+hold buffers. With the reference pin, the same placed design has a worst hold
+slack of +38 ps before any repair. OpenSTA keeps one reference pin for
+the minimum and the maximum delay of a port, so the setup checks from the
+inputs start at the same register's clock. The runs before this change
+timed both from the ideal edge, and the results below keep them in a table
+of their own.
 
 Running
 ~~~~~~~
@@ -964,8 +984,9 @@ first.
 Unit           Cells, full         Cells, small        Form in layout (both builds unless named)
 =============  ==================  ==================  ======================================================
 agt_csr        68,546              not synthesized     ``agt_csr_ctx``, in the full build at the reduced size
-                                                       of ``BUILD=layout`` (30,836 cells against 60,592), the
-                                                       register decode around it is not separable
+                                                       of ``BUILD=layout`` (30,836 cells against 60,592), and
+                                                       the whole ``agt_csr`` with its register decode in the
+                                                       small build and at ``BUILD=layout``
 agt_param      30,250              not synthesized     whole
 agt_cmd        377,701             not synthesized     ``agt_cmd_open``, ``agt_cmd_alloc``, ``agt_cmd_end``,
                                                        ``agt_cmd_const``, ``agt_cmd_plan``, ``agt_cmd_issue``,
@@ -992,10 +1013,13 @@ agt_twid       287,094 (lanes      176,555 (lanes      ``agt_twid_seed``, ``agt_
                boxed)              boxed)              lane as in ``agt_ntt_bfly``
 agt_perm       not synthesized     144,379             ``agt_perm_turn``, and ``agt_perm_lanes`` in the small
                whole                                   build only (17,170 cells against 83,319)
-agt_alu        1,369,655 (lanes    not synthesized     ``agt_alu_store``. ``agt_alu_fetch`` is over the limit
-               boxed)                                  (826,605 in the full build), and ``agt_alu_lanes``
-                                                       holds two Barrett multipliers per lane, the one of
-                                                       ``agt_ntt_bfly``
+agt_alu        1,369,655 (lanes    not synthesized     ``agt_alu_store`` in the full build, and in the small
+               boxed)                                  build one of its eight row buffers (``agt_ram_1r1w``
+                                                       at 288 bits by six rows), which also stands for the
+                                                       24 operand buffers of ``agt_alu_fetch`` (288 bits by
+                                                       four rows). ``agt_alu_fetch`` is over the limit in
+                                                       both builds, and ``agt_alu_lanes`` holds two Barrett
+                                                       multipliers per lane, the one of ``agt_ntt_bfly``
 agt_perm_auto  1,086,992           not synthesized     ``agt_perm_auto_addr``, ``agt_perm_auto_intake``,
                                                        ``agt_perm_auto_wr``, ``agt_perm_auto_tag``,
                                                        ``agt_perm_omega`` (the same in both builds),
@@ -1017,10 +1041,15 @@ most of them, so a step got about half a core per thread. It fell below 10
 for the last two (``agt_ntt_addr`` and the end of ``agt_twid_seed``). The
 later runs ran in two queues, one on two cores and one on one core, under
 ``nice`` and an address-space cap of 9 GB each, at a load average of 12 to
-16. The last ten rows ran in two queues on two cores each, with ``nice``
-and the 12 GB address-space cap of ``make pnr``, at a load average of about
-4. Cells is the synthesized count, Placed the count after timing repair and
-clock tree synthesis without fill and tap cells, and Area their area in
+16. The ten rows from ``agt_strm_share`` (small) to ``agt_strm_swb`` (small)
+ran in two queues on two cores each, with ``nice`` and the 12 GB
+address-space cap of ``make pnr``, at a load average of about 4. The last
+three rows, and the runs of the next table, ran in this tree's ``build/pnr`` in
+two queues around ``syn/pnr.sh``, at most two runs at once, on two cores
+each (``NUM_CORES=2``) under ``nice -n 15`` and a 7 GB address-space cap
+(``prlimit --as=7000000000``), while other jobs held the load average at 18
+to 25. Cells is the synthesized count, Placed the count after timing repair
+and clock tree synthesis without fill and tap cells, and Area their area in
 square microns. Slack is in picoseconds, and peak memory is the largest
 resident size of one flow step. ``agt_bconv_prod``, ``agt_bconv_recip`` and
 ``agt_ksw_size`` have the same logic in both builds, so their rows stand for
@@ -1059,6 +1088,9 @@ agt_bconv_intake      small  1,532   2,522   327    +1214     +11      +1376    
 agt_cmd_plan          small  5,656   6,144   718    +831      +14      +1200     +23      0    0         25.2      3.8      pass
 agt_cmd_plan          full   5,722   6,212   725    +844      +14      +1198     +25      0    0         25.2      3.7      pass
 agt_strm_swb          small  654     -       -      -         -        -         -        -    -         2.6       0.4      fail
+agt_strm_ctrl         small  995     1,703   170    +1076     +23      +1318     +21      0    0         21.8      2.9      pass
+agt_perm_auto_intake  full   2,295   3,019   363    +1139     +8       +1335     +15      0    0         29.5      2.8      pass
+agt_strm_row_buf      full   1,457   1,627   239    +1612     +5       +1816     +23      0    0         18.8      1.4      pass
 ====================  =====  ======  ======  =====  ========  =======  ========  =======  ===  ========  ========  =======  ======
 
 Every run that reached routing has no open or DRC violation and meets setup
@@ -1067,9 +1099,11 @@ clock tree synthesis, where the hold repair reached its buffer limit. It found
 169 endpoints with hold violations, the worst at -64 ps on ``state_q[2]``,
 inserted 227 buffers and still left -36 ps at the ``beat_o`` registers, so
 the run has no figures after placement. Its row gives the synthesized count
-and the flow's wall time and peak memory up to that step. The full build's
-``agt_strm_swb`` passed with the same constraints. Neither the repair's
-buffer limit nor the constraints were changed, and the run was not repeated.
+and the flow's wall time and peak memory up to that step. The cause is the
+insertion delay of the clock tree against the input delays counted from the
+ideal clock edge, described under Constraints. The repair's buffer limit was
+not raised. With the input delays counted from a register clock the run
+passed without a hold buffer (next table).
 ``agt_strm_ctrl`` and ``agt_strm_store`` first stopped at pin placement, because the floorplan at 40% utilization gave too
 little die edge for their ports, and they passed on the fixed dies described
 under Layout. ``agt_strm_ctrl`` is placed at 5% utilization on its 80 um die,
@@ -1078,11 +1112,10 @@ which is why a design of 2,101 cells took 33 minutes and 3.0 GB.
 2,971 cells) stopped at pin placement in the same way, with 2,124 and 2,230
 ports against 1,164 and 1,360 pin positions. They now have 70 um dies, and
 ``agt_bconv_intake`` (full) and ``agt_perm_auto_intake`` (small) passed on
-them. The full build's ``agt_perm_auto_intake`` was not run again on its die
-and has no layout figure. The dies are set per design, so the small build's
-``agt_strm_store`` and ``agt_bconv_intake`` were placed on the same 30 um and
-70 um dies as the full build's. The worst
-setup path of ``agt_perm_auto_addr``, +71 ps at WC, runs from the ``kind_i``
+them, and so did the full build's ``agt_perm_auto_intake`` later. The dies
+are set per design, so the small build's ``agt_strm_store`` and
+``agt_bconv_intake`` were placed on the same 30 um and 70 um dies as the full
+build's. The worst setup path of ``agt_perm_auto_addr``, +71 ps at WC, runs from the ``kind_i``
 port through the address generator to ``addr_o``, a path that the constraints
 give 1.5 ns of the cycle. In ``agt_strm_share`` the worst setup path is the
 one from the caps to ``open_room_o`` described above, +371 ps after routing
@@ -1105,55 +1138,77 @@ pass, in 68 minutes at up to 8.3 GB. The utilization and placement density
 were therefore left at 40% and 0.60. Its worst setup path at WC has +359 ps,
 against +434 ps with placement parasitics.
 
+The runs below were made after the input delays were counted from a register
+clock (Constraints), in the queues described above, and were read with
+``syn/pnr_check.py``, which printed this table. ``agt_ram_1r1w`` is the
+small build's ALU row buffer, 288 bits by six rows.
+
+================  =====  =====  ======  ====  ========  =======  ========  =======  ===  ========  ========  =======  ======
+Design            Build  Cells  Placed  Area  WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Wall min  Peak GB  Result
+================  =====  =====  ======  ====  ========  =======  ========  =======  ===  ========  ========  =======  ======
+agt_strm_swb      small  654    1,008   125   +1578     +47      +1820     +36      0    0         12.4      1.2      pass
+agt_strm_rstream  small  3,932  4,470   524   +790      +45      +1265     +37      0    0         57.8      3.3      pass
+================  =====  =====  ======  ====  ========  =======  ========  =======  ===  ========  ========  =======  ======
+
+Both passed, and the repair after clock tree synthesis found no hold
+violation in ``agt_strm_swb``. The run of ``agt_ram_1r1w`` (small, 10,281
+cells) was stopped after 74 minutes in the second pass of the detailed
+router, which had 1,058 violations left from its first, so it has no layout
+figure. Its global routing alone took 19 minutes. The full build's
+``agt_bconv_wbuf`` stopped at pin placement, with 12,473 pins against 9,580
+positions on the floorplan at 40% utilization. It now has the 310 um die
+described under Layout and was not run again on it. The small build's
+``agt_bconv_wbuf`` stopped after synthesis with 60,847 cells, over the limit
+(below).
+
 Not run
 ~~~~~~~
 
-The rest of the plan has not been laid out. Of the 87 runs of ``make pnr``'s
-list, 28 in the table above passed and one (``agt_strm_swb``, small) failed.
-The other 58 have not been started and have no layout figure:
+The rest of the plan has not been laid out. Of the 89 runs of ``make pnr``'s
+list, 33 in the tables above passed, and the three runs named above failed,
+stopped over the cell limit or did not finish. The other 53 have not been
+started and have no layout figure:
 
-========================  =============
-Design                    Builds
-========================  =============
-``agt_spad_rotate``       small
-``agt_strm_gearbox``      full
-``agt_strm_row_buf``      full
-``agt_perm_omega``        full
-``agt_spad_bank``         full
-``agt_twid_seed``         small
-``agt_csr_ctx``           layout, small
-``agt_alu_store``         full, small
-``agt_perm_turn``         full, small
-``agt_strm_ctrl``         small
-``agt_perm_auto_intake``  full
-``agt_strm_dfetch``       full, small
-``agt_strm_load``         full, small
-``agt_strm_rstream``      full, small
-``agt_ksw_setup``         full, small
-``agt_cmd_seq_const``     full, small
-``agt_cmd_seq_fault``     full, small
-``agt_cmd_seq_data``      full, small
-``agt_cmd_seq_slots``     full, small
-``agt_ksw``               full, small
-``agt_ksw_pass``          full, small
-``agt_cmd_issue``         full, small
-``agt_cmd_disp``          full, small
-``agt_cmd_ring``          full, small
-``agt_strm_pf``           full, small
-``agt_strm_wr_port``      full, small
-``agt_strm_rd_port``      full, small
-``agt_twid_derive``       full, small
-``agt_bconv_wbuf``        full, small
-``agt_perm_auto_wr``      full, small
-``agt_perm_auto_tag``     full, small
-``agt_param``             full, small
-``agt_perm_lanes``        small
-``agt_strm_wstream``      small
-========================  =============
+=====================  =============
+Design                 Builds
+=====================  =============
+``agt_spad_rotate``    small
+``agt_strm_gearbox``   full
+``agt_perm_omega``     full
+``agt_spad_bank``      full
+``agt_twid_seed``      small
+``agt_csr_ctx``        layout, small
+``agt_alu_store``      full
+``agt_perm_turn``      full, small
+``agt_strm_dfetch``    full, small
+``agt_strm_load``      full, small
+``agt_strm_rstream``   full
+``agt_ksw_setup``      full, small
+``agt_cmd_seq_const``  full, small
+``agt_cmd_seq_fault``  full, small
+``agt_cmd_seq_data``   full, small
+``agt_cmd_seq_slots``  full, small
+``agt_ksw``            full, small
+``agt_ksw_pass``       full, small
+``agt_cmd_issue``      full, small
+``agt_cmd_disp``       full, small
+``agt_cmd_ring``       full, small
+``agt_strm_pf``        full, small
+``agt_strm_wr_port``   full, small
+``agt_strm_rd_port``   full, small
+``agt_twid_derive``    full, small
+``agt_perm_auto_wr``   full, small
+``agt_perm_auto_tag``  full, small
+``agt_param``          full, small
+``agt_perm_lanes``     small
+``agt_strm_wstream``   small
+``agt_csr``            small, layout
+=====================  =============
 
-``make pnr`` as a whole has not been run, and it fails on ``agt_alu_store``
-of the small build, which is over the limit (below). The sizes of the next ones in the plan were measured
-with ``PNR_CELL_LIMIT=0``, and all of them are under the limit:
+``make pnr`` as a whole has not been run, and it fails on ``agt_bconv_wbuf``
+of the small build, which is over the limit (below). The sizes of the next
+ones in the plan were measured with ``PNR_CELL_LIMIT=0``, and all of them are
+under the limit:
 
 ======================  ======  ======
 Submodule               Build   Cells
@@ -1165,34 +1220,44 @@ agt_strm_wstream        small   23,735
 agt_spad_rotate         small   25,088
 agt_perm_turn           small   25,960
 agt_csr_ctx             layout  30,836
+agt_csr                 layout  35,763
 ======================  ======  ======
 
 The submodules below are over the 40,000-cell limit in their own default
-form and have no reduced form under the limit. Their cell counts come from
-the Results above unless the table names ``syn/pnr.sh``.
+form. Their cell counts come from the Results above unless the table names
+``syn/pnr.sh``, and the last column gives the form that stands for them in
+``make pnr``, if any.
 
 ====================  ===========================  =======================================================
-Submodule             Cells                        Cause
+Submodule             Cells                        Cause and form in layout
 ====================  ===========================  =======================================================
-agt_alu_fetch         826,605 (full)               48 operand buffers of at most 4,096 bits each, built
-                                                   from flip-flops by ``agt_ram_1r1w``. They scale with
-                                                   the row of 64 or 256 coefficients, which the stream
-                                                   geometry does not let the configuration shrink
+agt_alu_fetch         826,605 (full, buffers in    24 operand buffers (three operands by eight chunks).
+                      flip-flops)                  In the small build each is 1,152 bits in flip-flops,
+                                                   and the row-buffer run of ``agt_alu_store`` below,
+                                                   with six rows instead of four, stands for them. In the
+                                                   full build each is 4,608 bits in 26 register-file
+                                                   macros (624 macros). The task table and feeder around
+                                                   the buffers have no layout
 agt_alu_lanes         not synthesized              two ``agt_mulred`` per lane, where one is 23,524
                                                    cells, so even one lane is over the limit. The Barrett
                                                    lane is laid out in ``agt_ntt_bfly``, and the adders
                                                    around it are not
-agt_alu_store         87,346 (small), measured by  its row buffers of at most 4,096 bits each in
-                      ``syn/pnr.sh``               flip-flops. The full build keeps them in macros and is
-                                                   in the plan
+agt_alu_store         87,346 (small), measured by  eight row buffers of 288 bits by six rows in
+                      ``syn/pnr.sh``               flip-flops. One of them is laid out as
+                                                   ``agt_ram_1r1w`` (small, 10,281 cells). The full build
+                                                   keeps the buffers in macros and is in the plan
+agt_bconv_wbuf        60,847 (small), measured by  four row buffers of 2,880 bits in flip-flops, where the
+                      ``syn/pnr.sh``               full build (2,086 cells) has macros. No smaller form is
+                                                   in ``make pnr``, which fails on this run
 agt_bconv_mac         794,661 (full), 198,874      1,024 and 256 digit products, counted without them.
                       (small), 63,843 at one       ``BUILD=layout`` has four lanes, which is one output
-                      position (``syn/pnr.sh``)    position, the least the array allows
+                      position (``syn/pnr.sh``)    position, the least the array allows. No form
 agt_bconv_red         363,328 (full), 88,383       768 and 192 digit products, counted without them, and
-                      (small), 44,356 at one       twelve products per position
+                      (small), 44,356 at one       twelve products per position. No form
                       position (``syn/pnr.sh``)
 agt_ntt_ring          110,721 (full, lanes boxed)  twiddle set registers and the lane interconnect
-                                                   around 32 or 128 lanes of 27,631 cells
-agt_csr around        68,546 (full, with the       the register decode cannot be laid out without
-agt_csr_ctx           context block)               ``agt_csr_ctx``
+                                                   around 32 or 128 lanes of 27,631 cells. No form
+agt_csr around        68,546 (full, with the       the register decode is laid out with the whole
+agt_csr_ctx           context block)               ``agt_csr``, in the small build and at
+                                                   ``BUILD=layout`` (35,763 cells, ``syn/pnr.sh``)
 ====================  ===========================  =======================================================

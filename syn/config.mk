@@ -101,7 +101,15 @@ DIE_AREA.agt_bconv_intake = 0 0 70 70
 CORE_AREA.agt_bconv_intake = 5 5 65 65
 DIE_AREA.agt_strm_store = 0 0 30 30
 CORE_AREA.agt_strm_store = 2 2 28 28
-ifneq ($(DIE_AREA.$(DESIGN)),)
+# agt_bconv_wbuf (full) has 12,473 pins, which need 1,197 um of edge, against
+# 926 um at 40% utilization, so it gets a 310 um square. The small build's
+# buffer has 3,202 pins and keeps the usual floorplan.
+DIE_AREA.agt_bconv_wbuf-full = 0 0 310 310
+CORE_AREA.agt_bconv_wbuf-full = 5 5 305 305
+ifneq ($(DIE_AREA.$(DESIGN)-$(BUILD)),)
+export DIE_AREA = $(DIE_AREA.$(DESIGN)-$(BUILD))
+export CORE_AREA = $(CORE_AREA.$(DESIGN)-$(BUILD))
+else ifneq ($(DIE_AREA.$(DESIGN)),)
 export DIE_AREA = $(DIE_AREA.$(DESIGN))
 export CORE_AREA = $(CORE_AREA.$(DESIGN))
 else
@@ -115,6 +123,13 @@ endif
 # bank).
 ifeq ($(DESIGN),agt_spad_rotate)
 export VERILOG_TOP_PARAMS = WORDS $(if $(filter full,$(BUILD)),64,16)
+endif
+# The row buffer of agt_alu_store in the small build (8 lanes of 36 bits, six
+# rows) stays in flip-flops, and eight of them put the unit over the cell
+# limit, so one buffer (10,281 cells) is laid out on its own. The operand
+# buffers of agt_alu_fetch have the same form with four rows.
+ifeq ($(DESIGN)-$(BUILD),agt_ram_1r1w-small)
+export VERILOG_TOP_PARAMS = WIDTH 288 DEPTH 6
 endif
 export PLACE_DENSITY ?= 0.60
 export PRE_CTS_TCL = $(SYN_HOME)/pnr_cts.tcl
