@@ -242,13 +242,13 @@ synth-unit:
 
 # The synthesized netlist of the reduced build (a verification configuration
 # of the whole top level, because the small build's netlist does not compile
-# in either simulator here), outside CI because synthesis alone takes about
-# an hour: the reduced RTL and then its netlist run one NTT job against the
+# in either simulator here), outside CI because synthesis takes about half an
+# hour: the reduced RTL and then its netlist run one NTT job against the
 # model in Verilator, and the netlist leaves a reset from X in Icarus. The
 # netlist is made in build/syn_reduced_agt_top and is never committed. Each
 # step stops at NETLIST_TIMEOUT and at NETLIST_MEMORY_CAP bytes.
 NETLIST_TIMEOUT ?= 3h
-NETLIST_MEMORY_CAP ?= 12000000000
+NETLIST_MEMORY_CAP ?= 10000000000
 
 netlist-check:
 	@test -n "$${FLOW_HOME:-}" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }

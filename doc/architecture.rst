@@ -104,12 +104,13 @@ small build is chosen with the ``AGT_BUILD_SMALL`` define.
 
 A third preset, ``AGT_CFG_REDUCED`` (``rtl/agt_reduced.f``, the
 ``AGT_BUILD_REDUCED`` define), is a verification configuration and not a
-product build. It is the small build with N = 2^12 only and 8 Q and 8 P
-limbs per slot, and it is meant for simulating the synthesized netlist of
-the whole top level (Synthesis and timing, section Netlist checks, which
-says that its netlist is still too large for that).
-Every unit is in it with the small build's geometry, lanes, contexts and
-job slots. ``make lint`` checks it beside the two builds.
+product build. We use it to simulate the synthesized netlist of the whole
+top level (Synthesis and timing, section Netlist checks). It keeps the small
+build's row of 32 butterflies, 16 banks, 8 ALU lanes and 12 twiddle lanes,
+and runs N = 2^12 only with 2 Q and 2 P limbs, 1,024 rows a bank, 2
+contexts, 2 parameter slots, 1 job slot, 4 conversion lanes, 8 read and 8
+write slots and 2 prefetch entries. ``make lint`` checks it beside the two
+builds.
 
 The datapath, AXI and APB all run on one 400 MHz clock. There is a single
 active-low asynchronous reset, and its release is synchronized inside the

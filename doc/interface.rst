@@ -91,9 +91,9 @@ document holds for both.
      - 16
 
 The reduced configuration of the netlist checks (Architecture, section
-Builds) is the small build with N = 2^12 only and 8 and 8 limbs per slot,
-and its BUILD0 and BUILD1 registers say so. It is used for verification
-only.
+Builds) has 2 contexts, 1 job slot, 1 AXI port, 32 butterflies, N = 2^12
+only and 2 and 2 limbs per slot, and its BUILD0 and BUILD1 registers say so.
+It is used for verification only.
 
 The structs are defined in ``agt_pkg``. Fields are listed there from most to
 least significant bit. The AXI ports have 48-bit addresses, 512-bit data and

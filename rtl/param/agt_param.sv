@@ -460,8 +460,11 @@ module agt_param
   assert property (@(posedge clk_i) !rst_ni || !acquire_valid_i || !pending_q[acquire_slot_i]);
   assert property (@(posedge clk_i) !rst_ni || !commit_any
                    || (refcount_q[commit_idx] == '0 && pending_q[commit_idx]));
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_refcount_range
-    assert property (@(posedge clk_i) !rst_ni || 32'(refcount_q[slot]) <= JOBS);
+  // A count of one job slot fills its one bit, so there is no range to check
+  if ((1 << REF_W) > JOBS + 1) begin : g_refcount_range
+    for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+      assert property (@(posedge clk_i) !rst_ni || 32'(refcount_q[slot]) <= JOBS);
+    end
   end
   `undef AGT_PARAM_PROPERTIES
 `endif

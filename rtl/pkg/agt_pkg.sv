@@ -65,25 +65,26 @@ package agt_pkg;
       loads_before_passes: 0
   };
 
-  // Verification only. The small build at N = 2^12 with 8 + 8 limbs, for the
-  // netlist checks of the whole top level
+  // Verification only. The small build's row of 32 butterflies and 16 banks at
+  // N = 2^12, with fewer bank rows, slots, contexts and conversion lanes, so
+  // that the netlist of the whole top level can be simulated
   localparam agt_cfg_t AGT_CFG_REDUCED = '{
       butterflies: 32,
-      bank_depth: 7296,
+      bank_depth: 1024,
       log_n_min: 12,
       log_n_max: 12,
-      q_limbs: 8,
-      p_limbs: 8,
+      q_limbs: 2,
+      p_limbs: 2,
       axi_ports: 1,
-      contexts: 16,
-      param_slots: 16,
-      job_slots: 2,
+      contexts: 2,
+      param_slots: 2,
+      job_slots: 1,
       alu_lanes: 8,
-      bconv_lanes: 64,
+      bconv_lanes: 4,
       twid_lanes: 12,
-      read_slots: 32,
-      write_slots: 32,
-      prefetch_entries: 8,
+      read_slots: 8,
+      write_slots: 8,
+      prefetch_entries: 2,
       prefetch_degree_max: 16,
       loads_before_passes: 0
   };

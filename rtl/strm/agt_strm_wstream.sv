@@ -68,6 +68,11 @@ module agt_strm_wstream
     return entry_t'({job, sid});
   endfunction
 
+  // The entry is widened before the shift because one job slot leaves it no job bits
+  function automatic agt_job_t job_of(input entry_t entry);
+    return agt_job_t'({agt_job_t'(0), entry} >> SID_W);
+  endfunction
+
   // Stream table
   logic [PASS_ENTRIES-1:0] open_q;
   logic [PASS_ENTRIES-1:0] closed_q;
@@ -136,7 +141,7 @@ module agt_strm_wstream
   assign srun_valid_o = (asm_count_q != '0) && !running_q && !run_q[asm_entry_q] &&
       !closed_q[asm_entry_q];
   assign srun_o = '{
-          job: agt_job_t'(asm_entry_q >> SID_W),
+          job: job_of(asm_entry_q),
           sid: agt_sid_t'(asm_entry_q),
           blk: blk_q[asm_entry_q],
           chunks: chunks_q[asm_entry_q]
@@ -237,7 +242,7 @@ module agt_strm_wstream
     end else begin
       end_valid_o <= end_any;
       end_o <= '{
-          job: agt_job_t'(end_entry >> SID_W),
+          job: job_of(end_entry),
           sid: agt_sid_t'(end_entry),
           err: err_q[end_entry] || closed_q[end_entry],
           err_addr: failed_q[end_entry] ? blk_addr(failed_blk_q[end_entry]) : '0

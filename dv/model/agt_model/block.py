@@ -46,8 +46,8 @@ FULL = Build("full", contexts=64, job_slots=4, axi_ports=4, butterflies=128, log
 SMALL = Build("small", contexts=16, job_slots=2, axi_ports=1, butterflies=32, log_n_max=14,
               q_limbs=24, p_limbs=24)
 # Verification only: the netlist checks simulate the synthesized top level of this one
-REDUCED = Build("reduced", contexts=16, job_slots=2, axi_ports=1, butterflies=32, log_n_max=12,
-                q_limbs=8, p_limbs=8)
+REDUCED = Build("reduced", contexts=2, job_slots=1, axi_ports=1, butterflies=32, log_n_max=12,
+                q_limbs=2, p_limbs=2, param_slots=2)
 BUILDS = {"full": FULL, "small": SMALL, "reduced": REDUCED}
 
 # Register map
