@@ -242,7 +242,7 @@ synth-unit:
 
 # The synthesized netlist of the reduced build (a verification configuration
 # of the whole top level, because the small build's netlist does not compile
-# in either simulator here), outside CI because synthesis takes about half an
+# in either simulator here), outside CI because synthesis alone takes over an
 # hour: the reduced RTL and then its netlist run one NTT job against the
 # model in Verilator, and the netlist leaves a reset from X in Icarus. The
 # netlist is made in build/syn_reduced_agt_top and is never committed. Each

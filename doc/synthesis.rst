@@ -692,23 +692,40 @@ Netlist checks
 
 The netlist checks run on the reduced configuration (``AGT_CFG_REDUCED``,
 ``rtl/agt_reduced.f``), a verification configuration of the whole top level
-and not a product build. It is the small build with N = 2^12 only and 8 Q
-and 8 P limbs per slot, and it keeps the small build's 32 butterflies, 16
-banks, lanes, 16 contexts, 16 parameter slots and two job slots, so every
-unit is in it with the same logic. The small build's netlist of the run
-before (2,433,061 cells without its lane boxes, 344 MB) does not compile here, in Icarus (14 GB
-after two minutes) or in Verilator (7 GB cap), and the reduced build was
-meant to be small enough to do so. The RTL of the reduced build lints clean
-(``make lint-reduced``, Verilator ``-Wall`` and slang), passes ``make
-elab-reduced`` (5 minutes) and passes
-``single_ntt`` of the top-level tests (about 3,100 cycles), also after the
-FIFO move of Limits (``python3 -m pytest syn/netlist -k rtl``, 2 minutes
-with its build).
+and not a product build. It keeps the small build's row of 32 butterflies
+and 16 banks, its 8 ALU lanes and 12 twiddle lanes, so the scratchpad,
+transform, automorphism and ALU datapaths are the small build's. It runs
+N = 2^12 only with 2 Q and 2 P limbs, and it has 1,024 rows a bank, 2
+contexts, 2 parameter slots, 1 job slot, 4 conversion lanes, 8 read and 8
+write slots and 2 prefetch entries. The small build's netlist (2,433,061
+cells without its lane boxes, 344 MB) does not compile here, in Icarus
+(14 GB after two minutes) or in Verilator (7 GB cap). Neither did the
+reduced configuration before this one, which had the small build's slots,
+contexts and lanes with 8 and 8 limbs (2,436,701 cells, 345 MB, Icarus out
+of a 12 GB cap).
+
+Two RTL changes were needed for one job slot, and neither changes the full
+or small build. The pass-stream entry of ``agt_strm_wstream`` has no job
+bits with one slot, so the job index is shifted out of a widened copy of
+the entry, and the range assertion on the reference counts of
+``agt_param`` is left out where the count's single bit holds every value.
+Fewer ALU lanes do not elaborate today. At 4 or 2 lanes the output of the
+gearbox of ``agt_strm_pull`` no longer matches the lane vector (Verilator
+``WIDTHTRUNC``, 144 against 128 bits at 4 lanes). The row geometry is fixed
+at 16 or 64 banks, because ``agt_ntt_pkg``, ``agt_perm_auto_pkg`` and
+``agt_twid`` choose their passes and maps for exactly these.
+
+The reduced RTL lints clean (``make lint-reduced``) and passes
+``single_ntt`` of the top-level tests (``python3 -m pytest syn/netlist -k
+rtl``, 3 minutes with its build). ``make elab-reduced`` was not run on it.
+The unit benches of the changed modules pass (``dv/unit/strm/test_strm.py``
+in both builds and ``test_csr[small]`` of ``dv/unit/csr/test_csr.py``).
+``test_csr[full]`` is a long test and was not run.
 
 ``make netlist-check`` makes the netlist with ``syn/netlist.sh agt_top
 reduced`` in ``build/syn_reduced_agt_top`` and then runs the three tests of
 ``syn/netlist/test_netlist.py``, each step under ``NETLIST_TIMEOUT`` (3 h)
-and an address-space cap of ``NETLIST_MEMORY_CAP`` (12 GB). No netlist is
+and an address-space cap of ``NETLIST_MEMORY_CAP`` (10 GB). No netlist is
 committed. The Barrett and digit-product lanes are black boxes in the
 netlist, so ``syn/netlist.sh`` writes them beside it as RTL elaborated by
 Yosys under the module names of the boxes. The register files are the
@@ -739,58 +756,35 @@ and reset, which follows the platform's table. Yosys writes some wide port
 connections as one concatenation on one line, past Verilator's limit of
 40,000 preprocessor tokens a line, so the test compiles a copy in
 ``build/netlist_reduced`` with those lines broken after their commas, and
-gcc runs at ``-O0``. A trial of one cell showed that Icarus runs the
-platform's reset flip-flop with ``-gno-specify``: its unknown state clears on
-reset and it takes data after the release.
+gcc runs at ``-O0``. Icarus runs the platform's reset flip-flop with
+``-gno-specify``.
 
-The reduced build did not get smaller. Its whole synthesis (``syn/netlist.sh
-agt_top reduced``, 76.9 minutes on a machine with a load of 10 to 16, 46 CPU
-minutes, 5.2 GB) gave 2,436,701 cells and 1,126,616 um² without the lanes,
-in a 343.5 MB netlist, against 2,482,384 cells in the small build's run
-of the same RTL, 1.8% fewer. The
-largest log N and the limb count set only a few widths and FIFO depths, and
-the cells are in the rows, banks and lanes, which the configuration keeps.
-The cells of each unit, counted from the run's statistics, are these:
+The netlist of this configuration was made on the present RTL
+(``syn/netlist.sh agt_top reduced`` under nice and a 10 GB cap, with a
+machine load of 17 to 24): 80.5 minutes, 3.5 GB peak, 1,703,713 cells and
+370,008 um² without the lanes, in a 226.8 MB netlist, with ABC taking 64%
+of the time. That is 30% fewer cells than the configuration before, because
+most cells are in the units that keep the small build's row (scratchpad,
+transform, automorphism and ALU). Neither netlist test passes on it. Both
+simulators ran out of the 10 GB cap while compiling, each run alone:
 
-=============  =========
-Unit           Cells
-=============  =========
-agt_bconv      554,362
-agt_spad       409,648
-agt_alu        351,992
-agt_perm_auto  262,500
-agt_strm       257,685
-agt_ntt        228,131
-agt_cmd        177,608
-agt_perm       101,831
-agt_twid       50,741
-agt_param      22,211
-agt_csr        19,339
-=============  =========
+================  =====================================  ========  ============
+Test              Result                                 Run time  Peak memory
+================  =====================================  ========  ============
+test_rtl_ntt_job  pass                                   3 min     not measured
+test_reset_known  fails, ``std::bad_alloc`` in Icarus's  1.3 min   9.8 GB
+                  compiler (``ivl``)
+test_ntt_job      fails, ``std::bad_alloc`` in           1.0 min   9.7 GB
+                  Verilator before any C++ was written
+================  =====================================  ========  ============
 
-Neither netlist test passes on it. ``test_reset_known`` fails because
-Icarus's compiler ran out of the 12 GB cap (``std::bad_alloc``) after about
-a minute (``python3 -m pytest syn/netlist -k reset``). ``test_ntt_job`` was
-not run. Verilator's preprocessor alone ran out of a 4 GB cap on the split
-copy of this netlist (``verilator -E``), the small build's netlist of the
-same size needed more than 7 GB in Verilator, and the machine did not have
-12 GB to spare while the layout runs and the small build's timing shared it.
-The reduced build's netlist was made again on the present RTL (``syn/netlist.sh agt_top
-reduced`` under an 8 GB cap, nice and a machine load near 1): 67.0 minutes
-and 5.2 GB peak, 1,130,842 um² without the lanes in a 345.2 MB netlist, with
-the lanes beside it in ``netlist_lanes.v``. Neither netlist test was run on
-it, in Verilator or in Icarus, so both still fail. A Verilator build with
-the cell functions read from the Liberty files, the hierarchy kept, ``-O1``,
-``--output-split`` and ``--x-assign unique --x-initial unique`` is the route
-to try next, under a 12 GB cap and only with 13 GB free. A smaller reduced build needs
-changes that the configuration struct does not offer today. The row
-geometry is fixed at 16 or 64 banks (``agt_ntt_pkg``, ``agt_perm_auto_pkg``
-and ``agt_twid`` choose their passes and maps for exactly these), so the
-scratchpad, the transform datapath and the automorphism unit cannot shrink.
-One job slot fails slang in ``agt_strm_wstream``, where the job index is
-shifted out of a three-bit entry index. Fewer ALU or base-conversion lanes
-change their chunk counts, which neither build has run (8 ALU chunks and 4
-conversion chunks in both).
+The runs were ``python3 -m pytest syn/netlist -k reset`` and ``-k "ntt_job
+and not rtl"``, each under ``prlimit --as=10000000000``. Both need a larger
+cap or a smaller netlist. A smaller netlist needs a row of 8 banks or fewer
+than 8 ALU lanes, which the RTL does not offer today (see above). A Verilator
+build with the cell functions read from the Liberty files as modules, the
+hierarchy kept, ``-O1``, ``--output-split`` and ``--x-assign unique
+--x-initial unique`` was not tried.
 
 Misses
 ------
@@ -811,10 +805,9 @@ and the engines                                          other and added the cho
 ``agt_top`` (small), timing        -3179.7 ps without    OpenROAD's buffer repair of 2.5 million cells stopped at
                                    buffer trees          9.9 GB for the machine's memory, OpenSTA alone has no buffer
                                                          trees (see Small build whole)
-``make netlist-check``             reset test fails,     the reduced build's netlist has as many cells as the small
-                                   NTT job not run       build's, Icarus ran out of its 12 GB cap on it, Verilator
-                                                         needs more than 7 GB, and neither ran on the present RTL's
-                                                         netlist (67 min, 5.2 GB), see Netlist checks
+``make netlist-check``             reset test and NTT    the reduced build's netlist (1,703,713 cells, 227 MB, 80 min
+                                   job fail              to make) runs Icarus and Verilator out of a 10 GB cap while
+                                                         compiling, see Netlist checks
 =================================  ====================  ==============================================================
 
 Limits
@@ -844,9 +837,9 @@ more than the register FIFO had because an entry shows a cycle later. The
 top-level automorphism tests (``dv/tests/test_top_small_ops_auto.py``) pass
 on it, and back-to-back
 limbs take 824 cycles in the small build (822 before) and 554 and 551 in the
-full build (553 and 551). It has not been synthesized since, and the small
-build's whole run and the reduced build's netlist (see Netlist checks) are
-of the RTL before the move. ``SYNTH_MEMORY_MAX_BITS`` stays at
+full build (553 and 551). The small build's whole run is of the RTL before
+the move, and the reduced build's netlist (see Netlist checks) is of the RTL
+after it. ``SYNTH_MEMORY_MAX_BITS`` stays at
 65,536 so that it passes the flow's check, and ``syn/report.py`` lists every
 such array per run.
 
