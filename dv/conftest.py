@@ -49,6 +49,10 @@ LONG_FORMS = {
     "tests/test_top_*_ksw_strike.py::test_top[ksw_strike_slice_*": "ksw-long",
     "tests/test_top_*_ksw_strike.py::test_top[ksw_strike_held_*": "ksw-long",
     "tests/test_top_full_ksw_strike.py::test_top[*": "ksw-long",
+    # Each strike kind keeps one small-build shape in the per-landing set
+    "tests/test_top_small_ksw_strike.py::test_top[ksw_strike_beside_key_error]": "ksw-long",
+    "tests/test_top_small_ksw_strike.py::test_top[ksw_strike_dnum4_kill]": "ksw-long",
+    "tests/test_top_small_ksw_strike.py::test_top[ksw_strike_levels_key_error]": "ksw-long",
     "tests/test_top_full_ksw_strike.py::test_plan_on_model[slice]": "ksw-long",
     "tests/test_top_full_ksw_strike.py::test_plan_on_model[held]": "ksw-long",
     # The full build's bench of the KEYSWITCH dependency rules
