@@ -774,9 +774,11 @@ in-place test allows the killed job to change its source only because ADDR2
 lies on it.
 ``test_plan_on_model`` runs each shape's KEYSWITCH on the model alone with the
 decryption check, so the layouts of the long forms are checked in CI too.
-The small build runs the in-place, beside, dnum 4 and l below Q tests in
-``make test``. The slice and held tests of both builds and every test of the
-full build are long forms of ``make ksw-long``.
+The small build runs four of them in ``make test``, the kill in place, the
+kill beside the other KEYSWITCH, the key read error at dnum 4 and the kill
+with l below Q, so that each case and each kind of strike is run on every
+landing. The other three small-build tests, the slice and held tests of both
+builds and every test of the full build are long forms of ``make ksw-long``.
 
 On the RTL of commit 95f097a all seven tests of ``make test`` passed on the
 small build. Every strike landed where it aimed. The status write came 756
@@ -1910,9 +1912,11 @@ outside CI:
        longer shape lists with ``AGT_KSW_LONG=1``
      - the same four tests on the small build at the second digit boundary
      - ``make ksw-long``
-   * - Every test of ``test_top_full_ksw_strike.py``, and the slice and
-       held tests of the small build
-     - the in-place, beside, dnum 4 and l below Q tests of the small build
+   * - Every test of ``test_top_full_ksw_strike.py``, and the slice, held,
+       beside key error, dnum 4 kill and l below Q key error tests of the
+       small build
+     - the small build's kill in place, kill beside, dnum 4 key error and
+       l below Q kill
      - ``make ksw-long``
    * - Every test of ``test_top_full_ksw_sched.py``, the small build's
        ksw_sliced_single, and the longer random draw with ``AGT_KSW_LONG=1``
