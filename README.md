@@ -125,7 +125,9 @@ as well.
   in flight: a kill and an SLVERR on a key read timed from the AXI read
   addresses where the next digit's source loads come beside the key reads of
   the digit before, in-place ModDown at dnum 1 to 4, and two KEYSWITCH jobs
-  of different contexts at once. A bench of agt_cmd's KEYSWITCH tasks and
+  of different contexts at once. Strikes in place, beside a second context's
+  KEYSWITCH, at dnum 4, with l < Q, at a slice boundary and behind held
+  special-limb writes (`dv/tests/ksw_strike_tests.py`). A bench of agt_cmd's KEYSWITCH tasks and
   streams against a model of the dependency rules, and a bench of agt_ksw's
   phase plan and step rule (`dv/unit/ksw`)
 - The acceptance tests of use case 1 (relinearization and rotations by 5^k
@@ -190,7 +192,7 @@ CI does not run the following, each of which has its own target.
 
 | Not in CI | Target |
 |---|---|
-| Full build ksw_sliced, ksw_levels, ksw_kill, ksw_late_accumulator, ksw_kill_alu_wait and ksw_kill_transform; ksw_key_error and the three injected mid-job faults on both builds; ksw_sliced_long; the full build's uc1_rotate, ksw_field_faults, ksw_beside_ntt and use case 3 tests; the small build's uc3_key_error; the small build's review cases ksw_review_digits_alone, ksw_review_edge_shapes and ksw_review_table_limbs; the full build's digit overlap, in-place ModDown and two-at-once tests; the full build's KEYSWITCH schedule tests (`dv/tests/ksw_sched_tests.py`), the small build's ksw_sliced_single and the sliced form of the overlap-rule review tests; and with `AGT_KSW_LONG=1` the overlap at digit 1, ksw_sliced_late_inputs, the longer random draw and the longer shape lists | `make ksw-long` |
+| Full build ksw_sliced, ksw_levels, ksw_kill, ksw_late_accumulator, ksw_kill_alu_wait and ksw_kill_transform; ksw_key_error and the three injected mid-job faults on both builds; ksw_sliced_long; the full build's uc1_rotate, ksw_field_faults, ksw_beside_ntt and use case 3 tests; the small build's uc3_key_error; the small build's review cases ksw_review_digits_alone, ksw_review_edge_shapes and ksw_review_table_limbs; the full build's digit overlap, in-place ModDown and two-at-once tests; the full build's KEYSWITCH schedule tests (`dv/tests/ksw_sched_tests.py`), the small build's ksw_sliced_single and the sliced form of the overlap-rule review tests; every strike test of the full build and the small build's slice, held, beside key error, dnum 4 kill and l < Q key error strikes; and with `AGT_KSW_LONG=1` the overlap at digit 1, ksw_sliced_late_inputs, the longer random draw and the longer shape lists | `make ksw-long` |
 | Full build rescale_both_domains, modswitch_both_domains, auto_coefficient, alu_every_degree, alu_wide_and_top, bconv_shapes, ops_field_faults | `make ops-long` |
 | The full build's unit benches of agt_alu, agt_bconv, agt_ntt, agt_perm, agt_spad, agt_csr and agt_ksw_pass, the narrow agt_cmd bench and the drop and eviction benches of agt_strm, the full build's KEYSWITCH rules and plan benches and the small build's long set of the rules bench; every Galois element at N = 2^12 | `make unit-long` |
 | large_job_waiting of both builds, the short forms of the full build's tenant tests other than fault_containment, and the tenant throughput targets | `make tenants` |
@@ -252,9 +254,9 @@ development machine (8 cores), most of them while other builds shared it.
 | Twiddle lane (Barrett multiplier), same conditions | no negative slack | +612 ps | `make synth-unit` |
 | Units synthesized and timed before placement, slow corner, 2.5 ns (full build) | no negative slack | agt_strm +11 ps; agt_cmd +480 ps; agt_ntt whole +477 ps (butterfly lanes boxed, before the four limb contexts); agt_perm whole +1308 ps (810 register-file macros); agt_twid +1048 ps with four limb contexts and the table rounds on the product lanes (+1276 ps with two limb contexts); agt_alu whole +1054 ps with its row buffers in RAM; agt_top's own logic 16 cells at +1941 ps; agt_perm_auto +1074 ps, agt_param +1171 ps, agt_csr +1280 ps; agt_ntt_ring +677 ps, butterfly lane +594 ps, conversion product lane +877 ps; agt_bconv whole +1244 ps; agt_spad +834 ps (full) and +972 ps (small). Small build: agt_ntt +466 ps and agt_twid +853 ps with four limb contexts, agt_perm +1368 ps; the small-build top level synthesized whole (next row). Other submodules in the Synthesis document | `make synth` (some rows by hand with syn/run.sh) |
 | Full build, sum of the unit runs with each black box counted per instance, every unit counted | none stated | 16,004,203 cells, 5.39 mm², 11,199 fakeregfile_128x64 and 4,144 fakeregfile_32x46 macros; lowest unit slack +11 ps (agt_strm), next +477 ps (agt_ntt) | `make synth` (read from its unit runs, Synthesis document) |
-| Layout at 400 MHz, ASAP7, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 28 of 87 planned runs routed and passed, each with no open, no DRC violation and positive setup and hold slack at both corners, among them the Barrett butterfly lane agt_ntt_bfly (27,631 cells, +359 ps WC setup, +55 ps WC hold, 87 minutes, 8.3 GB), agt_ntt_addr (full, 10,608 cells, +77 ps WC setup), agt_cmd_plan of both builds, and agt_strm_ctrl, agt_cmd_alloc and agt_cmd_end of both builds and the intakes of agt_bconv and agt_perm_auto on fixed dies (165 to 27,631 cells; worst WC setup +71 ps, worst hold +2 ps). agt_strm_swb (small) failed, with -36 ps of hold left after clock tree synthesis; 58 runs not started or over the cell limit (missed) | `make pnr` (run by run with `syn/pnr.sh`) |
+| Layout at 400 MHz, ASAP7, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 33 of 89 planned runs routed and passed, each with no open, no DRC violation and positive setup and hold slack at both corners, among them the Barrett butterfly lane agt_ntt_bfly (27,631 cells, +359 ps WC setup, +55 ps WC hold, 87 minutes, 8.3 GB), agt_ntt_addr (full, 10,608 cells, +77 ps WC setup), agt_cmd_plan of both builds, and agt_strm_ctrl, agt_cmd_alloc and agt_cmd_end of both builds and the intakes of agt_bconv and agt_perm_auto on fixed dies (165 to 27,631 cells; worst WC setup +71 ps, worst hold +2 ps). agt_strm_swb (small) failed hold after clock tree synthesis and passed (+47 ps WC hold) once the input delays were counted from a register's clock; the full build's agt_bconv_wbuf stopped at pin placement, the small build's is over the cell limit and the small ALU row buffer was stopped in detailed route; 53 runs not started (missed) | `make pnr` (run by run with `syn/pnr.sh`) |
 | Small-build top level synthesized whole and timed, slow corner, 2.5 ns | no negative slack | 2,482,384 cells and 1.14 mm² with its lanes boxed (4,778,624 cells and 1.43 mm² with them); timing in OpenROAD stopped for memory at 9.9 GB; OpenSTA alone, without buffer trees, gives -3180 ps on unbuffered high-fanout nets, which is not a sign-off figure (missed) | `syn/run.sh agt_top small` with `syn/sta.tcl` |
-| Netlist of the whole top level, an NTT job from doorbell to status and a reset from X | passes | not passed: the reduced build's netlist (2,436,701 cells, 344 MB) does not compile in Icarus within 12 GB, and the NTT job on the netlist has not run (missed) | `make netlist-check` |
+| Netlist of the whole top level, an NTT job from doorbell to status and a reset from X | passes | not passed: the reduced build, now with one job slot, two contexts and 1,024 rows a bank, gives a netlist of 1,703,713 cells (227 MB, 80 minutes to make), which runs Icarus (reset test) and Verilator (NTT job) out of a 10 GB cap while compiling; its RTL passes the NTT job (missed) | `make netlist-check` (step by step) |
 
 The mutant table holds 126 deliberate one-line test bugs, each drawn by
 `dv/mutants/draw.py`: 30 from the first draw and later draws on each
@@ -288,16 +290,24 @@ Features not built yet:
   are not built. DOUT and MOUT hold their pass openings while any older
   thread runs or any earlier pass is open, rather than for their own
   accumulator limbs only. The Key switching document lists every difference.
-- The KEYSWITCH overlap tests strike (kill or key SLVERR) only the unsliced
-  three-digit shape. These cases have no test yet: a strike at a slice
-  boundary of a sliced digit, a kill in the last ModDown in place (ADDR2
-  equal to ADDR0) after some destination limbs are written, a strike in the
-  overlap window while a second context's KEYSWITCH runs, the last digit's
-  special-limb writes held at their B responses when MIN is due with K above
-  the free buffers, and the strikes at dnum 4 and with l < Q.
+- The KEYSWITCH strike tests at a slice boundary of a sliced digit and
+  behind the last digit's special-limb writes held at their B responses
+  (ksw_strike_slice_* and ksw_strike_held_* of `make ksw-long`) are written
+  but have not been run on either build, because each needs several
+  KEYSWITCH runs at the build's largest N. The strikes in place, beside a
+  second context's KEYSWITCH, at dnum 4 and with l < Q pass on both builds.
+- Twelve thread slots, per-accumulator-limb waits with the rule 6 order and
+  spare input buffers (rule 1) were built together but are not in this tree:
+  on that RTL CI failed in ksw_phase_overlap (small top level), the
+  agt_ksw_pass opening bench (a pass issued before its streams were open)
+  and a rules-model check of input windows that did not count from the
+  partition base. The same RTL measured 66.2% at the target shape (1,655,060
+  cycles, `make ksw-rate`) and 48.1% in the small build, so it is not a
+  finished attempt at the 70% figure either.
 - `make ksw-largest` last ran to the end on the RTL of commit 14da128, before
-  the own-limb products in ModDown and the phase steps, and has not run on
-  the present RTL.
+  the own-limb products in ModDown and the phase steps. A run of its dnum 1
+  shape on the present RTL was stopped after 416,090 of about 3 million
+  cycles, at a machine load near 25.
 - `make pnr` does not pass yet. It takes each planned unit through the
   stock OpenROAD flow on ASAP7 from `syn/config.mk` and `syn/constraint.sdc`
   at 400 MHz, with separate minimum and maximum delays on every port and the
@@ -306,16 +316,18 @@ Features not built yet:
   setup or hold slack at WC or BC, or a missing report. Every unit but
   agt_param is over the 40,000-cell limit, so units run as their
   submodules, 87 runs in the plan (Synthesis and timing, section Layout).
-  28 have routed, each with no open, no DRC violation and positive slack at
-  both corners, the butterfly lane agt_ntt_bfly among them. Its detailed
+  33 of 89 have routed, each with no open, no DRC violation and positive
+  slack at both corners, the butterfly lane agt_ntt_bfly among them. Its detailed
   route was resumed from its saved global route after the kernel's
   out-of-memory killer stopped it beside other jobs. The small build's
-  agt_strm_swb fails hold after clock tree synthesis: the hold repair
-  stopped at its buffer limit (RSZ-0060) with -36 ps left at the `beat_o`
-  registers, where the full build's run of the same design passes. It was
-  not run again. The other 58 runs were
-  not reached, and the small build's agt_alu_store (87,346 cells) is over the
-  limit, so `make pnr` as a whole would fail. Port-bound submodules
+  agt_strm_swb failed hold after clock tree synthesis until the input delays
+  were counted from the clock of a register of the design
+  (`syn/pnr_cts.tcl`, reason in the Synthesis document), and then passed.
+  The full build's agt_bconv_wbuf stopped at pin placement (it now has a
+  310 um die and was not run again), the small build's agt_bconv_wbuf
+  (60,847 cells) is over the limit, and the small ALU row buffer's run was
+  stopped in detailed route. The other 53 runs were not reached, so `make
+  pnr` as a whole would fail. Port-bound submodules
   (agt_strm_ctrl, agt_strm_store and the intakes of agt_bconv and
   agt_perm_auto) have fixed dies in `syn/config.mk`. A layout configuration
   (`AGT_CFG_LAYOUT`, `BUILD=layout`, the small build with 32 contexts and 4
@@ -332,14 +344,13 @@ Features not built yet:
   memory; OpenSTA alone on the unbuffered netlist gives -3180 ps, all on
   single high-fanout stages that buffering would change, so it does not say
   whether the logic meets 400 MHz. `make netlist-check` fails. It runs on the
-  reduced build (`AGT_CFG_REDUCED`, `rtl/agt_reduced.f`: the small build at
-  N = 2^12 with 8 + 8 limbs, a verification configuration, not a product
-  build), whose RTL passes its NTT job, but its netlist came out as large as
-  the small build's (2.44 million cells, 344 MB), Icarus runs out of 12 GB
-  on it, and the NTT job on the netlist has not run. The netlist of the
-  present RTL was synthesized again (67 minutes, 5.2 GB), and neither test
-  has run on it. A smaller verification
-  build needs RTL that supports fewer than 16 banks or one job slot. The
+  reduced build (`AGT_CFG_REDUCED`, `rtl/agt_reduced.f`, a verification
+  configuration, not a product build), now with one job slot, two contexts,
+  2 + 2 limbs and 1,024 rows a bank beside the small build's row of
+  butterflies, banks and lanes. Its RTL passes the NTT job, but its netlist
+  (1,703,713 cells, 227 MB) runs Icarus and Verilator out of a 10 GB cap
+  while compiling, so neither netlist test has run. A smaller netlist needs
+  RTL that supports a row of 8 banks or fewer than 8 ALU lanes. The
   arrays over 4,096 bits still in flip-flops are agt_bconv's factor_q (read
   by row and by column in one cycle) and agt_twid_derive's power array (full
   build); agt_perm_auto's write-side output FIFO moved into RAM.
