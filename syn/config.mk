@@ -16,6 +16,8 @@ export VERILOG_FILES = $(addprefix $(RTL_HOME)/,$(shell grep '\.sv$$' $(RTL_HOME
 export VERILOG_DEFINES = -D AGT_ASAP7_MACROS $(if $(filter small,$(BUILD)),-D AGT_BUILD_SMALL) \
 	$(if $(filter reduced,$(BUILD)),-D AGT_BUILD_REDUCED) $(if $(filter layout,$(BUILD)),-D AGT_BUILD_LAYOUT)
 export SDC_FILE = $(SYN_HOME)/constraint.sdc
+# Port delays of the design's combinational handshakes, where it has any
+export PORT_BUDGET_FILE = $(wildcard $(SYN_HOME)/budgets/$(DESIGN).tcl)
 
 export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(MACRO_HOME)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(MACRO_HOME)/lib/NLDM/$(macro).lib)
