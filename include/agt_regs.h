@@ -212,7 +212,6 @@
 #define AGT_ADDR_BITS 48u
 
 /* Opcodes */
-#define AGT_OP_NOP 0x00u
 #define AGT_OP_NTT 0x01u
 #define AGT_OP_INTT 0x02u
 #define AGT_OP_ADD 0x03u
