@@ -132,11 +132,15 @@ skip a prefetch, or drop the demand miss that would have started one when the
 prefetcher's queue for that port is full. This changes only how far the block
 reads ahead, never the data a job reads or its outcome.
 
-A prefetch stays inside the operand whose demand miss started it, and the
-operand is the whole range of the KEYSWITCH operand ranges table. For a key
-this includes limbs l to Q - 1 of every key polynomial and the polynomials of
-digits at and above ceil(l/α), which the job itself never reads. The block
-may therefore issue reads of those blocks. An error response to a prefetch
+A prefetch stays inside the operand whose demand miss started it. For the
+opcodes other than KEYSWITCH an operand is the LIMBS limbs of a source (ADDR0,
+and ADDR1 of ADD, SUB, MUL and MAC), the T limbs of a constant table, and a
+destination only where the job reads it (the MAC accumulator, and the m limbs
+of a sliced BCONV). For KEYSWITCH the operand is the whole range of the
+KEYSWITCH operand ranges table. For a key this includes limbs l to Q - 1 of
+every key polynomial and the polynomials of digits at and above ceil(l/α),
+which the job itself never reads. The block may therefore issue reads of those
+blocks. An error response to a prefetch
 read faults no job unless a demand read of the same job later claims that
 block, which for those key limbs never happens.
 
@@ -189,12 +193,14 @@ pending. Software must not change a pending descriptor.
 
 The block fetches pending descriptors of each context in order, at most two
 ahead of the one it runs and one fetch at a time per context, and runs one
-job of a context at a time. Jobs of
-different contexts run concurrently, up to the number of job slots. A context
-is scheduled only while its ENABLE bit is set.
+job of a context at a time. Jobs of different contexts run concurrently, up to
+the number of job slots. While ENABLE is clear, the context fetches and
+dispatches nothing, except that a descriptor fetch picked before ENABLE
+cleared may still be issued.
 
 A TAIL write that makes (TAIL - HEAD) mod 2^16 larger than 2^k faults the
-context with cause DOORBELL, and the block keeps the previous TAIL.
+context with cause DOORBELL, and the block keeps the previous TAIL. The write
+completes without PSLVERR.
 
 Descriptor layout
 ~~~~~~~~~~~~~~~~~
@@ -574,7 +580,7 @@ of the destination is
 so that z_j[k] = x[k] + u·Q' mod p_j for the CRT value x[k] of the source and
 some integer u in [0, l). The table at ADDR1 has T = ceil(64(m + 1)/N) limbs.
 Record 0 holds q̂_i^-1 mod q_(s+i) at value i, and record 1 + j holds q̂_i mod
-p_j at value i, for i < l and j < m.
+p_j at value i, for i < l and j < m. Other values of the table are ignored.
 
 A BCONV of more than 16 source limbs runs in slices of 16 source limbs, the
 last one shorter. For example, l = 40 runs as limbs 0-15, 16-31 and 32-39.
@@ -783,15 +789,21 @@ Faults and kill
 
 A job fault writes a status word with code fault and the cause. The context
 then records the cause and the address involved in FAULT_CAUSE and FAULT_ADDR,
-sets STATUS.FAULTED and IRQ_STATUS.FAULT, and stops fetching. Descriptors it
-had fetched ahead are discarded and fetched again after software writes
-CTRL.CLEAR_FAULT. The faulted descriptor counts as consumed.
+sets STATUS.FAULTED and IRQ_STATUS.FAULT, and stops fetching. The faulted
+descriptor counts as consumed.
 
 A context fault (causes FETCH, STATUS and DOORBELL) sets the same record but
 writes no status word for the failed fetch. For cause STATUS the job's
 descriptor still counts as consumed. For cause FETCH it does not. A job
 already running when a FETCH or DOORBELL fault hits its context still
-finishes and reports its own outcome.
+finishes and reports its own outcome. Descriptor fetches of all contexts are
+answered in request order, so a FETCH fault is recorded only once the
+descriptor fetches issued before it have been answered.
+
+Every fault, context faults included, discards the descriptors fetched ahead,
+and they are fetched again after CTRL.CLEAR_FAULT. A descriptor fetch already
+picked when a fault or kill hits may still be issued, and its answer is
+dropped.
 
 FAULT_ADDR holds the offending operand address (its bits 47:0) for ALIGN, the block address
 for READ and WRITE, and the descriptor address for FETCH and STATUS. It is
@@ -822,11 +834,13 @@ is, and the kill completes after it.
 Writing CTRL.KILL aborts the context's job, if any. The job's reads and
 writes in flight are completed and their data discarded, no new request of
 the job is issued, and its status word is written with code killed and cause
-KILL. The B response of that write ends the kill whatever its code. HEAD and
-TAIL are then reset to zero, the fault record is cleared, ENABLE is cleared,
-STATUS.KILLING falls and IRQ_STATUS.KILLED is set. A kill of an idle context
-does the same without writing a status word. A TAIL write to a context that
-is being killed is ignored and answered with PSLVERR.
+KILL. The B response of that write ends the kill whatever its code. An error
+there records no fault and sets no FAULT bit. HEAD and TAIL are then reset to
+zero, the fault record is cleared, ENABLE is cleared, STATUS.KILLING falls and
+IRQ_STATUS.KILLED is set, and the other IRQ_STATUS bits are left as they are.
+A kill of an idle context does the same without writing a status word, once
+any descriptor fetch of the context in flight has been answered. A TAIL write
+to a context that is being killed is ignored and answered with PSLVERR.
 
 Other contexts are not affected by a fault or a kill.
 
@@ -972,8 +986,9 @@ copy, and every write to the slot's shadow registers is refused with PSLVERR
 and has no effect. When the last job holding the slot ends, the two copies
 swap, EPOCH increments, the slot becomes valid and the pending bit clears.
 This takes at most N/32 + 200 cycles after the last holding job ends, where N
-is the smaller ring degree of the old and the new set. COMMIT_DONE and
-GLOBAL_IRQ_STATUS.COMMIT are then set.
+is the smaller ring degree of the old and the new set. For a slot's first
+commit N is the new set's, and with no holding job the time runs from the
+COMMIT write. COMMIT_DONE and GLOBAL_IRQ_STATUS.COMMIT are then set.
 
 A job ends after the B response of its last data write and before its status
 write is issued (see Job completion), so the commit does not wait for the
@@ -983,7 +998,7 @@ that status write is outstanding, run under the new one.
 
 After the swap, the shadow copy holds the previous active set. A later commit
 therefore needs a complete new set to be written first. A COMMIT write to a
-pending slot is ignored.
+pending slot is ignored and completes without PSLVERR.
 
 A context's binding may be changed at any time. The change applies from the
 context's next dispatch. A job in flight keeps the slot it was dispatched
@@ -1042,6 +1057,12 @@ Concurrency
      - The fault is recorded and the context stays faulted.
    * - The end of a kill and a CTRL write setting ENABLE in one cycle
      - ENABLE is cleared.
+   * - A TAIL or RING_BASE write near the end of a kill
+     - A TAIL write is refused until STATUS.KILLING falls. A RING_BASE write
+       is refused while ENABLE or BUSY is set, as at any other time, and
+       ENABLE clears one cycle after KILLING falls. The register then agrees
+       with the answer. It holds the written value if the write was accepted,
+       and otherwise zero for TAIL and the old value for RING_BASE.
    * - A COMPLETIONS read in the cycle a job ends
      - The read may return the count before or after that job.
    * - Several slots become ready to commit together
@@ -1197,14 +1218,16 @@ are dropped. PLAIN_T_LO and PLAIN_T_HI behave as two independent halves.
      - RW
      - 0
      - [0] ENABLE. [1] KILL, write one to kill, reads zero. [2]
-       CLEAR_FAULT, write one to clear the fault record and resume
-       fetching, reads zero.
+       CLEAR_FAULT, write one to clear FAULTED, FAULT_CAUSE and FAULT_ADDR
+       and resume fetching, reads zero. IRQ_STATUS.FAULT stays until its
+       W1C.
    * - 0x1C
      - STATUS
      - RO
      - 0
-     - [0] BUSY, a job of the context is in flight. [1] FAULTED. [2]
-       KILLING. [15:8] FAULT_CAUSE.
+     - [0] BUSY, set from the dispatch of a job of the context until the B
+       response of its status write. [1] FAULTED. [2] KILLING. [15:8]
+       FAULT_CAUSE.
    * - 0x20
      - FAULT_ADDR_LO
      - RO
@@ -1273,8 +1296,8 @@ set or a job of the context is in flight.
      - 0
      - [6:0] limb index, [10:8] field: 0 Q, 1 MU, 2 PSI, 3 PSI_INV, 4 N_INV.
        Selects the shadow constant that WIN_DATA accesses. Not refused
-       while pending. A limb index past the build's Q plus P or a field
-       above 4 is refused.
+       while pending. A limb index of the build's Q plus P or more, or a
+       field above 4, is refused.
    * - 0x14
      - WIN_DATA_LO
      - RW
