@@ -784,6 +784,68 @@ response, increments HEAD, increments COMPLETIONS if the code is done, and
 sets the matching bit of IRQ_STATUS. Software may reuse the entry as soon as
 HEAD has passed it.
 
+The registers follow the B response after a fixed number of cycles. Figures
+below count from the rising edge at which the event is sampled, here the B
+handshake, to the edge that samples the first cycle of a read's access phase.
+A read placed at the figure or later returns the new value, and one placed
+earlier returns the old value. The STATUS flags are taken two cycles into the
+read, so their figure is negative. The same table gives a FETCH fault,
+counted from the R beat that carries the error, and the end of a kill,
+counted from the B handshake of the killed job's status write.
+
+.. list-table:: Register timing in cycles
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Register
+     - Status write B
+     - FETCH fault
+     - End of a kill
+   * - STATUS.BUSY
+     - -1
+     - unchanged
+     - -1
+   * - STATUS.FAULTED
+     - -1 (set by a fault)
+     - -1
+     - 0 (cleared)
+   * - STATUS.KILLING
+     - unchanged
+     - unchanged
+     - 0
+   * - STATUS.FAULT_CAUSE, FAULT_ADDR_LO, FAULT_ADDR_HI
+     - 0
+     - 1
+     - 1
+   * - HEAD
+     - 1
+     - unchanged
+     - 2
+   * - TAIL
+     - unchanged
+     - unchanged
+     - 1
+   * - IRQ_STATUS
+     - 2
+     - 3
+     - 3
+   * - COMPLETIONS
+     - 2
+     - unchanged
+     - unchanged
+   * - CTRL.ENABLE
+     - unchanged
+     - unchanged
+     - 3
+   * - ``ctx_irq_o`` (first edge that samples it high)
+     - 3
+     - 4
+     - 4
+
+The block records one context event per cycle, in the order DOORBELL fault,
+FETCH fault, job end and end of a kill. Each figure grows by one cycle for
+every event of another context recorded ahead of it in the same cycle.
+
 Faults and kill
 ---------------
 
@@ -798,7 +860,10 @@ descriptor still counts as consumed. For cause FETCH it does not. A job
 already running when a FETCH or DOORBELL fault hits its context still
 finishes and reports its own outcome. Descriptor fetches of all contexts are
 answered in request order, so a FETCH fault is recorded only once the
-descriptor fetches issued before it have been answered.
+descriptor fetches issued before it have been answered. A DOORBELL fault is
+recorded within two cycles of the edge at which the TAIL write completes, so
+every read that follows the write returns it, and ``ctx_irq_o`` is first
+sampled high three edges after that edge.
 
 Every fault, context faults included, discards the descriptors fetched ahead,
 and they are fetched again after CTRL.CLEAR_FAULT. A descriptor fetch already
@@ -834,13 +899,22 @@ is, and the kill completes after it.
 Writing CTRL.KILL aborts the context's job, if any. The job's reads and
 writes in flight are completed and their data discarded, no new request of
 the job is issued, and its status word is written with code killed and cause
-KILL. The B response of that write ends the kill whatever its code. An error
-there records no fault and sets no FAULT bit. HEAD and TAIL are then reset to
-zero, the fault record is cleared, ENABLE is cleared, STATUS.KILLING falls and
-IRQ_STATUS.KILLED is set, and the other IRQ_STATUS bits are left as they are.
-A kill of an idle context does the same without writing a status word, once
-any descriptor fetch of the context in flight has been answered. A TAIL write
-to a context that is being killed is ignored and answered with PSLVERR.
+KILL. The B response of that status write ends the kill whatever its code. An
+error there records no fault and sets no FAULT bit. HEAD and TAIL are then
+reset to zero, the fault record is cleared, ENABLE is cleared, STATUS.KILLING
+falls and IRQ_STATUS.KILLED is set, and the other IRQ_STATUS bits are left as
+they are. A kill of an idle context does the same without writing a status
+word, once any descriptor fetch of the context in flight has been answered. A
+TAIL write to a context that is being killed is ignored and answered with
+PSLVERR.
+
+Reads of the job already queued for a port when the CTRL.KILL write
+completes, at most five per port, are still issued. With ARREADY high and no
+descriptor fetch of another context on the port, the job raises its last
+request at most 4 cycles after the edge at which the write completes. A kill
+of an idle context with no fetch in flight, and no event of another context
+recorded ahead of it, ends one cycle after that edge, so every read that
+follows the write returns the killed state.
 
 Other contexts are not affected by a fault or a kill.
 
