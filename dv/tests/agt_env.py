@@ -48,6 +48,37 @@ class AxiProfile:
         return cls(latency=(cycles, cycles))
 
 
+class Hold:
+    """A response that the memory keeps back until the test names the cycle to send it.
+
+    Reads and writes that meet [start, end) take the hold, at most count of them when
+    count is given. A read hold can also replace the response code.
+    """
+
+    def __init__(self, start, end, resp=None, count=None):
+        self.start = start
+        self.end = end
+        self.resp = resp
+        self.count = count
+        self.until = None
+        self.taken = []
+
+    def take(self, address, size, cycle):
+        if self.count == 0 or not (self.start < address + size and address < self.end):
+            return False
+        if self.count is not None:
+            self.count -= 1
+        self.taken.append(cycle)
+        return True
+
+    def release(self, cycle):
+        self.until = cycle
+
+
+def released(hold, cycle):
+    return hold is None or hold.until is not None and hold.until <= cycle
+
+
 def stall_pattern(rng, probability):
     while True:
         yield rng.random() < probability
@@ -152,12 +183,15 @@ class AxiPort:
                     env.error(f"port {self.port} read 0x{address:x} issued while a write of "
                               f"0x{start:x} waits for B")
             response = env.read_response(address, size)
+            hold = env.take_hold(env.read_holds, address, size)
+            if hold is not None and hold.resp is not None:
+                response = hold.resp
             data = env.memory.read(address, size)
             self.read_ids.add(ident)
             due = self._latency() + env.read_delay(address, size)
             self.reads.append({"id": ident, "data": data, "beat": 0, "due": due,
                                "beats": size // BEAT_BYTES, "resp": response,
-                               "range": (address, address + size)})
+                               "range": (address, address + size), "hold": hold})
             self.read_event.set()
 
     async def _send_reads(self):
@@ -169,7 +203,8 @@ class AxiPort:
             await RisingEdge(env.dut.clk_i)
             if not self.reads or self.r.full():
                 continue
-            due = [read for read in self.reads if read["due"] <= env.cycle]
+            due = [read for read in self.reads
+                   if read["due"] <= env.cycle and released(read["hold"], env.cycle)]
             if not due:
                 continue
             read = self.rng.choice(due) if self.profile.interleave else due[0]
@@ -215,6 +250,7 @@ class AxiPort:
             if not status_write and any(strobe != FULL_STRB for strobe in strobes):
                 env.error(f"port {self.port} partial strobe in write of 0x{address:x}")
             response = env.write_response(address, size)
+            hold = env.take_hold(env.write_holds, address, size)
             if response == RESP_OKAY:
                 env.memory.write(address, bytes(data))
             if status_write:
@@ -222,7 +258,7 @@ class AxiPort:
             due = max(self._latency() + env.write_delay(address, size), self.b_due.get(ident, 0))
             self.b_due[ident] = due
             self.pending_b.append({"id": ident, "due": due, "resp": response, "cycle": env.cycle,
-                                   "range": (address, address + size),
+                                   "range": (address, address + size), "hold": hold,
                                    "status": address + 56 if status_write else None})
             self.write_event.set()
 
@@ -236,13 +272,14 @@ class AxiPort:
             pending = self.pending_b
             if not pending or self.b.full():
                 continue
-            due = [entry for entry in pending if entry["due"] <= env.cycle]
+            due = [entry for entry in pending
+                   if entry["due"] <= env.cycle and released(entry["hold"], env.cycle)]
             if not due:
                 continue
             entry = min(due, key=lambda item: item["due"])
             same_id = [item for item in pending if item["id"] == entry["id"]]
             entry = same_id[0]
-            if entry["due"] > env.cycle:
+            if entry["due"] > env.cycle or not released(entry["hold"], env.cycle):
                 continue
             response = self.b._transaction_obj()
             response.bid = entry["id"]
@@ -279,6 +316,9 @@ class Env:
         self.request_watchers = []
         # Called with the range of every write whose B response is sent
         self.b_watch = None
+        # Responses held back until released, Hold objects
+        self.read_holds = []
+        self.write_holds = []
         # The model decides READ and WRITE faults from the same ranges
         self.model.data_errors = self.error_ranges
         self.contexts_used = set()
@@ -306,6 +346,12 @@ class Env:
             if kind == "write" and start < address + size and address < end:
                 return RESP_SLVERR
         return RESP_OKAY
+
+    def take_hold(self, holds, address, size):
+        for hold in holds:
+            if hold.take(address, size, self.cycle):
+                return hold
+        return None
 
     def write_delay(self, address, size):
         return sum(cycles for start, end, cycles in self.delay_ranges
@@ -437,14 +483,56 @@ class Env:
             self.error("APB access returned without PREADY")
         return int(dut.apb_pslverr.value), int(dut.apb_prdata.value)
 
-    async def write(self, address, data, strb=0xF):
+    async def write(self, address, data, strb=0xF, check_error=True):
         await self.apb.write(address, data, strb=strb)
         pslverr = self._apb_response()[0]
         expected = self.model.apb_write(address, data, strb)
-        if pslverr != int(expected):
+        if check_error and pslverr != int(expected):
             self.error(f"APB write 0x{address:04x} = 0x{data:08x}: PSLVERR expected "
                        f"{int(expected)} seen {pslverr}")
         return pslverr
+
+    async def write_at(self, address, data, start):
+        """One APB write whose setup phase the block samples at the edge of cycle start.
+
+        Returns the cycle of the edge that completes it and its PSLVERR. The register
+        model is left to the caller, which knows how the write meets other events. The
+        driver must be idle, and it releases the bus at the edge after its last access,
+        so start lies at least two cycles ahead.
+        """
+        dut = self.dut
+        if start < self.cycle + 3:
+            raise ValueError(f"APB write at cycle {start} asked for at cycle {self.cycle}")
+        await RisingEdge(dut.clk_i)
+        while self.cycle < start - 1:
+            await RisingEdge(dut.clk_i)
+        dut.apb_psel.value = 1
+        dut.apb_penable.value = 0
+        dut.apb_pwrite.value = 1
+        dut.apb_paddr.value = address
+        dut.apb_pwdata.value = data
+        dut.apb_pstrb.value = 0xF
+        await RisingEdge(dut.clk_i)
+        dut.apb_penable.value = 1
+        await FallingEdge(dut.clk_i)
+        for _ in range(2000):
+            if str(dut.apb_pready.value) == "1":
+                break
+            await FallingEdge(dut.clk_i)
+        else:
+            raise TimeoutError(f"APB write 0x{address:04x} got no PREADY")
+
+        # A falling edge carries the number of the rising edge that follows it
+        complete = self.cycle
+        pslverr = int(dut.apb_pslverr.value)
+        await RisingEdge(dut.clk_i)
+        dut.apb_psel.value = 0
+        dut.apb_penable.value = 0
+        dut.apb_pwrite.value = 0
+        dut.apb_paddr.value = 0
+        dut.apb_pwdata.value = 0
+        dut.apb_pstrb.value = 0
+        return complete, pslverr
 
     async def read(self, address, check=True):
         await self.apb.read(address)

@@ -523,6 +523,21 @@ class BlockModel:
                               cause=cause, fault_addr=fault_addr)
             self.dispatch_start = (ctx + 1) % count
 
+    def fetch_error(self, ctx):
+        """The fetch of the context's head descriptor got SLVERR or DECERR.
+
+        The model dispatches at the doorbell, so the job it holds goes back to pending,
+        and the context faults with the descriptor's address and writes no status.
+        """
+        context = self.contexts[ctx]
+        job = context.job
+        if job is None:
+            raise AssertionError(f"context {ctx} has no descriptor to fail")
+        self.slots[job.slot].refcount -= 1
+        context.job = None
+        self._context_fault(ctx, d.CAUSE_FETCH, job.address)
+        self._try_commit(job.slot)
+
     def job_release(self, ctx):
         """The job has ended and its status write is on its way.
 
