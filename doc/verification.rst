@@ -131,7 +131,11 @@ Memory profiles
 Latency is counted from the request handshake to the first beat that is
 offered, so 32 bursts in flight overlap their latencies. The write response
 is held back at least until the last data beat. A test can also answer
-chosen blocks late, with SLVERR, or hold their B responses.
+chosen blocks late, with SLVERR, or hold their B responses. A held read or B
+response is sent at a cycle the test names once the request has arrived, and
+a held read can be answered with SLVERR. The environment can also drive one
+APB write whose setup phase falls on a chosen edge, which we use to land a
+register write on a chosen cycle next to a block event.
 
 Unit testbenches
 ~~~~~~~~~~~~~~~~
@@ -279,8 +283,8 @@ cocotb test, and top-level tests by their case of ``test_top``.
      - S, F
      - ``make test``, ``make ops-long``, ``make ksw-largest``
    * - 64 descriptor rings, doorbells, scheduling across contexts
-     - single_ntt, many_contexts, bad_descriptors, kill_contexts, agt_cmd
-       unit test_cmd
+     - single_ntt, many_contexts, bad_descriptors, kill_contexts,
+       doorbell_past_ring, doorbell_job_pending, agt_cmd unit test_cmd
      - S, F
      - ``make test``
    * - Parameter slots, shadow copy, epoch, reference count, commit at zero
@@ -334,7 +338,7 @@ cocotb test, and top-level tests by their case of ``test_top``.
      - ``make test``, ``make ksw-rate``
    * - APB registers, fault records, interrupts
      - register_map, single_ntt, bad_descriptors, status_write_error,
-       agt_csr unit tests
+       clear_fault_status_b, clear_fault_fetch_error, agt_csr unit tests
      - S, F
      - ``make test``
    * - Reset in mid traffic, access in the first cycle after reset
@@ -659,6 +663,49 @@ unclaimed prefetches of one job, then starts a load of another job whose
 first block misses on that port. Its stream reads the evicted slot as soon as
 the slot is reported landed, and its rows must hold the new block. Only the
 small build reproduces the race of review row D4 this way.
+
+Doorbell faults and CLEAR_FAULT
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tests/ring_fault_tests.py`` runs from ``test_top_<build>_ring_faults.py``
+on both builds, with the fixed profile at zero latency so each run repeats
+cycle for cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it runs
+   * - doorbell_past_ring
+     - Rings of 2, 4 and 8 entries, enabled and idle at HEAD = TAIL = 0, take
+       TAIL writes of 2^k + 1 to 2^k + 4, each followed by CLEAR_FAULT.
+       STATUS must read 0x0D02, TAIL the TAIL in effect (0), and no request
+       may follow the clear. A full ring of NTT jobs then runs exactly.
+       PSLVERR of the refused doorbell is logged, not checked.
+   * - doorbell_job_pending
+     - A ring of 4 with one NTT job running and one pending takes TAIL = 6.
+       The running job ends done, TAIL still reads 2, the pending job waits
+       with no request for 2000 cycles, and it runs exactly after
+       CLEAR_FAULT, as do two more jobs.
+   * - clear_fault_status_b
+     - A job failing FIELD, with an NTT job behind it, whose status B is held
+       and released 40 cycles after the AW. A CTRL write of ENABLE |
+       CLEAR_FAULT completes at each edge from 3 before to 5 after the edge
+       at which ``ctx_irq_o`` (IRQ_STATUS.FAULT) rises. A first run cleared
+       200 cycles late gives the two latencies the later writes are aimed
+       with, and each offset is retried until it is reached.
+   * - clear_fault_fetch_error
+     - The same sweep against a descriptor fetch that is held and answered
+       with SLVERR. The descriptor is fetched again once the fault is
+       cleared.
+
+In both sweeps a write that completes at or before the fault's edge must
+leave the context faulted (STATUS 0x0202 or 0x0A02, with the fault address)
+and with no AXI request for 2000 cycles, and a second CLEAR_FAULT then lets
+the next job run exactly. A write that completes after the edge must leave
+STATUS at 0x0000 apart from BUSY, and the next job must run exactly without
+another clear. A fault cause with FAULTED clear fails every offset.
 
 Key switching jobs
 ~~~~~~~~~~~~~~~~~~

@@ -7,6 +7,7 @@ from agt_env import RESP_SLVERR, AxiProfile, Hold
 from agt_model import block as b
 from agt_model import desc as d
 from agt_model.host import random_limbs
+from agt_model.memory import limb_bytes
 from top_tests import ntt_job, params_for, ready_slot, region, ring_base, rng_for, start
 
 TIMEOUT_US = 10000
@@ -47,6 +48,7 @@ async def expect_quiet(env, requests, since, label):
     stray = requests.after(since)
     if stray:
         env.error(f"{label}: {len(stray)} requests of a faulted context, {shown(stray)}")
+    return not stray
 
 
 async def read_field(env, ctx, offset, expected, label, mask=0xFFFFFFFF):
@@ -176,9 +178,10 @@ async def clear_trial(env, kind, params, requests, trial, setup_at):
     await env.reset()
     await ready_slot(env, 0, params)
     await env.setup_ring(ctx, base, log2=3, bind=0, irq_enable=b.IRQ_FAULT)
-    good = ntt_job(d.OP_NTT, 1, region(0), region(1 + trial))
+    destination = region(1 + trial)
+    good = ntt_job(d.OP_NTT, 1, region(0), destination)
     if kind == "status":
-        bad = ntt_job(d.OP_NTT, 1, region(0), region(1 + trial))
+        bad = ntt_job(d.OP_NTT, 1, region(0), destination)
         bad.flags = 1
         hold = Hold(base + d.STATUS_OFFSET, base + d.DESC_BYTES)
         env.write_holds[:] = [hold]
@@ -199,6 +202,7 @@ async def clear_trial(env, kind, params, requests, trial, setup_at):
             break
         await ClockCycles(env.dut.clk_i, 1)
     else:
+        rise.cancel()
         env.error(f"{kind} trial {trial}: the held transfer never came")
         return None
     release = env.cycle + RELEASE_LEAD
@@ -234,13 +238,19 @@ async def clear_trial(env, kind, params, requests, trial, setup_at):
     if status & ~STATUS_BUSY != expected:
         env.error(f"{label}: STATUS expected 0x{expected:04x} seen 0x{status:04x}")
     env.log.info("%s: STATUS 0x%04x", label, status)
+    result = {"release": release, "setup": setup, "complete": complete, "edge": edge}
     if not cleared:
-        await expect_quiet(env, requests, edge + 2, label)
+        if not await expect_quiet(env, requests, edge + 2, label):
+            # The next job ran behind the model's back, so we leave what it wrote out of
+            # the memory check and let the next trial's reset bring the two together
+            env.model.ignore += [(destination, destination + limb_bytes(12)),
+                                 (base, base + 2 * d.DESC_BYTES)]
+            return result
         await env.check_registers([ctx], [0])
         await env.write(b.ctx_reg(ctx, b.CTX_CTRL), b.CTRL_ENABLE | b.CTRL_CLEAR_FAULT)
     await env.wait_idle(JOB_CYCLES)
     await env.check_registers([ctx], [0])
-    return {"release": release, "setup": setup, "complete": complete, "edge": edge}
+    return result
 
 
 async def clear_sweep(dut, kind, seed):
