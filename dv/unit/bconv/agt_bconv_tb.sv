@@ -22,6 +22,7 @@ module agt_bconv_tb
     output agt_tag_t                                          done_tag_o,
     output agt_job_t                                          done_job_o,
     output logic                                              done_err_o,
+    output logic     [                  7:0]                  done_cause_o,
     input  logic     [AGT_CFG.job_slots-1:0][      ROW_W-1:0] part_base_i,
     input  logic     [AGT_CFG.job_slots-1:0][      ROW_W-1:0] part_limit_i,
     input  logic                                              unit_rd_hold_i,
@@ -45,7 +46,7 @@ module agt_bconv_tb
   logic rst_n;
 
   agt_task_t [SEQS-1:0] task_bus;
-  // The ports carry the tag, job and error of a completion
+  // The ports carry the tag, job, error and cause of a completion
   /* verilator lint_off UNUSEDSIGNAL */
   agt_done_t done;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -71,6 +72,7 @@ module agt_bconv_tb
   assign done_tag_o = done.tag;
   assign done_job_o = done.job;
   assign done_err_o = done.err;
+  assign done_cause_o = done.cause;
 
   // Unit port
   logic unit_rd_valid;

@@ -33,6 +33,7 @@ TESTS = [
     "reset_in_traffic",
     "record_offsets",
     "rate",
+    "factor_faults",
 ]
 
 

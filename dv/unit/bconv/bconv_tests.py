@@ -19,6 +19,8 @@ LANES = 64 if SMALL else 256
 LOG_N_MAX = 14 if SMALL else 16
 DEPTH = 7296
 RECORD = 64
+CAUSE_FIELD = 0x02
+TOP = (1 << 36) - 1
 
 FIELDS = {
     "last": 1, "job": JOB_W, "tag": 8, "count": 8, "log_n": 5, "q": 36, "mu": 38,
@@ -39,6 +41,7 @@ class Output:
         self.record = record
         self.offset = offset
         self.filler = filler
+        self.prior = None
         self.dst = None
         self.tag = None
         self.expected = None
@@ -56,6 +59,7 @@ class Group:
         self.inputs = inputs if inputs is not None else [
             [rng.randrange(q) for _ in range(self.n)] for q in moduli]
         self.outputs = outputs
+        self.faulted = any(f >= out.p for out in outputs for f in out.factors)
         self.src = None
         self.table = None
         self.done = 0
@@ -73,8 +77,12 @@ class Group:
         return values
 
     def compute(self):
+        """A faulted group must leave its destinations as they were."""
         for out in self.outputs:
-            out.expected = bconv_ref.convert(self.inputs, out.factors, out.p)
+            if self.faulted:
+                out.expected = out.prior
+            else:
+                out.expected = bconv_ref.convert(self.inputs, out.factors, out.p)
 
 
 def make_outputs(rng, primes, count, records=None, edges=True):
@@ -115,6 +123,20 @@ class Bench(unit_bench.UnitBench):
         self.next_tag = 0
         self.regions = [[0, DEPTH]] + [[0, 0]] * (SEQS - 1)
         self.next_row = [0] * SEQS
+
+    # Completions with their error and cause
+
+    def sample(self):
+        dut = self.dut
+        if dut.rst_ni.value != 1:
+            return
+        if dut.done_valid_o.value == 1 and dut.done_ready_i.value == 1:
+            self.dones.append(self.completion())
+
+    def completion(self):
+        dut = self.dut
+        return (int(dut.done_tag_o.value), int(dut.done_job_o.value), self.cycle,
+                int(dut.done_err_o.value), int(dut.done_cause_o.value))
 
     # Setup
 
@@ -161,6 +183,9 @@ class Bench(unit_bench.UnitBench):
         for i, y in enumerate(group.inputs):
             await self.write_limb(group.src + i * group.rows, y, group.job)
         await self.write_limb(group.table, group.table_values(), group.job)
+        for out in group.outputs:
+            if out.prior is not None:
+                await self.write_limb(out.dst, out.prior, group.job)
 
     # Tasks
 
@@ -210,10 +235,13 @@ class Bench(unit_bench.UnitBench):
         while len(seen) < len(expected):
             while not self.dones:
                 await FallingEdge(self.dut.clk_i)
-            tag, job, cycle = self.dones.popleft()
+            tag, job, cycle, err, cause = self.dones.popleft()
             assert tag in expected and tag not in seen, f"unexpected completion tag {tag}"
             group, j = expected[tag]
             assert job == group.job, f"completion of tag {tag} names job {job}"
+            want = (1, CAUSE_FIELD) if group.faulted else (0, 0)
+            assert (err, cause) == want, \
+                f"completion of tag {tag} has err {err} cause {cause:#x}, expected {want}"
             assert group.done == j, f"completions of a group out of order at tag {tag}"
             if j == 0:
                 group.first_done = cycle
@@ -541,3 +569,43 @@ async def rate(dut):
     print(f"BCONV_RATE build={BUILD} macs_per_cycle={per_cycle:.1f} lanes={LANES} cycles={cycles}")
     print(f"BCONV_LATENCY build={BUILD} first_completion_after_macs={overhead}")
     assert per_cycle >= 0.95 * LANES, f"{per_cycle:.1f} MACs per cycle against {LANES} lanes"
+
+
+@cocotb.test()
+async def factor_faults(dut):
+    """A factor of one output at p_j or 2^36 - 1 faults every task of its group,
+    and the group writes nothing. Groups before and after it, and those of
+    another job, run as usual."""
+    rng = random.Random(10)
+    bench = Bench(dut, rng)
+    await bench.start(800000)
+    shapes = [(2, 1), (3, 2), (4, 3), (5, 1), (6, 2), (17, 3), (17, 1)]
+    for n, (count, outs) in enumerate(shapes):
+        for high in ("top", "modulus"):
+            moduli = width_primes(rng, [rng.randrange(30, 37) for _ in range(count)])
+            primes = width_primes(rng, [rng.randrange(18, 31) for _ in range(outs)])
+            outputs = make_outputs(rng, primes, count)
+            bad = rng.choice(outputs)
+            value = bad.p if high == "modulus" else TOP
+            # Every factor of the output, or one of them
+            if n % 2 == 0:
+                bad.factors = [value] * count
+            else:
+                bad.factors[rng.choice([0, count - 1, rng.randrange(count)])] = value
+            for out in outputs:
+                out.prior = [rng.randrange(1 << 36) for _ in range(1 << 12)]
+            faulted = Group(rng, 12, moduli, outputs)
+            set_edges(faulted)
+            assert faulted.faulted
+
+            # Neighbours, one with high values past its count that must not count
+            plan = {0: [], 1: []}
+            for seq in (0, 0, 1):
+                inputs = width_primes(rng, [rng.randrange(18, 37) for _ in range(2)])
+                primes = width_primes(rng, [rng.randrange(18, 37)
+                                            for _ in range(rng.randrange(1, 5))])
+                neighbour = make_outputs(rng, primes, 2)
+                neighbour[0].filler = [TOP] * RECORD
+                plan[seq].append(Group(rng, 12, inputs, neighbour, job=seq))
+            plan[0].insert(1, faulted)
+            await bench.run(plan, gap=0.2, traffic=n % 2 == 1)
