@@ -608,6 +608,7 @@ module agt_bconv
       .issue_first_i (mac_first),
       .issue_last_i  (mac_last),
       .issue_buffer_i(buffer_sel_q),
+      .issue_fault_i (factor_high_q[mac_ptr_q]),
       .factor_i      (mac_factor),
       .input_i       (in_rd[mac_chunk_rd_q]),
       .final_valid_o (final_valid),

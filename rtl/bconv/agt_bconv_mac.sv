@@ -18,6 +18,7 @@ module agt_bconv_mac
     input  logic                         issue_first_i,
     input  logic                         issue_last_i,
     input  logic                         issue_buffer_i,
+    input  logic                         issue_fault_i,
     input  agt_coef_t        [ OUTS-1:0] factor_i,
     input  agt_bconv_coefs_t             input_i,
     output logic                         final_valid_o,
@@ -39,6 +40,7 @@ module agt_bconv_mac
     logic first;
     logic last;
     logic buffer;
+    logic fault;
   } op_t;
 
   // Operation side-band, one entry per stage
@@ -50,7 +52,8 @@ module agt_bconv_mac
           chunk: issue_chunk_i,
           first: issue_first_i,
           last: issue_last_i,
-          buffer: issue_buffer_i
+          buffer: issue_buffer_i,
+          fault: issue_fault_i
       };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -69,9 +72,11 @@ module agt_bconv_mac
   agt_coef_t [1:0][OUTS-1:0] factor_q;
   agt_bconv_coefs_t input_q;
 
+  // A faulted group runs on zero factors. Its sums then stay inside the
+  // reduction's bound, and no product ever uses a factor that failed the check.
   always_ff @(posedge clk_i) begin
     factor_q[0] <= factor_i;
-    factor_q[1] <= factor_q[0];
+    factor_q[1] <= op_q[0].fault ? '0 : factor_q[0];
     input_q <= input_i;
   end
 

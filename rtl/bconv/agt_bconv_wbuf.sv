@@ -45,6 +45,7 @@ module agt_bconv_wbuf
   logic                             out_valid_q;
   agt_bconv_dest_t                  out_dest_q;
   logic                             out_take;
+  logic                             out_go;
   logic                             done_room;
   logic                             chunk_last;
 
@@ -52,7 +53,7 @@ module agt_bconv_wbuf
   assign alloc = alloc_valid_i && alloc_ready_o;
   assign alloc_slot_o = alloc_ptr_q;
   assign chunk_last = chunk_valid_i && chunk_idx_i == CHUNK_W'(CHUNKS - 1);
-  assign out_take = wr_req_valid_o && wr_req_ready_i;
+  assign out_take = out_go && (out_dest_q.factor_high || wr_req_ready_i);
   assign read_head = full_q[head_q] && (!out_valid_q || out_take);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -116,8 +117,10 @@ module agt_bconv_wbuf
     );
   end
 
-  // Write request, held back while its completion has no room
-  assign wr_req_valid_o = out_valid_q && (!out_dest_q.done || done_room);
+  // Write request, held back while its completion has no room. Rows of a
+  // faulted group are dropped here and only their completions go out.
+  assign out_go = out_valid_q && (!out_dest_q.done || done_room);
+  assign wr_req_valid_o = out_go && !out_dest_q.factor_high;
 
   always_comb begin
     wr_req_o.job  = out_dest_q.job;
@@ -168,6 +171,8 @@ module agt_bconv_wbuf
       wr_req_o
   ))
   else $error("agt_bconv_wbuf write changed while stalled");
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  out_take && out_dest_q.factor_high && out_dest_q.done);
 `endif
 
 endmodule

@@ -69,9 +69,9 @@ module agt_bconv_tb
     end
   end
 
-  assign done_tag_o = done.tag;
-  assign done_job_o = done.job;
-  assign done_err_o = done.err;
+  assign done_tag_o   = done.tag;
+  assign done_job_o   = done.job;
+  assign done_err_o   = done.err;
   assign done_cause_o = done.cause;
 
   // Unit port

@@ -317,7 +317,9 @@ class Bench(unit_bench.UnitBench):
         stop = [False]
         helpers = []
         if traffic:
+            # Written first, since a read of a row never written fails its ECC check
             spare = self.alloc(16)
+            await self.write_limb(spare, [0] * (16 * ROW))
             helpers.append(cocotb.start_soon(self.throttle(stop)))
             helpers.append(cocotb.start_soon(self.contend(stop, spare, 16)))
         drivers = [cocotb.start_soon(self.sequencer(seq, g, gap)) for seq, g in plan.items()]
