@@ -584,6 +584,7 @@ async def factor_faults(dut):
     shapes = [(2, 1), (3, 2), (4, 3), (5, 1), (6, 2), (17, 3), (17, 1)]
     for n, (count, outs) in enumerate(shapes):
         for high in ("top", "modulus"):
+            # Narrow outputs, so that 2^36 - 1 would take the sums past the reduction's bound
             moduli = width_primes(rng, [rng.randrange(30, 37) for _ in range(count)])
             primes = width_primes(rng, [rng.randrange(18, 31) for _ in range(outs)])
             outputs = make_outputs(rng, primes, count)
@@ -603,11 +604,11 @@ async def factor_faults(dut):
             # Neighbours, one with high values past its count that must not count
             plan = {0: [], 1: []}
             for seq in (0, 0, 1):
-                inputs = width_primes(rng, [rng.randrange(18, 37) for _ in range(2)])
+                sources = width_primes(rng, [rng.randrange(18, 37) for _ in range(2)])
                 primes = width_primes(rng, [rng.randrange(18, 37)
                                             for _ in range(rng.randrange(1, 5))])
                 neighbour = make_outputs(rng, primes, 2)
                 neighbour[0].filler = [TOP] * RECORD
-                plan[seq].append(Group(rng, 12, inputs, neighbour, job=seq))
+                plan[seq].append(Group(rng, 12, sources, neighbour, job=seq))
             plan[0].insert(1, faulted)
             await bench.run(plan, gap=0.2, traffic=n % 2 == 1)
