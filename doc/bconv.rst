@@ -106,8 +106,11 @@ The bound assumes that every factor is below its modulus, as the
 specification requires of table values. The unit compares the factors of each
 output with its modulus in the cycle after their table row lands, and holds
 the group from the MAC array for that cycle. A group with a factor at or above
-its modulus still runs, but every completion of the group carries ``err`` and
-cause FIELD, so the job faults. The reduction asserts its intermediate bounds.
+its modulus still takes its MAC cycles, but the array clears the group's
+factors at its second factor stage, so its sums are zero, and the write buffer
+drops its rows without a scratchpad write. Every completion of the group
+carries ``err`` and cause FIELD, so the job faults. The reduction asserts its
+intermediate bounds.
 The factor check (36-bit compares of up to 48 factors of one output) and the
 accumulate stage (a RAM read and a 78-bit add) have not been synthesized.
 
@@ -278,4 +281,7 @@ degree, groups from every sequencer at once, held completions and scratchpad
 ports with testbench traffic, a reset in mid-group followed by a task at the
 end of reset, factors that start inside a record (``table_idx`` = 64r + o up
 to o + l = 64, the rest of the record random), and the CRT definition, that
-each result is ``x + u·Q' mod p_j`` for some ``u`` below ``l``.
+each result is ``x + u·Q' mod p_j`` for some ``u`` below ``l``. A factor of one
+output at ``p_j`` or at 2^36 - 1, with 2 to 6 and 17 source limbs and one to
+three outputs, makes every task of the group complete with FIELD and leaves
+its destination rows as they were (``factor_faults``).
