@@ -72,6 +72,8 @@ class AxiPort:
         for logger in ("aw", "w", "b", "ar", "r"):
             getattr(self, logger).log.setLevel(logging.WARNING)
         self.rng = random.Random(env.seed * 16 + port)
+        # Extra B latency in cycles of every write on this port
+        self.write_delay = 0
         self.read_event = Event()
         self.write_event = Event()
         self.tasks = []
@@ -94,6 +96,20 @@ class AxiPort:
                 channel.set_pause_generator(stall_pattern(self.rng, profile.stall))
             else:
                 channel.clear_pause_generator()
+
+    def set_pause(self, name, pattern):
+        """Replaces the ready or valid gaps of one channel (aw, w, ar, b or r).
+
+        pattern yields once per clock edge, True for a gap. None restores the profile's gaps.
+        """
+        channel = getattr(self, name)
+        if pattern is not None:
+            channel.set_pause_generator(pattern)
+        elif self.profile.stall:
+            channel.set_pause_generator(stall_pattern(self.rng, self.profile.stall))
+        else:
+            channel.clear_pause_generator()
+            channel.pause = False
 
     def start(self):
         self.stop()
@@ -219,7 +235,8 @@ class AxiPort:
                 env.memory.write(address, bytes(data))
             if status_write:
                 env.status_sent(address + 56)
-            due = max(self._latency() + env.write_delay(address, size), self.b_due.get(ident, 0))
+            due = max(self._latency() + env.write_delay(address, size) + self.write_delay,
+                      self.b_due.get(ident, 0))
             self.b_due[ident] = due
             self.pending_b.append({"id": ident, "due": due, "resp": response, "cycle": env.cycle,
                                    "range": (address, address + size),
@@ -255,6 +272,145 @@ class AxiPort:
             self.write_count -= 1
             if entry["status"] is not None:
                 env.status_written(entry["status"], entry["resp"], entry["cycle"])
+
+
+def overlaps(first, second):
+    return first[0] < second[1] and second[0] < first[1]
+
+
+class PortWatch:
+    """Handshake signals of one AXI port and the bursts seen on it."""
+
+    def __init__(self, dut, port):
+        def signal(name):
+            return getattr(dut, f"m{port}_axi_{name}")
+
+        self.port = port
+        for name in ("arvalid", "arready", "araddr", "arlen", "arid", "awvalid", "awready",
+                     "awaddr", "awlen", "awid", "bvalid", "bready", "bid", "rvalid", "rready",
+                     "rid", "rlast"):
+            setattr(self, name, signal(name))
+        self.clear()
+
+    def clear(self):
+        self.ar_held = None
+        self.aw_held = None
+        # Writes from their first AWVALID to their B, in AW order
+        self.writes = []
+        # Accepted reads by ARID, until their last beat
+        self.reads = {}
+
+
+class AxiOrderMonitor:
+    """Bursts as seen at the ports, and the rule that a read never passes the block's own write.
+
+    A read counts as issued at its first cycle of ARVALID, since AXI then holds it, and a
+    write waits for its B from its first cycle of AWVALID to its B handshake.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.watches = [PortWatch(env.dut, port) for port in range(env.build.axi_ports)]
+        self.check = True
+        # Tests that look at bursts turn on the log, and the read log's last beats
+        self.logging = False
+        self.track_beats = False
+        self.ar_log = []
+        self.aw_log = []
+        self.violations = 0
+        self.task = None
+
+    def start(self):
+        if self.task is None:
+            self.task = cocotb.start_soon(self._run())
+
+    def clear(self):
+        for watch in self.watches:
+            watch.clear()
+
+    def log_from(self, cycle):
+        """Reads and writes first presented at or after a cycle."""
+        return ([read for read in self.ar_log if read["presented"] >= cycle],
+                [write for write in self.aw_log if write["presented"] >= cycle])
+
+    async def _run(self):
+        edge = RisingEdge(self.env.dut.clk_i)
+        while True:
+            await edge
+            if self.env.check_quiet:
+                continue
+            cycle = self.env.cycle
+            for watch in self.watches:
+                self._sample(watch, cycle)
+
+    def _sample(self, watch, cycle):
+        env = self.env
+        port = watch.port
+
+        # B first, so a read presented in the cycle of the B no longer waits
+        if int(watch.bvalid.value) and int(watch.bready.value):
+            ident = int(watch.bid.value)
+            for write in watch.writes:
+                if write["accepted"] is not None and write["id"] == ident:
+                    write["b"] = cycle
+                    watch.writes.remove(write)
+                    break
+            else:
+                env.error(f"port {port} B of ID {ident} at cycle {cycle} with no write waiting")
+
+        if int(watch.awvalid.value):
+            write = watch.aw_held
+            if write is None:
+                address = int(watch.awaddr.value)
+                size = (int(watch.awlen.value) + 1) * BEAT_BYTES
+                write = {"port": port, "id": int(watch.awid.value),
+                         "range": (address, address + size), "presented": cycle,
+                         "accepted": None, "b": None}
+                watch.writes.append(write)
+                if self.logging:
+                    self.aw_log.append(write)
+                watch.aw_held = write
+            if int(watch.awready.value):
+                write["accepted"] = cycle
+                watch.aw_held = None
+
+        if int(watch.arvalid.value):
+            read = watch.ar_held
+            address = int(watch.araddr.value)
+            if read is None:
+                size = (int(watch.arlen.value) + 1) * BEAT_BYTES
+                read = {"port": port, "id": int(watch.arid.value),
+                        "range": (address, address + size), "presented": cycle,
+                        "accepted": None, "last": None}
+                if self.logging:
+                    self.ar_log.append(read)
+                watch.ar_held = read
+                if self.check:
+                    self._check_read(watch, read)
+            elif address != read["range"][0]:
+                env.error(f"port {port} ARADDR moved from 0x{read['range'][0]:x} to "
+                          f"0x{address:x} while ARVALID was held at cycle {cycle}")
+            if int(watch.arready.value):
+                read["accepted"] = cycle
+                watch.ar_held = None
+                if self.track_beats:
+                    watch.reads[read["id"]] = read
+
+        if self.track_beats and int(watch.rvalid.value) and int(watch.rready.value) \
+                and int(watch.rlast.value):
+            read = watch.reads.pop(int(watch.rid.value), None)
+            if read is not None:
+                read["last"] = cycle
+
+    def _check_read(self, watch, read):
+        for write in watch.writes:
+            if write["presented"] < read["presented"] and overlaps(write["range"], read["range"]):
+                self.violations += 1
+                self.env.error(
+                    f"port {watch.port} AR 0x{read['range'][0]:x} issued at cycle "
+                    f"{read['presented']} while the write of 0x{write['range'][0]:x} "
+                    f"(AW at cycle {write['presented']}) waits for its B")
+                return
 
 
 class Env:
@@ -362,8 +518,10 @@ class Env:
         self.ports = [AxiPort(self, port) for port in range(self.build.axi_ports)]
         for port in self.ports:
             port.set_profile(profile or AxiProfile())
+        self.order = AxiOrderMonitor(self)
         cocotb.start_soon(self._monitor_quiet())
         await self.reset(initial=True)
+        self.order.start()
 
     def set_profile(self, profile):
         for port in self.ports:
@@ -405,6 +563,7 @@ class Env:
         self.model.reset()
         for port in self.ports:
             port.stop()
+        self.order.clear()
         await ClockCycles(dut.clk_i, cycles)
         await FallingEdge(dut.clk_i)
         dut.rst_ni.value = 1
