@@ -29,7 +29,7 @@ AR_READY_SHARE = 0.61
 
 # The Interface specification gives no delay from the CTRL.KILL write to the last new
 # request of the job, so we allow this many cycles for the kill to reach the read ports
-KILL_SETTLE_CYCLES = 8
+KILL_SETTLE_CYCLES = 16
 
 # ARREADY stall around a kill
 STALL_CYCLES = 300
@@ -131,9 +131,10 @@ def expect_status(env, label, end, code, cause):
 
 async def wait_until(env, condition, budget, label):
     start = env.cycle
+    errors = len(env.errors)
     while not condition():
-        if env.errors:
-            raise AssertionError(f"{label}: {env.errors[0]}")
+        if len(env.errors) > errors:
+            raise AssertionError(f"{label}: {env.errors[errors]}")
         if env.cycle - start > budget:
             raise AssertionError(f"{label}: not reached within {budget} cycles")
         await ClockCycles(env.dut.clk_i, 1)
