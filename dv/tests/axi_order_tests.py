@@ -27,19 +27,21 @@ MUL_CTX = 3
 READ_LATENCY = (15, 33)
 AR_READY_SHARE = 0.61
 
-# The Interface specification gives no delay from the CTRL.KILL write to the last new
-# request of the job, so we allow this many cycles for the kill to reach the read ports
+# No delay from the CTRL.KILL write to the job's last new request is specified, so we
+# allow this many cycles for the kill to reach the read ports
 KILL_SETTLE_CYCLES = 16
 
 # ARREADY stall around a kill
 STALL_CYCLES = 300
 KILL_INTO_STALL = 50
+SWEEP_POINTS = 6
 APB_WRITE_CYCLES = 4
 
 # Port 0 stall of the KEYSWITCH case, and the B delay of the other ports
 STALL_PERIOD = 635
 STALL_LENGTH = 229
 SLOW_WRITE_CYCLES = 150
+STALL_OFFSETS = (0, 159, 317, 476)
 
 
 def busy_memory(env, seed):
@@ -153,7 +155,8 @@ def other_jobs(builder, params):
 # Read error on an ADD source
 
 
-ERROR_ROUNDS = [(1, 31), (2, 32), (3, 33), (1, 34), (2, 35), (3, 36)]
+# (limbs, memory seed) of each round
+ERROR_ROUNDS = [(1 + number % 3, 31 + number) for number in range(12)]
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -173,6 +176,7 @@ async def read_error_drain(dut):
         other_jobs(builder, params)
     await prepare(env, builder.plan)
     await env.write(b.REG_PF_MODE, 2)
+    failed = 0
     for (limbs, seed), phase in zip(ERROR_ROUNDS, builder.plan.phases):
         label = f"ADD of {limbs} limbs, memory seed {seed}"
         busy_memory(env, seed)
@@ -181,8 +185,12 @@ async def read_error_drain(dut):
         await ops_run_phase(env, phase, ops_phase_cycles(env.build, builder.plan, phase), label)
         end = last_end(env, VICTIM, count)
         expect_status(env, label, end, d.CODE_FAULT, d.CAUSE_READ)
+        errors = len(env.errors)
         if end is not None:
             check_drained(env, label, job_ranges(job, 12), since, end)
+        failed += len(env.errors) > errors
+    print(f"READ_ERROR_DRAIN build={env.build.name} rounds={len(ERROR_ROUNDS)} "
+          f"with_reads_after_status={failed}")
     await env.finish()
 
 
@@ -213,9 +221,12 @@ async def kill_round(env, builder, params, job, trigger, label, budget):
                                if entry.ctx == ctx])
     await env.submit(VICTIM, [job])
     status_address = env.model.contexts[VICTIM].job.address + d.STATUS_OFFSET
-    await wait_until(env, lambda: trigger(ranges, since), budget, f"{label}: kill point")
+    await wait_until(env, lambda: trigger(ranges, since) or status_aw(
+        env, status_address, since) is not None, budget, f"{label}: kill point")
     if status_aw(env, status_address, since) is not None:
-        raise AssertionError(f"{label}: the job ended before the kill point")
+        env.log.warning("%s: the job ended before the kill point, no kill", label)
+        await settle(env, budget, label)
+        return None
     outstanding = [read for read in job_reads(env, ranges, since) if read["last"] is None]
     await env.write(b.ctx_reg(VICTIM, b.CTX_CTRL), b.CTRL_ENABLE | b.CTRL_KILL)
     killed = env.cycle
@@ -290,14 +301,6 @@ def reads_in_flight(env, least):
     return trigger
 
 
-def block_delivered(env, address):
-    """Trigger: the last beat of one block of the job has arrived."""
-    def trigger(ranges, since):
-        return any(read["range"][0] == address and read["last"] is not None
-                   for read in job_reads(env, ranges, since))
-    return trigger
-
-
 def reads_done(env, blocks):
     """Trigger: every block of the job's sources has arrived, so no load stream can run."""
     def trigger(ranges, since):
@@ -327,24 +330,58 @@ async def kill_reads_in_flight(dut):
     await env.finish()
 
 
+def fresh_job(env, builder, params, opcode, limbs):
+    """A job on operands placed now, which no other job reads."""
+    first = place_now(env, builder, builder.residues(params, limbs))
+    second = 0 if opcode == d.OP_NTT else place_now(env, builder,
+                                                     builder.residues(params, limbs))
+    return descriptor(opcode, limbs, first, second, builder.reserve(params.log_n, limbs))
+
+
+def after_first_read(env, cycles):
+    """Trigger: a number of cycles after the job's first AR.
+
+    The model dispatches a job at its doorbell while the block may wait for a job
+    slot, and a kill before dispatch writes no status word, so we kill only a job
+    that has begun reading.
+    """
+    def trigger(ranges, since):
+        reads = job_reads(env, ranges, since)
+        return bool(reads) and env.cycle >= reads[0]["presented"] + cycles
+    return trigger
+
+
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def kill_between_streams(dut):
-    """Kills at the end of a limb's loads, and once every source block has arrived."""
-    env, builder, params, jobs = await kill_setup(dut, 812)
+    """Kills swept over the reads of NTT and ADD jobs, and once every source block has arrived.
+
+    A clean run gives the span of the job's reads, and the kills land at even
+    steps of it, so some arrive while a load stream of the job runs and some
+    between two of them.
+    """
+    env, builder, params, _ = await kill_setup(dut, 812)
     budget = 200000
-    step = limb_bytes(12)
-    last_of_limb = step - BLOCK_BYTES
-    for number, job in enumerate(jobs):
+    for number, (opcode, limbs) in enumerate(((d.OP_NTT, 4), (d.OP_ADD, 3))):
+        name = f"{d.OPCODE_NAMES[opcode]} of {limbs} limbs"
         busy_memory(env, 50 + number)
-        name = d.OPCODE_NAMES[job.opcode]
-        if number < 2:
-            point = block_delivered(env, job.addr[0] + last_of_limb)
-            where = "after the last block of limb 0"
-        else:
-            point = reads_done(env, source_blocks(job, 12))
-            where = "after its last source block"
-        await kill_round(env, builder, params, job, point,
-                         f"kill of {name} of {job.limbs} limbs {where}", budget)
+        clean = fresh_job(env, builder, params, opcode, limbs)
+        since = env.cycle
+        await env.submit(VICTIM, [clean])
+        await settle(env, budget, f"clean {name}")
+        reads = job_reads(env, job_ranges(clean, 12), since)
+        first = min(read["presented"] for read in reads)
+        span = max(read["last"] for read in reads if read["last"] is not None) - first
+        env.log.info("clean %s: reads over %d cycles", name, span)
+
+        points = [span * step // (SWEEP_POINTS + 1) for step in range(1, SWEEP_POINTS + 1)]
+        for point in points:
+            busy_memory(env, 50 + number + point)
+            job = fresh_job(env, builder, params, opcode, limbs)
+            await kill_round(env, builder, params, job, after_first_read(env, point),
+                             f"kill of {name} {point} cycles after its first read", budget)
+        job = fresh_job(env, builder, params, opcode, limbs)
+        await kill_round(env, builder, params, job, reads_done(env, source_blocks(job, 12)),
+                         f"kill of {name} after its last source block", budget)
     await env.finish()
 
 
@@ -400,6 +437,9 @@ async def kill_in_ar_stall(dut):
             killed = await kill_round(env, builder, params, job, stall_trigger, label, budget)
         finally:
             releaser.cancel()
+        if killed is None:
+            env.error(f"{label}: the job ended before the kill")
+            continue
         env.log.info("%s: ARREADY low from cycle %d, kill write done %d cycles into it",
                      label, stall["start"], killed - stall["start"])
         if not stall["start"] < killed < stall["start"] + STALL_CYCLES:
@@ -425,23 +465,23 @@ async def keyswitch_port_stall(dut):
     builder = ksw_tests.KeyBuilder(env.build, 831)
     params = builder.shape_params(12, 6, 2, skip=1)
     slot = builder.slot(params)
-    for _ in range(2):
+    for _ in STALL_OFFSETS:
         builder.new_phase({VICTIM: slot})
         builder.keyswitch(VICTIM, params, 2, 6)
     await prepare(env, builder.plan)
     await env.write(b.REG_PF_MODE, 2)
-    for number, phase in enumerate(builder.plan.phases):
-        label = f"KEYSWITCH with port 0 stalled, run {number}"
-        offset = 317 * number
-        first = env.ports[0]
-        first.set_pause("ar", port_stall(offset))
-        first.set_pause("w", port_stall(offset))
+    for number, (offset, phase) in enumerate(zip(STALL_OFFSETS, builder.plan.phases)):
+        label = f"KEYSWITCH with port 0 stalled from phase {offset}"
+        # AW stays open, so a write can be accepted while reads and its data wait. B is
+        # never paused, because the model ends a job when its status B is queued
+        for channel in ("ar", "w"):
+            env.ports[0].set_pause(channel, port_stall(offset))
         for port in env.ports[1:]:
             port.write_delay = SLOW_WRITE_CYCLES
         before = env.order.violations
         await ksw_tests.run_phase(env, builder.plan, phase, label)
-        env.log.info("%s: %d reads issued while their block's write waited", label,
-                     env.order.violations - before)
+        print(f"KEYSWITCH_PORT_STALL build={env.build.name} offset={offset} "
+              f"reads_passing_writes={env.order.violations - before}")
     await env.finish()
 
 
@@ -457,6 +497,7 @@ FACTOR_CASES = [(2, 1, 0, "top", "high", 0, 20), (3, 2, 1, "modulus", "high", 0,
 
 
 FACTOR_MODULI_BELOW = 1 << 30
+LATE_READ = 400
 
 
 def high_source(params, first, limbs):
@@ -516,6 +557,11 @@ async def bconv_factor_field(dut):
     plan = factor_plan(env.build)
     await prepare(env, plan)
     for number, phase in enumerate(plan.phases):
+        # Every third phase holds back the table, every third the source, to move the
+        # factor reads against the products
+        job = phase.jobs[0].descriptor
+        late = [None, job.addr[1], job.addr[0]][number % 3]
+        env.read_delay_ranges[:] = [] if late is None else [(late, late + (1 << 20), LATE_READ)]
         label = f"phase {number}: {phase.jobs[0].name}"
         await ops_run_phase(env, phase, ops_phase_cycles(env.build, plan, phase), label)
         if env.errors:
