@@ -101,6 +101,8 @@ class AxiPort:
         """Replaces the ready or valid gaps of one channel (aw, w, ar, b or r).
 
         pattern yields once per clock edge, True for a gap. None restores the profile's gaps.
+        Keep long gaps off b, since the model ends a job when its status B is queued, not
+        when the block takes it.
         """
         channel = getattr(self, name)
         if pattern is not None:
