@@ -4,7 +4,7 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from strm_model import BLOCK, limb_bytes, limb_coefs
-from strm_env import boosted_limit
+from strm_env import boosted_limit, field_of
 from strm_tests import (
     CAUSE_KILL,
     PF_ADAPTIVE,
@@ -451,4 +451,204 @@ async def t8_abort_drains_bursts(dut):
     check_done(env.dones[-1], 2)
     check_rows(env, limb, 0)
     env.job_end = 0
+    await wait_quiet(env)
+
+
+def ar_on_bus(env):
+    """The address each port shows on AR in this cycle, accepted or not."""
+    valid = int(env.dut.ar_valid.value)
+    ids = int(env.dut.ar_id.value)
+    addrs = int(env.dut.ar_addr.value)
+    return {p: (field_of(ids, p, 6), field_of(addrs, p, 48))
+            for p in range(env.ports) if (valid >> p) & 1}
+
+
+def port_of(env, addr):
+    return block(addr) % env.ports
+
+
+def stall_ar(env):
+    env.knobs.ar_ready = 0.0
+
+
+def resume_ar(env):
+    env.knobs.ar_ready = 0.8
+
+
+def queued_reads(env):
+    return sum(int(env.dut.u_dut.g_port[p].u_rd.ar_count.value) for p in range(env.ports))
+
+
+@cocotb.test()
+async def t9_abort_with_reads_queued(dut):
+    """Kill: an abort while ARREADY is low lets out only the addresses already on AR."""
+    env = await start(dut, 29, PF_ADAPTIVE)
+    limb = Limb(env, env.log_n_max, 0x100000)
+    limb.place(env)
+    env.spad.expect(0, len(limb.rows))
+    abort_seen = []
+    held = {}
+
+    def watch_abort(env):
+        if not abort_seen and int(env.dut.job_abort.value) & 1:
+            abort_seen.append(env.cycle)
+            held.update(ar_on_bus(env))
+
+    env.checks.append(watch_abort)
+    env.task_queues[0].append(load_task(limb, 0, job=0, ctx=1, oper_end=limb.end + 40 * BLOCK,
+                                        tag=1))
+    await wait_until(env, lambda: len(env.ar_log) >= 8, 5000, "first reads")
+    stall_ar(env)
+    await ClockCycles(dut.clk_i, 50)
+    assert queued_reads(env) > 0, "no read queued behind the stalled AR"
+    env.abort = 1
+    await ClockCycles(dut.clk_i, 250)
+    resume_ar(env)
+    await wait_dones(env, 1, 20000)
+    check_done(env.dones[0], 1, 1, CAUSE_KILL)
+    late = [entry for entry in env.ar_log if entry[0] > abort_seen[0] and entry[4] > 1
+            and held.get(entry[1]) != (entry[2], entry[3])]
+    assert not late, f"{len(late)} reads issued after the abort at cycle {abort_seen[0]}, " \
+        f"the first at cycle {late[0][0]} of {late[0][3]:#x}"
+    env.abort = 0
+    env.job_end = 0
+    await wait_quiet(env)
+
+    # Every slot came back, so the context's next job reads its limb
+    env.task_queues[0].append(load_task(limb, 0, job=0, ctx=1, tag=2))
+    await wait_dones(env, 2, 50000)
+    check_done(env.dones[-1], 2)
+    check_rows(env, limb, 0)
+    env.job_end = 0
+    await wait_quiet(env)
+
+
+@cocotb.test()
+async def t10_queued_prefetch_then_write(dut):
+    """C3: a prefetch of X waits behind a stalled AR when a write of X is issued."""
+    env = await start(dut, 30, PF_DEGREE_ONE)
+    env.knobs.write_latency = (300, 300)
+    store_seq = 1 % env.seqs
+    for attempt in range(4):
+        limb = Limb(env, 12, 0x100000 + attempt * 0x40000)
+        limb.place(env)
+        after = Limb(env, 12, limb.addr + limb.blocks * BLOCK)
+        after.place(env)
+        x = after.addr
+        x_port = port_of(env, x)
+        stalled = []
+        issued = []
+
+        # Stall AR at the demand miss of the limb's last block, and park a
+        # descriptor read in the AR register of X's port, so the prefetch of X
+        # that the miss starts waits in that port's queue
+        def stall_at_last_miss(env, limb=limb, x_port=x_port, stalled=stalled, issued=issued):
+            if not stalled:
+                valid = int(env.dut.miss_valid.value)
+                blocks = int(env.dut.miss_blk.value)
+                width = len(env.dut.miss_blk) // env.ports
+                for port in range(env.ports):
+                    blk = (blocks >> (port * width)) & ((1 << width) - 1)
+                    if (valid >> port) & 1 and blk == block(limb.end):
+                        stalled.append(env.cycle)
+                        stall_ar(env)
+                        env.dfetch_queue.append((3, 0x300000 + x_port * BLOCK))
+            elif (int(env.dut.pf_issue.value) >> x_port) & 1:
+                issued.append(env.cycle)
+
+        env.checks.append(stall_at_last_miss)
+        env.spad.expect(0, len(limb.rows))
+        count = len(env.dones)
+        env.task_queues[0].append(load_task(limb, 0, oper_end=after.end, tag=2 * attempt))
+        await wait_until(env, lambda: len(env.dones) > count or stalled, 50000, "load")
+        if stalled:
+            await ClockCycles(dut.clk_i, 30)
+        env.checks.remove(stall_at_last_miss)
+        if issued:
+            break
+        resume_ar(env)
+        await wait_dones(env, count + 1, 50000)
+        check_done(env.dones[-1], 2 * attempt)
+        env.dfetch_rsps.clear()
+        env.job_end = 0
+        await wait_quiet(env)
+    else:
+        raise AssertionError("no prefetch of the block after a limb in four tries")
+
+    assert not reads_of(env, x), "the prefetch of X went out before the stall"
+    on_bus = ar_on_bus(env).get(x_port)
+    assert on_bus is not None and on_bus[1] != x, "the prefetch of X is not queued behind an AR"
+
+    # A write of X from another job slot while the prefetch waits
+    fresh = Limb(env, 12, x)
+    env.spad.place(3072, fresh.rows)
+    env.task_queues[store_seq].append(store_task(fresh, 3072, x, job=store_seq, tag=100))
+    await wait_until(env, lambda: any(entry[2] == x and entry[3] > 1 for entry in env.aw_log),
+                     5000, "AW of X")
+    await ClockCycles(dut.clk_i, 20)
+    resume_ar(env)
+    await wait_until(env, lambda: sum(1 for d in env.dones if d.tag in (100, 2 * attempt)) == 2,
+                     50000, "load and store")
+    for done in env.dones[count:]:
+        check_done(done, done.tag)
+    check_rows(env, limb, 0)
+    b_cycle = min(cycle for cycle, _, addr in env.b_log if addr == x)
+    early = [entry for entry in reads_of(env, x) if entry[0] <= b_cycle]
+    assert not early, f"read of X at cycle {early[0][0]} before its write's B at {b_cycle}"
+    env.job_end = 0
+    await ClockCycles(dut.clk_i, 1)
+    env.job_end = store_seq
+    await wait_quiet(env)
+
+    # The dropped prefetch left no slot behind, and X reads the new data
+    env.spad.expect(1024, len(fresh.rows))
+    env.task_queues[0].append(load_task(fresh, 1024, tag=101))
+    await wait_until(env, lambda: any(d.tag == 101 for d in env.dones), 50000, "load of X")
+    check_done(env.dones[-1], 101)
+    check_rows(env, fresh, 1024)
+    env.job_end = 0
+    await wait_quiet(env)
+
+
+@cocotb.test()
+async def t11_queued_demand_then_write(dut):
+    """C5: demands of a limb wait behind stalled AR registers when a write of the limb is issued."""
+    env = await start(dut, 31, PF_OFF)
+    env.knobs.write_latency = (300, 300)
+    store_seq = 1 % env.seqs
+    old = Limb(env, 12, 0x200000)
+    old.place(env)
+    fresh = Limb(env, 12, old.addr)
+    env.spad.place(3072, fresh.rows)
+
+    # Descriptor reads hold every AR register, so each demand waits in its port's queue
+    stall_ar(env)
+    for port in range(env.ports):
+        env.dfetch_queue.append((3, 0x300000 + port * BLOCK))
+    await wait_until(env, lambda: len(ar_on_bus(env)) == env.ports, 2000, "descriptor reads")
+    misses = watch_misses(env)
+    env.spad.expect(0, len(fresh.rows))
+    env.task_queues[0].append(load_task(old, 0, tag=1))
+    await wait_until(env, lambda: any(blk == block(old.addr) for _, blk in misses), 2000,
+                     "demand of the first block")
+    await ClockCycles(dut.clk_i, 10)
+    assert queued_reads(env) > 0, "no demand queued behind the descriptor reads"
+
+    # The write of the whole limb goes out while the reads wait
+    env.task_queues[store_seq].append(store_task(fresh, 3072, old.addr, job=store_seq, tag=2))
+    await wait_until(env, lambda: sum(1 for e in env.aw_log if e[3] > 1) == old.blocks, 20000,
+                     "write addresses")
+    resume_ar(env)
+    await wait_dones(env, 2, 50000)
+    for done in env.dones:
+        check_done(done, done.tag)
+    for index in range(old.blocks):
+        addr = old.addr + index * BLOCK
+        b_cycle = min(cycle for cycle, _, waddr in env.b_log if waddr == addr)
+        early = [entry for entry in reads_of(env, addr) if entry[0] <= b_cycle]
+        assert not early, f"read of {addr:#x} at cycle {early[0][0]} before its B at {b_cycle}"
+    check_rows(env, fresh, 0)
+    env.job_end = 0
+    await ClockCycles(dut.clk_i, 1)
+    env.job_end = store_seq
     await wait_quiet(env)
