@@ -22,6 +22,8 @@ module agt_strm_rd_port_check
     input logic                             raw_hit_i,
     input logic                             wdrop_valid_i,
     input blk_t                             wdrop_blk_i,
+    input logic                             wb_valid_i,
+    input blk_t                             wb_blk_i,
     input logic                             job_end_valid_i,
     input agt_job_t                         job_end_i,
     input logic     [AGT_CFG.job_slots-1:0] job_abort_i,
@@ -92,6 +94,8 @@ module agt_strm_rd_port_check
       .df_r_valid_i   (1'b0),
       .wdrop_valid_i  (wdrop_valid_i),
       .wdrop_blk_i    (wdrop_blk_i),
+      .wb_valid_i     (wb_valid_i),
+      .wb_blk_i       (wb_blk_i),
       .job_end_valid_i(job_end_valid_i),
       .job_end_i      (job_end_i),
       .job_abort_i    (job_abort_i),
@@ -245,35 +249,37 @@ module agt_strm_rd_port_check
   agt_strm_route_check #(
       .ALL_SLOTS(ROUTE_ALL_SLOTS)
   ) u_route (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .track_slot_i   (track_slot_q),
-      .dm_valid_i     (dm_valid),
-      .dm_ready_i     (dm_ready),
-      .dm_req_i       (dm_req),
-      .dm_slot_valid_i(dm_slot_valid),
-      .dm_slot_i      (dm_slot),
-      .dm_entry_i     (dm_entry),
-      .pf_valid_i     (pf_valid_i),
-      .pf_ready_i     (pf_ready),
-      .pf_req_i       (pf_req_i),
-      .wdrop_valid_i  (wdrop_valid_i),
-      .wdrop_blk_i    (wdrop_blk_i),
-      .job_end_valid_i(job_end_valid_i),
-      .job_end_i      (job_end_i),
-      .job_abort_i    (job_abort_i),
-      .sweep_i        (sweep),
-      .free_valid_i   (free_valid),
-      .free_slot_i    (free_slot_i),
-      .landed_i       (landed),
-      .pf_issue_i     (pf_issue),
-      .pf_claim_i     (pf_claim),
-      .alloc_slot_i   (u_port.al_slot_q),
-      .ar_valid_i     (ar_valid),
-      .ar_ready_i     (ar_ready_i),
-      .ar_i           (ar),
-      .r_valid_i      (r_valid),
-      .r_i            (r)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .track_slot_i    (track_slot_q),
+      .dm_valid_i      (dm_valid),
+      .dm_ready_i      (dm_ready),
+      .dm_req_i        (dm_req),
+      .dm_slot_valid_i (dm_slot_valid),
+      .dm_slot_i       (dm_slot),
+      .dm_entry_i      (dm_entry),
+      .pf_valid_i      (pf_valid_i),
+      .pf_ready_i      (pf_ready),
+      .pf_req_i        (pf_req_i),
+      .wdrop_valid_i   (wdrop_valid_i),
+      .wdrop_blk_i     (wdrop_blk_i),
+      .job_end_valid_i (job_end_valid_i),
+      .job_end_i       (job_end_i),
+      .job_abort_i     (job_abort_i),
+      .sweep_i         (sweep),
+      .free_valid_i    (free_valid),
+      .free_slot_i     (free_slot_i),
+      .landed_i        (landed),
+      .pf_issue_i      (pf_issue),
+      .pf_claim_i      (pf_claim),
+      .alloc_slot_i    (u_port.al_slot_q),
+      .withdraw_valid_i(u_port.arq_withdraw),
+      .withdraw_slot_i (u_port.arq_head.slot),
+      .ar_valid_i      (ar_valid),
+      .ar_ready_i      (ar_ready_i),
+      .ar_i            (ar),
+      .r_valid_i       (r_valid),
+      .r_i             (r)
   );
 
 `ifdef FORMAL
@@ -305,6 +311,7 @@ module agt_strm_rd_port_check
   owner_t shadow_owner;
   logic shadow_ar_due;
   logic shadow_in_flight;
+  logic shadow_withdrawn;
 
   assign slot = track_slot_q;
   assign state = u_route.g_slot[0].state_q;
@@ -314,6 +321,7 @@ module agt_strm_rd_port_check
   assign shadow_owner = u_route.g_slot[0].owner_q;
   assign shadow_ar_due = u_route.g_slot[0].ar_due_q;
   assign shadow_in_flight = u_route.g_slot[0].in_flight_q;
+  assign shadow_withdrawn = u_route.g_slot[0].withdrawn_q;
 
   // Slot state and tags
   logic state_match;
@@ -336,7 +344,10 @@ module agt_strm_rd_port_check
   logic burst_match;
 
   assign burst_match =
-      (((state == FETCHING) || (state == DROPPING)) == (shadow_ar_due || shadow_in_flight)) &&
+      (((state == FETCHING && !shadow_withdrawn) || (state == DROPPING)) ==
+       (shadow_ar_due || shadow_in_flight)) &&
+      (shadow_withdrawn == u_port.withdrawn_q[slot]) &&
+      (!shadow_withdrawn || (state == FETCHING && shadow_claimed)) &&
       !(shadow_ar_due && shadow_in_flight) &&
       (shadow_in_flight == in_flight_q[slot]) &&
       (!shadow_in_flight || beat_q[slot] == u_port.beats_q[slot]) &&
@@ -349,23 +360,16 @@ module agt_strm_rd_port_check
   logic ar_queue_match;
 
   always_comb begin
-    ar_queue_match = (32'(u_port.u_ar_fifo.count_q) <= AR_DEPTH) &&
-        (u_port.u_ar_fifo.wr_ptr_q ==
-         u_port.u_ar_fifo.rd_ptr_q + AR_PTR_W'(u_port.u_ar_fifo.count_q));
+    ar_queue_match = (32'(u_port.ar_count) <= AR_DEPTH) &&
+        (u_port.arq_wr_q == u_port.arq_rd_q + AR_PTR_W'(u_port.ar_count));
     for (int unsigned i = 0; i < AR_DEPTH; i++) begin
       logic [AR_PTR_W-1:0] position;
       logic queued;
-      agt_axi_ax_t entry;
-      position = AR_PTR_W'(i) - u_port.u_ar_fifo.rd_ptr_q;
-      queued = 32'(position) < 32'(u_port.u_ar_fifo.count_q);
-      entry = u_port.u_ar_fifo.entries_q[i];
-      ar_queued[i] = queued && rslot_t'(entry.id) == slot;
-      if (queued && (entry.id >> RSLOT_W) != '0) begin
-        ar_queue_match = 1'b0;
-      end
-      if (ar_queued[i] && !(shadow_ar_due && entry.addr == blk_addr(
-              u_route.g_slot[0].burst_blk_q
-          ))) begin
+      position = AR_PTR_W'(i) - u_port.arq_rd_q;
+      queued = 32'(position) < 32'(u_port.ar_count);
+      ar_queued[i] = queued && u_port.arq_q[i].slot == slot;
+      if (ar_queued[i] && !(shadow_ar_due && u_port.arq_q[i].blk == u_route.g_slot[0].burst_blk_q))
+      begin
         ar_queue_match = 1'b0;
       end
     end

@@ -32,6 +32,9 @@ module agt_strm_route_check
     input logic                                pf_issue_i,
     input logic                                pf_claim_i,
     input rslot_t                              alloc_slot_i,
+    // Burst withdrawn from the AR queue
+    input logic                                withdraw_valid_i,
+    input rslot_t                              withdraw_slot_i,
     // AXI read channels
     input logic                                ar_valid_i,
     input logic                                ar_ready_i,
@@ -165,10 +168,21 @@ module agt_strm_route_check
 
   logic ar_fire;
   logic ar_slot_ok;
+  logic ar_held_q;
+  logic ar_new;
   logic unused_channel_fields;
 
   assign ar_fire = ar_valid_i && ar_ready_i;
   assign ar_slot_ok = ((ar_i.id >> RSLOT_W) == '0);
+  assign ar_new = ar_valid_i && !ar_held_q && ar_slot_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_held_q <= 1'b0;
+    end else begin
+      ar_held_q <= ar_valid_i && !ar_ready_i;
+    end
+  end
   assign unused_channel_fields = ^{ar_i, r_i};
 
   // Checked slots
@@ -178,12 +192,16 @@ module agt_strm_route_check
   logic [CHECKED-1:0] beat_at;
   logic [CHECKED-1:0] landed_at;
   logic [CHECKED-1:0] free_at;
+  logic [CHECKED-1:0] withdraw_at;
+  logic [CHECKED-1:0] new_ar_at;
   logic [CHECKED-1:0] fill_ok;
   logic [CHECKED-1:0] slot_claim_ok;
   logic [CHECKED-1:0] ar_ok;
   logic [CHECKED-1:0] beat_ok;
   logic [CHECKED-1:0] landed_ok;
   logic [CHECKED-1:0] free_ok;
+  logic [CHECKED-1:0] withdraw_ok;
+  logic [CHECKED-1:0] new_ar_ok;
 
   for (genvar k = 0; k < CHECKED; k++) begin : g_slot
     rslot_t slot;
@@ -196,6 +214,8 @@ module agt_strm_route_check
     slot_tag_t tag_q;
     logic ar_due_q;
     logic in_flight_q;
+    logic withdrawn_q;
+    logic stop_q;
     blk_t burst_blk_q;
 
     // Events on this slot
@@ -205,8 +225,10 @@ module agt_strm_route_check
     logic beat_here;
     logic last_here;
     logic free_here;
+    logic withdraw_here;
     logic live;
     logic retire;
+    logic aborted;
 
     assign claim_here = demand_claim && alloc_hand_q == slot;
     assign fill_here = (demand_fill && alloc_hand_q == slot) || (pf_fill && alloc_slot_i == slot);
@@ -214,6 +236,7 @@ module agt_strm_route_check
     assign beat_here = r_valid_i && rslot_t'(r_i.id) == slot;
     assign last_here = beat_here && r_i.last;
     assign free_here = free_valid_i && free_slot_i == slot;
+    assign withdraw_here = withdraw_valid_i && withdraw_slot_i == slot;
     assign live = (state_q == SLOT_FETCHING) || (state_q == SLOT_VALID);
 
     // Retire rules of the read slot protocol. A claim in allocate wins over a
@@ -225,6 +248,9 @@ module agt_strm_route_check
             job_abort_i[tag_q.job])) ||
         (claimed_q && sweep_i[owner_q]));
 
+    // The job a claim in allocate gives the slot counts from that cycle
+    assign aborted = live && job_abort_i[claim_here?alloc_tag_q.job : tag_q.job];
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         state_q <= SLOT_FREE;
@@ -234,14 +260,30 @@ module agt_strm_route_check
         tag_q <= '0;
         ar_due_q <= 1'b0;
         in_flight_q <= 1'b0;
+        withdrawn_q <= 1'b0;
+        stop_q <= 1'b0;
         burst_blk_q <= '0;
       end else begin
-        // Landing and retire
+        stop_q <= (state_q == SLOT_DROPPING) || retire || aborted;
+
+        // Landing and retire. A slot whose burst was withdrawn has none in
+        // flight, so a retire frees it at once.
         if (last_here) begin
           state_q <= (state_q == SLOT_FETCHING && !retire) ? SLOT_VALID : SLOT_FREE;
           in_flight_q <= 1'b0;
         end else if (retire) begin
-          state_q <= (state_q == SLOT_VALID) ? SLOT_FREE : SLOT_DROPPING;
+          state_q <= (state_q == SLOT_VALID || withdrawn_q) ? SLOT_FREE : SLOT_DROPPING;
+          withdrawn_q <= 1'b0;
+        end
+
+        // Withdrawn before its AR, freed if already retired
+        if (withdraw_here) begin
+          ar_due_q <= 1'b0;
+          if (state_q == SLOT_DROPPING || retire) begin
+            state_q <= SLOT_FREE;
+          end else begin
+            withdrawn_q <= 1'b1;
+          end
         end
 
         // Consumed
@@ -264,6 +306,7 @@ module agt_strm_route_check
           owner_q <= alloc_stream_q;
           tag_q <= alloc_tag_q;
           ar_due_q <= 1'b1;
+          withdrawn_q <= 1'b0;
           burst_blk_q <= alloc_tag_q.blk;
         end
 
@@ -299,6 +342,14 @@ module agt_strm_route_check
     // Consumed only once, by its owner
     assign free_at[k] = free_here;
     assign free_ok[k] = (state_q == SLOT_VALID) && claimed_q;
+
+    // A queued burst is withdrawn only once its slot is retired or its job
+    // aborted, and no new AR follows a cycle that retired or aborted the slot
+    assign withdraw_at[k] = withdraw_here;
+    assign withdraw_ok[k] = ar_due_q && !in_flight_q &&
+        (state_q == SLOT_DROPPING || retire || (aborted && (claimed_q || claim_here)));
+    assign new_ar_at[k] = ar_new && rslot_t'(ar_i.id) == slot;
+    assign new_ar_ok[k] = !stop_q;
   end
 
 `ifdef FORMAL
@@ -312,6 +363,8 @@ module agt_strm_route_check
   assert property (@(posedge clk_i) !rst_ni || ((beat_at & ~beat_ok) == '0));
   assert property (@(posedge clk_i) !rst_ni || ((landed_at & ~landed_ok) == '0));
   assert property (@(posedge clk_i) !rst_ni || ((free_at & ~free_ok) == '0));
+  assert property (@(posedge clk_i) !rst_ni || ((withdraw_at & ~withdraw_ok) == '0));
+  assert property (@(posedge clk_i) !rst_ni || ((new_ar_at & ~new_ar_ok) == '0));
 `else
 `ifndef SYNTHESIS
   // Request path
@@ -338,6 +391,11 @@ module agt_strm_route_check
     else $error("agt_strm_route_check slot %0d landed without its own burst", g_slot[k].slot);
     assert property (@(posedge clk_i) disable iff (!rst_ni) free_at[k] |-> free_ok[k])
     else $error("agt_strm_route_check slot %0d consumed twice or unowned", g_slot[k].slot);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) withdraw_at[k] |-> withdraw_ok[k])
+    else $error("agt_strm_route_check burst of slot %0d withdrawn without cause", g_slot[k].slot);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) new_ar_at[k] |-> new_ar_ok[k])
+    else
+      $error("agt_strm_route_check AR of slot %0d after it was retired or aborted", g_slot[k].slot);
   end
 `endif
 `endif

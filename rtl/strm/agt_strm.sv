@@ -447,6 +447,8 @@ module agt_strm
         .df_r_valid_i   (r_df_valid[p]),
         .wdrop_valid_i  (wdrop_valid[p]),
         .wdrop_blk_i    (wdrop_blk[p]),
+        .wb_valid_i     (wb_valid[p] || swb_done_valid[p]),
+        .wb_blk_i       (wb_blk[p]),
         .job_end_valid_i(job_end_valid_i),
         .job_end_i      (job_end_i),
         .job_abort_i    (job_abort_i),

@@ -7,8 +7,11 @@
 // cycle later. A demand's slot goes back to its stream from lookup, tagged
 // with the stream's table entry, so a stream can be accepted every cycle.
 // Lookup sees the tags as allocate leaves them and the drops of the same
-// cycle, so no slot is claimed or filled twice. Read data lands in
-// CHUNK_BEATS interleaved RAMs, so the unpacker reads one chunk per cycle.
+// cycle, so no slot is claimed or filled twice. New bursts wait in a short AR
+// queue, where the head is withdrawn once its slot is dropped or its job is
+// aborted, and waits while a write of its block issued after its lookup has no
+// B yet. Read data lands in CHUNK_BEATS interleaved RAMs, so the unpacker
+// reads one chunk per cycle.
 module agt_strm_rd_port
   import agt_pkg::*;
   import agt_strm_pkg::*;
@@ -44,6 +47,8 @@ module agt_strm_rd_port
     // Slot drops
     input  logic                                wdrop_valid_i,
     input  blk_t                                wdrop_blk_i,
+    input  logic                                wb_valid_i,
+    input  blk_t                                wb_blk_i,
     input  logic                                job_end_valid_i,
     input  agt_job_t                            job_end_i,
     input  logic        [AGT_CFG.job_slots-1:0] job_abort_i,
@@ -80,6 +85,7 @@ module agt_strm_rd_port
   logic [RSLOTS-1:0] claimed_q;
   logic [RSLOTS-1:0] landed_q;
   logic [RSLOTS-1:0] dropping_q;
+  logic [RSLOTS-1:0] withdrawn_q;
   logic [RSLOTS-1:0] err_q;
   logic [RSLOTS-1:0][BEAT_IDX_W-1:0] beats_q;
   agt_ctx_t [RSLOTS-1:0] ctx_q;
@@ -93,6 +99,7 @@ module agt_strm_rd_port
   logic [RSLOTS-1:0] claimed_d;
   logic [RSLOTS-1:0] landed_d;
   logic [RSLOTS-1:0] dropping_d;
+  logic [RSLOTS-1:0] withdrawn_d;
   logic [RSLOTS-1:0] err_d;
   logic [RSLOTS-1:0][BEAT_IDX_W-1:0] beats_d;
   logic [RSLOTS-1:0][RSLOTS-1:0] older_d;
@@ -279,8 +286,23 @@ module agt_strm_rd_port
 
   // The AR queue takes the burst of allocate, so lookup keeps room for it
   localparam int unsigned AR_DEPTH = 4;
-  logic [$clog2(AR_DEPTH+1)-1:0] ar_count;
+  localparam int unsigned AR_PTR_W = $clog2(AR_DEPTH);
+  localparam int unsigned AR_CNT_W = $clog2(AR_DEPTH + 1);
+  localparam int unsigned WAITS_W = $clog2(WSLOTS + 1);
+  logic [AR_CNT_W-1:0] ar_count;
   logic ar_room;
+
+  typedef struct packed {
+    rslot_t slot;
+    blk_t   blk;
+  } ar_entry_t;
+
+  ar_entry_t [AR_DEPTH-1:0] arq_q;
+  logic [AR_DEPTH-1:0][WAITS_W-1:0] arq_writes_q;
+  logic [AR_PTR_W-1:0] arq_rd_q;
+  logic [AR_PTR_W-1:0] arq_wr_q;
+  ar_entry_t arq_head;
+  logic arq_withdraw;
 
   assign ar_room = (32'(ar_count) + 32'(al_alloc_go) < AR_DEPTH);
 
@@ -385,6 +407,7 @@ module agt_strm_rd_port
     claimed_d = claimed_q;
     landed_d = landed_q;
     dropping_d = dropping_q;
+    withdrawn_d = withdrawn_q;
     err_d = err_q;
     beats_d = beats_q;
     older_d = older_q;
@@ -407,10 +430,20 @@ module agt_strm_rd_port
           landed_d[i] = 1'b1;
         end
       end else if (drop_now[i]) begin
-        if (landed_q[i]) begin
+        if (landed_q[i] || withdrawn_q[i]) begin
           alloc_d[i] = 1'b0;
         end else begin
           dropping_d[i] = 1'b1;
+        end
+      end
+
+      // Burst withdrawn from the AR queue. A slot still claimed by a stream of
+      // the aborted job stays until that stream's sweep frees it.
+      if (arq_withdraw && arq_head.slot == rslot_t'(i)) begin
+        if (dropping_q[i] || drop_now[i]) begin
+          alloc_d[i] = 1'b0;
+        end else begin
+          withdrawn_d[i] = 1'b1;
         end
       end
 
@@ -430,6 +463,7 @@ module agt_strm_rd_port
         claimed_d[i] = !al_pf_q;
         landed_d[i] = 1'b0;
         dropping_d[i] = 1'b0;
+        withdrawn_d[i] = 1'b0;
         err_d[i] = 1'b0;
         beats_d[i] = '0;
         older_d[i] = '0;
@@ -438,7 +472,8 @@ module agt_strm_rd_port
         older_d[i][al_slot_q] = 1'b1;
       end
       if (!alloc_d[i]) begin
-        dropping_d[i] = 1'b0;
+        dropping_d[i]  = 1'b0;
+        withdrawn_d[i] = 1'b0;
       end
     end
   end
@@ -449,6 +484,7 @@ module agt_strm_rd_port
       claimed_q <= '0;
       landed_q <= '0;
       dropping_q <= '0;
+      withdrawn_q <= '0;
       err_q <= '0;
       beats_q <= '0;
       older_q <= '0;
@@ -457,6 +493,7 @@ module agt_strm_rd_port
       claimed_q <= claimed_d;
       landed_q <= landed_d;
       dropping_q <= dropping_d;
+      withdrawn_q <= withdrawn_d;
       err_q <= err_d;
       beats_q <= beats_d;
       older_q <= older_d;
@@ -532,37 +569,82 @@ module agt_strm_rd_port
   end
   assign ur_data_o = ur_lanes;
 
-  // Read addresses of new bursts
-  agt_axi_ax_t ar_new;
-  logic ar_fifo_valid;
-  agt_axi_ax_t ar_fifo_out;
-  logic ar_fifo_pop;
-  logic unused_ar_ready;
+  // AR queue. Each entry counts the writes of its block issued since its
+  // lookup that have no B yet. Lookup held any read whose block had a write
+  // outstanding, so every B of the block answers one of the counted writes.
+  logic arq_push;
+  logic arq_pop;
+  logic arq_valid;
+  logic arq_dropped;
+  logic arq_wait;
+  logic arq_ready;
+  agt_job_t arq_job;
+  logic [AR_DEPTH-1:0] arq_wdrop_hit;
+  logic [AR_DEPTH-1:0] arq_wb_hit;
+  agt_axi_ax_t ar_head;
 
-  assign ar_new = '{
-          id: AXI_ID_W'(al_slot_q),
-          addr: blk_addr(al_req_q.blk),
+  assign arq_push  = al_alloc_go;
+  assign arq_valid = (ar_count != '0);
+  assign arq_head  = arq_q[arq_rd_q];
+
+  for (genvar e = 0; e < AR_DEPTH; e++) begin : g_arq_match
+    assign arq_wdrop_hit[e] = wdrop_valid_i && wdrop_blk_i == arq_q[e].blk;
+    assign arq_wb_hit[e] = wb_valid_i && wb_blk_i == arq_q[e].blk;
+  end
+
+  // A claim in allocate retags the head slot with the claimer's job this cycle
+  assign arq_job = (al_claim_q && al_slot_q == arq_head.slot) ? al_req_q.job : job_q[arq_head.slot];
+  assign arq_dropped = dropping_q[arq_head.slot] || drop_now[arq_head.slot];
+  assign arq_withdraw = arq_valid && (arq_dropped || job_abort_i[arq_job]);
+  assign arq_wait = (arq_writes_q[arq_rd_q] != '0) || arq_wdrop_hit[arq_rd_q];
+  assign arq_ready = arq_valid && !arq_withdraw && !arq_wait;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arq_rd_q <= '0;
+      arq_wr_q <= '0;
+      ar_count <= '0;
+    end else begin
+      if (arq_push) begin
+        arq_wr_q <= arq_wr_q + 1'b1;
+      end
+      if (arq_pop) begin
+        arq_rd_q <= arq_rd_q + 1'b1;
+      end
+      ar_count <= ar_count + AR_CNT_W'(arq_push) - AR_CNT_W'(arq_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arq_writes_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < AR_DEPTH; e++) begin
+        if (arq_push && arq_wr_q == AR_PTR_W'(e)) begin
+          arq_writes_q[e] <= WAITS_W'(wdrop_valid_i && wdrop_blk_i == al_req_q.blk);
+        end else if (arq_wdrop_hit[e] && !arq_wb_hit[e]) begin
+          arq_writes_q[e] <= arq_writes_q[e] + 1'b1;
+        end else if (arq_wb_hit[e] && !arq_wdrop_hit[e] && arq_writes_q[e] != '0) begin
+          arq_writes_q[e] <= arq_writes_q[e] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (arq_push) begin
+      arq_q[arq_wr_q] <= '{slot: al_slot_q, blk: al_req_q.blk};
+    end
+  end
+
+  assign ar_head = '{
+          id: AXI_ID_W'(arq_head.slot),
+          addr: blk_addr(arq_head.blk),
           len: 8'(AXI_BURST_BEATS - 1),
           size: 3'd6,
           burst: AXI_BURST_INCR,
           default: '0
       };
-
-  agt_fifo #(
-      .T    (agt_axi_ax_t),
-      .DEPTH(AR_DEPTH)
-  ) u_ar_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (al_alloc_go),
-      .in_ready_o (unused_ar_ready),
-      .in_i       (ar_new),
-      .out_valid_o(ar_fifo_valid),
-      .out_ready_i(ar_fifo_pop),
-      .out_o      (ar_fifo_out),
-      .count_o    (ar_count)
-  );
 
   // AR register, shared with descriptor fetches
   logic ar_load;
@@ -575,8 +657,8 @@ module agt_strm_rd_port
   assign df_raw_blk_o = blk_t'(df_ar_i.addr >> BLOCK_SHIFT);
   assign df_ok = df_ar_valid_i && !df_raw_hit_i && df_room;
   assign ar_load = !ar_valid_o || ar_ready_i;
-  assign ar_src_req = {df_ok, ar_fifo_valid};
-  assign ar_fifo_pop = ar_load && ar_src_gnt[0];
+  assign ar_src_req = {df_ok, arq_ready};
+  assign arq_pop = arq_withdraw || (ar_load && ar_src_gnt[0]);
   assign df_ar_ready_o = ar_load && ar_src_gnt[1];
 
   agt_rr_arb #(
@@ -605,7 +687,7 @@ module agt_strm_rd_port
       ar_o <= '0;
     end else if (ar_load) begin
       ar_valid_o <= |ar_src_req;
-      ar_o <= ar_src_gnt[1] ? df_ar_i : ar_fifo_out;
+      ar_o <= ar_src_gnt[1] ? df_ar_i : ar_head;
     end
   end
 
@@ -674,6 +756,22 @@ module agt_strm_rd_port
   else $error("agt_strm_rd_port claim in the cycle its stream is swept");
   assert property (@(posedge clk_i) disable iff (!rst_ni) al_alloc_go |-> 32'(ar_count) < AR_DEPTH)
   else $error("agt_strm_rd_port AR queue full at allocate");
+
+  // AR queue
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(ar_count) <= AR_DEPTH)
+  else $error("agt_strm_rd_port AR queue count past depth");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   arq_valid |-> alloc_q[arq_head.slot] && !landed_q[arq_head.slot] &&
+                   blk_q[arq_head.slot] == arq_head.blk)
+  else $error("agt_strm_rd_port queued burst for a slot not waiting for it");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (withdrawn_q & ~(alloc_q & claimed_q & ~landed_q & ~dropping_q)) == '0)
+  else $error("agt_strm_rd_port withdrawn burst on a slot that is not claimed and open");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   arq_valid |-> 32'(arq_writes_q[arq_rd_q]) <= WSLOTS)
+  else $error("agt_strm_rd_port more writes counted than the port allows");
+  cover property (@(posedge clk_i) disable iff (!rst_ni) arq_withdraw && !arq_dropped);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) arq_valid && arq_wait && !arq_withdraw);
 `endif
 
 endmodule

@@ -282,6 +282,8 @@ async def strm_random(dut):
             "raw_hit_i",
             "wdrop_valid_i",
             "wdrop_blk_i",
+            "wb_valid_i",
+            "wb_blk_i",
             "job_end_valid_i",
             "job_end_i",
             "job_abort_i",
@@ -306,6 +308,7 @@ async def strm_random(dut):
         "claimed_landed": 0,
         "evicted": 0,
         "dropped_in_flight": 0,
+        "withdrawn": 0,
     }
     burst = {"slot": 0}
     load = {"demand": 0.3, "prefetch": 0.3}
@@ -341,6 +344,9 @@ async def strm_random(dut):
         dut.raw_hit_i.value = rng.random() < 0.05
         dut.wdrop_valid_i.value = rng.random() < 0.01
         dut.wdrop_blk_i.value = rng.randrange(6)
+        # B responses outnumber writes, so queued reads that count a write do not wait long
+        dut.wb_valid_i.value = rng.random() < 0.03
+        dut.wb_blk_i.value = rng.randrange(6)
         dut.job_end_valid_i.value = rng.random() < 0.005
         dut.job_end_i.value = rng.randrange(jobs)
         dut.job_abort_i.value = sum(1 << j for j in range(jobs) if rng.random() < 0.002)
@@ -380,6 +386,8 @@ async def strm_random(dut):
                 seen["claimed_landed"] += 1
             if value(route.demand_fill) and state == SLOT_VALID:
                 seen["evicted"] += 1
+        if value(route.withdraw_valid_i):
+            seen["withdrawn"] += 1
         if value(dut.r_valid) and value(dut.r_last):
             if value(route.g_slot[value(dut.r_slot_i)].state_q) == SLOT_DROPPING:
                 seen["dropped_in_flight"] += 1
