@@ -215,6 +215,15 @@ size, measured with ``make formal`` on two cores.
      - unbounded, k = 2
      - pass
      - same task
+   * - A queued burst is withdrawn only after its slot was retired or its
+       job aborted, and no AR of a slot is raised in the cycle after one that
+       retired the slot or aborted its job
+     - agt_strm_rd_port
+     - nothing issued after an abort or a drop
+     - smtbmc bitwuzla
+     - unbounded, k = 2
+     - pass
+     - same task
 
 Every wrapper also has a cover task, run in bounded mode with smtbmc, which
 shows that the properties are not vacuous. It reaches a pop while a tracked
@@ -286,7 +295,9 @@ with the tags of the request that filled it. The shadow applies the retires
 that reach the port itself (a write of the block, a job end or abort of an
 unclaimed slot, a sweep of a claimed one, an eviction), so a retire that the
 port missed, or a drop that it made without cause, shows up as a
-disagreement at the next claim, landing or free. The landing RAMs are cut,
+disagreement at the next claim, landing or free. It also follows the port's
+AR queue when it withdraws a burst (``arq_withdraw``), after which a retired
+slot is free and a claimed slot of an aborted job is freed by its sweep. The landing RAMs are cut,
 so a burst's data is identified by the AR that carried its slot number and
 block address.
 
@@ -299,7 +310,8 @@ and tags equal the port's flags and tags of the tracked slot, that the
 checker's lookup and allocate records equal the port's pipeline registers,
 that every requester index held there is below the requester count, that at
 most one entry of the AR queue and register carries the tracked slot's ID and
-then the shadow's block, that every queued ID is a slot number, that the read
+then the shadow's block, that the queue has room for the burst in allocate,
+that the shadow's withdrawn flag equals the port's, that the read
 slave's beat count equals the port's, and that a stream owning the slot for
 more than a cycle is the shadow's owner. The lemmas read the port's internals
 by hierarchical name. With them k-induction closes at k = 2 on both builds, so
@@ -307,12 +319,14 @@ the properties hold from any reachable state and cover landing, frees, drops
 of bursts in flight and eviction, which no short bounded run reaches with 32
 slots.
 
-We checked that the proof is not vacuous on two faulty copies of
+We checked that the proof is not vacuous on three faulty copies of
 ``rtl/strm/agt_strm_rd_port.sv``. Without the mask that hides a slot in
 allocate from ``landed_o``, the landed property fails, which is the eviction
 fault D4 of the Design review document. Without the context compare in
-lookup, the claim property fails. Both copies fail in the induction step,
-since the failing states lie deeper than the two cycles of the base case.
+lookup, the claim property fails. When the queue head is withdrawn only for
+a dropped slot and not for an aborted job, the AR property fails on the small
+build. All three copies fail in the induction step, since the failing states
+lie deeper than the two cycles of the base case.
 
 The checker and the wrapper count every requester of a port, the load
 streams first and the pass read streams after them (``REQS`` of the streaming

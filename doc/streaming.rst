@@ -599,7 +599,7 @@ tagged with the context, the epoch, the block address, whether it was
 prefetched, and, once a stream claims it, its owner. The ARID of a burst is
 the slot number, so the R channel needs no other lookup. The protocol below
 was model-checked in Murphi (``dv/murphi/``), and the RTL keeps every rule of
-the models except the three points given under Lookup pipeline.
+the models except the four points given under Lookup pipeline.
 
 Slot states
 ~~~~~~~~~~~
@@ -705,7 +705,23 @@ neither claimable, free nor evictable to the request behind it. Lookup also
 sees a write that allocate issues in that cycle, so a read of the same block
 is held. No prefetch of a job enters lookup behind that job's end.
 
-The RTL departs from the models in three points, which were not
+Allocate puts each new burst into the port's AR queue, which holds four
+bursts in front of the AR register. While the memory holds ARREADY low a burst
+can wait there for a long time, so the queue head is checked again before it
+goes to the AR register. The head is withdrawn without an AR once its slot has
+been dropped (by a write of its block, a job end or a sweep) or its job is
+aborted. A dropped slot is then freed at once, because no beat will arrive for
+it. A slot that a stream of the aborted job still claims stays allocated until
+that stream's sweep, which then frees it at once. Each entry also counts the
+writes of its block issued after its lookup that have no B yet, and the head
+waits until its count is zero. Lookup held the read while any earlier write of
+the block was outstanding, so every later B of the block answers a counted
+write. A waiting head holds the entries behind it, which happens only when a
+write meets a queued read of its block. An address already in the AR register
+is never taken back, as AXI requires, so after an abort or a write only that
+one address per port can still go out.
+
+The RTL departs from the models in four points, which were not
 model-checked again:
 
 * Eviction takes only a landed slot, so no evicted slot has a burst in
@@ -720,6 +736,9 @@ model-checked again:
   request in lookup, and a prefetch that reaches allocate in the cycle its
   job ends, its job is aborted or a write of its block arrives is discarded
   there.
+* A Dropping slot whose burst is still in the AR queue is freed when the
+  queue withdraws the burst, not at a last beat. The models issue the burst in
+  the step that allocates the slot, so they have no queued burst.
 
 Models
 ~~~~~~
@@ -928,6 +947,25 @@ allow, which is noted in each test.
      - An abort with claimed and prefetched bursts in flight. The kill
        completion follows the last beat of every burst of the job, and no
        scratchpad write of the job follows it.
+   * - T9
+     - Kill
+     - An abort of a load after ARREADY has been low for 50 cycles with
+       bursts queued, and ARREADY back 250 cycles later. Only the addresses
+       that were valid on AR at the abort are accepted after it, the load
+       completes killed, no slot is left, and the next job loads the limb
+       exactly.
+   * - T10
+     - C3
+     - A prefetch of X waits behind a descriptor read held on AR, and
+       another job slot then writes X with 300 cycles to its B. ARREADY
+       returns 20 cycles after the AW. No read of X is accepted before the
+       B, no slot is left, and a later load of X sees the new data.
+   * - T11
+     - C5
+     - Descriptor reads hold every AR register while a load queues demands
+       of a limb, and another job slot then writes the whole limb with 300
+       cycles to each B. No read of a block is accepted before its B, and the
+       load sees the new data.
 
 Prefetch miss queues
 --------------------

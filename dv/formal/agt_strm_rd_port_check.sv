@@ -353,7 +353,8 @@ module agt_strm_rd_port_check
       (!shadow_in_flight || beat_q[slot] == u_port.beats_q[slot]) &&
       (!shadow_ar_due || u_port.beats_q[slot] == '0);
 
-  // The port's AR queue holds four bursts, with two-bit pointers
+  // The port's AR queue holds four bursts, with two-bit pointers, and lookup
+  // keeps room for the burst in allocate
   localparam int unsigned AR_DEPTH = 4;
   localparam int unsigned AR_PTR_W = $clog2(AR_DEPTH);
   logic [AR_DEPTH:0] ar_queued;
@@ -361,6 +362,7 @@ module agt_strm_rd_port_check
 
   always_comb begin
     ar_queue_match = (32'(u_port.ar_count) <= AR_DEPTH) &&
+        (!u_port.al_alloc_q || 32'(u_port.ar_count) < AR_DEPTH) &&
         (u_port.arq_wr_q == u_port.arq_rd_q + AR_PTR_W'(u_port.ar_count));
     for (int unsigned i = 0; i < AR_DEPTH; i++) begin
       logic [AR_PTR_W-1:0] position;
@@ -445,6 +447,8 @@ module agt_strm_rd_port_check
                   && in_flight_q[dm_slot]);
   cover property (@(posedge clk_i) rst_ni && u_route.g_slot[0].claim_here &&
                   u_route.g_slot[0].in_flight_q);
+  cover property (@(posedge clk_i) rst_ni && u_route.g_slot[0].withdraw_here &&
+                  shadow_claimed && state == FETCHING);
 `else
 `ifndef SYNTHESIS
   // Slot handed only when no stream owns it
