@@ -646,8 +646,11 @@ module agt_strm_rd_port
           default: '0
       };
 
-  // AR register, shared with descriptor fetches
+  // AR register, shared with descriptor fetches. The queue bids on its count
+  // alone, so df_ar_ready_o does not wait for the head's drop and write checks.
+  // A head that cannot go when granted leaves the register empty for a cycle.
   logic ar_load;
+  logic arq_issue;
   logic df_ok;
   logic [1:0] ar_src_req;
   logic [1:0] ar_src_gnt;
@@ -657,8 +660,9 @@ module agt_strm_rd_port
   assign df_raw_blk_o = blk_t'(df_ar_i.addr >> BLOCK_SHIFT);
   assign df_ok = df_ar_valid_i && !df_raw_hit_i && df_room;
   assign ar_load = !ar_valid_o || ar_ready_i;
-  assign ar_src_req = {df_ok, arq_ready};
-  assign arq_pop = arq_withdraw || (ar_load && ar_src_gnt[0]);
+  assign ar_src_req = {df_ok, arq_valid};
+  assign arq_issue = ar_load && ar_src_gnt[0] && arq_ready;
+  assign arq_pop = arq_withdraw || arq_issue;
   assign df_ar_ready_o = ar_load && ar_src_gnt[1];
 
   agt_rr_arb #(
@@ -686,7 +690,7 @@ module agt_strm_rd_port
       ar_valid_o <= 1'b0;
       ar_o <= '0;
     end else if (ar_load) begin
-      ar_valid_o <= |ar_src_req;
+      ar_valid_o <= ar_src_gnt[1] || (ar_src_gnt[0] && arq_ready);
       ar_o <= ar_src_gnt[1] ? df_ar_i : ar_head;
     end
   end
