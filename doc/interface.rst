@@ -908,10 +908,10 @@ word, once any descriptor fetch of the context in flight has been answered. A
 TAIL write to a context that is being killed is ignored and answered with
 PSLVERR.
 
-Reads of the job already queued for a port when the CTRL.KILL write
-completes, at most five per port, are still issued. With ARREADY high and no
-descriptor fetch of another context on the port, the job raises its last
-request at most 4 cycles after the edge at which the write completes. A kill
+The job raises its last new request at most 4 cycles after the edge at
+which the CTRL.KILL write completes. A read whose ARVALID is already high then
+stays valid until ARREADY, as AXI requires, and every other read of the job
+that waits for the port is withdrawn without an AR. A kill
 of an idle context with no fetch in flight, and no event of another context
 recorded ahead of it, ends one cycle after that edge, so every read that
 follows the write returns the killed state.
