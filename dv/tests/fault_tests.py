@@ -1,17 +1,18 @@
-"""Top-level tests of scratchpad faults at the end of a job, table factors and the stop bound."""
+"""Top-level tests of late scratchpad faults, table factors, aborted reads and the stop bound."""
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, RisingEdge
 
 import ksw_tests
-from agt_env import AxiProfile, Env
+from agt_env import AxiProfile, Env, stall_pattern
 from agt_model import block as b
 from agt_model import desc as d
 from agt_model.host import bconv_table, galois_conjugation, make_params
-from agt_model.memory import limb_bytes
+from agt_model.memory import BLOCK_BYTES, limb_bytes
 from ops_tests import (PLAIN_T, RING_LOG2, Builder, background, check_bconv, descriptor,
                        prepare, ring_base)
+from ops_tests import phase_cycles as ops_phase_cycles
 from ops_tests import run_phase as ops_run_phase
 
 TIMEOUT_US = 400000
@@ -26,6 +27,7 @@ CLIENT_BCONV = 4
 
 VICTIM = 1
 OTHER = 2
+THIRD = 3
 
 
 def late_ecc_jobs(builder, params, units):
@@ -492,4 +494,142 @@ async def stop_bound_bconv(dut):
     message = check_bconv(params, values, again, 0, build.q_limbs, outputs)(env.memory)
     if message:
         env.error(message)
+    await env.finish()
+
+
+# An aborted job's status waits for its read bursts
+
+
+class BurstWatch:
+    """Read bursts and write addresses on every AXI port, by the cycle of their handshakes."""
+
+    def __init__(self, env):
+        self.env = env
+        self.bursts = []
+        self.writes = []
+        self.open = {}
+        self.tasks = [cocotb.start_soon(self._watch(port)) for port in range(env.build.axi_ports)]
+
+    def stop(self):
+        for task in self.tasks:
+            task.cancel()
+
+    async def _watch(self, port):
+        dut = self.env.dut
+
+        def signal(name):
+            return getattr(dut, f"m{port}_axi_{name}")
+
+        ar_valid, ar_ready, ar_id, ar_addr, ar_len = (signal(name) for name in
+                                                      ("arvalid", "arready", "arid", "araddr",
+                                                       "arlen"))
+        r_valid, r_ready, r_id, r_last = (signal(name) for name in
+                                          ("rvalid", "rready", "rid", "rlast"))
+        aw_valid, aw_ready, aw_addr, aw_len = (signal(name) for name in
+                                               ("awvalid", "awready", "awaddr", "awlen"))
+        while True:
+            await RisingEdge(dut.clk_i)
+            cycle = self.env.cycle
+            if r_valid.value == 1 and r_ready.value == 1 and r_last.value == 1:
+                burst = self.open.pop((port, int(r_id.value)), None)
+                if burst is not None:
+                    burst["last"] = cycle
+            if ar_valid.value == 1 and ar_ready.value == 1 and int(ar_len.value):
+                burst = {"port": port, "address": int(ar_addr.value), "issued": cycle,
+                         "last": None}
+                self.open[(port, int(ar_id.value))] = burst
+                self.bursts.append(burst)
+            if aw_valid.value == 1 and aw_ready.value == 1:
+                self.writes.append((cycle, int(aw_addr.value), int(aw_len.value) + 1))
+
+
+def drain_failures(watch, since, spans, ring):
+    """Read bursts of a job's operands that are not answered before its status AW.
+
+    Returns the failures, the status AW cycle and the job's bursts.
+    """
+    status = [cycle for cycle, address, beats in watch.writes
+              if cycle >= since and beats == 1 and ring[0] <= address < ring[1]]
+    if not status:
+        return ["no status write of the job was seen"], None, []
+    at = status[0]
+    mine = [burst for burst in watch.bursts if burst["issued"] >= since and any(
+        start <= burst["address"] < end for start, end in spans)]
+    failures = []
+    for burst in mine:
+        if burst["issued"] >= at:
+            failures.append(f"read of 0x{burst['address']:x} issued at cycle {burst['issued']}, "
+                            f"after the status AW at {at}")
+        elif burst["last"] is None or burst["last"] >= at:
+            seen = "never" if burst["last"] is None else f"at {burst['last']}"
+            failures.append(f"read of 0x{burst['address']:x} issued at cycle {burst['issued']} "
+                            f"has its last beat {seen}, status AW at {at}")
+    return failures, at, mine
+
+
+def drain_plan(build, seed, rounds=3):
+    """ADD jobs of one to three limbs whose second operand fails on its first block.
+
+    Each faulting ADD runs beside an NTT and a MUL of two other contexts. In the
+    last round each is followed by the same ADD, exact, once the fault is cleared.
+    """
+    builder = Builder(build, seed)
+    params = make_params(build, 12, 3, 2, plain_t=PLAIN_T)
+    slot = builder.slot(params)
+    step = limb_bytes(params.log_n)
+    binds = {VICTIM: slot, OTHER: slot, THIRD: slot}
+    source = builder.place(builder.residues(params, 2))
+    faulting = []
+    for number in range(rounds):
+        for limbs in (1, 2, 3):
+            first = builder.place(builder.residues(params, limbs))
+            second = builder.place(builder.residues(params, limbs))
+            spans = [(first, first + limbs * step), (second, second + limbs * step)]
+            phase = builder.new_phase(binds, [(second, second + BLOCK_BYTES, "read")])
+            faulting.append((phase, spans))
+            job = descriptor(d.OP_ADD, limbs, first, second, builder.reserve(params.log_n, limbs))
+            builder.add(VICTIM, job, d.CAUSE_READ, second, name=f"add of {limbs} limbs")
+            builder.add(OTHER, descriptor(d.OP_NTT, 2, source, 0,
+                                          builder.reserve(params.log_n, 2)))
+            builder.add(THIRD, descriptor(d.OP_MUL, 2, source, source,
+                                          builder.reserve(params.log_n, 2)))
+            if number == rounds - 1:
+                builder.new_phase(binds)
+                again = d.Descriptor(**{**job.__dict__, "addr": list(job.addr)})
+                again.addr[2] = builder.reserve(params.log_n, limbs)
+                builder.add(VICTIM, again, name=f"add of {limbs} limbs again")
+    return builder.plan, faulting
+
+
+DRAIN_LATENCY = (15, 33)
+DRAIN_AR_STALL = 0.39
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def read_error_drain(dut):
+    """A job faulted by a read error writes its status after its last read beat."""
+    env = Env(dut, 716)
+    await env.start(AxiProfile(latency=DRAIN_LATENCY, interleave=True))
+    for port in env.ports:
+        port.ar.set_pause_generator(stall_pattern(port.rng, DRAIN_AR_STALL))
+    plan, faulting = drain_plan(env.build, 716)
+    await prepare(env, plan)
+    await env.write(b.REG_PF_MODE, 2)
+    watch = BurstWatch(env)
+    ring = (ring_base(VICTIM), ring_base(VICTIM) + (64 << RING_LOG2))
+    spans_of = {id(phase): spans for phase, spans in faulting}
+    for number, phase in enumerate(plan.phases):
+        label = f"phase {number} of read_error_drain"
+        since = env.cycle
+        await ops_run_phase(env, phase, ops_phase_cycles(env.build, plan, phase), label)
+        spans = spans_of.get(id(phase))
+        if spans is None:
+            continue
+        failures, at, mine = drain_failures(watch, since, spans, ring)
+        latest = max((burst["last"] or 0 for burst in mine), default=0)
+        print(f"READ_ERROR_DRAIN build={env.build.name} phase={number} bursts={len(mine)} "
+              f"last_beat={latest} status_aw={at} failures={len(failures)}")
+        for failure in failures:
+            env.error(f"{label}: {failure}")
+    watch.stop()
     await env.finish()

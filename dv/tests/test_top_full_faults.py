@@ -1,4 +1,4 @@
-"""Late scratchpad faults, table factors and the stop bound on the full build."""
+"""Late scratchpad faults, table factors, aborted reads and the stop bound on the full build."""
 
 import pytest
 
@@ -6,7 +6,8 @@ import top_runner
 
 BUILD = "full"
 TESTS = ["late_ecc_store", "late_ecc_units", "factor_bconv", "factor_keyswitch",
-         "prefetch_key_limbs", "checked_no_workspace", "stop_bound_bconv"]
+         "prefetch_key_limbs", "checked_no_workspace", "stop_bound_bconv",
+         "read_error_drain"]
 
 
 @pytest.fixture(scope="module")
