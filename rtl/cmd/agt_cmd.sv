@@ -103,7 +103,8 @@ module agt_cmd
     output discard_t                          discard_o,
     input  logic                              stream_end_valid_i,
     input  end_t                              stream_end_i,
-    input  logic            [       JOBS-1:0] load_busy_i
+    input  logic            [       JOBS-1:0] load_busy_i,
+    input  logic            [       JOBS-1:0] read_busy_i
 );
 
   // Context table and dispatch
@@ -299,7 +300,8 @@ module agt_cmd
         .discard_o         (seq_discard[j]),
         .stream_end_valid_i(stream_end_valid_i && (stream_end_i.job == agt_job_t'(j))),
         .stream_end_i      (stream_end_i),
-        .load_busy_i       (load_busy_i)
+        .load_busy_i       (load_busy_i),
+        .read_busy_i       (read_busy_i[j])
     );
   end
 

@@ -11,7 +11,7 @@
 // agt_ksw may let the next phase start once the current one has started its
 // last thread. A fault or kill stops issue, waits for every issued task and
 // opened stream and then ends the job, once agt_spad holds no access of its
-// slot.
+// slot and agt_strm no read burst of it.
 module agt_cmd_seq
   import agt_pkg::*;
   import agt_cmd_pkg::*;
@@ -82,7 +82,8 @@ module agt_cmd_seq
     output discard_t                   discard_o,
     input  logic                       stream_end_valid_i,
     input  end_t                       stream_end_i,
-    input  logic            [SEQS-1:0] load_busy_i
+    input  logic            [SEQS-1:0] load_busy_i,
+    input  logic                       read_busy_i
 );
 
   localparam int unsigned UNITS = 5;
@@ -803,8 +804,10 @@ module agt_cmd_seq
           end
         end
         S_RUN: begin
+          // Only an aborted job waits for its read bursts. A normal end would wait
+          // forever, since unclaimed landed prefetches stay until the end drops them.
           if (abort_q) begin
-            if (!outstanding && !spad_busy_i) begin
+            if (!outstanding && !spad_busy_i && !read_busy_i) begin
               state_q <= S_END;
             end
           end else if (phase_done && phase_last && !spad_busy_i) begin
@@ -863,6 +866,8 @@ module agt_cmd_seq
   else $error("agt_cmd_seq %0d ends with scratchpad accesses in flight", JOB);
   assert property (@(posedge clk_i) disable iff (!rst_ni) end_req_o |-> pass_idle)
   else $error("agt_cmd_seq %0d ends before every pass stream has ended", JOB);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) end_req_o && abort_q |-> !read_busy_i)
+  else $error("agt_cmd_seq %0d aborted job ends with read bursts in flight", JOB);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    issue_valid && slot_q[issue_slot].step.pass |-> pass_ready[issue_slot])
   else $error("agt_cmd_seq %0d pass issued before its streams were open", JOB);

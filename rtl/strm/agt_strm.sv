@@ -83,7 +83,8 @@ module agt_strm
     input  logic                                 discard_valid_i,
     output logic                                 discard_ready_o,
     input  discard_t                             discard_i,
-    output logic         [AGT_CFG.job_slots-1:0] load_busy_o
+    output logic         [AGT_CFG.job_slots-1:0] load_busy_o,
+    output logic         [AGT_CFG.job_slots-1:0] read_busy_o
 );
 
   // AXI channels per port
@@ -361,6 +362,11 @@ module agt_strm
   for (genvar s = 0; s < AGT_CFG.job_slots; s++) begin : g_load_busy
     assign load_busy_o[s] = load_active[s];
   end
+
+  // Slots of each job from allocation until they are freed, queued ARs
+  // included. An aborted job's sequencer waits on this for the last beat of
+  // every burst of the job.
+  assign read_busy_o = job_busy;
 
   for (genvar s = 0; s < STREAMS; s++) begin : g_stream
     agt_strm_load u_load (

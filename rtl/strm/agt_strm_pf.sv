@@ -459,6 +459,11 @@ module agt_strm_pf
   else $error("agt_strm_pf prefetch past the operand end");
   assert property (@(posedge clk_i) disable iff (!rst_ni) gen_active_q |-> gen_q.count != '0)
   else $error("agt_strm_pf empty run in the generator");
+  for (genvar p = 0; p < PORTS; p++) begin : g_abort_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     pf_valid_o[p] |-> !(job_abort_i[pf_o[p].job] && abort_q[pf_o[p].job]))
+    else $error("agt_strm_pf prefetch of a job aborted a cycle ago");
+  end
 `endif
 
 endmodule

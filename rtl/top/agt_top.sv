@@ -212,6 +212,7 @@ module agt_top
   logic stream_end_valid;
   agt_stream_end_t stream_end;
   logic [AGT_CFG.job_slots-1:0] load_busy;
+  logic [AGT_CFG.job_slots-1:0] read_busy;
   logic [PULL_PORTS-1:0] alu_pull_valid;
   agt_stream_pull_t [PULL_PORTS-1:0] alu_pull;
   logic [PULL_PORTS-1:0] strm_vector_valid;
@@ -301,7 +302,8 @@ module agt_top
       .discard_o         (stream_discard),
       .stream_end_valid_i(stream_end_valid),
       .stream_end_i      (stream_end),
-      .load_busy_i       (load_busy)
+      .load_busy_i       (load_busy),
+      .read_busy_i       (read_busy)
   );
 
   agt_strm u_strm (
@@ -354,7 +356,8 @@ module agt_top
       .discard_valid_i   (stream_discard_valid),
       .discard_ready_o   (stream_discard_ready),
       .discard_i         (stream_discard),
-      .load_busy_o       (load_busy)
+      .load_busy_o       (load_busy),
+      .read_busy_o       (read_busy)
   );
 
   agt_spad #(

@@ -287,6 +287,8 @@ class CmdEnv:
         self.aux_delay = dict(alu=(20, 80), perm=(20, 80), bconv=(20, 80))
         self.rate_model = False
         self.const_latency = 3
+        # Job slots that agt_strm reports with read bursts in flight, as a bit mask
+        self.read_busy = 0
 
         # Pending work of the models
         self.fetch_q = []
@@ -416,7 +418,7 @@ class CmdEnv:
                     alu_task_ready_i=0, alu_done_valid_i=0, alu_done_i=0,
                     perm_task_ready_i=0, perm_done_valid_i=0, perm_done_i=0,
                     bconv_task_ready_i=0, bconv_done_valid_i=0, bconv_done_i=0,
-                    ctx_cfg_i=self._cfg_word(), slot_info_i=self._slot_word())
+                    read_busy_i=0, ctx_cfg_i=self._cfg_word(), slot_info_i=self._slot_word())
 
     def _cfg_word(self):
         g = self.geo
@@ -526,6 +528,7 @@ class CmdEnv:
         nxt["swb_rsp_valid_i"] = int(self.swb_cur is not None)
         nxt["swb_rsp_i"] = self.swb_cur if self.swb_cur is not None else cur["swb_rsp_i"]
         nxt["swb_req_ready_i"] = int(self._chance())
+        nxt["read_busy_i"] = self.read_busy
 
         # Job lifecycle outputs
         abort = int(dut.job_abort_o.value)

@@ -325,6 +325,60 @@ async def kill_running_job(dut):
 
 
 @cocotb.test(**TIMEOUT)
+async def abort_waits_for_reads(dut):
+    """An aborted job writes its status only once its job slot has no read burst in flight.
+
+    A job that ends normally is not held, since its slot may keep landed prefetches
+    until the end.
+    """
+    env = await setup(dut, 26)
+    g = env.geo
+    await commit(env, 0, 12, 8)
+    c = 5
+    env.set_ring(c, 0x30_0000, 3, 0)
+    env.task_delay = (40, 120)
+    env.read_busy = (1 << g.jobs) - 1
+    status = await run_one(env, c, ntt(2), 1)
+    assert status["code"] == CODE_DONE, status
+
+    # Kill, then a read error, each with bursts still in flight
+    bad = SRC + 3 * 1024
+
+    def read_error(job, task):
+        if task["op"] == 0 and task["limb"] == 2:
+            return (CAUSE["READ"], bad)
+        return None
+
+    for number, how in enumerate(("kill", "read")):
+        logged = len(env.job_log)
+        if how == "read":
+            env.task_err = read_error
+        env.put(c, ntt(8))
+        await env.wait_for(lambda: len(env.job_log) > logged and
+                           len(env.job_log[logged].load) >= 3, 20000, f"loads before the {how}")
+        if how == "kill":
+            env.kill(c)
+        job = env.job_log[logged]
+        await env.wait_for(lambda: job.abort_seen is not None, 20000, f"abort by the {how}")
+        await env.cycles(300)
+        assert len(env.statuses(c)) == number + 1, f"status of the {how} before its reads ended"
+        released = env.cycle
+        env.read_busy = 0
+        await env.wait_for(lambda: len(env.statuses(c)) == number + 2, 2000, f"status of the {how}")
+        status = env.statuses(c)[-1]
+        assert status["cycle"] > released, (status, released)
+        expected = (CODE_KILLED, CAUSE["KILL"]) if how == "kill" else (CODE_FAULT, CAUSE["READ"])
+        assert (status["code"], status["cause"]) == expected, status
+        env.task_err = None
+        env.read_busy = (1 << g.jobs) - 1
+        if how == "kill":
+            await env.wait_for(lambda: (EVENT_KILLED, 0, 0) in env.ctx_events(c), 2000, "kill done")
+            env.set_ring(c, 0x30_0000, 3, 0)
+    env.read_busy = 0
+    env.check()
+
+
+@cocotb.test(**TIMEOUT)
 async def kill_idle_context(dut):
     """Kill of an idle context completes at once, and after a fetch in flight when there is one."""
     env = await setup(dut, 9)

@@ -82,7 +82,8 @@ module tb_cmd
     output agt_job_t                          job_end_o,
     output agt_part_t       [       JOBS-1:0] part_o,
     input  logic                              spad_fault_valid_i,
-    input  agt_spad_fault_t                   spad_fault_i
+    input  agt_spad_fault_t                   spad_fault_i,
+    input  logic            [       JOBS-1:0] read_busy_i
 );
 
   // The initial value is the point of this flop, it holds before any reset
@@ -182,7 +183,8 @@ module tb_cmd
       .discard_o         (),
       .stream_end_valid_i(1'b0),
       .stream_end_i      ('0),
-      .load_busy_i       ('0)
+      .load_busy_i       ('0),
+      .read_busy_i       (read_busy_i)
   );
 
 endmodule

@@ -29,6 +29,7 @@ UNIT_TESTS = [
     "write_and_status_errors",
     "kill_running_job",
     "kill_idle_context",
+    "abort_waits_for_reads",
     "commit_pending_holds_dispatch",
     "kill_at_dispatch",
     "bind_at_dispatch",

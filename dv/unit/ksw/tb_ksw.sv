@@ -192,7 +192,8 @@ module tb_ksw
       .discard_o         (discard_o),
       .stream_end_valid_i(stream_end_valid_i),
       .stream_end_i      (stream_end_i),
-      .load_busy_i       (load_busy_i)
+      .load_busy_i       (load_busy_i),
+      .read_busy_i       ('0)
   );
 
 endmodule

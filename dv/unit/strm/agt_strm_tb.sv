@@ -132,6 +132,7 @@ module agt_strm_tb
     input  logic [            JOB_W-1:0]                 discard_job,
     input  logic [     PASS_STREAMS-1:0]                 discard_sids,
     output logic [AGT_CFG.job_slots-1:0]                 load_busy,
+    output logic [AGT_CFG.job_slots-1:0]                 read_busy,
     // Slots claimed by pass read streams, summed over the ports, and the most
     // blocks one read stream holds on one port
     output logic [                 15:0]                 read_claimed,
@@ -351,7 +352,8 @@ module agt_strm_tb
       .discard_valid_i   (discard_valid),
       .discard_ready_o   (discard_ready),
       .discard_i         ('{job: discard_job, sids: discard_sids}),
-      .load_busy_o       (load_busy)
+      .load_busy_o       (load_busy),
+      .read_busy_o       (read_busy)
   );
 
   // Occupancy seen from outside, for the leak checks
