@@ -55,6 +55,16 @@ that block, as the Interface specification requires in section Faults and
 kill. A sequencer may hand over a second LOAD of its job slot before the
 first one completes, and never more than two.
 
+agt_strm also tells each sequencer whether any port holds a landing slot for
+its job (``read_busy``). A slot counts from its allocation, through the wait of
+its AR in the port's queue, until it is freed. A read error completes the load
+before the sequencer aborts the job, and until then the prefetcher may go on
+reading the operand. So the sequencer of an aborted job waits for the bit to
+fall before it requests the status write. The abort drops the job's unclaimed
+slots and the streams sweep their claimed ones, so the bit falls once the
+memory has answered the job's last burst. A job that ends normally does not
+wait, because its unclaimed landed prefetches are only dropped by the job end.
+
 Note that once the current task has handed its last pair to the unpacker,
 the stream's window of landed blocks already lies on the first blocks of the
 queued task. The stream therefore checks the window for read errors only
@@ -191,6 +201,13 @@ the boost, and that at most one stream is above the base limit on a port.
      - An abort 400 cycles into two queued loads at the largest N. Both
        complete killed, in order, after the last beat of the job, no slot is
        left, and the next job loads both limbs exactly.
+   * - read_error_busy
+     - SLVERR on the third block of a load at the largest N with adaptive
+       prefetch into a second limb of the operand, 100 to 200 cycles of
+       latency and ARREADY high 30% of the time. The job's ``read_busy`` bit
+       must be up in every cycle with a burst in flight, from the start
+       through the failed completion and the abort 150 cycles later. Once it
+       falls no burst is left, and no read follows in the next 300 cycles.
    * - read_error_with_queued_load
      - SLVERR in the current load, then in the queued load only. Only the load
        with the failing block completes with the error and its address, the

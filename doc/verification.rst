@@ -187,8 +187,8 @@ specification.
      - ``dv/unit/cmd/test_cmd.py``, ``test_ksw_pass*.py``,
        ``test_ksw_open.py``
      - every_opcode, opcode_checks, job_check_faults, kill_running_job,
-       kill_at_dispatch, commit_pending_holds_dispatch, reset_mid_traffic,
-       random_mix, degree_switch_back_to_back, every_degree_both_directions,
+       abort_waits_for_reads, kill_at_dispatch, commit_pending_holds_dispatch,
+       reset_mid_traffic, random_mix, degree_switch_back_to_back, every_degree_both_directions,
        load_pairs_back_to_back, and the pass and opening benches of the
        KEYSWITCH streams
    * - KEYSWITCH sequencer
@@ -646,6 +646,20 @@ of the bank 0 word of a chosen read in its handshake cycle.
        overlap check, with the workspace filled beforehand. None may read or
        write any of its operands, the memory must match the model, and an
        exact KEYSWITCH follows.
+   * - read_error_drain
+     - Nine ADDs of one to three limbs whose second operand answers SLVERR
+       on its first block, with PF_MODE 2, 15 to 33 cycles of read latency,
+       interleaved beats, ARREADY high 61% of the time, and an NTT and a MUL
+       of two other contexts alongside. Each must end with READ at that
+       block, and every read burst of its operands must have its last beat
+       before the status AW. The counts are printed as ``READ_ERROR_DRAIN``
+       lines, and the last ADD of each size then runs again exactly.
+   * - kill_drain
+     - An ADD of three limbs with the same memory and neighbours, killed 0,
+       300, 800, 1500 and 2500 cycles after its context shows BUSY. Every
+       kill that meets the job must end it killed with every read burst of
+       its operands answered before the status AW, as ``KILL_DRAIN`` lines
+       show, and at least three kills must meet it.
    * - stop_bound_bconv
      - A BCONV of 19 source limbs into 8 at the largest N, killed as soon as
        agt_bconv holds both of its conversion groups, at 200-cycle latency.

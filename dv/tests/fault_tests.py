@@ -633,3 +633,63 @@ async def read_error_drain(dut):
             env.error(f"{label}: {failure}")
     watch.stop()
     await env.finish()
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def kill_drain(dut):
+    """A killed job writes its status after its last read beat, at several times into the job."""
+    env = Env(dut, 717)
+    await env.start(AxiProfile(latency=DRAIN_LATENCY, interleave=True))
+    for port in env.ports:
+        port.ar.set_pause_generator(stall_pattern(port.rng, DRAIN_AR_STALL))
+    builder = Builder(env.build, 717)
+    params = make_params(env.build, 12, 3, 2, plain_t=PLAIN_T)
+    slot = builder.slot(params)
+    step = limb_bytes(params.log_n)
+    first = builder.place(builder.residues(params, 3))
+    second = builder.place(builder.residues(params, 3))
+    source = builder.place(builder.residues(params, 2))
+    spans = [(first, first + 3 * step), (second, second + 3 * step)]
+    builder.new_phase({VICTIM: slot, OTHER: slot, THIRD: slot})
+    for ctx in (VICTIM, OTHER, THIRD):
+        builder.add(ctx, descriptor(d.OP_ADD, 1, source, source, 0))
+    await prepare(env, builder.plan)
+    for ctx in (VICTIM, OTHER, THIRD):
+        await env.write(b.ctx_reg(ctx, b.CTX_BIND), slot)
+    await env.write(b.REG_PF_MODE, 2)
+    watch = BurstWatch(env)
+    ring = (ring_base(VICTIM), ring_base(VICTIM) + (64 << RING_LOG2))
+    killed = 0
+    for delay in (0, 300, 800, 1500, 2500):
+        label = f"kill {delay} cycles into the job"
+        ends = len(env.ends)
+        since = env.cycle
+        await env.submit(OTHER, [descriptor(d.OP_NTT, 2, source, 0,
+                                            builder.reserve(params.log_n, 2))])
+        await env.submit(THIRD, [descriptor(d.OP_MUL, 2, source, source,
+                                            builder.reserve(params.log_n, 2))])
+        await env.submit(VICTIM, [descriptor(d.OP_ADD, 3, first, second,
+                                             builder.reserve(params.log_n, 3))])
+        await env.wait_busy(VICTIM)
+        await ClockCycles(dut.clk_i, delay)
+        await env.write(b.ctx_reg(VICTIM, b.CTX_CTRL), b.CTRL_ENABLE | b.CTRL_KILL)
+        if not await env.wait_idle(100000):
+            raise AssertionError(f"{label}: {env.errors[0]}")
+        mine = [entry for entry in env.ends[ends:] if entry[0] == VICTIM]
+        status = d.decode_status(mine[0][1].status) if mine else {}
+        if status.get("code") == d.CODE_KILLED:
+            killed += 1
+            failures, at, bursts = drain_failures(watch, since, spans, ring)
+            latest = max((burst["last"] or 0 for burst in bursts), default=0)
+            print(f"KILL_DRAIN build={env.build.name} delay={delay} bursts={len(bursts)} "
+                  f"last_beat={latest} status_aw={at} failures={len(failures)}")
+            for failure in failures:
+                env.error(f"{label}: {failure}")
+        await env.write(b.ctx_reg(VICTIM, b.CTX_IRQ_STATUS), b.IRQ_KILLED | b.IRQ_DONE)
+        await env.write(b.ctx_reg(VICTIM, b.CTX_CTRL), b.CTRL_ENABLE)
+        if env.errors:
+            raise AssertionError(f"{label}: {env.errors[0]}")
+    if killed < 3:
+        env.error(f"only {killed} of the kills met a running job")
+    watch.stop()
+    await env.finish()

@@ -7,7 +7,7 @@ import top_runner
 BUILD = "small"
 TESTS = ["late_ecc_store", "late_ecc_units", "factor_bconv", "factor_keyswitch",
          "prefetch_key_limbs", "checked_no_workspace", "stop_bound_bconv",
-         "read_error_drain"]
+         "read_error_drain", "kill_drain"]
 
 
 @pytest.fixture(scope="module")

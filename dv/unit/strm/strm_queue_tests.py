@@ -14,6 +14,8 @@ from strm_tests import (CAUSE_KILL, CAUSE_READ, PF_ADAPTIVE, PF_DEGREE_ONE, Limb
 SLOTS = 32
 
 
+
+
 def watch_limits(env):
     """Claimed slots per port and stream against the base limit and the one boost."""
     base = SLOTS // (2 * env.seqs)
@@ -347,3 +349,50 @@ async def kill_second_load(dut):
         await ClockCycles(dut.clk_i, 1)
         await wait_quiet(env)
         tag += 4
+
+
+@cocotb.test()
+async def read_error_busy(dut):
+    """A job's read bursts keep its busy bit up through a read error and the abort.
+
+    Every cycle with a burst in flight must show the bit, and once the abort has
+    dropped the job's slots and the bit falls, no read is left or issued. The
+    bursts still in flight at the failed completion are logged.
+    """
+    env = await start(dut, 44, PF_ADAPTIVE)
+    env.knobs.read_latency = (100, 200)
+    env.knobs.ar_ready = 0.3
+    log_n = env.log_n_max
+    limb = Limb(env, log_n, 0x100000)
+    after = Limb(env, log_n, limb.end + BLOCK)
+    for placed in (limb, after):
+        placed.place(env)
+    bad = limb.addr + 2 * BLOCK
+    env.mem.read_errors.add(bad >> 10)
+    seen = {"at_done": None}
+
+    def in_flight(env):
+        return sum(burst.beats > 1 for port in env.axi for burst in port.reads)
+
+    def busy_covers(env):
+        if in_flight(env):
+            assert int(env.dut.read_busy.value) & 1, "read burst in flight with the job not busy"
+        if env.dones and seen["at_done"] is None:
+            seen["at_done"] = in_flight(env)
+
+    env.checks.append(busy_covers)
+    env.task_queues[0].append(load_task(limb, 0, oper_end=after.end, tag=1))
+    await wait_dones(env, 1)
+    check_done(env.dones[0], 1, 1, CAUSE_READ, bad)
+    await ClockCycles(dut.clk_i, 150)
+    env.abort = 1
+    await wait_until(env, lambda: (int(dut.read_busy.value) & 1) == 0, 2000, "busy bit to fall")
+    assert not in_flight(env), "busy bit fell with a burst in flight"
+    cleared = env.cycle
+    await ClockCycles(dut.clk_i, 300)
+    assert not [entry for entry in env.ar_log if entry[0] >= cleared], "read after the busy bit fell"
+    dut._log.info("READ_ERROR_BUSY in_flight_at_done=%d busy_until=%d", seen["at_done"], cleared)
+    env.abort = 0
+    env.job_end = 0
+    env.mem.read_errors.clear()
+    await wait_quiet(env)
