@@ -188,9 +188,9 @@ specification.
        ``test_ksw_open.py``
      - every_opcode, opcode_checks, job_check_faults, kill_running_job,
        abort_waits_for_reads, kill_at_dispatch, commit_pending_holds_dispatch,
-       reset_mid_traffic, random_mix, degree_switch_back_to_back, every_degree_both_directions,
-       load_pairs_back_to_back, and the pass and opening benches of the
-       KEYSWITCH streams
+       reset_mid_traffic, random_mix, degree_switch_back_to_back,
+       every_degree_both_directions, load_pairs_back_to_back, and the pass
+       and opening benches of the KEYSWITCH streams
    * - KEYSWITCH sequencer
      - ``dv/unit/ksw/test_ksw_*.py``
      - the dependency rules bench (section KEYSWITCH dependency rules)
