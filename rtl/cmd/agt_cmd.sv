@@ -21,7 +21,8 @@ module agt_cmd
     parameter int unsigned SPAD_ROWS = AGT_CFG.bank_depth,
     localparam int unsigned CONTEXTS = AGT_CFG.contexts,
     localparam int unsigned JOBS = AGT_CFG.job_slots,
-    localparam int unsigned PARAM_SLOTS = AGT_CFG.param_slots
+    localparam int unsigned PARAM_SLOTS = AGT_CFG.param_slots,
+    localparam type ring_idx_t = logic [RING_IDX_W-1:0]
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
@@ -33,6 +34,7 @@ module agt_cmd
     input  logic                              clear_valid_i,
     input  agt_ctx_t                          clear_ctx_i,
     output agt_ctx_state_t  [   CONTEXTS-1:0] ctx_state_o,
+    output ring_idx_t       [   CONTEXTS-1:0] ctx_tail_o,
     output logic                              ctx_event_valid_o,
     output agt_ctx_event_t                    ctx_event_o,
     input  agt_slot_info_t  [PARAM_SLOTS-1:0] slot_info_i,
@@ -164,6 +166,7 @@ module agt_cmd
       .clear_valid_i     (clear_valid_i),
       .clear_ctx_i       (clear_ctx_i),
       .ctx_state_o       (ctx_state_o),
+      .ctx_tail_o        (ctx_tail_o),
       .ctx_event_valid_o (ctx_event_valid_o),
       .ctx_event_o       (ctx_event_o),
       .dfetch_req_valid_o(dfetch_req_valid_o),

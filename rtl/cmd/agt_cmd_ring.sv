@@ -13,7 +13,8 @@ module agt_cmd_ring
 #(
     parameter type dfetch_req_t = agt_dfetch_req_t,
     parameter type dfetch_rsp_t = agt_dfetch_rsp_t,
-    localparam int unsigned CONTEXTS = AGT_CFG.contexts
+    localparam int unsigned CONTEXTS = AGT_CFG.contexts,
+    localparam type ring_idx_t = logic [RING_IDX_W-1:0]
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
@@ -25,6 +26,7 @@ module agt_cmd_ring
     input  logic                           clear_valid_i,
     input  agt_ctx_t                       clear_ctx_i,
     output agt_ctx_state_t  [CONTEXTS-1:0] ctx_state_o,
+    output ring_idx_t       [CONTEXTS-1:0] ctx_tail_o,
     output logic                           ctx_event_valid_o,
     output agt_ctx_event_t                 ctx_event_o,
     output logic                           dfetch_req_valid_o,
@@ -48,7 +50,6 @@ module agt_cmd_ring
   localparam int unsigned BASE_W = AXI_ADDR_W - 6;
   localparam int unsigned LIMIT_W = RING_IDX_W + 1;
 
-  typedef logic [RING_IDX_W-1:0] ring_idx_t;
   typedef logic [ENTRY_W-1:0] ring_entry_t;
   typedef logic [BASE_W-1:0] ring_base_t;
 
@@ -119,9 +120,14 @@ module agt_cmd_ring
   dfetch_req_t req_q;
   logic req_load;
 
+  // A context whose fetch failed waits here until the fault is decided
+  logic ffault_valid_q;
+  agt_ctx_t ffault_ctx_q;
+
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_fetch_elig
     assign fetch_elig[c] = ctx_cfg_i[c].enable && !ctx_q[c].faulted && !ctx_q[c].killing &&
-        !ctx_q[c].fetch_busy && !ctx_q[c].fetched[1] && (ctx_q[c].tail != ctx_q[c].fetch_idx);
+        !ctx_q[c].fetch_busy && !ctx_q[c].fetched[1] && (ctx_q[c].tail != ctx_q[c].fetch_idx) &&
+        !(ffault_valid_q && ffault_ctx_q == agt_ctx_t'(c));
   end
 
   agt_rr_arb #(
@@ -182,8 +188,6 @@ module agt_cmd_ring
   logic rsp_drop;
   logic rsp_keep;
   logic rsp_fault;
-  logic ffault_valid_q;
-  agt_ctx_t ffault_ctx_q;
   ring_entry_t ffault_entry_q;
   logic ffault_emit;
   agt_addr_t ffault_addr;
@@ -198,7 +202,8 @@ module agt_cmd_ring
   assign rsp_fault = rsp_fire && !rsp_drop && dfetch_rsp_i.err;
 
   // The failed fetch is the one before the fetch index, so its address is
-  // formed a cycle later from the held entry
+  // formed a cycle later from the held entry. The context faults only when the
+  // event leaves, so a clear meets the fault in the one cycle agt_csr sees it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ffault_valid_q <= 1'b0;
@@ -297,8 +302,8 @@ module agt_cmd_ring
       hit_fin = fin_fire && (finish_i.ctx == agt_ctx_t'(c));
       hit_kill = kill_valid_i && (kill_ctx_i == agt_ctx_t'(c)) && !rec.killing;
       hit_clear = clear_valid_i && (clear_ctx_i == agt_ctx_t'(c)) && !rec.killing;
-      fault_now = (db_fault && (db_q.ctx == agt_ctx_t'(c))) || (hit_rsp && rsp_fault) ||
-          (hit_fin && fin_fault);
+      fault_now = (db_fault && (db_q.ctx == agt_ctx_t'(c))) ||
+          (ffault_emit && (ffault_ctx_q == agt_ctx_t'(c))) || (hit_fin && fin_fault);
 
       if (hit_tail) begin
         rec.tail = db_q.tail;
@@ -331,7 +336,7 @@ module agt_cmd_ring
       end
 
       // Discard what was fetched ahead, and drop the data of a fetch in flight
-      if (fault_now || hit_kill) begin
+      if (fault_now || hit_kill || (hit_rsp && rsp_fault)) begin
         rec.fetched = '0;
         rec.fetch_idx = rec.head + RING_IDX_W'(rec.busy);
         rec.fetch_drop = rec.fetch_busy;
@@ -404,6 +409,7 @@ module agt_cmd_ring
             faulted: ctx_q[c].faulted,
             killing: ctx_q[c].killing
         };
+    assign ctx_tail_o[c] = ctx_q[c].tail;
     assign ctx_ready_o[c] = ctx_cfg_i[c].enable && !ctx_q[c].faulted && !ctx_q[c].killing &&
         !ctx_q[c].busy && (ctx_q[c].fetched != '0);
   end
@@ -431,7 +437,8 @@ module agt_cmd_ring
   // read. The read is then harmless, because the dispatcher drops the job at issue.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    desc_rd_en_i |-> ctx_q[desc_rd_ctx_i].fetched != '0
-                   || ctx_q[desc_rd_ctx_i].killing || ctx_q[desc_rd_ctx_i].faulted)
+                   || ctx_q[desc_rd_ctx_i].killing || ctx_q[desc_rd_ctx_i].faulted
+                   || (ffault_valid_q && ffault_ctx_q == desc_rd_ctx_i))
   else $error("agt_cmd_ring read of an empty descriptor buffer");
 
   // Two descriptors ahead at most
@@ -442,6 +449,36 @@ module agt_cmd_ring
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      ctx_q[c].fetch_drop |-> ctx_q[c].fetch_busy)
     else $error("agt_cmd_ring context %0d drops a fetch that is not in flight", c);
+
+    // agt_csr shows the fault record exactly while faulted is set, so
+    // faulted rises only with the fault event and falls only at a clear or
+    // at the end of a kill
+    logic fault_event;
+    logic killed_event;
+    logic faulted_q;
+    logic clear_q;
+
+    assign fault_event = event_valid_q && event_q.ctx == agt_ctx_t'(c) &&
+        event_q.kind == EVENT_FAULT;
+    assign killed_event = event_valid_q && event_q.ctx == agt_ctx_t'(c) &&
+        event_q.kind == EVENT_KILLED;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        faulted_q <= 1'b0;
+        clear_q   <= 1'b0;
+      end else begin
+        faulted_q <= ctx_q[c].faulted;
+        clear_q   <= clear_valid_i && clear_ctx_i == agt_ctx_t'(c);
+      end
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !faulted_q && ctx_q[c].faulted |-> fault_event)
+    else $error("agt_cmd_ring context %0d faulted without its fault event", c);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     faulted_q && !ctx_q[c].faulted |-> clear_q || killed_event)
+    else $error("agt_cmd_ring context %0d fault cleared without a clear or kill", c);
   end
 `endif
 

@@ -8,10 +8,11 @@
 module agt_csr
   import agt_pkg::*;
 #(
-    parameter type apb_req_t   = agt_apb_req_t,
-    parameter type apb_rsp_t   = agt_apb_rsp_t,
+    parameter type apb_req_t = agt_apb_req_t,
+    parameter type apb_rsp_t = agt_apb_rsp_t,
     parameter type param_req_t = agt_param_req_t,
-    parameter type param_rsp_t = agt_param_rsp_t
+    parameter type param_rsp_t = agt_param_rsp_t,
+    localparam type ring_idx_t = logic [RING_IDX_W-1:0]
 ) (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
@@ -25,6 +26,7 @@ module agt_csr
     output logic                                  clear_valid_o,
     output agt_ctx_t                              clear_ctx_o,
     input  agt_ctx_state_t [AGT_CFG.contexts-1:0] ctx_state_i,
+    input  ring_idx_t      [AGT_CFG.contexts-1:0] ctx_tail_i,
     input  logic                                  ctx_event_valid_i,
     input  agt_ctx_event_t                        ctx_event_i,
     output logic                                  param_req_valid_o,
@@ -325,6 +327,7 @@ module agt_csr
       .ram_read_i       (state_q == APB_RAM_READ),
       .ram_rdata_o      (ctx_ram_rdata),
       .ctx_state_i      (ctx_state_i),
+      .ctx_tail_i       (ctx_tail_i),
       .ctx_event_valid_i(ctx_event_valid_i),
       .ctx_event_i      (ctx_event_i),
       .ctx_cfg_o        (ctx_cfg_o),

@@ -2,11 +2,14 @@
 //
 // Decodes and performs one context register access per request from the APB
 // sequencer and applies the events of agt_cmd. Fields that agt_cmd needs every
-// cycle are flops. TAIL, the fault record and COMPLETIONS sit in small RAMs,
-// each with a per-context flag that stands in for their reset value.
+// cycle are flops. The fault record and COMPLETIONS sit in small RAMs. TAIL,
+// HEAD and the context state are agt_cmd's own, and agt_cmd alone decides
+// whether a context is faulted, so the record here only counts while it says so.
 module agt_csr_ctx
   import agt_pkg::*;
-(
+#(
+    localparam type ring_idx_t = logic [RING_IDX_W-1:0]
+) (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
     input  logic                                  access_valid_i,
@@ -21,6 +24,7 @@ module agt_csr_ctx
     input  logic                                  ram_read_i,
     output logic           [      APB_DATA_W-1:0] ram_rdata_o,
     input  agt_ctx_state_t [AGT_CFG.contexts-1:0] ctx_state_i,
+    input  ring_idx_t      [AGT_CFG.contexts-1:0] ctx_tail_i,
     input  logic                                  ctx_event_valid_i,
     input  agt_ctx_event_t                        ctx_event_i,
     output agt_ctx_cfg_t   [AGT_CFG.contexts-1:0] ctx_cfg_o,
@@ -75,8 +79,6 @@ module agt_csr_ctx
   agt_slot_t [CONTEXTS-1:0] bind_q;
   irq_t [CONTEXTS-1:0] irq_enable_q;
   irq_t [CONTEXTS-1:0] irq_status_q;
-  logic [CONTEXTS-1:0] fault_valid_q;
-  logic [CONTEXTS-1:0] tail_zero_q;
   logic [CONTEXTS-1:0] count_valid_q;
 
   // Access decode
@@ -154,31 +156,38 @@ module agt_csr_ctx
   assign event_done  = ctx_event_valid_i && (ctx_event_i.kind == EVENT_DONE);
   assign event_fault = ctx_event_valid_i && (ctx_event_i.kind == EVENT_FAULT);
 
-  // RAM reads wait for a cycle without events, so a read never meets an
-  // event's write or the completion count's read of the same cycle.
+  // RAM reads wait for a cycle in which no event arrives and no completion
+  // count is written. The context state is sampled in the same cycle, so a
+  // read sees the state and the records of one and the same decision of agt_cmd.
   logic count_read_q;
   logic count_write_q;
   logic ram_read;
 
-  assign ram_read_ready_o = !ctx_event_valid_i && !count_write_q;
+  assign ram_read_ready_o = !ctx_event_valid_i && !count_read_q;
   assign ram_read = ram_read_i && ram_read_ready_o;
 
-  // TAIL and fault record
-  logic [RING_IDX_W-1:0] tail_rd_data;
-  fault_t fault_rd_data;
+  // Context state sample
+  logic sel_busy_q;
+  logic sel_faulted_q;
+  logic sel_killing_q;
+  ring_idx_t sel_tail_q;
 
-  agt_ram_1r1w #(
-      .WIDTH(RING_IDX_W),
-      .DEPTH(CONTEXTS)
-  ) u_tail_ram (
-      .clk_i    (clk_i),
-      .rd_en_i  (ram_read),
-      .rd_addr_i(ctx_sel),
-      .rd_data_o(tail_rd_data),
-      .wr_en_i  (write_done && offset == CTX_TAIL),
-      .wr_addr_i(ctx_sel),
-      .wr_data_i(wdata[RING_IDX_W-1:0])
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_busy_q <= 1'b0;
+      sel_faulted_q <= 1'b0;
+      sel_killing_q <= 1'b0;
+      sel_tail_q <= '0;
+    end else if (ram_read) begin
+      sel_busy_q <= ctx_state_i[ctx_sel].busy;
+      sel_faulted_q <= ctx_state_i[ctx_sel].faulted;
+      sel_killing_q <= ctx_state_i[ctx_sel].killing;
+      sel_tail_q <= ctx_tail_i[ctx_sel];
+    end
+  end
+
+  // Fault record
+  fault_t fault_rd_data;
 
   agt_ram_1r1w #(
       .WIDTH(FAULT_W),
@@ -246,19 +255,14 @@ module agt_csr_ctx
   // RAM read data, in the cycle after the read
   fault_t fault_record;
 
-  assign fault_record = fault_valid_q[ctx_sel] ? fault_rd_data : '0;
+  assign fault_record = sel_faulted_q ? fault_rd_data : '0;
 
   always_comb begin
     unique case (offset)
-      CTX_TAIL: ram_rdata_o = tail_zero_q[ctx_sel] ? '0 : 32'(tail_rd_data);
+      CTX_TAIL: ram_rdata_o = 32'(sel_tail_q);
       CTX_STATUS: begin
         ram_rdata_o = {
-          16'b0,
-          fault_record[FAULT_W-1-:8],
-          5'b0,
-          ctx_state_i[ctx_sel].killing,
-          ctx_state_i[ctx_sel].faulted,
-          ctx_state_i[ctx_sel].busy
+          16'b0, fault_record[FAULT_W-1-:8], 5'b0, sel_killing_q, sel_faulted_q, sel_busy_q
         };
       end
       CTX_FAULT_ADDR_LO: ram_rdata_o = fault_record[31:0];
@@ -288,8 +292,6 @@ module agt_csr_ctx
         bind_q[ctx] <= '0;
         irq_enable_q[ctx] <= '0;
         irq_status_q[ctx] <= '0;
-        fault_valid_q[ctx] <= 1'b0;
-        tail_zero_q[ctx] <= 1'b1;
         count_valid_q[ctx] <= 1'b0;
       end else begin
         if (write_here && offset == CTX_RING_BASE_LO) begin
@@ -320,21 +322,6 @@ module agt_csr_ctx
           irq_status_q[ctx] <= (irq_status_q[ctx] & ~wdata[IRQ_W-1:0]) | irq_set;
         end else begin
           irq_status_q[ctx] <= irq_status_q[ctx] | irq_set;
-        end
-
-        // A fault recorded in the cycle of CLEAR_FAULT is kept
-        if (irq_set[IRQ_FAULT]) begin
-          fault_valid_q[ctx] <= 1'b1;
-        end else if (irq_set[IRQ_KILLED]) begin
-          fault_valid_q[ctx] <= 1'b0;
-        end else if (write_here && offset == CTX_CTRL && wdata[CTRL_CLEAR_FAULT]) begin
-          fault_valid_q[ctx] <= 1'b0;
-        end
-
-        if (write_here && offset == CTX_TAIL) begin
-          tail_zero_q[ctx] <= 1'b0;
-        end else if (irq_set[IRQ_KILLED]) begin
-          tail_zero_q[ctx] <= 1'b1;
         end
 
         if (count_read_q && count_ctx_q == agt_ctx_t'(ctx)) begin
@@ -393,6 +380,30 @@ module agt_csr_ctx
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    access_valid_i |-> 32'(access_ctx_i) < CONTEXTS)
   else $error("agt_csr_ctx access to a context out of range");
+
+  // Record and fault state agree
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   event_fault |-> ctx_state_i[ctx_event_i.ctx].faulted)
+  else $error("agt_csr_ctx fault event for a context that agt_cmd holds unfaulted");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   sel_faulted_q |-> fault_rd_data[FAULT_W-1-:8] != '0)
+  else $error("agt_csr_ctx faulted context read without its fault cause");
+
+  // A doorbell reaches the ring's TAIL two cycles after its pulse, well
+  // before the next APB access can sample it
+  logic doorbell_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      doorbell_q <= 1'b0;
+    end else begin
+      doorbell_q <= doorbell_valid_o;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ram_read && offset == CTX_TAIL |-> !doorbell_valid_o && !doorbell_q)
+  else $error("agt_csr_ctx TAIL sampled before its doorbell reached agt_cmd");
 
   cover property (@(posedge clk_i) disable iff (!rst_ni)
                   count_write_q && count_read_q && count_write_ctx_q == count_ctx_q);

@@ -50,6 +50,7 @@ module agt_top
   // Context registers and events
   agt_ctx_cfg_t [CONTEXTS-1:0] ctx_cfg;
   agt_ctx_state_t [CONTEXTS-1:0] ctx_state;
+  logic [CONTEXTS-1:0][RING_IDX_W-1:0] ctx_tail;
   logic doorbell_valid;
   agt_doorbell_t doorbell;
   logic kill_valid;
@@ -163,6 +164,7 @@ module agt_top
       .clear_valid_o      (clear_valid),
       .clear_ctx_o        (clear_ctx),
       .ctx_state_i        (ctx_state),
+      .ctx_tail_i         (ctx_tail),
       .ctx_event_valid_i  (ctx_event_valid),
       .ctx_event_i        (ctx_event),
       .param_req_valid_o  (param_req_valid),
@@ -231,6 +233,7 @@ module agt_top
       .clear_valid_i     (clear_valid),
       .clear_ctx_i       (clear_ctx),
       .ctx_state_o       (ctx_state),
+      .ctx_tail_o        (ctx_tail),
       .ctx_event_valid_o (ctx_event_valid),
       .ctx_event_o       (ctx_event),
       .slot_info_i       (slot_info),

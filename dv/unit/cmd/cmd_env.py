@@ -306,8 +306,12 @@ class CmdEnv:
         self.load_due = {}
         self.const_q = []
         self.pulses = dict(doorbell=[], kill=[], clear=[], spad=[])
+        self.timed = {}
+        self.on_fetch = None
+        self.on_status = None
 
         # Observations
+        self.clears = []
         self.events = []
         self.status_writes = []
         self.fetches = []
@@ -376,6 +380,12 @@ class CmdEnv:
     def clear(self, c):
         self.pulses["clear"].append(c)
 
+    def at(self, cycle, kind, value):
+        """A doorbell, kill or clear pulse in exactly the given cycle."""
+        if cycle <= self.cycle:
+            self.fail(f"{kind} pulse scheduled for cycle {cycle}, now {self.cycle}")
+        self.timed.setdefault(cycle, []).append((kind, value))
+
     def spad_fault(self, job, cause):
         self.pulses["spad"].append((job, cause))
 
@@ -437,9 +447,14 @@ class CmdEnv:
         nxt = {}
 
         # agt_csr: events
+        if cur["clear_valid_i"]:
+            self.clears.append((self.cycle, cur["clear_ctx_i"]))
         if int(dut.ctx_event_valid_o.value):
             ev = g.event.unpack(int(dut.ctx_event_o.value))
             self.events.append((self.cycle, ev["ctx"], ev["kind"], ev["cause"], ev["addr"]))
+            # agt_csr shows a fault record only while the context state says faulted
+            if ev["kind"] == EVENT_FAULT and not self.state(ev["ctx"])["faulted"]:
+                self.fail(f"fault event of context {ev['ctx']} while its state is not faulted")
             if ev["kind"] == EVENT_KILLED:
                 ctx = self.ctx[ev["ctx"]]
                 ctx.enable = 0
@@ -501,6 +516,8 @@ class CmdEnv:
             req = g.dfetch_req.unpack(int(dut.dfetch_req_o.value))
             self.fetches.append((self.cycle, req["ctx"], req["addr"]))
             err = req["addr"] in self.fetch_err
+            if self.on_fetch is not None:
+                self.on_fetch(self.cycle, req["ctx"], req["addr"])
             due = self.cycle + self.rng.randint(*self.fetch_delay)
             self.fetch_q.append((due, g.dfetch_rsp.pack(ctx=req["ctx"], desc=self.mem.get(req["addr"], 0),
                                                         err=int(err))))
@@ -515,6 +532,8 @@ class CmdEnv:
         if int(dut.swb_req_valid_o.value) and cur["swb_req_ready_i"]:
             req = g.swb_req.unpack(int(dut.swb_req_o.value))
             self._status_write(req)
+            if self.on_status is not None:
+                self.on_status(self.cycle, req["ctx"])
             err = req["addr"] in self.swb_err
             due = self.cycle + self.rng.randint(*self.swb_delay)
             self.swb_q.append((due, g.swb_rsp.pack(ctx=req["ctx"], err=int(err))))
@@ -617,6 +636,8 @@ class CmdEnv:
 
         # agt_csr and agt_spad pulses
         nxt.update(doorbell_valid_i=0, kill_valid_i=0, clear_valid_i=0, spad_fault_valid_i=0)
+        for kind, value in self.timed.pop(self.cycle + 1, []):
+            self.pulses[kind].insert(0, value)
         if self.pulses["doorbell"]:
             c, tail = self.pulses["doorbell"].pop(0)
             nxt["doorbell_valid_i"] = 1
@@ -958,6 +979,7 @@ class CmdEnv:
         self.aux_q = {unit: [] for unit in ("alu", "perm", "bconv")}
         self.aux_cur = {unit: None for unit in ("alu", "perm", "bconv")}
         self.pulses = dict(doorbell=[], kill=[], clear=[], spad=[])
+        self.timed = {}
         self.jobs = [None] * g.jobs
         self.end_pending = []
         self.ntt_free_at = 0
@@ -1006,6 +1028,9 @@ class CmdEnv:
 
     def state(self, c):
         return self.geo.ctx_state.element(int(self.dut.ctx_state_o.value), c)
+
+    def tail(self, c):
+        return (int(self.dut.ctx_tail_o.value) >> (16 * c)) & 0xFFFF
 
     def idle(self):
         return (all(job is None for job in self.jobs) and not self.strm_q and not self.ntt_q

@@ -74,7 +74,6 @@ class Slot:
 class Context:
     ring_base: int = 0
     ring_log2: int = 1
-    tail: int = 0
     bind: int = 0
     enable: int = 0
     irq_enable: int = 0
@@ -82,7 +81,8 @@ class Context:
     fault_cause: int = 0
     fault_addr: int = 0
     completions: int = 0
-    # Driven by the command unit
+    # Driven by the command unit, which keeps TAIL and decides faults
+    tail: int = 0
     head: int = 0
     busy: int = 0
     faulted: int = 0
@@ -162,9 +162,9 @@ class CsrModel:
             HEAD: c.head,
             BIND: c.bind,
             CTRL: c.enable,
-            STATUS: c.busy | c.faulted << 1 | c.killing << 2 | c.fault_cause << 8,
-            FAULT_ADDR_LO: c.fault_addr & MASK32,
-            FAULT_ADDR_HI: c.fault_addr >> 32,
+            STATUS: c.busy | c.faulted << 1 | c.killing << 2 | c.faulted * c.fault_cause << 8,
+            FAULT_ADDR_LO: c.faulted * c.fault_addr & MASK32,
+            FAULT_ADDR_HI: c.faulted * c.fault_addr >> 32,
             COMPLETIONS: c.completions,
             IRQ_ENABLE: c.irq_enable,
             IRQ_STATUS: c.irq_status,
@@ -239,8 +239,7 @@ class CsrModel:
         elif offset == TAIL:
             if c.killing:
                 return True
-            c.tail = data & 0xFFFF
-            self.pulses.append(("doorbell", index, c.tail))
+            self.pulses.append(("doorbell", index, data & 0xFFFF))
         elif offset == BIND:
             c.bind = data & 0xF
         elif offset == CTRL:
@@ -248,8 +247,6 @@ class CsrModel:
             if data & 2:
                 self.pulses.append(("kill", index))
             if data & 4:
-                c.fault_cause = 0
-                c.fault_addr = 0
                 self.pulses.append(("clear", index))
         elif offset == IRQ_ENABLE:
             c.irq_enable = data & 7
@@ -302,15 +299,20 @@ class CsrModel:
     def event_fault(self, index, cause, addr):
         c = self.ctx[index]
         c.fault_cause, c.fault_addr = cause, addr & ADDR_MASK
+        c.faulted = 1
         c.irq_status |= IRQ_FAULT
 
     def event_killed(self, index):
         c = self.ctx[index]
         c.irq_status |= IRQ_KILLED
-        c.fault_cause = 0
-        c.fault_addr = 0
         c.enable = 0
-        c.tail = 0
+        c.tail = c.head = c.busy = c.faulted = c.killing = 0
+
+    # The command unit's side of a doorbell, a clear and a kill
+
+    def doorbell_over(self, index, tail):
+        c = self.ctx[index]
+        return (tail - c.head) % 65536 > 1 << c.ring_log2
 
     def ecc(self, corrected, uncorrectable):
         if corrected:

@@ -14,6 +14,9 @@ import csr_model as m
 BUILD = os.environ.get("AGT_BUILD", "full")
 CLOCK_NS = 2.5
 CTX_STATE_W = 19
+RING_IDX_W = 16
+CAUSE_DOORBELL = 0x0D
+EVENT_DONE, EVENT_FAULT, EVENT_KILLED = 0, 1, 2
 CTX_CFG_W = 42 + 4 + 1 + 4
 SLOT_INFO_W = 103
 TIMEOUT_US = 400
@@ -29,6 +32,11 @@ class Harness:
         self.pulses = []
         self.commits = []
         self.apb = None
+        # The command unit's side: cycle -> actions, and the fault decided in each cycle
+        self.cycle = 0
+        self.actions = {}
+        self.clears = []
+        self.event_cycles = []
 
     async def start(self, reset_cycles=5):
         cocotb.start_soon(Clock(self.dut.clk_i, CLOCK_NS, unit="ns").start())
@@ -47,6 +55,7 @@ class Harness:
     def _drive_idle(self):
         dut = self.dut
         dut.ctx_state_i.value = 0
+        dut.ctx_tail_i.value = 0
         dut.ctx_event_valid_i.value = 0
         dut.ctx_event_i.value = 0
         dut.ecc_corrected_i.value = 0
@@ -60,28 +69,85 @@ class Harness:
         dut.const_req_limb_i.value = 0
 
     async def _monitor(self):
+        """Plays agt_cmd: values for cycle n are driven at its falling edge.
+
+        A doorbell seen in cycle n is judged in n + 1 and shows in n + 2. A
+        clear seen in cycle n is applied in n + 1 unless a fault of the context
+        is decided in n, which is a fault whose event is driven in n + 1.
+        """
         dut = self.dut
         while True:
             await FallingEdge(dut.clk_i)
             if not dut.rst_ni.value:
                 continue
+            self.cycle += 1
+            n = self.cycle
             if dut.doorbell_valid_o.value:
                 value = int(dut.doorbell_o.value)
-                self.pulses.append(("doorbell", value >> 16, value & 0xFFFF))
+                index, tail = value >> RING_IDX_W, value & 0xFFFF
+                self.pulses.append(("doorbell", index, tail))
+                self.at(n + 2, ("doorbell", index, tail))
             if dut.kill_valid_o.value:
-                self.pulses.append(("kill", int(dut.kill_ctx_o.value)))
+                index = int(dut.kill_ctx_o.value)
+                self.pulses.append(("kill", index))
+                self.at(n + 1, ("kill", index))
             if dut.clear_valid_o.value:
-                self.pulses.append(("clear", int(dut.clear_ctx_o.value)))
+                index = int(dut.clear_ctx_o.value)
+                self.pulses.append(("clear", index))
+                self.clears.append((n, index))
+                self.at(n + 1, ("clear", index))
+            self._act(self.actions.pop(n, []))
             if dut.commit_done_valid_o.value:
                 slot = int(dut.commit_done_slot_o.value)
                 self.commits.append(slot)
                 self.model.do_commit(slot)
 
+    def at(self, cycle, action):
+        self.actions.setdefault(cycle, []).append(action)
+
+    def _act(self, actions):
+        dut = self.dut
+        model = self.model
+        judged = []
+        for action in actions:
+            if action[0] == "doorbell":
+                kind, index, tail = action
+                if model.ctx[index].killing:
+                    continue
+                if model.doorbell_over(index, tail):
+                    action = ("event", index, EVENT_FAULT, CAUSE_DOORBELL, 0)
+                else:
+                    model.ctx[index].tail = tail
+                    continue
+            judged.append(action)
+        # A clear loses against a fault decided in the cycle before, whose event is driven now
+        faulting = [a[1] for a in judged if a[0] == "event" and a[2] == EVENT_FAULT]
+        event = None
+        for action in judged:
+            kind, index = action[0], action[1]
+            c = model.ctx[index]
+            if kind == "kill":
+                c.killing = 1
+            elif kind == "clear" and not c.killing and index not in faulting:
+                c.faulted = 0
+            elif kind == "event":
+                assert event is None, f"two events in cycle {self.cycle}"
+                event = action[1:]
+        if event is not None:
+            self._model_event(*event)
+            self.event_cycles.append((self.cycle, *event))
+            index, kind, cause, addr = event
+            dut.ctx_event_i.value = index << 58 | kind << 56 | cause << 48 | addr
+        dut.ctx_event_valid_i.value = int(event is not None)
+        self.set_ctx_state()
+
     # Register access checked against the model
 
     async def read(self, addr, check=True):
-        expected, error = self.model.read(addr)
+        # The model catches up with the command unit's side while the access runs
+        _, error = self.model.read(addr)
         value = await self.apb.read(addr, error_expected=error)
+        expected, _ = self.model.read(addr)
         if check and expected is not None:
             assert value == expected, f"read 0x{addr:04x}: 0x{value:08x}, model 0x{expected:08x}"
         return value
@@ -99,18 +165,19 @@ class Harness:
 
     def set_ctx_state(self):
         value = 0
+        tails = 0
         for i, c in enumerate(self.model.ctx):
             state = c.head << 3 | c.busy << 2 | c.faulted << 1 | c.killing
             value |= state << (CTX_STATE_W * i)
+            tails |= c.tail << (RING_IDX_W * i)
         self.dut.ctx_state_i.value = value
+        self.dut.ctx_tail_i.value = tails
 
     async def event(self, index, kind, cause=0, addr=0):
+        """An event with the command unit's state of the same decision."""
+        self.at(self.cycle + 1, ("event", index, kind, cause, addr))
+        await ClockCycles(self.dut.clk_i, 2)
         await FallingEdge(self.dut.clk_i)
-        self.dut.ctx_event_valid_i.value = 1
-        self.dut.ctx_event_i.value = index << 58 | kind << 56 | cause << 48 | addr
-        await FallingEdge(self.dut.clk_i)
-        self.dut.ctx_event_valid_i.value = 0
-        self._model_event(index, kind, cause, addr)
 
     def _model_event(self, index, kind, cause, addr):
         if kind == 0:
@@ -422,14 +489,9 @@ async def context_events(dut):
     await h.read(m.ctx_addr(c, m.COMPLETIONS))
     # Back-to-back completions of one context and of two
     other = h.contexts - 1
-    dut_event = dut.ctx_event_i
-    await FallingEdge(dut.clk_i)
-    dut.ctx_event_valid_i.value = 1
-    for index in (c, c, other, c, other, other):
-        dut_event.value = index << 58
-        h.model.event_done(index)
-        await FallingEdge(dut.clk_i)
-    dut.ctx_event_valid_i.value = 0
+    for k, index in enumerate((c, c, other, c, other, other)):
+        h.at(h.cycle + 1 + k, ("event", index, EVENT_DONE, 0, 0))
+    await ClockCycles(dut.clk_i, 8)
     await h.read(m.ctx_addr(c, m.COMPLETIONS))
     await h.read(m.ctx_addr(other, m.COMPLETIONS))
     # Fault record
