@@ -156,7 +156,8 @@ async def doorbell_overflow(dut):
     assert not [f for f in env.fetches if f[1] == 1]
     assert [s["code"] for s in env.statuses(2)] == [CODE_DONE] * 4
 
-    # After CLEAR_FAULT the ring runs from the old tail
+    # The refused TAIL never takes effect, and after CLEAR_FAULT the ring runs from the old one
+    assert env.tail(1) == 0 and env.tail(2) == 4
     env.clear(1)
     await env.cycles(3)
     assert env.state(1)["faulted"] == 0
@@ -1068,4 +1069,90 @@ async def fetch_errors(dut):
     assert env.statuses(c)[2]["code"] == CODE_DONE and env.statuses(c)[2]["index"] == 2
     assert env.state(c)["head"] == 3
     assert all(s.refcount == 0 for s in env.slots)
+    env.check()
+
+
+@cocotb.test(**TIMEOUT)
+async def clear_meets_context_fault(dut):
+    """CLEAR_FAULT in each cycle around a FETCH, DOORBELL or job fault.
+
+    A fault is decided in the cycle before its event. A clear in that cycle or
+    earlier leaves the context faulted, and a later one clears it, so the state
+    agrees with the record that agt_csr keeps from the event.
+    """
+    env = await setup(dut, 38)
+    await commit(env, 0, 12, 2)
+    delay = 12
+    env.fetch_delay = (delay, delay)
+    env.swb_delay = (delay, delay)
+    c = 6
+    env.set_ring(c, 0xB0_0000, 2, 0)
+    outcomes = {}
+
+    def clears():
+        return [cycle for cycle, index in env.clears if index == c]
+
+    def faults():
+        return [e[0] for e in env.events if e[1] == c and e[2] == EVENT_FAULT]
+
+    async def judge(kind, lead, clears_before, faults_before):
+        await env.wait_for(lambda: len(faults()) > faults_before and len(clears()) > clears_before, 4000,
+                           f"{kind} fault and clear at lead {lead}")
+        await env.cycles(20)
+        fault, clear = faults()[faults_before], clears()[clears_before]
+        faulted = env.state(c)["faulted"]
+        assert faulted == int(clear < fault), (kind, lead, clear, fault, env.state(c))
+        outcomes.setdefault(kind, set()).add(faulted)
+        if faulted:
+            assert not [f for f in env.fetches if f[1] == c and f[0] > fault], "fetch while faulted"
+            env.clear(c)
+            await env.cycles(5)
+
+    # A descriptor fetch answered with an error, the clear placed from its response
+    for lead in range(-3, 5):
+        done = len(env.statuses(c))
+        addr = env.desc_addr(c, env.ctx[c].tail)
+        env.fetch_err.add(addr)
+
+        def on_fetch(cycle, index, fetched, lead=lead, addr=addr):
+            if index == c and fetched == addr and addr in env.fetch_err:
+                env.fetch_err.discard(addr)
+                env.at(cycle + delay + 1 + lead, "clear", c)
+
+        env.on_fetch = on_fetch
+        before = (len(clears()), len(faults()))
+        env.put(c, ntt(1))
+        await judge("FETCH", lead, *before)
+        await env.wait_for(lambda: len(env.statuses(c)) == done + 1, 4000, "the descriptor after its clear")
+        assert env.statuses(c)[-1]["code"] == CODE_DONE
+    env.on_fetch = None
+
+    # A TAIL past the ring, judged in the cycle after its doorbell
+    for lead in range(-1, 5):
+        tail = env.ctx[c].tail
+        start = env.cycle + 4
+        before = (len(clears()), len(faults()))
+        env.at(start, "doorbell", (c, tail + 5))
+        env.at(start + lead, "clear", c)
+        await judge("DOORBELL", lead, *before)
+        assert env.tail(c) == tail
+
+    # A job that fails its checks, the clear placed from its status write
+    for lead in range(-2, 9):
+        done = len(env.statuses(c))
+
+        def on_status(cycle, index, lead=lead):
+            if index == c:
+                env.at(cycle + delay + 1 + lead, "clear", c)
+
+        env.on_status = on_status
+        before = (len(clears()), len(faults()))
+        env.put(c, ntt(2, flags=1))
+        await judge("FIELD", lead, *before)
+        assert env.statuses(c)[done]["cause"] == CAUSE["FIELD"]
+    env.on_status = None
+
+    assert all(seen == {0, 1} for seen in outcomes.values()) and len(outcomes) == 3, outcomes
+    status = await run_one(env, c, ntt(1), len(env.statuses(c)) + 1)
+    assert status["code"] == CODE_DONE
     env.check()

@@ -40,6 +40,7 @@ UNIT_TESTS = [
     "degree_switch_back_to_back",
     "every_degree_both_directions",
     "fetch_errors",
+    "clear_meets_context_fault",
 ]
 
 # The shared arguments with two compile jobs, as the build rules allow

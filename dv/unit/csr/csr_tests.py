@@ -726,3 +726,76 @@ async def access_through_reset(dut):
     await h.read(m.PF_MODE)
     await h.read(m.ID)
     await h.settle()
+
+
+@test()
+async def tail_after_doorbell_fault(dut):
+    """A TAIL that the command unit refuses leaves TAIL reading the TAIL in effect."""
+    h = Harness(dut, 12)
+    await h.start()
+    for k in (1, 2, 3):
+        c = k
+        await h.write(m.ctx_addr(c, m.RING_LOG2), k)
+        await h.write(m.ctx_addr(c, m.CTRL), 1)
+        for extra in range(1, 5):
+            await h.write(m.ctx_addr(c, m.TAIL), (1 << k) + extra)
+            assert await h.read(m.ctx_addr(c, m.STATUS)) == CAUSE_DOORBELL << 8 | 2
+            assert await h.read(m.ctx_addr(c, m.TAIL)) == 0
+        await h.write(m.ctx_addr(c, m.CTRL), 0x5)
+        await h.read(m.ctx_addr(c, m.STATUS))
+        await h.write(m.ctx_addr(c, m.TAIL), 1 << k)
+        assert await h.read(m.ctx_addr(c, m.TAIL)) == 1 << k
+        for offset in m.CTX_REGS:
+            await h.read(m.ctx_addr(c, offset))
+    await h.settle()
+
+
+@test()
+async def clear_meets_fault(dut):
+    """CLEAR_FAULT at each cycle around a job fault: faulted with its record, or all clear."""
+    h = Harness(dut, 13)
+    await h.start()
+    field, addr = 0x02, 0x0000_1234_5400
+
+    # Cycles from the start of a CTRL write to its clear pulse
+    start = h.cycle
+    await h.write(m.ctx_addr(0, m.CTRL), 0x5)
+    latency = h.clears[-1][0] - start
+
+    outcomes = set()
+    for index, lead in enumerate(range(-3, 5)):
+        c = 1 + index
+        # The fault is decided in cycle x and its event driven in x + 1
+        start = h.cycle
+        decided = start + latency - lead
+        h.at(decided + 1, ("event", c, EVENT_FAULT, field, addr))
+        await h.write(m.ctx_addr(c, m.CTRL), 0x5)
+        pulse = h.clears[-1]
+        assert pulse[1] == c
+        await ClockCycles(dut.clk_i, max(decided, pulse[0]) + 3 - h.cycle)
+        faulted = pulse[0] <= decided
+        assert h.model.ctx[c].faulted == faulted, (lead, pulse, decided)
+        outcomes.add(faulted)
+        for _ in range(3):
+            status = await h.read(m.ctx_addr(c, m.STATUS))
+            assert bool(status >> 8) == bool(status & 2), f"STATUS 0x{status:04x} at lead {lead}"
+        await h.read(m.ctx_addr(c, m.FAULT_ADDR_LO))
+        await h.read(m.ctx_addr(c, m.IRQ_STATUS))
+    assert outcomes == {False, True}
+    await h.settle()
+
+
+@test()
+async def completions_read_after_event(dut):
+    """A COMPLETIONS read next to a context's first completion returns the count before or after it."""
+    h = Harness(dut, 14)
+    await h.start()
+    for delay in range(10):
+        c = 1 + delay % (h.contexts - 1)
+        before = h.model.ctx[c].completions
+        h.at(h.cycle + 1 + delay, ("event", c, EVENT_DONE, 0, 0))
+        value = await h.read(m.ctx_addr(c, m.COMPLETIONS), check=False)
+        assert value in (before, before + 1), f"COMPLETIONS {value:#x} with the event {delay} cycles on"
+        await ClockCycles(dut.clk_i, 12)
+        await h.read(m.ctx_addr(c, m.COMPLETIONS))
+    await h.settle()
