@@ -202,8 +202,9 @@ module agt_cmd_ring
   assign rsp_fault = rsp_fire && !rsp_drop && dfetch_rsp_i.err;
 
   // The failed fetch is the one before the fetch index, so its address is
-  // formed a cycle later from the held entry. The context faults only when the
-  // event leaves, so a clear meets the fault in the one cycle agt_csr sees it.
+  // formed a cycle later from the held entry. The context is marked faulted in
+  // the cycle its event is registered, like every other fault, so a clear in
+  // that cycle loses and a later one wins in both agt_cmd and agt_csr.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ffault_valid_q <= 1'b0;
