@@ -27,7 +27,7 @@ PYTEST := python3 -m pytest -ra
 need = command -v $(1) >/dev/null || { echo "error: $(1) is not installed or not on PATH" >&2; exit 1; }
 need_python = python3 -c 'import $(1)' 2>/dev/null || { echo "error: python3 lacks $(1); install dv/requirements.txt" >&2; exit 1; }
 
-.PHONY: all ci lint elab test test-long coverage ksw-long ops-long full-long unit-long mutants mutants-all mutants-ci formal model synth synth-unit ntt-rate alu-rate strm-rate tenants ksw-budget ksw-rate ksw-largest format format-check clean uc1-rate netlist-check pnr pnr-plan pnr-unit \
+.PHONY: all ci lint elab test test-long coverage ksw-long ops-long full-long unit-long mutants mutants-all mutants-ci formal model synth synth-unit ntt-rate alu-rate strm-rate tenants ksw-budget ksw-rate ksw-largest format format-check clean uc1-rate netlist-check pnr pnr-plan pnr-unit comb-ports \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -324,6 +324,18 @@ pnr:
 	@mkdir -p $(PNR_WORK)
 	python3 syn/pnr_runs.py $(PNR_OPTIONS) $(PNR_RUNS)
 	python3 syn/pnr_check.py $(PNR_RUNS) | tee $(PNR_WORK)/report.txt
+# Combinational input-to-output paths of every design that make synth or make
+# pnr times, and of every unit of both builds, each against its budget file in
+# syn/budgets. It fails on a path without a budget and on a design that does
+# not elaborate.
+COMB_UNITS := agt_csr agt_param agt_cmd agt_strm agt_spad agt_ntt agt_twid agt_perm agt_alu agt_perm_auto agt_bconv
+COMB_RUNS ?= $(SYNTH_RUNS) $(PNR_RUNS) $(foreach unit,$(COMB_UNITS),small:$(unit) full:$(unit))
+COMB_JOBS ?= 2
+comb-ports:
+	@$(call need,yosys)
+	@$(call need,slang)
+	@$(call need,tclsh)
+	python3 syn/comb_ports.py --jobs $(COMB_JOBS) --work $(BUILD)/comb_ports $(COMB_RUNS)
 # The runs that make pnr would start and their estimates, starting none
 pnr-plan:
 	@$(call need,slang)
