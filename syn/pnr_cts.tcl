@@ -18,4 +18,10 @@ if { [llength $inputs] > 0 && [llength $registers] > 0 } {
   set reference [lindex $registers 0]
   set_input_delay -max 500 -clock core_clock -reference_pin $reference $inputs
   set_input_delay -min 50 -clock core_clock -reference_pin $reference $inputs
+
+  # The budget file's inputs again, with the same reference
+  if { [info exists ::env(PORT_BUDGET_FILE)] && $::env(PORT_BUDGET_FILE) ne "" } {
+    set port_reference [list -reference_pin $reference]
+    source $::env(PORT_BUDGET_FILE)
+  }
 }

@@ -35,7 +35,7 @@ SYN_LEFS="$(flow_value TECH_LEF) $(flow_value SC_LEF) $(flow_value ADDITIONAL_LE
   SYN_LIBS=$(flow_value WC_LIB_FILES) \
   SYN_NETLIST="results/$base/syn_shells.v results/$base/1_2_yosys.v" \
   SYN_REPORT=reports/$base/syn_timing.rpt SYN_PATHS=${SYN_PATHS:-10} SYN_THROUGH=${SYN_THROUGH:-} \
-  DESIGN_NAME=$design SDC_FILE=$here/constraint.sdc \
+  DESIGN_NAME=$design SDC_FILE=$here/constraint.sdc PORT_BUDGET_FILE="$(flow_value PORT_BUDGET_FILE)" \
   "${timer[@]}" "$here/sta.tcl" >"logs/$base/syn_timing.log" 2>&1
 end=$(date +%s)
 echo "syn_steps synth $((middle - start)) timing $((end - middle))" >steps.txt

@@ -1,0 +1,32 @@
+# Task intake, scratchpad requests and the stream pulls from agt_strm
+if { ![info exists port_reference] } { set port_reference {} }
+
+set task_valid [get_ports task_valid_i]
+set_input_delay -max 600 -clock core_clock {*}$port_reference $task_valid
+set_input_delay -min 50 -clock core_clock {*}$port_reference $task_valid
+
+set task_ready [get_ports task_ready_o]
+set_output_delay -max 900 -clock core_clock $task_ready
+set_output_delay -min 50 -clock core_clock $task_ready
+
+# Scratchpad requests, granted within the cycle
+set request_valid [get_ports {rd_req_valid_o wr_req_valid_o}]
+set_output_delay -max 1900 -clock core_clock $request_valid
+set_output_delay -min 50 -clock core_clock $request_valid
+
+set request_out [get_ports {rd_req_o wr_req_o}]
+set_output_delay -max 700 -clock core_clock $request_out
+set_output_delay -min 50 -clock core_clock $request_out
+
+set grant_ports [get_ports {rd_req_ready_i wr_req_ready_i}]
+set_input_delay -max 1700 -clock core_clock {*}$port_reference $grant_ports
+set_input_delay -min 50 -clock core_clock {*}$port_reference $grant_ports
+
+# Stream pulls and written vectors, answered within the cycle
+set pull_out [get_ports {pull_valid_o pull_o stream_valid_o stream_o}]
+set_output_delay -max 1900 -clock core_clock $pull_out
+set_output_delay -min 50 -clock core_clock $pull_out
+
+set pull_in [get_ports {vector_valid_i stream_ready_i}]
+set_input_delay -max 1700 -clock core_clock {*}$port_reference $pull_in
+set_input_delay -min 50 -clock core_clock {*}$port_reference $pull_in

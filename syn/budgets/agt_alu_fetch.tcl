@@ -1,0 +1,23 @@
+# Scratchpad reads and stream pulls, both answered within the cycle
+if { ![info exists port_reference] } { set port_reference {} }
+
+set request_valid [get_ports rd_req_valid_o]
+set_output_delay -max 1900 -clock core_clock $request_valid
+set_output_delay -min 50 -clock core_clock $request_valid
+
+set request_out [get_ports rd_req_o]
+set_output_delay -max 700 -clock core_clock $request_out
+set_output_delay -min 50 -clock core_clock $request_out
+
+set pull_out [get_ports {pull_valid_o pull_o}]
+set_output_delay -max 1900 -clock core_clock $pull_out
+set_output_delay -min 50 -clock core_clock $pull_out
+
+set late_in [get_ports {rd_req_ready_i vector_valid_i}]
+set_input_delay -max 1700 -clock core_clock {*}$port_reference $late_in
+set_input_delay -min 50 -clock core_clock {*}$port_reference $late_in
+
+# The row valid follows the pulled vector's valid, and agt_alu_store registers it
+set row_valid [get_ports row_valid_o]
+set_output_delay -max 500 -clock core_clock $row_valid
+set_output_delay -min 50 -clock core_clock $row_valid
