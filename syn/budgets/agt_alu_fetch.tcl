@@ -2,7 +2,7 @@
 if { ![info exists port_reference] } { set port_reference {} }
 
 set request_valid [get_ports rd_req_valid_o]
-set_output_delay -max 1900 -clock core_clock $request_valid
+set_output_delay -max 1350 -clock core_clock $request_valid
 set_output_delay -min 50 -clock core_clock $request_valid
 
 set request_out [get_ports rd_req_o]
@@ -13,9 +13,13 @@ set pull_out [get_ports {pull_valid_o pull_o}]
 set_output_delay -max 1900 -clock core_clock $pull_out
 set_output_delay -min 50 -clock core_clock $pull_out
 
-set late_in [get_ports {rd_req_ready_i vector_valid_i}]
-set_input_delay -max 1700 -clock core_clock {*}$port_reference $late_in
-set_input_delay -min 50 -clock core_clock {*}$port_reference $late_in
+set grant [get_ports rd_req_ready_i]
+set_input_delay -max 1850 -clock core_clock {*}$port_reference $grant
+set_input_delay -min 50 -clock core_clock {*}$port_reference $grant
+
+set vector_valid [get_ports vector_valid_i]
+set_input_delay -max 1700 -clock core_clock {*}$port_reference $vector_valid
+set_input_delay -min 50 -clock core_clock {*}$port_reference $vector_valid
 
 # The row valid follows the pulled vector's valid, and agt_alu_store registers it
 set row_valid [get_ports row_valid_o]

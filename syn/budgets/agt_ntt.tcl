@@ -20,7 +20,7 @@ set_input_delay -min 50 -clock core_clock {*}$port_reference $twid_ready
 
 # Read commands and write headers, which agt_perm hands on to the scratchpad
 set command_valid [get_ports {cmd_valid_o whdr_valid_o}]
-set_output_delay -max 2100 -clock core_clock $command_valid
+set_output_delay -max 1450 -clock core_clock $command_valid
 set_output_delay -min 50 -clock core_clock $command_valid
 
 set command_out [get_ports {cmd_o whdr_o}]
@@ -28,5 +28,5 @@ set_output_delay -max 900 -clock core_clock $command_out
 set_output_delay -min 50 -clock core_clock $command_out
 
 set command_ready [get_ports {cmd_ready_i whdr_ready_i slot_free_i}]
-set_input_delay -max 2000 -clock core_clock {*}$port_reference $command_ready
+set_input_delay -max 1950 -clock core_clock {*}$port_reference $command_ready
 set_input_delay -min 50 -clock core_clock {*}$port_reference $command_ready

@@ -2,19 +2,19 @@
 if { ![info exists port_reference] } { set port_reference {} }
 
 set valid_ports [get_ports {cmd_valid_i whdr_valid_i}]
-set_input_delay -max 400 -clock core_clock {*}$port_reference $valid_ports
+set_input_delay -max 1050 -clock core_clock {*}$port_reference $valid_ports
 set_input_delay -min 50 -clock core_clock {*}$port_reference $valid_ports
 
 set request_ports [get_ports {rd_req_valid_o wr_req_valid_o}]
-set_output_delay -max 1900 -clock core_clock $request_ports
+set_output_delay -max 1350 -clock core_clock $request_ports
 set_output_delay -min 50 -clock core_clock $request_ports
 
 set grant_ports [get_ports {rd_req_ready_i wr_req_ready_i}]
-set_input_delay -max 1700 -clock core_clock {*}$port_reference $grant_ports
+set_input_delay -max 1750 -clock core_clock {*}$port_reference $grant_ports
 set_input_delay -min 50 -clock core_clock {*}$port_reference $grant_ports
 
 set ready_ports [get_ports {cmd_ready_o whdr_ready_o slot_free_o}]
-set_output_delay -max 600 -clock core_clock $ready_ports
+set_output_delay -max 550 -clock core_clock $ready_ports
 set_output_delay -min 50 -clock core_clock $ready_ports
 
 # Addresses and headers

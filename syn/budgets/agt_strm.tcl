@@ -16,7 +16,7 @@ set_input_delay -min 50 -clock core_clock {*}$port_reference $swb_ready
 
 # Scratchpad requests, granted within the cycle
 set request_valid [get_ports {rd_req_valid_o wr_req_valid_o}]
-set_output_delay -max 1900 -clock core_clock $request_valid
+set_output_delay -max 1350 -clock core_clock $request_valid
 set_output_delay -min 50 -clock core_clock $request_valid
 
 set request_out [get_ports {rd_req_o wr_req_o}]
@@ -24,5 +24,5 @@ set_output_delay -max 700 -clock core_clock $request_out
 set_output_delay -min 50 -clock core_clock $request_out
 
 set grant_ports [get_ports {rd_req_ready_i wr_req_ready_i}]
-set_input_delay -max 1700 -clock core_clock {*}$port_reference $grant_ports
+set_input_delay -max 1850 -clock core_clock {*}$port_reference $grant_ports
 set_input_delay -min 50 -clock core_clock {*}$port_reference $grant_ports
