@@ -158,9 +158,13 @@ Constraints
      - The requirements give one 400 MHz clock for the datapath, AXI and
        APB.
    * - 500 ps maximum delay on every input and output
-     - The ports of every unit are registered on both sides in the whole
-       design, so 500 ps stands for the neighbour's clock-to-output and wire
-       and leaves the rest of the cycle to the unit.
+     - Most unit ports are registered on one side or the other, so 500 ps
+       stands for the neighbour's clock-to-output or setup and wire, and
+       leaves the rest of the cycle to the unit.
+   * - A split of the cycle on the ports of combinational handshakes
+     - A ready that follows its valid within the cycle has no register at
+       either boundary, so both sides share one cycle (section
+       Combinational handshakes).
    * - 50 ps minimum delay on every input and output, the reset included
      - It stands for a launching register's clock-to-output time and wire,
        less the skew between the two registers.
@@ -181,6 +185,117 @@ Constraints
        reference pin it has +38 ps before any repair. OpenSTA keeps one
        reference pin for both delays of a port, so setup checks from the
        inputs start at the same clock.
+
+Combinational handshakes
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Some handshakes between units answer a valid with a ready in the same cycle.
+The scratchpad's ready is the grant of ``agt_rr_arb`` over the valids, for
+example, and the client uses that grant in logic before its own register. Such
+a path starts at a register in the client, runs through the provider and ends
+at a register in the client, with no register at either boundary. With 500 ps
+on both sides, each unit's run would assume it had most of the cycle, and
+neither run could fail on the handshake.
+
+Each design that has such ports gets a budget file,
+``syn/budgets/<design>.tcl``. ``syn/config.mk`` names it as
+``PORT_BUDGET_FILE``, the constraint file sources it after the default
+delays, and ``syn/pnr_cts.tcl`` sources it again when it moves the input
+delays to a register's clock pin. The client's file carries the same split
+under the client's port names. Designs without a budget file keep the
+defaults. The minimum delays stay at 50 ps, because a register launches
+every one of these paths.
+
+.. list-table:: Combinational paths at unit ports
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Handshake
+     - Path in the provider
+     - Other side
+   * - Scratchpad requests
+     - ``agt_spad`` ``rd_req_valid_i`` to ``rd_req_ready_o`` and
+       ``wr_req_valid_i`` to ``wr_req_ready_o``
+     - ``agt_strm``, ``agt_perm``, ``agt_alu`` (``agt_alu_fetch``),
+       ``agt_perm_auto``, ``agt_bconv``
+   * - NTT reads and write headers
+     - ``agt_perm`` ``cmd_valid_i`` and ``whdr_valid_i`` on to the
+       scratchpad valids, the scratchpad grants back to ``cmd_ready_o``,
+       ``whdr_ready_o`` and ``slot_free_o``, and ``cmd_i`` and ``whdr_i`` on
+       to ``rd_req_o`` and ``wr_req_o``
+     - ``agt_ntt`` and ``agt_spad``
+   * - Tasks
+     - ``task_valid_i`` to ``task_ready_o`` in ``agt_ntt``, ``agt_alu``,
+       ``agt_perm_auto`` and ``agt_bconv`` (``agt_bconv_intake``), ``task_i``
+       to ``task_ready_o`` in ``agt_strm``
+     - ``agt_cmd``
+   * - Ring blocks and twiddle sets
+     - ``agt_ntt`` (``agt_ntt_ring``) ``blk_valid_i``, ``blk_info_i`` and
+       ``set_valid_i`` to ``blk_ready_o`` and ``set_ready_o``
+     - ``agt_perm``, ``agt_twid``
+   * - Twiddle order and jobs
+     - ``agt_ntt`` ``order_valid_i`` and ``order_i`` to ``order_ready_o``,
+       ``agt_twid`` ``job_i`` to ``job_ready_o``
+     - ``agt_twid``, ``agt_ntt``
+   * - Streams
+     - ``agt_strm`` ``open_valid_i`` and ``open_i`` to ``open_ready_o``,
+       ``pull_valid_i`` and ``pull_i`` to ``vector_valid_o``, ``wr_vec_i``
+       and ``job_abort_i`` to ``wr_vec_ready_o``
+     - ``agt_cmd``, ``agt_alu``
+   * - Slot acquire and write-back response
+     - ``agt_cmd`` ``ctx_cfg_i``, ``kill_valid_i``, ``kill_ctx_i`` and
+       ``slot_info_i`` to ``acquire_valid_o``, ``ctx_cfg_i`` to
+       ``swb_rsp_ready_o``
+     - ``agt_csr`` and ``agt_param`` drive the inputs, ``agt_param`` and
+       ``agt_strm`` take the outputs
+
+An ordinary handshake is split three ways. The client's valid and its payload
+reach the boundary by 600 ps, the provider has 1,000 ps for its ready, and the
+client sees the ready at 1,700 ps, 100 ps later for wire and clock
+uncertainty, which leaves it 800 ps. In the files this is an input delay of
+600 ps and an output delay of 900 ps on the provider, and an output delay of
+1,900 ps and an input delay of 1,700 ps on the client.
+
+The NTT unit's scratchpad requests cross ``agt_perm`` twice in one cycle, so
+the scratchpad handshake is split along that chain instead, from the small
+build's figures. Its write header valid comes out of a FIFO read at about
+975 ps. The other scratchpad clients send their valids by 1,150 ps and see
+the grant at 1,850 ps, so they keep 650 ps.
+
+=========================================  ===================  ============  =============
+Step of the NTT chain                      Budget               Used (small)  Slack (small)
+=========================================  ===================  ============  =============
+``agt_ntt`` valid out (``whdr_valid_o``)   by 1,050 ps          975 ps        +75 ps
+``agt_perm`` passes it on (read, write)    100 ps, by 1,150 ps  60, 23 ps     +40, +77 ps
+``agt_spad`` grant (read, write)           600 ps, by 1,750 ps  345, 528 ps   +255, +73 ps
+``agt_perm`` returns it (``slot_free_o``)  200 ps, by 1,950 ps  154 ps        +46 ps
+``agt_ntt`` uses it (``cmd_ready_i``)      550 ps               323 ps        +227 ps
+=========================================  ===================  ============  =============
+
+Addresses and headers are not part of the handshake, but they pass through
+``agt_perm`` in the same cycle. ``agt_ntt`` sends ``cmd_o`` and ``whdr_o`` by
+1,600 ps, ``agt_perm`` hands them on by 1,800 ps, and ``agt_spad`` takes
+every client's ``rd_req_i`` and ``wr_req_i`` at 1,800 ps.
+
+Checking for combinational ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make comb-ports`` runs ``syn/comb_ports.py`` over every design of
+``SYNTH_RUNS`` and ``PNR_RUNS`` and every unit of both builds, two at a time
+(``COMB_JOBS``). Yosys elaborates each design flat with its build's defines
+and top parameters, as its run does, and the script follows each output bit
+back through the cells to the input ports. It stops at registers and at
+clocked RAM reads. The behavioural RAM is read instead of the macros, since
+both register the read. Word-level cells are taken bit by bit where they are
+bitwise, multiplexers or carry chains, and as every output on every input
+otherwise. The clock and the reset are left out.
+
+A design fails when one of its paths lacks a maximum and a minimum delay on
+both ports in its budget file, when the budget file names a port the design
+does not have, or when the design does not elaborate. The paths of every
+design are written to ``build/comb_ports/report.txt``. The check takes about
+seven minutes and up to 5 GB for the full ``agt_top``, so it stays outside
+CI.
 
 Synthesis results
 -----------------
@@ -864,7 +979,7 @@ The timing before placement has ideal clocks, no wire load and ABC's area
 script, whose paths are slower than those of its speed script. A run with
 black boxes is timed through register shells, so the logic inside a lane is
 timed only in the lane's own run, and a path that crosses a unit boundary is
-timed against the 500 ps port budget on each side rather than end to end.
+timed against the port budget on each side rather than end to end.
 Layout covers only submodules under 40,000 cells, so no layout contains a
 whole unit of either build, and no layout was run on the full build's
 multiplier arrays.
