@@ -23,9 +23,13 @@ set_input_delay -max 1850 -clock core_clock {*}$port_reference $grant_ports
 set_input_delay -min 50 -clock core_clock {*}$port_reference $grant_ports
 
 # Stream pulls and written vectors, answered within the cycle
-set pull_out [get_ports {pull_valid_o pull_o stream_valid_o stream_o}]
+set pull_out [get_ports {pull_valid_o stream_valid_o stream_o}]
 set_output_delay -max 1900 -clock core_clock $pull_out
 set_output_delay -min 50 -clock core_clock $pull_out
+
+set pull_request [get_ports pull_o]
+set_output_delay -max 1800 -clock core_clock $pull_request
+set_output_delay -min 50 -clock core_clock $pull_request
 
 set pull_in [get_ports {vector_valid_i stream_ready_i}]
 set_input_delay -max 1700 -clock core_clock {*}$port_reference $pull_in

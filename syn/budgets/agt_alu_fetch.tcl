@@ -9,9 +9,13 @@ set request_out [get_ports rd_req_o]
 set_output_delay -max 700 -clock core_clock $request_out
 set_output_delay -min 50 -clock core_clock $request_out
 
-set pull_out [get_ports {pull_valid_o pull_o}]
-set_output_delay -max 1900 -clock core_clock $pull_out
-set_output_delay -min 50 -clock core_clock $pull_out
+set pull_valid [get_ports pull_valid_o]
+set_output_delay -max 1900 -clock core_clock $pull_valid
+set_output_delay -min 50 -clock core_clock $pull_valid
+
+set pull_request [get_ports pull_o]
+set_output_delay -max 1800 -clock core_clock $pull_request
+set_output_delay -min 50 -clock core_clock $pull_request
 
 set grant [get_ports rd_req_ready_i]
 set_input_delay -max 1850 -clock core_clock {*}$port_reference $grant

@@ -3,9 +3,17 @@
 if { ![info exists port_reference] } { set port_reference {} }
 
 set task_out [get_ports {strm_task_valid_o strm_task_o ntt_task_valid_o alu_task_valid_o perm_task_valid_o
-  bconv_task_valid_o open_valid_o open_o job_abort_o}]
+  bconv_task_valid_o open_valid_o}]
 set_output_delay -max 1900 -clock core_clock $task_out
 set_output_delay -min 50 -clock core_clock $task_out
+
+set open_out [get_ports open_o]
+set_output_delay -max 1800 -clock core_clock $open_out
+set_output_delay -min 50 -clock core_clock $open_out
+
+set abort_out [get_ports job_abort_o]
+set_output_delay -max 2100 -clock core_clock $abort_out
+set_output_delay -min 50 -clock core_clock $abort_out
 
 set task_ready [get_ports {strm_task_ready_i ntt_task_ready_i alu_task_ready_i perm_task_ready_i
   bconv_task_ready_i open_ready_i}]
