@@ -283,28 +283,30 @@ not fit it. ``agt_cmd``'s ``open_o`` arrives at about 640 ps and ``agt_alu``'s
 them then. ``agt_cmd``'s ``job_abort_o`` comes from a register at 290 ps, and
 ``agt_strm``'s load streams need the time, so it is sent by 400 ps.
 
-Every unit with a budget file was synthesized and timed on the small build
-with its final budgets, at the slow corner before placement. The Run column
-is the run's worst slack in picoseconds, and the last column is the tightest
-path that starts or ends at a budgeted port. ``agt_cmd``'s worst path is an
-internal one (``u_slots/slot_o[572]`` to ``u_pass/pass_q[269]``). No full
-build unit has been timed with its budgets.
+Every design with a budget file but ``agt_alu_fetch`` was synthesized and
+timed on the small build with its final budgets, at the slow corner before
+placement. The Run column is the run's worst slack in picoseconds, and the
+last column is the tightest path that starts or ends at a budgeted port.
+``agt_cmd``'s worst path is an internal one (``u_slots/slot_o[572]`` to
+``u_pass/pass_q[269]``). No full build unit has been timed with its budgets.
 
-=============  ======  ==============================================  ======
-Design         Run     Tightest budgeted path                          Slack
-=============  ======  ==============================================  ======
-agt_spad       +72.5   ``wr_req_valid_i[1]`` to ``wr_req_ready_o[1]``  +72.5
-agt_perm       +39.5   ``cmd_valid_i`` to ``rd_req_valid_o``           +39.5
-agt_ntt        +65.5   ``rd_q[14]`` to ``cmd_o[81]``                   +65.5
-agt_twid       +363.4  ``set_ready_i`` to ``u_sets.count_o[3]``        +363.4
-agt_bconv      +216.0  ``wr_req_ready_i`` to the write buffer          +216.0
-agt_alu        +97.8   ``u_fetch/head_q[0]`` to ``pull_o[6]``          +97.8
-agt_perm_auto  +60.2   ``wr_req_ready_i`` to ``s_used_q[5]``           +60.2
-agt_strm       +116.1  ``wr_req_ready_i`` to the unpack gearbox        +116.1
-agt_cmd        +32.2   ``open_o[71]`` register to ``open_o[72]``       +59.9
-agt_param      +60.5   ``acquire_valid_i`` to ``g_slot[13].epoch[4]``  +60.5
-agt_csr        +458.5  ``u_ctx/clear_ctx_o[0]`` to ``kill_ctx_o[0]``   +458.5
-=============  ======  ==============================================  ======
+================  ======  ==============================================  ======
+Design            Run     Tightest budgeted path                          Slack
+================  ======  ==============================================  ======
+agt_spad          +72.5   ``wr_req_valid_i[1]`` to ``wr_req_ready_o[1]``  +72.5
+agt_perm          +39.5   ``cmd_valid_i`` to ``rd_req_valid_o``           +39.5
+agt_ntt           +65.5   ``rd_q[14]`` to ``cmd_o[81]``                   +65.5
+agt_twid          +363.4  ``set_ready_i`` to ``u_sets.count_o[3]``        +363.4
+agt_bconv         +216.0  ``wr_req_ready_i`` to the write buffer          +216.0
+agt_alu           +97.8   ``u_fetch/head_q[0]`` to ``pull_o[6]``          +97.8
+agt_perm_auto     +60.2   ``wr_req_ready_i`` to ``s_used_q[5]``           +60.2
+agt_strm          +116.1  ``wr_req_ready_i`` to the unpack gearbox        +116.1
+agt_cmd           +32.2   ``open_o[71]`` register to ``open_o[72]``       +59.9
+agt_param         +60.5   ``acquire_valid_i`` to ``g_slot[13].epoch[4]``  +60.5
+agt_csr           +458.5  ``u_ctx/clear_ctx_o[0]`` to ``kill_ctx_o[0]``   +458.5
+agt_ntt_ring      +294.0  ``slot_free_i`` to ``credit_q[4]``              +294.0
+agt_bconv_intake  +750.5  ``task_valid_i[1]`` to ``task_ready_o[1]``      +750.5
+================  ======  ==============================================  ======
 
 Checking for combinational ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -381,19 +383,18 @@ agt_bconv_recip (full)     submodule                                1,089      1
 
 Every row was timed with 500 ps on every port, before the budgets of the
 combinational handshakes (section Combinational handshakes), so a row whose
-worst path runs between two ports of a handshake is replaced by that
-section's figures. The full ``agt_ntt`` and ``agt_ntt_ring`` rows are of the earlier RTL with
-two limb contexts, and the small ``agt_ntt`` and ``agt_perm`` rows of the RTL
-before their set FIFO and output FIFOs moved into RAM. The full ``agt_twid``
-row has four limb contexts, and its cell count was not kept. The
+worst path runs between two ports of a handshake is replaced by that section's
+figures. The full ``agt_ntt`` and ``agt_ntt_ring`` rows are of the earlier RTL
+with two limb contexts, and the small ``agt_ntt`` and ``agt_perm`` rows of the
+RTL before their set FIFO and output FIFOs moved into RAM. The full
+``agt_twid`` row has four limb contexts, and its cell count was not kept. The
 ``agt_alu_fetch`` row is of the RTL before its operand buffers moved into RAM.
 It is the only run that times the pulled vector's valid (``vector_valid_i``)
-into the feed enables alone, with +1352 ps or more. The
-``agt_csr`` row was timed in OpenSTA without buffer trees, the others in
-OpenROAD with them. ``agt_strm_share`` and ``agt_strm_wstream`` were timed
-alone with the 500 ps budgets on their ports, so their paths are shorter
-inside the whole ``agt_strm``, where ``u_share`` has +873 ps and
-``u_wstream`` +469 ps.
+into the feed enables alone, with +1352 ps or more. The ``agt_csr`` row was
+timed in OpenSTA without buffer trees, the others in OpenROAD with them.
+``agt_strm_share`` and ``agt_strm_wstream`` were timed alone with the 500 ps
+budgets on their ports, so their paths are shorter inside the whole
+``agt_strm``, where ``u_share`` has +873 ps and ``u_wstream`` +469 ps.
 
 .. list-table:: Lanes through clock tree synthesis, not routed (``make synth-unit``)
    :header-rows: 1
