@@ -259,8 +259,10 @@ uncertainty, which leaves it 800 ps. In the files this is an input delay of
 The NTT unit's scratchpad requests cross ``agt_perm`` twice in one cycle, so
 the scratchpad handshake is split along that chain instead, from the small
 build's figures. Its write header valid comes out of a FIFO read at about
-975 ps. The other scratchpad clients send their valids by 1,150 ps and see
-the grant at 1,850 ps, so they keep 650 ps.
+975 ps. The chain has no separate allowance for wire and clock uncertainty,
+so the slack left in its steps, at least 460 ps in all, has to cover them.
+The other scratchpad clients send their valids by 1,150 ps and see the grant
+at 1,850 ps, so they keep 650 ps.
 
 =========================================  ===================  ============  =============
 Step of the NTT chain                      Budget               Used (small)  Slack (small)
