@@ -326,8 +326,8 @@ otherwise. The clock and the reset are left out.
 A design fails when one of its paths lacks a maximum and a minimum delay on
 both ports in its budget file, when the budget file names a port the design
 does not have, or when the design does not elaborate. The paths of every
-design are written to ``build/comb_ports/report.txt``. The check takes about
-3.5 minutes with two jobs on a loaded machine, and the full ``agt_top`` needs
+design are written to ``build/comb_ports/report.txt``. The check takes three to four
+minutes with two jobs on a loaded machine, and the full ``agt_top`` needs
 4.5 GB. It stays outside CI, because it still fails on the submodule runs
 (section Misses).
 
