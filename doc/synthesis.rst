@@ -158,9 +158,13 @@ Constraints
      - The requirements give one 400 MHz clock for the datapath, AXI and
        APB.
    * - 500 ps maximum delay on every input and output
-     - The ports of every unit are registered on both sides in the whole
-       design, so 500 ps stands for the neighbour's clock-to-output and wire
-       and leaves the rest of the cycle to the unit.
+     - Most unit ports are registered on one side or the other, so 500 ps
+       stands for the neighbour's clock-to-output or setup and wire, and
+       leaves the rest of the cycle to the unit.
+   * - A split of the cycle on the ports of combinational handshakes
+     - A ready that follows its valid within the cycle has no register at
+       either boundary, so both sides share one cycle (section
+       Combinational handshakes).
    * - 50 ps minimum delay on every input and output, the reset included
      - It stands for a launching register's clock-to-output time and wire,
        less the skew between the two registers.
@@ -181,6 +185,151 @@ Constraints
        reference pin it has +38 ps before any repair. OpenSTA keeps one
        reference pin for both delays of a port, so setup checks from the
        inputs start at the same clock.
+
+Combinational handshakes
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Some handshakes between units answer a valid with a ready in the same cycle.
+The scratchpad's ready is the grant of ``agt_rr_arb`` over the valids, for
+example, and the client uses that grant in logic before its own register. Such
+a path starts at a register in the client, runs through the provider and ends
+at a register in the client, with no register at either boundary. With 500 ps
+on both sides, each unit's run would assume it had most of the cycle, and
+neither run could fail on the handshake.
+
+Each design that has such ports gets a budget file,
+``syn/budgets/<design>.tcl``. ``syn/config.mk`` names it as
+``PORT_BUDGET_FILE``, the constraint file sources it after the default
+delays, and ``syn/pnr_cts.tcl`` sources it again when it moves the input
+delays to a register's clock pin. The client's file carries the same split
+under the client's port names. Designs without a budget file keep the
+defaults. The minimum delays stay at 50 ps, because a register launches
+every one of these paths.
+
+.. list-table:: Combinational paths at unit ports
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Handshake
+     - Path in the provider
+     - Other side
+   * - Scratchpad requests
+     - ``agt_spad`` ``rd_req_valid_i`` to ``rd_req_ready_o`` and
+       ``wr_req_valid_i`` to ``wr_req_ready_o``
+     - ``agt_strm``, ``agt_perm``, ``agt_alu`` (``agt_alu_fetch``),
+       ``agt_perm_auto``, ``agt_bconv``
+   * - NTT reads and write headers
+     - ``agt_perm`` ``cmd_valid_i`` and ``whdr_valid_i`` on to the
+       scratchpad valids, the scratchpad grants back to ``cmd_ready_o``,
+       ``whdr_ready_o`` and ``slot_free_o``, and ``cmd_i`` and ``whdr_i`` on
+       to ``rd_req_o`` and ``wr_req_o``
+     - ``agt_ntt`` and ``agt_spad``
+   * - Tasks
+     - ``task_valid_i`` to ``task_ready_o`` in ``agt_ntt``, ``agt_alu``,
+       ``agt_perm_auto`` and ``agt_bconv`` (``agt_bconv_intake``), ``task_i``
+       to ``task_ready_o`` in ``agt_strm``
+     - ``agt_cmd``
+   * - Ring blocks and twiddle sets
+     - ``agt_ntt`` (``agt_ntt_ring``) ``blk_valid_i``, ``blk_info_i`` and
+       ``set_valid_i`` to ``blk_ready_o`` and ``set_ready_o``
+     - ``agt_perm``, ``agt_twid``
+   * - Twiddle order and jobs
+     - ``agt_ntt`` ``order_valid_i`` and ``order_i`` to ``order_ready_o``,
+       ``agt_twid`` ``job_i`` to ``job_ready_o``
+     - ``agt_twid``, ``agt_ntt``
+   * - Streams
+     - ``agt_strm`` ``open_valid_i`` and ``open_i`` to ``open_ready_o``,
+       ``pull_valid_i`` and ``pull_i`` to ``vector_valid_o``, ``wr_vec_i``
+       and ``job_abort_i`` to ``wr_vec_ready_o``
+     - ``agt_cmd``, ``agt_alu``
+   * - Slot acquire and write-back response
+     - ``agt_cmd`` ``ctx_cfg_i``, ``kill_valid_i``, ``kill_ctx_i`` and
+       ``slot_info_i`` to ``acquire_valid_o``, ``ctx_cfg_i`` to
+       ``swb_rsp_ready_o``
+     - ``agt_csr`` and ``agt_param`` drive the inputs, ``agt_param`` and
+       ``agt_strm`` take the outputs
+
+An ordinary handshake is split three ways. The client's valid and its payload
+reach the boundary by 600 ps, the provider has 1,000 ps for its ready, and the
+client sees the ready at 1,700 ps, 100 ps later for wire and clock
+uncertainty, which leaves it 800 ps. In the files this is an input delay of
+600 ps and an output delay of 900 ps on the provider, and an output delay of
+1,900 ps and an input delay of 1,700 ps on the client.
+
+The NTT unit's scratchpad requests cross ``agt_perm`` twice in one cycle, so
+the scratchpad handshake is split along that chain instead, from the small
+build's figures. Its write header valid comes out of a FIFO read at about
+975 ps. The chain has no separate allowance for wire and clock uncertainty,
+so the slack left in its steps, at least 460 ps in all, has to cover them.
+The other scratchpad clients send their valids by 1,150 ps and see the grant
+at 1,850 ps, so they keep 650 ps.
+
+=========================================  ===================  ============  =============
+Step of the NTT chain                      Budget               Used (small)  Slack (small)
+=========================================  ===================  ============  =============
+``agt_ntt`` valid out (``whdr_valid_o``)   by 1,050 ps          975 ps        +75 ps
+``agt_perm`` passes it on (read, write)    100 ps, by 1,150 ps  60, 23 ps     +40, +77 ps
+``agt_spad`` grant (read, write)           600 ps, by 1,750 ps  345, 528 ps   +255, +73 ps
+``agt_perm`` returns it (``slot_free_o``)  200 ps, by 1,950 ps  154 ps        +46 ps
+``agt_ntt`` uses it (``cmd_ready_i``)      550 ps               323 ps        +227 ps
+=========================================  ===================  ============  =============
+
+Addresses and headers are not part of the handshake, but they pass through
+``agt_perm`` in the same cycle. ``agt_ntt`` sends ``cmd_o`` and ``whdr_o`` by
+1,600 ps, ``agt_perm`` hands them on by 1,800 ps, and ``agt_spad`` takes
+every client's ``rd_req_i`` and ``wr_req_i`` at 1,800 ps.
+
+Three ports leave the ordinary split because their measured arrival does
+not fit it. ``agt_cmd``'s ``open_o`` arrives at about 640 ps and ``agt_alu``'s
+``pull_o`` at about 600 ps, so both are sent by 700 ps and ``agt_strm`` takes
+them then. ``agt_cmd``'s ``job_abort_o`` comes from a register at 290 ps, and
+``agt_strm``'s load streams need the time, so it is sent by 400 ps.
+
+Every design with a budget file but ``agt_alu_fetch`` was synthesized and
+timed on the small build with its final budgets, at the slow corner before
+placement. The Run column is the run's worst slack in picoseconds, and the
+last column is the tightest path that starts or ends at a budgeted port.
+``agt_cmd``'s worst path is an internal one (``u_slots/slot_o[572]`` to
+``u_pass/pass_q[269]``). No full build unit has been timed with its budgets.
+
+================  ======  ==============================================  ======
+Design            Run     Tightest budgeted path                          Slack
+================  ======  ==============================================  ======
+agt_spad          +72.5   ``wr_req_valid_i[1]`` to ``wr_req_ready_o[1]``  +72.5
+agt_perm          +39.5   ``cmd_valid_i`` to ``rd_req_valid_o``           +39.5
+agt_ntt           +65.5   ``rd_q[14]`` to ``cmd_o[81]``                   +65.5
+agt_twid          +363.4  ``set_ready_i`` to ``u_sets.count_o[3]``        +363.4
+agt_bconv         +216.0  ``wr_req_ready_i`` to the write buffer          +216.0
+agt_alu           +97.8   ``u_fetch/head_q[0]`` to ``pull_o[6]``          +97.8
+agt_perm_auto     +60.2   ``wr_req_ready_i`` to ``s_used_q[5]``           +60.2
+agt_strm          +116.1  ``wr_req_ready_i`` to the unpack gearbox        +116.1
+agt_cmd           +32.2   ``open_o[71]`` register to ``open_o[72]``       +59.9
+agt_param         +60.5   ``acquire_valid_i`` to ``g_slot[13].epoch[4]``  +60.5
+agt_csr           +458.5  ``u_ctx/clear_ctx_o[0]`` to ``kill_ctx_o[0]``   +458.5
+agt_ntt_ring      +294.0  ``slot_free_i`` to ``credit_q[4]``              +294.0
+agt_bconv_intake  +750.5  ``task_valid_i[1]`` to ``task_ready_o[1]``      +750.5
+================  ======  ==============================================  ======
+
+Checking for combinational ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make comb-ports`` runs ``syn/comb_ports.py`` over every design of
+``SYNTH_RUNS`` and ``PNR_RUNS`` and every unit of both builds, two at a time
+(``COMB_JOBS``). Yosys elaborates each design flat with its build's defines
+and top parameters, as its run does, and the script follows each output bit
+back through the cells to the input ports. It stops at registers and at
+clocked RAM reads. The behavioural RAM is read instead of the macros, since
+both register the read. Word-level cells are taken bit by bit where they are
+bitwise, multiplexers or carry chains, and as every output on every input
+otherwise. The clock and the reset are left out.
+
+A design fails when one of its paths lacks a maximum and a minimum delay on
+both ports in its budget file, when the budget file names a port the design
+does not have, or when the design does not elaborate. The paths of every
+design are written to ``build/comb_ports/report.txt``. The check takes three to four
+minutes with two jobs on a loaded machine, and the full ``agt_top`` needs
+4.5 GB. It stays outside CI, because it still fails on the submodule runs
+(section Misses).
 
 Synthesis results
 -----------------
@@ -234,18 +383,20 @@ agt_bconv_wbuf (full)      submodule                                2,081      1
 agt_bconv_recip (full)     submodule                                1,089      141      none                       +1394  ``modulus_i[3]`` to ``rem_q[19]``
 =========================  =======================================  =========  =======  =========================  =====  ========================================================
 
-The full ``agt_ntt`` and ``agt_ntt_ring`` rows are of the earlier RTL with
-two limb contexts, and the small ``agt_ntt`` and ``agt_perm`` rows of the RTL
-before their set FIFO and output FIFOs moved into RAM. The full ``agt_twid``
-row has four limb contexts, and its cell count was not kept. The
+Every row was timed with 500 ps on every port, before the budgets of the
+combinational handshakes (section Combinational handshakes), so a row whose
+worst path runs between two ports of a handshake is replaced by that section's
+figures. The full ``agt_ntt`` and ``agt_ntt_ring`` rows are of the earlier RTL
+with two limb contexts, and the small ``agt_ntt`` and ``agt_perm`` rows of the
+RTL before their set FIFO and output FIFOs moved into RAM. The full
+``agt_twid`` row has four limb contexts, and its cell count was not kept. The
 ``agt_alu_fetch`` row is of the RTL before its operand buffers moved into RAM.
 It is the only run that times the pulled vector's valid (``vector_valid_i``)
-into the feed enables alone, with +1352 ps or more. The
-``agt_csr`` row was timed in OpenSTA without buffer trees, the others in
-OpenROAD with them. ``agt_strm_share`` and ``agt_strm_wstream`` were timed
-alone with the 500 ps budgets on their ports, so their paths are shorter
-inside the whole ``agt_strm``, where ``u_share`` has +873 ps and
-``u_wstream`` +469 ps.
+into the feed enables alone, with +1352 ps or more. The ``agt_csr`` row was
+timed in OpenSTA without buffer trees, the others in OpenROAD with them.
+``agt_strm_share`` and ``agt_strm_wstream`` were timed alone with the 500 ps
+budgets on their ports, so their paths are shorter inside the whole
+``agt_strm``, where ``u_share`` has +873 ps and ``u_wstream`` +469 ps.
 
 .. list-table:: Lanes through clock tree synthesis, not routed (``make synth-unit``)
    :header-rows: 1
@@ -852,6 +1003,11 @@ buffer trees                                                9.9 GB. OpenSTA alon
 ``make pnr``                      33 of 89 runs passed      53 runs not started, three stopped (section Layout results),
                                                             and the MAC array, reduction, ring and ALU fetch and lanes
                                                             have no layout form under the cell limit
+``make comb-ports``               58 of 126 designs fail    submodule runs in ``agt_cmd``, ``agt_strm``, ``agt_perm_auto``,
+                                                            ``agt_twid``, ``agt_csr``, ``agt_ntt``, ``agt_perm`` and
+                                                            ``agt_spad`` have combinational paths to sibling submodules,
+                                                            which have no budget files yet. Every unit, ``agt_ntt_ring``,
+                                                            ``agt_bconv_intake`` and ``agt_alu_fetch`` pass
 ``make netlist-check``            reset test and NTT job    the reduced netlist (1,701,546 cells) runs Icarus and
                                   fail on the netlist,      Verilator out of a 9 GB cap while compiling, and the row
                                   pass on the RTL           cannot be narrower than 32 butterflies (section Netlist checks)
@@ -864,7 +1020,7 @@ The timing before placement has ideal clocks, no wire load and ABC's area
 script, whose paths are slower than those of its speed script. A run with
 black boxes is timed through register shells, so the logic inside a lane is
 timed only in the lane's own run, and a path that crosses a unit boundary is
-timed against the 500 ps port budget on each side rather than end to end.
+timed against the port budget on each side rather than end to end.
 Layout covers only submodules under 40,000 cells, so no layout contains a
 whole unit of either build, and no layout was run on the full build's
 multiplier arrays.
