@@ -839,3 +839,96 @@ and a limb context are freed only after their last use, and the small
 build's borrowed product lane keeps each square's own modulus. A top-level
 kill of an NTT job, the timing of the new selects and the ASAP7 macro builds
 of the table RAM and the set queue were not checked in this review.
+
+Directed tests from the ports on both builds at N = 2^12 then found the
+faults P1 to P5, each a break of a rule of the Interface specification with
+every result still exact, and P6 in the timing constraints. P7 turned up
+while the register timing of the Interface specification was measured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 9 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - P1
+     - A TAIL write past the ring's size faults the context with DOORBELL
+       and the block keeps the old TAIL, but TAIL reads the refused value,
+       because agt_csr stored every accepted TAIL write and agt_cmd_ring
+       judged it a cycle later.
+     - medium
+     - agt_cmd_ring holds the only TAIL, and the register reads it.
+     - Top-level tests doorbell_past_ring and doorbell_job_pending (both
+       builds). Unit tests tail_after_doorbell_fault (agt_csr) and
+       doorbell_overflow (agt_cmd).
+   * - P2
+     - CTRL.CLEAR_FAULT completing in the cycle of a fault, or one cycle
+       after it, leaves the cause recorded with FAULTED clear, and the
+       context fetches and runs its next job. agt_cmd_ring and agt_csr
+       each let a fault win over a clear of their own cycle, but saw the two
+       one cycle apart.
+     - high
+     - agt_cmd_ring alone decides whether a context is faulted. The
+       registers show the cause only while it is, a clear is a request to
+       the ring, and a FETCH fault stops fetching in the cycle its event
+       is sent.
+     - Top-level tests clear_fault_status_b and clear_fault_fetch_error
+       (both builds, every offset from 3 cycles before to 5 after). Unit
+       tests clear_meets_fault (agt_csr) and clear_meets_context_fault
+       (agt_cmd).
+   * - P3
+     - A job faulted by a read error writes its status while prefetch bursts
+       of its operand are still answering, because the sequencer ended an
+       aborted job once its tasks were done and could not see bursts in
+       agt_strm's read ports.
+     - high
+     - An aborted job ends only once agt_strm holds no landing slot of it,
+       queued addresses included. A normal end does not wait, since landed
+       unclaimed prefetches stay until it.
+     - Top-level tests read_error_drain, kill_drain, kill_reads_in_flight
+       and kill_between_streams. Unit tests abort_waits_for_reads
+       (agt_cmd) and read_error_busy (agt_strm). An assertion in
+       agt_cmd_seq.
+   * - P4
+     - Read addresses queued in a read port before a kill are issued after
+       it, and a queued prefetch of a block is issued while the block's own
+       write waits for its B. Nothing after lookup reached the queue.
+     - high
+     - The read port keeps its own queue of four addresses. The head is
+       withdrawn once its job is aborted or its slot dropped, and waits
+       while a write of its block issued after its lookup has no B. An
+       address already valid on AR is held.
+     - Top-level tests kill_in_ar_stall and keyswitch_port_stall, and the
+       AXI order monitor in every top-level test. agt_strm unit tests T9 to
+       T11 and the read port's proof.
+   * - P5
+     - A BCONV factor at or above its modulus faults the job with FIELD, but
+       the group's products are formed and summed first, so the reduction's
+       bound assertion fires.
+     - medium
+     - The MAC array clears a faulted group's factors, and the write buffer
+       drops its rows.
+     - Unit test factor_faults (agt_bconv, both builds). Top-level test
+       bconv_factor_field.
+   * - P6
+     - Every unit port had 500 ps on the far side, but several handshakes
+       are combinational from valid to ready (agt_spad's grants, the task
+       intake of agt_bconv, agt_perm's slot return), so no run could fail
+       on them.
+     - medium
+     - Budget files split the period across each combinational handshake
+       on both sides (Synthesis and timing, section Combinational
+       handshakes), and ``make comb-ports`` lists every combinational path
+       between ports.
+     - ``make comb-ports`` and the synthesis runs of the budgeted designs.
+   * - P7
+     - A COMPLETIONS read placed 0 or 1 cycles after the B of a context's
+       first job returned an unwritten word of the count RAM.
+     - medium
+     - A context register read waits out the cycle in which the count is
+       written.
+     - Unit test completions_read_after_event (agt_csr). Top-level test
+       first_completion_read.
