@@ -261,6 +261,8 @@ the scratchpad handshake is split along that chain instead, from the small
 build's figures. Its write header valid comes out of a FIFO read at about
 975 ps. The chain has no separate allowance for wire and clock uncertainty,
 so the slack left in its steps, at least 460 ps in all, has to cover them.
+The full build's ``agt_perm`` takes 212 ps to return the grant on
+``slot_free_o``, which is why that step has 250 ps.
 The other scratchpad clients send their valids by 1,150 ps and see the grant
 at 1,850 ps, so they keep 650 ps.
 
@@ -270,8 +272,8 @@ Step of the NTT chain                      Budget               Used (small)  Sl
 ``agt_ntt`` valid out (``whdr_valid_o``)   by 1,050 ps          975 ps        +75 ps
 ``agt_perm`` passes it on (read, write)    100 ps, by 1,150 ps  60, 23 ps     +40, +77 ps
 ``agt_spad`` grant (read, write)           600 ps, by 1,750 ps  345, 528 ps   +255, +73 ps
-``agt_perm`` returns it (``slot_free_o``)  200 ps, by 1,950 ps  154 ps        +46 ps
-``agt_ntt`` uses it (``cmd_ready_i``)      550 ps               323 ps        +227 ps
+``agt_perm`` returns it (``slot_free_o``)  250 ps, by 2,000 ps  154 ps        +96 ps
+``agt_ntt`` uses it (``cmd_ready_i``)      500 ps               323 ps        +177 ps
 =========================================  ===================  ============  =============
 
 Addresses and headers are not part of the handshake, but they pass through
@@ -290,7 +292,12 @@ timed on the small build with its final budgets, at the slow corner before
 placement. The Run column is the run's worst slack in picoseconds, and the
 last column is the tightest path that starts or ends at a budgeted port.
 ``agt_cmd``'s worst path is an internal one (``u_slots/slot_o[572]`` to
-``u_pass/pass_q[269]``). No full build unit has been timed with its budgets.
+``u_pass/pass_q[269]``). The return step of the NTT chain grew from 200 to
+250 ps after the ``agt_perm``, ``agt_ntt`` and ``agt_ntt_ring`` runs, and their
+figures here are moved by those 50 ps. The full build's ``agt_perm`` was
+timed with the 200 ps step and missed it by 12.1 ps on ``slot_free_o``, which
+gives +37.9 ps with 250 ps. No other full build unit has been timed with its
+budgets.
 
 ================  ======  ==============================================  ======
 Design            Run     Tightest budgeted path                          Slack
@@ -306,7 +313,7 @@ agt_strm          +116.1  ``wr_req_ready_i`` to the unpack gearbox        +116.1
 agt_cmd           +32.2   ``open_o[71]`` register to ``open_o[72]``       +59.9
 agt_param         +60.5   ``acquire_valid_i`` to ``g_slot[13].epoch[4]``  +60.5
 agt_csr           +458.5  ``u_ctx/clear_ctx_o[0]`` to ``kill_ctx_o[0]``   +458.5
-agt_ntt_ring      +294.0  ``slot_free_i`` to ``credit_q[4]``              +294.0
+agt_ntt_ring      +244.0  ``slot_free_i`` to ``credit_q[4]``              +244.0
 agt_bconv_intake  +750.5  ``task_valid_i[1]`` to ``task_ready_o[1]``      +750.5
 ================  ======  ==============================================  ======
 

@@ -28,5 +28,5 @@ set_output_delay -max 900 -clock core_clock $command_out
 set_output_delay -min 50 -clock core_clock $command_out
 
 set command_ready [get_ports {cmd_ready_i whdr_ready_i slot_free_i}]
-set_input_delay -max 1950 -clock core_clock {*}$port_reference $command_ready
+set_input_delay -max 2000 -clock core_clock {*}$port_reference $command_ready
 set_input_delay -min 50 -clock core_clock {*}$port_reference $command_ready

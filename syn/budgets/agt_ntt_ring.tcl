@@ -11,5 +11,5 @@ set_output_delay -min 50 -clock core_clock $ready_ports
 
 # The write slot's release comes from agt_perm's grant path
 set slot_free [get_ports slot_free_i]
-set_input_delay -max 1950 -clock core_clock {*}$port_reference $slot_free
+set_input_delay -max 2000 -clock core_clock {*}$port_reference $slot_free
 set_input_delay -min 50 -clock core_clock {*}$port_reference $slot_free

@@ -14,7 +14,7 @@ set_input_delay -max 1750 -clock core_clock {*}$port_reference $grant_ports
 set_input_delay -min 50 -clock core_clock {*}$port_reference $grant_ports
 
 set ready_ports [get_ports {cmd_ready_o whdr_ready_o slot_free_o}]
-set_output_delay -max 550 -clock core_clock $ready_ports
+set_output_delay -max 500 -clock core_clock $ready_ports
 set_output_delay -min 50 -clock core_clock $ready_ports
 
 # Addresses and headers
