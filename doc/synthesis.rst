@@ -278,8 +278,10 @@ Step of the NTT chain                      Budget               Used (small)  Sl
 
 Addresses and headers are not part of the handshake, but they pass through
 ``agt_perm`` in the same cycle. ``agt_ntt`` sends ``cmd_o`` and ``whdr_o`` by
-1,600 ps, ``agt_perm`` hands them on by 1,800 ps, and ``agt_spad`` takes
-every client's ``rd_req_i`` and ``wr_req_i`` at 1,800 ps.
+1,600 ps, ``agt_perm`` hands them on by 1,760 ps, and ``agt_spad`` takes
+every client's ``rd_req_i`` and ``wr_req_i`` at 1,760 ps. The full build's
+``agt_spad`` needs 723 ps from a request to its partition check
+(``rd1_ok_q``), and missed 1,800 ps by 17.0 ps.
 
 Three ports leave the ordinary split because their measured arrival does
 not fit it. ``agt_cmd``'s ``open_o`` arrives at about 640 ps and ``agt_alu``'s

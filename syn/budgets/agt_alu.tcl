@@ -15,7 +15,7 @@ set_output_delay -max 1350 -clock core_clock $request_valid
 set_output_delay -min 50 -clock core_clock $request_valid
 
 set request_out [get_ports {rd_req_o wr_req_o}]
-set_output_delay -max 700 -clock core_clock $request_out
+set_output_delay -max 740 -clock core_clock $request_out
 set_output_delay -min 50 -clock core_clock $request_out
 
 set grant_ports [get_ports {rd_req_ready_i wr_req_ready_i}]

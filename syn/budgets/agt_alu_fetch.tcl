@@ -6,7 +6,7 @@ set_output_delay -max 1350 -clock core_clock $request_valid
 set_output_delay -min 50 -clock core_clock $request_valid
 
 set request_out [get_ports rd_req_o]
-set_output_delay -max 700 -clock core_clock $request_out
+set_output_delay -max 740 -clock core_clock $request_out
 set_output_delay -min 50 -clock core_clock $request_out
 
 set pull_valid [get_ports pull_valid_o]

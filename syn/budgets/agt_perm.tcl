@@ -23,7 +23,7 @@ set_input_delay -max 1600 -clock core_clock {*}$port_reference $payload_in
 set_input_delay -min 50 -clock core_clock {*}$port_reference $payload_in
 
 set payload_out [get_ports {rd_req_o wr_req_o}]
-set_output_delay -max 700 -clock core_clock $payload_out
+set_output_delay -max 740 -clock core_clock $payload_out
 set_output_delay -min 50 -clock core_clock $payload_out
 
 # Blocks into the butterfly ring

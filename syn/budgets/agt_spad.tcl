@@ -7,7 +7,7 @@ set_input_delay -min 50 -clock core_clock {*}$port_reference $valid_ports
 
 # The NTT client's request passes through agt_perm in the same cycle
 set request_ports [get_ports {rd_req_i wr_req_i}]
-set_input_delay -max 1800 -clock core_clock {*}$port_reference $request_ports
+set_input_delay -max 1760 -clock core_clock {*}$port_reference $request_ports
 set_input_delay -min 50 -clock core_clock {*}$port_reference $request_ports
 
 set ready_ports [get_ports {rd_req_ready_o wr_req_ready_o}]
