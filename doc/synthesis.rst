@@ -295,8 +295,8 @@ placement. The Run column is the run's worst slack in picoseconds, and the
 last column is the tightest path that starts or ends at a budgeted port.
 ``agt_cmd``'s worst path is an internal one (``u_slots/slot_o[572]`` to
 ``u_pass/pass_q[269]``). The return step of the NTT chain grew from 200 to
-250 ps after the ``agt_perm``, ``agt_ntt`` and ``agt_ntt_ring`` runs, and their
-figures here are moved by those 50 ps. The full build's ``agt_perm`` was
+250 ps and the request payload moved from 1,800 to 1,760 ps after these runs,
+and the figures here are moved by the same amounts. The full build's ``agt_perm`` was
 timed with the 200 ps step and missed it by 12.1 ps on ``slot_free_o``, which
 gives +37.9 ps with 250 ps. No other full build unit has been timed with its
 budgets.
