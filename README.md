@@ -95,6 +95,7 @@ the registers through the header `include/agt_regs.h`.
 | `make synth`, `make synth-unit` | Synthesis and slow-corner timing on ASAP7, units and datapath lanes |
 | `make pnr` | Layout of every planned unit of both builds through the stock OpenROAD flow on ASAP7. It starts only the runs whose record in `syn/pnr_runs.tsv` is missing or stale, by memory, records each, and fails on a missing, stale or failed record |
 | `make pnr-plan`, `make pnr-unit UNIT=<module> BUILD=small\|full\|layout [FORM=<form>]` | The runs `make pnr` would start, and one layout run whatever its record |
+| `make comb-ports` | Every combinational path from an input to an output port of each timed design, failing where the design's budget file in `syn/budgets` does not cover it (outside CI) |
 | `make netlist-check` | The reduced build's RTL and then its netlist: one NTT job in Verilator and a reset from X in Icarus |
 | `make format`, `make clean` | Verible formatting of `rtl/`, and removal of `build/` |
 
@@ -150,125 +151,55 @@ Verification plan and Synthesis and timing documents give these runs in full.
 
 ## Known issues
 
-- KEYSWITCH meets 70% with 0.3 points to spare (70.3%), on the RTL before the stream withdrawal at
-  abort, which does not act in that run. Beside one NTT context it reaches 68.8% (no target of its own).
-- Spare input buffers (rule 1), spreading of two-stream passes (rule 6) and waits per accumulator limb
-  are not built, so the RTL still differs from the streaming schedule. The budget gives them about 1
-  point together. `ksw_spread` (make unit-long) is an expected failure (Key switching, section
-  Differences from the streaming schedule).
-- The RTL runs 4.1% above its form's budget, mostly in ModDown 1, because MOUT threads keep their
-  buffers through two passes, which the budget does not model (Key switching, section Measured rate).
-- The small build's KEYSWITCH beside NTT jobs was not measured on the present RTL, because the run was
-  stopped to free the machine.
-- Mutant rows M150 to M157 on the thread slots and the held transforms are all killed, M151 and M154
-  only since test_ksw_unit gained its late-group cases. No mutant was drawn on the stream withdrawal at
-  abort in agt_strm.
-- The key-switch budget at 400 cycles of latency (about 55.3%) is an estimate, because pass read
-  streams were never measured at 400 cycles.
-- A context running NTT jobs beside a KEYSWITCH loses 81.0% of its rate (full build), because the
-  KEYSWITCH keeps agt_ntt busy. There is no target for it.
-- NTT utilization at N = 2^12 (full build) is 85.2% forward and 83.3% inverse, against 90% for use
-  case 1, because the first limb's root squares and the in-order ring exit bound it near 89.5% and
-  87.3% (Transform datapath, section Limits).
-- A single 8-limb NTT job of the small build reaches 89.4% and 87.3%, because one job cannot hide its
-  first load and last store. `test_ntt_rate_target` is an expected failure, and its full-build
-  form passes unexpectedly.
-- agt_twid's twelve-set queue, table rounds on the product lanes and forwarded squares came after
-  the review of the four limb contexts and have not been reviewed (Transform datapath, section Limits).
-- A BCONV of 19 limbs takes 6,912 of 7,296 rows, so the other contexts lose 81.2% (small) and 65.5%
-  (full) while it waits and runs, and 43.6% and 15.1% beside a 7-limb job. The long-form checks
-  are expected failures, and the sliced job runs 18% slower than unsliced, because its last slice
-  holds 3 limbs (Tenants under load, section Results).
-- The dispatcher's transform rule slows contexts that send only transforms while other opcodes wait
-  (230,120 cycles instead of 136,665, small build).
-- Use case 1 with every job slot busy gains only 1.95 times (full) and 1.15 times (small) over one
-  context at a time, because pass stream openings wait for landing slots (Verification plan,
-  section Use case 1 in every job slot).
-- ADD and MUL jobs of 8 limbs reach 82.4% of the read bound (80.2% at 200 cycles). We suspect the ALU
-  loses scratchpad reads to the packer and unpacker, unconfirmed (Memory streaming, section Load streams).
-- Two pass read streams in step reach 78.1% of the small build's port, because their caps of 7
-  blocks cover only about 224 cycles of data.
-- The prefetch miss queues hold two misses and drop the rest (2,780 on the small key switch), because
-  16 entries gained only 0.1% (Memory streaming, section Prefetch miss queues).
-- `make pnr` fails. About 40 of its 98 runs have never been laid out, and every record is stale on this
-  commit, because the records' digest covers all of `agt_pkg` and its reduced and layout
-  configurations changed after the runs (Synthesis and timing, section Layout results).
-- Full `agt_bconv_wbuf` (global routing congestion on a 360 um die), small `agt_cmd_ring` (routing
-  congestion) and both `agt_cmd_issue` runs (router memory on a 110 um die) have not routed, after two
-  attempts each for the wbuf and issue runs (Synthesis and timing, section Layout results).
-- `agt_perm_auto_tag` is over the cell limit in both builds (378,938 and 92,277 cells) and has no
-  layout form yet.
-- Eight full-build submodules have more ports than the default floorplan's pin positions and no die
-  of their own yet, and several planned runs use module defaults rather than instance parameters.
-- A lane array's layout form uses register shells for its lanes, which do not show the lane's area or
-  the wires across it (Synthesis and timing, section Layout).
-- The small-build top level is not timed to sign-off, because OpenROAD's repair was stopped at 9.9 GB
-  and OpenSTA without buffer trees (-3,180 ps on high-fanout nets) says nothing of the logic
-  (Synthesis and timing, section Small build whole).
-- `make netlist-check` fails on the netlist, because the reduced netlist (1,701,546 cells) runs Icarus
-  and Verilator out of a 9 GB cap while compiling, and the row cannot be narrower than 32 butterflies
-  without a new row packing in agt_strm. Its RTL passes the NTT job and the reset from X, and the
-  RTL reset check runs on Yosys's elaboration (Synthesis and timing, section Netlist checks).
-- Synthesis timing is before placement with the lanes boxed. agt_bconv's factor_q and
-  agt_twid_derive's power array stay in flip-flops, because they are accessed at several indices a
-  cycle, and agt_bconv's factor check and accumulate stage were never synthesized.
-- agt_strm has only +11 ps before placement, in the load stream request logic (Synthesis and timing,
-  section Ready path of agt_strm). Each load stream takes 16,667 cells, because of its queued load and
-  per-port limits.
-- agt_strm_share is proved equal by eqy to its adder-tree form only, because eqy left its earlier
-  serial sum undecided after 27 minutes.
-- The strike tests at a slice boundary and behind held special-limb writes have not run, because each
-  needs several KEYSWITCH runs at the largest N.
-- `make ksw-largest` last passed on commit 14da128, before the phase steps and the thread slots, and
-  has not run on the present RTL, because one shape takes over an hour on two threads.
-- The full build's `make ksw-long` forms have not run on the present RTL, except the short overlap
-  and ops tests and the new strikes at the last passes. Its KEYSWITCH schedule tests ran on the
-  model only. The small build's long strike forms (slices, held writes) ran on the earlier RTL only.
-- The whole mutant table has not run on the present tree (103 rows are stale), and M99 is proved
-  equivalent on the small build only, because the full build's induction step did not finish.
-- The tenant figures predate the KEYSWITCH streaming form, so the KEYSWITCH load ran the staged form.
-  The full build's kill-at-commit and overlap tests were stopped unfinished, and ksw_beside_ntt's
-  loss was not read again.
-- No top-level test kills an NTT job while agt_ntt holds four limbs, where the stop bound is largest
-  (Interface specification, section Stop time).
-- A fault or kill ends a job only after its queued unit tasks finish, so a stop can take about
-  186,880 cycles before the memory term (Interface specification, section Stop time).
-- Table values that agt_bconv does not multiply by are not checked against their modulus, so a bad
-  one gives wrong results with no fault (Interface specification, sections BCONV and KEYSWITCH).
-- The model commits a slot at the status write's data, a few cycles after the job end that the
-  specification gives, so a register read in that gap could disagree. short_job_behind_commit
-  passes on both builds.
-- The destination contents of a job that faults with READ or WRITE are not specified, so the tests
-  leave them out of the memory comparison.
-- The model does not predict ECC, BOUNDS or workspace WRITE faults, so the mid-job fault tests set
-  the expected cause themselves.
-- test_ksw_unit checks control order, not data, from the Architecture document's task rows. The
-  overlap kill and key-error tests trigger on key reads only, inside the window rather than at its end.
-- The other context's loss in the mid-job KEYSWITCH fault tests swings from -50% to 26% over a few
-  thousand cycles, because such a window holds one to three of its jobs.
-- No top-level test aims a store behind a pass write stream. The agt_strm unit test does, and
-  `make uc1-rate` counts the waits.
-- No test uses a key above 455 limbs, where the overlap check once truncated the operand length.
-- agt_strm departs from the model-checked lookup pipeline in three ways that were not
-  model-checked again (Memory streaming, section Lookup pipeline).
-- agt_strm test T7 is an expected failure, because its fill cannot reach a full port through the
-  unit's ports. kill_second_load times some aborts from an earlier run, so they can drift.
-- late_ecc_store and late_ecc_units also pass without the scratchpad busy flag, so an assertion in
-  agt_cmd_seq checks the order. The eviction test reproduces the fixed eviction race on the small build only.
+- KEYSWITCH meets 70% with 0.3 points to spare (70.3%); beside one NTT context it reaches 68.8%, and that context loses 81.0% of its rate, because the key switch keeps agt_ntt busy (no target for either).
+- Spare input buffers (rule 1), spreading of two-stream passes (rule 6) and waits per accumulator limb are not built, worth about 1 point in the budget; `ksw_spread` (make unit-long) is an expected failure.
+- The RTL runs 4.1% above its form's budget, mostly in ModDown 1, because MOUT threads keep their buffers through two passes, which the budget does not model.
+- The key-switch budget at 400 cycles of latency (about 55.3%) is an estimate, because pass read streams were never measured at 400 cycles.
+- NTT utilization at N = 2^12 (full build) is 85.2% forward and 83.3% inverse, because the first limb's root squares and the in-order ring exit bound it near 89.5% and 87.3%.
+- A single 8-limb NTT job of the small build reaches 89.4% and 87.3%, because one job cannot hide its first load and last store; `test_ntt_rate_target` is an expected failure, and its full form passes unexpectedly.
+- agt_twid's twelve-set queue, table rounds on the product lanes and forwarded squares have had no second reader, because they came after the review of the four limb contexts.
+- A BCONV of 19 limbs takes 6,912 of 7,296 rows, so other contexts lose 81.2% (small) and 65.5% (full) while it waits and runs (43.6% and 15.1% beside a 7-limb job); these long checks are expected failures, and a sliced BCONV runs 18% slower because its last slice holds 3 limbs.
+- The dispatcher's transform rule slows contexts that send only transforms while other opcodes wait (230,120 cycles instead of 136,665, small build).
+- Use case 1 with every job slot busy gains only 1.95 times (full) and 1.15 times (small), because pass stream openings wait for landing slots.
+- ADD and MUL jobs of 8 limbs reach 82.4% of the read bound; the loss of scratchpad reads to the packer and unpacker is suspected, not confirmed.
+- Two pass read streams in step reach 78.1% of the small build's port, because their caps of 7 blocks cover only about 224 cycles of data.
+- The prefetch miss queues hold two misses and drop the rest (2,780 on the small key switch), because 16 entries gained only 0.1%.
+- `make pnr` fails: the records made before the post-CTS script applied the budget files are stale, and about 40 of the 98 runs have never been laid out.
+- Full `agt_bconv_wbuf` (congestion on 360 um), small `agt_cmd_ring` (congestion) and both `agt_cmd_issue` runs (router memory on 110 um) have not routed, after two attempts for the wbuf and issue runs.
+- `agt_perm_auto_tag` is over the cell limit in both builds (378,938 and 92,277 cells) and has no layout form yet.
+- Eight full-build submodules have more ports than the default floorplan's pin positions and no die of their own, and several planned runs use module defaults rather than instance parameters.
+- A lane array's layout form uses register shells for its lanes, which do not show the lane's area or the wires across it.
+- `make comb-ports` fails on 58 submodule runs of `make pnr`, whose combinational paths to sibling submodules of the same unit have no budget file yet; every unit and lane passes.
+- The handshake budgets were timed before placement on the small build (and agt_spad and agt_perm on the full build); agt_alu_fetch and the last budget changes of agt_perm and agt_spad were not timed.
+- The small-build top level is not timed to sign-off, because OpenROAD's repair was stopped at 9.9 GB and OpenSTA without buffer trees says nothing of the logic.
+- `make netlist-check` fails on the netlist, because the reduced netlist (1,701,546 cells) runs Icarus and Verilator out of a 9 GB cap while compiling; its RTL passes both tests.
+- Synthesis timing is before placement with the lanes boxed; agt_bconv's factor_q and agt_twid_derive's power array stay in flip-flops, and agt_bconv's factor check and accumulate stage were never synthesized.
+- agt_strm had +11 ps before placement in its load stream request logic, and its read port queue, aborted-read withdrawal and `read_busy_o` have not been synthesized.
+- agt_strm_share is proved equal by eqy to its adder-tree form only, because eqy left its serial sum undecided after 27 minutes.
+- `make ksw-largest` last passed on commit 14da128, and the full build's `make ksw-long` forms and the strikes at a slice boundary or behind held writes have not run on the present RTL, because each shape takes an hour or more.
+- The whole mutant table has not run on the present tree, no mutant lies on the new lines of agt_cmd_ring, agt_csr_ctx, agt_strm_rd_port, agt_cmd_seq or agt_bconv_mac, and M99 is proved equivalent on the small build only.
+- The tenant figures predate the KEYSWITCH streaming form, and the full build's kill-at-commit and overlap tenant tests were stopped unfinished.
+- No top-level test kills an NTT job while agt_ntt holds four limbs, where the stop bound is largest.
+- A fault or kill ends a job only after its queued unit tasks finish, so a stop can take about 186,880 cycles before the memory term.
+- Table values that agt_bconv does not multiply by are not checked against their modulus, so a bad one gives wrong results with no fault.
+- The model commits a slot at the status write's data, a few cycles after the job end the specification gives (short_job_behind_commit passes on both builds).
+- The model does not predict ECC, BOUNDS or workspace WRITE faults or the destination of a job faulted by READ or WRITE, so those tests set the cause themselves and leave that memory out of the comparison.
+- The model dispatches a job at its doorbell and ends it when its status B is queued, so the kill tests kill only jobs that have begun reading and keep the B channel unpaused around status writes.
+- The full build's read_error_drain, keyswitch_port_stall and bconv_factor_field also pass on the RTL before their mends, so on those the mends are shown by the agt_cmd, agt_strm and agt_bconv unit tests.
+- agt_strm_wr_port may have two writes of one block outstanding (read from the code, not tested); the read port waits for both B responses.
+- The agt_strm unit bench checks a read behind a write at the AR handshake, so it would blame an address that was valid before the AW.
+- test_ksw_unit checks control order, not data, and the overlap kill and key-error tests trigger on key reads only.
+- The other context's loss in the mid-job KEYSWITCH fault tests swings from -50% to 26%, because such a window holds one to three of its jobs.
+- No top-level test aims a store behind a pass write stream (the agt_strm unit test does), and none uses a key above 455 limbs.
+- agt_strm departs from the model-checked lookup pipeline in four ways, the AR queue among them, that were not model-checked again.
+- agt_strm test T7 is an expected failure, because its fill cannot reach a full port through the unit's ports, and kill_second_load times some aborts from an earlier run, so they can drift.
+- late_ecc_store and late_ecc_units also pass without the scratchpad busy flag, so an assertion in agt_cmd_seq checks the order, and the eviction race test reproduces on the small build only.
 - CI elaborates only the small build, because Yosys takes over half an hour on the full build.
-- CI on two cores was last measured at 50 minutes on commit dc2fa40, before many of the present
-  per-landing tests. The present tree (21 minutes on 8 cores) has not been run on two cores.
-- The kill on a commit's cycle is reached by one of three timed trials, so a change of commit latency
-  can fail `make coverage`.
-- Verilator 5.052 counts a function branch that ends in a return as missed (79 lines in agt_cmd,
-  agt_ntt, agt_alu and agt_perm).
+- The kill on a commit's cycle is reached by one of three timed trials, so a change of commit latency can fail `make coverage`.
+- Verilator 5.052 counts a function branch that ends in a return as missed (79 lines in agt_cmd, agt_ntt, agt_alu and agt_perm).
 - `agt_fifo` drops a push accepted in the same cycle as a flush.
-- The k-induction proofs read unit internals by hierarchical name, and delivery of landed slots is
-  checked in simulation only, because agt_strm is too large to prove (Formal proofs, section Limits).
-- With Verilator's random initial state a submodule's clock or reset can start high, so every
-  testbench drives both low first.
-- agt_strm (648 lines), agt_bconv (615) and agt_cmd_seq (613) are a little past the split guide.
-- The mutant records do not watch bench files outside a test's folder, so a change there needs
-  `make mutants-all`. No mutant lies in `rtl/pkg` or `rtl/top`.
-- pytest-xdist 3.8 ignores `--dist loadgroup` under pytest 9.2, so every unit bench locks its build
-  folder while it runs.
+- The k-induction proofs read unit internals by hierarchical name, and delivery of landed slots is checked in simulation only, because agt_strm is too large to prove.
+- With Verilator's random initial state a submodule's clock or reset can start high, so every testbench drives both low first.
+- agt_strm, agt_strm_rd_port, agt_bconv and agt_cmd_seq are past the split guide of about 600 lines of logic.
+- The mutant records do not watch bench files outside a test's folder, so a change there needs `make mutants-all`, and no mutant lies in `rtl/pkg` or `rtl/top`.
+- pytest-xdist 3.8 ignores `--dist loadgroup` under pytest 9.2, so every unit bench locks its build folder while it runs.
