@@ -102,7 +102,7 @@ the registers through the header `include/agt_regs.h`.
 The Verification plan, section Continuous integration, lists which tests run
 only outside CI and the target that runs each. `make pnr` lays out every unit
 as its submodules from one config and SDC (`syn/config.mk`,
-`syn/constraint.sdc`), because every unit but agt_param is over 40,000 cells,
+`syn/constraint.sdc`, with the port budgets of `syn/budgets`), because every unit but agt_param is over 40,000 cells,
 and agt_csr_ctx at a reduced size (`BUILD=layout`). The Synthesis and timing
 document gives the plan.
 
