@@ -721,6 +721,52 @@ the next job run exactly. A write that completes after the edge must leave
 STATUS at 0x0000 apart from BUSY, and the next job must run exactly without
 another clear. A fault cause with FAULTED clear fails every offset.
 
+AXI order at aborts
+~~~~~~~~~~~~~~~~~~~
+
+Every top-level test runs an AXI order monitor in ``dv/tests/agt_env.py``. It
+samples the AR, AW and B handshakes of every port and fails a read whose first
+ARVALID comes after the first AWVALID of a write overlapping its bytes and
+before that write's B, and an ARADDR that changes while ARVALID is held.
+``dv/tests/axi_order_tests.py`` runs from ``test_top_<build>_axi_order.py`` on
+both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it runs
+   * - read_error_drain
+     - PF_MODE 2, 12 rounds of an ADD of one to three limbs with SLVERR on
+       every beat of ADDR1's first block, read latency 15 to 33 cycles with
+       interleaved, out-of-order beats and ARREADY high 61% of the time, NTT
+       and MUL jobs of two other contexts alongside. The job must end READ
+       with FAULT_ADDR at ADDR1, every read of its operands must have its
+       last beat before the status AW, and the other results must be exact.
+   * - kill_reads_in_flight, kill_between_streams
+     - Kills of ADD and NTT jobs with 3 to 9 reads outstanding, and at six
+       points spread over a clean run's read span. Each must end killed with
+       the same drain check, no new read of the job later than 16 cycles
+       after the CTRL.KILL write, and the job then runs exactly.
+   * - kill_in_ar_stall
+     - NTT and MAC jobs of four limbs with ARREADY low for 300 cycles and the
+       kill completing 51 cycles into the stall. No read of the job may be
+       presented after the stall apart from one already valid.
+   * - keyswitch_port_stall
+     - KEYSWITCH with l = Q = 6, α = 2, K = 2 and PF_MODE 2 at N = 2^12, with
+       port 0's AR and W stalled 229 of every 635 cycles at four offsets and
+       150 extra cycles of B delay on the other ports, checked by the
+       monitor and by decryption.
+   * - bconv_factor_field
+     - Ten BCONV shapes of 2 to 6 and 17 source limbs into one to three
+       outputs, every factor of one output at 2^36 - 1 or at p_j. The job
+       must end FIELD with FAULT_ADDR zero and no design assertion, and the
+       next job and the other context must be exact.
+
+The monitor's own rule is checked by ``test_monitor_rule``, a plain pytest
+that feeds it handshakes by hand.
+
 Key switching jobs
 ~~~~~~~~~~~~~~~~~~
 
