@@ -788,10 +788,11 @@ The registers follow the B response after a fixed number of cycles. Figures
 below count from the rising edge at which the event is sampled, here the B
 handshake, to the edge that samples the first cycle of a read's access phase.
 A read placed at the figure or later returns the new value, and one placed
-earlier returns the old value. The STATUS flags are taken two cycles into the
-read, so their figure is negative. The same table gives a FETCH fault,
-counted from the R beat that carries the error, and the end of a kill,
-counted from the B handshake of the killed job's status write.
+earlier returns the old value. STATUS, TAIL and the fault record are sampled
+in one cycle of the read, and FAULT_CAUSE and FAULT_ADDR change together with
+STATUS.FAULTED. The same table gives a FETCH fault, counted from the R beat
+that carries the error, and the end of a kill, counted from the B handshake of
+the killed job's status write.
 
 .. list-table:: Register timing in cycles
    :header-rows: 1
@@ -802,17 +803,17 @@ counted from the B handshake of the killed job's status write.
      - FETCH fault
      - End of a kill
    * - STATUS.BUSY
-     - -1
+     - 0
      - unchanged
-     - -1
+     - 0
    * - STATUS.FAULTED
-     - -1 (set by a fault)
-     - -1
-     - 0 (cleared)
+     - 0 (set by a fault)
+     - 1
+     - 1 (cleared)
    * - STATUS.KILLING
      - unchanged
      - unchanged
-     - 0
+     - 1
    * - STATUS.FAULT_CAUSE, FAULT_ADDR_LO, FAULT_ADDR_HI
      - 0
      - 1
@@ -820,7 +821,7 @@ counted from the B handshake of the killed job's status write.
    * - HEAD
      - 1
      - unchanged
-     - 2
+     - 1 (old value plus one), 2 (zero)
    * - TAIL
      - unchanged
      - unchanged
@@ -830,7 +831,7 @@ counted from the B handshake of the killed job's status write.
      - 3
      - 3
    * - COMPLETIONS
-     - 2
+     - 0
      - unchanged
      - unchanged
    * - CTRL.ENABLE
@@ -914,7 +915,8 @@ stays valid until ARREADY, as AXI requires, and every other read of the job
 that waits for the port is withdrawn without an AR. A kill
 of an idle context with no fetch in flight, and no event of another context
 recorded ahead of it, ends one cycle after that edge, so every read that
-follows the write returns the killed state.
+follows the write returns the killed state. ``ctx_irq_o`` is then first
+sampled high three edges after that edge.
 
 Other contexts are not affected by a fault or a kill.
 
@@ -1128,17 +1130,22 @@ Concurrency
    * - An event that sets an IRQ_STATUS bit and a write of one that clears it
      - The bit stays set.
    * - A fault and CTRL.CLEAR_FAULT in one cycle
-     - The fault is recorded and the context stays faulted.
+     - The fault is recorded and the context stays faulted. The fault's
+       cycle ends at the edge two before the first edge that samples
+       ``ctx_irq_o`` high, which is one edge after the B handshake of a
+       faulted job's status write and two after the R beat that fails a
+       descriptor fetch. A CTRL write whose PREADY is sampled at that edge
+       or earlier leaves the context faulted, and one sampled later clears
+       FAULTED, FAULT_CAUSE and FAULT_ADDR.
    * - The end of a kill and a CTRL write setting ENABLE in one cycle
      - ENABLE is cleared.
    * - A TAIL or RING_BASE write near the end of a kill
      - A TAIL write is refused until STATUS.KILLING falls. A RING_BASE write
        is refused while ENABLE or BUSY is set, as at any other time, and
-       ENABLE clears one cycle after KILLING falls. The register then agrees
-       with the answer. It holds the written value if the write was accepted,
-       and otherwise zero for TAIL and the old value for RING_BASE.
-   * - A COMPLETIONS read in the cycle a job ends
-     - The read may return the count before or after that job.
+       ENABLE clears after KILLING falls (see Register timing in cycles).
+       The register then agrees with the answer. It holds the written value
+       if the write was accepted, and otherwise zero for TAIL and the old
+       value for RING_BASE.
    * - Several slots become ready to commit together
      - They commit one per cycle in round-robin order.
    * - Two jobs write the same block
