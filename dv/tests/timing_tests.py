@@ -17,18 +17,19 @@ OPERAND_SPAN = 4 * limb_bytes(12)
 # Register timing of the Interface specification, section Job completion: the
 # first read, counted from the event's edge to the edge that samples the read's
 # first access cycle, that returns the new value
-B_BUSY = -1
-B_FAULTED = -1
+B_BUSY = 0
+B_FAULTED = 0
 B_FAULT_RECORD = 0
 B_HEAD = 1
 B_IRQ_STATUS = 2
-B_COMPLETIONS = 2
+B_COMPLETIONS = 0
 B_IRQ_LINE = 3
-FETCH_FAULTED = -1
+FETCH_FAULTED = 1
 FETCH_RECORD = 1
 FETCH_IRQ_STATUS = 3
 FETCH_IRQ_LINE = 4
-KILL_KILLING = 0
+KILL_BUSY = 0
+KILL_KILLING = 1
 KILL_TAIL = 1
 KILL_HEAD = 2
 KILL_CTRL = 3
@@ -308,6 +309,7 @@ async def kill_timing(dut):
     operands = [(region(index), region(index) + OPERAND_SPAN) for index in (4, 5, 6)]
     checks = [
         ("HEAD", b.CTX_HEAD, 4, lambda data: data == 0, KILL_HEAD),
+        ("STATUS.BUSY", b.CTX_STATUS, 6, lambda data: not data & 1, KILL_BUSY),
         ("STATUS.KILLING", b.CTX_STATUS, 6, lambda data: not data & 4, KILL_KILLING),
         ("CTRL.ENABLE", b.CTX_CTRL, 4, lambda data: not data & 1, KILL_CTRL),
         ("TAIL", b.CTX_TAIL, 6, lambda data: data == 0, KILL_TAIL),

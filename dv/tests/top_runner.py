@@ -39,12 +39,7 @@ SIM_THREADS = int(os.environ.get("AGT_SIM_THREADS", "1") or "1")
 THREAD_ARGS = ["--threads", str(SIM_THREADS)] if SIM_THREADS > 1 else []
 
 # Tests that fail on the current RTL, by build, with the reason
-_FIRST_COMPLETION = ("a COMPLETIONS read placed 0 or 1 cycles after the B of a context's first "
-                     "job meets the count RAM's write and returns its unwritten word")
-KNOWN_ISSUES = {
-    ("small", "first_completion_read"): _FIRST_COMPLETION,
-    ("full", "first_completion_read"): _FIRST_COMPLETION,
-}
+KNOWN_ISSUES = {}
 
 NTT_RATE_TARGET = 0.90
 
