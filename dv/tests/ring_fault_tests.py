@@ -21,6 +21,11 @@ JOB_CYCLES = 40000
 # The held transfer is released this many cycles after it reaches the memory
 RELEASE_LEAD = 40
 OFFSETS = range(-3, 6)
+
+# The fault's own cycle, counted from the first edge that samples ctx_irq_o high
+# (Interface specification, section Concurrency)
+FAULT_FROM_LINE = -2
+
 RACE_CTX = 1
 
 
@@ -154,11 +159,11 @@ async def doorbell_job_pending(dut):
 # CLEAR_FAULT against a context fault
 
 async def irq_rise(env, ctx, budget):
-    """The edge at which the context's interrupt line rises, None if it never does."""
+    """The first edge that samples the context's interrupt line high, None if none does."""
     for _ in range(budget):
         await FallingEdge(env.dut.clk_i)
         if int(env.dut.ctx_irq_o.value) >> ctx & 1:
-            return env.cycle - 1
+            return env.cycle
     return None
 
 
@@ -171,7 +176,7 @@ async def clear_trial(env, kind, params, requests, trial, setup_at):
     """One fault met by ENABLE | CLEAR_FAULT at the setup cycle that setup_at(release) gives.
 
     Returns the cycles of the release, the write's setup and completing edges and the
-    fault edge, or None if the trial could not get that far.
+    fault's cycle, or None if the trial could not get that far.
     """
     ctx = RACE_CTX
     base = ring_base(ctx)
@@ -214,19 +219,20 @@ async def clear_trial(env, kind, params, requests, trial, setup_at):
     setup = setup_at(release)
     complete, pslverr = await env.write_at(b.ctx_reg(ctx, b.CTX_CTRL),
                                            b.CTRL_ENABLE | b.CTRL_CLEAR_FAULT, setup)
-    edge = await rise
+    line = await rise
     if failing is not None:
         await failing
     label = f"{kind} trial {trial}"
     if pslverr:
         env.error(f"{label}: CTRL write answered with PSLVERR")
-    if edge is None:
+    if line is None:
         env.error(f"{label}: IRQ_STATUS.FAULT never rose")
         return None
-    offset = complete - edge
-    label = f"{label}, clear {offset:+d} cycles from the fault edge"
+    fault_cycle = line + FAULT_FROM_LINE
+    offset = complete - fault_cycle
+    label = f"{label}, clear {offset:+d} cycles from the fault's cycle"
 
-    # A clear at or before the edge that records the fault leaves it recorded
+    # A clear completing at or before the fault's cycle leaves the fault recorded
     cleared = offset > 0
     env.model.apb_write(b.ctx_reg(ctx, b.CTX_CTRL),
                         b.CTRL_ENABLE | (b.CTRL_CLEAR_FAULT if cleared else 0))
@@ -238,9 +244,9 @@ async def clear_trial(env, kind, params, requests, trial, setup_at):
     if status & ~STATUS_BUSY != expected:
         env.error(f"{label}: STATUS expected 0x{expected:04x} seen 0x{status:04x}")
     env.log.info("%s: STATUS 0x%04x", label, status)
-    result = {"release": release, "setup": setup, "complete": complete, "edge": edge}
+    result = {"release": release, "setup": setup, "complete": complete, "fault": fault_cycle}
     if not cleared:
-        if not await expect_quiet(env, requests, edge + 2, label):
+        if not await expect_quiet(env, requests, line + 1, label):
             # The next job ran behind the model's back, so we leave what it wrote out of
             # the memory check and let the next trial's reset bring the two together
             env.model.ignore += [(destination, destination + limb_bytes(12)),
@@ -259,19 +265,19 @@ async def clear_sweep(dut, kind, seed):
     env.place_limbs(region(0), random_limbs(rng_for(env, seed), params, 1))
     requests = Requests(env)
 
-    # A first run, cleared long after the fault, gives the fault edge and the write's
+    # A first run, cleared long after the fault, gives the fault's cycle and the write's
     # latency, and we aim every later write from them
     result = await clear_trial(env, kind, params, requests, 0, lambda release: release + 200)
     assert result is not None, env.errors[:4]
     timing = result
-    env.log.info("%s: fault edge %d cycles after the release, write takes %d cycles", kind,
-                 timing["edge"] - timing["release"], timing["complete"] - timing["setup"])
+    env.log.info("%s: fault %d cycles after the release, write takes %d cycles", kind,
+                 timing["fault"] - timing["release"], timing["complete"] - timing["setup"])
 
     reached = set()
     trial = 1
     for offset in OFFSETS:
         for _attempt in range(3):
-            delay = timing["edge"] - timing["release"]
+            delay = timing["fault"] - timing["release"]
             latency = timing["complete"] - timing["setup"]
             result = await clear_trial(
                 env, kind, params, requests, trial,
@@ -280,8 +286,8 @@ async def clear_sweep(dut, kind, seed):
             if result is None:
                 break
             timing = result
-            reached.add(result["complete"] - result["edge"])
-            if result["complete"] - result["edge"] == offset:
+            reached.add(result["complete"] - result["fault"])
+            if result["complete"] - result["fault"] == offset:
                 break
     missed = sorted(set(OFFSETS) - reached)
     if missed:
