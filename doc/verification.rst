@@ -705,21 +705,35 @@ cycle for cycle.
    * - clear_fault_status_b
      - A job failing FIELD, with an NTT job behind it, whose status B is held
        and released 40 cycles after the AW. A CTRL write of ENABLE |
-       CLEAR_FAULT completes at each edge from 3 before to 5 after the edge
-       at which ``ctx_irq_o`` (IRQ_STATUS.FAULT) rises. A first run cleared
-       200 cycles late gives the two latencies the later writes are aimed
+       CLEAR_FAULT completes at each edge from 3 before to 5 after the
+       fault's cycle, which the Interface specification puts two edges
+       before the first edge that samples ``ctx_irq_o`` high. A first run
+       cleared 200 cycles late gives the latencies the later writes are aimed
        with, and each offset is retried until it is reached.
    * - clear_fault_fetch_error
      - The same sweep against a descriptor fetch that is held and answered
        with SLVERR. The descriptor is fetched again once the fault is
        cleared.
 
-In both sweeps a write that completes at or before the fault's edge must
+In both sweeps a write that completes at or before the fault's cycle must
 leave the context faulted (STATUS 0x0202 or 0x0A02, with the fault address)
 and with no AXI request for 2000 cycles, and a second CLEAR_FAULT then lets
-the next job run exactly. A write that completes after the edge must leave
+the next job run exactly. A write that completes after it must leave
 STATUS at 0x0000 apart from BUSY, and the next job must run exactly without
 another clear. A fault cause with FAULTED clear fails every offset.
+
+Register timing
+~~~~~~~~~~~~~~~
+
+``dv/tests/timing_tests.py`` runs from ``test_top_<build>_timing.py`` on both
+builds and checks the Interface specification's register timing table at the
+ports. Each test places an APB read at every cycle around an event (a status
+write's B, a FETCH error beat, a DOORBELL fault, the end of a kill) and
+requires the old value before the table's figure and the new one from it on,
+and the first edge that samples ``ctx_irq_o`` high at its figure. kill_timing
+also requires the killed job's last request within 4 cycles of the CTRL.KILL
+write, and first_completion_read places COMPLETIONS reads 0 and 1 cycles
+after a context's first B.
 
 AXI order at aborts
 ~~~~~~~~~~~~~~~~~~~
