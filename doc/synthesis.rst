@@ -819,8 +819,8 @@ on M2 where the cell pins are reached), so the utilization and density stay at
 40% and 0.60.
 
 The runs below are recorded in ``syn/pnr_runs.tsv`` with the digest of their
-sources, except the three lanes of ``agt_bconv``, which ran in a working copy
-on the commit named and are not in the record file. A record whose sources
+sources. The rows of ``agt_bconv_red_est`` and ``agt_bconv_red_back`` on
+eeb1f43 ran in a working copy and are not in the record file. A record whose sources
 changed since its commit is stale, and ``make pnr`` runs it again. Every run
 counts its input delays from a register's clock pin.
 
@@ -837,7 +837,12 @@ agt_ksw_setup             small  9,781   10,252  1,310  +1171     +42      +1641
 agt_strm_dfetch           small  12,272  12,950  1,752  +887      +54      +1471     +37      0    0         56.3      4.4      98197ee
 agt_ram_1r1w (alu_row)    small  10,281  10,603  1,585  +1205     +65      +1601     +49      0    0         29.8      4.8      90ad8b2
 agt_ram_1r1w (bconv_row)  small  14,918  15,722  2,305  +1138     +68      +1608     +40      0    0         39.4      6.3      90ad8b2
-agt_bconv_mac_lane        both   10,066  10,017  1,273  +689      +62      +1388     +30      0    0         43.7      3.5      ac84e42
+agt_bconv_mac_lane        both   10,066  10,017  1,273  +689      +62      +1388     +30      0    0         18.0      3.6      865acea
+agt_bconv_recip           full   1,089   1,182   151    +1267     +31      +1673     +38      0    0         6.0       1.3      865acea
+agt_ksw_size              full   1,162   1,202   171    +1453     +47      +1758     +38      0    0         4.0       1.3      865acea
+agt_ntt_bfly              full   27,631  27,059  3,731  +341      +39      +1240     +23      0    0         45.4      8.2      865acea
+agt_strm_row_buf          full   1,457   1,541   233    +1502     +36      +1767     +40      0    0         6.4       1.6      865acea
+agt_bconv_intake          small  1,532   2,060   293    +611      +37      +816      +39      0    0         14.2      2.6      48f294f
 agt_bconv_red_est         both   19,338  17,759  2,244  +682      +67      +1355     +32      0    0         27.8      5.3      eeb1f43
 agt_bconv_red_back        both   7,384   5,681   704    +748      +77      +1417     +51      0    0         11.6      2.3      eeb1f43
 ========================  =====  ======  ======  =====  ========  =======  ========  =======  ===  ========  ========  =======  ========
@@ -871,10 +876,10 @@ agt_alu_fetch (shells)    small  23,687   stopped after 6 minutes on shells that
                                           not run again
 ========================  =====  =======  ====================================================================
 
-``make pnr`` as a whole has not been run. On this commit every record is
-stale, because the reduced and layout configurations in ``agt_pkg`` changed
-after the runs, and ``python3 syn/pnr_check.py`` on the 98 runs of
-``PNR_RUNS`` prints no current pass. The 33 earlier passes are recorded with
+``make pnr`` as a whole has not been run. Every record but the small
+``agt_bconv_intake`` is stale, because the post-CTS script now applies the
+budget files again, and the runs on 865acea came before that change. The
+small ``agt_bconv_intake`` ran with its budgets and is current. The 33 earlier passes are recorded with
 an unknown digest. These have never been laid out:
 ``agt_spad_rotate`` (small), ``agt_strm_gearbox``, ``agt_perm_omega``,
 ``agt_spad_bank``, ``agt_alu_store`` and ``agt_strm_rstream`` (full),

@@ -92,7 +92,8 @@ module tb_ksw
     output agt_stream_discard_t               discard_o,
     input  logic                              stream_end_valid_i,
     input  agt_stream_end_t                   stream_end_i,
-    input  logic            [       JOBS-1:0] load_busy_i
+    input  logic            [       JOBS-1:0] load_busy_i,
+    input  logic            [       JOBS-1:0] read_busy_i
 );
 
   // The initial value is the point of this flop, it holds before any reset
@@ -122,6 +123,7 @@ module tb_ksw
       .clear_valid_i     (clear_valid_i),
       .clear_ctx_i       (clear_ctx_i),
       .ctx_state_o       (ctx_state_o),
+      .ctx_tail_o        (),
       .ctx_event_valid_o (ctx_event_valid_o),
       .ctx_event_o       (ctx_event_o),
       .slot_info_i       (slot_info_i),
@@ -193,7 +195,7 @@ module tb_ksw
       .stream_end_valid_i(stream_end_valid_i),
       .stream_end_i      (stream_end_i),
       .load_busy_i       (load_busy_i),
-      .read_busy_i       ('0)
+      .read_busy_i       (read_busy_i)
   );
 
 endmodule

@@ -127,23 +127,23 @@ none was recorded.
 | Same, one 8-limb job from doorbell to status | at least 90% | 90.77% and 90.94% full, 89.36% and 87.32% small (missed) | `make ntt-rate` | earlier RTL |
 | Same, 8 jobs of 8 limbs from 4 contexts | at least 90% | 96.21% full (N = 2^16), 96.9% small (N = 2^14) | `make tenants` | earlier RTL |
 | Same, 8 limbs at N = 2^12 (use case 1's degree) | at least 90% | 85.24% forward, 83.34% inverse full (missed), 97.22% and 96.54% small | `make ntt-rate` | earlier RTL |
-| KEYSWITCH multiplier utilization, N = 2^16, 48 limbs, dnum 3, 200-cycle latency | at least 70% | 70.3%, 1,560,432 cycles, prefetch 100.0%. Budget 73.1% for the RTL's form and 74.8% for the streaming schedule. 48.1% small (no target) | `make ksw-rate`, `make ksw-budget` | e5feb1d |
+| KEYSWITCH multiplier utilization, N = 2^16, 48 limbs, dnum 3, 200-cycle latency | at least 70% | 70.3%, 1,560,432 cycles, prefetch 100.0%. Budget 73.1% for the RTL's form and 74.8% for the streaming schedule. Small (no target): 48.1% in 772,230 cycles, the same as before the stream changes of 9674725, and 44.8% beside one NTT context | `make ksw-rate`, `make ksw-budget` | e5feb1d (full), 9674725 (small) |
 | Use case 1 utilization, N = 2^12, 8 limbs, dnum 3 | reported | 11.8% full and 20.5% small one context at a time, 23.0% and 23.5% with every job slot busy, every result exact and decrypted | `make uc1-rate` | 2b2282d |
 | KEYSWITCH at N = 2^16, l = Q = 48, dnum 1 and 2 | exact | both exact and decrypted, in 3,071,101 and 3,064,861 cycles | `make ksw-largest` | 14da128 |
-| Prefetch efficiency on key-switching streams | at least 90% | 100.0% full (149,400 of 149,405 blocks), 99.6% small, degree at its cap of 16 | `make ksw-rate` | e5feb1d |
+| Prefetch efficiency on key-switching streams | at least 90% | 100.0% full (149,400 of 149,405 blocks), 99.6% small (15,290 of 15,347), degree at its cap of 16 | `make ksw-rate` | e5feb1d (full), 9674725 (small) |
 | Added read traffic over degree one, interleaved short streams | at most 10% | +3.1% full, +1.4% small | `make test` | earlier RTL |
 | Other contexts' loss while a fifth context's slot is rewritten | at most 5% | -0.96% full (a gain), 3.93% small with the load mix. -0.82% and 0.00% with transforms only. -12.25% and 1.70% with a KEYSWITCH load of the earlier staged form | `make tenants` | earlier RTL |
 | Other contexts' loss while three contexts wait on a pending commit | at most 5% | 0.02% full, 0.00% small | `make tenants` | earlier RTL |
 | Other contexts' loss while a large job waits and runs | at most 5% | 65.5% full and 81.2% small for a BCONV of 6,912 rows, 15.1% and 43.6% for a 7-limb job of 4,096 rows (missed) | `make tenants` | earlier RTL |
 | Commit after the drain | N/32 + 200 cycles | 10 cycles at every N of both builds | `make tenants` | earlier RTL |
-| Line and branch coverage of the per-landing tests | 90% per unit, every cover point | every unit met, 97.8% of lines and 98.6% of branches in all, and 25 of 25 cover points | `make coverage` | 0e1ed3d |
+| Line and branch coverage of the per-landing tests | 90% per unit, every cover point | every unit met, 97.8% of lines and 98.6% of branches in all, and every cover point hit | `make coverage` | 9674725 |
 | Mutants | 30 in CI, each killed or proved equivalent, at most two waived | 130 rows, 30 in CI. Every row recorded, all killed except M22, M99 and M102 (proved equivalent) and M13 and M28 (waived) | `make mutants-ci`, `make mutants` | per row in `dv/mutants/runs.tsv` |
 | Formal proofs | pass | every proof passes, unbounded (Formal proofs document) | `make formal` | 0e1ed3d |
 | CI time, `.ci/run` on a clean clone with an empty HOME | about 30 minutes on 8 cores, well inside 120 on 2 | 21 minutes on 8 cores (575 passed, 2 expected failures, 30 mutants killed), not measured on 2 cores (50 minutes on the older commit dc2fa40) | `.ci/run` (`make ci`) | 0e1ed3d |
 | Full build synthesis, sum of the unit runs, slow corner, 2.5 ns | no negative slack | 16,004,203 cells, 5.39 mm², lowest slack +11 ps (agt_strm), before placement | `make synth` | earlier RTL |
 | Small-build top level synthesized whole | no negative slack | 4,778,624 cells and 1.43 mm², not timed to sign-off (missed) | `syn/run.sh agt_top small` | earlier RTL |
 | Butterfly and twiddle lanes after clock tree synthesis | no negative slack | +316 ps and +612 ps | `make synth-unit` | earlier RTL |
-| Layout at 400 MHz, WC and BC | routed, no DRC, no negative slack | 45 distinct runs routed and passed (33 on earlier RTL without a digest, 12 on commits 98197ee to eeb1f43, among them the lane and row-buffer forms), 9 failed, stopped or over the cell limit, about 40 of the 98 planned runs never laid out (missed) | `make pnr` | per run in `syn/pnr_runs.tsv` |
+| Layout at 400 MHz, WC and BC | routed, no DRC, no negative slack | Every record made before the post-CTS script applied the budget files is stale. On the present constraints small agt_bconv_intake passed (+611 ps WC setup, +37 ps hold). Before that change 45 distinct runs had passed (the full butterfly, row buffer, key-switch size, reciprocal and MAC lanes on 865acea), 9 failed, stopped or over the cell limit, and about 40 of the 98 planned runs were never laid out (missed) | `make pnr` | per run in `syn/pnr_runs.tsv` |
 | Netlist of the reduced build, NTT job and reset from X | pass | the reduced RTL passes both; the netlist (1,701,546 cells) runs Icarus and Verilator out of a 9 GB cap while compiling (missed after two attempts) | `make netlist-check` | ea5d442 |
 
 The Transform datapath, Key switching, Memory streaming, Tenants under load,
