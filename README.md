@@ -143,7 +143,7 @@ none was recorded.
 | Full build synthesis, sum of the unit runs, slow corner, 2.5 ns | no negative slack | 16,004,203 cells, 5.39 mm², lowest slack +11 ps (agt_strm), before placement | `make synth` | earlier RTL |
 | Small-build top level synthesized whole | no negative slack | 4,778,624 cells and 1.43 mm², not timed to sign-off (missed) | `syn/run.sh agt_top small` | earlier RTL |
 | Butterfly and twiddle lanes after clock tree synthesis | no negative slack | +316 ps and +612 ps | `make synth-unit` | earlier RTL |
-| Layout at 400 MHz, WC and BC | routed, no DRC, no negative slack | Every record made before the post-CTS script applied the budget files is stale. On the present constraints small agt_bconv_intake passed (+611 ps WC setup, +37 ps hold). Before that change 45 distinct runs had passed (the full butterfly, row buffer, key-switch size, reciprocal and MAC lanes on 865acea), 9 failed, stopped or over the cell limit, and about 40 of the 98 planned runs were never laid out (missed) | `make pnr` | per run in `syn/pnr_runs.tsv` |
+| Layout at 400 MHz, WC and BC | routed, no DRC, no negative slack | Every record made before the post-CTS script applied the budget files is stale. On the present constraints agt_bconv_intake (lowest +564 ps WC setup, +37 ps hold) and agt_cmd_seq_fault passed in both builds and are current. Before that change 45 distinct runs had passed (the full butterfly, row buffer, key-switch size, reciprocal and MAC lanes on 865acea), 9 failed, stopped or over the cell limit, and about 40 of the 98 planned runs were never laid out (missed) | `make pnr` | per run in `syn/pnr_runs.tsv` |
 | Netlist of the reduced build, NTT job and reset from X | pass | the reduced RTL passes both; the netlist (1,701,546 cells) runs Icarus and Verilator out of a 9 GB cap while compiling (missed after two attempts) | `make netlist-check` | ea5d442 |
 
 The Transform datapath, Key switching, Memory streaming, Tenants under load,
@@ -164,7 +164,7 @@ Verification plan and Synthesis and timing documents give these runs in full.
 - ADD and MUL jobs of 8 limbs reach 82.4% of the read bound; the loss of scratchpad reads to the packer and unpacker is suspected, not confirmed.
 - Two pass read streams in step reach 78.1% of the small build's port, because their caps of 7 blocks cover only about 224 cycles of data.
 - The prefetch miss queues hold two misses and drop the rest (2,780 on the small key switch), because 16 entries gained only 0.1%.
-- `make pnr` fails: the records made before the post-CTS script applied the budget files are stale, and about 40 of the 98 runs have never been laid out.
+- `make pnr` fails: the records made before the post-CTS script applied the budget files are stale (4 of 98 are current), and about 40 of the 98 runs have never been laid out.
 - Full `agt_bconv_wbuf` (congestion on 360 um), small `agt_cmd_ring` (congestion) and both `agt_cmd_issue` runs (router memory on 110 um) have not routed, after two attempts for the wbuf and issue runs.
 - `agt_perm_auto_tag` is over the cell limit in both builds (378,938 and 92,277 cells) and has no layout form yet.
 - Eight full-build submodules have more ports than the default floorplan's pin positions and no die of their own, and several planned runs use module defaults rather than instance parameters.
