@@ -1011,10 +1011,8 @@ cycles per phase from a testbench probe of agt_ksw's phase register, and
 prefetch efficiency from counters of prefetched and claimed blocks.
 ``test_ksw_utilization_target`` of the full build fails below 70%.
 
-The figures below were measured on the RTL of commit e5feb1d. The one later
-change to the RTL withdraws a waiting block request at a job's abort and does
-not act in these runs. The small build's run beside NTT jobs was stopped
-unfinished, so that row has no figure on this RTL.
+The figures below were measured on the RTL of commit 48f294f, whose RTL is
+that of the present tree.
 
 .. list-table:: ``make ksw-rate``
    :header-rows: 1
@@ -1034,16 +1032,21 @@ unfinished, so that row has no figure on this RTL.
      - 1,594,214
      - 68.8%
      - 1,570,035, 69.8%
-     -
+     - 150,189 of 150,242 (100.0%)
    * - Small, N = 2^14, l = 24, α = K = 8, alone
      - 772,230
      - 48.1%
      - 802,505, 46.3%
      - 15,290 of 15,347 (99.6%)
+   * - Small, beside NTT jobs
+     - 829,561
+     - 44.8%
+     - 835,107, 44.5%
+     - 15,952 of 16,044 (99.4%)
 
 The largest degree of a table hit reached its cap of 16 in both builds.
 Beside the KEYSWITCH the NTT context lost 81.0% of its transform rate in the
-full build.
+full build and 70.0% in the small build.
 
 .. list-table:: Cycles per phase, job alone, ``make ksw-rate``
    :header-rows: 1

@@ -127,7 +127,7 @@ none was recorded.
 | Same, one 8-limb job from doorbell to status | at least 90% | 90.77% and 90.94% full, 89.36% and 87.32% small (missed) | `make ntt-rate` | earlier RTL |
 | Same, 8 jobs of 8 limbs from 4 contexts | at least 90% | 96.21% full (N = 2^16), 96.9% small (N = 2^14) | `make tenants` | earlier RTL |
 | Same, 8 limbs at N = 2^12 (use case 1's degree) | at least 90% | 85.24% forward, 83.34% inverse full (missed), 97.22% and 96.54% small | `make ntt-rate` | earlier RTL |
-| KEYSWITCH multiplier utilization, N = 2^16, 48 limbs, dnum 3, 200-cycle latency | at least 70% | 70.3%, 1,560,432 cycles, prefetch 100.0%, the same cycles as before the abort wait and the read port queue. Budget 73.1% for the RTL's form and 74.8% for the streaming schedule. Small (no target): 48.1% in 772,230 cycles, and 44.8% beside one NTT context | `make ksw-rate`, `make ksw-budget` | 48f294f |
+| KEYSWITCH multiplier utilization, N = 2^16, 48 limbs, dnum 3, 200-cycle latency | at least 70% | 70.3%, 1,560,432 cycles, prefetch 100.0%. Budget 73.1% for the RTL's form and 74.8% for the streaming schedule. Beside one NTT context 68.8%. Small (no target): 48.1% in 772,230 cycles, and 44.8% beside one NTT context | `make ksw-rate`, `make ksw-budget` | 48f294f |
 | Use case 1 utilization, N = 2^12, 8 limbs, dnum 3 | reported | 11.8% full and 20.5% small one context at a time, 23.0% and 23.5% with every job slot busy, every result exact and decrypted | `make uc1-rate` | 2b2282d |
 | KEYSWITCH at N = 2^16, l = Q = 48, dnum 1 and 2 | exact | both exact and decrypted, in 3,071,101 and 3,064,861 cycles | `make ksw-largest` | 14da128 |
 | Prefetch efficiency on key-switching streams | at least 90% | 100.0% full (149,400 of 149,405 blocks), 99.6% small (15,290 of 15,347), degree at its cap of 16 | `make ksw-rate` | 48f294f |
@@ -151,7 +151,7 @@ Verification plan and Synthesis and timing documents give these runs in full.
 
 ## Known issues
 
-- KEYSWITCH meets 70% with 0.3 points to spare (70.3%); beside one NTT context it reached 68.8% on e5feb1d, and that context lost 81.0% of its rate (70.0% in the small build), because the key switch keeps agt_ntt busy (no target for either).
+- KEYSWITCH meets 70% with 0.3 points to spare (70.3%); beside one NTT context it reaches 68.8% (1,594,214 cycles), and that context loses 81.0% of its rate (70.0% in the small build), because the key switch keeps agt_ntt busy (no target for either).
 - Spare input buffers (rule 1), spreading of two-stream passes (rule 6) and waits per accumulator limb are not built, worth about 1 point in the budget; `ksw_spread` (make unit-long) is an expected failure.
 - The RTL runs 4.1% above its form's budget, mostly in ModDown 1, because MOUT threads keep their buffers through two passes, which the budget does not model.
 - The key-switch budget at 400 cycles of latency (about 55.3%) is an estimate, because pass read streams were never measured at 400 cycles.
