@@ -781,6 +781,47 @@ both builds.
 The monitor's own rule is checked by ``test_monitor_rule``, a plain pytest
 that feeds it handshakes by hand.
 
+Random faults and kills
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tests/stress_tests.py`` mixes the cases above at random, where no
+directed test places them. It runs from ``test_top_<build>_stress.py`` with
+three seeds per build, and the cocotb tests ``stress_1`` to ``stress_40`` are
+the same test at other seeds (``AGT_STRESS_ROUNDS`` sets the number of
+rounds, 5 by default). Four to six contexts with rings of 4 or 8 entries
+share one slot at N = 2^12 and run NTT, INTT, ADD, SUB, MUL and MAC jobs of
+one or two limbs, and one context also runs BCONV. Every job has operands of
+its own, so each burst belongs to exactly one job. A round fills the rings,
+then takes 6 to 30 random steps: kills (mostly of a job that is reading or
+writing), TAIL writes past the ring, CLEAR_FAULT a few cycles before or
+after a fault is expected, PF_MODE changes, ARREADY, AWREADY or WREADY held
+low for 50 to 300 cycles, more jobs and register reads. About a third of the
+jobs meet an error: SLVERR or DECERR on one to three beats of one data block,
+on a destination block's B, on one or two fetches of the descriptor, or on
+the status write. Memory latency, gaps on every channel and out-of-order,
+interleaved read beats vary by seed.
+
+Each status word must come from the ring entry at HEAD and carry the job's
+own outcome, or killed for a job of a killed context. A kill that meets the
+job's end may leave the job's own status word, so either is accepted unless
+a data B of the job came after the kill, which shows that the job had not
+ended. A done job's destination must equal the model's result. The status AW
+must follow the B of every write of the job, and for a job that did not
+complete also the last beat of every read of its operands. After a kill no
+request of the job may be presented more than 4 cycles after the CTRL.KILL
+write, a job that had begun must write a status word, and HEAD, TAIL, CTRL,
+STATUS and FAULT_ADDR must read zero once KILLING falls. Every STATUS read
+fails on a fault cause with FAULTED clear, and every TAIL read on a value
+other than the TAIL in effect. The test keeps the fault record that the
+Concurrency rules give for each CLEAR_FAULT from the handshake cycles it
+sees, and treats a clear within a few cycles of a fault of the same cycle as
+another context's event as undecided until the next STATUS read. No job may
+begin while its context is known to be faulted. At the end of each round
+the faults are cleared until every ring is empty, and HEAD, TAIL, CTRL,
+STATUS, FAULT_ADDR, COMPLETIONS, IRQ_STATUS and ``ctx_irq_o`` of every
+context must match. Each round has a watchdog of 400,000 cycles and each kill
+one of 100,000.
+
 Key switching jobs
 ~~~~~~~~~~~~~~~~~~
 

@@ -231,7 +231,9 @@ class AxiPort:
             response.rid = read["id"]
             response.rdata = int.from_bytes(read["data"][beat * BEAT_BYTES:(beat + 1) * BEAT_BYTES],
                                             "little")
-            response.rresp = read["resp"]
+            # A list gives each beat its own code
+            code = read["resp"]
+            response.rresp = code[beat] if isinstance(code, list) else code
             response.rlast = int(beat == read["beats"] - 1)
             self.r.send_nowait(response)
             read["beat"] += 1
