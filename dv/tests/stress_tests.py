@@ -9,7 +9,7 @@ import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles
 
-from agt_env import RESP_OKAY, RESP_SLVERR, AxiProfile, Env, stall_pattern
+from agt_env import RESP_OKAY, RESP_SLVERR, AxiProfile, Env, Hold
 from agt_model import block as b
 from agt_model import desc as d
 from agt_model.block import execute_job
@@ -46,6 +46,16 @@ SHARED_CYCLE_SLACK = 3
 
 # Settled state runs this far behind the clock, so every event before it is known
 SETTLE_LAG = 24
+
+# Aimed clears: a share of the failing status writes and fetches is held and released
+# after a delay, and a CLEAR_FAULT is aimed at an edge from 3 before to 5 after the
+# fault's cycle
+AIM_SHARE = 0.6
+AIM_DELAY = (40, 90)
+AIM_OFFSETS = (-3, 5)
+
+# Share of status writes that draw a kill while their B is awaited
+KILL_AT_STATUS_SHARE = 0.08
 
 # Job intents and their weights
 INTENTS = (("ok", 62), ("read", 12), ("write", 8), ("fetch", 10), ("status", 4),
@@ -118,6 +128,7 @@ class Context:
     killing: bool = False
     kill_cycle: int = None
     kill_windows: list = field(default_factory=list)
+    last_clear: int = None
     kill_status: object = None
 
     @property
@@ -213,10 +224,16 @@ class Bench:
         self.event_cycles = []
         self.checks = []
         self.near_fault = []
+        # Held responses by address, and the fault edges that clears are aimed at
+        self.holds = {}
+        self.aims = []
+        self.kill_aims = []
+        self.apb_lag = 3
         self.stats = dict.fromkeys(("jobs", "done", "fault", "killed", "status_error",
                                     "fetch_fault", "doorbell_fault", "kills", "idle_kills",
-                                    "clears", "clears_near", "clears_undecided", "raced_kills",
-                                    "stalls", "pf_mode"), 0)
+                                    "clears", "clears_near", "clears_aimed", "clears_before_edge",
+                                    "clears_after_edge", "clears_undecided", "looks",
+                                    "raced_kills", "kills_at_status", "stalls", "pf_mode"), 0)
 
     @property
     def cycle(self):
@@ -234,7 +251,8 @@ class Bench:
                 ctx = (address - RING_BASE) >> 16
                 self.pending_faults.append(Fault(ctx, (d.CAUSE_FETCH, address), "fetch",
                                                  address, self.cycle))
-                self.near_fault.append(ctx)
+                if not self.aim(ctx, address, 2):
+                    self.near_fault.append(ctx)
                 return self.rng.choice((RESP_SLVERR, RESP_DECERR))
             return RESP_OKAY
         error = self.read_errors.get(address)
@@ -334,8 +352,11 @@ class Bench:
             self.write_errors[block] = code
         elif intent == "fetch":
             self.fetch_errors[address] = rng.randint(1, 2)
+            self.hold(address, self.env.read_holds)
         elif intent == "status":
             self.status_errors[address] = code
+        if intent in ("read", "late_read", "write", "status"):
+            self.hold(address, self.env.write_holds)
         self.stats["jobs"] += 1
         return Record(ctx, index, address, descriptor, intent, block, reads, writes, expected)
 
@@ -353,6 +374,22 @@ class Bench:
         if pslverr:
             self.error(f"context {ctx}: TAIL write of {sb.tail} refused")
 
+    def hold(self, address, holds):
+        if self.rng.random() < AIM_SHARE:
+            hold = Hold(address, address + d.DESC_BYTES, count=1)
+            holds.append(hold)
+            self.holds[address] = hold
+
+    def aim(self, ctx, address, lead):
+        """Releases a held response and asks for a clear around the fault it brings."""
+        hold = self.holds.pop(address, None)
+        if hold is None:
+            return False
+        release = self.cycle + self.rng.randint(*AIM_DELAY)
+        hold.release(release)
+        self.aims.append((ctx, release + lead))
+        return True
+
     def forget(self, record):
         for block in blocks_of(record.reads):
             self.read_errors.pop(block, None)
@@ -360,6 +397,10 @@ class Bench:
             self.write_errors.pop(block, None)
         self.fetch_errors.pop(record.address, None)
         self.status_errors.pop(record.address, None)
+        hold = self.holds.pop(record.address, None)
+        if hold is not None:
+            hold.count = 0
+            hold.release(self.cycle)
 
     # Registers
     async def apb_write(self, address, data):
@@ -406,7 +447,13 @@ class Bench:
         sb = self.contexts.get((address - RING_BASE) >> 16)
         record = sb.jobs.get(sb.head) if sb is not None else None
         if record is not None and record.intent in ("read", "late_read", "write", "status"):
-            self.near_fault.append(sb.number)
+            if not self.aim(sb.number, address, 1):
+                self.near_fault.append(sb.number)
+        hold = self.holds.pop(address, None)
+        if hold is not None:
+            hold.release(self.cycle)
+        if record is not None and self.rng.random() < KILL_AT_STATUS_SHARE:
+            self.kill_aims.append(sb.number)
 
     def on_status(self, address, response):
         ctx = (address - RING_BASE) >> 16
@@ -427,7 +474,11 @@ class Bench:
                                                          (d.CODE_DONE, d.CAUSE_NONE))
         killed = (d.CODE_KILLED, d.CAUSE_KILL)
         allowed = {own}
-        if sb.killing:
+        status_aw = self.index.latest(self.index.writes, address, now)
+        if sb.killing and status_aw is not None and status_aw["presented"] < sb.kill_cycle:
+            # The job had ended and its status write was on its way before the kill
+            pass
+        elif sb.killing:
             # A kill that meets the job's own end may leave the job's own status word
             # (Faults and kill). A data B at or after the kill's arrival shows the job had
             # not ended, so then only killed is right.
@@ -585,7 +636,10 @@ class Bench:
 
     def apply(self, sb, cycle, kind, data):
         if kind == "clear":
+            sb.last_clear = cycle
             last = sb.last_fault
+            if last is not None and cycle - last[0] <= 5:
+                self.stats["clears_after_edge"] += 1
             if last is not None and last[0] < cycle <= last[0] + last[1]:
                 sb.faulted = None
                 self.stats["clears_undecided"] += 1
@@ -595,6 +649,8 @@ class Bench:
         elif kind == "fault":
             fault = data
             band = self.slack(sb.number, cycle)
+            if sb.last_clear is not None and cycle - 3 <= sb.last_clear <= cycle:
+                self.stats["clears_before_edge"] += 1
             if fault.kind == "fetch":
                 # A fetch picked before a fault or kill may be answered and dropped
                 state = sb.state_at(fault.since)[1]
@@ -654,6 +710,7 @@ class Bench:
         later = any(change > cycle for change, _ in sb.history)
         _, state = sb.state_at(cycle)
         faulted = bool(value & STATUS_FAULTED)
+        self.stats["looks"] += 1
         if state is None:
             if not later:
                 sb.faulted = faulted
@@ -692,8 +749,10 @@ class Bench:
         sb.killing = True
         sb.kill_cycle = kill
         sb.kill_status = None
-        started = record is not None and any(entry["presented"] <= kill
-                                             for entry in self.requests_of(record))
+        # A status whose B the memory sent during the write has already been taken
+        ended = record is not None and sb.jobs.get(record.index) is not record
+        started = record is not None and not ended and any(
+            entry["presented"] <= kill for entry in self.requests_of(record))
         while True:
             value, cycle = await self.read_status(ctx)
             if not value & STATUS_KILLING:
@@ -705,7 +764,13 @@ class Bench:
         await ClockCycles(self.dut.clk_i, 4)
         label = f"context {ctx} killed at cycle {kill}"
         if started and sb.kill_status is None:
-            self.error(f"{label}: its job had begun and wrote no status word")
+            status = self.index.latest(self.index.writes, record.address, self.cycle)
+            shown = "none" if status is None else \
+                f"AW at cycle {status['presented']}, B at cycle {status['b']}"
+            first = min(entry["presented"] for entry in self.requests_of(record))
+            self.error(f"{label}: its job (entry {record.index}, first request at cycle "
+                       f"{first}) had begun and wrote no status word before KILLING fell at "
+                       f"cycle {cycle}, status write of the entry {shown}")
         if sb.kill_status is None:
             self.stats["idle_kills"] += 1
         # No new request of the job after the kill reached it
@@ -743,6 +808,7 @@ class Bench:
                           Fault(ctx, (d.CAUSE_DOORBELL, 0), "doorbell", 0, complete)))
         self.event_cycles.append((complete + 1, ctx))
         self.stats["doorbell_fault"] += 1
+        self.near_fault.append(ctx)
         await self.read_tail(ctx)
         value, _ = await self.read_status(ctx)
         if not value & STATUS_FAULTED:
@@ -769,24 +835,58 @@ class Bench:
                 label = f"context {sb.number} entry {record.index}"
                 self.checks.append((first, sb.number, label))
 
+    async def aimed_clear(self, ctx, edge):
+        target = edge + self.rng.randint(*AIM_OFFSETS)
+        start = target - self.apb_lag
+        if start < self.cycle + 3:
+            await self.clear_fault(ctx)
+            return
+        complete, pslverr = await self.env.write_at(b.ctx_reg(ctx, b.CTX_CTRL),
+                                                    b.CTRL_ENABLE | b.CTRL_CLEAR_FAULT, start)
+        self.apb_lag = complete - start
+        if pslverr:
+            self.error(f"context {ctx}: CTRL write refused")
+        self.contexts[ctx].events.append((complete, 0, "clear", None))
+        self.stats["clears"] += 1
+        self.stats["clears_aimed"] += 1
+
+    async def idle(self, cycles):
+        """Waits, but wakes early for a clear to aim."""
+        end = self.cycle + cycles
+        while self.cycle < end and not self.aims and not self.kill_aims:
+            await ClockCycles(self.dut.clk_i, min(8, end - self.cycle))
+
     async def act(self):
         rng = self.rng
         ctxs = list(self.contexts)
+        if self.aims:
+            ctx, edge = self.aims.pop(0)
+            await self.aimed_clear(ctx, edge)
+            return
+        if self.kill_aims:
+            self.stats["kills_at_status"] += 1
+            await self.kill(self.kill_aims.pop(0))
+            return
         if self.near_fault and rng.random() < 0.7:
             ctx = self.near_fault.pop(0)
-            await ClockCycles(self.dut.clk_i, rng.randint(1, 60))
+            await self.idle(rng.randint(1, 60))
             await self.clear_fault(ctx)
             self.stats["clears_near"] += 1
             return
         choice = rng.choices(("wait", "kill", "overflow", "look", "tail", "pf", "stall",
                               "queue"), (40, 8, 3, 10, 4, 2, 3, 10))[0]
         if choice == "wait":
-            await ClockCycles(self.dut.clk_i, rng.randint(10, 400))
+            await self.idle(rng.randint(10, 400))
         elif choice == "kill":
             # Mostly a context whose job is reading or writing, sometimes any
             busy = [ctx for ctx in ctxs if self.contexts[ctx].pending()
                     and self.requests_of(self.contexts[ctx].jobs[self.contexts[ctx].head])]
             ctx = rng.choice(busy) if busy and rng.random() < 0.8 else rng.choice(ctxs)
+            if rng.random() < 0.3:
+                # Into an ARREADY stall, so reads of the job wait at the port
+                self.stats["stalls"] += 1
+                cocotb.start_soon(self.stall("ar", rng.randint(100, 300)))
+                await self.idle(rng.randint(20, 80))
             await self.kill(ctx)
         elif choice == "overflow":
             await self.overflow(rng.choice(ctxs))
@@ -829,7 +929,12 @@ class Bench:
                     if value & STATUS_FAULTED:
                         await self.clear_fault(sb.number)
                     progress[sb.number] = (sb.head, self.cycle)
-            await ClockCycles(self.dut.clk_i, 64)
+            while self.aims:
+                await self.aimed_clear(*self.aims.pop(0))
+            if self.kill_aims:
+                self.stats["kills_at_status"] += 1
+                await self.kill(self.kill_aims.pop(0))
+            await self.idle(64)
 
     async def check_quiet(self, label):
         """Every register of every context against the scoreboard, then a fresh start."""
