@@ -791,36 +791,48 @@ the same test at other seeds (``AGT_STRESS_ROUNDS`` sets the number of
 rounds, 5 by default). Four to six contexts with rings of 4 or 8 entries
 share one slot at N = 2^12 and run NTT, INTT, ADD, SUB, MUL and MAC jobs of
 one or two limbs, and one context also runs BCONV. Every job has operands of
-its own, so each burst belongs to exactly one job. A round fills the rings,
-then takes 6 to 30 random steps: kills (mostly of a job that is reading or
-writing), TAIL writes past the ring, CLEAR_FAULT a few cycles before or
-after a fault is expected, PF_MODE changes, ARREADY, AWREADY or WREADY held
-low for 50 to 300 cycles, more jobs and register reads. About a third of the
-jobs meet an error: SLVERR or DECERR on one to three beats of one data block,
-on a destination block's B, on one or two fetches of the descriptor, or on
-the status write. Memory latency, gaps on every channel and out-of-order,
-interleaved read beats vary by seed.
+its own, so each burst belongs to exactly one job. A round fills the rings
+and then takes 6 to 30 random steps: kills (mostly of a job that is reading
+or writing, some into an ARREADY stall), TAIL writes past the ring, PF_MODE
+changes, ARREADY, AWREADY or WREADY held low for 50 to 300 cycles, more jobs
+and register reads. About a third of the jobs meet an error: SLVERR or
+DECERR on one to three beats of one data block, on a destination block's B,
+on one or two fetches of the descriptor, or on the status write. Memory
+latency, gaps on every channel and out-of-order, interleaved read beats vary
+by seed.
+
+Most failing status writes and fetches are held and released after 40 to 90
+cycles, and a CLEAR_FAULT is aimed at an edge from 3 before to 5 after the
+fault's cycle. The other faults get a clear 1 to 60 cycles after the status
+data or the failing fetch reaches the memory. Some status writes draw a kill
+while their B is awaited, and during a kill the test may write CLEAR_FAULT
+or a TAIL past the ring.
 
 Each status word must come from the ring entry at HEAD and carry the job's
 own outcome, or killed for a job of a killed context. A kill that meets the
 job's end may leave the job's own status word, so either is accepted unless
 a data B of the job came after the kill, which shows that the job had not
-ended. A done job's destination must equal the model's result. The status AW
-must follow the B of every write of the job, and for a job that did not
-complete also the last beat of every read of its operands. After a kill no
-request of the job may be presented more than 4 cycles after the CTRL.KILL
-write, a job that had begun must write a status word, and HEAD, TAIL, CTRL,
-STATUS and FAULT_ADDR must read zero once KILLING falls. Every STATUS read
-fails on a fault cause with FAULTED clear, and every TAIL read on a value
-other than the TAIL in effect. The test keeps the fault record that the
-Concurrency rules give for each CLEAR_FAULT from the handshake cycles it
-sees, and treats a clear within a few cycles of a fault of the same cycle as
-another context's event as undecided until the next STATUS read. No job may
-begin while its context is known to be faulted. At the end of each round
-the faults are cleared until every ring is empty, and HEAD, TAIL, CTRL,
-STATUS, FAULT_ADDR, COMPLETIONS, IRQ_STATUS and ``ctx_irq_o`` of every
-context must match. Each round has a watchdog of 400,000 cycles and each kill
-one of 100,000.
+ended, or the status AW came before the kill, which shows that it had. A done
+job's destination must equal the model's result. The status AW must follow
+the B of every write of the job, and for a job that did not complete also
+the last beat of every read of its operands. After a kill no request of the
+job may be presented more than 4 cycles after the CTRL.KILL write, a job
+that had begun must write a status word, and HEAD, TAIL, CTRL, STATUS and
+FAULT_ADDR must read zero once KILLING falls, unless a TAIL write past the
+ring was accepted after that, which must fault the context with DOORBELL. A
+TAIL write during the kill must never show in TAIL.
+
+Every STATUS read fails on a fault cause with FAULTED clear, and every TAIL
+read on a value other than the TAIL in effect. The test works out the fault
+record that the Concurrency rules give for each CLEAR_FAULT from the
+handshake cycles it sees, and compares it with STATUS and FAULT_ADDR. A clear
+within a few cycles of a fault that shares its cycle with another context's
+event stays undecided until the next STATUS read. No job may begin while its
+context is known to be faulted. At the end of each round the faults are
+cleared until every ring is empty, and HEAD, TAIL, CTRL, STATUS,
+FAULT_ADDR, COMPLETIONS, IRQ_STATUS and ``ctx_irq_o`` of every context must
+match. Each round has a watchdog of 400,000 cycles and each kill one of
+100,000.
 
 Key switching jobs
 ~~~~~~~~~~~~~~~~~~

@@ -233,7 +233,9 @@ class Bench:
                                     "fetch_fault", "doorbell_fault", "kills", "idle_kills",
                                     "clears", "clears_near", "clears_aimed", "clears_before_edge",
                                     "clears_after_edge", "clears_undecided", "looks",
-                                    "raced_kills", "kills_at_status", "stalls", "pf_mode"), 0)
+                                    "raced_kills", "kills_at_status", "doorbells_in_kill",
+                                    "doorbells_after_kill", "stalls",
+                                    "pf_mode"), 0)
 
     @property
     def cycle(self):
@@ -753,6 +755,8 @@ class Bench:
         ended = record is not None and sb.jobs.get(record.index) is not record
         started = record is not None and not ended and any(
             entry["presented"] <= kill for entry in self.requests_of(record))
+        label = f"context {ctx} killed at cycle {kill}"
+        doorbell = None
         while True:
             value, cycle = await self.read_status(ctx)
             if not value & STATUS_KILLING:
@@ -761,8 +765,15 @@ class Bench:
                 raise AssertionError(f"context {ctx}: kill from cycle {kill} still running at "
                                      f"cycle {cycle}")
             await ClockCycles(self.dut.clk_i, self.rng.randint(4, 40))
+            if doorbell is None and self.rng.random() < 0.15:
+                doorbell = await self.doorbell_in_kill(ctx, label)
+            elif self.rng.random() < 0.05:
+                # CLEAR_FAULT without ENABLE, which the end of the kill leaves clear anyway
+                pslverr, _ = await self.apb_write(b.ctx_reg(ctx, b.CTX_CTRL),
+                                                  b.CTRL_CLEAR_FAULT)
+                if pslverr:
+                    self.error(f"{label}: CTRL write during the kill refused")
         await ClockCycles(self.dut.clk_i, 4)
-        label = f"context {ctx} killed at cycle {kill}"
         if started and sb.kill_status is None:
             status = self.index.latest(self.index.writes, record.address, self.cycle)
             shown = "none" if status is None else \
@@ -778,12 +789,17 @@ class Bench:
             for late in self.requests_of(entry, kill + KILL_REQUEST_CYCLES)[:3]:
                 self.error(f"{label}: request 0x{late['range'][0]:x} of the killed job "
                            f"presented at cycle {late['presented']}")
-        for offset, name in ((b.CTX_HEAD, "HEAD"), (b.CTX_TAIL, "TAIL"), (b.CTX_CTRL, "CTRL"),
-                             (b.CTX_STATUS, "STATUS"), (b.CTX_FAULT_ADDR_LO, "FAULT_ADDR_LO"),
-                             (b.CTX_FAULT_ADDR_HI, "FAULT_ADDR_HI")):
+        # A doorbell that came in after KILLING fell faults the context afresh
+        accepted = doorbell is not None and doorbell[0] == 0
+        faulted = d.CAUSE_DOORBELL << 8 | STATUS_FAULTED if accepted else 0
+        for offset, name, want in ((b.CTX_HEAD, "HEAD", 0), (b.CTX_TAIL, "TAIL", 0),
+                                   (b.CTX_CTRL, "CTRL", 0), (b.CTX_STATUS, "STATUS", faulted),
+                                   (b.CTX_FAULT_ADDR_LO, "FAULT_ADDR_LO", 0),
+                                   (b.CTX_FAULT_ADDR_HI, "FAULT_ADDR_HI", 0)):
             value, _ = await self.apb_read(b.ctx_reg(ctx, offset))
-            if value:
-                self.error(f"{label}: {name} reads 0x{value:x} after the kill, zero expected")
+            if value != want:
+                self.error(f"{label}: {name} reads 0x{value:x} after the kill, 0x{want:x} "
+                           f"expected")
         for index, pending in list(sb.jobs.items()):
             self.forget(pending)
         sb.jobs = {}
@@ -791,11 +807,30 @@ class Bench:
         sb.killing = False
         sb.kill_windows.append((kill, cycle))
         sb.irq_must |= b.IRQ_KILLED
+        if accepted:
+            self.stats["doorbells_after_kill"] += 1
+            complete = doorbell[1]
+            cycle = min(cycle, complete - 1)
+            sb.events.append((complete + 2, 1, "fault",
+                              Fault(ctx, (d.CAUSE_DOORBELL, 0), "doorbell", 0, complete)))
         sb.events.append((cycle, 2, "kill_end", None))
         self.event_cycles.append((cycle, ctx))
         pslverr, _ = await self.apb_write(b.ctx_reg(ctx, b.CTX_CTRL), b.CTRL_ENABLE)
         if pslverr:
             self.error(f"{label}: CTRL.ENABLE write refused")
+
+    async def doorbell_in_kill(self, ctx, label):
+        """A TAIL write past the ring while the kill runs: refused, or a DOORBELL fault
+        once KILLING has fallen, and TAIL must agree with the answer."""
+        sb = self.contexts[ctx]
+        value = (sb.tail + sb.size + 1 + self.rng.randint(0, 3)) & 0xFFFF
+        pslverr, complete = await self.apb_write(b.ctx_reg(ctx, b.CTX_TAIL), value)
+        self.stats["doorbells_in_kill"] += 1
+        seen, _ = await self.apb_read(b.ctx_reg(ctx, b.CTX_TAIL))
+        if seen == value:
+            self.error(f"{label}: TAIL reads {seen}, a value past the ring written during the "
+                       f"kill (PSLVERR {pslverr})")
+        return pslverr, complete
 
     # Doorbell past the ring
     async def overflow(self, ctx):
@@ -849,6 +884,7 @@ class Bench:
         self.contexts[ctx].events.append((complete, 0, "clear", None))
         self.stats["clears"] += 1
         self.stats["clears_aimed"] += 1
+        await self.look(ctx)
 
     async def idle(self, cycles):
         """Waits, but wakes early for a clear to aim."""
