@@ -476,10 +476,11 @@ class Bench:
                                                          (d.CODE_DONE, d.CAUSE_NONE))
         killed = (d.CODE_KILLED, d.CAUSE_KILL)
         allowed = {own}
+        ended = False
         status_aw = self.index.latest(self.index.writes, address, now)
         if sb.killing and status_aw is not None and status_aw["presented"] < sb.kill_cycle:
             # The job had ended and its status write was on its way before the kill
-            pass
+            ended = True
         elif sb.killing:
             # A kill that meets the job's own end may leave the job's own status word
             # (Faults and kill). A data B at or after the kill's arrival shows the job had
@@ -509,8 +510,11 @@ class Bench:
         self.pending_statuses.append((ctx, address, now))
         if outcome is None:
             self.stats["status_error"] += 1
-            self.pending_faults.append(Fault(ctx, (d.CAUSE_STATUS, address), "status", address,
-                                             now, certain=not sb.killing))
+            # A failed status write of a killed job records no fault and sets no FAULT bit
+            if not sb.killing or ended or allowed != {killed}:
+                self.pending_faults.append(Fault(ctx, (d.CAUSE_STATUS, address), "status",
+                                                 address, now,
+                                                 certain=not sb.killing or ended))
             self.near_fault.append(ctx)
         elif outcome[0] == d.CODE_DONE:
             self.stats["done"] += 1
