@@ -30,7 +30,7 @@ STATUS_BUSY = 1 << 0
 STATUS_FAULTED = 1 << 1
 STATUS_KILLING = 1 << 2
 
-# Simulated-time backstop; every round and every kill has its own watchdog in cycles
+# Simulated-time backstop, and the watchdogs of a round and of a kill in cycles
 TIMEOUT_US = 60000
 ROUND_CYCLES = 400000
 KILL_CYCLES = 100000
@@ -95,7 +95,7 @@ class Record:
     reads: list
     writes: list
     expected: list
-    kill: int = None
+    started: bool = False
 
 
 @dataclass
@@ -205,6 +205,8 @@ class StressEnv(Env):
 
 
 class Bench:
+    """Contexts, jobs and memory errors of one seed, and the checks on what comes back."""
+
     def __init__(self, dut, seed):
         self.seed = seed
         self.rng = random.Random(seed)
@@ -302,11 +304,11 @@ class Bench:
 
     # Jobs
     def make_job(self, ctx, index):
-        sb = self.contexts[ctx]
+        context = self.contexts[ctx]
         rng = self.rng
         opcode = rng.choice(MIXES[ctx])
         step = limb_bytes(LOG_N)
-        limbs = rng.randint(1, 2)
+        limbs = 2 if opcode == d.OP_BCONV else rng.randint(1, 2)
         addr = [0] * 6
         alpha = galois = 0
         addr[0] = self.operand(limbs)
@@ -319,11 +321,9 @@ class Bench:
             addr[2] = self.operand(limbs)
             reads.append((addr[2], addr[2] + limbs * step))
         elif opcode == d.OP_BCONV:
-            limbs = 2
             outputs = rng.randint(1, 2)
             alpha = outputs
             galois = d.bconv_galois(BCONV_FIRST_SOURCE, BCONV_FIRST_DESTINATION)
-            addr[0] = self.operand(limbs, BCONV_FIRST_SOURCE)
             table = np.array(bconv_table(self.params, BCONV_FIRST_SOURCE, limbs,
                                          BCONV_FIRST_DESTINATION, outputs), dtype=np.uint64)
             addr[1] = self.allocate(len(table))
@@ -340,7 +340,7 @@ class Bench:
 
         intent = rng.choices([name for name, _ in INTENTS],
                              [weight for _, weight in INTENTS])[0]
-        address = sb.entry(index)
+        address = context.entry(index)
         block = 0
         code = rng.choice((RESP_SLVERR, RESP_DECERR))
         if intent in ("read", "late_read"):
@@ -363,18 +363,18 @@ class Bench:
         return Record(ctx, index, address, descriptor, intent, block, reads, writes, expected)
 
     async def queue(self, ctx, count):
-        sb = self.contexts[ctx]
+        context = self.contexts[ctx]
         for _ in range(count):
-            index = sb.tail
-            self.fetch_errors.pop(sb.entry(index), None)
-            self.status_errors.pop(sb.entry(index), None)
+            index = context.tail
+            self.fetch_errors.pop(context.entry(index), None)
+            self.status_errors.pop(context.entry(index), None)
             record = self.make_job(ctx, index)
-            sb.jobs[index] = record
+            context.jobs[index] = record
             self.env.host_write(record.address, record.descriptor.encode())
-            sb.tail = (sb.tail + 1) & 0xFFFF
-        pslverr, _ = await self.apb_write(b.ctx_reg(ctx, b.CTX_TAIL), sb.tail)
+            context.tail = (context.tail + 1) & 0xFFFF
+        pslverr, _ = await self.apb_write(b.ctx_reg(ctx, b.CTX_TAIL), context.tail)
         if pslverr:
-            self.error(f"context {ctx}: TAIL write of {sb.tail} refused")
+            self.error(f"context {ctx}: TAIL write of {context.tail} refused")
 
     def hold(self, address, holds):
         if self.rng.random() < AIM_SHARE:
@@ -432,11 +432,11 @@ class Bench:
         return value, cycle
 
     async def read_tail(self, ctx):
-        sb = self.contexts[ctx]
+        context = self.contexts[ctx]
         value, cycle = await self.apb_read(b.ctx_reg(ctx, b.CTX_TAIL))
-        if value != sb.tail:
+        if value != context.tail:
             self.error(f"context {ctx}: TAIL reads {value} at cycle {cycle}, the TAIL in "
-                       f"effect is {sb.tail}")
+                       f"effect is {context.tail}")
 
     async def read_fault_addr(self, ctx):
         low, _ = await self.apb_read(b.ctx_reg(ctx, b.CTX_FAULT_ADDR_LO))
@@ -446,27 +446,27 @@ class Bench:
     # Status words
     def on_status_data(self, address):
         """A status word has reached the memory, so a fault may follow at its B."""
-        sb = self.contexts.get((address - RING_BASE) >> 16)
-        record = sb.jobs.get(sb.head) if sb is not None else None
+        context = self.contexts.get((address - RING_BASE) >> 16)
+        record = context.jobs.get(context.head) if context is not None else None
         if record is not None and record.intent in ("read", "late_read", "write", "status"):
-            if not self.aim(sb.number, address, 1):
-                self.near_fault.append(sb.number)
+            if not self.aim(context.number, address, 1):
+                self.near_fault.append(context.number)
         hold = self.holds.pop(address, None)
         if hold is not None:
             hold.release(self.cycle)
         if record is not None and self.rng.random() < KILL_AT_STATUS_SHARE:
-            self.kill_aims.append(sb.number)
+            self.kill_aims.append(context.number)
 
     def on_status(self, address, response):
         ctx = (address - RING_BASE) >> 16
-        sb = self.contexts.get(ctx)
-        if sb is None or not address >= RING_BASE:
+        context = self.contexts.get(ctx)
+        if context is None or not address >= RING_BASE:
             self.error(f"status write to 0x{address:x} of no ring")
             return
-        record = sb.jobs.get(sb.head)
+        record = context.jobs.get(context.head)
         if record is None or record.address != address:
             self.error(f"context {ctx}: status written to entry 0x{address:x} while HEAD is "
-                       f"{sb.head} with {sb.pending()} pending")
+                       f"{context.head} with {context.pending()} pending")
             return
         now = self.cycle
         label = (f"context {ctx} entry {record.index} {d.OPCODE_NAMES[record.descriptor.opcode]} "
@@ -478,16 +478,17 @@ class Bench:
         allowed = {own}
         ended = False
         status_aw = self.index.latest(self.index.writes, address, now)
-        if sb.killing and status_aw is not None and status_aw["presented"] < sb.kill_cycle:
+        if (context.killing and status_aw is not None
+                and status_aw["presented"] < context.kill_cycle):
             # The job had ended and its status write was on its way before the kill
             ended = True
-        elif sb.killing:
+        elif context.killing:
             # A kill that meets the job's own end may leave the job's own status word
             # (Faults and kill). A data B at or after the kill's arrival shows the job had
             # not ended, so then only killed is right.
             late_b = [entry for entry in self.index.writes_of(record.writes)
                       if entry["b"] is not None
-                      and entry["b"] >= sb.kill_cycle + KILL_REQUEST_CYCLES]
+                      and entry["b"] >= context.kill_cycle + KILL_REQUEST_CYCLES]
             allowed = {killed} if late_b else {killed, own}
         outcome = None
         if response == RESP_OKAY:
@@ -501,33 +502,33 @@ class Bench:
         elif record.intent != "status":
             self.error(f"{label}: status write answered with error {response} unasked")
         self.check_drained(record, label, address, outcome)
-        if outcome == (d.CODE_DONE, d.CAUSE_NONE) or (outcome is None and not sb.killing):
+        if outcome == (d.CODE_DONE, d.CAUSE_NONE) or (outcome is None and not context.killing):
             self.check_result(record, label)
 
-        sb.head = (sb.head + 1) & 0xFFFF
-        del sb.jobs[record.index]
+        context.head = (context.head + 1) & 0xFFFF
+        del context.jobs[record.index]
         self.forget(record)
         self.pending_statuses.append((ctx, address, now))
         if outcome is None:
             self.stats["status_error"] += 1
             # A failed status write of a killed job records no fault and sets no FAULT bit
-            if not sb.killing or ended or allowed != {killed}:
+            if not context.killing or ended or allowed != {killed}:
                 self.pending_faults.append(Fault(ctx, (d.CAUSE_STATUS, address), "status",
                                                  address, now,
-                                                 certain=not sb.killing or ended))
+                                                 certain=not context.killing or ended))
             self.near_fault.append(ctx)
         elif outcome[0] == d.CODE_DONE:
             self.stats["done"] += 1
-            sb.completions = (sb.completions + 1) & 0xFFFFFFFF
-            sb.irq_must |= b.IRQ_DONE
+            context.completions = (context.completions + 1) & 0xFFFFFFFF
+            context.irq_must |= b.IRQ_DONE
         elif outcome[0] == d.CODE_FAULT:
             self.stats["fault"] += 1
             self.pending_faults.append(Fault(ctx, (outcome[1], record.block), "status", address,
                                              now))
         else:
             self.stats["killed"] += 1
-        if sb.killing:
-            sb.kill_status = (outcome, now)
+        if context.killing:
+            context.kill_status = (outcome, now)
             if outcome != killed:
                 self.stats["raced_kills"] += 1
 
@@ -626,12 +627,12 @@ class Bench:
     def settle(self):
         self.resolve()
         limit = self.settled_until()
-        for sb in self.contexts.values():
-            ready = sorted([event for event in sb.events if event[0] <= limit],
+        for context in self.contexts.values():
+            ready = sorted([event for event in context.events if event[0] <= limit],
                            key=lambda event: (event[0], event[1]))
-            sb.events = [event for event in sb.events if event[0] > limit]
+            context.events = [event for event in context.events if event[0] > limit]
             for cycle, _, kind, data in ready:
-                self.apply(sb, cycle, kind, data)
+                self.apply(context, cycle, kind, data)
         checks = []
         for check in self.checks:
             if check[0] <= limit:
@@ -640,54 +641,54 @@ class Bench:
                 checks.append(check)
         self.checks = checks
 
-    def apply(self, sb, cycle, kind, data):
+    def apply(self, context, cycle, kind, data):
         if kind == "clear":
-            sb.last_clear = cycle
-            last = sb.last_fault
+            context.last_clear = cycle
+            last = context.last_fault
             if last is not None and cycle - last[0] <= 5:
                 self.stats["clears_after_edge"] += 1
             if last is not None and last[0] < cycle <= last[0] + last[1]:
-                sb.faulted = None
+                context.faulted = None
                 self.stats["clears_undecided"] += 1
             else:
-                sb.faulted = False
-                sb.records = set()
+                context.faulted = False
+                context.records = set()
         elif kind == "fault":
             fault = data
-            band = self.slack(sb.number, cycle)
-            if sb.last_clear is not None and cycle - 3 <= sb.last_clear <= cycle:
+            band = self.slack(context.number, cycle)
+            if context.last_clear is not None and cycle - 3 <= context.last_clear <= cycle:
                 self.stats["clears_before_edge"] += 1
             if fault.kind == "fetch":
                 # A fetch picked before a fault or kill may be answered and dropped
-                state = sb.state_at(fault.since)[1]
-                recent = sb.last_fault is not None and sb.last_fault[0] >= fault.since - 4
+                state = context.state_at(fault.since)[1]
+                recent = context.last_fault is not None and context.last_fault[0] >= fault.since - 4
                 killed = any(start - 4 <= cycle and fault.since <= end + 4
-                             for start, end in sb.kill_windows)
+                             for start, end in context.kill_windows)
                 fault.certain = state is False and not recent and not killed
                 if fault.certain:
                     self.stats["fetch_fault"] += 1
-            close = sb.last_fault is not None and cycle - sb.last_fault[0] <= 4 + band
+            close = context.last_fault is not None and cycle - context.last_fault[0] <= 4 + band
             if fault.certain:
-                if sb.faulted is False or not close:
-                    sb.records = set()
-                sb.faulted = True
-                sb.irq_must |= b.IRQ_FAULT
+                if context.faulted is False or not close:
+                    context.records = set()
+                context.faulted = True
+                context.irq_must |= b.IRQ_FAULT
             else:
-                if sb.faulted is False:
-                    sb.faulted = None
-                sb.irq_may |= b.IRQ_FAULT
-            sb.records.add(fault.record)
-            sb.last_fault = (cycle, band)
+                if context.faulted is False:
+                    context.faulted = None
+                context.irq_may |= b.IRQ_FAULT
+            context.records.add(fault.record)
+            context.last_fault = (cycle, band)
         elif kind == "kill_end":
-            sb.faulted = False
-            sb.records = set()
-            sb.last_fault = None
-        sb.history.append((cycle, sb.faulted))
+            context.faulted = False
+            context.records = set()
+            context.last_fault = None
+        context.history.append((cycle, context.faulted))
 
     def check_not_faulted(self, cycle, ctx, label):
         """A job of a context must not begin while the context is known to be faulted."""
-        sb = self.contexts[ctx]
-        since, state = sb.state_at(cycle)
+        context = self.contexts[ctx]
+        since, state = context.state_at(cycle)
         if state is True and since < cycle - 8:
             self.error(f"{label}: began at cycle {cycle} while the context was faulted from "
                        f"cycle {since}")
@@ -703,36 +704,36 @@ class Bench:
 
     async def look(self, ctx):
         """Reads STATUS and the fault record and compares them with what may be true."""
-        sb = self.contexts[ctx]
+        context = self.contexts[ctx]
         value, cycle = await self.read_status(ctx)
         address = await self.read_fault_addr(ctx)
         await ClockCycles(self.dut.clk_i, SETTLE_LAG + 8)
         self.settle()
-        if self.settled_until() < cycle + 4 or sb.events and sb.events[0][0] <= cycle + 4:
+        if self.settled_until() < cycle + 4 or context.events and context.events[0][0] <= cycle + 4:
             return value
         # Events within a few cycles of the read, or a kill in flight, leave it open
-        if sb.killing or any(cycle - 4 < change <= cycle + 4 for change, _ in sb.history):
+        if context.killing or any(cycle - 4 < change <= cycle + 4 for change, _ in context.history):
             return value
-        later = any(change > cycle for change, _ in sb.history)
-        _, state = sb.state_at(cycle)
+        later = any(change > cycle for change, _ in context.history)
+        _, state = context.state_at(cycle)
         faulted = bool(value & STATUS_FAULTED)
         self.stats["looks"] += 1
         if state is None:
             if not later:
-                sb.faulted = faulted
+                context.faulted = faulted
                 if not faulted:
-                    sb.records = set()
-                sb.history.append((cycle, faulted))
+                    context.records = set()
+                context.history.append((cycle, faulted))
             return value
         if faulted != state:
             self.error(f"context {ctx}: STATUS 0x{value:04x} at cycle {cycle}, FAULTED "
-                       f"expected {int(state)} (fault records {sorted(sb.records)})")
+                       f"expected {int(state)} (fault records {sorted(context.records)})")
             if not later:
-                sb.faulted = faulted
-                sb.history.append((cycle, faulted))
-        elif faulted and not later and ((value >> 8) & 0xFF, address) not in sb.records:
+                context.faulted = faulted
+                context.history.append((cycle, faulted))
+        elif faulted and not later and ((value >> 8) & 0xFF, address) not in context.records:
             self.error(f"context {ctx}: fault cause 0x{(value >> 8) & 0xFF:02x} address "
-                       f"0x{address:x}, expected one of {sorted(sb.records)}")
+                       f"0x{address:x}, expected one of {sorted(context.records)}")
         return value
 
     # Kill
@@ -745,18 +746,18 @@ class Bench:
         return found
 
     async def kill(self, ctx):
-        sb = self.contexts[ctx]
-        record = sb.jobs.get(sb.head) if sb.pending() else None
+        context = self.contexts[ctx]
+        record = context.jobs.get(context.head) if context.pending() else None
         pslverr, kill = await self.apb_write(b.ctx_reg(ctx, b.CTX_CTRL),
                                              b.CTRL_ENABLE | b.CTRL_KILL)
         if pslverr:
             self.error(f"context {ctx}: KILL write refused")
         self.stats["kills"] += 1
-        sb.killing = True
-        sb.kill_cycle = kill
-        sb.kill_status = None
+        context.killing = True
+        context.kill_cycle = kill
+        context.kill_status = None
         # A status whose B the memory sent during the write has already been taken
-        ended = record is not None and sb.jobs.get(record.index) is not record
+        ended = record is not None and context.jobs.get(record.index) is not record
         started = record is not None and not ended and any(
             entry["presented"] <= kill for entry in self.requests_of(record))
         label = f"context {ctx} killed at cycle {kill}"
@@ -778,7 +779,7 @@ class Bench:
                 if pslverr:
                     self.error(f"{label}: CTRL write during the kill refused")
         await ClockCycles(self.dut.clk_i, 4)
-        if started and sb.kill_status is None:
+        if started and context.kill_status is None:
             status = self.index.latest(self.index.writes, record.address, self.cycle)
             shown = "none" if status is None else \
                 f"AW at cycle {status['presented']}, B at cycle {status['b']}"
@@ -786,7 +787,7 @@ class Bench:
             self.error(f"{label}: its job (entry {record.index}, first request at cycle "
                        f"{first}) had begun and wrote no status word before KILLING fell at "
                        f"cycle {cycle}, status write of the entry {shown}")
-        if sb.kill_status is None:
+        if context.kill_status is None:
             self.stats["idle_kills"] += 1
         # No new request of the job after the kill reached it
         for entry in [record] if record is not None else []:
@@ -804,20 +805,20 @@ class Bench:
             if value != want:
                 self.error(f"{label}: {name} reads 0x{value:x} after the kill, 0x{want:x} "
                            f"expected")
-        for index, pending in list(sb.jobs.items()):
+        for index, pending in list(context.jobs.items()):
             self.forget(pending)
-        sb.jobs = {}
-        sb.head = sb.tail = 0
-        sb.killing = False
-        sb.kill_windows.append((kill, cycle))
-        sb.irq_must |= b.IRQ_KILLED
+        context.jobs = {}
+        context.head = context.tail = 0
+        context.killing = False
+        context.kill_windows.append((kill, cycle))
+        context.irq_must |= b.IRQ_KILLED
         if accepted:
             self.stats["doorbells_after_kill"] += 1
             complete = doorbell[1]
             cycle = min(cycle, complete - 1)
-            sb.events.append((complete + 2, 1, "fault",
+            context.events.append((complete + 2, 1, "fault",
                               Fault(ctx, (d.CAUSE_DOORBELL, 0), "doorbell", 0, complete)))
-        sb.events.append((cycle, 2, "kill_end", None))
+        context.events.append((cycle, 2, "kill_end", None))
         self.event_cycles.append((cycle, ctx))
         pslverr, _ = await self.apb_write(b.ctx_reg(ctx, b.CTX_CTRL), b.CTRL_ENABLE)
         if pslverr:
@@ -826,8 +827,8 @@ class Bench:
     async def doorbell_in_kill(self, ctx, label):
         """A TAIL write past the ring while the kill runs: refused, or a DOORBELL fault
         once KILLING has fallen, and TAIL must agree with the answer."""
-        sb = self.contexts[ctx]
-        value = (sb.tail + sb.size + 1 + self.rng.randint(0, 3)) & 0xFFFF
+        context = self.contexts[ctx]
+        value = (context.tail + context.size + 1 + self.rng.randint(0, 3)) & 0xFFFF
         pslverr, complete = await self.apb_write(b.ctx_reg(ctx, b.CTX_TAIL), value)
         self.stats["doorbells_in_kill"] += 1
         seen, _ = await self.apb_read(b.ctx_reg(ctx, b.CTX_TAIL))
@@ -838,12 +839,12 @@ class Bench:
 
     # Doorbell past the ring
     async def overflow(self, ctx):
-        sb = self.contexts[ctx]
-        value = (sb.tail + sb.size + 1 + self.rng.randint(0, 3)) & 0xFFFF
+        context = self.contexts[ctx]
+        value = (context.tail + context.size + 1 + self.rng.randint(0, 3)) & 0xFFFF
         pslverr, complete = await self.apb_write(b.ctx_reg(ctx, b.CTX_TAIL), value)
         if pslverr:
             self.error(f"context {ctx}: TAIL write of {value} past the ring answered PSLVERR")
-        sb.events.append((complete + 2, 1, "fault",
+        context.events.append((complete + 2, 1, "fault",
                           Fault(ctx, (d.CAUSE_DOORBELL, 0), "doorbell", 0, complete)))
         self.event_cycles.append((complete + 1, ctx))
         self.stats["doorbell_fault"] += 1
@@ -863,16 +864,16 @@ class Bench:
     # Rounds
     def watch_starts(self):
         """Queues the check that each job that has begun did not begin while faulted."""
-        for sb in self.contexts.values():
-            record = sb.jobs.get(sb.head)
-            if record is None or getattr(record, "started", False):
+        for context in self.contexts.values():
+            record = context.jobs.get(context.head)
+            if record is None or record.started:
                 continue
             requests = self.requests_of(record)
             if requests:
                 record.started = True
                 first = min(entry["presented"] for entry in requests)
-                label = f"context {sb.number} entry {record.index}"
-                self.checks.append((first, sb.number, label))
+                label = f"context {context.number} entry {record.index}"
+                self.checks.append((first, context.number, label))
 
     async def aimed_clear(self, ctx, edge):
         target = edge + self.rng.randint(*AIM_OFFSETS)
@@ -898,7 +899,7 @@ class Bench:
 
     async def act(self):
         rng = self.rng
-        ctxs = list(self.contexts)
+        numbers = list(self.contexts)
         if self.aims:
             ctx, edge = self.aims.pop(0)
             await self.aimed_clear(ctx, edge)
@@ -919,9 +920,9 @@ class Bench:
             await self.idle(rng.randint(10, 400))
         elif choice == "kill":
             # Mostly a context whose job is reading or writing, sometimes any
-            busy = [ctx for ctx in ctxs if self.contexts[ctx].pending()
+            busy = [ctx for ctx in numbers if self.contexts[ctx].pending()
                     and self.requests_of(self.contexts[ctx].jobs[self.contexts[ctx].head])]
-            ctx = rng.choice(busy) if busy and rng.random() < 0.8 else rng.choice(ctxs)
+            ctx = rng.choice(busy) if busy and rng.random() < 0.8 else rng.choice(numbers)
             if rng.random() < 0.3:
                 # Into an ARREADY stall, so reads of the job wait at the port
                 self.stats["stalls"] += 1
@@ -929,11 +930,11 @@ class Bench:
                 await self.idle(rng.randint(20, 80))
             await self.kill(ctx)
         elif choice == "overflow":
-            await self.overflow(rng.choice(ctxs))
+            await self.overflow(rng.choice(numbers))
         elif choice == "look":
-            await self.look(rng.choice(ctxs))
+            await self.look(rng.choice(numbers))
         elif choice == "tail":
-            await self.read_tail(rng.choice(ctxs))
+            await self.read_tail(rng.choice(numbers))
         elif choice == "pf":
             self.stats["pf_mode"] += 1
             await self.env.write(b.REG_PF_MODE, rng.randint(0, 2))
@@ -941,7 +942,7 @@ class Bench:
             self.stats["stalls"] += 1
             cocotb.start_soon(self.stall(rng.choice(("ar", "aw", "w")), rng.randint(50, 300)))
         else:
-            ctx = rng.choice(ctxs)
+            ctx = rng.choice(numbers)
             room = self.contexts[ctx].size - 1 - self.contexts[ctx].pending()
             if room > 0:
                 await self.queue(ctx, rng.randint(1, room))
@@ -953,22 +954,23 @@ class Bench:
         while True:
             self.settle()
             self.watch_starts()
-            busy = [sb for sb in self.contexts.values() if sb.pending()]
+            busy = [context for context in self.contexts.values() if context.pending()]
             if not busy and not self.pending_faults and not self.pending_statuses:
                 break
             if self.cycle - start > ROUND_CYCLES:
-                raise AssertionError(f"{label}: contexts {[sb.number for sb in busy]} not idle "
+                stuck = [context.number for context in busy]
+                raise AssertionError(f"{label}: contexts {stuck} not idle "
                                      f"within {ROUND_CYCLES} cycles")
-            for sb in busy:
-                mark = progress.get(sb.number)
-                if mark is None or mark[0] != sb.head:
-                    progress[sb.number] = (sb.head, self.cycle)
+            for context in busy:
+                mark = progress.get(context.number)
+                if mark is None or mark[0] != context.head:
+                    progress[context.number] = (context.head, self.cycle)
                     continue
-                if sb.faulted is not False or self.cycle - mark[1] > 3000:
-                    value = await self.look(sb.number)
+                if context.faulted is not False or self.cycle - mark[1] > 3000:
+                    value = await self.look(context.number)
                     if value & STATUS_FAULTED:
-                        await self.clear_fault(sb.number)
-                    progress[sb.number] = (sb.head, self.cycle)
+                        await self.clear_fault(context.number)
+                    progress[context.number] = (context.head, self.cycle)
             while self.aims:
                 await self.aimed_clear(*self.aims.pop(0))
             if self.kill_aims:
@@ -980,10 +982,11 @@ class Bench:
         """Every register of every context against the scoreboard, then a fresh start."""
         await ClockCycles(self.dut.clk_i, SETTLE_LAG + 16)
         self.settle()
-        for ctx, sb in self.contexts.items():
+        for ctx, context in self.contexts.items():
             value = await self.look(ctx)
-            expected = {b.CTX_HEAD: sb.head, b.CTX_TAIL: sb.tail, b.CTX_CTRL: b.CTRL_ENABLE,
-                        b.CTX_COMPLETIONS: sb.completions}
+            expected = {b.CTX_HEAD: context.head, b.CTX_TAIL: context.tail,
+                        b.CTX_CTRL: b.CTRL_ENABLE,
+                        b.CTX_COMPLETIONS: context.completions}
             for offset, want in expected.items():
                 seen, _ = await self.apb_read(b.ctx_reg(ctx, offset))
                 if seen != want:
@@ -992,14 +995,15 @@ class Bench:
             if value & STATUS_BUSY:
                 self.error(f"{label}: context {ctx} BUSY with nothing pending")
             irq, _ = await self.apb_read(b.ctx_reg(ctx, b.CTX_IRQ_STATUS))
-            if irq & sb.irq_must != sb.irq_must or irq & ~(sb.irq_must | sb.irq_may):
+            allowed = context.irq_must | context.irq_may
+            if irq & context.irq_must != context.irq_must or irq & ~allowed:
                 self.error(f"{label}: context {ctx} IRQ_STATUS 0x{irq:x}, must hold "
-                           f"0x{sb.irq_must:x} and may hold 0x{sb.irq_may:x}")
+                           f"0x{context.irq_must:x} and may hold 0x{context.irq_may:x}")
             line = (int(self.dut.ctx_irq_o.value) >> ctx) & 1
             if line != int(bool(irq)):
                 self.error(f"{label}: context {ctx} ctx_irq_o {line} with IRQ_STATUS 0x{irq:x}")
             await self.apb_write(b.ctx_reg(ctx, b.CTX_IRQ_STATUS), 0x7)
-            sb.irq_must = sb.irq_may = 0
+            context.irq_must = context.irq_may = 0
             if value & STATUS_FAULTED and self.rng.random() < 0.7:
                 await self.clear_fault(ctx)
 
@@ -1007,8 +1011,8 @@ class Bench:
         await self.start()
         for number in range(rounds):
             label = f"round {number}"
-            for ctx, sb in self.contexts.items():
-                room = sb.size - 1 - sb.pending()
+            for ctx, context in self.contexts.items():
+                room = context.size - 1 - context.pending()
                 if room > 0 and self.rng.random() < 0.85:
                     await self.queue(ctx, self.rng.randint(1, room))
             if self.rng.random() < 0.5:
