@@ -376,6 +376,14 @@ class Bench:
         if pslverr:
             self.error(f"context {ctx}: TAIL write of {context.tail} refused")
 
+    def room(self, ctx):
+        """Entries a doorbell may add. HEAD can move while the TAIL write is on its way,
+        so only an empty ring, which has no job to end, is filled to the last entry."""
+        context = self.contexts[ctx]
+        if not context.pending():
+            return context.size
+        return context.size - 1 - context.pending()
+
     def hold(self, address, holds):
         if self.rng.random() < AIM_SHARE:
             hold = Hold(address, address + d.DESC_BYTES, count=1)
@@ -943,7 +951,7 @@ class Bench:
             cocotb.start_soon(self.stall(rng.choice(("ar", "aw", "w")), rng.randint(50, 300)))
         else:
             ctx = rng.choice(numbers)
-            room = self.contexts[ctx].size - 1 - self.contexts[ctx].pending()
+            room = self.room(ctx)
             if room > 0:
                 await self.queue(ctx, rng.randint(1, room))
 
@@ -1012,7 +1020,7 @@ class Bench:
         for number in range(rounds):
             label = f"round {number}"
             for ctx, context in self.contexts.items():
-                room = context.size - 1 - context.pending()
+                room = self.room(ctx)
                 if room > 0 and self.rng.random() < 0.85:
                     await self.queue(ctx, self.rng.randint(1, room))
             if self.rng.random() < 0.5:
