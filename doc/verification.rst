@@ -284,7 +284,8 @@ cocotb test, and top-level tests by their case of ``test_top``.
      - ``make test``, ``make ops-long``, ``make ksw-largest``
    * - 64 descriptor rings, doorbells, scheduling across contexts
      - single_ntt, many_contexts, bad_descriptors, kill_contexts,
-       doorbell_past_ring, doorbell_job_pending, agt_cmd unit test_cmd
+       doorbell_past_ring, doorbell_job_pending, stress_1 to stress_3,
+       agt_cmd unit test_cmd
      - S, F
      - ``make test``
    * - Parameter slots, shadow copy, epoch, reference count, commit at zero
@@ -338,7 +339,8 @@ cocotb test, and top-level tests by their case of ``test_top``.
      - ``make test``, ``make ksw-rate``
    * - APB registers, fault records, interrupts
      - register_map, single_ntt, bad_descriptors, status_write_error,
-       clear_fault_status_b, clear_fault_fetch_error, agt_csr unit tests
+       clear_fault_status_b, clear_fault_fetch_error, stress_1 to stress_3,
+       agt_csr unit tests
      - S, F
      - ``make test``
    * - Reset in mid traffic, access in the first cycle after reset
@@ -791,8 +793,8 @@ the same test at other seeds (``AGT_STRESS_ROUNDS`` sets the number of
 rounds, 5 by default). Four to six contexts with rings of 4 or 8 entries
 share one slot at N = 2^12 and run NTT, INTT, ADD, SUB, MUL and MAC jobs of
 one or two limbs, and one context also runs BCONV. Every job has operands of
-its own, so each burst belongs to exactly one job. A round fills the rings
-and then takes 6 to 30 random steps: kills (mostly of a job that is reading
+its own, so each burst belongs to exactly one job. A round fills the rings,
+an empty one up to its last entry, and then takes 6 to 30 random steps: kills (mostly of a job that is reading
 or writing, some into an ARREADY stall), TAIL writes past the ring, PF_MODE
 changes, ARREADY, AWREADY or WREADY held low for 50 to 300 cycles, more jobs
 and register reads. About a third of the jobs meet an error: SLVERR or
