@@ -790,18 +790,18 @@ Random faults and kills
 directed test places them. It runs from ``test_top_<build>_stress.py`` with
 three seeds per build, and the cocotb tests ``stress_1`` to ``stress_40`` are
 the same test at other seeds (``AGT_STRESS_ROUNDS`` sets the number of rounds,
-5 by default). Four to six contexts with rings of 4 or 8 entries share one
-slot at N = 2^12 and run NTT, INTT, ADD, SUB, MUL and MAC jobs of one or two
-limbs, and one context also runs BCONV. Every job has operands of its own, so
-each burst belongs to exactly one job. A round fills the rings, an empty one
-up to its last entry, and then takes 6 to 30 random steps: kills (mostly of a
-job that is reading or writing, some into an ARREADY stall), TAIL writes past
-the ring, PF_MODE changes, ARREADY, AWREADY or WREADY held low for 50 to 300
-cycles, more jobs and register reads. About a third of the jobs meet an error:
-SLVERR or DECERR on one to three beats of one data block, on a destination
-block's B, on one or two fetches of the descriptor, or on the status write.
-Memory latency, gaps on every channel and out-of-order, interleaved read beats
-vary by seed.
+4 on the small build and 6 on the full build by default). Four to six contexts
+with rings of 4 or 8 entries share one slot at N = 2^12 and run NTT, INTT,
+ADD, SUB, MUL and MAC jobs of one or two limbs, and one context also runs
+BCONV. Every job has operands of its own, so each burst belongs to exactly one
+job. A round fills the rings, an empty one up to its last entry, and then
+takes 6 to 30 random steps: kills (mostly of a job that is reading or writing,
+some into an ARREADY stall), TAIL writes past the ring, PF_MODE changes,
+ARREADY, AWREADY or WREADY held low for 50 to 300 cycles, more jobs and
+register reads. About a third of the jobs meet an error: SLVERR or DECERR on
+one to three beats of one data block, on a destination block's B, on one or
+two fetches of the descriptor, or on the status write. Memory latency, gaps on
+every channel and out-of-order, interleaved read beats vary by seed.
 
 Most failing status writes and fetches are held and released after 40 to 90
 cycles, and a CLEAR_FAULT is aimed at an edge from 3 before to 5 after the

@@ -1041,13 +1041,20 @@ class Bench:
         assert not self.env.errors, f"{len(self.env.errors)} errors, first: {self.env.errors[0]}"
 
 
-ROUNDS = int(os.environ.get("AGT_STRESS_ROUNDS", "5"))
+# Rounds per seed, about half a minute of simulation on the small build and one on the
+# full build when the machine is not loaded
+ROUNDS = {"small": 4, "full": 6}
+
+
+def rounds(build):
+    return int(os.environ.get("AGT_STRESS_ROUNDS") or ROUNDS[build])
 
 
 def make_test(seed):
     async def test(dut):
         chosen = int(os.environ.get("AGT_STRESS_SEED", seed))
-        await Bench(dut, chosen).run(ROUNDS)
+        bench = Bench(dut, chosen)
+        await bench.run(rounds(bench.env.build.name))
     test.__name__ = f"stress_{seed}"
     test.__qualname__ = test.__name__
     test.__doc__ = f"Random kills, faults, clears and doorbells, seed {seed}"
