@@ -319,6 +319,187 @@ agt_ntt_ring      +244.0  ``slot_free_i`` to ``credit_q[4]``              +244.0
 agt_bconv_intake  +750.5  ``task_valid_i[1]`` to ``task_ready_o[1]``      +750.5
 ================  ======  ==============================================  ======
 
+Stream unit submodules
+^^^^^^^^^^^^^^^^^^^^^^
+
+Inside ``agt_strm`` the submodules meet each other within the cycle in three
+places. The read port's lookup grants the load streams, the read engines,
+the prefetcher and the descriptor fetch after the write port's slot drops
+and write hits of the same cycle. ``agt_strm_ctrl`` routes tasks and grants
+completions, and ``agt_strm_share`` answers a read stream opening. We
+synthesized each of these submodules and the neighbours they meet in both
+builds and set each port from the slower build's figure, so one file serves
+both. ``agt_strm_rpool`` was not run on its own. Its part of the open ready
+path is one gate and the unit's select on the write bit, and the share's
+file leaves it 60 ps.
+
+Each chain inside the unit keeps about 100 ps for wire, 50 ps at each
+boundary. A chain that ends at a port of ``agt_strm`` takes that port's
+figure from the unit's file, whose split already holds the allowance, and
+the AXI ports keep the 500 ps that ``agt_strm`` and ``agt_top`` assume.
+Register outputs that a sibling uses in such a chain (the stream states,
+the slot state, the prefetch requests and the slot limits) are held to
+400 or 450 ps, so that the 500 ps on the sibling's input is true. In the
+table, the input column is the input delay and the output column the time
+by which the output must be valid, which is the period less its output
+delay.
+
+.. list-table:: Combinational paths at the ports of the stream submodules
+   :header-rows: 1
+   :widths: 16 36 10 10 28
+
+   * - Design
+     - Path
+     - Input (ps)
+     - Output by (ps)
+     - Driven by, taken by
+   * - ``agt_strm_ctrl``
+     - ``task_valid_i`` and ``task_i`` to ``task_ready_o``
+     - 600
+     - 1,600
+     - ``agt_cmd`` through the unit's ports
+   * - ``agt_strm_ctrl``
+     - the tasks, ``load_ready_i`` and ``store_idle_i`` to ``load_start_o``
+       and ``store_start_o``
+     - 600, 500
+     - 1,000
+     - streams' state registers, taken by the streams at 1,050
+   * - ``agt_strm_ctrl``
+     - ``done_ready_i`` and the completion valids to ``load_done_ready_o``
+       and ``store_done_ready_o``
+     - 500
+     - 1,000
+     - unit port and stream registers, taken by the streams at 1,050 and
+       by ``agt_strm_share`` at 1,100
+   * - ``agt_strm_load``
+     - ``job_abort_i``, ``boost_i``, ``admit_i`` and ``narrow_i`` to
+       ``dm_valid_o``
+     - 400, 500
+     - 750
+     - unit port and ``agt_strm_share``, taken by the read ports at 800
+   * - ``agt_strm_load``
+     - ``job_abort_i``, ``landed_i`` and ``err_i`` to ``win_valid_o``
+     - 400, 500
+     - 1,050
+     - unit port and read ports, taken by ``agt_strm_unpack``
+   * - ``agt_strm_rstream``
+     - ``job_abort_i``, ``job_end_valid_i`` and ``job_end_i`` to
+       ``dm_valid_o``
+     - 400, 500
+     - 750
+     - unit ports, taken by the read ports at 800
+   * - ``agt_strm_rstream``
+     - ``job_abort_i``, ``landed_i`` and ``err_i`` to ``head_valid_o``
+     - 400, 500
+     - 900
+     - unit port and read ports, taken by the pull ports of
+       ``agt_strm_rpool``
+   * - ``agt_strm_rd_port``
+     - every request, drop, write hit and job input to ``dm_ready_o``,
+       ``dm_slot_valid_o``, ``dm_slot_o``, ``pf_ready_o`` and
+       ``miss_valid_o``
+     - 400 to 1,200
+     - 1,920, 1,905, 2,070, 2,070, 1,950
+     - streams, prefetcher and write port, taken by the streams at 1,970,
+       1,955 and 2,120 and by the prefetcher at 2,120 and 2,000
+   * - ``agt_strm_rd_port``
+     - ``df_ar_valid_i``, ``ar_ready_i``, ``df_raw_hit_i``, the drops and
+       the job inputs to ``df_ar_ready_o``
+     - 400 to 1,200
+     - 2,050
+     - ``agt_strm_dfetch`` and the AR channel, taken by ``agt_strm_dfetch``
+   * - ``agt_strm_rd_port``
+     - ``df_ar_i`` to ``df_raw_blk_o``
+     - 500
+     - 550
+     - ``agt_strm_dfetch``, taken by the write port at 600
+   * - ``agt_strm_wr_port``
+     - ``q_blk_i`` and ``job_abort_i`` to ``q_hit_o``
+     - 600, 400
+     - 1,150
+     - read port and unit port, taken by the read port at 1,200
+   * - ``agt_strm_wr_port``
+     - ``job_abort_i`` to ``wdrop_valid_o`` and ``skip_valid_o``
+     - 400
+     - 700, 650
+     - unit port, taken by the read port at 750 and by the streams at 700
+       and 750
+   * - ``agt_strm_wr_port``
+     - ``b_valid_i`` and ``b_i`` to the B outputs and ``swb_done_valid_o``
+     - 500
+     - 1,000
+     - B channel, taken by the streams, the read port and
+       ``agt_strm_swb`` at 1,050 to 1,100
+   * - ``agt_strm_store``
+     - ``job_abort_i`` to ``pack_valid_o``
+     - 400
+     - 600
+     - unit port, taken by ``agt_strm_pack``
+   * - ``agt_strm_pf``
+     - ``miss_valid_i`` and ``mode_i`` to ``drop_o``, ``job_abort_i`` and
+       ``job_end_valid_i`` to ``hit_degree_o``
+     - 2,000, 500, 400
+     - 2,400
+     - read port and unit ports, read only by testbenches
+   * - ``agt_strm_share``
+     - the caps, stream states and the opening to ``open_room_o``
+     - 420 to 750
+     - 1,540
+     - read engines, load streams and ``agt_cmd``, taken by
+       ``agt_strm_rpool`` for ``open_ready_o``
+   * - ``agt_strm_wstream``
+     - ``open_i`` to ``open_ready_o``, ``vec_i`` and ``srow_ready_i`` to
+       ``vec_ready_o``
+     - 700, 600, 950
+     - 1,540, 1,600
+     - ``agt_cmd``, ``agt_alu`` and ``agt_strm_pack``, taken by
+       ``agt_cmd`` and ``agt_alu``
+
+``agt_strm_dfetch`` and ``agt_strm_swb`` have no such path, but their files
+take the read port's AR ready at 2,100 ps, the write ports' B responses at
+1,050 ps and ``agt_cmd``'s response ready at 1,700 ps, as the unit's file
+gives it.
+
+The read port's drop chain does not fit the full build. The write port's
+AW issue gives the dropped block at 691 ps (``wt_valid_q`` to
+``wdrop_blk_o``), the read port needs 1,314 ps from ``wdrop_blk_i`` to
+``dm_ready_o``, and the load stream needs 505 ps from ``dm_ready_i`` to its
+request state (``pend_q``). That is 2,510 ps before any wire. The small
+build's chain needs 2,330 ps, but one file serves both builds, so the
+files leave the whole shortfall to the read port, which misses its grant
+budget in both builds.
+
+================  =====  ======  ======================================================  ======
+Design            Build  Run     Tightest budgeted path                                  Slack
+================  =====  ======  ======================================================  ======
+agt_strm_ctrl     small  +102.3  ``load_done_valid_i[0]`` to ``store_done_ready_o[0]``   +102.3
+agt_strm_ctrl     full   +109.4  ``store_done_valid_i[1]`` to ``store_done_ready_o[2]``  +109.4
+agt_strm_load     small  +80.5   ``state_q[0]`` to ``ready_o``                           +80.5
+agt_strm_load     full   +25.1   ``dm_slot_valid_i[0]`` to ``have_q[84]``                +25.1
+agt_strm_rstream  small  +37.0   ``state_q[2]`` to ``cap_o[0]``                          +37.0
+agt_strm_rstream  full   +84.6   ``state_q[1]`` to ``cap_o[0]``                          +84.6
+agt_strm_rd_port  small  -135.2  ``wdrop_blk_i[14]`` to ``dm_ready_o[2]``                -135.2
+agt_strm_rd_port  full   -164.0  ``wdrop_blk_i[19]`` to ``dm_ready_o[0]``                -164.0
+agt_strm_wr_port  small  +26.2   ``wt_valid_q[7]`` to ``wdrop_blk_o[36]``                +26.2
+agt_strm_wr_port  full   +28.9   ``wt_valid_q[5]`` to ``wdrop_blk_o[35]``                +28.9
+agt_strm_store    small  +97.8   ``job_abort_i[0]`` to ``pack_valid_o``                  +97.8
+agt_strm_store    full   +86.5   ``job_abort_i[0]`` to ``pack_valid_o``                  +86.5
+agt_strm_pf       small  +76.1   ``u_queue.rd_ptr_q[0]`` to ``pf_o[48]``                 +76.1
+agt_strm_pf       full   +76.2   ``u_queue.rd_ptr_q[0]`` to ``pf_o[238]``                +76.2
+agt_strm_share    small  +211.6  ``boost_owner_q`` to ``boost_o[1]``                     +211.6
+agt_strm_share    full   +59.1   ``cap_i[16]`` to ``open_room_o``                        +59.1
+agt_strm_wstream  small  +56.1   ``run_entry_q[1]`` to ``srun_stop_o``                   +56.1
+agt_strm_dfetch   small  +117.0  ``issue_ptr_q[0]`` to ``ar_o[64]``                      +117.0
+agt_strm_dfetch   full   +94.9   ``issue_ptr_q[0]`` to ``ar_o[59]``                      +94.9
+agt_strm_swb      small  +736.3  ``rsp_ready_i`` to ``state_q[3]``                       +736.3
+agt_strm_swb      full   +709.5  ``rsp_ready_i`` to ``state_q[3]``                       +709.5
+================  =====  ======  ======================================================  ======
+
+These runs are pre-placement at the slow corner, with every port set by the
+files above. The read port's other grants pass, with ``pf_ready_o`` at
++24.2 ps and ``miss_valid_o`` at +41.9 ps in the full build, and its slot
+valid misses by 122.3 ps (full) and 81.3 ps (small) on the same drop path.
+
 Checking for combinational ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
