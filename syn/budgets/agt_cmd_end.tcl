@@ -3,7 +3,7 @@ if { ![info exists port_reference] } { set port_reference {} }
 
 # State of the sequencers, decoded from their registers
 set seq_in [get_ports {end_req_i end_i status_wait_i}]
-set_input_delay -max 250 -clock core_clock {*}$port_reference $seq_in
+set_input_delay -max 300 -clock core_clock {*}$port_reference $seq_in
 set_input_delay -min 50 -clock core_clock {*}$port_reference $seq_in
 
 # agt_strm's ready and response, at agt_cmd's default
