@@ -8,7 +8,7 @@ set_input_delay -min 50 -clock core_clock {*}$port_reference $state_in
 
 # agt_cmd_ring's ready gates the configuration's enable
 set ctx_ready [get_ports ctx_ready_i]
-set_input_delay -max 900 -clock core_clock {*}$port_reference $ctx_ready
+set_input_delay -max 1050 -clock core_clock {*}$port_reference $ctx_ready
 set_input_delay -min 50 -clock core_clock {*}$port_reference $ctx_ready
 
 # The sequencers' free flags are decoded from their state registers
@@ -18,7 +18,7 @@ set_input_delay -min 50 -clock core_clock {*}$port_reference $job_free
 
 # agt_cmd_alloc's search over the partition map
 set alloc_fit [get_ports alloc_fit_i]
-set_input_delay -max 1250 -clock core_clock {*}$port_reference $alloc_fit
+set_input_delay -max 1350 -clock core_clock {*}$port_reference $alloc_fit
 set_input_delay -min 50 -clock core_clock {*}$port_reference $alloc_fit
 
 set alloc_base [get_ports alloc_base_i]
@@ -44,7 +44,7 @@ set to_registers [get_ports {alloc_valid_o alloc_job_o job_o}]
 set_output_delay -max 400 -clock core_clock $to_registers
 set_output_delay -min 50 -clock core_clock $to_registers
 
-# agt_cmd_alloc takes the held request at 250 ps
+# agt_cmd_alloc takes the held request at 200 ps
 set alloc_request [get_ports {alloc_pages_o alloc_align_o}]
-set_output_delay -max 2250 -clock core_clock $alloc_request
+set_output_delay -max 2300 -clock core_clock $alloc_request
 set_output_delay -min 50 -clock core_clock $alloc_request

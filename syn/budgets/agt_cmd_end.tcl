@@ -11,9 +11,9 @@ set strm_in [get_ports {swb_req_ready_i swb_rsp_valid_i swb_rsp_i}]
 set_input_delay -max 500 -clock core_clock {*}$port_reference $strm_in
 set_input_delay -min 50 -clock core_clock {*}$port_reference $strm_in
 
-# agt_cmd_ring's ready follows the context configuration
+# agt_cmd_ring's ready follows its doorbell check and the context configuration
 set ring_ready [get_ports finish_ready_i]
-set_input_delay -max 1450 -clock core_clock {*}$port_reference $ring_ready
+set_input_delay -max 1500 -clock core_clock {*}$port_reference $ring_ready
 set_input_delay -min 50 -clock core_clock {*}$port_reference $ring_ready
 
 set seq_out [get_ports {end_gnt_o finish_o}]
@@ -28,3 +28,8 @@ set_output_delay -min 50 -clock core_clock $ring_out
 set response_ready [get_ports swb_rsp_ready_o]
 set_output_delay -max 900 -clock core_clock $response_ready
 set_output_delay -min 50 -clock core_clock $response_ready
+
+# agt_cmd_alloc takes the end pulse at 200 ps
+set job_end [get_ports job_end_valid_o]
+set_output_delay -max 2300 -clock core_clock $job_end
+set_output_delay -min 50 -clock core_clock $job_end

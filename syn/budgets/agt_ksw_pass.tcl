@@ -8,7 +8,7 @@ set_input_delay -min 50 -clock core_clock {*}$port_reference $held
 
 # The ready joins the thread's issue condition ahead of agt_cmd_issue's pick
 set ready [get_ports ready_o]
-set_output_delay -max 1700 -clock core_clock $ready
+set_output_delay -max 1850 -clock core_clock $ready
 set_output_delay -min 50 -clock core_clock $ready
 
 # Pass number, into agt_cmd_issue's task register
@@ -21,7 +21,25 @@ set fault [get_ports {fault_valid_o fault_cause_o fault_addr_o}]
 set_output_delay -max 500 -clock core_clock $fault
 set_output_delay -min 50 -clock core_clock $fault
 
-# agt_cmd_open returns the port's ready within the cycle
+# agt_cmd_open passes the opening on within the cycle and returns the port's ready
+set opening [get_ports {open_valid_o open_partial_o open_o}]
+set_output_delay -max 2150 -clock core_clock $opening
+set_output_delay -min 50 -clock core_clock $opening
+
 set open_ready [get_ports open_ready_i]
-set_input_delay -max 1900 -clock core_clock {*}$port_reference $open_ready
+set_input_delay -max 1950 -clock core_clock {*}$port_reference $open_ready
 set_input_delay -min 50 -clock core_clock {*}$port_reference $open_ready
+
+# agt_cmd_issue's pick, and the phase step of agt_ksw
+set issue_valid [get_ports {issue_i phase_step_i}]
+set_input_delay -max 2200 -clock core_clock {*}$port_reference $issue_valid
+set_input_delay -min 50 -clock core_clock {*}$port_reference $issue_valid
+
+set issue_thread [get_ports issue_thread_i]
+set_input_delay -max 1800 -clock core_clock {*}$port_reference $issue_thread
+set_input_delay -min 50 -clock core_clock {*}$port_reference $issue_thread
+
+# Idle flags, into agt_ksw's phase step
+set idle [get_ports {idle_o earlier_idle_o special_idle_o}]
+set_output_delay -max 2150 -clock core_clock $idle
+set_output_delay -min 50 -clock core_clock $idle
