@@ -319,6 +319,158 @@ agt_ntt_ring      +244.0  ``slot_free_i`` to ``credit_q[4]``              +244.0
 agt_bconv_intake  +750.5  ``task_valid_i[1]`` to ``task_ready_o[1]``      +750.5
 ================  ======  ==============================================  ======
 
+Submodules of agt_cmd
+^^^^^^^^^^^^^^^^^^^^^
+
+The command unit is laid out as its submodules, and most of them answer a
+sibling within the cycle, so each of those has a budget file of its own. We
+took the figures from pre-placement runs of every submodule and of the whole
+``agt_cmd``, timed through its submodule boundaries, at the slow corner. A
+port that is also one of ``agt_cmd``'s keeps the figure of ``agt_cmd``'s
+file, or 500 ps where that file gives none. Where a signal goes from one
+budgeted submodule to another, the driver's output delay and the receiver's
+input delay add up to at least the period, so a chain closes in one cycle
+when every run along it does. That is why the files also budget some
+registered ports, such as the slot state of ``agt_cmd_seq_slots`` and the
+opening registers of ``agt_ksw_pass``. The table lists the combinational
+paths with their delays in picoseconds.
+
+.. list-table:: Combinational paths of the agt_cmd submodules
+   :header-rows: 1
+   :widths: 16 30 18 18 18
+
+   * - Design
+     - Paths
+     - Input delay
+     - Output delay
+     - Driven by, taken by
+   * - ``agt_cmd_ring``
+     - ``ctx_cfg_i`` to ``ctx_ready_o`` and ``finish_ready_o``
+     - 600
+     - 1,450 (``ctx_ready_o``), 1,000 (``finish_ready_o``)
+     - ``agt_cmd``'s input, ``agt_cmd_disp`` and ``agt_cmd_end``
+   * - ``agt_cmd_disp``
+     - configuration, slot, kill, ``ctx_ready_i``, ``job_free_i``,
+       ``alloc_fit_i`` and ``alloc_base_i`` to the issue outputs
+       (``start_o``, ``acquire_valid_o``, ``dispatch_valid_o``,
+       ``alloc_valid_o``, ``alloc_job_o``, ``job_o``)
+     - 600 (unit ports), 1,050 (``ctx_ready_i``), 250 (``job_free_i``),
+       1,350 (``alloc_fit_i``), 1,150 (``alloc_base_i``)
+     - 900 (``acquire_valid_o``), 600 (``start_o``), 650
+       (``dispatch_valid_o``), 400 (others)
+     - ``agt_cmd_ring``, ``agt_cmd_alloc`` and the sequencers, and the
+       same back, with ``agt_param`` for the acquire
+   * - ``agt_cmd_alloc``
+     - ``pages_i``, ``align_i`` and ``free_valid_i`` to ``fit_o`` and
+       ``base_o``
+     - 200
+     - 1,150 (``fit_o``), 1,350 (``base_o``)
+     - request registers of ``agt_cmd_disp`` and the end pulse of
+       ``agt_cmd_end``, ``agt_cmd_disp``
+   * - ``agt_cmd_end``
+     - end requests and ``swb_req_ready_i`` to ``end_gnt_o``, the write
+       response and ``finish_ready_i`` to ``finish_o``, ``finish_valid_o``,
+       ``finish_data_o`` and ``swb_rsp_ready_o``
+     - 300 (sequencers), 500 (``agt_strm``), 1,500 (``finish_ready_i``)
+     - 300 (``end_gnt_o``, ``finish_o``), 900 (others)
+     - the sequencers, ``agt_strm`` and ``agt_cmd_ring``
+   * - ``agt_cmd_const``
+     - ``req_i`` and ``const_req_ready_i`` to ``gnt_o``,
+       ``const_rsp_valid_i`` to ``rsp_valid_o``
+     - 1,100 (``req_i``), 500 (``agt_param``)
+     - 400 (``gnt_o``), 450 (``rsp_valid_o``)
+     - ``agt_cmd_seq_const`` and ``agt_param``, the sequencers
+   * - ``agt_cmd_open``
+     - ``valid_i``, ``partial_i``, ``open_i`` and ``ready_i`` to
+       ``valid_o``, ``open_o`` and ``ready_o``
+     - 350, 1,700 (``ready_i``)
+     - 1,900 (``valid_o``), 1,800 (``open_o``), 600 (``ready_o``)
+     - opening registers of ``agt_ksw_pass``, ``agt_strm``
+   * - ``agt_cmd_plan``
+     - ``job_i`` and ``phase_i`` to ``log_rows_o``, ``next_phase_o``,
+       ``overlap_o`` and ``start0_o``
+     - 250
+     - 750 (``log_rows_o``), 500 (``overlap_o``), 300 (others)
+     - job and phase registers of ``agt_cmd_seq``, ``agt_cmd_seq_data``
+       and ``agt_cmd_seq_fault``
+   * - ``agt_ksw``
+     - ``job_i``, the thread counts and the pass idle flags to
+       ``step_ok_o``
+     - 250 (``job_i``), 600 (counts), 300 (idle flags)
+     - 700
+     - compares in ``agt_cmd_seq`` and ``agt_ksw_pass``, the phase step of
+       ``agt_cmd_seq_slots``, ``agt_ksw_pass`` and ``agt_ksw`` itself
+   * - ``agt_ksw_pass``
+     - ``pc_i`` to ``ready_o`` and ``pass_o``, ``abort_i`` to the fault
+       outputs
+     - 300
+     - 1,850 (``ready_o``), 400 (``pass_o``), 500 (fault)
+     - ``agt_cmd_seq_slots`` and ``agt_cmd_seq_fault``, ``agt_cmd_issue``
+       through the thread readies
+   * - ``agt_cmd_seq_slots``
+     - ``running_i``, ``hold_i``, ``in_ring_i`` and ``count_i`` to
+       ``go_o``, ``in_ring_i`` to ``new_slot_o``
+     - 300 (``running_i``), 650, 700 (``in_ring_i``)
+     - 550 (``go_o``), 1,050 (``new_slot_o``)
+     - the phase plan of ``agt_cmd_plan`` or ``agt_ksw``,
+       ``agt_cmd_seq_data`` and ``agt_ksw``
+   * - ``agt_cmd_seq_const``
+     - ``want_i``, the ring tails, ``limb_i`` and ``slot_i`` to
+       ``const_req_o``, ``const_limb_o``, ``const_slot_o`` and ``pick_o``
+     - 450 (``want_i``), 250
+     - 1,400 (``const_req_o``), 300
+     - ``agt_cmd_seq_slots``, ``agt_cmd_const``
+   * - ``agt_cmd_issue``
+     - thread readies, offered steps, ring tails and stream flags to
+       ``issue_valid_o`` and ``issue_slot_o``
+     - 1,000 (``ready_i``), 900 (``step_i``), 250
+     - 400 (``issue_valid_o``), 750 (``issue_slot_o``)
+     - ``agt_cmd_seq_slots`` and ``agt_ksw_pass`` through ``agt_cmd_seq``,
+       the same back
+
+Each design was then synthesized and timed with its budget file in both
+builds. Two of them miss. In ``agt_cmd_issue`` the thread ready reaches the
+pick at about 1,000 ps, the pick over up to 13 threads takes about 1,000 ps,
+and the slot number still has to select the issued thread's step in
+``agt_cmd_seq`` before ``agt_ksw_pass`` registers its pass, about 700 ps
+more. The whole full-build ``agt_cmd`` misses on the same chain by 208 ps
+(``u_slots/slot_o[631]`` to ``u_pass/pass_q[129]``). In the full build's
+``agt_cmd_open`` the partial flag of ``agt_ksw_pass`` arrives at about 330 ps
+and the mux needs about 500 ps more, while ``agt_cmd``'s budget sends
+``open_o`` by 700 ps, and the whole full-build ``agt_cmd`` misses there by
+171 ps. The allocator's base has no time left for wire between
+``agt_cmd_alloc`` and ``agt_cmd_disp`` (the whole ``agt_cmd`` keeps 125 ps
+on it in the full build).
+
+=================  =====  =======  ==================================================  =======
+Design             Build  Run      Tightest budgeted path                              Slack
+=================  =====  =======  ==================================================  =======
+agt_cmd_ring       small  +177.6   ``dispatch_valid_i`` to ``ctx_q[746]``              +177.6
+agt_cmd_ring       full   +80.0    ``dispatch_valid_i`` to ``ctx_q[1643]``             +80.0
+agt_cmd_disp       small  +42.2    ``alloc_pages_o[0]`` register to port               +42.2
+agt_cmd_disp       full   +24.4    ``alloc_base_i[4]`` to ``acquire_valid_o``          +24.4
+agt_cmd_alloc      small  +104.0   ``alloc_valid_i`` to ``list_q[27]``                 +104.0
+agt_cmd_alloc      full   +45.7    ``align_i[1]`` to ``base_o[10]``                    +45.7
+agt_cmd_end        small  +78.6    ``finish_ready_i`` to ``swb_rsp_ready_o``           +78.6
+agt_cmd_end        full   +78.6    ``finish_ready_i`` to ``swb_rsp_ready_o``           +78.6
+agt_cmd_const      small  +206.9   ``slot_i[2]`` to the request register               +206.9
+agt_cmd_const      full   +201.1   ``limb_i[6]`` to the request register               +201.1
+agt_cmd_open       small  +80.0    ``partial_i[1]`` to ``open_o[60]``                  +80.0
+agt_cmd_open       full   -145.9   ``partial_i[1]`` to ``open_o[32]``                  -145.9
+agt_cmd_plan       small  +1251.7  ``job_i[351]`` to ``log_rows_o[3]``                 +1251.7
+agt_cmd_plan       full   +1319.8  ``job_i[352]`` to ``log_rows_o[4]``                 +1319.8
+agt_ksw            small  +134.5   ``advance_i`` to ``slice_q[7]``                     +134.5
+agt_ksw            full   +150.4   ``next_first_q`` to ``prog_o[0]``                   +150.4
+agt_ksw_pass       small  +50.6    ``open_o[71]`` register to ``open_partial_o``       +50.6
+agt_ksw_pass       full   +24.3    ``open_o[72]`` register to ``open_partial_o``       +24.3
+agt_cmd_seq_slots  small  +82.9    ``slot_o[514]`` register to port                    +82.9
+agt_cmd_seq_slots  full   +82.9    ``slot_o[514]`` register to port                    +82.9
+agt_cmd_seq_const  small  +122.6   ``const_rsp_valid_i`` to ``consts_o[364]``          +122.6
+agt_cmd_seq_const  full   +181.7   ``const_gnt_i`` to ``fifo_q[32]``                   +181.7
+agt_cmd_issue      small  -237.2   ``ready_i[9]`` to ``issue_slot_o[0]``               -237.2
+agt_cmd_issue      full   -261.6   ``step_i[341]`` to ``issue_slot_o[0]``              -261.6
+=================  =====  =======  ==================================================  =======
+
 Checking for combinational ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
