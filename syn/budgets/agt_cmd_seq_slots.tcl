@@ -27,9 +27,13 @@ set_output_delay -min 50 -clock core_clock $new_slot
 
 # Slot state feeds the issue pick, pass readiness and phase step of the
 # same cycle
-set slot_state [get_ports {slot_o tail_o in_tail_o load_busy_o store_busy_o started_o ended_o old_left_o}]
+set slot_state [get_ports {slot_o started_o ended_o old_left_o}]
 set_output_delay -max 2200 -clock core_clock $slot_state
 set_output_delay -min 50 -clock core_clock $slot_state
+
+set tails [get_ports {tail_o in_tail_o load_busy_o store_busy_o}]
+set_output_delay -max 2250 -clock core_clock $tails
+set_output_delay -min 50 -clock core_clock $tails
 
 set offer [get_ports {follow_o next_step_o}]
 set_output_delay -max 1650 -clock core_clock $offer

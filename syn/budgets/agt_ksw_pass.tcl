@@ -41,5 +41,5 @@ set_input_delay -min 50 -clock core_clock {*}$port_reference $issue_thread
 
 # Idle flags, into agt_ksw's phase step
 set idle [get_ports {idle_o earlier_idle_o special_idle_o}]
-set_output_delay -max 2150 -clock core_clock $idle
+set_output_delay -max 2200 -clock core_clock $idle
 set_output_delay -min 50 -clock core_clock $idle
