@@ -174,17 +174,22 @@ Constraints
        synthesis, so the repair after it and every later report time the
        reset as recovery and removal against the propagated clock. This is
        the only timing exception.
-   * - From clock tree synthesis on, input delays are counted from the clock
-       pin of the first edge-triggered register
+   * - From clock tree synthesis on, input and output delays are counted
+       from the clock pin of the first edge-triggered register
      - In the whole chip each input of a unit comes from a register on the
-       same clock tree, so its launch clock arrives with about the insertion
-       delay of the capturing register. Counted from the ideal edge, every
-       input hold and reset removal check lost the whole insertion delay.
-       The small ``agt_strm_swb`` (126 ps of tree at WC) then failed hold at
+       same clock tree, and each output goes to one, so the launch clock of
+       an input and the capture clock of an output arrive with about the
+       insertion delay of the design's own registers. Counted from the ideal
+       edge, every input hold and reset removal check lost the whole
+       insertion delay, and so did every setup check into an output. The
+       small ``agt_strm_swb`` (126 ps of tree at WC) then failed hold at
        -64 ps and its repair gave up after 227 buffers, and with the
-       reference pin it has +38 ps before any repair. OpenSTA keeps one
-       reference pin for both delays of a port, so setup checks from the
-       inputs start at the same clock.
+       reference pin it has +38 ps before any repair. The small
+       ``agt_cmd_end`` passes ``finish_ready_i`` straight on to
+       ``swb_rsp_ready_o`` within a 100 ps budget, which the 121 ps tree
+       alone used up. OpenSTA keeps one reference pin for both delays of a
+       port. The budget files' output delays get the reference from a
+       wrapper of ``set_output_delay`` while the post-CTS script reads them.
 
 Combinational handshakes
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -200,7 +205,7 @@ neither run could fail on the handshake.
 Each design that has such ports gets a budget file,
 ``syn/budgets/<design>.tcl``. ``syn/config.mk`` names it as
 ``PORT_BUDGET_FILE``, the constraint file sources it after the default
-delays, and ``syn/pnr_cts.tcl`` sources it again when it moves the input
+delays, and ``syn/pnr_cts.tcl`` sources it again when it moves the port
 delays to a register's clock pin. The client's file carries the same split
 under the client's port names. Designs without a budget file keep the
 defaults. The minimum delays stay at 50 ps, because a register launches

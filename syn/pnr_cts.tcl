@@ -5,23 +5,40 @@ if { [llength $reset_port] > 0 } {
 }
 
 # Count the port delays from the clock at a register of the design. Every
-# input is driven by a register on the same clock tree, so its launch clock has
-# the insertion delay of this design's own tree. Counted from the ideal edge,
-# the input hold and reset removal checks lost the whole insertion delay (126
-# ps at WC in the small agt_strm_swb), and the repair padded them with hold
-# buffers until it reached its buffer limit there. OpenSTA keeps one
-# reference pin for both delays, so the setup check from an input sees the
-# same launch clock.
+# input is driven, and every output taken, by a register on the same clock
+# tree, so the launch clock of an input and the capture clock of an output
+# both have the insertion delay of this design's own tree. Counted from the
+# ideal edge, the input hold and reset removal checks lost the whole insertion
+# delay (126 ps at WC in the small agt_strm_swb), and the repair padded them
+# with hold buffers until it reached its buffer limit there, while every setup
+# check into an output lost it too. OpenSTA keeps one reference pin for both
+# delays of a port.
 set inputs [all_inputs -no_clocks]
+set outputs [all_outputs]
 set registers [all_registers -edge_triggered -clock_pins]
-if { [llength $inputs] > 0 && [llength $registers] > 0 } {
+if { [llength $registers] > 0 } {
   set reference [lindex $registers 0]
-  set_input_delay -max 500 -clock core_clock -reference_pin $reference $inputs
-  set_input_delay -min 50 -clock core_clock -reference_pin $reference $inputs
+  if { [llength $inputs] > 0 } {
+    set_input_delay -max 500 -clock core_clock -reference_pin $reference $inputs
+    set_input_delay -min 50 -clock core_clock -reference_pin $reference $inputs
+  }
+  if { [llength $outputs] > 0 } {
+    set_output_delay -max 500 -clock core_clock -reference_pin $reference $outputs
+    set_output_delay -min 50 -clock core_clock -reference_pin $reference $outputs
+  }
 
-  # The budget file's inputs again, with the same reference
+  # The budget file's delays again, with the same reference. Its output
+  # delays carry no reference of their own, so a wrapper adds it while the
+  # file is read.
   if { [info exists ::env(PORT_BUDGET_FILE)] && $::env(PORT_BUDGET_FILE) ne "" } {
     set port_reference [list -reference_pin $reference]
+    set ::agt_port_reference $port_reference
+    rename set_output_delay agt_base_set_output_delay
+    proc set_output_delay { args } {
+      agt_base_set_output_delay {*}$::agt_port_reference {*}$args
+    }
     source $::env(PORT_BUDGET_FILE)
+    rename set_output_delay {}
+    rename agt_base_set_output_delay set_output_delay
   }
 }
