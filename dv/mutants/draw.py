@@ -126,6 +126,8 @@ def main():
     parser.add_argument("--test", help="test that runs the drawn rows, instead of the unit's")
     parser.add_argument("--first-id", type=int, help="number of the first drawn row, above ids in use")
     parser.add_argument("--since", help="draw only lines changed since this git revision")
+    parser.add_argument("--class", dest="kind", choices=["control", "datapath"],
+                        help="draw every row from this class instead of half from each")
     args = parser.parse_args()
 
     rows = []
@@ -141,6 +143,8 @@ def main():
         (control if CONTROL_WORDS.search(text) else datapath).append((file, number, text))
 
     wanted = {"control": args.count // 2, "datapath": args.count - args.count // 2}
+    if args.kind:
+        wanted = {kind: args.count if kind == args.kind else 0 for kind in wanted}
     next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     if args.first_id is not None:
         if args.first_id < next_id:
