@@ -652,3 +652,80 @@ async def t11_queued_demand_then_write(dut):
     await ClockCycles(dut.clk_i, 1)
     env.job_end = store_seq
     await wait_quiet(env)
+
+
+@cocotb.test()
+async def t12_queued_read_then_other_reads(dut):
+    """A demand queued behind a stalled AR keeps waiting for its block's B while other reads queue."""
+    env = await start(dut, 32, PF_OFF)
+    env.knobs.write_latency = (300, 300)
+    store_seq = 1 % env.seqs
+    for attempt in range(4):
+        limb = Limb(env, 12, 0x100000 + attempt * 0x40000)
+        limb.place(env)
+        last_port = port_of(env, limb.end)
+        stalled = []
+
+        # Stall AR at the miss of the limb's last block, with a descriptor read
+        # parked in that port's AR register, so the last demand waits in the queue
+        def stall_at_last_miss(env, limb=limb, last_port=last_port, stalled=stalled):
+            if stalled:
+                return
+            valid = int(env.dut.miss_valid.value)
+            blocks = int(env.dut.miss_blk.value)
+            width = len(env.dut.miss_blk) // env.ports
+            for port in range(env.ports):
+                blk = (blocks >> (port * width)) & ((1 << width) - 1)
+                if (valid >> port) & 1 and blk == block(limb.end):
+                    stalled.append(env.cycle)
+                    stall_ar(env)
+                    env.dfetch_queue.append((3, 0x300000 + last_port * BLOCK))
+
+        env.checks.append(stall_at_last_miss)
+        env.spad.expect(0, len(limb.rows))
+        count = len(env.dones)
+        env.task_queues[0].append(load_task(limb, 0, tag=2 * attempt))
+        await wait_until(env, lambda: len(env.dones) > count or stalled, 50000, "load")
+        if stalled:
+            await ClockCycles(dut.clk_i, 30)
+        env.checks.remove(stall_at_last_miss)
+        on_bus = ar_on_bus(env).get(last_port)
+        if stalled and not reads_of(env, limb.end) and on_bus is not None \
+                and on_bus[1] != limb.end:
+            break
+        resume_ar(env)
+        await wait_dones(env, count + 1, 50000)
+        check_done(env.dones[-1], 2 * attempt)
+        env.dfetch_rsps.clear()
+        env.job_end = 0
+        await wait_quiet(env)
+    else:
+        raise AssertionError("the last demand of a limb was not queued behind an AR in four tries")
+
+    # A write of the last block from another job slot, then a load of another
+    # limb from the same slot, whose reads join the queue behind the demand
+    x = limb.end
+    fresh = Limb(env, 12, x)
+    env.spad.place(3072, fresh.rows)
+    other = Limb(env, 12, 0x600000)
+    other.place(env)
+    env.spad.expect(1024, len(other.rows))
+    env.task_queues[store_seq].append(store_task(fresh, 3072, x, job=store_seq, tag=100))
+    await wait_until(env, lambda: any(entry[2] == x and entry[3] > 1 for entry in env.aw_log),
+                     5000, "AW of the last block")
+    env.task_queues[store_seq].append(load_task(other, 1024, job=store_seq, tag=101))
+    await ClockCycles(dut.clk_i, 20)
+    resume_ar(env)
+    await wait_until(env, lambda: sum(1 for d in env.dones if d.tag in (100, 101, 2 * attempt)) == 3,
+                     50000, "loads and store")
+    for done in env.dones[count:]:
+        check_done(done, done.tag)
+    check_rows(env, other, 1024)
+    assert reads_of(env, other.addr), "the other limb was never read"
+    b_cycle = min(cycle for cycle, _, addr in env.b_log if addr == x)
+    early = [entry for entry in reads_of(env, x) if entry[0] <= b_cycle]
+    assert not early, f"read of {x:#x} at cycle {early[0][0]} before its write's B at {b_cycle}"
+    env.job_end = 0
+    await ClockCycles(dut.clk_i, 1)
+    env.job_end = store_seq
+    await wait_quiet(env)
