@@ -1664,7 +1664,8 @@ from a fixed random source, half from control lines and half from datapath
 lines, across the units whose tests pass, and gives each the first operator
 of a fixed list that applies. ``--since`` limits a draw to the lines that
 ``git diff`` shows as changed since a revision, so a change can be drawn on
-alone. The table is committed before any run. A row leaves it only if its
+alone, and ``--class`` takes every row of a draw from one class, for a change
+whose datapath lines sit in one file. The table is committed before any run. A row leaves it only if its
 fault does not build or its line is gone, later draws only add rows, and a
 row whose line moved is found again by its text.
 
@@ -1693,12 +1694,22 @@ bench uses (``dv/unit/common``, ``dv/tb``, the checkers of ``dv/formal`` and
 Results
 ~~~~~~~
 
-The table holds 130 rows, 65 in control logic and 65 in the datapath, in
-every unit (cmd 52, strm 23, ntt 27, bconv 6, perm 6, csr 6, alu 4, spad 3,
+The table holds 154 rows, 77 in control logic and 77 in the datapath, in
+every unit (cmd 57, strm 35, ntt 27, csr 12, bconv 7, perm 6, alu 4, spad 3,
 param 2, common 1). Rows M71, M80, M143 and M145 left it because their lines
 are gone. Run lines are found with runs of blanks folded, so a reformatted
 line keeps its row, and a row whose drawn line moved below a copy of its text
 (M129) names the line it was drawn on.
+
+Rows M158 to M181 were drawn with ``--since 63ef8a1`` on the ring's TAIL and
+fault state, the context registers' sampled state, the sequencer's end of an
+aborted job, the conversion write buffer and the read port's AR queue, in
+rough proportion to the lines changed in each. Every changed line that
+``draw.py`` counts as datapath is in ``agt_strm_rd_port``, so its 12 rows
+were drawn with ``--class datapath`` and the 12 control rows are spread over
+``agt_cmd_ring`` (4), ``agt_csr_ctx`` (6), ``agt_cmd_seq`` (1) and
+``agt_bconv_wbuf`` (1). The changed lines of ``agt_bconv_mac`` and
+``agt_strm_pf`` hold no operator of the list.
 
 .. list-table::
    :header-rows: 1
@@ -1708,19 +1719,21 @@ line keeps its row, and a row whose drawn line moved below a copy of its text
      - Rows
      - Rows
    * - killed
-     - 125
+     - 145
      - every row not listed below
    * - proved equivalent
-     - 3
-     - M22, M99, M102
+     - 6
+     - M22, M99, M102, M164, M165, M166
    * - survived, waived
      - 2
      - M13, M28
+   * - survived
+     - 1
+     - M141
 
-Every row has a recorded run. The records of most rows were made on earlier
-RTL, and ``make mutants`` reruns those whose file or test folder changed
-since, 103 rows on this tree. The whole table has not been run on the
-present RTL.
+Every row has a recorded run that stands on this tree. The 98 rows whose
+records no longer stood and the 24 new rows were run on the present RTL. The other 32 records were made on earlier commits
+whose mutated file and test folder are unchanged since.
 
 .. list-table:: Survivors and rows that needed a particular test
    :header-rows: 1
@@ -1728,6 +1741,25 @@ present RTL.
 
    * - Mutant
      - Resolution
+   * - M164, M165, M166
+     - Proved equivalent on the small build by k-induction with SymbiYosys
+       (``dv/formal/mutants/run_m164.sh`` to ``run_m166.sh``). Each sets one
+       flop of the sampled context state to one at reset. agt_csr takes
+       ``ram_rdata_o`` only in the cycle after a RAM read, and the read loads
+       all three flops first, so the miter compares ``ram_rdata_o`` and the
+       sampled state only in that cycle and every other output and register
+       in every cycle. It closes at depth 2, and it fails induction when the
+       mutant also samples the wrong field.
+   * - M171
+     - Killed by the slot test t12, in which a load from the other job slot
+       adds reads to the AR queue while a queued demand waits for its block's
+       B. The mutant clears the waiting entry's write count at that push.
+       No earlier test pushed a read behind a waiting one.
+   * - M141
+     - Survives. The fault lets more input threads hold an older thread's
+       forward transforms, which only delays them. Its own test and
+       ``test_ksw_unit[small_long]`` pass with it, and it needs a test
+       of the hold's release or a waiver.
    * - M13
      - Waived. The abort input is a level held until every task has
        completed, so the lost assignment is made again in the next state.

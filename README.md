@@ -137,7 +137,7 @@ none was recorded.
 | Other contexts' loss while a large job waits and runs | at most 5% | 65.5% full and 81.2% small for a BCONV of 6,912 rows, 15.1% and 43.6% for a 7-limb job of 4,096 rows (missed) | `make tenants` | earlier RTL |
 | Commit after the drain | N/32 + 200 cycles | 10 cycles at every N of both builds | `make tenants` | earlier RTL |
 | Line and branch coverage of the per-landing tests | 90% per unit, every cover point | every unit met, 97.8% of lines and 98.6% of branches in all, and every cover point hit | `make coverage` | 8399d72 |
-| Mutants | 30 in CI, each killed or proved equivalent, at most two waived | 130 rows, 30 in CI. Every row recorded, all killed except M22, M99 and M102 (proved equivalent) and M13 and M28 (waived) | `make mutants-ci`, `make mutants` | per row in `dv/mutants/runs.tsv` |
+| Mutants | 30 in CI, each killed or proved equivalent, at most two waived | 154 rows, 30 in CI. Every row recorded, all killed except M22, M99, M102 and M164 to M166 (proved equivalent), M13 and M28 (waived) and M141, which survives | `make mutants-ci`, `make mutants` | per row in `dv/mutants/runs.tsv` |
 | Formal proofs | pass | every proof passes, unbounded (Formal proofs document) | `make formal` | 8399d72 |
 | CI time, `.ci/run` on a clean clone with an empty HOME | about 30 minutes on 8 cores, well inside 120 on 2 | 26 minutes on 8 cores beside a KEYSWITCH rate run (610 passed, 2 expected failures, 30 mutants killed), not measured on 2 cores (50 minutes on the older commit dc2fa40) | `.ci/run` (`make ci`) | 8399d72 |
 | Full build synthesis, sum of the unit runs, slow corner, 2.5 ns | no negative slack | 16,004,203 cells, 5.39 mm², lowest slack +11 ps (agt_strm), before placement | `make synth` | earlier RTL |
@@ -201,5 +201,6 @@ Verification plan and Synthesis and timing documents give these runs in full.
 - The k-induction proofs read unit internals by hierarchical name, and delivery of landed slots is checked in simulation only, because agt_strm is too large to prove.
 - With Verilator's random initial state a submodule's clock or reset can start high, so every testbench drives both low first.
 - agt_strm, agt_strm_rd_port, agt_bconv and agt_cmd_seq are past the split guide of about 600 lines of logic.
+- Mutant M141 in agt_cmd_seq survives every key-switch unit test tried, because letting more input threads hold an older thread's forward transforms only delays them, and no test checks when the hold lifts.
 - The mutant records do not watch bench files outside a test's folder, so a change there needs `make mutants-all`, and no mutant lies in `rtl/pkg` or `rtl/top`.
 - pytest-xdist 3.8 ignores `--dist loadgroup` under pytest 9.2, so every unit bench locks its build folder while it runs.
