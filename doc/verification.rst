@@ -1665,9 +1665,9 @@ lines, across the units whose tests pass, and gives each the first operator
 of a fixed list that applies. ``--since`` limits a draw to the lines that
 ``git diff`` shows as changed since a revision, so a change can be drawn on
 alone, and ``--class`` takes every row of a draw from one class, for a change
-whose datapath lines sit in one file. The table is committed before any run. A row leaves it only if its
-fault does not build or its line is gone, later draws only add rows, and a
-row whose line moved is found again by its text.
+whose datapath lines sit in one file. The table is committed before any run.
+A row leaves it only if its fault does not build or its line is gone, later
+draws only add rows, and a row whose line moved is found again by its text.
 
 ``dv/mutants/run.py`` applies each fault to a copy of the committed tree
 under ``build/mutants`` and runs its test there with
@@ -1732,8 +1732,9 @@ were drawn with ``--class datapath`` and the 12 control rows are spread over
      - M141
 
 Every row has a recorded run that stands on this tree. The 98 rows whose
-records no longer stood and the 24 new rows were run on the present RTL. The other 32 records were made on earlier commits
-whose mutated file and test folder are unchanged since.
+records no longer stood and the 24 new rows were run on the present RTL. The
+other 32 records were made on earlier commits whose mutated file and test
+folder are unchanged since.
 
 .. list-table:: Survivors and rows that needed a particular test
    :header-rows: 1
@@ -1748,8 +1749,7 @@ whose mutated file and test folder are unchanged since.
        ``ram_rdata_o`` only in the cycle after a RAM read, and the read loads
        all three flops first, so the miter compares ``ram_rdata_o`` and the
        sampled state only in that cycle and every other output and register
-       in every cycle. It closes at depth 2, and it fails induction when the
-       mutant also samples the wrong field.
+       in every cycle. It closes at depth 2.
    * - M171
      - Killed by the slot test t12, in which a load from the other job slot
        adds reads to the AR queue while a queued demand waits for its block's
@@ -1758,8 +1758,8 @@ whose mutated file and test folder are unchanged since.
    * - M141
      - Survives. The fault lets more input threads hold an older thread's
        forward transforms, which only delays them. Its own test and
-       ``test_ksw_unit[small_long]`` pass with it, and it needs a test
-       of the hold's release or a waiver.
+       ``test_ksw_unit[small_long]`` pass with it, and no test checks when
+       the hold lifts.
    * - M13
      - Waived. The abort input is a level held until every task has
        completed, so the lost assignment is made again in the next state.
