@@ -1757,9 +1757,9 @@ folder are unchanged since.
        No earlier test pushed a read behind a waiting one.
    * - M141
      - Survives. The fault lets more input threads hold an older thread's
-       forward transforms, which only delays them. Its own test and
-       ``test_ksw_unit[small_long]`` pass with it, and no test checks when
-       the hold lifts.
+       forward transforms, which only delays them. Its own test,
+       ``test_ksw_unit[small_long]`` and ``test_ksw_rules_review`` pass with
+       it, and no test checks when the hold lifts.
    * - M13
      - Waived. The abort input is a level held until every task has
        completed, so the lost assignment is made again in the next state.
