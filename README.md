@@ -201,6 +201,6 @@ Verification plan and Synthesis and timing documents give these runs in full.
 - The k-induction proofs read unit internals by hierarchical name, and delivery of landed slots is checked in simulation only, because agt_strm is too large to prove.
 - With Verilator's random initial state a submodule's clock or reset can start high, so every testbench drives both low first.
 - agt_strm, agt_strm_rd_port, agt_bconv and agt_cmd_seq are past the split guide of about 600 lines of logic.
-- Mutant M141 in agt_cmd_seq survives `test_ksw_unit` (small and small_long) and `test_ksw_rules_review`, because letting more input threads hold an older thread's forward transforms only delays them, and no test checks when the hold lifts. The full build's `test_ksw_unit` and the top-level key-switch tests were not tried against it.
+- Mutant M141 in agt_cmd_seq survives `test_ksw_unit` (small and small_long) and `test_ksw_rules_review`, because letting more input threads hold an older thread's forward transforms only delays them, and no test checks when the hold lifts. The full build's `test_ksw_unit` and the top-level key-switch tests have no result against it.
 - The mutant records do not watch bench files outside a test's folder, so a change there needs `make mutants-all`, and no mutant lies in `rtl/pkg` or `rtl/top`.
 - pytest-xdist 3.8 ignores `--dist loadgroup` under pytest 9.2, so every unit bench locks its build folder while it runs.
