@@ -280,8 +280,8 @@ Addresses and headers are not part of the handshake, but they pass through
 ``agt_perm`` in the same cycle. ``agt_ntt`` sends ``cmd_o`` and ``whdr_o`` by
 1,600 ps, ``agt_perm`` hands them on by 1,760 ps, and ``agt_spad`` takes
 every client's ``rd_req_i`` and ``wr_req_i`` at 1,760 ps. The full build's
-``agt_spad`` needs 723 ps from a request to its partition check
-(``rd1_ok_q``), and missed 1,800 ps by 17.0 ps.
+``agt_spad`` needs 717 ps from a request to its partition check
+(``rd1_ok_q``), which leaves it 23.0 ps.
 
 Three ports leave the ordinary split because their measured arrival does
 not fit it. ``agt_cmd``'s ``open_o`` arrives at about 640 ps and ``agt_alu``'s
@@ -289,17 +289,16 @@ not fit it. ``agt_cmd``'s ``open_o`` arrives at about 640 ps and ``agt_alu``'s
 them then. ``agt_cmd``'s ``job_abort_o`` comes from a register at 290 ps, and
 ``agt_strm``'s load streams need the time, so it is sent by 400 ps.
 
-Every design with a budget file but ``agt_alu_fetch`` was synthesized and
-timed on the small build with its final budgets, at the slow corner before
-placement. The Run column is the run's worst slack in picoseconds, and the
-last column is the tightest path that starts or ends at a budgeted port.
-``agt_cmd``'s worst path is an internal one (``u_slots/slot_o[572]`` to
-``u_pass/pass_q[269]``). The return step of the NTT chain grew from 200 to
-250 ps and the request payload moved from 1,800 to 1,760 ps after these runs,
-and the figures here are moved by the same amounts. The full build's ``agt_perm`` was
-timed with the 200 ps step and missed it by 12.1 ps on ``slot_free_o``, which
-gives +37.9 ps with 250 ps. No other full build unit has been timed with its
-budgets.
+Every design with a budget file was synthesized and timed on the small build
+with its final budgets, at the slow corner before placement, and so were the
+full build's ``agt_spad`` and ``agt_perm``. The full ``agt_alu_fetch`` has not
+been timed with its budgets. The Run column is the run's worst slack in
+picoseconds, and the last column is the tightest path that starts or ends at
+a budgeted port. ``agt_cmd``'s worst path is an internal one
+(``u_slots/slot_o[572]`` to ``u_pass/pass_q[269]``). The return step of the
+NTT chain grew from 200 to 250 ps and the request payload moved from 1,800 to
+1,760 ps after the small runs, and their figures here are moved by the same
+amounts.
 
 ================  ======  ==============================================  ======
 Design            Run     Tightest budgeted path                          Slack
@@ -317,7 +316,135 @@ agt_param         +60.5   ``acquire_valid_i`` to ``g_slot[13].epoch[4]``  +60.5
 agt_csr           +458.5  ``u_ctx/clear_ctx_o[0]`` to ``kill_ctx_o[0]``   +458.5
 agt_ntt_ring      +244.0  ``slot_free_i`` to ``credit_q[4]``              +244.0
 agt_bconv_intake  +750.5  ``task_valid_i[1]`` to ``task_ready_o[1]``      +750.5
+agt_alu_fetch     +98.7   ``head_q[0]`` to ``pull_o[6]``                  +98.7
+agt_spad (full)   +23.0   ``rd_req_i[838]`` to ``rd1_ok_q``               +23.0
+agt_perm (full)   +37.9   ``wr_req_ready_i`` to ``slot_free_o``           +37.9
 ================  ======  ==============================================  ======
+
+Submodules of agt_csr, agt_ntt, agt_twid, agt_perm, agt_perm_auto and agt_spad
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The layout runs of these submodules take their budgets from the parent unit
+timed with the submodule as a register shell, or kept as a module of its own
+where it has no clock, so each input gets the arrival measured at its pins and
+each output the time its consumer needs after them, with a few percent of
+margin. A port that is also a port of the unit keeps the unit's figure. Delays
+are maximum delays in picoseconds, and every minimum delay is 50 ps.
+
+.. list-table:: Combinational paths of submodules
+   :header-rows: 1
+   :widths: 16 30 18 16 20
+
+   * - Design
+     - Path
+     - Input budget
+     - Output budget
+     - Drives and takes it
+   * - ``agt_csr_ctx``
+     - access fields and ``ctx_state_i`` to ``access_err_o``,
+       ``access_ram_o``, ``access_rdata_o`` and ``ram_rdata_o``,
+       ``ctx_event_valid_i`` to ``ram_read_ready_o``
+     - 350 (access), 500 (state, events)
+     - 400
+     - the APB sequencer of ``agt_csr``, and ``agt_cmd``
+   * - ``agt_ntt_addr``
+     - every input to ``req_o``
+     - ``pass_i`` 600 (small) or 410 (full), ``job_i`` and ``base_i`` 400,
+       ``log_n_i`` 350, ``group_i`` and ``index_i`` 150
+     - 900
+     - sequencers of ``agt_ntt``, and ``agt_perm`` through ``cmd_o`` and
+       ``whdr_o``
+   * - ``agt_twid_seed``
+     - ``log_n_i``, ``high_bits_i`` and ``roots_i`` to ``b_o``, ``run_i`` to
+       ``ready_o``
+     - 350, 580, 520 and 350
+     - ``b_o`` 1,550, ``ready_o`` 620
+     - set generator of ``agt_twid``, and the seed's Barrett lane
+   * - ``agt_twid_derive``
+     - ``lane_free_i`` and the lane results to ``a_o``, ``b_o``,
+       ``issue_o``, ``side_o`` and ``slot_o``, ``bulk_free_i`` to
+       ``bulk_issue_o``, ``bulk_valid_o`` and ``issue_o``
+     - ``lane_free_i`` 850 (small) or 150 (full), results and
+       ``bulk_free_i`` 150
+     - ``a_o`` 1,650, ``b_o`` 1,550, ``bulk_issue_o`` 2,000, ``slot_o`` 400,
+       the rest 150
+     - set generator and Barrett lanes of ``agt_twid``
+   * - ``agt_perm_lanes``
+     - ``map_i`` and ``blk_i`` to ``blk_o``
+     - 200 and 550
+     - 300
+     - gather buffer and output FIFO of ``agt_perm``, the ring's exit register
+       and the scatter buffer
+   * - ``agt_spad_rotate``
+     - ``data_i`` and ``amount_i`` to ``data_o``
+     - 1,870
+     - 100
+     - the granted write request of ``agt_spad`` and its write register
+   * - ``agt_perm_auto_addr``
+     - every input to ``addr_o``, ``rot_o`` and ``span_o``
+     - ``kind_i`` and ``base_i`` 640, ``log_n_i`` 350, ``index_i`` 150
+     - 100, ``span_o`` 330
+     - read sequencer of ``agt_perm_auto`` and write sequencer of
+       ``agt_perm_auto_wr``, and their request registers
+   * - ``agt_perm_auto_intake``
+     - ``task_valid_i`` to ``task_ready_o``
+     - 600
+     - 900
+     - ``agt_cmd``
+   * - ``agt_perm_auto_wr``
+     - ``ctx_i`` and ``wr_req_ready_i`` to ``finish_o``, ``wr_req_ready_i``
+       to ``issue_o``
+     - 150 and 1,850
+     - ``finish_o`` 250, ``issue_o`` 360
+     - the intake's registers and ``agt_spad``, and the intake and the read
+       side's credit counter
+
+A few registered ports get a budget as well, because their neighbour is
+further from the edge than the default says. The intake takes ``finish_i``
+at 2,250 ps, the seed takes ``step_i`` at 880 ps, and the derivation takes
+its table read address at 900 ps (slot) and 780 ps (chunk). ``agt_csr_ctx``'s
+configuration and kill outputs keep the 1,900 ps of ``agt_csr``, and the write
+side's request ports keep the figures of ``agt_perm_auto``.
+
+Two budgets differ by build, and the file tells the build by the width of a
+port. The small build's ``pass_info`` is deeper, so the pass fields reach
+``agt_ntt_addr`` at 551 ps against 376 ps, while the full build's 64 banks
+make the generator itself deeper (1,173 ps against 934 ps). The full build's
+derivation lanes are never borrowed, so ``lane_free_i`` is constant there.
+
+The Barrett lanes multiply their operands in their first stage and need
+1,496 ps after their ports (``agt_mulred``). ``agt_twid`` times the lanes as
+register shells, so its own run ends these paths at the lane boundary, and
+the lane's run assumes its operands at 500 ps. The seed and derivation
+budgets carry the lane's figure, and neither design meets it.
+
+The table gives the worst slack of each run with its budget file, at the slow
+corner before placement.
+
+====================  ======  =======  ==================================================  =======
+Design                Build   Run      Tightest budgeted path                              Slack
+====================  ======  =======  ==================================================  =======
+agt_csr_ctx           small   +458.5   ``doorbell_o[16]`` register to ``kill_ctx_o[0]``    +458.5
+agt_csr_ctx           layout  +458.5   ``doorbell_o[16]`` register to ``kill_ctx_o[0]``    +458.5
+agt_ntt_addr          small   +66.0    ``pass_i[0]`` to ``req_o[42]``                      +66.0
+agt_ntt_addr          full    +17.3    ``pass_i[5]`` to ``req_o[718]``                     +17.3
+agt_twid_seed         small   -205.2   ``high_bits_i[0]`` to ``b_o[29]``                   -205.2
+agt_twid_seed         full    -294.6   ``high_bits_i[1]`` to ``b_o[10]``                   -294.6
+agt_twid_derive       small   -758.5   ``lane_free_i`` to ``a_o[30]``                      -758.5
+agt_twid_derive       full    -379.7   ``result_index_i[6]`` to ``a_o[22]``                -379.7
+agt_perm_lanes        small   +1508.0  ``blk_i[195]`` to ``blk_o[735]``                    +1508.0
+agt_spad_rotate       small   +210.2   ``amount_i[0]`` to ``data_o[1136]``                 +210.2
+agt_perm_auto_addr    small   +760.2   ``kind_i[1]`` to ``addr_o[180]``                    +760.2
+agt_perm_auto_addr    full    +769.8   ``kind_i[1]`` to ``addr_o[426]``                    +769.8
+agt_perm_auto_intake  small   +186.1   ``finish_i`` to ``ctx_valid_q[0]``                  +186.1
+agt_perm_auto_intake  full    +143.4   ``finish_i`` to ``ctx_ready_q[0]``                  +143.4
+agt_perm_auto_wr      small   +16.2    ``wr_req_ready_i`` to ``issue_o``                   +16.2
+agt_perm_auto_wr      full    +21.4    ``wr_req_ready_i`` to ``issue_o``                   +21.4
+====================  ======  =======  ==================================================  =======
+
+The access paths of ``agt_csr_ctx`` keep at least +1,223 ps. The write
+side's grant to issue step leaves little, because the grant arrives at 1,850 ps and the credit counter
+needs 348 ps.
 
 Checking for combinational ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
