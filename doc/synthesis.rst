@@ -291,8 +291,7 @@ them then. ``agt_cmd``'s ``job_abort_o`` comes from a register at 290 ps, and
 
 Every design with a budget file was synthesized and timed on the small build
 with its final budgets, at the slow corner before placement, and so were the
-full build's ``agt_spad`` and ``agt_perm``. The full ``agt_alu_fetch`` has not
-been timed with its budgets. The Run column is the run's worst slack in
+full build's ``agt_spad``, ``agt_perm`` and ``agt_alu_fetch``. The Run column is the run's worst slack in
 picoseconds, and the last column is the tightest path that starts or ends at
 a budgeted port. ``agt_cmd``'s worst path is an internal one
 (``u_slots/slot_o[572]`` to ``u_pass/pass_q[269]``). The return step of the
@@ -300,26 +299,27 @@ NTT chain grew from 200 to 250 ps and the request payload moved from 1,800 to
 1,760 ps after the small runs, and their figures here are moved by the same
 amounts.
 
-================  ======  ==============================================  ======
-Design            Run     Tightest budgeted path                          Slack
-================  ======  ==============================================  ======
-agt_spad          +72.5   ``wr_req_valid_i[1]`` to ``wr_req_ready_o[1]``  +72.5
-agt_perm          +39.5   ``cmd_valid_i`` to ``rd_req_valid_o``           +39.5
-agt_ntt           +65.5   ``rd_q[14]`` to ``cmd_o[81]``                   +65.5
-agt_twid          +363.4  ``set_ready_i`` to ``u_sets.count_o[3]``        +363.4
-agt_bconv         +216.0  ``wr_req_ready_i`` to the write buffer          +216.0
-agt_alu           +97.8   ``u_fetch/head_q[0]`` to ``pull_o[6]``          +97.8
-agt_perm_auto     +60.2   ``wr_req_ready_i`` to ``s_used_q[5]``           +60.2
-agt_strm          +116.1  ``wr_req_ready_i`` to the unpack gearbox        +116.1
-agt_cmd           +32.2   ``open_o[71]`` register to ``open_o[72]``       +59.9
-agt_param         +60.5   ``acquire_valid_i`` to ``g_slot[13].epoch[4]``  +60.5
-agt_csr           +458.5  ``u_ctx/clear_ctx_o[0]`` to ``kill_ctx_o[0]``   +458.5
-agt_ntt_ring      +244.0  ``slot_free_i`` to ``credit_q[4]``              +244.0
-agt_bconv_intake  +750.5  ``task_valid_i[1]`` to ``task_ready_o[1]``      +750.5
-agt_alu_fetch     +98.7   ``head_q[0]`` to ``pull_o[6]``                  +98.7
-agt_spad (full)   +23.0   ``rd_req_i[838]`` to ``rd1_ok_q``               +23.0
-agt_perm (full)   +37.9   ``wr_req_ready_i`` to ``slot_free_o``           +37.9
-================  ======  ==============================================  ======
+====================  ======  ==============================================  ======
+Design                Run     Tightest budgeted path                          Slack
+====================  ======  ==============================================  ======
+agt_spad              +72.5   ``wr_req_valid_i[1]`` to ``wr_req_ready_o[1]``  +72.5
+agt_perm              +39.5   ``cmd_valid_i`` to ``rd_req_valid_o``           +39.5
+agt_ntt               +65.5   ``rd_q[14]`` to ``cmd_o[81]``                   +65.5
+agt_twid              +363.4  ``set_ready_i`` to ``u_sets.count_o[3]``        +363.4
+agt_bconv             +216.0  ``wr_req_ready_i`` to the write buffer          +216.0
+agt_alu               +97.8   ``u_fetch/head_q[0]`` to ``pull_o[6]``          +97.8
+agt_perm_auto         +60.2   ``wr_req_ready_i`` to ``s_used_q[5]``           +60.2
+agt_strm              +116.1  ``wr_req_ready_i`` to the unpack gearbox        +116.1
+agt_cmd               +32.2   ``open_o[71]`` register to ``open_o[72]``       +59.9
+agt_param             +60.5   ``acquire_valid_i`` to ``g_slot[13].epoch[4]``  +60.5
+agt_csr               +458.5  ``u_ctx/clear_ctx_o[0]`` to ``kill_ctx_o[0]``   +458.5
+agt_ntt_ring          +244.0  ``slot_free_i`` to ``credit_q[4]``              +244.0
+agt_bconv_intake      +750.5  ``task_valid_i[1]`` to ``task_ready_o[1]``      +750.5
+agt_alu_fetch         +98.7   ``head_q[0]`` to ``pull_o[6]``                  +98.7
+agt_spad (full)       +23.0   ``rd_req_i[838]`` to ``rd1_ok_q``               +23.0
+agt_perm (full)       +37.9   ``wr_req_ready_i`` to ``slot_free_o``           +37.9
+agt_alu_fetch (full)  +75.9   ``head_q[0]`` to ``pull_o[3]``                  +75.9
+====================  ======  ==============================================  ======
 
 Submodules of agt_csr, agt_ntt, agt_twid, agt_perm, agt_perm_auto and agt_spad
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
