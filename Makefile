@@ -36,7 +36,7 @@ all: lint elab test
 # make test as well. The five targets run side by side, their output kept
 # whole line by line, so a long target still shows progress.
 
-CI_TARGETS := lint elab-small coverage formal mutants-ci
+CI_TARGETS := lint elab-small comb-ports coverage formal mutants-ci
 
 ci:
 	$(MAKE) -j $(words $(CI_TARGETS)) --output-sync=line $(CI_TARGETS)

@@ -800,10 +800,10 @@ otherwise. The clock and the reset are left out.
 A design fails when one of its paths lacks a maximum and a minimum delay on
 both ports in its budget file, when the budget file names a port the design
 does not have, or when the design does not elaborate. The paths of every
-design are written to ``build/comb_ports/report.txt``. The check takes three to four
-minutes with two jobs on a loaded machine, and the full ``agt_top`` needs
-4.5 GB. It stays outside CI, because it still fails on the submodule runs
-(section Misses).
+design are written to ``build/comb_ports/report.txt``. Every one of the 126
+designs passes. The check takes about six minutes with six jobs on a loaded
+machine, and the full ``agt_top`` needs 4.5 GB. ``make ci`` runs it, so a
+change that adds a combinational path without a budget fails CI.
 
 Synthesis results
 -----------------
@@ -1484,11 +1484,6 @@ buffer trees                                                9.9 GB. OpenSTA alon
 ``make pnr``                      33 of 89 runs passed      53 runs not started, three stopped (section Layout results),
                                                             and the MAC array, reduction, ring and ALU fetch and lanes
                                                             have no layout form under the cell limit
-``make comb-ports``               58 of 126 designs fail    submodule runs in ``agt_cmd``, ``agt_strm``, ``agt_perm_auto``,
-                                                            ``agt_twid``, ``agt_csr``, ``agt_ntt``, ``agt_perm`` and
-                                                            ``agt_spad`` have combinational paths to sibling submodules,
-                                                            which have no budget files yet. Every unit, ``agt_ntt_ring``,
-                                                            ``agt_bconv_intake`` and ``agt_alu_fetch`` pass
 ``make netlist-check``            reset test and NTT job    the reduced netlist (1,701,546 cells) runs Icarus and
                                   fail on the netlist,      Verilator out of a 9 GB cap while compiling, and the row
                                   pass on the RTL           cannot be narrower than 32 butterflies (section Netlist checks)

@@ -2016,8 +2016,9 @@ versions of Verilator 5.052, Yosys 0.69, slang 11, Verible, Python 3.11 and
 sby and the presence of the solvers, installs ``dv/requirements.txt`` with
 pip, and runs ``make ci``.
 
-``make ci`` runs ``lint``, ``elab-small``, ``coverage``, ``formal`` and
-``mutants-ci`` side by side (``make -j 5 --output-sync=line``), so their
+``make ci`` runs ``lint``, ``elab-small``, ``comb-ports``, ``coverage``,
+``formal`` and ``mutants-ci`` side by side (``make -j 6
+--output-sync=line``), so their
 output lines interleave but each stays whole.
 
 .. list-table::
@@ -2034,6 +2035,10 @@ output lines interleave but each stays whole.
      - Yosys reads the small build flattened and finds no latch, loop,
        undriven or multiply driven net. ``make elab-full`` does the same for
        the full build outside CI, because it takes over half an hour.
+   * - ``make comb-ports``
+     - every combinational path from an input to an output of each timed
+       design against its budget file (Synthesis and timing document,
+       section Checking for combinational ports)
    * - ``make coverage``
      - the per-landing tests on coverage builds and the coverage report,
        which stands in for ``make test``

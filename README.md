@@ -78,7 +78,7 @@ the registers through the header `include/agt_regs.h`.
 
 | Command | What it does |
 |---|---|
-| `make ci` | The CI checks that `.ci/run` calls after installing the tools: `lint`, `elab-small`, `coverage`, `formal` and `mutants-ci` |
+| `make ci` | The CI checks that `.ci/run` calls after installing the tools: `lint`, `elab-small`, `comb-ports`, `coverage`, `formal` and `mutants-ci` |
 | `make lint` | Verilator `-Wall` and slang on each build, and the Verible format check |
 | `make elab` | Yosys on each build, failing on a latch, logic loop, undriven or multiply driven net (`elab-small`, `elab-full`) |
 | `make test` | The per-landing unit and top-level tests |
@@ -95,7 +95,7 @@ the registers through the header `include/agt_regs.h`.
 | `make synth`, `make synth-unit` | Synthesis and slow-corner timing on ASAP7, units and datapath lanes |
 | `make pnr` | Layout of every planned unit of both builds through the stock OpenROAD flow on ASAP7. It starts only the runs whose record in `syn/pnr_runs.tsv` is missing or stale, by memory, records each, and fails on a missing, stale or failed record |
 | `make pnr-plan`, `make pnr-unit UNIT=<module> BUILD=small\|full\|layout [FORM=<form>]` | The runs `make pnr` would start, and one layout run whatever its record |
-| `make comb-ports` | Every combinational path from an input to an output port of each timed design, failing where the design's budget file in `syn/budgets` does not cover it (outside CI) |
+| `make comb-ports` | Every combinational path from an input to an output port of each timed design, failing where the design's budget file in `syn/budgets` does not cover it |
 | `make netlist-check` | The reduced build's RTL and then its netlist: one NTT job in Verilator and a reset from X in Icarus |
 | `make format`, `make clean` | Verible formatting of `rtl/`, and removal of `build/` |
 
@@ -169,7 +169,6 @@ Verification plan and Synthesis and timing documents give these runs in full.
 - `agt_perm_auto_tag` is over the cell limit in both builds (378,938 and 92,277 cells) and has no layout form yet.
 - Eight full-build submodules have more ports than the default floorplan's pin positions and no die of their own, and several planned runs use module defaults rather than instance parameters.
 - A lane array's layout form uses register shells for its lanes, which do not show the lane's area or the wires across it.
-- `make comb-ports` fails on 58 submodule runs of `make pnr`, whose combinational paths to sibling submodules of the same unit have no budget file yet; every unit and lane passes.
 - The handshake budgets were timed before placement on the small build (and agt_spad and agt_perm on the full build); agt_alu_fetch and the last budget changes of agt_perm and agt_spad were not timed.
 - The small-build top level is not timed to sign-off, because OpenROAD's repair was stopped at 9.9 GB and OpenSTA without buffer trees says nothing of the logic.
 - `make netlist-check` fails on the netlist, because the reduced netlist (1,701,546 cells) runs Icarus and Verilator out of a 9 GB cap while compiling; its RTL passes both tests.
