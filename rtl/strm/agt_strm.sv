@@ -137,6 +137,7 @@ module agt_strm
   logic [RSTREAMS-1:0][STREAM_CAP_W-1:0] read_cap;
   logic [AGT_CFG.job_slots-1:0] read_job_open;
   logic read_open_valid;
+  logic read_open_fire;
   logic write_open_valid;
   logic read_open_room;
   logic [STREAMS-1:0] load_start;
@@ -339,6 +340,7 @@ module agt_strm
 
   assign read_open_valid  = open_valid_i && !open_i.write;
   assign write_open_valid = open_valid_i && open_i.write;
+  assign read_open_fire   = read_open_valid && read_open_ready;
 
   agt_strm_share u_share (
       .clk_i        (clk_i),
@@ -356,6 +358,7 @@ module agt_strm
       .open_valid_i (read_open_valid),
       .open_job_i   (open_i.job),
       .open_cap_i   (open_i.cap),
+      .open_fire_i  (read_open_fire),
       .open_room_o  (read_open_room)
   );
 

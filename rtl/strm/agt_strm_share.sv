@@ -5,6 +5,9 @@
 // engine counts its cap from its opening until its end. A load stream is
 // admitted, a narrowed one widened and a read stream opened only while the sum
 // stays within a port's slots, and the boost is held only with no read stream.
+// The engine caps are summed into a register, and the cap of an opening taken
+// in the cycle before is added to it, so a cap that an engine frees is counted
+// for one cycle more.
 module agt_strm_share
   import agt_pkg::*;
   import agt_strm_pkg::*;
@@ -26,6 +29,7 @@ module agt_strm_share
     input  logic                                               open_valid_i,
     input  agt_job_t                                           open_job_i,
     input  logic     [     STREAM_CAP_W-1:0]                   open_cap_i,
+    input  logic                                               open_fire_i,
     output logic                                               open_room_o
 );
 
@@ -162,9 +166,26 @@ module agt_strm_share
 
   assign cap_total = g_tree[TREE_LEVELS].node[0];
 
-  // Each check compares the cap sum with a bound formed beside the tree. The
+  // Counted caps
+  sum_t cap_total_q;
+  sum_t cap_open_q;
+  sum_t cap_used;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cap_total_q <= '0;
+      cap_open_q  <= '0;
+    end else begin
+      cap_total_q <= cap_total;
+      cap_open_q  <= open_fire_i ? sum_t'(open_cap_i) : '0;
+    end
+  end
+
+  assign cap_used = cap_total_q + cap_open_q;
+
+  // Each check compares the counted caps with a bound formed beside them. The
   // room for an opening is checked for every possible raise at once and picked
-  // by the admission choice, to keep an add off the path from the caps.
+  // by the admission choice, to keep an add off the path to the room.
   function automatic logic fits(sum_t caps, sum_t used);
     return (used <= sum_t'(RSLOTS)) && (caps <= sum_t'(RSLOTS) - used);
   endfunction
@@ -177,10 +198,10 @@ module agt_strm_share
   always_comb begin
     for (int unsigned s = 0; s < STREAMS; s++) begin
       raise_want[s] = active_i[s] && (!admitted_q[s] || (narrow_q[s] && !narrow_keep[s]));
-      raise_fit[s]  = fits(cap_total, raise_used[s]);
-      open_fit[s]   = fits(cap_total, open_used[s]);
+      raise_fit[s]  = fits(cap_used, raise_used[s]);
+      open_fit[s]   = fits(cap_used, open_used[s]);
     end
-    alone_fit = fits(cap_total, alone_used);
+    alone_fit = fits(cap_used, alone_used);
   end
 
   // One admission or widening per cycle, lowest stream first
@@ -233,6 +254,10 @@ module agt_strm_share
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    32'(load_total) + 32'(cap_total) <= RSLOTS)
   else $error("agt_strm_share slot limits on a port add up to more than its slots");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(cap_total) <= 32'(cap_used))
+  else $error("agt_strm_share counts fewer engine slots than the engines hold");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) open_fire_i |-> open_valid_i && open_room_o)
+  else $error("agt_strm_share opening taken without room");
   for (genvar s = 0; s < STREAMS; s++) begin : g_limit_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      |over_i[s] |-> boost_valid_q && boost_owner_q == stream_t'(s))

@@ -30,6 +30,7 @@ class Inputs:
     open_valid: bool = False
     open_job: int = 0
     open_cap: int = 0
+    open_fire: bool = False
 
 
 @dataclass
@@ -52,6 +53,9 @@ class ShareModel:
     boost_owner: int = -1
     boost_returning: bool = False
     pointer: int = 0
+    # Engine caps as counted: last cycle's caps and the cap opened in that cycle
+    caps_counted: int = 0
+    open_counted: int = 0
 
     def __post_init__(self):
         self.admitted = [False] * self.streams
@@ -70,8 +74,11 @@ class ShareModel:
         job_open = any(inputs.caps[stream * READS_PER_JOB:(stream + 1) * READS_PER_JOB])
         return job_open or (inputs.open_valid and inputs.open_job == stream)
 
+    def loads(self, inputs):
+        return sum(self.limit(s, inputs) for s in range(self.streams))
+
     def total(self, inputs):
-        return sum(self.limit(s, inputs) for s in range(self.streams)) + sum(inputs.caps)
+        return self.loads(inputs) + self.caps_counted + self.open_counted
 
     def raise_choice(self, inputs):
         """The stream admitted or widened this cycle and the sum after it."""
@@ -100,7 +107,8 @@ class ShareModel:
         return Outputs(list(self.admitted), list(self.narrowed), boost, room)
 
     def clock(self, inputs):
-        assert self.total(inputs) <= SLOTS, "reference sum above the slots of a port"
+        assert self.loads(inputs) + sum(inputs.caps) <= SLOTS, "reference sum above the slots of a port"
+        assert sum(inputs.caps) <= self.caps_counted + self.open_counted, "engine caps above the counted caps"
         chosen, _ = self.raise_choice(inputs)
         blocked = self.boost_blocked(inputs)
 
@@ -134,6 +142,10 @@ class ShareModel:
                 self.narrowed[chosen] = False
             else:
                 self.admitted[chosen] = True
+
+        # Counted caps
+        self.caps_counted = sum(inputs.caps)
+        self.open_counted = inputs.open_cap if inputs.open_fire else 0
 
 
 def pack(values, width):
@@ -197,14 +209,18 @@ class ShareBench:
         dut.open_valid_i.value = int(inputs.open_valid)
         dut.open_job_i.value = inputs.open_job
         dut.open_cap_i.value = inputs.open_cap
+        dut.open_fire_i.value = int(inputs.open_fire)
 
     async def cycle(self, inputs):
         """Drive one cycle's inputs, compare the outputs and clock the model."""
         inputs.caps = list(self.caps)
+        expected = self.model.outputs(inputs)
+        # agt_strm takes an opening when the room is given, so the fire follows
+        # the expected room and a wrong room fails the comparison below
+        inputs.open_fire = inputs.open_valid and expected.open_room
         self.drive(inputs)
         await ReadOnly()
         dut = self.dut
-        expected = self.model.outputs(inputs)
         seen = Outputs(
             [bool(bit) for bit in unpack(dut.admit_o.value.to_unsigned(), self.streams)],
             [bool(bit) for bit in unpack(dut.narrow_o.value.to_unsigned(), self.streams)],
@@ -215,7 +231,7 @@ class ShareBench:
 
         # Coverage of the interesting cycles
         chosen, after_raise = self.model.raise_choice(inputs)
-        accepted = inputs.open_valid and expected.open_room
+        accepted = inputs.open_fire
         widen = chosen is not None and self.model.admitted[chosen]
         self.counts["widen"] += widen
         self.counts["boost"] += any(expected.boost)
@@ -360,19 +376,20 @@ async def raise_meets_open(dut, short):
     await open_stream(1, CAP_MAX)
     await bench.cycle(load_inputs())
 
-    # Job slot 0's pass ends as job slot 1 opens with room for both, or one short
+    # Job slot 0's pass ends as job slot 1 opens with room for both, or one
+    # short. The ended pass's cap still counts in this cycle.
     bench.caps[0] = 0
     inputs = load_inputs()
     inputs.open_valid, inputs.open_job = True, 1
-    inputs.open_cap = SLOTS - base - CAP_MAX + int(short)
+    inputs.caps = list(bench.caps)
     chosen, after_raise = bench.model.raise_choice(inputs)
-    assert chosen == 0 and after_raise == base + CAP_MAX
+    assert chosen == 0 and after_raise == base + CAP_MAX + 7
+    inputs.open_cap = SLOTS - after_raise + int(short)
     accepted = await bench.cycle(inputs)
     assert accepted != short, f"opening {'accepted' if short else 'refused'} beside the widening"
     assert not bench.model.narrowed[0]
     if short:
-        for _ in range(5):
-            assert not await bench.cycle(inputs)
+        assert await bench.cycle(inputs), "opening refused after the ended pass left the count"
 
 
 @cocotb.test()
