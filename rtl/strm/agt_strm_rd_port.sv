@@ -219,23 +219,36 @@ module agt_strm_rd_port
   logic al_take;
   logic [RSLOTS-1:0] al_onehot;
 
-  assign al_kill = al_pf_q && (job_end_valid_i || job_abort_i[al_req_q.job] ||
-                               (wdrop_valid_i && wdrop_blk_i == al_req_q.blk));
+  // Lookup sees the drops of every cause but a write's AW. It holds for the
+  // cycle of an AW instead, which keeps the block compare of the AW off the
+  // path from the write port through lookup to the stream's ready.
+  logic al_kill_look;
+  logic al_alloc_look;
+  logic al_onehot_look_any;
+
+  assign al_kill_look = al_pf_q && (job_end_valid_i || job_abort_i[al_req_q.job]);
+  assign al_kill = al_kill_look || (al_pf_q && wdrop_valid_i && wdrop_blk_i == al_req_q.blk);
   assign al_alloc_go = al_alloc_q && !al_kill;
+  assign al_alloc_look = al_alloc_q && !al_kill_look;
   assign al_take = al_claim_q || al_alloc_go;
+  assign al_onehot_look_any = al_claim_q || al_alloc_look;
   assign al_onehot = al_take ? (RSLOTS'(1) << al_slot_q) : '0;
 
   // Drops of this cycle
+  logic [RSLOTS-1:0] drop_look;
   logic [RSLOTS-1:0] drop_now;
+  logic [RSLOTS-1:0] al_onehot_look;
 
   always_comb begin
     for (int unsigned i = 0; i < RSLOTS; i++) begin
-      drop_now[i] = alloc_q[i] && !(al_claim_q && al_slot_q == rslot_t'(i)) && (
-          (wdrop_valid_i && !claimed_q[i] && blk_q[i] == wdrop_blk_i) ||
+      drop_look[i] = alloc_q[i] && !(al_claim_q && al_slot_q == rslot_t'(i)) && (
           (job_end_valid_i && !claimed_q[i] && job_q[i] == job_end_i) ||
           (job_abort_i[job_q[i]] && !claimed_q[i]) ||
           (sweep_i[owner_q[i]] && claimed_q[i]));
+      drop_now[i] = drop_look[i] || (alloc_q[i] && !(al_claim_q && al_slot_q == rslot_t'(i)) &&
+                                     wdrop_valid_i && !claimed_q[i] && blk_q[i] == wdrop_blk_i);
     end
+    al_onehot_look = al_onehot_look_any ? (RSLOTS'(1) << al_slot_q) : '0;
   end
 
   // Tag compare against the slots as allocate leaves them
@@ -251,18 +264,18 @@ module agt_strm_rd_port
 
   always_comb begin
     for (int unsigned i = 0; i < RSLOTS; i++) begin
-      if (al_alloc_go && al_onehot[i]) begin
+      if (al_alloc_look && al_onehot_look[i]) begin
         tag_match[i] = al_same_tag;
         claimable[i] = al_same_tag && al_pf_q;
       end else begin
-        tag_match[i] = alloc_q[i] && !dropping_q[i] && !drop_now[i] &&
+        tag_match[i] = alloc_q[i] && !dropping_q[i] && !drop_look[i] &&
             (blk_q[i] == lk_req_q.blk) && (ctx_q[i] == lk_req_q.ctx) &&
             (epoch_q[i] == lk_req_q.epoch);
-        claimable[i] = tag_match[i] && !claimed_q[i] && !al_onehot[i];
+        claimable[i] = tag_match[i] && !claimed_q[i] && !al_onehot_look[i];
       end
-      free_slots[i] = !alloc_q[i] && !(al_alloc_go && al_onehot[i]);
+      free_slots[i] = !alloc_q[i] && !(al_alloc_look && al_onehot_look[i]);
       evict_cand[i] = alloc_q[i] && !claimed_q[i] && landed_q[i] && !dropping_q[i] &&
-          !drop_now[i] && !al_onehot[i];
+          !drop_look[i] && !al_onehot_look[i];
     end
     for (int unsigned i = 0; i < RSLOTS; i++) begin
       oldest[i] = evict_cand[i] && (&(older_q[i] | ~evict_cand | (RSLOTS'(1) << i)));
@@ -280,7 +293,7 @@ module agt_strm_rd_port
   logic df_room;
 
   assign reads_out  = READS_W'($countones(alloc_q & ~landed_q)) + df_reads_q;
-  assign reads_view = reads_out + READS_W'(al_alloc_go);
+  assign reads_view = reads_out + READS_W'(al_alloc_look);
   assign read_room  = (32'(reads_view) < RSLOTS);
   assign df_room    = (32'(reads_view) + 1 < RSLOTS);
 
@@ -304,7 +317,7 @@ module agt_strm_rd_port
   ar_entry_t arq_head;
   logic arq_withdraw;
 
-  assign ar_room = (32'(ar_count) + 32'(al_alloc_go) < AR_DEPTH);
+  assign ar_room = (32'(ar_count) + 32'(al_alloc_look) < AR_DEPTH);
 
   // Lookup decision
   logic   have_free;
@@ -328,7 +341,9 @@ module agt_strm_rd_port
     lk_alloc = 1'b0;
     lk_miss  = 1'b0;
     lk_leave = 1'b0;
-    if (lk_valid_q && lk_pf_q) begin
+    if (wdrop_valid_i) begin
+      lk_leave = 1'b0;
+    end else if (lk_valid_q && lk_pf_q) begin
       lk_leave = 1'b1;
       if (!raw_hit_i && !(|tag_match) && have_free && ar_room && read_room && !lk_cancel) begin
         lk_alloc = 1'b1;
