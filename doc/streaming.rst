@@ -451,6 +451,11 @@ one whose new limit keeps the sum within 32. An opening in the same cycle is
 checked against the sum after that change plus its own ``cap``, so when both
 fit they take effect together.
 
+The engines' caps enter the sum from a register. The sum holds the caps of the
+cycle before, plus the ``cap`` of an opening taken in that cycle, so it never
+counts fewer slots than the engines hold. An ended engine's cap leaves the sum
+one cycle late, which delays a waiting opening or admission by that cycle.
+
 The rules of the Key switching document follow from this. A KEYSWITCH may take
 every slot of a port only while no other job slot's load stream is waiting,
 since agt_ksw sets a pass's caps from ``load_busy`` (the job slots whose load

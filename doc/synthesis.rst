@@ -551,14 +551,13 @@ timed again.
 * ``agt_strm_wstream`` compares every table entry with the write responses
   and skips of all eight sources of a cycle side by side and adds the match
   count once, instead of adding them one source after another.
-* ``agt_strm_share`` sums the 16 engine caps in a four-level tree and, beside
-  it, forms the load limits after each possible raise, so the room of an
-  opening is checked for every raise at once and the admission choice only
-  selects a result. The sum stays unregistered, because two openings in
-  successive cycles must not see the same room. eqy proved the present
-  module equal to its balanced-tree form (54 partitions in the full build,
-  39 in the small one). Neither is proved equal to the first serial sum,
-  whose proof was stopped undecided.
+* ``agt_strm_share`` sums the 16 engine caps in a four-level tree into a
+  register and adds the cap of the opening taken in the cycle before, so two
+  openings in successive cycles never see the same room. Beside it, the load
+  limits are formed after each possible raise, so the room of an opening is
+  checked for every raise at once and the admission choice only selects a
+  result. Without the register, the path from an engine's state through the
+  sum to ``open_ready_o`` missed the full build's budget by 41.7 ps.
 * ``agt_rr_arb`` masks the requests below its pointer and takes the lowest
   set bit with one add, instead of scanning from the pointer. Yosys proved
   the two forms equivalent for 1, 3, 5 and 16 requesters.
