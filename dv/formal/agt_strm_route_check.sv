@@ -84,7 +84,8 @@ module agt_strm_route_check
   logic [CAP_W-1:0] lookup_entry_q;
   logic lookup_leave;
 
-  assign lookup_leave = lookup_valid_q && (lookup_pf_q || (|dm_slot_valid_i));
+  // A prefetch lookup leaves in its first cycle without a write's AW
+  assign lookup_leave = lookup_valid_q && ((lookup_pf_q && !wdrop_valid_i) || (|dm_slot_valid_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
