@@ -719,7 +719,11 @@ evict, hold, wait or skip. A demand miss is reported to the prefetcher from
 lookup. Allocate writes the decision one cycle later without looking again. R
 responses, consumption and B responses change the tags in any cycle, field by
 field, so an allocate in the same cycle never overwrites a landing. A held or
-waiting request stays in lookup and blocks the requests behind it.
+waiting request stays in lookup and blocks the requests behind it. Every
+request, prefetches too, also stays in lookup for the cycle in which the port's
+write side issues an AW. The slots that the AW drops are then marked dropping
+when lookup looks again, and the slow compare of the AW's block against every
+tag stays off the path to the streams' ready.
 
 Three bypasses are needed. Lookup compares against the tags as allocate leaves
 them in the same cycle, so the slot that allocate claims, fills or evicts is
