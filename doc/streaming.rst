@@ -451,6 +451,11 @@ one whose new limit keeps the sum within 32. An opening in the same cycle is
 checked against the sum after that change plus its own ``cap``, so when both
 fit they take effect together.
 
+The engines' caps enter the sum from a register. The sum holds the caps of the
+cycle before, plus the ``cap`` of an opening taken in that cycle, so it never
+counts fewer slots than the engines hold. An ended engine's cap leaves the sum
+one cycle late, which delays a waiting opening or admission by that cycle.
+
 The rules of the Key switching document follow from this. A KEYSWITCH may take
 every slot of a port only while no other job slot's load stream is waiting,
 since agt_ksw sets a pass's caps from ``load_busy`` (the job slots whose load
@@ -714,7 +719,11 @@ evict, hold, wait or skip. A demand miss is reported to the prefetcher from
 lookup. Allocate writes the decision one cycle later without looking again. R
 responses, consumption and B responses change the tags in any cycle, field by
 field, so an allocate in the same cycle never overwrites a landing. A held or
-waiting request stays in lookup and blocks the requests behind it.
+waiting request stays in lookup and blocks the requests behind it. Every
+request, prefetches too, also stays in lookup for the cycle in which the port's
+write side issues an AW. The slots that the AW drops are then marked dropping
+when lookup looks again, and the slow compare of the AW's block against every
+tag stays off the path to the streams' ready.
 
 Three bypasses are needed. Lookup compares against the tags as allocate leaves
 them in the same cycle, so the slot that allocate claims, fills or evicts is
