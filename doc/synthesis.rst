@@ -592,14 +592,15 @@ take the read port's AR ready at 2,100 ps, the write ports' B responses at
 1,050 ps and ``agt_cmd``'s response ready at 1,700 ps, as the unit's file
 gives it.
 
-The read port's drop chain does not fit the full build. The write port's
-AW issue gives the dropped block at 691 ps (``wt_valid_q`` to
-``wdrop_blk_o``), the read port needs 1,314 ps from ``wdrop_blk_i`` to
-``dm_ready_o``, and the load stream needs 505 ps from ``dm_ready_i`` to its
-request state (``pend_q``). That is 2,510 ps before any wire. The small
-build's chain needs 2,330 ps, but one file serves both builds, so the
-files leave the whole shortfall to the read port, which misses its grant
-budget in both builds.
+The read port once ran the write port's AW straight into its lookup: the
+dropped block (out of the write port at 691 ps) was compared with every slot
+tag on the way to ``dm_ready_o``, and the load stream then needs 505 ps from
+``dm_ready_i`` to its request state. The full build's chain came to about
+2,510 ps before any wire. Lookup now holds for the cycle of an AW instead
+(Memory streaming document, section Lookup pipeline), so only ``wdrop_valid_i``
+reaches the grants, and the block compare goes to the slot state alone.
+The engine caps of ``agt_strm_share`` reach ``open_room_o`` from a register
+for the same reason (section Timing structures).
 
 ================  =====  ======  ======================================================  ======
 Design            Build  Run     Tightest budgeted path                                  Slack
@@ -610,8 +611,8 @@ agt_strm_load     small  +80.5   ``state_q[0]`` to ``ready_o``                  
 agt_strm_load     full   +25.1   ``dm_slot_valid_i[0]`` to ``have_q[84]``                +25.1
 agt_strm_rstream  small  +37.0   ``state_q[2]`` to ``cap_o[0]``                          +37.0
 agt_strm_rstream  full   +84.6   ``state_q[1]`` to ``cap_o[0]``                          +84.6
-agt_strm_rd_port  small  -135.2  ``wdrop_blk_i[14]`` to ``dm_ready_o[2]``                -135.2
-agt_strm_rd_port  full   -164.0  ``wdrop_blk_i[19]`` to ``dm_ready_o[0]``                -164.0
+agt_strm_rd_port  small  +0.1    ``al_alloc_q`` to ``landed_o[7]``                       +0.1
+agt_strm_rd_port  full   +28.6   ``df_ar_i[35]`` to ``df_raw_blk_o[0]``                  +28.6
 agt_strm_wr_port  small  +26.2   ``wt_valid_q[7]`` to ``wdrop_blk_o[36]``                +26.2
 agt_strm_wr_port  full   +28.9   ``wt_valid_q[5]`` to ``wdrop_blk_o[35]``                +28.9
 agt_strm_store    small  +97.8   ``job_abort_i[0]`` to ``pack_valid_o``                  +97.8
@@ -619,7 +620,7 @@ agt_strm_store    full   +86.5   ``job_abort_i[0]`` to ``pack_valid_o``         
 agt_strm_pf       small  +76.1   ``u_queue.rd_ptr_q[0]`` to ``pf_o[48]``                 +76.1
 agt_strm_pf       full   +76.2   ``u_queue.rd_ptr_q[0]`` to ``pf_o[238]``                +76.2
 agt_strm_share    small  +211.6  ``boost_owner_q`` to ``boost_o[1]``                     +211.6
-agt_strm_share    full   +59.1   ``cap_i[16]`` to ``open_room_o``                        +59.1
+agt_strm_share    full   +177.9  ``admit_o[3]`` register to ``admit_o[3]``               +177.9
 agt_strm_wstream  small  +56.1   ``run_entry_q[1]`` to ``srun_stop_o``                   +56.1
 agt_strm_dfetch   small  +117.0  ``issue_ptr_q[0]`` to ``ar_o[64]``                      +117.0
 agt_strm_dfetch   full   +94.9   ``issue_ptr_q[0]`` to ``ar_o[59]``                      +94.9
@@ -628,9 +629,10 @@ agt_strm_swb      full   +709.5  ``rsp_ready_i`` to ``state_q[3]``              
 ================  =====  ======  ======================================================  ======
 
 These runs are pre-placement at the slow corner, with every port set by the
-files above. The read port's other grants pass, with ``pf_ready_o`` at
-+24.2 ps and ``miss_valid_o`` at +41.9 ps in the full build, and its slot
-valid misses by 122.3 ps (full) and 81.3 ps (small) on the same drop path.
+files above. The read port and share rows are of the RTL with the lookup
+hold and the registered cap sum. The small read port keeps only 0.1 ps on
+``landed_o``, which the streams read late in the cycle, so its layout is
+likely to miss there.
 
 Submodules of agt_cmd
 ^^^^^^^^^^^^^^^^^^^^^
