@@ -94,6 +94,7 @@ module agt_cmd_issue
   logic [THREADS-1:0] eligible;
   logic pick_any;
   thread_t pick;
+  thread_t pick_port;
 
   always_comb begin
     for (int unsigned s = 0; s < THREADS; s++) begin
@@ -109,10 +110,86 @@ module agt_cmd_issue
     end
   end
 
-  assign {pick_any, pick} = oldest_pick(eligible, oldest_i, in_oldest_i);
+  // The pick is the first eligible thread in ring order: the input ring from
+  // its tail, then the output ring from its tail. We split the order into four
+  // groups, each searched from its lowest thread, so that the tails only shape
+  // masks and the search from the readies stays a few gates deep.
+  localparam int unsigned GROUPS = 4;
+
+  logic [GROUPS-1:0][THREADS-1:0] group_mask;
+  logic [GROUPS-1:0][THREADS-1:0] group_want;
+  logic [GROUPS-1:0][THREADS-1:0] group_first;
+  logic [GROUPS-2:0] group_any;
+  thread_t [GROUPS-1:0] group_pick;
+  logic [THREADS-1:0] pick_hot;
+
+  // Group masks, from the ring tails
+  for (genvar s = 0; s < THREADS; s++) begin : g_mask
+    if (s >= OUT_THREADS) begin : g_in
+      assign group_mask[0][s] = (thread_t'(s) >= in_oldest_i);
+      assign group_mask[1][s] = 1'b1;
+      assign group_mask[2][s] = 1'b0;
+      assign group_mask[3][s] = 1'b0;
+    end else begin : g_out
+      assign group_mask[0][s] = 1'b0;
+      assign group_mask[1][s] = 1'b0;
+      assign group_mask[2][s] = (thread_t'(s) >= oldest_i);
+      assign group_mask[3][s] = 1'b1;
+    end
+  end
+
+  // Lowest eligible thread of each group
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    assign group_want[g] = eligible & group_mask[g];
+    if (g < GROUPS - 1) begin : g_any
+      assign group_any[g] = |group_want[g];
+    end
+
+    assign group_first[g][0] = group_want[g][0];
+    for (genvar s = 1; s < THREADS; s++) begin : g_first
+      assign group_first[g][s] = group_want[g][s] && !(|group_want[g][s-1:0]);
+    end
+
+    for (genvar b = 0; b < THREAD_W; b++) begin : g_bit
+      logic [THREADS-1:0] has_bit;
+
+      for (genvar s = 0; s < THREADS; s++) begin : g_has
+        assign has_bit[s] = group_first[g][s] && ((s >> b) & 1) == 1;
+      end
+      assign group_pick[g][b] = |has_bit;
+    end
+  end
+
+  assign pick_any = |eligible;
+
+  // Slot number for the port, one-hot for the payload
+  always_comb begin
+    if (group_any[0]) begin
+      pick_port = group_pick[0];
+    end else if (group_any[1]) begin
+      pick_port = group_pick[1];
+    end else if (group_any[2]) begin
+      pick_port = group_pick[2];
+    end else begin
+      pick_port = group_pick[3];
+    end
+  end
+
+  assign pick_hot = group_first[0] | (group_any[0] ? '0 : group_first[1]) |
+      ((group_any[0] || group_any[1]) ? '0 : group_first[2]) |
+      ((group_any[0] || group_any[1] || group_any[2]) ? '0 : group_first[3]);
+
+  for (genvar b = 0; b < THREAD_W; b++) begin : g_pick
+    logic [THREADS-1:0] has_bit;
+
+    for (genvar s = 0; s < THREADS; s++) begin : g_has
+      assign has_bit[s] = pick_hot[s] && ((s >> b) & 1) == 1;
+    end
+    assign pick[b] = |has_bit;
+  end
 
   assign issue_valid_o = pick_any;
-  assign issue_slot_o = pick;
+  assign issue_slot_o  = pick_port;
 
   // Payload of the picked thread's step
   agt_cmd_step_t step;
@@ -319,6 +396,12 @@ module agt_cmd_issue
                      shared_take && (32'(pick) % SHARED == b) |-> !shared_busy_q[b])
     else $error("agt_cmd_issue %0d partial sum loaded into a held buffer", JOB);
   end
+  assert property (@(posedge clk_i) disable iff (!rst_ni) {pick_any, pick_port} == oldest_pick(
+      eligible, oldest_i, in_oldest_i
+  ))
+  else $error("agt_cmd_issue %0d pick out of ring order", JOB);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_any |-> (pick == pick_port))
+  else $error("agt_cmd_issue %0d payload of another thread than the slot number", JOB);
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {take_strm, take_ntt, take_alu, take_perm, take_bconv}
   ))
