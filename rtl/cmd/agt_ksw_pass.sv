@@ -240,18 +240,48 @@ module agt_ksw_pass
     end
   end
 
-  // Partly open, some streams of a pass taken by agt_strm and others not
+  // Partly open, some streams of a pass taken by agt_strm and others not.
+  // The flag is registered from the next pass state, because agt_cmd_open
+  // gates its arbiter with it and has no time left for our compare. A pass
+  // that retires or is granted has nothing partly open next cycle, so only
+  // the opening and abort updates are followed here.
+  logic [PASSES-1:0] partial_now;
+  logic [PASSES-1:0] partial_next;
+  logic partial_q;
+
   always_comb begin
-    open_partial_o = 1'b0;
     for (int unsigned p = 0; p < PASSES; p++) begin
-      if (pass_q[p].valid && (pass_q[p].opened != '0) &&
-          ((pass_q[p].to_open != '0) || (open_valid_o && (pass_of(
-              open_o.sid
-          ) == pass_t'(p))))) begin
-        open_partial_o = 1'b1;
+      roles_t opened_next;
+      roles_t to_open_next;
+      logic   flight_next;
+
+      opened_next = pass_q[p].opened;
+      if (open_take && (pass_of(open_o.sid) == pass_t'(p))) begin
+        opened_next[role_of(open_o.sid)] = 1'b1;
       end
+      to_open_next = (abort_i && !pass_q[p].issued) ? '0 : pass_q[p].to_open;
+      if (open_load && (open_pass == pass_t'(p))) begin
+        to_open_next[open_role] = 1'b0;
+      end
+      flight_next = open_load ? (open_pass == pass_t'(p)) :
+          (open_valid_o && !open_ready_i && (pass_of(open_o.sid) == pass_t'(p)));
+
+      partial_now[p] = pass_q[p].valid && (pass_q[p].opened != '0) &&
+          ((pass_q[p].to_open != '0) || (open_valid_o && (pass_of(open_o.sid) == pass_t'(p))));
+      partial_next[p] = pass_q[p].valid && !start_i && (opened_next != '0) &&
+          ((to_open_next != '0) || flight_next);
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      partial_q <= 1'b0;
+    end else begin
+      partial_q <= (partial_next != '0);
+    end
+  end
+
+  assign open_partial_o = partial_q;
 
   always_ff @(posedge clk_i) begin
     if (open_load) begin
@@ -507,6 +537,8 @@ module agt_ksw_pass
   else $error("agt_ksw_pass %0d pass granted in a phase step does not count as earlier", JOB);
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant |-> !pass_q[free_pass].valid)
   else $error("agt_ksw_pass %0d more passes opened than the job slot holds", JOB);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) open_partial_o == (partial_now != '0))
+  else $error("agt_ksw_pass %0d partial flag disagrees with the pass state", JOB);
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(begun))
   else $error("agt_ksw_pass %0d two passes partly opened", JOB);
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> idle_o)

@@ -2,9 +2,14 @@
 if { ![info exists port_reference] } { set port_reference {} }
 
 # The opening registers of agt_ksw_pass
-set request_in [get_ports {valid_i partial_i open_i}]
-set_input_delay -max 350 -clock core_clock {*}$port_reference $request_in
+set request_in [get_ports {valid_i open_i}]
+set_input_delay -max 200 -clock core_clock {*}$port_reference $request_in
 set_input_delay -min 50 -clock core_clock {*}$port_reference $request_in
+
+# The partial flag's register drives only this port
+set partial [get_ports partial_i]
+set_input_delay -max 150 -clock core_clock {*}$port_reference $partial
+set_input_delay -min 50 -clock core_clock {*}$port_reference $partial
 
 # agt_strm's ready, as agt_cmd's own budget gives it
 set port_ready [get_ports ready_i]

@@ -22,9 +22,13 @@ set_output_delay -max 500 -clock core_clock $fault
 set_output_delay -min 50 -clock core_clock $fault
 
 # agt_cmd_open passes the opening on within the cycle and returns the port's ready
-set opening [get_ports {open_valid_o open_partial_o open_o}]
-set_output_delay -max 2150 -clock core_clock $opening
+set opening [get_ports {open_valid_o open_o}]
+set_output_delay -max 2300 -clock core_clock $opening
 set_output_delay -min 50 -clock core_clock $opening
+
+set partial [get_ports open_partial_o]
+set_output_delay -max 2350 -clock core_clock $partial
+set_output_delay -min 50 -clock core_clock $partial
 
 set open_ready [get_ports open_ready_i]
 set_input_delay -max 1950 -clock core_clock {*}$port_reference $open_ready
