@@ -230,7 +230,10 @@ streams of the other job slots as rule 4 gives it. A read opening whose cap
 does not fit in the port's landing slots waits at the opening port and holds
 it. agt_ksw_pass therefore opens every stream of one pass before the first
 stream of its other pass, and while a job slot has a pass partly open,
-agt_cmd_open takes openings from that job slot only. Every other cap in the
+agt_cmd_open takes openings from that job slot only. The partly-open flag is
+a register of agt_ksw_pass, loaded from the pass state of the next cycle, so
+the port can arbitrate early in the cycle and an opening still passes
+through in the cycle it is offered. Every other cap in the
 sum then belongs to a pass that can issue, complete and end without the port,
 or to a load stream, and a waiting opening gets its slots once some of them
 have ended.

@@ -564,7 +564,7 @@ paths with their delays in picoseconds.
    * - ``agt_cmd_open``
      - ``valid_i``, ``partial_i``, ``open_i`` and ``ready_i`` to
        ``valid_o``, ``open_o`` and ``ready_o``
-     - 350, 1,700 (``ready_i``)
+     - 200, 150 (``partial_i``), 1,700 (``ready_i``)
      - 1,900 (``valid_o``), 1,800 (``open_o``), 600 (``ready_o``)
      - opening registers of ``agt_ksw_pass``, ``agt_strm``
    * - ``agt_cmd_plan``
@@ -610,18 +610,21 @@ paths with their delays in picoseconds.
        the same back
 
 Each design was then synthesized and timed with its budget file in both
-builds. Two of them miss. In ``agt_cmd_issue`` the thread ready reaches the
-pick at about 1,000 ps, the pick over up to 13 threads takes about 1,000 ps,
-and the slot number still has to select the issued thread's step in
-``agt_cmd_seq`` before ``agt_ksw_pass`` registers its pass, about 700 ps
-more. The whole full-build ``agt_cmd`` misses on the same chain by 208 ps
-(``u_slots/slot_o[631]`` to ``u_pass/pass_q[129]``). In the full build's
-``agt_cmd_open`` the partial flag of ``agt_ksw_pass`` arrives at about 330 ps
-and the mux needs about 500 ps more, while ``agt_cmd``'s budget sends
-``open_o`` by 700 ps, and the whole full-build ``agt_cmd`` misses there by
-171 ps. The allocator's base has no time left for wire between
-``agt_cmd_alloc`` and ``agt_cmd_disp`` (the whole ``agt_cmd`` keeps 125 ps
-on it in the full build).
+builds, and every run meets its budget. The two tightest chains decide how
+their submodules are built. In ``agt_cmd_issue`` the thread readies arrive at about 1,000 ps,
+and the slot number must leave by 1,750 ps, because ``agt_cmd_seq`` then
+selects the issued thread's step and ``agt_ksw_pass`` matches it to a pass
+before registering the issue, which takes about 700 ps. The pick is
+therefore searched in four groups in ring order (the input ring from its
+tail, then from its first thread, and the same for the output ring), each
+from its lowest thread, so the tails only shape masks and the search stays
+a few gates deep. In ``agt_cmd_open`` the arbiter and the mux must hand
+``open_o`` to ``agt_strm`` by 700 ps, so every input of the opening port
+comes from a register of ``agt_ksw_pass``. The partial flag is one of them,
+loaded from the pass state of the next cycle, and an assertion checks it
+against the pass state. Neither chain costs a cycle. The allocator's base
+has no time left for wire between ``agt_cmd_alloc`` and ``agt_cmd_disp``
+(the whole ``agt_cmd`` keeps 125 ps on it in the full build).
 
 =================  =====  =======  ==================================================  =======
 Design             Build  Run      Tightest budgeted path                              Slack
@@ -636,20 +639,20 @@ agt_cmd_end        small  +78.6    ``finish_ready_i`` to ``swb_rsp_ready_o``    
 agt_cmd_end        full   +78.6    ``finish_ready_i`` to ``swb_rsp_ready_o``           +78.6
 agt_cmd_const      small  +206.9   ``slot_i[2]`` to the request register               +206.9
 agt_cmd_const      full   +201.1   ``limb_i[6]`` to the request register               +201.1
-agt_cmd_open       small  +80.0    ``partial_i[1]`` to ``open_o[60]``                  +80.0
-agt_cmd_open       full   -145.9   ``partial_i[1]`` to ``open_o[32]``                  -145.9
+agt_cmd_open       small  +154.5   ``ready_i`` to ``ready_o[0]``                       +154.5
+agt_cmd_open       full   +40.1    ``valid_i[0]`` to ``open_o[32]``                    +40.1
 agt_cmd_plan       small  +1251.7  ``job_i[351]`` to ``log_rows_o[3]``                 +1251.7
 agt_cmd_plan       full   +1319.8  ``job_i[352]`` to ``log_rows_o[4]``                 +1319.8
 agt_ksw            small  +134.5   ``advance_i`` to ``slice_q[7]``                     +134.5
 agt_ksw            full   +150.4   ``next_first_q`` to ``prog_o[0]``                   +150.4
-agt_ksw_pass       small  +50.6    ``open_o[71]`` register to ``open_partial_o``       +50.6
-agt_ksw_pass       full   +24.3    ``open_o[72]`` register to ``open_partial_o``       +24.3
+agt_ksw_pass       small  +59.3    ``open_valid_o`` register to port                   +59.3
+agt_ksw_pass       full   +58.9    ``open_valid_o`` register to port                   +58.9
 agt_cmd_seq_slots  small  +82.9    ``slot_o[514]`` register to port                    +82.9
 agt_cmd_seq_slots  full   +82.9    ``slot_o[514]`` register to port                    +82.9
 agt_cmd_seq_const  small  +122.6   ``const_rsp_valid_i`` to ``consts_o[364]``          +122.6
 agt_cmd_seq_const  full   +181.7   ``const_gnt_i`` to ``fifo_q[32]``                   +181.7
-agt_cmd_issue      small  -237.2   ``ready_i[9]`` to ``issue_slot_o[0]``               -237.2
-agt_cmd_issue      full   -261.6   ``step_i[341]`` to ``issue_slot_o[0]``              -261.6
+agt_cmd_issue      small  +48.0    ``step_i[41]`` to ``issue_slot_o[3]``               +48.0
+agt_cmd_issue      full   +28.7    ``step_i[127]`` to ``issue_slot_o[0]``              +28.7
 =================  =====  =======  ==================================================  =======
 
 Checking for combinational ports
