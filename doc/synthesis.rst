@@ -622,7 +622,9 @@ a few gates deep. In ``agt_cmd_open`` the arbiter and the mux must hand
 ``open_o`` to ``agt_strm`` by 700 ps, so every input of the opening port
 comes from a register of ``agt_ksw_pass``. The partial flag is one of them,
 loaded from the pass state of the next cycle, and an assertion checks it
-against the pass state. Neither chain costs a cycle. The allocator's base
+against the pass state. Neither chain costs a cycle. The whole full-build
+``agt_cmd`` timed with its own file has a worst slack of +52.7 ps, from that
+flag's register to ``open_o``. The allocator's base
 has no time left for wire between ``agt_cmd_alloc`` and ``agt_cmd_disp``
 (the whole ``agt_cmd`` keeps 125 ps on it in the full build).
 
