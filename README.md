@@ -127,10 +127,10 @@ none was recorded.
 | Same, one 8-limb job from doorbell to status | at least 90% | 90.77% and 90.94% full, 89.36% and 87.32% small (missed) | `make ntt-rate` | earlier RTL |
 | Same, 8 jobs of 8 limbs from 4 contexts | at least 90% | 96.21% full (N = 2^16), 96.9% small (N = 2^14) | `make tenants` | earlier RTL |
 | Same, 8 limbs at N = 2^12 (use case 1's degree) | at least 90% | 85.24% forward, 83.34% inverse full (missed), 97.22% and 96.54% small | `make ntt-rate` | earlier RTL |
-| KEYSWITCH multiplier utilization, N = 2^16, 48 limbs, dnum 3, 200-cycle latency | at least 70% | 70.3%, 1,560,432 cycles, prefetch 100.0%. Budget 73.1% for the RTL's form and 74.8% for the streaming schedule. Beside one NTT context 68.8%. Small (no target): 48.1% in 772,230 cycles, and 44.8% beside one NTT context | `make ksw-rate`, `make ksw-budget` | 48f294f |
+| KEYSWITCH multiplier utilization, N = 2^16, 48 limbs, dnum 3, 200-cycle latency | at least 70% | 70.3%, 1,559,298 cycles, prefetch 100.0%. Budget 73.1% for the RTL's form and 74.8% for the streaming schedule. Small (no target): 48.1% in 773,276 cycles, and 44.6% beside one NTT context | `make ksw-rate`, `make ksw-budget` | eb7d2ff |
 | Use case 1 utilization, N = 2^12, 8 limbs, dnum 3 | reported | 11.8% full and 20.5% small one context at a time, 23.0% and 23.5% with every job slot busy, every result exact and decrypted | `make uc1-rate` | 2b2282d |
 | KEYSWITCH at N = 2^16, l = Q = 48, dnum 1 and 2 | exact | both exact and decrypted, in 3,071,101 and 3,064,861 cycles | `make ksw-largest` | 14da128 |
-| Prefetch efficiency on key-switching streams | at least 90% | 100.0% full (149,400 of 149,405 blocks), 99.6% small (15,290 of 15,347), degree at its cap of 16 | `make ksw-rate` | 48f294f |
+| Prefetch efficiency on key-switching streams | at least 90% | 100.0% full (145,044 of 145,060 blocks), 99.6% small (15,117 of 15,172), degree at its cap of 16 | `make ksw-rate` | eb7d2ff |
 | Added read traffic over degree one, interleaved short streams | at most 10% | +3.1% full, +1.4% small | `make test` | earlier RTL |
 | Other contexts' loss while a fifth context's slot is rewritten | at most 5% | -0.96% full (a gain), 3.93% small with the load mix. -0.82% and 0.00% with transforms only. -12.25% and 1.70% with a KEYSWITCH load of the earlier staged form | `make tenants` | earlier RTL |
 | Other contexts' loss while three contexts wait on a pending commit | at most 5% | 0.02% full, 0.00% small | `make tenants` | earlier RTL |
@@ -143,7 +143,7 @@ none was recorded.
 | Full build synthesis, sum of the unit runs, slow corner, 2.5 ns | no negative slack | 16,004,203 cells, 5.39 mm², lowest slack +11 ps (agt_strm), before placement | `make synth` | earlier RTL |
 | Small-build top level synthesized whole | no negative slack | 4,778,624 cells and 1.43 mm², not timed to sign-off (missed) | `syn/run.sh agt_top small` | earlier RTL |
 | Butterfly and twiddle lanes after clock tree synthesis | no negative slack | +316 ps and +612 ps | `make synth-unit` | earlier RTL |
-| Layout at 400 MHz, WC and BC | routed, no DRC, no negative slack | Every record made before the post-CTS script applied the budget files is stale. On the present constraints agt_bconv_intake (lowest +564 ps WC setup, +37 ps hold) and agt_cmd_seq_fault passed in both builds and are current. Before that change 45 distinct runs had passed (the full butterfly, row buffer, key-switch size, reciprocal and MAC lanes on 865acea), 9 failed, stopped or over the cell limit, and about 40 of the 98 planned runs were never laid out (missed) | `make pnr` | per run in `syn/pnr_runs.tsv` |
+| Layout at 400 MHz, WC and BC | routed, no DRC, no negative slack | The constraints changed at 0e24b18 (port delays counted from a register's clock pin on both sides after clock tree synthesis), so every earlier record is stale. On them the small agt_strm_store passed; the other runs of the 98 were not laid out by the end of this tree's runs (missed) | `make pnr` | per run in `syn/pnr_runs.tsv` |
 | Netlist of the reduced build, NTT job and reset from X | pass | the reduced RTL passes both; the netlist (1,701,546 cells) runs Icarus and Verilator out of a 9 GB cap while compiling (missed after two attempts) | `make netlist-check` | ea5d442 |
 
 The Transform datapath, Key switching, Memory streaming, Tenants under load,
@@ -164,17 +164,17 @@ Verification plan and Synthesis and timing documents give these runs in full.
 - ADD and MUL jobs of 8 limbs reach 82.4% of the read bound; the loss of scratchpad reads to the packer and unpacker is suspected, not confirmed.
 - Two pass read streams in step reach 78.1% of the small build's port, because their caps of 7 blocks cover only about 224 cycles of data.
 - The prefetch miss queues hold two misses and drop the rest (2,780 on the small key switch), because 16 entries gained only 0.1%.
-- `make pnr` fails: the records made before the post-CTS script applied the budget files are stale (4 of 98 are current), and about 40 of the 98 runs have never been laid out.
+- `make pnr` fails, because most of the 98 runs have no record on the present constraints and RTL; each takes up to an hour.
 - Full `agt_bconv_wbuf` (congestion on 360 um), small `agt_cmd_ring` (congestion) and both `agt_cmd_issue` runs (router memory on 110 um) have not routed, after two attempts for the wbuf and issue runs.
 - `agt_perm_auto_tag` is over the cell limit in both builds (378,938 and 92,277 cells) and has no layout form yet.
 - Eight full-build submodules have more ports than the default floorplan's pin positions and no die of their own, and several planned runs use module defaults rather than instance parameters.
 - A lane array's layout form uses register shells for its lanes, which do not show the lane's area or the wires across it.
-- The handshake budgets were timed before placement on the small build (and agt_spad and agt_perm on the full build); agt_alu_fetch and the last budget changes of agt_perm and agt_spad were not timed.
+- The port budgets of units and submodules were timed before placement only; the small agt_strm_rd_port keeps 0.1 ps on `landed_o` and agt_perm_auto_wr about 16 ps, so their layouts may miss.
+- agt_twid's seed and derivation logic feed the Barrett lanes' multipliers within the cycle, and their runs miss by 205 to 295 ps (seed) and 380 to 758 ps (derivation) with the lane's measured need, because agt_twid was timed with the lanes as register shells.
 - The small-build top level is not timed to sign-off, because OpenROAD's repair was stopped at 9.9 GB and OpenSTA without buffer trees says nothing of the logic.
 - `make netlist-check` fails on the netlist, because the reduced netlist (1,701,546 cells) runs Icarus and Verilator out of a 9 GB cap while compiling; its RTL passes both tests.
 - Synthesis timing is before placement with the lanes boxed; agt_bconv's factor_q and agt_twid_derive's power array stay in flip-flops, and agt_bconv's factor check and accumulate stage were never synthesized.
-- agt_strm had +11 ps before placement in its load stream request logic, and its read port queue, aborted-read withdrawal and `read_busy_o` have not been synthesized.
-- agt_strm_share is proved equal by eqy to its adder-tree form only, because eqy left its serial sum undecided after 27 minutes.
+- The whole full agt_strm was last timed before its read port's lookup hold and registered cap sum (-41.7 ps on `open_ready_o`, which the cap sum removes); its submodules were timed after both.
 - `make ksw-largest` last passed on commit 14da128, and the full build's `make ksw-long` forms and the strikes at a slice boundary or behind held writes have not run on the present RTL, because each shape takes an hour or more.
 - The whole mutant table has not run on the present tree, no mutant lies on the new lines of agt_cmd_ring, agt_csr_ctx, agt_strm_rd_port, agt_cmd_seq or agt_bconv_mac, and M99 is proved equivalent on the small build only.
 - The tenant figures predate the KEYSWITCH streaming form, and the full build's kill-at-commit and overlap tenant tests were stopped unfinished.
@@ -190,7 +190,7 @@ Verification plan and Synthesis and timing documents give these runs in full.
 - test_ksw_unit checks control order, not data, and the overlap kill and key-error tests trigger on key reads only.
 - The other context's loss in the mid-job KEYSWITCH fault tests swings from -50% to 26%, because such a window holds one to three of its jobs.
 - No top-level test aims a store behind a pass write stream (the agt_strm unit test does), and none uses a key above 455 limbs.
-- agt_strm departs from the model-checked lookup pipeline in four ways, the AR queue among them, that were not model-checked again.
+- agt_strm departs from the model-checked lookup pipeline in five ways, the AR queue and the hold in an AW's cycle among them, that were not model-checked again (the read port's k-induction proof covers both).
 - agt_strm test T7 is an expected failure, because its fill cannot reach a full port through the unit's ports, and kill_second_load times some aborts from an earlier run, so they can drift.
 - late_ecc_store and late_ecc_units also pass without the scratchpad busy flag, so an assertion in agt_cmd_seq checks the order, and the eviction race test reproduces on the small build only.
 - CI elaborates only the small build, because Yosys takes over half an hour on the full build.
