@@ -924,6 +924,24 @@ while the register timing of the Interface specification was measured.
        handshakes), and ``make comb-ports`` lists every combinational path
        between ports.
      - ``make comb-ports`` and the synthesis runs of the budgeted designs.
+   * - P8
+     - With true budgets on the submodules, four chains crossing submodules
+       in one cycle did not fit 2.5 ns before placement: the stream unit's
+       opening room through the engine cap sum (-41.7 ps), the read port's
+       lookup behind a write's AW (-164 ps), the key-switch thread pick
+       (-262 ps) and the partial-open flag into the opening mux (-146 ps).
+       After clock tree synthesis every output also lost the insertion
+       delay.
+     - medium
+     - The cap sum lands in a register plus the cap opened in the cycle
+       before, lookup holds in an AW's cycle, the thread pick works by ring
+       groups, and the partial flag is registered from the next state (the
+       last two cycle-identical, checked by assertions). Output delays are
+       counted from a register's clock pin like the inputs.
+     - agt_strm_share unit test (both builds), the read port proof, agt_strm
+       unit tests, the agt_cmd and key-switch unit tests, and ``syn/run.sh``
+       on each design. agt_twid's lane operands still miss (README, Known
+       issues).
    * - P7
      - A COMPLETIONS read placed 0 or 1 cycles after the B of a context's
        first job returned an unwritten word of the count RAM.
