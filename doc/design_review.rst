@@ -924,6 +924,14 @@ while the register timing of the Interface specification was measured.
        handshakes), and ``make comb-ports`` lists every combinational path
        between ports.
      - ``make comb-ports`` and the synthesis runs of the budgeted designs.
+   * - P7
+     - A COMPLETIONS read placed 0 or 1 cycles after the B of a context's
+       first job returned an unwritten word of the count RAM.
+     - medium
+     - A context register read waits out the cycle in which the count is
+       written.
+     - Unit test completions_read_after_event (agt_csr). Top-level test
+       first_completion_read.
    * - P8
      - With true budgets on the submodules, four chains crossing submodules
        in one cycle did not fit 2.5 ns before placement: the stream unit's
@@ -942,11 +950,3 @@ while the register timing of the Interface specification was measured.
        unit tests, the agt_cmd and key-switch unit tests, and ``syn/run.sh``
        on each design. agt_twid's lane operands still miss (README, Known
        issues).
-   * - P7
-     - A COMPLETIONS read placed 0 or 1 cycles after the B of a context's
-       first job returned an unwritten word of the count RAM.
-     - medium
-     - A context register read waits out the cycle in which the count is
-       written.
-     - Unit test completions_read_after_event (agt_csr). Top-level test
-       first_completion_read.
