@@ -1014,8 +1014,9 @@ cycles per phase from a testbench probe of agt_ksw's phase register, and
 prefetch efficiency from counters of prefetched and claimed blocks.
 ``test_ksw_utilization_target`` of the full build fails below 70%.
 
-The figures below were measured on the RTL of commit 48f294f, whose RTL is
-that of the present tree.
+The figures below were measured on the RTL of commit eb7d2ff. The later
+changes to agt_cmd_issue and agt_ksw_pass leave every cycle the same, which
+their assertions check in every simulation.
 
 .. list-table:: ``make ksw-rate``
    :header-rows: 1
@@ -1027,29 +1028,29 @@ that of the present tree.
      - Budget, RTL form
      - Prefetch claimed of issued
    * - Full, N = 2^16, l = 48, α = K = 16, alone
-     - 1,560,432
+     - 1,559,298
      - 70.3%
      - 1,499,590, 73.1%
-     - 149,400 of 149,405 (100.0%)
+     - 145,044 of 145,060 (100.0%)
    * - Full, beside NTT jobs
-     - 1,594,214
-     - 68.8%
+     - 1,598,162
+     - 68.6%
      - 1,570,035, 69.8%
-     - 150,189 of 150,242 (100.0%)
+     - 151,744 of 151,801 (100.0%)
    * - Small, N = 2^14, l = 24, α = K = 8, alone
-     - 772,230
+     - 773,276
      - 48.1%
      - 802,505, 46.3%
-     - 15,290 of 15,347 (99.6%)
+     - 15,117 of 15,172 (99.6%)
    * - Small, beside NTT jobs
-     - 829,561
-     - 44.8%
+     - 833,839
+     - 44.6%
      - 835,107, 44.5%
-     - 15,952 of 16,044 (99.4%)
+     - 16,391 of 16,475 (99.5%)
 
 The largest degree of a table hit reached its cap of 16 in both builds.
-Beside the KEYSWITCH the NTT context lost 81.0% of its transform rate in the
-full build and 70.0% in the small build.
+Beside the KEYSWITCH the NTT context lost 80.9% of its transform rate in the
+full build and 69.4% in the small build.
 
 .. list-table:: Cycles per phase, job alone, ``make ksw-rate``
    :header-rows: 1
@@ -1066,36 +1067,36 @@ full build and 70.0% in the small build.
      - 209,882
      - 369,478
      - 33,979
-     - 85,844
+     - 85,308
    * - Digit 1
      - 74,973
-     - 235,205
+     - 235,303
      - 300,840
-     - 40,719
-     - 101,655
+     - 40,576
+     - 102,955
    * - Digit 2
-     - 77,142
-     - 254,250
+     - 77,131
+     - 254,215
      - 315,499
-     - 46,688
-     - 121,820
+     - 46,835
+     - 121,830
    * - ModDown 0
-     - 75,096
-     - 231,111
+     - 74,900
+     - 230,173
      - 291,252
-     - 46,612
-     - 108,751
+     - 46,786
+     - 108,795
    * - ModDown 1
-     - 75,521
-     - 256,310
+     - 75,472
+     - 256,307
      - 222,521
      - 43,887
-     - 140,639
+     - 140,689
 
 A phase's cycles run from its start to the start of the next one, so the last
 group's transforms and passes show under the next DIN or MIN. The table load
 (1,400 cycles) and the 236 cycles before the first phase are not in the
-table. The full build runs 4.1% (60,842 cycles) above the budget of its own
+table. The full build runs 4.0% (59,708 cycles) above the budget of its own
 form, most of it in ModDown 1, which takes 1.4 times its budget figure. Each
 MOUT thread runs two passes, the own-limb MAC and the finishing pass, and
 keeps its ring buffer and thread slot until the second has completed, which

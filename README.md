@@ -127,7 +127,7 @@ none was recorded.
 | Same, one 8-limb job from doorbell to status | at least 90% | 90.77% and 90.94% full, 89.36% and 87.32% small (missed) | `make ntt-rate` | earlier RTL |
 | Same, 8 jobs of 8 limbs from 4 contexts | at least 90% | 96.21% full (N = 2^16), 96.9% small (N = 2^14) | `make tenants` | earlier RTL |
 | Same, 8 limbs at N = 2^12 (use case 1's degree) | at least 90% | 85.24% forward, 83.34% inverse full (missed), 97.22% and 96.54% small | `make ntt-rate` | earlier RTL |
-| KEYSWITCH multiplier utilization, N = 2^16, 48 limbs, dnum 3, 200-cycle latency | at least 70% | 70.3%, 1,559,298 cycles, prefetch 100.0%. Budget 73.1% for the RTL's form and 74.8% for the streaming schedule. Small (no target): 48.1% in 773,276 cycles, and 44.6% beside one NTT context | `make ksw-rate`, `make ksw-budget` | eb7d2ff |
+| KEYSWITCH multiplier utilization, N = 2^16, 48 limbs, dnum 3, 200-cycle latency | at least 70% | 70.3%, 1,559,298 cycles, prefetch 100.0%. Budget 73.1% for the RTL's form and 74.8% for the streaming schedule. Beside one NTT context 68.6%. Small (no target): 48.1% in 773,276 cycles, and 44.6% beside one NTT context | `make ksw-rate`, `make ksw-budget` | eb7d2ff |
 | Use case 1 utilization, N = 2^12, 8 limbs, dnum 3 | reported | 11.8% full and 20.5% small one context at a time, 23.0% and 23.5% with every job slot busy, every result exact and decrypted | `make uc1-rate` | 2b2282d |
 | KEYSWITCH at N = 2^16, l = Q = 48, dnum 1 and 2 | exact | both exact and decrypted, in 3,071,101 and 3,064,861 cycles | `make ksw-largest` | 14da128 |
 | Prefetch efficiency on key-switching streams | at least 90% | 100.0% full (145,044 of 145,060 blocks), 99.6% small (15,117 of 15,172), degree at its cap of 16 | `make ksw-rate` | eb7d2ff |
@@ -151,9 +151,9 @@ Verification plan and Synthesis and timing documents give these runs in full.
 
 ## Known issues
 
-- KEYSWITCH meets 70% with 0.3 points to spare (70.3%); beside one NTT context it reaches 68.8% (1,594,214 cycles), and that context loses 81.0% of its rate (70.0% in the small build), because the key switch keeps agt_ntt busy (no target for either).
+- KEYSWITCH meets 70% with 0.3 points to spare (70.3%); beside one NTT context it reaches 68.6% (1,598,162 cycles), and that context loses 80.9% of its rate (69.4% in the small build), because the key switch keeps agt_ntt busy (no target for either).
 - Spare input buffers (rule 1), spreading of two-stream passes (rule 6) and waits per accumulator limb are not built, worth about 1 point in the budget; `ksw_spread` (make unit-long) is an expected failure.
-- The RTL runs 4.1% above its form's budget, mostly in ModDown 1, because MOUT threads keep their buffers through two passes, which the budget does not model.
+- The RTL runs 4.0% above its form's budget, mostly in ModDown 1, because MOUT threads keep their buffers through two passes, which the budget does not model.
 - The key-switch budget at 400 cycles of latency (about 55.3%) is an estimate, because pass read streams were never measured at 400 cycles.
 - NTT utilization at N = 2^12 (full build) is 85.2% forward and 83.3% inverse, because the first limb's root squares and the in-order ring exit bound it near 89.5% and 87.3%.
 - A single 8-limb NTT job of the small build reaches 89.4% and 87.3%, because one job cannot hide its first load and last store; `test_ntt_rate_target` is an expected failure, and its full form passes unexpectedly.
