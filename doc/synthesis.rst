@@ -1347,12 +1347,12 @@ agt_alu_fetch (shells)    small  23,687   stopped after 6 minutes on shells that
                                           not run again
 ========================  =====  =======  ====================================================================
 
-``make pnr`` as a whole has not been run. Every record but those of
-``agt_bconv_intake`` and ``agt_cmd_seq_fault`` in both builds is stale,
-because the post-CTS script now applies the budget files again, and the runs
-on 865acea came before that change. The four current runs passed on 48f294f
-with the budgets (``agt_bconv_intake`` full +564 ps WC setup and +47 ps hold,
-``agt_cmd_seq_fault`` +1235 ps and +57 ps or better). The 33 earlier passes are recorded with
+``make pnr`` as a whole has not been run. Since 0e24b18 the post-CTS script
+counts output delays from a register's clock pin, so every record made
+before is stale. On the present constraints the small ``agt_strm_store``
+passed (+52 ps WC setup, +46 ps hold at BC), and the key-switch tag runs are
+over the cell limit. The tables above keep the earlier runs' figures as a
+guide to size and wall time. The 33 earlier passes are recorded with
 an unknown digest. These have never been laid out:
 ``agt_spad_rotate`` (small), ``agt_strm_gearbox``, ``agt_perm_omega``,
 ``agt_spad_bank``, ``agt_alu_store`` and ``agt_strm_rstream`` (full),

@@ -136,10 +136,10 @@ none was recorded.
 | Other contexts' loss while three contexts wait on a pending commit | at most 5% | 0.02% full, 0.00% small | `make tenants` | earlier RTL |
 | Other contexts' loss while a large job waits and runs | at most 5% | 65.5% full and 81.2% small for a BCONV of 6,912 rows, 15.1% and 43.6% for a 7-limb job of 4,096 rows (missed) | `make tenants` | earlier RTL |
 | Commit after the drain | N/32 + 200 cycles | 10 cycles at every N of both builds | `make tenants` | earlier RTL |
-| Line and branch coverage of the per-landing tests | 90% per unit, every cover point | every unit met, 97.8% of lines and 98.6% of branches in all, and every cover point hit | `make coverage` | 8399d72 |
+| Line and branch coverage of the per-landing tests | 90% per unit, every cover point | every unit met, 97.8% of lines and 98.6% of branches in all, and every cover point hit | `make coverage` | 7e7b8b9 |
 | Mutants | 30 in CI, each killed or proved equivalent, at most two waived | 154 rows, 30 in CI. Every row recorded, all killed except M22, M99, M102 and M164 to M166 (proved equivalent), M13 and M28 (waived) and M141, which survives | `make mutants-ci`, `make mutants` | per row in `dv/mutants/runs.tsv` |
-| Formal proofs | pass | every proof passes, unbounded (Formal proofs document) | `make formal` | 8399d72 |
-| CI time, `.ci/run` on a clean clone with an empty HOME | about 30 minutes on 8 cores, well inside 120 on 2 | 26 minutes on 8 cores beside a KEYSWITCH rate run (610 passed, 2 expected failures, 30 mutants killed), not measured on 2 cores (50 minutes on the older commit dc2fa40) | `.ci/run` (`make ci`) | 8399d72 |
+| Formal proofs | pass | every proof passes, unbounded (Formal proofs document) | `make formal` | 7e7b8b9 |
+| CI time, `.ci/run` on a clean clone with an empty HOME | about 30 minutes on 8 cores, well inside 120 on 2 | 36 minutes on 8 cores beside a two-job mutant run (616 passed, 2 expected failures, 126 designs through `make comb-ports`, 30 mutants killed), not measured on 2 cores (50 minutes on the older commit dc2fa40) | `.ci/run` (`make ci`) | 7e7b8b9 |
 | Full build synthesis, sum of the unit runs, slow corner, 2.5 ns | no negative slack | 16,004,203 cells, 5.39 mm², lowest slack +11 ps (agt_strm), before placement | `make synth` | earlier RTL |
 | Small-build top level synthesized whole | no negative slack | 4,778,624 cells and 1.43 mm², not timed to sign-off (missed) | `syn/run.sh agt_top small` | earlier RTL |
 | Butterfly and twiddle lanes after clock tree synthesis | no negative slack | +316 ps and +612 ps | `make synth-unit` | earlier RTL |
