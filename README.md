@@ -137,7 +137,7 @@ none was recorded.
 | Other contexts' loss while a large job waits and runs | at most 5% | 65.5% full and 81.2% small for a BCONV of 6,912 rows, 15.1% and 43.6% for a 7-limb job of 4,096 rows (missed) | `make tenants` | earlier RTL |
 | Commit after the drain | N/32 + 200 cycles | 10 cycles at every N of both builds | `make tenants` | earlier RTL |
 | Line and branch coverage of the per-landing tests | 90% per unit, every cover point | every unit met, 97.8% of lines and 98.6% of branches in all, and every cover point hit | `make coverage` | 7e7b8b9 |
-| Mutants | 30 in CI, each killed or proved equivalent, at most two waived | 154 rows, 30 in CI. Every row recorded, all killed except M22, M99, M102 and M164 to M166 (proved equivalent), M13 and M28 (waived) and M141, which survives | `make mutants-ci`, `make mutants` | per row in `dv/mutants/runs.tsv` |
+| Mutants | 30 in CI, each killed or proved equivalent, at most two waived | 154 rows, 30 in CI. All killed except M22, M99, M102 and M164 to M166 (proved equivalent), M13 and M28 (waived) and M141, which survives | `make mutants-ci`, `make mutants` | per row in `dv/mutants/runs.tsv` |
 | Formal proofs | pass | every proof passes, unbounded (Formal proofs document) | `make formal` | 7e7b8b9 |
 | CI time, `.ci/run` on a clean clone with an empty HOME | about 30 minutes on 8 cores, well inside 120 on 2 | 36 minutes on 8 cores beside a two-job mutant run (616 passed, 2 expected failures, 126 designs through `make comb-ports`, 30 mutants killed), not measured on 2 cores (50 minutes on the older commit dc2fa40) | `.ci/run` (`make ci`) | 7e7b8b9 |
 | Full build synthesis, sum of the unit runs, slow corner, 2.5 ns | no negative slack | 16,004,203 cells, 5.39 mm², lowest slack +11 ps (agt_strm), before placement | `make synth` | earlier RTL |
@@ -176,7 +176,7 @@ Verification plan and Synthesis and timing documents give these runs in full.
 - Synthesis timing is before placement with the lanes boxed; agt_bconv's factor_q and agt_twid_derive's power array stay in flip-flops, and agt_bconv's factor check and accumulate stage were never synthesized.
 - The whole full agt_strm was last timed before its read port's lookup hold and registered cap sum (-41.7 ps on `open_ready_o`, which the cap sum removes); its submodules were timed after both.
 - `make ksw-largest` last passed on commit 14da128, and the full build's `make ksw-long` forms and the strikes at a slice boundary or behind held writes have not run on the present RTL, because each shape takes an hour or more.
-- The whole mutant table has not run on the present tree, no mutant lies on the new lines of agt_cmd_ring, agt_csr_ctx, agt_strm_rd_port, agt_cmd_seq or agt_bconv_mac, and M99 is proved equivalent on the small build only.
+- The 24 agt_cmd mutant rows made stale by the thread pick and partial flag changes have no run on the present tree (`make mutants` runs them), the changed lines of agt_bconv_mac and agt_strm_pf hold no mutable operator, and M99 is proved equivalent on the small build only.
 - The tenant figures predate the KEYSWITCH streaming form, and the full build's kill-at-commit and overlap tenant tests were stopped unfinished.
 - No top-level test kills an NTT job while agt_ntt holds four limbs, where the stop bound is largest.
 - A fault or kill ends a job only after its queued unit tasks finish, so a stop can take about 186,880 cycles before the memory term.
