@@ -180,16 +180,13 @@ Constraints
        same clock tree, and each output goes to one, so the launch clock of
        an input and the capture clock of an output arrive with about the
        insertion delay of the design's own registers. Counted from the ideal
-       edge, every input hold and reset removal check lost the whole
-       insertion delay, and so did every setup check into an output. The
-       small ``agt_strm_swb`` (126 ps of tree at WC) then failed hold at
-       -64 ps and its repair gave up after 227 buffers, and with the
-       reference pin it has +38 ps before any repair. The small
-       ``agt_cmd_end`` passes ``finish_ready_i`` straight on to
-       ``swb_rsp_ready_o`` within a 100 ps budget, which the 121 ps tree
-       alone used up. OpenSTA keeps one reference pin for both delays of a
-       port. The budget files' output delays get the reference from a
-       wrapper of ``set_output_delay`` while the post-CTS script reads them.
+       edge, every input hold and reset removal check would lose the whole
+       insertion delay (over 120 ps at WC in the small stream units), and so
+       would every setup check into an output, which a feedthrough budget of
+       100 ps cannot carry. OpenSTA keeps one reference pin for both delays
+       of a port, so every budget file passes ``{*}$port_reference`` on each
+       delay it sets. Read by the constraint file, it is empty; the post-CTS
+       script sets it to the register's clock pin.
 
 Combinational handshakes
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -27,18 +27,10 @@ if { [llength $registers] > 0 } {
     set_output_delay -min 50 -clock core_clock -reference_pin $reference $outputs
   }
 
-  # The budget file's delays again, with the same reference. Its output
-  # delays carry no reference of their own, so a wrapper adds it while the
-  # file is read.
+  # The budget file's delays again, with the same reference, which the file
+  # passes on every delay it sets
   if { [info exists ::env(PORT_BUDGET_FILE)] && $::env(PORT_BUDGET_FILE) ne "" } {
     set port_reference [list -reference_pin $reference]
-    set ::agt_port_reference $port_reference
-    rename set_output_delay agt_base_set_output_delay
-    proc set_output_delay { args } {
-      agt_base_set_output_delay {*}$::agt_port_reference {*}$args
-    }
     source $::env(PORT_BUDGET_FILE)
-    rename set_output_delay {}
-    rename agt_base_set_output_delay set_output_delay
   }
 }

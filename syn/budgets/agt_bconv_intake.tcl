@@ -6,5 +6,5 @@ set_input_delay -max 600 -clock core_clock {*}$port_reference $task_valid
 set_input_delay -min 50 -clock core_clock {*}$port_reference $task_valid
 
 set task_ready [get_ports task_ready_o]
-set_output_delay -max 900 -clock core_clock $task_ready
-set_output_delay -min 50 -clock core_clock $task_ready
+set_output_delay -max 900 -clock core_clock {*}$port_reference $task_ready
+set_output_delay -min 50 -clock core_clock {*}$port_reference $task_ready

@@ -12,11 +12,11 @@ set_input_delay -max 2100 -clock core_clock {*}$port_reference $issue
 set_input_delay -min 50 -clock core_clock {*}$port_reference $issue
 
 set fit [get_ports fit_o]
-set_output_delay -max 1150 -clock core_clock $fit
-set_output_delay -min 50 -clock core_clock $fit
+set_output_delay -max 1150 -clock core_clock {*}$port_reference $fit
+set_output_delay -min 50 -clock core_clock {*}$port_reference $fit
 
 # The base also takes a compare and a subtract in agt_cmd_disp. This chain
 # has no spare time left for wire.
 set base [get_ports base_o]
-set_output_delay -max 1350 -clock core_clock $base
-set_output_delay -min 50 -clock core_clock $base
+set_output_delay -max 1350 -clock core_clock {*}$port_reference $base
+set_output_delay -min 50 -clock core_clock {*}$port_reference $base

@@ -18,9 +18,9 @@ set_input_delay -min 50 -clock core_clock {*}$port_reference $param_in
 
 # Grants and response valids go to registers of the sequencers
 set grant [get_ports gnt_o]
-set_output_delay -max 400 -clock core_clock $grant
-set_output_delay -min 50 -clock core_clock $grant
+set_output_delay -max 400 -clock core_clock {*}$port_reference $grant
+set_output_delay -min 50 -clock core_clock {*}$port_reference $grant
 
 set response [get_ports rsp_valid_o]
-set_output_delay -max 450 -clock core_clock $response
-set_output_delay -min 50 -clock core_clock $response
+set_output_delay -max 450 -clock core_clock {*}$port_reference $response
+set_output_delay -min 50 -clock core_clock {*}$port_reference $response

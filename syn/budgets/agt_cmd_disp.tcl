@@ -27,24 +27,24 @@ set_input_delay -min 50 -clock core_clock {*}$port_reference $alloc_base
 
 # The acquire leaves agt_cmd, as its budget gives it
 set acquire [get_ports acquire_valid_o]
-set_output_delay -max 900 -clock core_clock $acquire
-set_output_delay -min 50 -clock core_clock $acquire
+set_output_delay -max 900 -clock core_clock {*}$port_reference $acquire
+set_output_delay -min 50 -clock core_clock {*}$port_reference $acquire
 
 # The start loads the job register of the chosen sequencer, and the
 # other outputs go to registers of agt_cmd_alloc and agt_cmd_ring
 set start [get_ports start_o]
-set_output_delay -max 600 -clock core_clock $start
-set_output_delay -min 50 -clock core_clock $start
+set_output_delay -max 600 -clock core_clock {*}$port_reference $start
+set_output_delay -min 50 -clock core_clock {*}$port_reference $start
 
 set dispatch [get_ports dispatch_valid_o]
-set_output_delay -max 650 -clock core_clock $dispatch
-set_output_delay -min 50 -clock core_clock $dispatch
+set_output_delay -max 650 -clock core_clock {*}$port_reference $dispatch
+set_output_delay -min 50 -clock core_clock {*}$port_reference $dispatch
 
 set to_registers [get_ports {alloc_valid_o alloc_job_o job_o}]
-set_output_delay -max 400 -clock core_clock $to_registers
-set_output_delay -min 50 -clock core_clock $to_registers
+set_output_delay -max 400 -clock core_clock {*}$port_reference $to_registers
+set_output_delay -min 50 -clock core_clock {*}$port_reference $to_registers
 
 # agt_cmd_alloc takes the held request at 200 ps
 set alloc_request [get_ports {alloc_pages_o alloc_align_o}]
-set_output_delay -max 2300 -clock core_clock $alloc_request
-set_output_delay -min 50 -clock core_clock $alloc_request
+set_output_delay -max 2300 -clock core_clock {*}$port_reference $alloc_request
+set_output_delay -min 50 -clock core_clock {*}$port_reference $alloc_request

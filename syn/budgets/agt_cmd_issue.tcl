@@ -24,9 +24,9 @@ set_input_delay -min 50 -clock core_clock {*}$port_reference $pass
 # groups. The slot number also selects the issued thread's step in
 # agt_cmd_seq before agt_ksw_pass takes it.
 set issue_valid [get_ports issue_valid_o]
-set_output_delay -max 400 -clock core_clock $issue_valid
-set_output_delay -min 50 -clock core_clock $issue_valid
+set_output_delay -max 400 -clock core_clock {*}$port_reference $issue_valid
+set_output_delay -min 50 -clock core_clock {*}$port_reference $issue_valid
 
 set issue_slot [get_ports issue_slot_o]
-set_output_delay -max 750 -clock core_clock $issue_slot
-set_output_delay -min 50 -clock core_clock $issue_slot
+set_output_delay -max 750 -clock core_clock {*}$port_reference $issue_slot
+set_output_delay -min 50 -clock core_clock {*}$port_reference $issue_slot

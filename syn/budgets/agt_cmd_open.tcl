@@ -17,14 +17,14 @@ set_input_delay -max 1700 -clock core_clock {*}$port_reference $port_ready
 set_input_delay -min 50 -clock core_clock {*}$port_reference $port_ready
 
 set port_valid [get_ports valid_o]
-set_output_delay -max 1900 -clock core_clock $port_valid
-set_output_delay -min 50 -clock core_clock $port_valid
+set_output_delay -max 1900 -clock core_clock {*}$port_reference $port_valid
+set_output_delay -min 50 -clock core_clock {*}$port_reference $port_valid
 
 set port_open [get_ports open_o]
-set_output_delay -max 1800 -clock core_clock $port_open
-set_output_delay -min 50 -clock core_clock $port_open
+set_output_delay -max 1800 -clock core_clock {*}$port_reference $port_open
+set_output_delay -min 50 -clock core_clock {*}$port_reference $port_open
 
 # The grant back to agt_ksw_pass, which registers it
 set request_ready [get_ports ready_o]
-set_output_delay -max 600 -clock core_clock $request_ready
-set_output_delay -min 50 -clock core_clock $request_ready
+set_output_delay -max 600 -clock core_clock {*}$port_reference $request_ready
+set_output_delay -min 50 -clock core_clock {*}$port_reference $request_ready

@@ -12,13 +12,13 @@ set_input_delay -min 50 -clock core_clock {*}$port_reference $held
 
 # The request goes on to agt_cmd_const's arbiter and grant
 set request [get_ports const_req_o]
-set_output_delay -max 1400 -clock core_clock $request
-set_output_delay -min 50 -clock core_clock $request
+set_output_delay -max 1400 -clock core_clock {*}$port_reference $request
+set_output_delay -min 50 -clock core_clock {*}$port_reference $request
 
 # Payload into agt_cmd_const's request register, pick into agt_cmd_seq_slots
 set payload [get_ports {const_limb_o const_slot_o pick_o}]
-set_output_delay -max 300 -clock core_clock $payload
-set_output_delay -min 50 -clock core_clock $payload
+set_output_delay -max 300 -clock core_clock {*}$port_reference $payload
+set_output_delay -min 50 -clock core_clock {*}$port_reference $payload
 
 # agt_cmd_const's grant and response valid
 set grant [get_ports const_gnt_i]

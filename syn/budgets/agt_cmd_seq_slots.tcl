@@ -17,27 +17,27 @@ set_input_delay -min 50 -clock core_clock {*}$port_reference $in_ring
 
 # Start, into agt_cmd_seq_data, agt_ksw and the group registers
 set start [get_ports go_o]
-set_output_delay -max 550 -clock core_clock $start
-set_output_delay -min 50 -clock core_clock $start
+set_output_delay -max 550 -clock core_clock {*}$port_reference $start
+set_output_delay -min 50 -clock core_clock {*}$port_reference $start
 
 # agt_cmd_seq_data selects the new thread's registers by the slot number
 set new_slot [get_ports new_slot_o]
-set_output_delay -max 1050 -clock core_clock $new_slot
-set_output_delay -min 50 -clock core_clock $new_slot
+set_output_delay -max 1050 -clock core_clock {*}$port_reference $new_slot
+set_output_delay -min 50 -clock core_clock {*}$port_reference $new_slot
 
 # Slot state feeds the issue pick, pass readiness and phase step of the
 # same cycle
 set slot_state [get_ports {slot_o started_o ended_o old_left_o}]
-set_output_delay -max 2200 -clock core_clock $slot_state
-set_output_delay -min 50 -clock core_clock $slot_state
+set_output_delay -max 2200 -clock core_clock {*}$port_reference $slot_state
+set_output_delay -min 50 -clock core_clock {*}$port_reference $slot_state
 
 set tails [get_ports {tail_o in_tail_o load_busy_o store_busy_o}]
-set_output_delay -max 2250 -clock core_clock $tails
-set_output_delay -min 50 -clock core_clock $tails
+set_output_delay -max 2250 -clock core_clock {*}$port_reference $tails
+set_output_delay -min 50 -clock core_clock {*}$port_reference $tails
 
 set offer [get_ports {follow_o next_step_o}]
-set_output_delay -max 1650 -clock core_clock $offer
-set_output_delay -min 50 -clock core_clock $offer
+set_output_delay -max 1650 -clock core_clock {*}$port_reference $offer
+set_output_delay -min 50 -clock core_clock {*}$port_reference $offer
 
 # Issue pick of agt_cmd_issue, grant and response of agt_cmd_const and pick of
 # agt_cmd_seq_const

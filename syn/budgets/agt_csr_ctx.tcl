@@ -7,8 +7,8 @@ set_input_delay -max 350 -clock core_clock {*}$port_reference $access_in
 set_input_delay -min 50 -clock core_clock {*}$port_reference $access_in
 
 set access_out [get_ports {access_err_o access_ram_o access_rdata_o ram_rdata_o ram_read_ready_o}]
-set_output_delay -max 400 -clock core_clock $access_out
-set_output_delay -min 50 -clock core_clock $access_out
+set_output_delay -max 400 -clock core_clock {*}$port_reference $access_out
+set_output_delay -min 50 -clock core_clock {*}$port_reference $access_out
 
 # Context state and events from agt_cmd, as at the ports of agt_csr
 set state_in [get_ports {ctx_state_i ctx_event_valid_i}]
@@ -16,5 +16,5 @@ set_input_delay -max 500 -clock core_clock {*}$port_reference $state_in
 set_input_delay -min 50 -clock core_clock {*}$port_reference $state_in
 
 set state_out [get_ports {ctx_cfg_o kill_valid_o kill_ctx_o}]
-set_output_delay -max 1900 -clock core_clock $state_out
-set_output_delay -min 50 -clock core_clock $state_out
+set_output_delay -max 1900 -clock core_clock {*}$port_reference $state_out
+set_output_delay -min 50 -clock core_clock {*}$port_reference $state_out

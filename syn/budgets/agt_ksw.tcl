@@ -19,8 +19,8 @@ set_input_delay -min 50 -clock core_clock {*}$port_reference $passes
 # The phase step reaches this design's advance, agt_cmd_seq_slots and
 # agt_ksw_pass, all registered
 set step [get_ports step_ok_o]
-set_output_delay -max 700 -clock core_clock $step
-set_output_delay -min 50 -clock core_clock $step
+set_output_delay -max 700 -clock core_clock {*}$port_reference $step
+set_output_delay -min 50 -clock core_clock {*}$port_reference $step
 
 set advance [get_ports advance_i]
 set_input_delay -max 1900 -clock core_clock {*}$port_reference $advance
@@ -33,5 +33,5 @@ set_input_delay -min 50 -clock core_clock {*}$port_reference $thread_go
 
 # The phase plan selects agt_cmd_seq_slots' thread start in the same cycle
 set plan [get_ports {prog_o count_o next_valid_o}]
-set_output_delay -max 2150 -clock core_clock $plan
-set_output_delay -min 50 -clock core_clock $plan
+set_output_delay -max 2150 -clock core_clock {*}$port_reference $plan
+set_output_delay -min 50 -clock core_clock {*}$port_reference $plan

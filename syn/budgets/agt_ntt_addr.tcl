@@ -29,5 +29,5 @@ set_input_delay -min 50 -clock core_clock {*}$port_reference $count_in
 
 # The request goes out on cmd_o and whdr_o, which agt_perm takes at 1,600 ps
 set request_out [get_ports req_o]
-set_output_delay -max 900 -clock core_clock $request_out
-set_output_delay -min 50 -clock core_clock $request_out
+set_output_delay -max 900 -clock core_clock {*}$port_reference $request_out
+set_output_delay -min 50 -clock core_clock {*}$port_reference $request_out

@@ -6,8 +6,8 @@ set_input_delay -max 600 -clock core_clock {*}$port_reference $valid_ports
 set_input_delay -min 50 -clock core_clock {*}$port_reference $valid_ports
 
 set ready_ports [get_ports {blk_ready_o set_ready_o}]
-set_output_delay -max 900 -clock core_clock $ready_ports
-set_output_delay -min 50 -clock core_clock $ready_ports
+set_output_delay -max 900 -clock core_clock {*}$port_reference $ready_ports
+set_output_delay -min 50 -clock core_clock {*}$port_reference $ready_ports
 
 # The write slot's release comes from agt_perm's grant path
 set slot_free [get_ports slot_free_i]

@@ -17,10 +17,10 @@ set_input_delay -max 150 -clock core_clock {*}$port_reference $index_in
 set_input_delay -min 50 -clock core_clock {*}$port_reference $index_in
 
 set request_out [get_ports {addr_o rot_o}]
-set_output_delay -max 100 -clock core_clock $request_out
-set_output_delay -min 50 -clock core_clock $request_out
+set_output_delay -max 100 -clock core_clock {*}$port_reference $request_out
+set_output_delay -min 50 -clock core_clock {*}$port_reference $request_out
 
 # The read side reverses the span of an evaluation-domain task before its register
 set span_out [get_ports span_o]
-set_output_delay -max 330 -clock core_clock $span_out
-set_output_delay -min 50 -clock core_clock $span_out
+set_output_delay -max 330 -clock core_clock {*}$port_reference $span_out
+set_output_delay -min 50 -clock core_clock {*}$port_reference $span_out

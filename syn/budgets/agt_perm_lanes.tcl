@@ -12,5 +12,5 @@ set_input_delay -max 550 -clock core_clock {*}$port_reference $block_in
 set_input_delay -min 50 -clock core_clock {*}$port_reference $block_in
 
 set block_out [get_ports blk_o]
-set_output_delay -max 300 -clock core_clock $block_out
-set_output_delay -min 50 -clock core_clock $block_out
+set_output_delay -max 300 -clock core_clock {*}$port_reference $block_out
+set_output_delay -min 50 -clock core_clock {*}$port_reference $block_out

@@ -11,5 +11,5 @@ set_input_delay -max 1760 -clock core_clock {*}$port_reference $request_ports
 set_input_delay -min 50 -clock core_clock {*}$port_reference $request_ports
 
 set ready_ports [get_ports {rd_req_ready_o wr_req_ready_o}]
-set_output_delay -max 750 -clock core_clock $ready_ports
-set_output_delay -min 50 -clock core_clock $ready_ports
+set_output_delay -max 750 -clock core_clock {*}$port_reference $ready_ports
+set_output_delay -min 50 -clock core_clock {*}$port_reference $ready_ports

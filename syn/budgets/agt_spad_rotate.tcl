@@ -7,5 +7,5 @@ set_input_delay -max 1870 -clock core_clock {*}$port_reference $rotate_in
 set_input_delay -min 50 -clock core_clock {*}$port_reference $rotate_in
 
 set rotate_out [get_ports data_o]
-set_output_delay -max 100 -clock core_clock $rotate_out
-set_output_delay -min 50 -clock core_clock $rotate_out
+set_output_delay -max 100 -clock core_clock {*}$port_reference $rotate_out
+set_output_delay -min 50 -clock core_clock {*}$port_reference $rotate_out

@@ -13,5 +13,5 @@ set_input_delay -min 50 -clock core_clock {*}$port_reference $read_valid
 # The read port checks the address against the write port's outstanding
 # writes and grants it within the cycle
 set fetch_ports [get_ports {ar_valid_o ar_o}]
-set_output_delay -max 2050 -clock core_clock $fetch_ports
-set_output_delay -min 50 -clock core_clock $fetch_ports
+set_output_delay -max 2050 -clock core_clock {*}$port_reference $fetch_ports
+set_output_delay -min 50 -clock core_clock {*}$port_reference $fetch_ports

@@ -35,14 +35,14 @@ set_input_delay -max 2120 -clock core_clock {*}$port_reference $slot_ports
 set_input_delay -min 50 -clock core_clock {*}$port_reference $slot_ports
 
 set request_valid [get_ports dm_valid_o]
-set_output_delay -max 1750 -clock core_clock $request_valid
-set_output_delay -min 50 -clock core_clock $request_valid
+set_output_delay -max 1750 -clock core_clock {*}$port_reference $request_valid
+set_output_delay -min 50 -clock core_clock {*}$port_reference $request_valid
 
 set window_valid [get_ports win_valid_o]
-set_output_delay -max 1450 -clock core_clock $window_valid
-set_output_delay -min 50 -clock core_clock $window_valid
+set_output_delay -max 1450 -clock core_clock {*}$port_reference $window_valid
+set_output_delay -min 50 -clock core_clock {*}$port_reference $window_valid
 
 # Register outputs that siblings use within the cycle
 set state_out [get_ports {ready_o done_valid_o active_o over_narrow_o sweep_o}]
-set_output_delay -max 2050 -clock core_clock $state_out
-set_output_delay -min 50 -clock core_clock $state_out
+set_output_delay -max 2050 -clock core_clock {*}$port_reference $state_out
+set_output_delay -min 50 -clock core_clock {*}$port_reference $state_out

@@ -21,10 +21,10 @@ set_input_delay -min 50 -clock core_clock {*}$port_reference $prefetch_ready
 # Requests from the queue registers, which the read port grants within the
 # cycle
 set request_ports [get_ports {pf_valid_o pf_o}]
-set_output_delay -max 2050 -clock core_clock $request_ports
-set_output_delay -min 50 -clock core_clock $request_ports
+set_output_delay -max 2050 -clock core_clock {*}$port_reference $request_ports
+set_output_delay -min 50 -clock core_clock {*}$port_reference $request_ports
 
 # Only testbenches read the drop and hit events
 set event_ports [get_ports {drop_o hit_degree_o}]
-set_output_delay -max 100 -clock core_clock $event_ports
-set_output_delay -min 50 -clock core_clock $event_ports
+set_output_delay -max 100 -clock core_clock {*}$port_reference $event_ports
+set_output_delay -min 50 -clock core_clock {*}$port_reference $event_ports

@@ -42,8 +42,8 @@ set_input_delay -max 1200 -clock core_clock {*}$port_reference $write_hit
 set_input_delay -min 50 -clock core_clock {*}$port_reference $write_hit
 
 set check_block [get_ports {raw_blk_o df_raw_blk_o}]
-set_output_delay -max 1950 -clock core_clock $check_block
-set_output_delay -min 50 -clock core_clock $check_block
+set_output_delay -max 1950 -clock core_clock {*}$port_reference $check_block
+set_output_delay -min 50 -clock core_clock {*}$port_reference $check_block
 
 # B responses of the write port
 set response_valid [get_ports wb_valid_i]
@@ -57,35 +57,35 @@ set_input_delay -min 50 -clock core_clock {*}$port_reference $response_block
 # Grants and returned slots. The load streams take the ready and the slot
 # valid latest, at 1,970 and 1,955 ps.
 set demand_ready [get_ports dm_ready_o]
-set_output_delay -max 580 -clock core_clock $demand_ready
-set_output_delay -min 50 -clock core_clock $demand_ready
+set_output_delay -max 580 -clock core_clock {*}$port_reference $demand_ready
+set_output_delay -min 50 -clock core_clock {*}$port_reference $demand_ready
 
 set slot_valid [get_ports dm_slot_valid_o]
-set_output_delay -max 595 -clock core_clock $slot_valid
-set_output_delay -min 50 -clock core_clock $slot_valid
+set_output_delay -max 595 -clock core_clock {*}$port_reference $slot_valid
+set_output_delay -min 50 -clock core_clock {*}$port_reference $slot_valid
 
 set slot_ports [get_ports dm_slot_o]
-set_output_delay -max 430 -clock core_clock $slot_ports
-set_output_delay -min 50 -clock core_clock $slot_ports
+set_output_delay -max 430 -clock core_clock {*}$port_reference $slot_ports
+set_output_delay -min 50 -clock core_clock {*}$port_reference $slot_ports
 
 set prefetch_ready [get_ports pf_ready_o]
-set_output_delay -max 430 -clock core_clock $prefetch_ready
-set_output_delay -min 50 -clock core_clock $prefetch_ready
+set_output_delay -max 430 -clock core_clock {*}$port_reference $prefetch_ready
+set_output_delay -min 50 -clock core_clock {*}$port_reference $prefetch_ready
 
 set miss_valid [get_ports miss_valid_o]
-set_output_delay -max 550 -clock core_clock $miss_valid
-set_output_delay -min 50 -clock core_clock $miss_valid
+set_output_delay -max 550 -clock core_clock {*}$port_reference $miss_valid
+set_output_delay -min 50 -clock core_clock {*}$port_reference $miss_valid
 
 set fetch_ready [get_ports df_ar_ready_o]
-set_output_delay -max 450 -clock core_clock $fetch_ready
-set_output_delay -min 50 -clock core_clock $fetch_ready
+set_output_delay -max 450 -clock core_clock {*}$port_reference $fetch_ready
+set_output_delay -min 50 -clock core_clock {*}$port_reference $fetch_ready
 
 # Slot state, read by the streams within the cycle
 set slot_state [get_ports {landed_o err_o}]
-set_output_delay -max 2050 -clock core_clock $slot_state
-set_output_delay -min 50 -clock core_clock $slot_state
+set_output_delay -max 2050 -clock core_clock {*}$port_reference $slot_state
+set_output_delay -min 50 -clock core_clock {*}$port_reference $slot_state
 
 # Only testbenches read the prefetch issue event
 set issue_event [get_ports pf_issue_o]
-set_output_delay -max 100 -clock core_clock $issue_event
-set_output_delay -min 50 -clock core_clock $issue_event
+set_output_delay -max 100 -clock core_clock {*}$port_reference $issue_event
+set_output_delay -min 50 -clock core_clock {*}$port_reference $issue_event

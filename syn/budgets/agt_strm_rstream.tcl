@@ -33,25 +33,25 @@ set_input_delay -max 2120 -clock core_clock {*}$port_reference $slot_ports
 set_input_delay -min 50 -clock core_clock {*}$port_reference $slot_ports
 
 set request_valid [get_ports dm_valid_o]
-set_output_delay -max 1750 -clock core_clock $request_valid
-set_output_delay -min 50 -clock core_clock $request_valid
+set_output_delay -max 1750 -clock core_clock {*}$port_reference $request_valid
+set_output_delay -min 50 -clock core_clock {*}$port_reference $request_valid
 
 # The head goes through the pull port select of agt_strm_rpool
 set head_valid [get_ports head_valid_o]
-set_output_delay -max 1600 -clock core_clock $head_valid
-set_output_delay -min 50 -clock core_clock $head_valid
+set_output_delay -max 1600 -clock core_clock {*}$port_reference $head_valid
+set_output_delay -min 50 -clock core_clock {*}$port_reference $head_valid
 
 # The cap feeds the room sum of agt_strm_share, whose answer reaches
 # open_ready_o of agt_strm
 set cap_ports [get_ports cap_o]
-set_output_delay -max 2100 -clock core_clock $cap_ports
-set_output_delay -min 50 -clock core_clock $cap_ports
+set_output_delay -max 2100 -clock core_clock {*}$port_reference $cap_ports
+set_output_delay -min 50 -clock core_clock {*}$port_reference $cap_ports
 
 # The idle flags are ORed per job slot on the way to agt_strm_share
 set idle_ports [get_ports idle_o]
-set_output_delay -max 2100 -clock core_clock $idle_ports
-set_output_delay -min 50 -clock core_clock $idle_ports
+set_output_delay -max 2100 -clock core_clock {*}$port_reference $idle_ports
+set_output_delay -min 50 -clock core_clock {*}$port_reference $idle_ports
 
 set sweep_ports [get_ports sweep_o]
-set_output_delay -max 2050 -clock core_clock $sweep_ports
-set_output_delay -min 50 -clock core_clock $sweep_ports
+set_output_delay -max 2050 -clock core_clock {*}$port_reference $sweep_ports
+set_output_delay -min 50 -clock core_clock {*}$port_reference $sweep_ports

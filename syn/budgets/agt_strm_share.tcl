@@ -27,10 +27,10 @@ set_input_delay -min 50 -clock core_clock {*}$port_reference $done_fire
 # The room joins agt_strm_rpool's ready, which leaves agt_strm by 1,600 ps,
 # so 60 ps are left for that gate, the unit's select and the wire
 set room_ports [get_ports open_room_o]
-set_output_delay -max 960 -clock core_clock $room_ports
-set_output_delay -min 50 -clock core_clock $room_ports
+set_output_delay -max 960 -clock core_clock {*}$port_reference $room_ports
+set_output_delay -min 50 -clock core_clock {*}$port_reference $room_ports
 
 # Limits that the load streams use within the cycle
 set limit_ports [get_ports {boost_o admit_o narrow_o}]
-set_output_delay -max 2100 -clock core_clock $limit_ports
-set_output_delay -min 50 -clock core_clock $limit_ports
+set_output_delay -max 2100 -clock core_clock {*}$port_reference $limit_ports
+set_output_delay -min 50 -clock core_clock {*}$port_reference $limit_ports

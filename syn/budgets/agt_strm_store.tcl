@@ -28,10 +28,10 @@ set_input_delay -max 750 -clock core_clock {*}$port_reference $skip_valid
 set_input_delay -min 50 -clock core_clock {*}$port_reference $skip_valid
 
 set pack_valid [get_ports pack_valid_o]
-set_output_delay -max 1900 -clock core_clock $pack_valid
-set_output_delay -min 50 -clock core_clock $pack_valid
+set_output_delay -max 1900 -clock core_clock {*}$port_reference $pack_valid
+set_output_delay -min 50 -clock core_clock {*}$port_reference $pack_valid
 
 # Register outputs that agt_strm_ctrl uses within the cycle
 set state_out [get_ports {idle_o done_valid_o}]
-set_output_delay -max 2050 -clock core_clock $state_out
-set_output_delay -min 50 -clock core_clock $state_out
+set_output_delay -max 2050 -clock core_clock {*}$port_reference $state_out
+set_output_delay -min 50 -clock core_clock {*}$port_reference $state_out

@@ -18,24 +18,24 @@ set_input_delay -max 600 -clock core_clock {*}$port_reference $check_block
 set_input_delay -min 50 -clock core_clock {*}$port_reference $check_block
 
 set check_hit [get_ports q_hit_o]
-set_output_delay -max 1350 -clock core_clock $check_hit
-set_output_delay -min 50 -clock core_clock $check_hit
+set_output_delay -max 1350 -clock core_clock {*}$port_reference $check_hit
+set_output_delay -min 50 -clock core_clock {*}$port_reference $check_hit
 
 # Slot drops of the AW issued this cycle
 set drop_valid [get_ports wdrop_valid_o]
-set_output_delay -max 1800 -clock core_clock $drop_valid
-set_output_delay -min 50 -clock core_clock $drop_valid
+set_output_delay -max 1800 -clock core_clock {*}$port_reference $drop_valid
+set_output_delay -min 50 -clock core_clock {*}$port_reference $drop_valid
 
 set drop_block [get_ports wdrop_blk_o]
-set_output_delay -max 1780 -clock core_clock $drop_block
-set_output_delay -min 50 -clock core_clock $drop_block
+set_output_delay -max 1780 -clock core_clock {*}$port_reference $drop_block
+set_output_delay -min 50 -clock core_clock {*}$port_reference $drop_block
 
 # Skips of aborted blocks
 set skip_ports [get_ports {skip_valid_o skip_writer_o skip_job_o}]
-set_output_delay -max 1850 -clock core_clock $skip_ports
-set_output_delay -min 50 -clock core_clock $skip_ports
+set_output_delay -max 1850 -clock core_clock {*}$port_reference $skip_ports
+set_output_delay -min 50 -clock core_clock {*}$port_reference $skip_ports
 
 # Responses to the streams, the read port and the status write-back
 set done_ports [get_ports {b_valid_o b_writer_o b_job_o b_err_o b_blk_o swb_done_valid_o swb_done_err_o}]
-set_output_delay -max 1500 -clock core_clock $done_ports
-set_output_delay -min 50 -clock core_clock $done_ports
+set_output_delay -max 1500 -clock core_clock {*}$port_reference $done_ports
+set_output_delay -min 50 -clock core_clock {*}$port_reference $done_ports

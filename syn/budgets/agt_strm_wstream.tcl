@@ -16,13 +16,13 @@ set_input_delay -max 750 -clock core_clock {*}$port_reference $open_valid
 set_input_delay -min 50 -clock core_clock {*}$port_reference $open_valid
 
 set vector_ready [get_ports vec_ready_o]
-set_output_delay -max 900 -clock core_clock $vector_ready
-set_output_delay -min 50 -clock core_clock $vector_ready
+set_output_delay -max 900 -clock core_clock {*}$port_reference $vector_ready
+set_output_delay -min 50 -clock core_clock {*}$port_reference $vector_ready
 
 # The open ready passes the unit's select on the write bit
 set open_ready [get_ports open_ready_o]
-set_output_delay -max 960 -clock core_clock $open_ready
-set_output_delay -min 50 -clock core_clock $open_ready
+set_output_delay -max 960 -clock core_clock {*}$port_reference $open_ready
+set_output_delay -min 50 -clock core_clock {*}$port_reference $open_ready
 
 set abort_ports [get_ports job_abort_i]
 set_input_delay -max 400 -clock core_clock {*}$port_reference $abort_ports
@@ -38,8 +38,8 @@ set_input_delay -max 950 -clock core_clock {*}$port_reference $row_ready
 set_input_delay -min 50 -clock core_clock {*}$port_reference $row_ready
 
 set run_stop [get_ports srun_stop_o]
-set_output_delay -max 1850 -clock core_clock $run_stop
-set_output_delay -min 50 -clock core_clock $run_stop
+set_output_delay -max 1850 -clock core_clock {*}$port_reference $run_stop
+set_output_delay -min 50 -clock core_clock {*}$port_reference $run_stop
 
 # B responses and skips of the write ports
 set response_ports [get_ports {b_valid_i b_err_i b_writer_i b_job_i b_blk_i}]

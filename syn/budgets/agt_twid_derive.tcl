@@ -28,23 +28,23 @@ set_input_delay -max 780 -clock core_clock {*}$port_reference $row_chunk
 set_input_delay -min 50 -clock core_clock {*}$port_reference $row_chunk
 
 set operand_a [get_ports {a_o bulk_a_o}]
-set_output_delay -max 1650 -clock core_clock $operand_a
-set_output_delay -min 50 -clock core_clock $operand_a
+set_output_delay -max 1650 -clock core_clock {*}$port_reference $operand_a
+set_output_delay -min 50 -clock core_clock {*}$port_reference $operand_a
 
 set operand_b [get_ports {b_o bulk_b_o}]
-set_output_delay -max 1550 -clock core_clock $operand_b
-set_output_delay -min 50 -clock core_clock $operand_b
+set_output_delay -max 1550 -clock core_clock {*}$port_reference $operand_b
+set_output_delay -min 50 -clock core_clock {*}$port_reference $operand_b
 
 # The bulk issue selects the borrowed lanes' operands
 set bulk_issue [get_ports bulk_issue_o]
-set_output_delay -max 2000 -clock core_clock $bulk_issue
-set_output_delay -min 50 -clock core_clock $bulk_issue
+set_output_delay -max 2000 -clock core_clock {*}$port_reference $bulk_issue
+set_output_delay -min 50 -clock core_clock {*}$port_reference $bulk_issue
 
 set issue_out [get_ports {issue_o side_o bulk_valid_o}]
-set_output_delay -max 150 -clock core_clock $issue_out
-set_output_delay -min 50 -clock core_clock $issue_out
+set_output_delay -max 150 -clock core_clock {*}$port_reference $issue_out
+set_output_delay -min 50 -clock core_clock {*}$port_reference $issue_out
 
 # The slot selects the lane's modulus
 set slot_out [get_ports slot_o]
-set_output_delay -max 400 -clock core_clock $slot_out
-set_output_delay -min 50 -clock core_clock $slot_out
+set_output_delay -max 400 -clock core_clock {*}$port_reference $slot_out
+set_output_delay -min 50 -clock core_clock {*}$port_reference $slot_out

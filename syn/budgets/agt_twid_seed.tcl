@@ -22,14 +22,14 @@ set_input_delay -max 880 -clock core_clock {*}$port_reference $step_in
 set_input_delay -min 50 -clock core_clock {*}$port_reference $step_in
 
 set operand_out [get_ports {a_o b_o}]
-set_output_delay -max 1550 -clock core_clock $operand_out
-set_output_delay -min 50 -clock core_clock $operand_out
+set_output_delay -max 1550 -clock core_clock {*}$port_reference $operand_out
+set_output_delay -min 50 -clock core_clock {*}$port_reference $operand_out
 
 set issue_out [get_ports {issue_o side_o}]
-set_output_delay -max 100 -clock core_clock $issue_out
-set_output_delay -min 50 -clock core_clock $issue_out
+set_output_delay -max 100 -clock core_clock {*}$port_reference $issue_out
+set_output_delay -min 50 -clock core_clock {*}$port_reference $issue_out
 
 # A ready parity lets the set generator issue its next block
 set ready_out [get_ports ready_o]
-set_output_delay -max 620 -clock core_clock $ready_out
-set_output_delay -min 50 -clock core_clock $ready_out
+set_output_delay -max 620 -clock core_clock {*}$port_reference $ready_out
+set_output_delay -min 50 -clock core_clock {*}$port_reference $ready_out
