@@ -17,9 +17,9 @@ Both directions move the whole vector by one barrel rotation
 (``agt_spad_rotate``), with one level of two-way multiplexers per bit of
 ``rot``, six levels in the full build and four in the small build. Level
 ``k`` moves every word by ``2**k`` banks when bit ``k`` of ``rot`` is set.
-A separate selection per lane, one word of all ``BANKS`` by the lane's own
-bank index, would need about ten times the multiplexers in the full build,
-and we could not synthesize the full scratchpad that way.
+We use the rotation rather than a separate selection per lane (one word of
+all ``BANKS`` by the lane's own bank index), because that would need about
+ten times the multiplexers in the full build.
 
 Ports
 -----
