@@ -8,7 +8,7 @@ index rules of the Interface specification, section AUTOMORPHISM. The unit is
 a read and a write client of the scratchpad, like agt_alu and agt_bconv, and
 shares no state with the corner turn of the transform datapath.
 
-We never hold a permutation table. Every pass moves the coefficients along
+We hold no permutation table. Every pass moves the coefficients along
 one bit field of their index with an affine map, and a self-routing Omega
 network carries out each such map on a block of W coefficients. A limb takes
 two passes, or three in the small build at N = 2^13 and 2^14. The first pass
@@ -210,38 +210,43 @@ stalls and a response never waits. The scatter buffer absorbs write
 backpressure. The difference between the cycles per limb and the vector
 cycles below is the drain between passes (about 20 cycles from the last read
 of a pass to its last write) and the gap between tasks while the table of the
-next pass is filled. The figures come from the cycles_per_limb test, which
-prints them as PERM_RATE lines.
+next pass is filled. The cycles_per_limb test prints the figures as PERM_RATE
+lines.
 
 .. list-table:: Measured cycles per limb, back-to-back tasks, no backpressure
    :header-rows: 1
-   :widths: 16 16 20 24 24
+   :widths: 12 10 16 18 22 22
 
    * - Build
      - N
      - Domain
      - Cycles per limb
      - Vector cycles (passes x R)
+     - Make target
    * - full
      - 2^16
      - coefficient
      - 553
      - 512
+     - ``make unit-long``
    * - full
      - 2^16
      - evaluation
      - 551
      - 512
+     - ``make unit-long``
    * - small
      - 2^14
      - coefficient
      - 822
      - 768
+     - ``make test``
    * - small
      - 2^14
      - evaluation
      - 822
      - 768
+     - ``make test``
 
 Verification
 ------------
