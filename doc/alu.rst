@@ -271,11 +271,11 @@ The bit length s is found by a priority encoder when the task is taken.
 Constant reads
 --------------
 
-A subop names its constants by ``table_idx`` = v, with c0, c1 and c2 the table
-values v, v + 64 and v + 128. The unit reads only the ones it needs: c0 for
-MULC, c1 for ADDC, c1 and c2 for MULADDC, c1 for RED, c0 for RESCALE and c0
-and c2 for MODSWITCH. Value v + 64k lies in table row t = (v + 64k) / W, which
-is row t mod R of buffer t / R. Because the buffers are consecutive, the row
+A subop names its constants by ``table_idx`` = v, and the unit reads only
+the values that the subop table of the Architecture document (section Tasks
+of the element-wise, permutation and conversion units) lists for it. Value
+v + 64k lies in table row t = (v + 64k) / W, which is row t mod R of buffer
+t / R. Because the buffers are consecutive, the row
 address is simply ``table_row + t``, with rotation ``skew(t mod R)``. For
 example, in the full build at N = 2^12 (R = 16) a MODSWITCH with v = 4000
 reads c0 from row 15 lane 160 and c2 from row 16 lane 32, which is row 0 of
@@ -356,29 +356,29 @@ FIFO. Every further read ahead of the first row adds a cycle, so MAC takes one
 cycle more and MODSWITCH two.
 
 Long runs of 48 tasks at N = 2^12 from all sequencers, with no backpressure,
-were measured at 32.00 coefficients per cycle in the full build and 8.00 in
-the small build, one coefficient per lane per cycle, both for ADD and for
-MODSWITCH with its two table reads per task (testbench cases ``rate_add`` and
+reach 32.00 coefficients per cycle in the full build and 8.00 in the small
+build, one coefficient per lane per cycle, both for ADD and for MODSWITCH with
+its two table reads per task (testbench cases ``rate_add`` and
 ``rate_modswitch``). The operand reads take at most three of every eight read
 cycles, and the writes one in eight.
 
 The same runs with streams, MUL and MAC with a and b from two read streams
-and the result to a write stream, measured 32.00 coefficients per cycle in
-the full build and 8.00 in the small build (``rate_stream``). Alternating
-those with MUL tasks on rows gave 32.04 and 8.00 (``rate_stream_mixed``, a
-little above 32 because the count runs from the first completion to the
-last).
+and the result to a write stream, reach 32.00 coefficients per cycle in the
+full build and 8.00 in the small build (``rate_stream``). Alternating those
+with MUL tasks on rows gives 32.04 and 8.00 (``rate_stream_mixed``, a little
+above 32 because the count runs from the first completion to the last).
 
 A pass stalled on an empty stream for 6144 cycles, with 1366 of its 2048
-vectors left, completed 1397 cycles after its streams were closed, at
+vectors left, completes 1397 cycles after its streams are closed, at
 N = 2^16 in the full build and at N = 2^14 in the small build, against the
-bound of 2088. The two tasks of other job slots queued behind it completed
+bound of 2088. The two tasks of other job slots queued behind it complete
 1646 cycles (full) and 2414 cycles (small) after the close
 (``stalled_pass_bound``).
 
-These cases print ``ALU_STREAM_RATE`` and ``ALU_STALL_BOUND`` lines and run
-with ``python3 -m pytest -s dv/unit/alu``. ``make test`` runs the small
-build's bench and ``make unit-long`` the full build's.
+These cases print ``ALU_STREAM_RATE`` and ``ALU_STALL_BOUND`` lines. The
+figures of the small build come from ``make test`` and those of the full
+build from ``make unit-long``, and ``python3 -m pytest -s dv/unit/alu`` runs
+both benches.
 
 Verification
 ------------
