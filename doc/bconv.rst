@@ -7,9 +7,9 @@ inputs ``y_i`` are already scaled by ``q̂_i^-1``. It gathers up to four
 consecutive TASK_BCONV tasks of one sequencer into a group, reads each input
 row once per group and multiplies it by the factors of all outputs of the
 group. The products are summed without reduction, and each output coefficient
-is reduced once at the end. What is seen at the task ports is in the interface
-specification, section BCONV, and in the architecture document, section Tasks
-of the element-wise, permutation and conversion units.
+is reduced once at the end. What is seen at the task ports is in the
+Interface specification, section BCONV, and in the Architecture document,
+section Tasks of the element-wise, permutation and conversion units.
 
 Organisation
 ------------
@@ -159,22 +159,22 @@ lane works on every cycle. The unit uses one scratchpad read every four
 cycles and writes ``m`` rows every ``4l`` cycles.
 
 A group that finds the unit idle completes its first task about 70 cycles
-after the ``R · 4l`` cycles of MACs (69 measured in the full build). The
-divider takes 45 of them, and the rest are the table read, the array
-pipeline, the drain and the reduction.
-Back-to-back groups hide all but the last drain.
+after the ``R · 4l`` cycles of MACs (69 in the full build, measured by
+``make unit-long``). The divider takes 45 of them, and the rest are the table
+read, the array pipeline, the drain and the reduction. Back-to-back groups
+hide all but the last drain.
 
-==========  ==========================================  ========  ========
-Build       Run                                         Lanes     Measured
-==========  ==========================================  ========  ========
-full        four groups, l = 16, N = 2^13, m = 4         256       253.5
-small       two groups, l = 48, N = 2^12, m = 4          64        63.8
-==========  ==========================================  ========  ========
+==========  ========================================  =====  ========  =====================
+Build       Run                                       Lanes  Measured  Make target
+==========  ========================================  =====  ========  =====================
+full        four groups, l = 16, N = 2^13, m = 4      256    253.5     ``make unit-long``
+small       two groups, l = 48, N = 2^12, m = 4       64     63.8      ``make test``
+==========  ========================================  =====  ========  =====================
 
 The figures are sustained MACs per cycle from the first task of the run to
-its last completion, printed as ``BCONV_RATE`` (and the latency above as
-``BCONV_LATENCY``) by ``python3 -m pytest -s dv/unit/bconv``. The test fails
-below 95% of the lane count.
+its last completion. The ``rate`` case prints them as ``BCONV_RATE`` and the
+latency above as ``BCONV_LATENCY``, and fails below 95% of the lane count.
+``python3 -m pytest -s dv/unit/bconv`` runs it in both builds.
 
 Rules for the sequencer
 -----------------------
@@ -205,12 +205,12 @@ TASK_BCONVs of slice k use ``table_idx`` = 64(1 + j) + 16k and ``count`` the
 slice's size, so agt_bconv sees ordinary groups. The first slice stores its
 partial sums, and every later slice loads the destination limb into one of
 two shared buffers, adds its own partial sum with an ALU ADD and stores the
-result. The interface specification (section BCONV) gives the rule, and
+result. The Interface specification (section BCONV) gives the rule, and
 because every term is exact modulo p_j the result equals the unsliced one
 bit for bit.
 
-A sliced job holds 16 + 8 + 2 + T buffers, 6912 rows at the largest N of
-either build.
+A sliced job holds 16 + 8 + 2 + T limb buffers. The Interface specification,
+section Job checks, gives the rows this takes.
 
 The slice size follows from the rates. The ALU scales or adds one limb in N/A
 cycles (A = 32 lanes in the full build and 8 in the small one, 2048 cycles at
@@ -227,20 +227,21 @@ make the adds the bottleneck.
 
 The table compares measured job times of ``bconv_shapes`` (random memory
 latency and stalls) with the scaling and conversion work alone,
-l·N/A + ceil(m/4)·4l·N/W cycles, which no run reaches, sliced or not. The
-19-limb job of the tenant test ``large_job_waiting`` in the small build ran
-for 105,673 cycles as slices of 16 and 3 limbs, against 86,467 cycles for the
-same job unsliced on earlier RTL, so at 82% of the unsliced rate. A short
+l·N/A + ceil(m/4)·4l·N/W cycles, which no run reaches, sliced or not. A short
 last slice is the worst case, because its groups still take
-4·max(n, 4)·N/W cycles and it adds a tail.
+4·max(n, 4)·N/W cycles and it adds a tail. The 19-limb job of the small
+build's tenant test ``large_job_waiting`` runs as slices of 16 and 3 limbs and
+took 105,673 cycles in ``make tenants``, on the RTL that the Tenants under
+load document names under Results.
 
-=====  ======================  ===========  ============  ==========
-Build  Job                     Slices       Work bound    Measured
-=====  ======================  ===========  ============  ==========
-full   l = 48, m = 8, 2^16     16, 16, 16   196,608       237,103
-small  l = 24, m = 8, 2^14     16, 8        98,304        124,335
-small  l = 44, m = 4, 2^12     16, 16, 12   33,792        46,543
-=====  ======================  ===========  ============  ==========
+=====  ======================  ===========  ============  ========  ====================
+Build  Job                     Slices       Work bound    Measured  Make target
+=====  ======================  ===========  ============  ========  ====================
+full   l = 48, m = 8, 2^16     16, 16, 16   196,608       237,103   ``make ops-long``
+small  l = 24, m = 8, 2^14     16, 8        98,304        124,335   ``make test``
+small  l = 44, m = 4, 2^12     16, 16, 12   33,792        46,543    ``make test``
+=====  ======================  ===========  ============  ========  ====================
+
 
 Ports
 -----
