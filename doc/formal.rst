@@ -319,8 +319,8 @@ the properties hold from any reachable state and cover landing, frees, drops
 of bursts in flight and eviction, which no short bounded run reaches with 32
 slots.
 
-We checked that the proof is not vacuous on three faulty copies of
-``rtl/strm/agt_strm_rd_port.sv``. Without the mask that hides a slot in
+The proof fails on each of three faulty copies of
+``rtl/strm/agt_strm_rd_port.sv``, so it is not vacuous. Without the mask that hides a slot in
 allocate from ``landed_o``, the landed property fails, which is the eviction
 fault D4 of the Design review document. Without the context compare in
 lookup, the claim property fails. When the queue head is withdrawn only for
@@ -380,8 +380,8 @@ it, and that it is freed only with a read of its own. It runs in simulation
 only, because the whole streaming unit is far past what the proof can take.
 
 On a copy of agt_strm_rd_port without the mask that hides a slot in allocate
-from ``landed_o``, the bound routing checker stopped ``test_strm_evict.py`` on
-the small build, reporting a slot landed without its own burst.
+from ``landed_o``, the bound routing checker stops ``test_strm_evict.py`` on
+the small build and reports a slot landed without its own burst.
 
 Limits
 ------
