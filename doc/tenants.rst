@@ -12,10 +12,11 @@ model, so a fault that leaks into another context shows up as a wrong
 result, a wrong status or a missing completion.
 
 The tests live in ``dv/tests/tenant_tests.py`` and run on the top-level
-testbench of each build. ``make test`` runs them in a short form that checks
-correctness and the commit bound, except the full build's large_job_waiting,
-which runs only in ``make tenants``. ``make tenants`` runs the long form,
-which sets ``AGT_TENANTS=1`` and asserts the throughput targets.
+testbench of each build. ``make test`` runs every test of the small build
+except large_job_waiting, and fault_containment of the full build, in a short
+form that checks correctness and the commit bound. ``make tenants`` runs
+every test of both builds in the long form, which sets ``AGT_TENANTS=1`` and
+asserts the throughput targets.
 
 Method
 ------
@@ -155,10 +156,9 @@ three contexts idle.
 Jobs waiting for space
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A job whose partition does not fit becomes the waiting job, and jobs of
-other contexts that fit pass it for 1024 cycles. After that they pass only
-below the top range it needs and while another job slot is free, so that
-range drains (Interface specification, section Concurrency). Only a BCONV can
+A job whose partition does not fit becomes the waiting job. Jobs of other
+contexts pass it only as the Interface specification, section Concurrency,
+allows, so that the range it needs drains. Only a BCONV can
 take most of the scratchpad, but in the load mix every opcode except NTT and
 INTT takes more than four limb buffers, so a load job can wait for space too.
 
@@ -248,11 +248,11 @@ job must run under the new epoch.
 Results
 -------
 
-The figures below come from the long form (``AGT_TENANTS=1``), with rates in
-spread result-block work per cycle as defined above. They were measured on
-the dispatcher as built, before the KEYSWITCH streaming form was merged, so
-the KEYSWITCH load ran the staged form of key switching. Rows marked earlier
-RTL come from runs before that, which were not repeated.
+The figures below come from the long form (``make tenants``), with rates in
+spread result-block work per cycle as defined above. They were measured with
+the present dispatcher but before the present KEYSWITCH form, so the
+KEYSWITCH load ran an older key switch. Figures marked earlier RTL come from
+older RTL still. None has been repeated on the present RTL.
 
 .. list-table::
    :header-rows: 1
@@ -278,7 +278,7 @@ RTL come from runs before that, which were not repeated.
      - 10 cycles at every N
      - 10 cycles at every N
      - N/32 + 200, met
-   * - Large job, BCONV of 19 limbs in slices of 16 and 3, 6912 rows
+   * - Large job, BCONV of 19 limbs in slices of 16 and 3
      - 65.5% over the window, 19.7% over the wait
      - 81.2% over the window, 10.2% over the wait
      - completes (met), loss at most 5% (missed)
@@ -303,19 +303,20 @@ RTL come from runs before that, which were not repeated.
      - other contexts exact
      - other contexts exact, met
 
-The full build's kill_at_commit and job_overlap were stopped unfinished in
-the last run, and ksw_beside_ntt's loss (Verification plan, section Key
-switching jobs) was not read again on the streaming form.
+The full build's kill_at_commit and job_overlap have not run to their end
+on the RTL of the other figures, so their figures are marked earlier RTL.
+The loss of ksw_beside_ntt (Verification plan, section Key switching jobs)
+has not been measured on the present KEYSWITCH form.
 
-A commit releases the jobs it held all at once. Without the transform rule
-of the dispatcher (Interface specification, section Concurrency) those
-released transforms could fill every job slot, and the load mix, which needs
-the AXI ports, then lost throughput while the butterfly-bound transforms left
-the ports idle. The rule keeps a job of another opcode in the last free slot.
+A commit releases the jobs it held all at once. Those transforms could fill
+every job slot, and the load mix, which needs the AXI ports, would then lose
+throughput while the butterfly-bound transforms leave the ports idle. The
+transform rule of the dispatcher (Interface specification, section
+Concurrency) therefore keeps a job of another opcode in the last free slot.
 Its cost falls on contexts that send only transforms while other opcodes
 wait. In the small build the fifth context's sequence took 230,120 cycles in
-the baseline with the rule and 136,665 without it, because its NTT jobs wait
-for slots that the load mix would otherwise leave them.
+the baseline with the rule, against 136,665 in a run without it, because its
+NTT jobs wait for slots that the load mix would otherwise leave them.
 
 A waiting job's own run decides most of the loss of the other contexts. The
 large job leaves 384 rows free, which is less than most load partitions at
