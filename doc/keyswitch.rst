@@ -140,8 +140,9 @@ Buffers
 
 Every output thread holds one buffer of a ring of nine, and each buffer
 belongs to one of nine output thread slots, so nine output threads are in
-flight. A conversion group closes on every fourth thread and on the last. Two groups are then in flight, and agt_bconv converts the
-next group while the one before transforms and multiplies. A ring buffer is
+flight. A conversion group closes on every fourth thread and on the last.
+Two groups are then in flight, and agt_bconv converts the next group while
+the one before transforms and multiplies. A ring buffer is
 released when the last pass that reads it has completed, not when the pass
 starts, so a pass that stalls on a late stream never has its rows
 overwritten.
@@ -233,8 +234,7 @@ stream of its other pass, and while a job slot has a pass partly open,
 agt_cmd_open takes openings from that job slot only. The partly-open flag is
 a register of agt_ksw_pass, loaded from the pass state of the next cycle, so
 the port can arbitrate early in the cycle and an opening still passes
-through in the cycle it is offered. Every other cap in the
-sum then belongs to a pass that can issue, complete and end without the port,
+through in the cycle it is offered. Every other cap in the sum then belongs to a pass that can issue, complete and end without the port,
 or to a load stream, and a waiting opening gets its slots once some of them
 have ended.
 
@@ -296,9 +296,8 @@ discarded write stream drops its partial block. Every stream of the job then
 ends, the job end can follow its last B response, and the next job of the job
 slot finds its stream ids free.
 
-A fault or kill in the middle of a pass ends the pass within N/L + 40 cycles,
-2088 at N = 2^16 (Element-wise unit document, section How long a pass can
-hold the unit). agt_alu finishes every task of the job that is already in its
+A fault or kill in the middle of a pass ends the pass within the bound of
+the Element-wise unit document, section How long a pass can hold the unit. agt_alu finishes every task of the job that is already in its
 task table, which holds four tasks. An ALU task of another job slot therefore
 waits at most four tasks of the KEYSWITCH, each of 8N/W + 64 cycles as the
 Interface specification's stop time gives it, which is 8448 cycles at the
@@ -414,23 +413,23 @@ from starting.
 
 Concurrent assertions in agt_cmd_seq and agt_ksw_pass check these hazards:
 
-* no input buffer is loaded while any thread has a BCONV step outstanding;
-* no accumulator limb is read by a pass while another pass's write stream to
+* No input buffer is loaded while any thread has a BCONV step outstanding.
+* No accumulator limb is read by a pass while another pass's write stream to
   that limb is open, and no workspace limb is read before the end record of a
-  write to it;
-* no destination pass issues for limb i before as many passes have read
+  write to it.
+* No destination pass issues for limb i before as many passes have read
   source limb i as destination limb i has had writes, so each ModDown reads
-  before it writes;
-* no source limb is loaded after the first destination pass has issued, and
-  no destination pass issues while a DIN thread runs;
+  before it writes.
+* No source limb is loaded after the first destination pass has issued, and
+  no destination pass issues while a DIN thread runs.
 * MIN loads no special limb while a special-limb thread or pass of DOUT is
-  still open;
-* no pass is opened into a pass entry that is in use, and no pass is issued
-  without all its streams open;
-* no stream id opens again before its end record, no stream opens to read a
+  still open.
+* No pass is opened into a pass entry that is in use, and no pass is issued
+  without all its streams open.
+* No stream id opens again before its end record, no stream opens to read a
   workspace limb while a write stream to it has not ended, and at most six
-  streams and two write streams of a job slot are open at once;
-* no older thread issues a forward transform while the hold of rule 2
+  streams and two write streams of a job slot are open at once.
+* No older thread issues a forward transform while the hold of rule 2
   applies, and no thread of a held last group issues its forward transform
   before the next input phase's last inverse transform.
 
@@ -611,11 +610,13 @@ percent of peak).
        small)
      - 253.5 of 256 MACs per cycle
      - 63.8 of 64
-     - ``make test`` (agt_bconv unit, rate)
+     - ``make unit-long`` (full) and ``make test`` (small), agt_bconv
+       unit, rate
    * - ALU pass, back-to-back tasks (N = 2^12)
      - 32.00 coefficients per cycle
      - 8.00
-     - ``make test`` (agt_alu unit, rate_add and rate_modswitch)
+     - ``make unit-long`` (full) and ``make test`` (small), agt_alu unit,
+       rate_add and rate_modswitch
    * - Read ports, one load stream, 200-cycle latency (400 cycles)
      - 99.6% (75.4%)
      - 99.6% (60.5%)
@@ -1014,9 +1015,9 @@ cycles per phase from a testbench probe of agt_ksw's phase register, and
 prefetch efficiency from counters of prefetched and claimed blocks.
 ``test_ksw_utilization_target`` of the full build fails below 70%.
 
-The figures below were measured on the RTL of commit eb7d2ff. The later
-changes to agt_cmd_issue and agt_ksw_pass leave every cycle the same, which
-their assertions check in every simulation.
+The figures below were measured on commit eb7d2ff. The present RTL differs
+from it only in agt_cmd_issue and agt_ksw_pass, in ways that leave every
+cycle the same, as their assertions check in every simulation.
 
 .. list-table:: ``make ksw-rate``
    :header-rows: 1
