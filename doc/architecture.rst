@@ -198,7 +198,8 @@ A vector access goes to agt_spad and touches one word in every bank, that is
 W coefficients, with a separate address for each bank. This covers a whole
 row as well as the column gather of an NTT pass or a corner turn. agt_spad
 grants one read and one write vector per cycle among its clients and returns
-read data exactly four cycles after the request was accepted.
+read data a fixed number of cycles after the request was accepted (Scratchpad
+document, section Timing and ordering).
 
 A stream carries ALU-width vectors between agt_strm and agt_alu. Key and
 accumulator limbs go from memory straight into the ALU, and results go
@@ -282,14 +283,11 @@ out in pages of 16, and a limb buffer starts on a multiple of min(N/W, 64)
 rows.
 
 Word column k of row r of a limb buffer sits in bank (k + skew(r)) mod BANKS,
-with r counted from the start of the buffer and
-
-   skew(r) = (r + floor(r / BANKS) + floor(r / (4·BANKS))) mod BANKS.
-
-With this skew a row, the column gather of every NTT pass at every N, and
-both sides of every corner turn each touch every bank exactly once. The
-Scratchpad document, section Bank map, gives the access patterns and the
-proof, and a test enumerates them for both builds.
+with r counted from the start of the buffer. The skew adds r, r / BANKS and
+r / (4·BANKS), rounded down, so a row, the column gather of every NTT pass at
+every N, and both sides of every corner turn each touch every bank exactly
+once. The Scratchpad document, section Bank map, gives the formula, the
+access patterns and the proof, and a test enumerates them for both builds.
 
 Each bank is a one-read one-write SRAM with a one-cycle read, behind the RAM
 wrapper. Writes are always whole words, so the 9 SECDED check bits of a
@@ -300,8 +298,9 @@ agt_cmd gives each dispatched job one contiguous partition and frees it when
 the job ends. The allocator keeps at most four live ranges in address order
 and takes the first gap that fits, so it compares four entries instead of
 searching a memory. A job that does not fit becomes the waiting job. Jobs
-that fit pass it for 1024 cycles and then only below the range it needs, so
-that range drains and the large job cannot be starved. agt_spad checks each
+that fit pass it for a bounded time and then only below the range it needs,
+so that range drains and the large job cannot be starved (Interface
+specification, section Concurrency). agt_spad checks each
 access against the partition of its job slot. An access outside it is not
 performed and faults the job. Partitions of live jobs do not overlap.
 
@@ -561,8 +560,9 @@ q. Software writes the shadow copy through an indirect window and then writes
 COMMIT. While the commit is pending, no job of that slot is dispatched, jobs
 already dispatched finish on the active copy, and the reference count falls
 as they end. When it reaches zero, one pointer bit flips to swap the copies
-and the epoch increments. This takes a few cycles, well inside the N/32 + 200
-cycle bound, because agt_twid holds no per-slot state. A commit raises the
+and the epoch increments. This takes a few cycles, well inside the commit
+bound of the Interface specification (section Parameter slots), because
+agt_twid holds no per-slot state. A commit raises the
 global interrupt, and contexts bound to other slots do not notice it.
 
 A write to the shadow copy of a pending slot is refused with PSLVERR and has
@@ -637,17 +637,11 @@ Budgets
      - at least 70%
      - 456 M useful products on 416 lanes (128 butterflies, 256 MAC lanes,
        32 ALU lanes) in 1.47 M cycles, 74.8%, from a list schedule of the
-       tasks with their dependencies and the landing-slot caps of the Key
-       switching document's rule 4 (14 per open pass and 4 for limb loads
-       per port while no other job slot streams). Each unit runs at the rate
-       its testbench measured, the transforms at 98.1%, limb loads at 99.6%
-       of the read ports and two pass streams in step at 97.4%. While one
-       other job slot streams it gives 71.5%. The NTT alone needs 1.34 M
-       cycles (91.1%). This is a schedule budget (``make ksw-budget``), not
-       a measurement of the RTL. The same list schedule in the form the RTL
-       runs gives 1.57 M cycles, 69.8%, just below the target
-       (``python3 dv/model/ksw_budget.py --form rtl``). The Key switching
-       document gives both forms and their per-phase budgets.
+       tasks with their dependencies, the landing-slot caps and the unit
+       rates that the testbenches measured. This is a schedule budget
+       (``make ksw-budget``), not a measurement of the RTL. The Key
+       switching document, section Budget, gives the caps, the rates, the
+       form that the RTL runs and the per-phase figures.
    * - Key-switch memory traffic
      - fits the ports
      - 817 limb reads (0.94 M cycles) and 384 limb writes (0.44 M cycles)
