@@ -128,7 +128,7 @@ to 11) with e = 5·1000 = 5000 = 19·256 + 136. The new row is 19 mod 16 = 3,
 and bit 12 of e is set, so the value is negated. The row pass then works on
 the lane field, and 5·232 = 1160 = 4·256 + 136 moves it to lane 136. The
 coefficient ends at 3·256 + 136 = 904 with its sign changed, as in the
-specification's example.
+example of the Architecture document, section Automorphism.
 
 Evaluation domain, same N and g. Source slot 1024 has y = brv(1024) = 2. With
 a = 5^-1 mod 2^17 = 52429 and b = 26214, v = 2·52429 + 26214 = 131072, which
