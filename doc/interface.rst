@@ -90,8 +90,8 @@ document holds for both.
      - 16
      - 16
 
-The reduced configuration of the netlist checks (Architecture, section
-Builds) has 2 contexts, 1 job slot, 1 AXI port, 32 butterflies, N = 2^12
+The reduced configuration of the netlist checks (Architecture document,
+section Builds) has 2 contexts, 1 job slot, 1 AXI port, 32 butterflies, N = 2^12
 only and 2 and 2 limbs per slot, and its BUILD0 and BUILD1 registers say so.
 It is used for verification only.
 
@@ -140,32 +140,19 @@ of a sliced BCONV). For KEYSWITCH the operand is the whole range of the
 KEYSWITCH operand ranges table. For a key this includes limbs l to Q - 1 of
 every key polynomial and the polynomials of digits at and above ceil(l/α),
 which the job itself never reads. The block may therefore issue reads of those
-blocks. An error response to a prefetch
-read faults no job unless a demand read of the same job later claims that
-block, which for those key limbs never happens.
+blocks. An error response to a prefetch read faults no job unless a demand
+read of the same job later claims that block, which for those key limbs never
+happens.
 
 The memory system must respond to every request with the OKAY, SLVERR or
 DECERR code. EXOKAY is not expected. The block does not interpret read data of
 an erroneous beat.
 
-Reset
------
-
-While ``rst_ni`` is low and until its release has passed the two-stage
-synchronizer, the APB port holds ``pready`` low and no AXI channel asserts
-valid. An APB transfer started in that window completes once the block is out
-of reset. Every control register returns to the value given in the register
-tables. Scratchpad contents are not reset and are never read before they are
-written.
-
-The AXI interconnect and memory are reset together with the block, as AXI
-requires. No response to a request issued before a reset may arrive after it.
-
 Memory formats
 --------------
 
 A coefficient is a residue in [0, q), 36 bits wide. A limb of N coefficients
-is stored packed and little-endian: coefficient k occupies bits 36k to
+is stored packed and little-endian, so coefficient k occupies bits 36k to
 36k + 35 of the limb's byte string, counting bit 0 as the least significant
 bit of the byte at the limb's address. A limb therefore takes 4.5N bytes, a
 whole number of 1 KiB blocks for every supported N (18 blocks at N = 2^12).
@@ -373,10 +360,10 @@ Job checks
 ~~~~~~~~~~
 
 A job is checked when it is dispatched. A job that fails a check ends with a
-fault before any of its data is read, in this order of precedence: OPCODE,
-SLOT, FIELD, ALIGN, CAPACITY, and for KEYSWITCH and BCONV the overlap of
-their operands (cause FIELD, see KEYSWITCH and BCONV). Q and P below are the slot's Q and P limb
-counts.
+fault before any of its data is read. The checks take precedence in the
+order OPCODE, SLOT, FIELD, ALIGN, CAPACITY and, for KEYSWITCH and BCONV, the
+overlap of their operands (cause FIELD, sections KEYSWITCH and BCONV). Q and
+P below are the slot's Q and P limb counts.
 
 .. list-table::
    :header-rows: 1
@@ -415,7 +402,7 @@ ceil(64(ALPHA + 1)/N) is the table's length in limbs and W is the row width
 runs in slices of 16 source limbs (see BCONV) and holds one slice, the output
 limbs and two partial sums, (26 + T)·N/W rows. A job whose working set exceeds
 the 7296 rows of the scratchpad faults with cause CAPACITY. No shape reaches
-that: at the largest ring degree of each build a sliced BCONV takes 6912 rows,
+that. At the largest ring degree of each build a sliced BCONV takes 6912 rows,
 and every other opcode fits at every ring degree and limb count.
 
 Job semantics
@@ -442,11 +429,10 @@ destination give undefined destination contents.
 INTT
 ~~~~
 
-For each limb i < LIMBS, the exact inverse of NTT, which does not depend on
-the slot's N_INV: the source limb A in
-bit-reversed order is turned into the limb a in natural order such that NTT
-of a gives A. The slot's PSI_INV of limb i must be ψ_i^-1 mod q_i. The same
-rule on overlap applies.
+INTT is the exact inverse of NTT and does not depend on the slot's N_INV.
+For each limb i < LIMBS, the source limb A in bit-reversed order is turned
+into the limb a in natural order such that NTT of a gives A. The slot's
+PSI_INV of limb i must be ψ_i^-1 mod q_i. The same rule on overlap applies.
 
 Element-wise operations
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -500,8 +486,8 @@ Constant tables
 
 RESCALE, MODSWITCH and BCONV read per-limb constants that software computes
 from the parameter set and places at ADDR1. A constant table is a list of
-36-bit values stored like a polynomial: value v occupies bits 36v to 36v + 35
-of the table's byte string, each value below the modulus it is used with. The
+36-bit values stored like a polynomial, so value v occupies bits 36v to
+36v + 35 of the table's byte string, each value below the modulus it is used with. The
 table is padded with zero values to a whole number T of limbs of N values, so
 it takes 4.5N·T bytes. Values are grouped in records of 64, and value i of
 record r is value 64r + i of the table.
@@ -588,9 +574,9 @@ The first slice writes its partial sums Σ y_i·(q̂_i mod p_j) mod p_j over its
 own limbs to the destination, and each later slice reads the destination limb
 back, adds its own partial sum modulo p_j and writes it again. The
 destination therefore needs no initial contents, and a read error on it
-faults a sliced job with cause READ like one on the source. Every y_i uses q̂_i of the
-whole source, and the sum has no rounding or correction term, so the result is
-exactly the one-pass result above, with the same u.
+faults a sliced job with cause READ like one on the source. Every y_i uses
+q̂_i of the whole source, and the sum has no rounding or correction term, so
+the result is exactly the one-pass result above, with the same u.
 
 The destination must not overlap the source or the table, because a later
 slice reads source limbs after the first partial sums are written. A job
@@ -608,8 +594,8 @@ its modulus gives undefined destination contents with no fault.
 KEYSWITCH
 ~~~~~~~~~
 
-The source at ADDR0 is one polynomial of LIMBS = l limbs
-in the evaluation domain. The key was generated for the slot's full Q limb
+The source at ADDR0 is one polynomial of LIMBS = l limbs in the evaluation
+domain. The key was generated for the slot's full Q limb
 count with digits of ALPHA = α limbs, so it has dnum = ceil(Q/α) digits,
 which must be between 1 and 4, and α must not exceed the slot's P limb count
 K. The job cuts the source into ceil(l/α) digits of α limbs, the last one
@@ -871,9 +857,9 @@ and they are fetched again after CTRL.CLEAR_FAULT. A descriptor fetch already
 picked when a fault or kill hits may still be issued, and its answer is
 dropped.
 
-FAULT_ADDR holds the offending operand address (its bits 47:0) for ALIGN, the block address
-for READ and WRITE, and the descriptor address for FETCH and STATUS. It is
-zero for the other causes.
+FAULT_ADDR holds the offending operand address (its bits 47:0) for ALIGN,
+the block address for READ and WRITE, and the descriptor address for FETCH
+and STATUS. It is zero for the other causes.
 
 An uncorrectable scratchpad word faults the job whose read found it with
 cause ECC, whichever unit made the read and however late in the job, the
@@ -912,9 +898,9 @@ PSLVERR.
 The job raises its last new request at most 4 cycles after the edge at
 which the CTRL.KILL write completes. A read whose ARVALID is already high then
 stays valid until ARREADY, as AXI requires, and every other read of the job
-that waits for the port is withdrawn without an AR. A kill
-of an idle context with no fetch in flight, and no event of another context
-recorded ahead of it, ends one cycle after that edge, so every read that
+that waits for the port is withdrawn without an AR. A kill of an idle
+context with no fetch in flight, and no event of another context recorded
+ahead of it, ends one cycle after that edge, so every read that
 follows the write returns the killed state. ``ctx_irq_o`` is then first
 sampled high three edges after that edge.
 
@@ -968,6 +954,7 @@ A KEYSWITCH streaming pass whose stream is closed by a kill receives its
 remaining vectors as errors at full rate, so it ends within N/L + 40 cycles
 for L ALU lanes (2088 cycles at N = 2^16 in the full build) and is covered by
 the agt_alu row.
+
 When every job in flight uses the same N, and conversion groups have the
 largest input count allowed at that N (LIMBS up to the CAPACITY limit for
 BCONV, max(α, K) for KEYSWITCH, at most 18 where it converts in slices), the
@@ -1152,6 +1139,19 @@ Concurrency
      - Order is that of their completion. Software must not rely on it.
    * - A job reads a block another running job writes
      - Undefined data. Software must order such jobs through completions.
+
+Reset
+-----
+
+While ``rst_ni`` is low and until its release has passed the two-stage
+synchronizer, the APB port holds ``pready`` low and no AXI channel asserts
+valid. An APB transfer started in that window completes once the block is out
+of reset. Every control register returns to the value given in the register
+tables. Scratchpad contents are not reset and are never read before they are
+written.
+
+The AXI interconnect and memory are reset together with the block, as AXI
+requires. No response to a request issued before a reset may arrive after it.
 
 Interrupts
 ----------
