@@ -127,7 +127,7 @@ aligned.
 
 A limb in the coefficient domain is kept in natural order. A limb in the
 evaluation domain is kept in bit-reversed order, which is what a merged
-Cooley-Tukey negacyclic transform produces: slot j holds a evaluated at
+Cooley-Tukey negacyclic transform produces. Slot j holds a evaluated at
 ψ^(2·brv(j)+1), where ψ is the limb's primitive 2N-th root of unity.
 
 A descriptor carries the opcode, the limb count l, the digit size α used by
@@ -506,8 +506,8 @@ A read stream knows the last block of its operand and issues demand requests
 as its limit allows. A request that finds an unclaimed prefetched slot of the
 same context, epoch and block, landed or still in flight, claims it. A slot
 that another stream has claimed is not shared or handed over. Any other
-request is a miss: it takes a free slot, or evicts the oldest landed unclaimed
-prefetched slot if none is free, and issues its own burst. A miss that found
+request is a miss. It takes a free slot, or evicts the oldest landed
+unclaimed prefetched slot if none is free, and issues its own burst. A miss that found
 no slot of its block at all also consults the context's prefetch table.
 Descriptor fetches and status write-backs neither claim a prefetched slot nor
 consult the table.
