@@ -165,7 +165,7 @@ i + W/2. The upper input's tag bit of the stage, most significant first,
 sets the switch. Two elements conflict in stage t only when their sources
 agree in the low n - t bits and their destinations in the top t bits. A map
 that is affine with an odd factor on one contiguous field of the lane index,
-and leaves the other bits alone, never does that: within one class of low
+and leaves the other bits alone, never does that. Within one class of low
 source bits the destinations differ by the odd factor times a nonzero
 multiple of the class step, so their top bits differ. The unit registers the
 network every two stages, four register stages in the full build and three in
@@ -255,7 +255,7 @@ Verification
 that loads and reads the buffers through the scratchpad's own write and read
 ports. Expected limbs come from ``auto_ref.py``, which applies the index rule
 of the specification to a NumPy array. ``auto_plan.py`` checks the pass plan
-without a simulator: it models the per-bank addresses, the corner turns, the
+without a simulator. It models the per-bank addresses, the corner turns, the
 wiring, the tag arithmetic and the network switch by switch and compares the
 result with ``auto_ref`` for every ring degree and domain of both builds.
 
