@@ -63,96 +63,6 @@ by the scratchpad, the completion with the task's job and tag goes into a
 two-entry FIFO. A full completion FIFO holds the last row's write back, and
 through the booking this stops the feeder.
 
-Pass streams
-------------
-
-A task is one pass over a limb. Each of its operands a, b and c (``src``,
-``src1``, ``src2``) and its result (``dst``) has a selector of type
-``agt_sel_t`` in the task, ``src_sel``, ``src1_sel``, ``src2_sel`` and
-``dst_sel``. With ``on`` clear the operand is read from its rows, as above,
-and with ``on`` set it comes from pass stream ``sid`` of the task's job slot
-and its row field is ignored. A selector of an operand that the subop does not
-read is ignored.
-
-Read streams arrive on two pull ports, A and B. The first stream operand in
-the order a, b, c is pulled on port A. A later operand that names the same
-stream shares its vectors (so MUL of a stream with itself squares it), and
-one that names a second stream is pulled on port B. A task may name at most
-two different read streams. For example, MAC with a from the scratchpad and b
-and c from streams 3 and 4 pulls stream 3 on port A and stream 4 on port B.
-
-Vector k of a stream holds coefficients kL to kL + L - 1 of the limb, with L
-lanes, which is chunk k mod 8 of row k / 8. A pass takes exactly N/L vectors
-from each of its read streams, in order, and ignores ``last``. Stream operands
-need no row reads, so a task whose operands all come from streams only books
-its row slots, and those wait for the task's table values to land before the
-feeder may use them.
-
-Vectors are pulled only for the task at the head of the feeder. A port raises
-``pull_valid_o`` with the (job, sid) of the head task's stream whenever its
-hold register is empty, and keeps the request unchanged until the vector
-arrives. A vector that arrives while the chunk cannot go yet (the other
-stream is late, or the row slot or the store is not ready) waits in the hold
-register, so nothing is lost and ``pull_valid_o`` falls until it is used. A
-chunk is fed when all its row data and stream vectors are there, so a late
-stream stalls only its own pass. The task table still takes new tasks while
-the head task waits, up to its four entries.
-
-Note that the feeder decides in the same cycle as the transfer, so
-``vector_valid_i`` reaches the feed enables through a few gates and their
-fan-out. agt_strm drives it from a multiplexer of registered stream heads,
-so the path holds no arithmetic. It has been timed only in a run of
-agt_alu_fetch alone, which the Synthesis and timing document gives.
-
-The store sends the rows of a task with ``dst_sel.on`` to the write stream
-instead of the scratchpad, one vector per cycle in the same order, with the
-job and the ``dst_sel.sid`` of the task, and with ``last`` on the final vector
-of the pass. The write port stalls like the scratchpad write port. Rows stay
-booked until they are sent, and the feeder stops when none is free.
-
-Passes follow each other in the lanes with no gap, whether they use streams,
-rows or both and whichever job slot they belong to. The pull ports switch to
-the next task's streams in the cycle after the last vector of the head task
-was taken.
-
-Stream errors
-~~~~~~~~~~~~~
-
-A vector with ``err`` set (agt_strm sends them as zeros at full rate once a
-stream is closed) marks its chunk and every later chunk of the pass as
-dropped. The pass keeps taking the remaining vectors of its streams, so every
-stream is still consumed to its end exactly once. A closed stream delivers
-them at full rate, and so does every stream of a killed or faulted job. From
-the row that holds the first dropped chunk on:
-
-* Rows are not written to the scratchpad (the rows before it were already
-  written and keep their results).
-* Vectors of a write stream are still sent, as zeros with ``err`` set, so the
-  write stream always receives its N/L vectors and its ``last``.
-* The completion carries ``err`` with cause READ (0x06) and ``err_addr``
-  zero, because the unit never sees the block address of the failed read.
-
-A closed write stream takes vectors at full rate, so a pass whose job was
-killed or faulted runs to its end at one chunk per cycle.
-
-How long a pass can hold the unit
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Tasks leave the feeder in order, so the pass at the head holds every task
-behind it, of any job slot. It holds them for its own N/L feed cycles plus
-every cycle in which one of its streams is empty, its write port is stalled
-and the store is full, or a row slot still waits for its scratchpad reads.
-Of these, only an empty stream is not bounded by the unit's own ports and the
-memory latency. A stream whose job is killed or faulted stops fetching, and
-that is why agt_strm then delivers its remaining vectors as err vectors at
-full rate.
-
-After agt_strm closes the streams of a pass, that pass completes within
-N/L + 40 cycles, which is 2088 cycles at N = 2^16 in the full build and at
-N = 2^14 in the small build. The tasks behind it then run at full rate. A
-sequencer must issue a task only after the streams it names have been
-opened, since an unopened stream is empty for as long as it stays unopened.
-
 Lanes
 -----
 
@@ -280,6 +190,96 @@ address is simply ``table_row + t``, with rotation ``skew(t mod R)``. For
 example, in the full build at N = 2^12 (R = 16) a MODSWITCH with v = 4000
 reads c0 from row 15 lane 160 and c2 from row 16 lane 32, which is row 0 of
 the second buffer and is read with rotation ``skew(0)``.
+
+Pass streams
+------------
+
+A task is one pass over a limb. Each of its operands a, b and c (``src``,
+``src1``, ``src2``) and its result (``dst``) has a selector of type
+``agt_sel_t`` in the task, ``src_sel``, ``src1_sel``, ``src2_sel`` and
+``dst_sel``. With ``on`` clear the operand is read from its rows, as above,
+and with ``on`` set it comes from pass stream ``sid`` of the task's job slot
+and its row field is ignored. A selector of an operand that the subop does not
+read is ignored.
+
+Read streams arrive on two pull ports, A and B. The first stream operand in
+the order a, b, c is pulled on port A. A later operand that names the same
+stream shares its vectors (so MUL of a stream with itself squares it), and
+one that names a second stream is pulled on port B. A task may name at most
+two different read streams. For example, MAC with a from the scratchpad and b
+and c from streams 3 and 4 pulls stream 3 on port A and stream 4 on port B.
+
+Vector k of a stream holds coefficients kL to kL + L - 1 of the limb, with L
+lanes, which is chunk k mod 8 of row k / 8. A pass takes exactly N/L vectors
+from each of its read streams, in order, and ignores ``last``. Stream operands
+need no row reads, so a task whose operands all come from streams only books
+its row slots, and those wait for the task's table values to land before the
+feeder may use them.
+
+Vectors are pulled only for the task at the head of the feeder. A port raises
+``pull_valid_o`` with the (job, sid) of the head task's stream whenever its
+hold register is empty, and keeps the request unchanged until the vector
+arrives. A vector that arrives while the chunk cannot go yet (the other
+stream is late, or the row slot or the store is not ready) waits in the hold
+register, so nothing is lost and ``pull_valid_o`` falls until it is used. A
+chunk is fed when all its row data and stream vectors are there, so a late
+stream stalls only its own pass. The task table still takes new tasks while
+the head task waits, up to its four entries.
+
+Note that the feeder decides in the same cycle as the transfer, so
+``vector_valid_i`` reaches the feed enables through a few gates and their
+fan-out. agt_strm drives it from a multiplexer of registered stream heads,
+so the path holds no arithmetic. It has been timed only in a run of
+agt_alu_fetch alone, which the Synthesis and timing document gives.
+
+The store sends the rows of a task with ``dst_sel.on`` to the write stream
+instead of the scratchpad, one vector per cycle in the same order, with the
+job and the ``dst_sel.sid`` of the task, and with ``last`` on the final vector
+of the pass. The write port stalls like the scratchpad write port. Rows stay
+booked until they are sent, and the feeder stops when none is free.
+
+Passes follow each other in the lanes with no gap, whether they use streams,
+rows or both and whichever job slot they belong to. The pull ports switch to
+the next task's streams in the cycle after the last vector of the head task
+was taken.
+
+Stream errors
+~~~~~~~~~~~~~
+
+A vector with ``err`` set (agt_strm sends them as zeros at full rate once a
+stream is closed) marks its chunk and every later chunk of the pass as
+dropped. The pass keeps taking the remaining vectors of its streams, so every
+stream is still consumed to its end exactly once. A closed stream delivers
+them at full rate, and so does every stream of a killed or faulted job. From
+the row that holds the first dropped chunk on:
+
+* Rows are not written to the scratchpad (the rows before it were already
+  written and keep their results).
+* Vectors of a write stream are still sent, as zeros with ``err`` set, so the
+  write stream always receives its N/L vectors and its ``last``.
+* The completion carries ``err`` with cause READ (0x06) and ``err_addr``
+  zero, because the unit never sees the block address of the failed read.
+
+A closed write stream takes vectors at full rate, so a pass whose job was
+killed or faulted runs to its end at one chunk per cycle.
+
+How long a pass can hold the unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Tasks leave the feeder in order, so the pass at the head holds every task
+behind it, of any job slot. It holds them for its own N/L feed cycles plus
+every cycle in which one of its streams is empty, its write port is stalled
+and the store is full, or a row slot still waits for its scratchpad reads.
+Of these, only an empty stream is not bounded by the unit's own ports and the
+memory latency. A stream whose job is killed or faulted stops fetching, and
+that is why agt_strm then delivers its remaining vectors as err vectors at
+full rate.
+
+After agt_strm closes the streams of a pass, that pass completes within
+N/L + 40 cycles, which is 2088 cycles at N = 2^16 in the full build and at
+N = 2^14 in the small build. The tasks behind it then run at full rate. A
+sequencer must issue a task only after the streams it names have been
+opened, since an unopened stream is empty for as long as it stays unopened.
 
 Interface
 ---------
