@@ -158,9 +158,9 @@ Jobs waiting for space
 
 A job whose partition does not fit becomes the waiting job. Jobs of other
 contexts pass it only as the Interface specification, section Concurrency,
-allows, so that the range it needs drains. Only a BCONV can
-take most of the scratchpad, but in the load mix every opcode except NTT and
-INTT takes more than four limb buffers, so a load job can wait for space too.
+allows, so that the range it needs drains. Only a BCONV can take most of the
+scratchpad, but in the load mix every opcode except NTT and INTT takes more
+than four limb buffers, so a load job can wait for space too.
 
 ``large_job_waiting`` queues a BCONV of 19 source limbs into 8 outputs at the
 build's largest N. It runs as slices of 16 and 3 limbs and takes 6912 of the
@@ -308,10 +308,10 @@ on the RTL of the other figures, so their figures are marked earlier RTL.
 The loss of ksw_beside_ntt (Verification plan, section Key switching jobs)
 has not been measured on the present KEYSWITCH form.
 
-A commit releases the jobs it held all at once. Those transforms could fill
-every job slot, and the load mix, which needs the AXI ports, would then lose
-throughput while the butterfly-bound transforms leave the ports idle. The
-transform rule of the dispatcher (Interface specification, section
+A commit releases the jobs it held all at once, and released transforms
+could fill every job slot. The load mix, which needs the AXI ports, would
+then lose throughput while the butterfly-bound transforms leave the ports
+idle. The transform rule of the dispatcher (Interface specification, section
 Concurrency) therefore keeps a job of another opcode in the last free slot.
 Its cost falls on contexts that send only transforms while other opcodes
 wait. In the small build the fifth context's sequence took 230,120 cycles in
