@@ -300,9 +300,9 @@ and takes the first gap that fits, so it compares four entries instead of
 searching a memory. A job that does not fit becomes the waiting job. Jobs
 that fit pass it for a bounded time and then only below the range it needs,
 so that range drains and the large job cannot be starved (Interface
-specification, section Concurrency). agt_spad checks each
-access against the partition of its job slot. An access outside it is not
-performed and faults the job. Partitions of live jobs do not overlap.
+specification, section Concurrency). agt_spad checks each access against the
+partition of its job slot. An access outside it is not performed and faults
+the job. Partitions of live jobs do not overlap.
 
 NTT datapath
 ------------
@@ -507,8 +507,9 @@ as its limit allows. A request that finds an unclaimed prefetched slot of the
 same context, epoch and block, landed or still in flight, claims it. A slot
 that another stream has claimed is not shared or handed over. Any other
 request is a miss. It takes a free slot, or evicts the oldest landed
-unclaimed prefetched slot if none is free, and issues its own burst. A miss that found
-no slot of its block at all also consults the context's prefetch table.
+unclaimed prefetched slot if none is free, and issues its own burst. A miss
+that found no slot of its block at all also consults the context's prefetch
+table.
 Descriptor fetches and status write-backs neither claim a prefetched slot nor
 consult the table.
 
@@ -562,8 +563,8 @@ already dispatched finish on the active copy, and the reference count falls
 as they end. When it reaches zero, one pointer bit flips to swap the copies
 and the epoch increments. This takes a few cycles, well inside the commit
 bound of the Interface specification (section Parameter slots), because
-agt_twid holds no per-slot state. A commit raises the
-global interrupt, and contexts bound to other slots do not notice it.
+agt_twid holds no per-slot state. A commit raises the global interrupt, and
+contexts bound to other slots do not notice it.
 
 A write to the shadow copy of a pending slot is refused with PSLVERR and has
 no effect, and the slot's COMMIT register shows the pending bit. Otherwise a
