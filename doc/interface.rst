@@ -595,10 +595,9 @@ KEYSWITCH
 ~~~~~~~~~
 
 The source at ADDR0 is one polynomial of LIMBS = l limbs in the evaluation
-domain. The key was generated for the slot's full Q limb
-count with digits of ALPHA = α limbs, so it has dnum = ceil(Q/α) digits,
-which must be between 1 and 4, and α must not exceed the slot's P limb count
-K. The job cuts the source into ceil(l/α) digits of α limbs, the last one
+domain. The key was generated for the slot's full Q limb count with digits
+of ALPHA = α limbs, so it has dnum = ceil(Q/α) digits, which must be between
+1 and 4, and α must not exceed the slot's P limb count K. The job cuts the source into ceil(l/α) digits of α limbs, the last one
 possibly shorter. Digit j always covers source limbs jα to min((j+1)α, l) - 1,
 whatever l is, so the digits of a rescaled ciphertext still line up with the
 key's digits. For example, with Q = 48, α = 16 and l = 40, the digits are
