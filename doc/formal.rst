@@ -265,10 +265,11 @@ Sizes and environments
      - both builds, 32 slots, 20 or 10 requesters (four or two load streams
        and four pass read streams per job slot), one tracked slot
      - Demands are held while stalled, and their priority classes are free.
-       A stream is not swept in the cycle after it was handed a slot. The unpacker reads landed slots and frees
-       only a landed slot that a stream has owned for more than a cycle. The
-       read data answers only bursts in flight, with 16 beats each and RLAST
-       on the last. Descriptor reads stay idle. Every other input is free.
+       A stream is not swept in the cycle after it was handed a slot. The
+       unpacker reads landed slots and frees only a landed slot that a
+       stream has owned for more than a cycle. The read data answers only
+       bursts in flight, with 16 beats each and RLAST on the last.
+       Descriptor reads stay idle. Every other input is free.
 
 The agt_cmd_alloc proof of the full build and the agt_param and
 agt_strm_rd_port proofs use k-induction, so their wrappers add lemmas on the
@@ -297,9 +298,9 @@ unclaimed slot, a sweep of a claimed one, an eviction), so a retire that the
 port missed, or a drop that it made without cause, shows up as a
 disagreement at the next claim, landing or free. It also follows the port's
 AR queue when it withdraws a burst (``arq_withdraw``), after which a retired
-slot is free and a claimed slot of an aborted job is freed by its sweep. The landing RAMs are cut,
-so a burst's data is identified by the AR that carried its slot number and
-block address.
+slot is free and a claimed slot of an aborted job is freed by its sweep. The
+landing RAMs are cut, so a burst's data is identified by the AR that carried
+its slot number and block address.
 
 The proof tracks one slot, which the solver picks freely in the reset cycle.
 Since the properties hold whichever slot it picks, they hold for every slot.
@@ -320,8 +321,8 @@ of bursts in flight and eviction, which no short bounded run reaches with 32
 slots.
 
 The proof fails on each of three faulty copies of
-``rtl/strm/agt_strm_rd_port.sv``, so it is not vacuous. Without the mask that hides a slot in
-allocate from ``landed_o``, the landed property fails, which is the eviction
+``rtl/strm/agt_strm_rd_port.sv``, so it is not vacuous. Without the mask that
+hides a slot in allocate from ``landed_o``, the landed property fails, which is the eviction
 fault D4 of the Design review document. Without the context compare in
 lookup, the claim property fails. When the queue head is withdrawn only for
 a dropped slot and not for an aborted job, the AR property fails on the small
