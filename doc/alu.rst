@@ -181,15 +181,15 @@ The bit length s is found by a priority encoder when the task is taken.
 Constant reads
 --------------
 
-A subop names its constants by ``table_idx`` = v, and the unit reads only
-the values that the subop table of the Architecture document (section Tasks
-of the element-wise, permutation and conversion units) lists for it. Value
-v + 64k (k = 0, 1 and 2 for c0, c1 and c2) lies in table row
-t = (v + 64k) / W, which is row t mod R of buffer t / R. Because the buffers are consecutive, the row
+A subop names its constants by ``table_idx`` = v, and the unit reads only the
+values that the subop table of the Architecture document (section Tasks of the
+element-wise, permutation and conversion units) lists for it. Value v + 64k
+(k = 0, 1 and 2 for c0, c1 and c2) lies in table row t = (v + 64k) / W, which
+is row t mod R of buffer t / R. Because the buffers are consecutive, the row
 address is simply ``table_row + t``, with rotation ``skew(t mod R)``. For
-example, in the full build at N = 2^12 (R = 16) a MODSWITCH with v = 4000
-reads c0 from row 15 lane 160 and c2 from row 16 lane 32, which is row 0 of
-the second buffer and is read with rotation ``skew(0)``.
+example, in the full build at N = 2^12 (R = 16) a MODSWITCH with v = 4000 reads
+c0 from row 15 lane 160 and c2 from row 16 lane 32, which is row 0 of the
+second buffer and is read with rotation ``skew(0)``.
 
 Pass streams
 ------------
