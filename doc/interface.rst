@@ -487,9 +487,9 @@ Constant tables
 RESCALE, MODSWITCH and BCONV read per-limb constants that software computes
 from the parameter set and places at ADDR1. A constant table is a list of
 36-bit values stored like a polynomial, so value v occupies bits 36v to
-36v + 35 of the table's byte string, each value below the modulus it is used with. The
-table is padded with zero values to a whole number T of limbs of N values, so
-it takes 4.5N·T bytes. Values are grouped in records of 64, and value i of
+36v + 35 of the table's byte string, each value below the modulus it is used with.
+The table is padded with zero values to a whole number T of limbs of N values,
+so it takes 4.5N·T bytes. Values are grouped in records of 64, and value i of
 record r is value 64r + i of the table.
 
 RESCALE and MODSWITCH
@@ -595,13 +595,13 @@ KEYSWITCH
 ~~~~~~~~~
 
 The source at ADDR0 is one polynomial of LIMBS = l limbs in the evaluation
-domain. The key was generated for the slot's full Q limb count with digits
-of ALPHA = α limbs, so it has dnum = ceil(Q/α) digits, which must be between
-1 and 4, and α must not exceed the slot's P limb count K. The job cuts the source into ceil(l/α) digits of α limbs, the last one
-possibly shorter. Digit j always covers source limbs jα to min((j+1)α, l) - 1,
-whatever l is, so the digits of a rescaled ciphertext still line up with the
-key's digits. For example, with Q = 48, α = 16 and l = 40, the digits are
-limbs 0-15, 16-31 and 32-39.
+domain. The key was generated for the slot's full Q limb count with digits of
+ALPHA = α limbs, so it has dnum = ceil(Q/α) digits, which must be between 1 and
+4, and α must not exceed the slot's P limb count K. The job cuts the source
+into ceil(l/α) digits of α limbs, the last one possibly shorter. Digit j always
+covers source limbs jα to min((j+1)α, l) - 1, whatever l is, so the digits of a
+rescaled ciphertext still line up with the key's digits. For example, with
+Q = 48, α = 16 and l = 40, the digits are limbs 0-15, 16-31 and 32-39.
 
 The key at ADDR4 holds, for each digit j and each component c (0 for b, 1 for
 a), one polynomial of Q + K limbs in the evaluation domain. Polynomial (j, c)
