@@ -322,12 +322,12 @@ slots.
 
 The proof fails on each of three faulty copies of
 ``rtl/strm/agt_strm_rd_port.sv``, so it is not vacuous. Without the mask that
-hides a slot in allocate from ``landed_o``, the landed property fails, which is the eviction
-fault D4 of the Design review document. Without the context compare in
-lookup, the claim property fails. When the queue head is withdrawn only for
-a dropped slot and not for an aborted job, the AR property fails on the small
-build. All three copies fail in the induction step, since the failing states
-lie deeper than the two cycles of the base case.
+hides a slot in allocate from ``landed_o``, the landed property fails, which is
+the eviction fault D4 of the Design review document. Without the context
+compare in lookup, the claim property fails. When the queue head is withdrawn
+only for a dropped slot and not for an aborted job, the AR property fails on
+the small build. All three copies fail in the induction step, since the failing
+states lie deeper than the two cycles of the base case.
 
 The checker and the wrapper count every requester of a port, the load
 streams first and the pass read streams after them (``REQS`` of the streaming
