@@ -108,7 +108,7 @@ product build. We use it to simulate the synthesized netlist of the whole
 top level (Synthesis and timing, section Netlist checks). It keeps the small
 build's row of 32 butterflies, 16 banks, 8 ALU lanes and 12 twiddle lanes,
 and runs N = 2^12 only with 2 Q and 2 P limbs, 1,024 rows a bank, 2
-contexts, 2 parameter slots, 1 job slot, 4 conversion lanes, 8 read and 8
+contexts, 2 parameter slots, 1 job slot, 4 conversion lanes, 4 read and 4
 write slots and 2 prefetch entries. ``make lint`` checks it beside the two
 builds.
 
@@ -400,8 +400,9 @@ The sequencer of a job slot runs every opcode except KEYSWITCH as one to
 three phases, and KEYSWITCH as the longer list of phases described in the Key
 switching document. A phase is a run of threads, one per limb, and each thread
 walks a short program of tasks. A thread issues its next task only when the
-one before has completed, and up to eight threads are in flight in a ring of
-slots, each slot with its own limb buffers. One limb therefore loads while
+one before has completed, and up to thirteen threads are in flight in a job
+slot, each with its own limb buffers: a ring of nine output threads and a
+ring of four table and input threads. One limb therefore loads while
 older limbs are computed and stored, and the unit of a step never waits for a
 limb that another unit is still working on. A phase starts when every thread
 of the phase before has ended, except in a KEYSWITCH, whose phases agt_ksw
@@ -482,8 +483,8 @@ so on and the last output. For example, an ADD of 48 limbs at N = 2^16 takes a
 partition of 6·256 rows, and while limb i is added, limb i + 1 loads and limb
 i - 1 is stored.
 
-A task's tag holds the thread's slot in bits 5:3 and its step in bits 2:0,
-and bit 6 marks a store, so every completion finds its thread and step. A
+A task's tag holds the thread's slot in bits 6:3 and its step in bits 2:0,
+and bit 7 marks a store, so every completion finds its thread and step. A
 fault or a kill stops thread starts and issue, and the job ends once every
 issued task and constant request has come back.
 

@@ -175,8 +175,9 @@ KEYSWITCH never fails CAPACITY.
 
 A KEYSWITCH at N = 2^16 holds its partition for its whole run, about 1.6 M
 cycles at the target shape. No NTT of another context at N = 2^16 (1024 rows)
-can dispatch meanwhile, and since the allocator serves jobs in order, every
-job behind it waits too.
+can dispatch meanwhile. After the first 1024 cycles of its wait, jobs of
+other contexts pass the waiting NTT only where their partitions end below its
+reserved start (Interface, section Concurrency), so most of them wait too.
 
 Slices
 ~~~~~~
