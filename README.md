@@ -158,7 +158,7 @@ Verification plan and Synthesis and timing documents give these runs in full.
 - NTT utilization at N = 2^12 (full build) is 85.2% forward and 83.3% inverse, because the first limb's root squares and the in-order ring exit bound it near 89.5% and 87.3%.
 - A single 8-limb NTT job of the small build reaches 89.4% and 87.3%, because one job cannot hide its first load and last store; `test_ntt_rate_target` is an expected failure, and its full form passes unexpectedly.
 - agt_twid's twelve-set queue, table rounds on the product lanes and forwarded squares have had no second reader, because they came after the review of the four limb contexts.
-- A BCONV of 19 limbs takes 6,912 of 7,296 rows, so other contexts lose 81.2% (small) and 65.5% (full) while it waits and runs (43.6% and 15.1% beside a 7-limb job); these long checks are expected failures, and a sliced BCONV runs 18% slower because its last slice holds 3 limbs.
+- A BCONV of 19 limbs takes 6,912 of 7,296 rows, so other contexts lose 81.2% (small) and 65.5% (full) while it waits and runs (43.6% and 15.1% beside a 7-limb job); these long checks are expected failures.
 - The dispatcher's transform rule slows contexts that send only transforms while other opcodes wait (230,120 cycles instead of 136,665, small build).
 - Use case 1 with every job slot busy gains only 1.95 times (full) and 1.15 times (small), because pass stream openings wait for landing slots.
 - ADD and MUL jobs of 8 limbs reach 82.4% of the read bound; the loss of scratchpad reads to the packer and unpacker is suspected, not confirmed.
