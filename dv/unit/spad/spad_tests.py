@@ -142,6 +142,7 @@ class Bench:
         self.cycle = 0
         self.responses = {}
         self.faults = []
+        self.grants = []
         self.held_write = None
         self.in_reset = False
         self.after_reset = False
@@ -285,6 +286,7 @@ class Bench:
                 access = driver.offered
                 driver.offered = None
                 access.handshake = self.cycle
+                self.grants.append((self.cycle, access.job, LATENCY - 1))
                 expected = self.model.read(access)
                 self.responses[self.cycle + LATENCY] = (index, expected)
                 if not self.model.in_bounds(access):
@@ -296,6 +298,7 @@ class Bench:
                 access = driver.offered
                 driver.offered = None
                 access.handshake = self.cycle
+                self.grants.append((self.cycle, access.job, 1))
                 self.held_write = access
                 if not self.model.in_bounds(access):
                     self.expect_fault(access.job, CAUSE_BOUNDS)
@@ -348,7 +351,20 @@ class Bench:
             assert event.reported or self.cycle <= event.earliest + g.fault_sources, (
                 f"fault job {event.job} cause {event.cause:#x} not reported by cycle {self.cycle}"
             )
+        self.check_busy()
         self.faults = [e for e in self.faults if not e.reported]
+
+    def check_busy(self):
+        # A job is busy while one of its accesses is in the pipeline (reads three
+        # stages, writes one) and until its last fault report, that cycle included
+        self.grants = [(cycle, job, stages) for cycle, job, stages in self.grants if cycle + stages >= self.cycle]
+        expected = 0
+        for _, job, _ in self.grants:
+            expected |= 1 << job
+        for event in self.faults:
+            expected |= 1 << event.job
+        busy = self.dut.busy_o.value.to_unsigned()
+        assert busy == expected, f"busy {busy:#x} expected {expected:#x} at cycle {self.cycle}"
 
     async def run_until_idle(self, limit=100_000):
         start = self.cycle
@@ -367,6 +383,7 @@ class Bench:
         self.held_write = None
         self.responses.clear()
         self.faults.clear()
+        self.grants.clear()
         for _ in range(cycles):
             await self.step()
         await FallingEdge(dut.clk_i)
