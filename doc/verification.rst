@@ -1749,9 +1749,9 @@ bench uses (``dv/unit/common``, ``dv/tb``, the checkers of ``dv/formal`` and
 Results
 ~~~~~~~
 
-The table holds 154 rows, 77 in control logic and 77 in the datapath, in
-every unit (cmd 57, strm 35, ntt 27, csr 12, bconv 7, perm 6, alu 4, spad 3,
-param 2, common 1). Rows M71, M80, M143 and M145 left it because their lines
+The table holds 188 rows, 98 in control logic and 90 in the datapath, in
+every unit (cmd 57, strm 35, ntt 27, csr 16, bconv 12, perm 12, alu 10, spad
+7, common 6, param 6). Rows M71, M80, M143 and M145 left it because their lines
 are gone. Run lines are found with runs of blanks folded, so a reformatted
 line keeps its row, and a row whose drawn line moved below a copy of its text
 (M129) names the line it was drawn on.
@@ -1766,6 +1766,15 @@ were drawn with ``--class datapath`` and the 12 control rows are spread over
 ``agt_bconv_wbuf`` (1). The changed lines of ``agt_bconv_mac`` and
 ``agt_strm_pf`` hold no operator of the list.
 
+Rows M200 to M233 were picked by hand on the units that had few rows (alu 6,
+perm 6, bconv 5, common 5, spad 4, param 4, csr 4), on lines that decide
+something: control conditions, bounds that can be off by one, modular
+reduction corners, fault causes, arbitration, ECC and handshake qualifiers.
+Where the first operator of the list would only make a trivial fault, the
+row drops a term or changes a constant instead (for example M207, which lets
+the automorphism negate a zero coefficient to q). Each names the cheapest
+unit test that should kill it, and the class follows ``draw.py``'s word list.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 12 58
@@ -1774,22 +1783,21 @@ were drawn with ``--class datapath`` and the 12 control rows are spread over
      - Rows
      - Rows
    * - killed
-     - 145
+     - 175
      - every row not listed below
    * - proved equivalent
-     - 6
-     - M22, M99, M102, M164, M165, M166
+     - 7
+     - M22, M99, M102, M164, M165, M166, M219
    * - survived, waived
      - 2
      - M13, M28
    * - survived
-     - 1
-     - M141
+     - 4
+     - M141, M204, M224, M233
 
-Every row has a recorded run that stands on this tree. The 98 rows whose
-records no longer stood and the 24 new rows were run on the present RTL. The
-other 32 records were made on earlier commits whose mutated file and test
-folder are unchanged since.
+Every row has a recorded run. The records of 24 agt_cmd rows no longer stand,
+because their RTL file or test folder changed after the run, and ``make
+mutants`` runs them again.
 
 .. list-table:: Survivors and rows that needed a particular test
    :header-rows: 1
@@ -1815,6 +1823,44 @@ folder are unchanged since.
        forward transforms, which only delays them. Its own test,
        ``test_ksw_unit[small_long]`` and ``test_ksw_rules_review`` pass with
        it, and no test checks when the hold lifts.
+   * - M204
+     - Survives ``test_alu_small``. The store's result RAM ring wraps one
+       row early, so the sixth booked row shares a RAM row and its kind bits
+       with the oldest booked row. The feeder books a row only as its first
+       chunk enters the lanes, and a row is written about 31 cycles after
+       its feed began, so the oldest row has always been read out of the RAM
+       before the sixth booking. We take the mutant to be equivalent in
+       agt_alu, but it is not proved, because a proof must carry the lane
+       latency through about 40 cycles.
+   * - M219
+     - Proved equivalent on the small build by k-induction with SymbiYosys
+       (``dv/formal/mutants/run_m219.sh``). The mutant lets a request with
+       limb LIMBS_MAX through agt_param's limb check. The proof shows that
+       agt_csr, the only requester, never sends such a limb, because its
+       WIN_INDEX write refuses it, so the original and the mutated condition
+       agree in every reachable state. The constant RAMs return free words
+       in the proof. It closes at depth 2.
+   * - M216
+     - Killed by the busy check that every agt_spad test makes in each
+       cycle. The mutant drops a job's busy flag in the cycle of its own
+       fault report, which no earlier test looked at.
+   * - M224
+     - Survives ``test_bconv_small``. The mutant holds back the MAC of one
+       group bank during the factor check of the other bank's table row, and
+       lets a bank start during its own last check. A bank's table rows are
+       always read ahead of its input rows, so no MAC can start during its
+       own last check and the fault flag always arrives in time. The mutant
+       only delays MACs by a cycle, which the unit's results do not show, so
+       it is not equivalent cycle by cycle either.
+   * - M233
+     - Survives ``test_csr[small]``. A write of ECC_CORRECTED in the cycle
+       of a corrected-word event leaves zero instead of one. The Interface
+       specification says only that any write clears the count, so a test
+       cannot take the expected value from it.
+   * - M212
+     - Runs against the automorphism bench, whose output FIFO is the
+       cheapest agt_ram_fifo under test, because the common unit bench has
+       none.
    * - M13
      - Waived. The abort input is a level held until every task has
        completed, so the lost assignment is made again in the next state.
