@@ -799,3 +799,49 @@ async def completions_read_after_event(dut):
         await ClockCycles(dut.clk_i, 12)
         await h.read(m.ctx_addr(c, m.COMPLETIONS))
     await h.settle()
+
+
+@test()
+async def ecc_count_meets_clear(dut):
+    """An ECC count cleared by a write keeps the word counted at the write's edge and after it."""
+    h = Harness(dut, 15)
+    await h.start()
+    outcomes = set()
+    for offset in range(8):
+        for register, port, uncorrectable in ((m.ECC_CORRECTED, dut.ecc_corrected_i, 0),
+                                              (m.ECC_UNCORRECTABLE, dut.ecc_uncorrected_i, 1)):
+            # Three words first, so a lost clear shows too
+            for _ in range(3):
+                await FallingEdge(dut.clk_i)
+                port.value = 1
+                h.model.ecc(1 - uncorrectable, uncorrectable)
+            await FallingEdge(dut.clk_i)
+            port.value = 0
+
+            # One word at a chosen edge around the write; the edge that
+            # raises PREADY is the one the write meets
+            write = cocotb.start_soon(h.apb.write(register, 0))
+            sampled = ready = None
+            edge = 0
+            while not write.done():
+                await FallingEdge(dut.clk_i)
+                edge += 1
+                if ready is None and dut.apb_pready.value:
+                    ready = edge
+                port.value = int(edge == offset)
+                if edge == offset:
+                    sampled = edge + 1
+            await FallingEdge(dut.clk_i)
+            port.value = 0
+            await ClockCycles(dut.clk_i, 2)
+
+            expected = int(sampled is not None and sampled >= ready)
+            value = await h.read(register, check=False)
+            assert value == expected, f"offset {offset}: count {value}, word at edge {sampled}, PREADY at {ready}"
+            outcomes.add((expected, sampled == ready))
+            if register == m.ECC_CORRECTED:
+                h.model.ecc_corrected = expected
+            else:
+                h.model.ecc_uncorrectable = expected
+    assert (1, True) in outcomes and (0, False) in outcomes, outcomes
+    await h.settle()
