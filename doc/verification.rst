@@ -1783,7 +1783,7 @@ unit test that should kill it, and the class follows ``draw.py``'s word list.
      - Rows
      - Rows
    * - killed
-     - 175
+     - 176
      - every row not listed below
    * - proved equivalent
      - 7
@@ -1792,8 +1792,8 @@ unit test that should kill it, and the class follows ``draw.py``'s word list.
      - 2
      - M13, M28
    * - survived
-     - 4
-     - M141, M204, M224, M233
+     - 3
+     - M141, M204, M224
 
 Every row has a recorded run. The records of 24 agt_cmd rows no longer stand,
 because their RTL file or test folder changed after the run, and ``make
@@ -1853,10 +1853,9 @@ mutants`` runs them again.
        only delays MACs by a cycle, which the unit's results do not show, so
        it is not equivalent cycle by cycle either.
    * - M233
-     - Survives ``test_csr[small]``. A write of ECC_CORRECTED in the cycle
-       of a corrected-word event leaves zero instead of one. The Interface
-       specification says only that any write clears the count, so a test
-       cannot take the expected value from it.
+     - Killed by ``ecc_count_meets_clear``, which moves one ECC word across
+       the edge at which a clearing write meets it (Interface, section
+       Concurrency). The mutant drops the word that meets the write.
    * - M212
      - Runs against the automorphism bench, whose output FIFO is the
        cheapest agt_ram_fifo under test, because the common unit bench has
