@@ -1,0 +1,703 @@
+"""Top-level tests of Interface specification rules that no other test checks at the ports."""
+
+import cocotb
+import numpy as np
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+
+from agt_env import AxiProfile
+from agt_model import block as b
+from agt_model import desc as d
+from agt_model.host import bconv_table, random_limbs, rescale_table, slot_writes
+from agt_model.memory import limb_bytes
+from top_tests import params_for, ready_slot, region, ring_base, rng_for, start
+
+TIMEOUT_US = 20000
+JOB_CYCLES = 60000
+QUIET_CYCLES = 2000
+APB_TIMEOUT = 2000
+
+# Every access takes at least two wait states (Interface specification, Registers)
+MIN_WAIT_STATES = 2
+
+# Fetch window of a context: the job it runs and two ahead (Descriptor ring)
+FETCH_AHEAD = 2
+
+GARBAGE = (0xFFFF_FFFF_FFFF_FFFF, 0x0001_2345_6789_ABC1, 1 << 48, 0x3F)
+
+
+# Register access at the pins
+
+async def apb(env, address, data=None, strb=0xF, prot=0):
+    """One APB access driven by hand, outside the register model.
+
+    Returns PSLVERR, PRDATA and the number of access cycles with PREADY low.
+    """
+    dut = env.dut
+    await RisingEdge(dut.clk_i)
+    dut.apb_psel.value = 1
+    dut.apb_penable.value = 0
+    dut.apb_pwrite.value = int(data is not None)
+    dut.apb_paddr.value = address
+    dut.apb_pwdata.value = data or 0
+    dut.apb_pstrb.value = strb
+    dut.apb_pprot.value = prot
+    await RisingEdge(dut.clk_i)
+    dut.apb_penable.value = 1
+    waits = 0
+    while True:
+        await FallingEdge(dut.clk_i)
+        if str(dut.apb_pready.value) == "1":
+            break
+        waits += 1
+        if waits > APB_TIMEOUT:
+            raise TimeoutError(f"APB access 0x{address:04x} got no PREADY")
+    pslverr = int(dut.apb_pslverr.value)
+    prdata = int(dut.apb_prdata.value)
+    await RisingEdge(dut.clk_i)
+    for signal in (dut.apb_psel, dut.apb_penable, dut.apb_pwrite, dut.apb_paddr, dut.apb_pwdata,
+                   dut.apb_pstrb, dut.apb_pprot):
+        signal.value = 0
+    return pslverr, prdata, waits
+
+
+async def checked(env, address, data=None, strb=0xF, prot=0):
+    """An access by hand, compared with the register model, wait states included."""
+    pslverr, prdata, waits = await apb(env, address, data, strb, prot)
+    label = (f"{'write' if data is not None else 'read'} 0x{address:04x} strb 0x{strb:x} "
+             f"prot {prot}")
+    if waits < MIN_WAIT_STATES:
+        env.error(f"{label}: {waits} wait states")
+    if data is not None:
+        expected = env.model.apb_write(address, data, strb)
+        if pslverr != int(expected):
+            env.error(f"{label} = 0x{data:08x}: PSLVERR expected {int(expected)} seen {pslverr}")
+        return prdata
+    expected, expected_err = env.model.apb_read(address)
+    if pslverr != int(expected_err) or expected is not None and prdata != expected:
+        shown = "undefined" if expected is None else f"0x{expected:08x}"
+        env.error(f"{label}: expected {shown} err {int(expected_err)} seen 0x{prdata:08x} "
+                  f"err {pslverr}")
+    return prdata
+
+
+# Requests at the memory
+
+class Requests:
+    """Every AR and AW the memory accepts, with its cycle and length."""
+
+    def __init__(self, env):
+        self.env = env
+        self.seen = []
+        env.request_watchers.append(self._seen)
+
+    def _seen(self, kind, port, address, size):
+        self.seen.append((self.env.cycle, kind, address, size))
+
+    def since(self, cycle):
+        return [request for request in self.seen if request[0] >= cycle]
+
+
+def inside(address, size, ranges):
+    return any(start <= address and address + size <= end for start, end in ranges)
+
+
+def ring_range(ctx, log2):
+    return (ring_base(ctx), ring_base(ctx) + (64 << log2))
+
+
+def ranges_of(descriptor, params, kind):
+    return [(start, start + length)
+            for start, length in b.operand_ranges(descriptor, params)[kind]]
+
+
+def check_requests(env, requests, reads, writes, label):
+    """Every AR must lie inside reads and every AW inside writes."""
+    stray = [(cycle, kind, address, size) for cycle, kind, address, size in requests
+             if not inside(address, size, reads if kind == "ar" else writes)]
+    for cycle, kind, address, size in stray[:4]:
+        env.error(f"{label}: {kind} of {size} bytes at 0x{address:x} (cycle {cycle}) lies "
+                  f"outside the operands")
+    return not stray
+
+
+async def wait_model_idle(env, label):
+    if not await env.wait_idle(JOB_CYCLES):
+        raise AssertionError(f"{label}: jobs did not end")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def apb_rules(dut):
+    """Wait states, PPROT, read strobes, unaligned addresses, field bits and W1C masks.
+
+    Then accesses placed in the synchronizer window after a reset and just after it.
+    """
+    env = await start(dut, 31, AxiProfile())
+    build = env.build
+    ctx = build.contexts - 1
+    slot, other = 13, 14
+    env.contexts_used.add(ctx)
+    env.slots_used.update({slot, other})
+
+    # PPROT and PSTRB are ignored on reads
+    for prot in range(8):
+        for strb in (0x0, 0x5, 0xF):
+            for address in (b.REG_ID, b.REG_BUILD0, b.REG_PF_MODE, b.ctx_reg(ctx, b.CTX_STATUS),
+                            b.slot_reg(slot, b.SLOT_COMMIT)):
+                await checked(env, address, strb=strb, prot=prot)
+
+    # PPROT is ignored on writes
+    for prot, value in zip(range(8), (1, 0, 2, 1, 0, 2, 1, 2)):
+        await checked(env, b.REG_PF_MODE, value, prot=prot)
+        await checked(env, b.ctx_reg(ctx, b.CTX_BIND), prot + 3, prot=prot)
+        await checked(env, b.REG_PF_MODE)
+        await checked(env, b.ctx_reg(ctx, b.CTX_BIND))
+
+    # Any strobe but all ones refuses a write
+    for strb in (0x0, 0x1, 0x7, 0xE, 0x8):
+        await checked(env, b.REG_PF_MODE, 0, strb=strb)
+        await checked(env, b.ctx_reg(ctx, b.CTX_BIND), 9, strb=strb)
+        await checked(env, b.slot_reg(slot, b.SLOT_LOG_N), 12, strb=strb)
+    for address in (b.REG_PF_MODE, b.ctx_reg(ctx, b.CTX_BIND), b.slot_reg(slot, b.SLOT_LOG_N)):
+        await checked(env, address)
+
+    # An address that is not word aligned is unmapped
+    unaligned = [b.REG_PF_MODE + 1, b.REG_PF_MODE + 2, b.REG_PF_MODE + 3, b.REG_ID + 2,
+                 b.ctx_reg(ctx, b.CTX_BIND) + 2, b.ctx_reg(ctx, b.CTX_IRQ_ENABLE) + 1,
+                 b.slot_reg(slot, b.SLOT_LOG_N) + 2, b.slot_reg(slot, b.SLOT_PLAIN_T_LO) + 3]
+    for address in unaligned:
+        await checked(env, address)
+        await checked(env, address, 0xFFFF_FFFF)
+    for address in (b.REG_PF_MODE, b.ctx_reg(ctx, b.CTX_BIND), b.ctx_reg(ctx, b.CTX_IRQ_ENABLE),
+                    b.slot_reg(slot, b.SLOT_LOG_N), b.slot_reg(slot, b.SLOT_PLAIN_T_LO)):
+        await checked(env, address)
+
+    # Range checks look at the field bits only
+    field_writes = [
+        (b.REG_PF_MODE, 0xFFFF_FFF1), (b.REG_PF_MODE, 0xFFFF_FFF7), (b.REG_PF_MODE, 0x0000_0004),
+        (b.REG_GLOBAL_IRQ_ENABLE, 0xFFFF_FFF8), (b.REG_GLOBAL_IRQ_ENABLE, 0xFFFF_FFFD),
+        (b.ctx_reg(ctx, b.CTX_RING_LOG2), 0xFFFF_FFF3), (b.ctx_reg(ctx, b.CTX_RING_LOG2), 0x10),
+        (b.ctx_reg(ctx, b.CTX_RING_LOG2), 0xFFFF_FFFD), (b.ctx_reg(ctx, b.CTX_RING_LOG2), 0xC),
+        (b.ctx_reg(ctx, b.CTX_RING_BASE_LO), 0x1234_567F),
+        (b.ctx_reg(ctx, b.CTX_RING_BASE_HI), 0xFFFF_ABCD),
+        (b.ctx_reg(ctx, b.CTX_BIND), 0xFFFF_FFF5), (b.ctx_reg(ctx, b.CTX_IRQ_ENABLE), 0xFFFF_FFFA),
+        (b.slot_reg(slot, b.SLOT_LOG_N), 0xFFFF_FFEC), (b.slot_reg(slot, b.SLOT_LOG_N), 0x2D),
+        (b.slot_reg(slot, b.SLOT_LOG_N), 0xFFFF_FFE0 | build.log_n_max + 1),
+        (b.slot_reg(slot, b.SLOT_LIMBS), 0xFFFF_0000 | 2 << 8 | 3),
+        (b.slot_reg(slot, b.SLOT_WIN_INDEX), 0xFFFF_F880 | build.limbs_max - 1),
+        (b.slot_reg(slot, b.SLOT_WIN_INDEX), 0x0000_0080 | 5 << 8),
+    ]
+    for address, value in field_writes:
+        await checked(env, address, value)
+        await checked(env, address)
+
+    # Constants keep their field width, and only WIN_DATA_HI stores
+    for field_index in range(len(b.FIELDS)):
+        await checked(env, b.slot_reg(slot, b.SLOT_WIN_INDEX), 1 | field_index << 8)
+        await checked(env, b.slot_reg(slot, b.SLOT_WIN_DATA_LO), 0xFFFF_FFFF)
+        await checked(env, b.slot_reg(slot, b.SLOT_WIN_DATA_HI), 0xFFFF_FFFF)
+        await checked(env, b.slot_reg(slot, b.SLOT_WIN_DATA_LO), 0x1234_5678)
+        await checked(env, b.slot_reg(slot, b.SLOT_WIN_DATA_LO))
+        await checked(env, b.slot_reg(slot, b.SLOT_WIN_DATA_HI))
+        await checked(env, b.slot_reg(slot, b.SLOT_WIN_DATA_HI), 0x2)
+        await checked(env, b.slot_reg(slot, b.SLOT_WIN_DATA_LO))
+        await checked(env, b.slot_reg(slot, b.SLOT_WIN_DATA_HI))
+
+    # PLAIN_T halves are independent
+    for address, value in ((b.SLOT_PLAIN_T_LO, 0x1111_1111), (b.SLOT_PLAIN_T_HI, 0x2222_2222),
+                           (b.SLOT_PLAIN_T_LO, 0x3333_3333)):
+        await checked(env, b.slot_reg(slot, address), value)
+        await checked(env, b.slot_reg(slot, b.SLOT_PLAIN_T_LO))
+        await checked(env, b.slot_reg(slot, b.SLOT_PLAIN_T_HI))
+
+    # COMMIT without bit 0 requests nothing, then two idle slots commit
+    await checked(env, b.slot_reg(slot, b.SLOT_LOG_N), 12)
+    await checked(env, b.slot_reg(slot, b.SLOT_LIMBS), 1)
+    await checked(env, b.slot_reg(slot, b.SLOT_COMMIT), 0xFFFF_FFFE)
+    await ClockCycles(dut.clk_i, 400)
+    await checked(env, b.slot_reg(slot, b.SLOT_COMMIT))
+    await checked(env, b.slot_reg(slot, b.SLOT_EPOCH))
+    await checked(env, b.REG_COMMIT_DONE)
+    await checked(env, b.slot_reg(other, b.SLOT_LOG_N), 12)
+    await checked(env, b.slot_reg(other, b.SLOT_LIMBS), 1)
+    for target in (slot, other):
+        await checked(env, b.slot_reg(target, b.SLOT_COMMIT), 1)
+    await ClockCycles(dut.clk_i, 400)
+
+    # Write-one-to-clear takes only the bits written as one
+    for address, mask in ((b.REG_COMMIT_DONE, 0), (b.REG_COMMIT_DONE, 1 << slot),
+                          (b.REG_GLOBAL_IRQ_STATUS, 0x6), (b.REG_COMMIT_DONE, 0xFFFF),
+                          (b.REG_GLOBAL_IRQ_STATUS, 0x1)):
+        await checked(env, address, mask)
+        await checked(env, b.REG_COMMIT_DONE)
+        await checked(env, b.REG_GLOBAL_IRQ_STATUS)
+    for target in (slot, other):
+        for offset in (b.SLOT_COMMIT, b.SLOT_EPOCH, b.SLOT_ACTIVE_LOG_N, b.SLOT_ACTIVE_LIMBS):
+            await checked(env, b.slot_reg(target, offset))
+    await env.check_registers()
+
+    # Accesses set up in the synchronizer window and in the cycles after it
+    for offset in range(4):
+        reset = cocotb.start_soon(env.reset(cycles=8))
+        await RisingEdge(dut.rst_ni)
+        for _ in range(offset):
+            await RisingEdge(dut.clk_i)
+        await checked(env, b.REG_PF_MODE, 1)
+        await reset
+        await checked(env, b.REG_PF_MODE)
+        await checked(env, b.REG_ID)
+        for target in (slot, other):
+            await checked(env, b.slot_reg(target, b.SLOT_COMMIT))
+        await checked(env, b.ctx_reg(ctx, b.CTX_BIND))
+    await env.finish()
+
+
+def ntt_job(opcode, limbs, source, destination, unused=(0, 0, 0, 0)):
+    return d.Descriptor(opcode=opcode, limbs=limbs,
+                        addr=[source, unused[0], destination, unused[1], unused[2], unused[3]])
+
+
+@cocotb.test(timeout_time=TIMEOUT_US * 4, timeout_unit="us")
+async def ring_rules(dut):
+    """Fetch order and window, one job at a time, one status write each, ENABLE, refetch.
+
+    A context whose ENABLE is clear fetches nothing, a job running when ENABLE
+    clears ends and the next waits, RING_BASE is refused while that job runs, a
+    doorbell fault completes without PSLVERR, a descriptor fetched ahead of a
+    fault is fetched again after CLEAR_FAULT, and a kill leaves the other
+    IRQ_STATUS bits.
+    """
+    env = await start(dut, 32)
+    build = env.build
+    rng = rng_for(env, 32)
+    params = params_for(build, 12, 4)
+    await ready_slot(env, 0, params)
+    ctx, log2 = 2, 3
+    env.contexts_used.add(ctx)
+    env.order.logging = True
+    env.order.track_beats = True
+    requests = Requests(env)
+    ring = ring_range(ctx, log2)
+    step = limb_bytes(12)
+    for index in range(16):
+        env.place_limbs(region(index), random_limbs(rng, params, 4))
+
+    # Doorbell of a disabled context
+    await env.write(b.ctx_reg(ctx, b.CTX_RING_BASE_LO), ring_base(ctx) & 0xFFFF_FFFF)
+    await env.write(b.ctx_reg(ctx, b.CTX_RING_BASE_HI), ring_base(ctx) >> 32)
+    await env.write(b.ctx_reg(ctx, b.CTX_RING_LOG2), log2)
+    await env.write(b.ctx_reg(ctx, b.CTX_IRQ_ENABLE), 0x7)
+    mark = env.cycle
+    await env.submit(ctx, [ntt_job(d.OP_NTT, 1, region(0), region(20))])
+    await ClockCycles(dut.clk_i, QUIET_CYCLES)
+    if requests.since(mark):
+        env.error(f"disabled context made {len(requests.since(mark))} requests")
+    await env.check_registers()
+    await env.write(b.ctx_reg(ctx, b.CTX_CTRL), b.CTRL_ENABLE)
+    await wait_model_idle(env, "first job")
+
+    # Two rounds of six jobs around the ring of eight
+    clean = []
+    for round_index in range(2):
+        jobs = [ntt_job(d.OP_NTT, 1, region(1 + job), region(21 + job + 6 * round_index))
+                for job in range(6)]
+        first = env.model.contexts[ctx].tail
+        mark = env.cycle
+        await env.submit(ctx, jobs)
+        await wait_model_idle(env, "ring round")
+        clean.append((mark, env.cycle, first, jobs))
+    await env.check_registers()
+
+    # ENABLE cleared while a job runs
+    long_job = ntt_job(d.OP_NTT, 4, region(8), region(40))
+    queued = [ntt_job(d.OP_NTT, 1, region(9 + job), region(41 + job)) for job in range(2)]
+    await env.submit(ctx, [long_job] + queued)
+    await env.wait_busy(ctx)
+    await env.write(b.ctx_reg(ctx, b.CTX_CTRL), 0)
+    await env.write(b.ctx_reg(ctx, b.CTX_RING_BASE_LO), 0x4000)
+    await env.write(b.ctx_reg(ctx, b.CTX_RING_LOG2), 4)
+    while env.model.contexts[ctx].job is not None:
+        await ClockCycles(dut.clk_i, 16)
+    ended = env.cycle
+    await ClockCycles(dut.clk_i, QUIET_CYCLES)
+    queued_reads = [(start, start + step) for start in (region(9), region(10))]
+    for cycle, kind, address, size in requests.since(ended):
+        if kind == "ar" and inside(address, size, queued_reads):
+            env.error(f"queued job read 0x{address:x} at cycle {cycle} with ENABLE clear")
+    await env.check_registers()
+    await env.write(b.ctx_reg(ctx, b.CTX_CTRL), b.CTRL_ENABLE)
+    await wait_model_idle(env, "jobs after ENABLE")
+
+    # A doorbell fault completes without PSLVERR and keeps TAIL
+    await env.write(b.ctx_reg(ctx, b.CTX_TAIL), (env.model.contexts[ctx].head + 9) & 0xFFFF)
+    await ClockCycles(dut.clk_i, 8)
+    await env.check_registers()
+    await env.write(b.ctx_reg(ctx, b.CTX_CTRL), b.CTRL_ENABLE | b.CTRL_CLEAR_FAULT)
+
+    # Descriptors fetched ahead of a fault are fetched again after CLEAR_FAULT
+    bad = ntt_job(d.OP_NTT, 1, region(12), region(50))
+    bad.flags = 1
+    behind = [ntt_job(d.OP_NTT, 1, region(13 + job), region(51 + job)) for job in range(2)]
+    head = env.model.contexts[ctx].tail
+    submitted = env.cycle
+    await env.submit(ctx, [ntt_job(d.OP_NTT, 4, region(11), region(49)), bad] + behind)
+    await wait_model_idle(env, "fault")
+    await ClockCycles(dut.clk_i, 200)
+    await env.check_registers()
+    entry = env.model.contexts[ctx].entry_address(head + 2)
+    ahead = [request for request in requests.since(submitted)
+             if request[1] == "ar" and request[2] == entry]
+    env.log.info("entry behind the fault fetched %d times before CLEAR_FAULT", len(ahead))
+    cleared = env.cycle
+    await env.write(b.ctx_reg(ctx, b.CTX_CTRL), b.CTRL_ENABLE | b.CTRL_CLEAR_FAULT)
+    await wait_model_idle(env, "jobs after CLEAR_FAULT")
+    if not any(request[1] == "ar" and request[2] == entry for request in requests.since(cleared)):
+        env.error("the descriptor behind the fault was not fetched again after CLEAR_FAULT")
+
+    # A kill sets KILLED and leaves DONE and FAULT as they are
+    await env.write(b.ctx_reg(ctx, b.CTX_CTRL), b.CTRL_KILL)
+    await ClockCycles(dut.clk_i, 20)
+    await env.check_registers()
+
+    # Fetches: 64 bytes, in order, one at a time, at most two ahead of the running job
+    fetches = [read for read in env.order.ar_log if inside(read["range"][0], 64, [ring])]
+    for read in fetches:
+        if read["range"][1] - read["range"][0] != 64:
+            env.error(f"descriptor fetch at 0x{read['range'][0]:x} of "
+                      f"{read['range'][1] - read['range'][0]} bytes")
+    for earlier, later in zip(fetches, fetches[1:]):
+        if earlier["last"] is None or later["presented"] <= earlier["last"]:
+            env.error(f"fetch of 0x{later['range'][0]:x} at cycle {later['presented']} while "
+                      f"the fetch of 0x{earlier['range'][0]:x} was unanswered")
+    status_writes = [write for write in env.order.aw_log if inside(write["range"][0], 64, [ring])]
+    for write in status_writes:
+        if write["range"][1] - write["range"][0] != 64:
+            env.error(f"status write at 0x{write['range'][0]:x} of "
+                      f"{write['range'][1] - write['range'][0]} bytes")
+    if len(status_writes) != len(env.ends):
+        env.error(f"{len(status_writes)} status writes for {len(env.ends)} ended jobs")
+    for mark, done, first, jobs in clean:
+        check_clean_round(env, mark, done, first, jobs, fetches, status_writes, ctx, step)
+    await env.finish()
+
+
+def check_clean_round(env, mark, done, first, jobs, fetches, status_writes, ctx, step):
+    """Fetch window, order and one job at a time over a round with no fault."""
+    context = env.model.contexts[ctx]
+    fetch_at = []
+    for number in range(len(jobs)):
+        entry = context.entry_address(first + number)
+        seen = [read["presented"] for read in fetches
+                if read["range"][0] == entry and mark <= read["presented"] <= done]
+        fetch_at.append(seen[0] if seen else None)
+    if None in fetch_at:
+        env.error(f"round from cycle {mark}: descriptors fetched {fetch_at}")
+        return
+    if fetch_at != sorted(fetch_at):
+        env.error(f"round from cycle {mark}: descriptors fetched out of order {fetch_at}")
+    ends = []
+    statuses = []
+    for number, job in enumerate(jobs):
+        destination = (job.addr[2], job.addr[2] + step)
+        data_b = [write["b"] for write in env.order.aw_log
+                  if write["b"] is not None and inside(write["range"][0], 1, [destination])]
+        ends.append(max(data_b) if data_b else None)
+        entry = context.entry_address(first + number)
+        status = [write["presented"] for write in status_writes
+                  if write["range"][0] == entry and mark <= write["presented"] <= done]
+        statuses.append(status)
+    for number, job in enumerate(jobs):
+        if len(statuses[number]) != 1:
+            env.error(f"job {number} of the round from cycle {mark}: "
+                      f"{len(statuses[number])} status writes")
+            continue
+        if number + FETCH_AHEAD + 1 < len(jobs):
+            later = fetch_at[number + FETCH_AHEAD + 1]
+            if ends[number] is None or later < ends[number]:
+                env.error(f"round from cycle {mark}: descriptor {number + FETCH_AHEAD + 1} "
+                          f"fetched at {later} before job {number} ended at {ends[number]}")
+        if number + 1 < len(jobs):
+            source = (jobs[number + 1].addr[0], jobs[number + 1].addr[0] + step)
+            reads = [read["presented"] for read in env.order.ar_log
+                     if inside(read["range"][0], 1, [source]) and mark <= read["presented"]]
+            if reads and min(reads) <= statuses[number][0]:
+                env.error(f"round from cycle {mark}: job {number + 1} read its source at "
+                          f"{min(reads)} before job {number}'s status write at "
+                          f"{statuses[number][0]}")
+
+
+def failing_jobs(params):
+    """Jobs that fail a check, with the slot each runs on. The model gives each its cause."""
+    galois_limit = 2 << params.log_n
+    jobs = [
+        ("opcode zero", d.Descriptor(opcode=0x00, limbs=1, addr=[region(0), 0, region(30), 0, 0,
+                                                                 0])),
+        ("opcode 0x0C", d.Descriptor(opcode=0x0C, limbs=1, addr=[region(0), 0, region(30), 0, 0,
+                                                                 0])),
+        ("opcode 0xFF", d.Descriptor(opcode=0xFF, limbs=1, addr=[region(0), 0, region(30), 0, 0,
+                                                                 0])),
+        ("NTT limbs over", ntt_job(d.OP_NTT, 6, region(0), region(30))),
+        ("INTT reserved flag", d.Descriptor(opcode=d.OP_INTT, limbs=1, flags=0x80,
+                                            addr=[region(0), 0, region(30), 0, 0, 0])),
+        ("ADD alpha", d.Descriptor(opcode=d.OP_ADD, limbs=1, alpha=1,
+                                   addr=[region(0), region(1), region(30), 0, 0, 0])),
+        ("MUL galois", d.Descriptor(opcode=d.OP_MUL, limbs=1, galois=1,
+                                    addr=[region(0), region(1), region(30), 0, 0, 0])),
+        ("AUTOMORPHISM g = 2N + 1", d.Descriptor(opcode=d.OP_AUTOMORPHISM, limbs=1,
+                                                 galois=galois_limit + 1,
+                                                 addr=[region(0), 0, region(30), 0, 0, 0])),
+        ("AUTOMORPHISM alpha", d.Descriptor(opcode=d.OP_AUTOMORPHISM, limbs=1, galois=5, alpha=1,
+                                            addr=[region(0), 0, region(30), 0, 0, 0])),
+        ("RESCALE limbs over Q", d.Descriptor(opcode=d.OP_RESCALE, limbs=4,
+                                              addr=[region(0), region(2), region(30), 0, 0, 0])),
+        ("MODSWITCH galois", d.Descriptor(opcode=d.OP_MODSWITCH, limbs=3, galois=1,
+                                          addr=[region(0), region(2), region(30), 0, 0, 0])),
+        ("BCONV galois high", d.Descriptor(opcode=d.OP_BCONV, limbs=2, alpha=2,
+                                           galois=d.bconv_galois(0, 3) | 1 << 16,
+                                           addr=[region(0), region(4), region(30), 0, 0, 0])),
+        ("BCONV ranges meet", d.Descriptor(opcode=d.OP_BCONV, limbs=2, alpha=2,
+                                           galois=d.bconv_galois(0, 1),
+                                           addr=[region(0), region(4), region(30), 0, 0, 0])),
+        ("BCONV destination on source", d.Descriptor(opcode=d.OP_BCONV, limbs=2, alpha=2,
+                                                     galois=d.bconv_galois(0, 3),
+                                                     addr=[region(0), region(4), region(0) + 1024,
+                                                           0, 0, 0])),
+        ("BCONV destination on table", d.Descriptor(opcode=d.OP_BCONV, limbs=2, alpha=2,
+                                                    galois=d.bconv_galois(0, 3),
+                                                    addr=[region(0), region(4), region(4), 0, 0,
+                                                          0])),
+        ("ADD ADDR1 unaligned", d.Descriptor(opcode=d.OP_ADD, limbs=1,
+                                             addr=[region(0), region(1) + 0x200, region(30), 0, 0,
+                                                   0])),
+        ("RESCALE ADDR1 high", d.Descriptor(opcode=d.OP_RESCALE, limbs=3,
+                                            addr=[region(0), region(2) | 1 << 48, region(30), 0,
+                                                  0, 0])),
+        ("AUTOMORPHISM ADDR2 unaligned", d.Descriptor(opcode=d.OP_AUTOMORPHISM, limbs=1,
+                                                      galois=5,
+                                                      addr=[region(0), 0, region(30) + 0x40, 0, 0,
+                                                            0])),
+        ("BCONV ADDR0 unaligned", d.Descriptor(opcode=d.OP_BCONV, limbs=2, alpha=2,
+                                               galois=d.bconv_galois(0, 3),
+                                               addr=[region(0) + 0x10, region(4), region(30), 0,
+                                                     0, 0])),
+    ]
+    cases = [(name, 0, job) for name, job in jobs]
+    cases.insert(1, ("opcode zero", 9, jobs[0][1]))
+    cases.insert(2, ("slot never committed", 9, ntt_job(d.OP_NTT, 1, region(0), region(30))))
+    return cases
+
+
+@cocotb.test(timeout_time=TIMEOUT_US * 4, timeout_unit="us")
+async def check_rules(dut):
+    """Failed checks move no data, unused addresses are ignored, reads stay in operands.
+
+    Every job that fails its checks, on a never-committed slot or by cause
+    OPCODE, FIELD or ALIGN, must make no request but its status write. Good
+    jobs of every opcode but KEYSWITCH carry unaligned and out-of-range values
+    in the addresses they do not use and ignored table values that are not
+    zero, and must end exact. In PF_MODE 2, 1 and 0 every read must lie inside
+    one of the job's operands or the ring, and every write inside its
+    destination or the ring.
+    """
+    env = await start(dut, 33)
+    build = env.build
+    rng = rng_for(env, 33)
+    params = params_for(build, 12, 3, 2)
+    await ready_slot(env, 0, params)
+    ctx, partner = 3, 4
+    log2 = 5
+    await env.setup_ring(ctx, ring_base(ctx), log2=log2, bind=0)
+    await env.setup_ring(partner, ring_base(partner), log2=log2, bind=0)
+    rings = [ring_range(ctx, log2), ring_range(partner, log2)]
+    requests = Requests(env)
+
+    # Operands and tables, with values that the jobs must ignore filled in
+    for index in (0, 1, 3, 5, 6, 7):
+        env.place_limbs(region(index), random_limbs(rng, params, 5))
+    table = rescale_table(params, 3)
+    modswitch = rescale_table(params, 3, modswitch=True)
+    conversion = bconv_table(params, 0, 2, 3, 2)
+    for values, listed in ((table, (2, 3, 3)), (modswitch, (2, 3, 3))):
+        noise = rng.integers(0, 1 << 36, values.shape, dtype=np.uint64)
+        mask = np.ones(values.shape[1], dtype=bool)
+        for record, count in enumerate(listed):
+            mask[64 * record:64 * record + count] = False
+        values[:, mask] = noise[:, mask]
+    flat = conversion.reshape(-1)
+    noise = rng.integers(0, 1 << 36, flat.shape, dtype=np.uint64)
+    mask = np.ones(flat.shape, dtype=bool)
+    for record in range(3):
+        mask[64 * record:64 * record + 2] = False
+    flat[mask] = noise[mask]
+    env.place_limbs(region(2), table)
+    env.place_limbs(region(8), modswitch)
+    env.place_limbs(region(4), conversion)
+
+    # Failed checks, each alone
+    for name, bind, job in failing_jobs(params):
+        await env.write(b.ctx_reg(ctx, b.CTX_BIND), bind)
+        mark = env.cycle
+        await env.submit(ctx, [job])
+        await wait_model_idle(env, name)
+        if env.ends[-1][1].status & 0xFF != d.CODE_FAULT:
+            env.error(f"{name}: the model gives no fault, so the case is wrong")
+        check_requests(env, requests.since(mark), rings, rings, f"{name} (slot {bind})")
+        await env.check_registers(contexts=[ctx], slots=[0])
+        await env.write(b.ctx_reg(ctx, b.CTX_IRQ_STATUS), 0x7)
+        await env.write(b.ctx_reg(ctx, b.CTX_CTRL), b.CTRL_ENABLE | b.CTRL_CLEAR_FAULT)
+    await env.write(b.ctx_reg(ctx, b.CTX_BIND), 0)
+
+    # Good jobs with garbage in the addresses they do not use
+    def good_jobs(base):
+        return [
+            (ctx, ntt_job(d.OP_NTT, 3, region(0), region(base), GARBAGE)),
+            (ctx, ntt_job(d.OP_INTT, 2, region(base), region(base), GARBAGE)),
+            (partner, d.Descriptor(opcode=d.OP_ADD, limbs=3,
+                                   addr=[region(0), region(1), region(base + 1), *GARBAGE[1:]])),
+            (partner, d.Descriptor(opcode=d.OP_MAC, limbs=2,
+                                   addr=[region(5), region(1), region(base + 2), *GARBAGE[1:]])),
+            (ctx, d.Descriptor(opcode=d.OP_AUTOMORPHISM, limbs=2, galois=5, flags=d.FLAG_EVAL,
+                               addr=[region(3), GARBAGE[0], region(base + 3), *GARBAGE[1:]])),
+            (partner, d.Descriptor(opcode=d.OP_RESCALE, limbs=3,
+                                   addr=[region(6), region(2), region(base + 4), *GARBAGE[1:]])),
+            (ctx, d.Descriptor(opcode=d.OP_MODSWITCH, limbs=3, flags=d.FLAG_EVAL,
+                               addr=[region(7), region(8), region(base + 5), *GARBAGE[1:]])),
+            (partner, d.Descriptor(opcode=d.OP_BCONV, limbs=2, alpha=2,
+                                   galois=d.bconv_galois(0, 3),
+                                   addr=[region(3), region(4), region(base + 6), *GARBAGE[1:]])),
+        ]
+
+    for mode, base in ((2, 40), (1, 50), (0, 60)):
+        await env.write(b.REG_PF_MODE, mode)
+        jobs = good_jobs(base)
+        for index in range(7):
+            env.place_limbs(region(base + index), random_limbs(rng, params, 3))
+        reads, writes = list(rings), list(rings)
+        for _, job in jobs:
+            reads += ranges_of(job, params, "read")
+            writes += ranges_of(job, params, "write")
+        mark = env.cycle
+        for owner in (ctx, partner):
+            await env.submit(owner, [job for who, job in jobs if who == owner])
+        await wait_model_idle(env, f"PF_MODE {mode}")
+        for end in env.ends[-len(jobs):]:
+            if end[2] is None or end[2] & 0xFF != d.CODE_DONE:
+                env.error(f"PF_MODE {mode}: context {end[0]} entry {end[1].entry} did not end "
+                          f"done")
+        check_requests(env, requests.since(mark), reads, writes, f"PF_MODE {mode}")
+    await env.finish()
+
+
+@cocotb.test(timeout_time=TIMEOUT_US * 2, timeout_unit="us")
+async def intt_n_inv(dut):
+    """INTT inverts NTT exactly whatever the slot's N_INV holds."""
+    env = await start(dut, 34)
+    build = env.build
+    rng = rng_for(env, 34)
+    await env.setup_ring(5, ring_base(5), log2=4, bind=0)
+    for slot, log_n in enumerate((12, 13)):
+        params = params_for(build, log_n, 2, skip=slot).copy()
+        for limb, value in enumerate((0, 0xF_FFFF_FFFF)):
+            params.consts[limb]["n_inv"] = value
+        await ready_slot(env, slot, params)
+        base = 10 * slot
+        source = random_limbs(rng, params, 2)
+        env.place_limbs(region(base), source)
+        env.place_limbs(region(base + 3), random_limbs(rng, params, 2))
+        await env.write(b.ctx_reg(5, b.CTX_BIND), slot)
+        await env.submit(5, [ntt_job(d.OP_NTT, 2, region(base), region(base + 1)),
+                             ntt_job(d.OP_INTT, 2, region(base + 1), region(base + 2)),
+                             ntt_job(d.OP_INTT, 2, region(base + 3), region(base + 3))])
+        await wait_model_idle(env, f"N = 2^{log_n}")
+        back = env.memory.read_limbs(region(base + 2), log_n, 2)
+        if not np.array_equal(back, source):
+            env.error(f"N = 2^{log_n}: INTT of NTT differs from the source")
+    await env.finish()
+
+
+async def irq_rise(env, budget):
+    """The cycle of the first edge at which global_irq_o is sampled high."""
+    for _ in range(budget):
+        await RisingEdge(env.dut.clk_i)
+        if str(env.dut.global_irq_o.value) == "1":
+            return env.cycle
+    return None
+
+
+async def timed_commit(env, slot, bound, label):
+    """COMMIT of a slot with no holding job, timed from the write to global_irq_o."""
+    start_cycle = env.cycle + 4
+    complete, pslverr = await env.write_at(b.slot_reg(slot, b.SLOT_COMMIT), 1, start_cycle)
+    env.model.apb_write(b.slot_reg(slot, b.SLOT_COMMIT), 1)
+    if pslverr:
+        env.error(f"{label}: COMMIT answered with PSLVERR")
+    risen = await irq_rise(env, bound + 100)
+    taken = None if risen is None else risen - complete
+    env.log.info("%s: commit seen %s cycles after the COMMIT write, bound %d", label, taken, bound)
+    if taken is None or taken > bound:
+        env.error(f"{label}: commit seen {taken} cycles after the COMMIT write, bound {bound}")
+    await env.write(b.REG_GLOBAL_IRQ_STATUS, b.GLOBAL_IRQ_COMMIT)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US * 4, timeout_unit="us")
+async def commit_rules(dut):
+    """First and idle commits against N/32 + 200, and the slot registers while pending."""
+    env = await start(dut, 35, AxiProfile.fixed(200))
+    build = env.build
+    rng = rng_for(env, 35)
+    slot = 11
+    large = params_for(build, build.log_n_max, 2)
+    small = params_for(build, 12, 2, skip=2)
+    env.slots_used.add(slot)
+    await env.write(b.REG_GLOBAL_IRQ_ENABLE, b.GLOBAL_IRQ_COMMIT)
+
+    # First commit: N of the new set, timed from the COMMIT write
+    for address, data in slot_writes(slot, large):
+        await env.write(address, data)
+    await timed_commit(env, slot, (1 << build.log_n_max) // 32 + 200, "first commit")
+
+    # A job holds the slot while a 2^12 set is committed
+    ctx = 6
+    await env.setup_ring(ctx, ring_base(ctx), bind=slot)
+    env.place_limbs(region(0), random_limbs(rng, large, 2))
+    await env.submit(ctx, [ntt_job(d.OP_NTT, 2, region(0), region(1))])
+    await env.wait_busy(ctx)
+    for address, data in slot_writes(slot, small):
+        await env.write(address, data)
+    await env.write(b.slot_reg(slot, b.SLOT_COMMIT), 1)
+    if not env.model.slots[slot].pending:
+        env.error("the model's commit is not pending, the holding job ended too soon")
+
+    # While pending: window selection and reads pass, shadow writes are refused
+    await env.read(b.slot_reg(slot, b.SLOT_COMMIT))
+    await env.read(b.slot_reg(slot, b.SLOT_REFCOUNT))
+    for index in (1 | 2 << 8, 0 | 4 << 8):
+        await env.write(b.slot_reg(slot, b.SLOT_WIN_INDEX), index)
+        await env.read(b.slot_reg(slot, b.SLOT_WIN_INDEX))
+        await env.read(b.slot_reg(slot, b.SLOT_WIN_DATA_LO))
+        await env.read(b.slot_reg(slot, b.SLOT_WIN_DATA_HI))
+    for offset, value in ((b.SLOT_LOG_N, 13), (b.SLOT_LIMBS, 1), (b.SLOT_PLAIN_T_LO, 7),
+                          (b.SLOT_PLAIN_T_HI, 7), (b.SLOT_WIN_DATA_LO, 0x5A5A_5A5A),
+                          (b.SLOT_WIN_DATA_HI, 0x5)):
+        await env.write(b.slot_reg(slot, offset), value)
+    await env.write(b.slot_reg(slot, b.SLOT_COMMIT), 1)
+    for offset in range(b.SLOT_LOG_N, b.SLOT_ACTIVE_LIMBS + 4, 4):
+        await env.read(b.slot_reg(slot, offset))
+    await wait_model_idle(env, "holding job")
+    await ClockCycles(env.dut.clk_i, 400)
+    await env.write(b.REG_GLOBAL_IRQ_STATUS, b.GLOBAL_IRQ_COMMIT)
+
+    # The refused WIN_DATA_LO staged nothing, so the staged half is the one before
+    await env.write(b.slot_reg(slot, b.SLOT_WIN_DATA_HI), 0x3)
+    await env.read(b.slot_reg(slot, b.SLOT_WIN_DATA_LO))
+    await env.read(b.slot_reg(slot, b.SLOT_WIN_DATA_HI))
+    await env.write(b.slot_reg(slot, b.SLOT_WIN_DATA_LO),
+                    large.consts[0]["n_inv"] & b.WORD_MASK)
+    await env.write(b.slot_reg(slot, b.SLOT_WIN_DATA_HI), large.consts[0]["n_inv"] >> 32)
+    for offset in range(b.SLOT_LOG_N, b.SLOT_ACTIVE_LIMBS + 4, 4):
+        await env.read(b.slot_reg(slot, offset))
+
+    # Idle commit back to the large set: N is the smaller of the two
+    await timed_commit(env, slot, (1 << 12) // 32 + 200, "idle commit")
+    await env.submit(ctx, [ntt_job(d.OP_INTT, 2, region(1), region(2))])
+    await wait_model_idle(env, "job on the recommitted set")
+    await env.finish()
