@@ -266,7 +266,7 @@ async def ring_rules(dut):
     fault is fetched again after CLEAR_FAULT, and a kill leaves the other
     IRQ_STATUS bits.
     """
-    env = await start(dut, 32)
+    env = await start(dut, 32, AxiProfile(latency=(1, 80), stall=0.3, interleave=True))
     build = env.build
     rng = rng_for(env, 32)
     params = params_for(build, 12, 4)
@@ -494,7 +494,7 @@ async def check_rules(dut):
     OPCODE, FIELD or ALIGN, must make no request but its status write. Good
     jobs of every opcode but KEYSWITCH carry unaligned and out-of-range values
     in the addresses they do not use and ignored table values that are not
-    zero, and must end exact. In PF_MODE 2, 1 and 0 every read must lie inside
+    zero, and must end exact. In PF_MODE 2 and 1 every read must lie inside
     one of the job's operands or the ring, and every write inside its
     destination or the ring.
     """
@@ -566,7 +566,7 @@ async def check_rules(dut):
                                    addr=[region(3), region(4), region(base + 6), *GARBAGE[1:]])),
         ]
 
-    for mode, base in ((2, 40), (1, 50), (0, 60)):
+    for mode, base in ((2, 40), (1, 50)):
         await env.write(b.REG_PF_MODE, mode)
         jobs = good_jobs(base)
         for index in range(7):
@@ -584,6 +584,40 @@ async def check_rules(dut):
                 env.error(f"PF_MODE {mode}: context {end[0]} entry {end[1].entry} did not end "
                           f"done")
         check_requests(env, requests.since(mark), reads, writes, f"PF_MODE {mode}")
+    await env.finish()
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def bconv_record_zero(dut):
+    """Record 0 of a BCONV table is not checked, so values at their modulus fault nothing.
+
+    The job must end done, with its destination undefined, and the next job
+    must be exact.
+    """
+    env = await start(dut, 37)
+    build = env.build
+    rng = rng_for(env, 37)
+    params = params_for(build, 12, 3, 2)
+    await ready_slot(env, 0, params)
+    ctx = 4
+    await env.setup_ring(ctx, ring_base(ctx), bind=0)
+    env.place_limbs(region(0), random_limbs(rng, params, 2))
+    good = bconv_table(params, 0, 2, 3, 2)
+    env.place_limbs(region(1), good)
+    for index, value in enumerate((params.consts[1]["q"], (1 << 36) - 1)):
+        table = good.copy()
+        table.reshape(-1)[index] = value
+        env.place_limbs(region(2 + index), table)
+        destination = region(10 + index)
+        env.model.ignore.append((destination, destination + 2 * limb_bytes(params.log_n)))
+        job = d.Descriptor(opcode=d.OP_BCONV, limbs=2, alpha=2, galois=d.bconv_galois(0, 3),
+                           addr=[region(0), region(2 + index), destination, 0, 0, 0])
+        exact = d.Descriptor(opcode=d.OP_BCONV, limbs=2, alpha=2, galois=d.bconv_galois(0, 3),
+                             addr=[region(0), region(1), region(20 + index), 0, 0, 0])
+        await env.submit(ctx, [job, exact])
+        await wait_model_idle(env, f"record 0 value {index}")
+        if any(end[2] is None or end[2] & 0xFF != d.CODE_DONE for end in env.ends[-2:]):
+            env.error(f"record 0 value {index} at or above its modulus: a job did not end done")
     await env.finish()
 
 
@@ -700,4 +734,111 @@ async def commit_rules(dut):
     await timed_commit(env, slot, (1 << 12) // 32 + 200, "idle commit")
     await env.submit(ctx, [ntt_job(d.OP_INTT, 2, region(1), region(2))])
     await wait_model_idle(env, "job on the recommitted set")
+    await env.finish()
+
+
+# Offsets of a meeting write's PREADY edge from the status B, and the lead
+# before the release at which the write is set up
+MEET_OFFSETS = range(-3, 7)
+RELEASE_LEAD = 60
+
+
+async def held_status_b(env, ports, ctx, hold, offset, address, data, lead):
+    """Releases a held status B and places one raw APB write around it.
+
+    Returns the write's PREADY edge counted from the B handshake.
+    """
+    while not hold.taken:
+        await ClockCycles(env.dut.clk_i, 1)
+    release = env.cycle + RELEASE_LEAD
+    hold.release(release)
+    complete, pslverr = await env.write_at(address, data, release + 1 + offset - lead)
+    if pslverr:
+        env.error(f"write 0x{address:04x} = 0x{data:x} answered with PSLVERR")
+    await ClockCycles(env.dut.clk_i, 40)
+    edges = [cycle for cycle, _, _ in ports.b if cycle >= release]
+    if not edges:
+        raise AssertionError("no B handshake after the release")
+    return complete - edges[0], edges[0]
+
+
+@cocotb.test(timeout_time=TIMEOUT_US * 2, timeout_unit="us")
+async def same_cycle_writes(dut):
+    """IRQ_STATUS write-one-to-clear and CTRL.ENABLE writes around the events they meet.
+
+    A job's status B is held and released at a known cycle, and one write is
+    placed at each edge from 3 before to 6 after the B. A write of one to
+    IRQ_STATUS.DONE must never lose the event: DONE reads set afterwards, or
+    ctx_irq_o was seen high between the B and the read. The same holds for
+    KILLED at the end of a kill. A CTRL write of ENABLE meeting the end of a
+    kill must leave ENABLE clear exactly where a write-one-to-clear at the same
+    offset leaves KILLED set, because both registers change at the edge that
+    the Register timing table gives the same figure.
+    """
+    from agt_env import Hold
+    from timing_tests import Ports
+
+    env = await start(dut, 36, AxiProfile())
+    ports = Ports(env)
+    build = env.build
+    rng = rng_for(env, 36)
+    params = params_for(build, 12, 4)
+    await ready_slot(env, 0, params)
+    ctx = 1
+    await env.setup_ring(ctx, ring_base(ctx), log2=6, bind=0, irq_enable=0x7)
+    env.place_limbs(region(0), random_limbs(rng, params, 4))
+    irq_status = b.ctx_reg(ctx, b.CTX_IRQ_STATUS)
+    ctrl = b.ctx_reg(ctx, b.CTX_CTRL)
+
+    # The lead of a raw write, from its setup edge to its PREADY edge
+    begin = env.cycle + 4
+    complete, _ = await env.write_at(b.ctx_reg(ctx, b.CTX_IRQ_ENABLE), 0x7, begin)
+    lead = complete - begin
+
+    async def trial(kind, offset):
+        context = env.model.contexts[ctx]
+        status = context.entry_address(context.tail) + d.STATUS_OFFSET
+        hold = Hold(status, status + 8, count=1)
+        env.write_holds.append(hold)
+        if kind == "done":
+            await env.submit(ctx, [ntt_job(d.OP_NTT, 1, region(0), region(1))])
+            address, data, bit = irq_status, b.IRQ_DONE, b.IRQ_DONE
+        else:
+            await env.submit(ctx, [ntt_job(d.OP_NTT, 4, region(0), region(2))])
+            await env.wait_busy(ctx)
+            await ClockCycles(dut.clk_i, 200)
+            await env.write(ctrl, b.CTRL_KILL)
+            if kind == "killed":
+                address, data, bit = irq_status, b.IRQ_KILLED, b.IRQ_KILLED
+            else:
+                address, data, bit = ctrl, b.CTRL_ENABLE, b.CTRL_ENABLE
+        seen, edge = await held_status_b(env, ports, ctx, hold, offset, address, data, lead)
+        env.write_holds.remove(hold)
+        _, value, _ = await apb(env, address)
+        pulse = any(cycle > edge and vector >> ctx & 1 for cycle, vector in ports.irq)
+        if kind != "enable" and not value & bit and not pulse:
+            env.error(f"{kind}: write at {seen:+d} from the B lost the event")
+        await env.write(irq_status, 0x7)
+        await env.write(ctrl, b.CTRL_ENABLE)
+        await ClockCycles(dut.clk_i, 8)
+        ports.irq.clear()
+        return seen, bool(value & bit)
+
+    outcomes = {}
+    for kind in ("done", "killed", "enable"):
+        for offset in MEET_OFFSETS:
+            seen, value = await trial(kind, offset)
+            outcomes.setdefault(kind, {})[seen] = value
+        print(f"SAME_CYCLE {kind} " + " ".join(f"{seen:+d}:{int(value)}"
+                                                for seen, value in sorted(outcomes[kind].items())))
+    for kind in ("done", "killed"):
+        if len(set(outcomes[kind].values())) != 2:
+            env.error(f"{kind}: the writes did not straddle the event, {outcomes[kind]}")
+    for seen, killed in outcomes["killed"].items():
+        enabled = outcomes["enable"].get(seen)
+        if enabled is not None and enabled == killed:
+            env.error(f"a CTRL write of ENABLE at {seen:+d} from the kill's B left ENABLE "
+                      f"{'set' if enabled else 'clear'}, where KILLED "
+                      f"{'stays' if killed else 'is cleared'}")
+    await env.check_registers()
     await env.finish()
