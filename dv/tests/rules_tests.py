@@ -327,11 +327,13 @@ async def ring_rules(dut):
     await env.write(b.ctx_reg(ctx, b.CTX_CTRL), b.CTRL_ENABLE)
     await wait_model_idle(env, "jobs after ENABLE")
 
-    # A doorbell fault completes without PSLVERR and keeps TAIL
-    await env.write(b.ctx_reg(ctx, b.CTX_TAIL), (env.model.contexts[ctx].head + 9) & 0xFFFF)
-    await ClockCycles(dut.clk_i, 8)
-    await env.check_registers()
-    await env.write(b.ctx_reg(ctx, b.CTX_CTRL), b.CTRL_ENABLE | b.CTRL_CLEAR_FAULT)
+    # A doorbell fault completes without PSLVERR and keeps TAIL, also one behind HEAD
+    for ahead in (9, 0xFFFF):
+        await env.write(b.ctx_reg(ctx, b.CTX_TAIL),
+                        (env.model.contexts[ctx].head + ahead) & 0xFFFF)
+        await ClockCycles(dut.clk_i, 8)
+        await env.check_registers()
+        await env.write(b.ctx_reg(ctx, b.CTX_CTRL), b.CTRL_ENABLE | b.CTRL_CLEAR_FAULT)
 
     # Descriptors fetched ahead of a fault are fetched again after CLEAR_FAULT
     bad = ntt_job(d.OP_NTT, 1, region(12), region(50))
@@ -842,3 +844,109 @@ async def same_cycle_writes(dut):
                       f"{'stays' if killed else 'is cleared'}")
     await env.check_registers()
     await env.finish()
+
+
+# Plans of whole jobs, run like the opcode tests
+
+VICTIM = 1
+OTHER = 2
+
+
+def bconv_destination_plan(build):
+    """A sliced BCONV into a destination full of garbage, then one whose read-back fails."""
+    from ops_tests import PLAIN_T, Builder, background, check_bconv, descriptor
+    from agt_model.host import make_params
+
+    builder = Builder(build, 716)
+    limbs, outputs = 20, 2
+    params = make_params(build, 12, limbs + outputs, 0, plain_t=PLAIN_T)
+    slot = builder.slot(params)
+    values = builder.residues(params, limbs)
+    source = builder.place(values)
+    table = builder.place(bconv_table(params, 0, limbs, limbs, outputs))
+    galois = d.bconv_galois(0, limbs)
+    size = 1 << params.log_n
+
+    def job(destination):
+        return descriptor(d.OP_BCONV, limbs, source, table, destination, galois=galois,
+                          alpha=outputs)
+
+    builder.new_phase({VICTIM: slot, OTHER: slot})
+    destination = builder.place(builder.rng.integers(0, 1 << 36, (outputs, size),
+                                                     dtype=np.uint64))
+    builder.add(VICTIM, job(destination),
+                check=check_bconv(params, values, destination, 0, limbs, outputs),
+                name="bconv_garbage_destination")
+    background(builder, params, OTHER, 2)
+
+    failing = builder.reserve(12, outputs)
+    block = failing + 2048
+    builder.new_phase({VICTIM: slot, OTHER: slot}, errors=[(block, block + 1024, "read")])
+    builder.add(VICTIM, job(failing), d.CAUSE_READ, fault_addr=block,
+                name="bconv_destination_read_error")
+    again = builder.reserve(12, outputs)
+    builder.add(VICTIM, job(again), check=check_bconv(params, values, again, 0, limbs, outputs),
+                name="bconv_after_read_error")
+    background(builder, params, OTHER, 2)
+    return builder.plan, []
+
+
+def ksw_unchecked_plan(build):
+    """KEYSWITCH tables with an unchecked record at its modulus, each followed by an exact job."""
+    import ksw_tests
+
+    builder = ksw_tests.KeyBuilder(build, 715)
+    log_n, q_limbs, p_limbs, alpha, limbs = ksw_tests.FAULT_SHAPE
+    params = builder.shape_params(log_n, q_limbs, p_limbs, skip=2)
+    slot = builder.slot(params)
+    record = b.TABLE_RECORD
+    down = -(-limbs // alpha) * (1 + limbs + p_limbs)
+    cases = [("ksw_digit_inverse", record * 0 + 1, params.consts[1]["q"]),
+             ("ksw_special_inverse", record * down, params.consts[q_limbs]["q"]),
+             ("ksw_p_inverse", record * (down + 1), (1 << 36) - 1),
+             ("ksw_q_minus_one", record * (down + 3), params.consts[0]["q"])]
+    undefined = []
+    step = limb_bytes(log_n)
+    for name, index, value in cases:
+        builder.new_phase({VICTIM: slot})
+        job = builder.keyswitch(VICTIM, params, alpha, limbs, check=False, name=name)
+        placements = builder.plan.placements
+        number = next(n for n, (address, _) in enumerate(placements) if address == job.addr[1])
+        table = np.array(placements[number][1], dtype=np.uint64)
+        table[index // table.shape[1], index % table.shape[1]] = value
+        placements[number] = (job.addr[1], table)
+        undefined += [(job.addr[2], job.addr[2] + limbs * step),
+                      (job.addr[3], job.addr[3] + limbs * step)]
+        builder.keyswitch(VICTIM, params, alpha, limbs, name=name + "_next")
+    return builder.plan, undefined
+
+
+async def run_whole_plan(dut, seed, make_plan, budget):
+    from ops_tests import prepare, run_phase
+
+    env = await start(dut, seed)
+    plan, undefined = make_plan(env.build)
+    env.model.ignore += undefined
+    await prepare(env, plan)
+    for number, phase in enumerate(plan.phases):
+        label = f"phase {number}"
+        await run_phase(env, phase, budget(env.build, plan, phase), label)
+        if env.errors:
+            raise AssertionError(f"{label}: {env.errors[0]}")
+    await env.finish()
+
+
+@cocotb.test(timeout_time=TIMEOUT_US * 10, timeout_unit="us")
+async def bconv_sliced_destination(dut):
+    """A sliced BCONV needs no initial destination, and a read error on it gives READ."""
+    from ops_tests import phase_cycles
+
+    await run_whole_plan(dut, 38, bconv_destination_plan, phase_cycles)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US * 10, timeout_unit="us")
+async def ksw_unchecked_records(dut):
+    """Unchecked KEYSWITCH records at or above their modulus end done with no fault."""
+    import ksw_tests
+
+    await run_whole_plan(dut, 39, ksw_unchecked_plan, ksw_tests.phase_cycles)

@@ -6,12 +6,16 @@ import top_runner
 
 BUILD = "small"
 TESTS = ["apb_rules", "ring_rules", "check_rules", "intt_n_inv", "commit_rules",
-         "same_cycle_writes", "bconv_record_zero"]
+         "same_cycle_writes", "bconv_record_zero", "bconv_sliced_destination",
+         "ksw_unchecked_records"]
 
 # Tests that fail on the present RTL, with the reason
 KNOWN_ISSUES = {
     "bconv_record_zero": "a BCONV table value of record 0 at its modulus, which the "
                          "specification allows, fires agt_mulred's operand assertion",
+    "ksw_unchecked_records": "a value at its modulus in an unchecked KEYSWITCH table record, "
+                             "which the specification allows, fires agt_mulred's operand "
+                             "assertion",
 }
 
 
