@@ -625,7 +625,7 @@ async def bconv_record_zero(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_US * 2, timeout_unit="us")
 async def intt_n_inv(dut):
-    """INTT inverts NTT exactly whatever the slot's N_INV holds."""
+    """INTT inverts NTT exactly whatever the slot's N_INV holds, and both run in place."""
     env = await start(dut, 34)
     build = env.build
     rng = rng_for(env, 34)
@@ -639,10 +639,12 @@ async def intt_n_inv(dut):
         source = random_limbs(rng, params, 2)
         env.place_limbs(region(base), source)
         env.place_limbs(region(base + 3), random_limbs(rng, params, 2))
+        env.place_limbs(region(base + 4), source)
         await env.write(b.ctx_reg(5, b.CTX_BIND), slot)
         await env.submit(5, [ntt_job(d.OP_NTT, 2, region(base), region(base + 1)),
                              ntt_job(d.OP_INTT, 2, region(base + 1), region(base + 2)),
-                             ntt_job(d.OP_INTT, 2, region(base + 3), region(base + 3))])
+                             ntt_job(d.OP_INTT, 2, region(base + 3), region(base + 3)),
+                             ntt_job(d.OP_NTT, 2, region(base + 4), region(base + 4))])
         await wait_model_idle(env, f"N = 2^{log_n}")
         back = env.memory.read_limbs(region(base + 2), log_n, 2)
         if not np.array_equal(back, source):
