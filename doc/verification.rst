@@ -1287,6 +1287,497 @@ in their long form, with the throughput targets, in ``make tenants``.
 ``make test`` runs the short forms of the small build and the full build's
 fault_containment. large_job_waiting runs only in ``make tenants``.
 
+Interface rules
+~~~~~~~~~~~~~~~
+
+``dv/tests/rules_tests.py`` runs from ``test_top_<build>_rules.py`` on both
+builds. It checks the rules of the Interface specification that no other
+test reaches at the ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it runs
+   * - apb_rules
+     - APB accesses driven by hand. Every access must take at least two wait
+       states. Reads with every PPROT and with PSTRB 0, 0x5 and 0xF, writes
+       with every PPROT, writes with partial strobes (refused), unaligned
+       addresses (read zero with PSLVERR, writes refused), range checks with
+       reserved bits set, constants written with all 64 bits set (kept at
+       36 or 38 bits), WIN_DATA_LO staging only, the PLAIN_T halves, a COMMIT
+       write without bit 0, and COMMIT_DONE and GLOBAL_IRQ_STATUS cleared bit
+       by bit. Then four resets, each with a write set up at the second to the
+       fifth edge after ``rst_ni`` rises, the first of them inside the
+       synchronizer window.
+   * - ring_rules
+     - A ring of eight entries that is disabled, then runs two rounds of six
+       NTT jobs and wraps. Descriptor fetches must be 64 bytes, in order, one
+       at a time (the next AR after the last R beat of the previous one), and
+       the fetch of job n + 3 must come after the last data B of job n. Job
+       n + 1 must not read its source before the status AW of job n, and every
+       job gets exactly one status write. ENABLE is cleared while a job runs.
+       That job ends done, RING_BASE_LO and RING_LOG2 writes meanwhile are
+       refused, and the jobs behind it read nothing for 2000 cycles. TAIL
+       writes of HEAD + 9 and HEAD - 1 fault DOORBELL without PSLVERR. The
+       descriptor behind a FIELD fault must be fetched again after
+       CLEAR_FAULT, and a kill must leave IRQ_STATUS.DONE and FAULT set.
+   * - check_rules
+     - Jobs that fail OPCODE, SLOT, FIELD (every opcode but KEYSWITCH,
+       reserved FLAGS bits, BCONV ranges and overlaps) and ALIGN, each alone.
+       Each may make no request but its descriptor fetch and status write.
+       Then NTT, INTT in place, ADD, MAC, AUTOMORPHISM, RESCALE, MODSWITCH and
+       BCONV on two contexts, with unaligned values and values at or above
+       2^48 in the addresses they do not use, and random values in every
+       ignored table value, in PF_MODE 2 and 1. Every job must end exact,
+       every read must lie inside an operand that the job reads or a ring,
+       and every write inside its destination or a ring.
+   * - intt_n_inv
+     - Slots at N = 2^12 and 2^13 with N_INV 0 and 2^36 - 1. NTT, INTT, and
+       both in place. INTT of the NTT must give back the source.
+   * - commit_rules
+     - The first commit of a slot at the build's largest N, and a later
+       commit with no holding job from 2^12 back to the largest N, must each
+       show on ``global_irq_o`` within N/32 + 200 cycles of the COMMIT
+       write's PREADY, with N the smaller ring degree. While a commit waits
+       for a job, WIN_INDEX writes and every read pass and the shadow writes
+       are refused. The refused WIN_DATA_LO stages nothing.
+   * - same_cycle_writes
+     - A status B held and released at a known cycle, met by one write at
+       each of ten consecutive edges around it. A write of one to
+       IRQ_STATUS.DONE or KILLED must never lose the event (the bit reads set
+       afterwards, or ``ctx_irq_o`` was high in between), and the offsets
+       must include both outcomes. A CTRL write of ENABLE must leave ENABLE
+       clear exactly at the offsets where KILLED stays set, since the Register
+       timing table gives both the same figure. The outcomes are printed as
+       ``SAME_CYCLE`` lines.
+   * - bconv_sliced_destination
+     - A BCONV of 20 source limbs into a destination filled with random
+       values must be exact, and one whose second destination block answers
+       SLVERR on the read-back must end READ with that block in FAULT_ADDR.
+   * - bconv_record_zero
+     - BCONV tables with a record 0 value at its modulus and at 2^36 - 1.
+       The jobs must end done and the next one exact. This is an expected
+       failure on both builds, because agt_mulred's assertion that its
+       operand is reduced stops the simulation.
+   * - ksw_unchecked_records
+     - KEYSWITCH tables with one value at or above its modulus in the
+       unchecked records (D̂_t^-1, (P/p_k)^-1, P^-1 and q_i - 1). Each job must
+       end done and the next one pass the decryption check. This is an
+       expected failure on both builds for the same assertion.
+
+Interface rules and their tests
+-------------------------------
+
+Every rule of the Interface specification that can be seen at the ports or
+the registers is listed below with the tests that check it. Where a rule is
+checked on every access or transfer of every top-level test, the table names
+the checker in ``dv/tests/agt_env.py``: the AXI responders, the order
+monitor, the reset monitor, the status and register comparison, or the
+memory comparison at the end of each test. Unit benches are
+named by unit and test. A rule stated only for software, or one whose outcome
+the specification leaves free, has nothing to check and is left out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 18 40
+
+   * - Rule
+     - Section
+     - Tests
+   * - No AXI valid and no PREADY until the release has passed the
+       synchronizer
+     - Reset
+     - reset monitor, reset_in_traffic, apb_rules
+   * - An APB transfer started in reset completes after it
+     - Reset
+     - reset_in_traffic, apb_rules, agt_csr access_through_reset
+   * - An access in the first cycles after a reset
+     - Reset
+     - apb_rules, agt_cmd reset_mid_traffic, agt_strm reset_in_traffic
+   * - Control registers return to their reset values
+     - Reset
+     - register_map, reset_in_traffic
+   * - Scratchpad contents are never read before they are written
+     - Reset
+     - every top-level test, from random initial state
+   * - Data bursts of 16 beats of 64 bytes at 1 KiB aligned addresses
+     - AXI behaviour
+     - AXI responders
+   * - Port selected by address bits [11:10] in the full build
+     - AXI behaviour
+     - AXI responders
+   * - Descriptor fetches of one beat, status writes of one beat with bytes
+       56 to 63 enabled
+     - AXI behaviour
+     - ring_rules, AXI responders, agt_strm descriptor_fetch_and_status
+   * - lock, cache, prot and qos zero
+     - AXI behaviour
+     - AXI responders
+   * - No two outstanding reads with one ID on a port, write data in AW
+       order, at most 32 read and 32 write bursts per port
+     - AXI behaviour
+     - AXI responders, memory comparison
+   * - A job ends after the B of its last write, and later jobs see its
+       results
+     - AXI behaviour
+     - ring_rules, stale_prefetch, stress_1 to stress_3
+   * - No read of a block while the block's own write waits for its B
+     - AXI behaviour
+     - order monitor, AXI responders, agt_strm read_waits_for_write_response
+   * - Data prefetched before a write is never delivered after it
+     - AXI behaviour
+     - stale_prefetch, agt_strm write_drops_prefetch
+   * - Descriptor fetches and status writes never use prefetched data
+     - AXI behaviour
+     - ring_rules and stale_prefetch, whose rings wrap over rewritten
+       entries
+   * - A prefetch stays inside the operand whose miss started it
+     - AXI behaviour
+     - check_rules, prefetch_key_limbs
+   * - An error on a prefetch faults no job unless a demand read claims it
+     - AXI behaviour
+     - prefetch_key_limbs, agt_strm read_and_write_errors
+   * - SLVERR and DECERR on reads and writes
+     - AXI behaviour
+     - ops_data_errors, read_error_drain, stress_1 to stress_3
+   * - Packed 36-bit limbs, evaluation domain in bit-reversed order
+     - Memory formats
+     - every data test, model tests test_pack_layout and
+       test_ntt_matches_galois
+   * - Ring of 2^k entries at base + 64e, entry i mod 2^k
+     - Descriptor ring
+     - ring_rules, stale_prefetch, doorbell_past_ring
+   * - Descriptors fetched in order, at most two ahead, one fetch at a time
+     - Descriptor ring
+     - ring_rules
+   * - One job of a context at a time
+     - Descriptor ring
+     - ring_rules
+   * - Jobs of different contexts run at once, up to the job slots
+     - Descriptor ring
+     - many_contexts, job_overlap, uc1_rate
+   * - ENABLE clear stops fetch and dispatch, a running job ends
+     - Descriptor ring
+     - ring_rules
+   * - TAIL past the ring faults DOORBELL, keeps TAIL, no PSLVERR
+     - Descriptor ring
+     - ring_rules, doorbell_past_ring, doorbell_job_pending
+   * - Descriptor fields, reserved FLAGS bits give FIELD
+     - Descriptor layout
+     - bad_descriptors, ops_field_faults, check_rules
+   * - Status word (code, cause, epoch, bits 63:32 zero), written once per
+       consumed descriptor
+     - Descriptor layout
+     - status comparison, ring_rules
+   * - Causes OPCODE and SLOT
+     - Descriptor layout
+     - bad_descriptors, check_rules
+   * - Causes FIELD and ALIGN with their address sets
+     - Job checks
+     - bad_descriptors, ops_field_faults, ksw_field_faults,
+       checked_no_workspace, check_rules, agt_cmd opcode_checks
+   * - Cause READ
+     - Descriptor layout
+     - ops_data_errors, read_error_drain, ksw_key_error,
+       bconv_sliced_destination
+   * - Cause WRITE
+     - Descriptor layout
+     - ops_data_errors, ksw_work_write_error
+   * - Cause ECC, however late in the job
+     - Faults and kill
+     - late_ecc_store, late_ecc_units, fault_containment
+   * - Cause BOUNDS
+     - Descriptor layout
+     - fault_containment, ksw_bounds_error
+   * - Causes FETCH and STATUS
+     - Faults and kill
+     - clear_fault_fetch_error, context_fault_timing, status_write_error
+   * - Cause KILL
+     - Faults and kill
+     - kill_contexts, kill_drain, uc3_kill
+   * - Addresses an opcode does not use are ignored
+     - Opcodes
+     - check_rules
+   * - A job that fails a check reads and writes no operand
+     - Job checks
+     - check_rules, checked_no_workspace
+   * - Order of precedence of the checks
+     - Job checks
+     - bad_descriptors, agt_cmd job_check_faults, model test
+       test_fault_precedence
+   * - The job uses the slot's active copy at its dispatch and reports its
+       epoch
+     - Job semantics
+     - mixed_set_refused, short_job_behind_commit, reconfig_under_load
+   * - NTT and INTT, in place
+     - NTT, INTT
+     - every_ring_degree, top_operands, many_contexts, intt_n_inv
+   * - INTT does not depend on N_INV
+     - INTT
+     - intt_n_inv
+   * - ADD, SUB, MUL and MAC, in place and on one polynomial
+     - Element-wise operations
+     - alu_every_degree, alu_wide_and_top
+   * - AUTOMORPHISM in both domains
+     - AUTOMORPHISM
+     - auto_coefficient, auto_evaluation, uc1_rotate
+   * - Ignored table values
+     - Constant tables
+     - check_rules
+   * - RESCALE and MODSWITCH in both domains, in place
+     - RESCALE and MODSWITCH
+     - rescale_both_domains, modswitch_both_domains
+   * - BCONV, one pass and in slices
+     - BCONV
+     - bconv_shapes
+   * - A sliced BCONV needs no initial destination, and a read error on it
+       gives READ
+     - BCONV
+     - bconv_sliced_destination
+   * - BCONV destination overlapping source or table gives FIELD
+     - BCONV
+     - ops_field_faults, check_rules
+   * - BCONV factor at or above p_j gives FIELD with FAULT_ADDR zero
+     - BCONV
+     - factor_bconv, bconv_factor_field
+   * - BCONV record 0 is not checked
+     - BCONV
+     - bconv_record_zero (expected failure)
+   * - KEYSWITCH result, digits of l below Q, key addressed by Q
+     - KEYSWITCH
+     - ksw_digits, ksw_levels, ksw_sliced, uc1_relinearize, uc1_rotate,
+       model test test_key_addressed_by_l_fails
+   * - KEYSWITCH with ADDR2 or ADDR3 equal to ADDR0
+     - KEYSWITCH
+     - ksw_in_place_moddown, ksw_sched_in_place, ksw_rules_kill_in_place
+   * - The workspace needs no initial contents
+     - KEYSWITCH
+     - ksw_review_digits_alone, model tests with a random workspace
+   * - KEYSWITCH conversion factors give FIELD, other records are not
+       checked
+     - KEYSWITCH
+     - factor_keyswitch, ksw_unchecked_records (expected failure)
+   * - KEYSWITCH fits the scratchpad at every shape
+     - KEYSWITCH
+     - ksw_sliced, ksw_largest_dnum1 and 2 (``make ksw-largest``)
+   * - KEYSWITCH field, alignment and overlap checks, no transfer on a
+       failed check
+     - KEYSWITCH
+     - ksw_field_faults, checked_no_workspace, ksw_sched_in_place
+   * - KEYSWITCH WRITE on a workspace store, READ on a key or workspace read
+     - KEYSWITCH
+     - ksw_work_write_error, ksw_key_error, uc3_key_error
+   * - Parameter constants are not checked
+     - Parameter constants
+     - intt_n_inv
+   * - Status write, its B, then HEAD, COMPLETIONS and IRQ_STATUS, with the
+       timing table
+     - Job completion
+     - register_timing, fault_timing, kill_timing, context_fault_timing,
+       first_completion_read
+   * - A job fault records the cause and address and stops fetching, the
+       descriptor counts as consumed
+     - Faults and kill
+     - bad_descriptors, ops_field_faults, ops_data_errors
+   * - A context fault writes no status word, FETCH consumes nothing, STATUS
+       consumes the descriptor
+     - Faults and kill
+     - clear_fault_fetch_error, status_write_error, agt_cmd fetch_errors
+   * - A job running at a FETCH or DOORBELL fault finishes
+     - Faults and kill
+     - doorbell_job_pending, agt_cmd fetch_errors
+   * - DOORBELL recorded within two cycles of the TAIL write
+     - Faults and kill
+     - context_fault_timing
+   * - A fault discards the descriptors fetched ahead, and they are fetched
+       again after CLEAR_FAULT
+     - Faults and kill
+     - ring_rules
+   * - FAULT_ADDR for each cause
+     - Faults and kill
+     - bad_descriptors, ops_field_faults, ops_data_errors,
+       clear_fault_fetch_error, status_write_error
+   * - ECC_UNCORRECTABLE and GLOBAL_IRQ_STATUS.ECC_UNCORRECTABLE
+     - Faults and kill
+     - late_ecc_store, agt_csr write_one_to_clear
+   * - A status write error takes the place of the job's outcome
+     - Faults and kill
+     - status_write_error
+   * - A kill before the job ends replaces a fault, one after it leaves the
+       status word
+     - Faults and kill
+     - kill_drain, stress_1 to stress_3
+   * - Kill drains the job, writes KILLED, clears HEAD, TAIL, the record and
+       ENABLE, sets KILLED and leaves the other IRQ_STATUS bits
+     - Faults and kill
+     - kill_contexts, kill_timing, status_write_error, ring_rules
+   * - Kill of an idle context
+     - Faults and kill
+     - kill_contexts, context_fault_timing, agt_cmd kill_idle_context
+   * - A TAIL write during a kill is refused
+     - Faults and kill
+     - kill_contexts, stress_1 to stress_3
+   * - Last new request within 4 cycles of the kill, a valid AR held
+     - Faults and kill
+     - kill_timing, kill_in_ar_stall, stress_1 to stress_3
+   * - Other contexts are not affected by a fault or a kill
+     - Faults and kill
+     - fault_containment, uc3_kill, uc3_key_error
+   * - Stop time bound
+     - Stop time
+     - stop_bound_bconv, uc3_kill
+   * - An uncommitted slot gives SLOT
+     - Parameter slots
+     - bad_descriptors, check_rules
+   * - While pending, no dispatch on the slot, and dispatched jobs finish on
+       the active copy
+     - Parameter slots
+     - mixed_set_refused, pending_head_of_line, agt_cmd
+       commit_pending_holds_dispatch
+   * - While pending, shadow writes are refused, WIN_INDEX and reads pass
+     - Parameter slots
+     - mixed_set_refused, commit_rules
+   * - Commit within N/32 + 200 cycles of the last holding job's end
+     - Parameter slots
+     - short_job_behind_commit, mixed_set_refused, kill_at_commit
+   * - First commit and a commit with no holding job, timed from COMMIT
+     - Parameter slots
+     - commit_rules
+   * - COMMIT_DONE and GLOBAL_IRQ_STATUS.COMMIT set by a commit
+     - Parameter slots
+     - single_ntt, apb_rules, commit_rules
+   * - The commit does not wait for the holding job's status write
+     - Parameter slots
+     - short_job_behind_commit
+   * - The shadow holds the previous active set after a swap, a COMMIT to a
+       pending slot is ignored
+     - Parameter slots
+     - mixed_set_refused, commit_rules
+   * - A binding change applies from the next dispatch
+     - Parameter slots
+     - ring_degree_switch, agt_cmd bind_at_dispatch
+   * - Kill in the cycle of a commit, kill while a commit is pending
+     - Concurrency
+     - kill_at_commit
+   * - TAIL write and the fetch of the same context
+     - Concurrency
+     - stress_1 to stress_3
+   * - Contexts on a pending slot wait, others are dispatched
+     - Concurrency
+     - pending_head_of_line, agt_cmd commit_pending_holds_dispatch
+   * - The waiting job of a scratchpad partition
+     - Concurrency
+     - large_job_waiting, medium_job_waiting, agt_cmd
+       waiting_job_age_bound and partition_wait_and_capacity
+   * - A transform and the last free job slot
+     - Concurrency
+     - agt_cmd transform_defers_last_slot
+   * - BIND write while the job is in flight
+     - Concurrency
+     - ring_degree_switch, agt_cmd bind_at_dispatch
+   * - An IRQ_STATUS event and its write of one in one cycle
+     - Concurrency
+     - same_cycle_writes
+   * - A fault and CLEAR_FAULT in one cycle
+     - Concurrency
+     - clear_fault_status_b, clear_fault_fetch_error, agt_csr
+       clear_meets_fault, agt_cmd clear_meets_context_fault
+   * - The end of a kill and a CTRL write of ENABLE in one cycle
+     - Concurrency
+     - same_cycle_writes
+   * - A TAIL or RING_BASE write near the end of a kill
+     - Concurrency
+     - stress_1 to stress_3
+   * - Several slots ready to commit together
+     - Concurrency
+     - agt_param proof of ``make formal``, agt_csr same_cycle_commits
+   * - Interrupt lines follow status and enable
+     - Interrupts
+     - register comparison, single_ntt, same_cycle_writes
+   * - Unmapped, read-only and refused accesses, unaligned addresses
+     - Registers
+     - register_map, apb_rules
+   * - PSTRB all ones on writes and ignored on reads, PPROT ignored
+     - Registers
+     - register_map, apb_rules
+   * - Reserved bits, range checks on the field bits only
+     - Registers
+     - apb_rules, register_map, model test test_reserved_bits_ignored
+   * - At least two wait states
+     - Registers
+     - apb_rules
+   * - Constants at their field width, PLAIN_T halves, WIN_DATA staging
+     - Registers
+     - apb_rules, register_map, commit_rules
+   * - Reset values and read-write fields of every register
+     - Registers
+     - register_map
+   * - Write-one-to-clear and the ECC counters cleared by any write
+     - Registers
+     - register_map, apb_rules, single_ntt
+   * - RING_BASE and RING_LOG2 refused while ENABLE or a job is in flight
+     - Registers
+     - register_map, ring_rules
+   * - STATUS.BUSY from dispatch to the status B
+     - Registers
+     - register_timing, kill_timing
+
+Two tests of the table fail on the present RTL and run as strict expected
+failures on both builds. bconv_record_zero and ksw_unchecked_records write a
+table value at or above its modulus into a record that the specification
+leaves unchecked. The specification gives an undefined result with no fault,
+but agt_mulred asserts that its operand is reduced, and the simulation stops.
+
+The following rules have no test that checks them at the ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 18 40
+
+   * - Rule
+     - Section
+     - Reason
+   * - HEAD passing 2^16
+     - Descriptor ring
+     - It takes 65,536 jobs. The doorbell check across the wrap is run with
+       TAIL one behind HEAD (ring_rules).
+   * - COMPLETIONS wrapping at 2^32, EPOCH wrapping at 2^16, ECC counters
+       saturating
+     - Registers
+     - They take 2^32 jobs, 65,536 commits or 2^32 scratchpad errors.
+   * - CAPACITY
+     - Job checks
+     - No descriptor reaches it at any ring degree. agt_cmd
+       partition_wait_and_capacity and the model tests check the rule.
+   * - Corrected scratchpad words counted in ECC_CORRECTED
+     - Faults and kill
+     - The testbench hook flips two bits only. agt_spad ecc_injection and
+       agt_csr write_one_to_clear check the count.
+   * - An uncorrectable word read for a job slot with no job recorded only in
+       the global registers
+     - Faults and kill
+     - The testbench hook arms on the reads of a job.
+   * - Every dispatched job, including one that fails its checks, holds its
+       slot until it ends
+     - Faults and kill
+     - A job that fails its checks ends within a few cycles of its dispatch,
+       so no register read or commit can be placed inside it.
+   * - Descriptor fetches answered in request order, a FETCH fault recorded
+       after the earlier fetches are answered
+     - Faults and kill
+     - No test fails two contexts' fetches in a known order. The stress tests
+       fail fetches of several contexts at random.
+   * - Each register figure grows by one cycle for every event of another
+       context in the same cycle
+     - Job completion
+     - No top-level test places events of two contexts in one cycle.
+       agt_csr context_events runs back-to-back events of two contexts.
+   * - Reduced build BUILD0 and BUILD1
+     - Ports
+     - The reduced build has no top-level test in ``make test``.
+
 Design review rows
 ------------------
 
