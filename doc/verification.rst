@@ -1366,6 +1366,15 @@ test reaches at the ports.
        unchecked records (D̂_t^-1, (P/p_k)^-1, P^-1 and q_i - 1). Each job must
        end done and the next one pass the decryption check. This is an
        expected failure on both builds for the same assertion.
+   * - event_order
+     - A job's status B and another context's failing descriptor fetch,
+       held and released at distances from 2 before to 2 after. The Register
+       timing table puts every FETCH figure one cycle after the status B
+       figure, so the two events are recorded in one cycle when the error
+       beat comes one edge before the B. The FETCH fault is recorded first.
+       Its first edge sampling ``ctx_irq_o`` high must stay 4 after the beat,
+       and the job end's must be 3 after its B, or 4 when the two are
+       recorded together. The figures are printed as ``EVENT_ORDER`` lines.
 
 Interface rules and their tests
 -------------------------------
@@ -1577,6 +1586,10 @@ the specification leaves free, has nothing to check and is left out.
      - Job completion
      - register_timing, fault_timing, kill_timing, context_fault_timing,
        first_completion_read
+   * - One context event recorded per cycle, in the order of the
+       specification, each figure one cycle later per event ahead of it
+     - Job completion
+     - event_order, agt_csr context_events
    * - A job fault records the cause and address and stops fetching, the
        descriptor counts as consumed
      - Faults and kill
@@ -1769,11 +1782,6 @@ The following rules have no test that checks them at the ports.
      - Faults and kill
      - No test fails two contexts' fetches in a known order. The stress tests
        fail fetches of several contexts at random.
-   * - Each register figure grows by one cycle for every event of another
-       context in the same cycle
-     - Job completion
-     - No top-level test places events of two contexts in one cycle.
-       agt_csr context_events runs back-to-back events of two contexts.
    * - Reduced build BUILD0 and BUILD1
      - Ports
      - The reduced build has no top-level test in ``make test``.

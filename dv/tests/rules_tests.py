@@ -952,3 +952,85 @@ async def ksw_unchecked_records(dut):
     import ksw_tests
 
     await run_whole_plan(dut, 39, ksw_unchecked_plan, ksw_tests.phase_cycles)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def event_order(dut):
+    """A FETCH fault and another context's job end recorded in one cycle.
+
+    A job's status B and another context's failing descriptor fetch are held
+    and released at several distances. The Register timing table puts every
+    FETCH figure one cycle after the status B figure, so the two events are
+    recorded in one cycle when the error beat comes one edge before the B.
+    The FETCH fault is recorded first, so its first edge sampling ctx_irq_o
+    high must stay 4 after the error beat, and the job end's must be 3 after
+    its B, or 4 when the two are recorded together.
+    """
+    from agt_env import RESP_SLVERR, Hold
+    from timing_tests import B_IRQ_LINE, FETCH_IRQ_LINE, Ports
+
+    env = await start(dut, 40, AxiProfile())
+    ports = Ports(env)
+    build = env.build
+    rng = rng_for(env, 40)
+    params = params_for(build, 12, 1)
+    await ready_slot(env, 0, params)
+    env.place_limbs(region(0), random_limbs(rng, params, 1))
+    ender, fetcher = 1, 2
+    await env.setup_ring(ender, ring_base(ender), log2=4, bind=0, irq_enable=b.IRQ_DONE)
+    await env.setup_ring(fetcher, ring_base(fetcher), log2=4, bind=0, irq_enable=b.IRQ_FAULT)
+    met = set()
+    for delta in (-1, 0, 1, -2, -1, 2, -1):
+        context = env.model.contexts[ender]
+        status = context.entry_address(context.tail) + d.STATUS_OFFSET
+        status_hold = Hold(status, status + 8, count=1)
+        env.write_holds.append(status_hold)
+        entry = env.model.contexts[fetcher].entry_address(env.model.contexts[fetcher].tail)
+        fetch_hold = Hold(entry, entry + d.DESC_BYTES, resp=RESP_SLVERR, count=1)
+        env.read_holds.append(fetch_hold)
+        await env.submit(ender, [ntt_job(d.OP_NTT, 1, region(0), region(1))])
+        for _ in range(JOB_CYCLES):
+            if status_hold.taken:
+                break
+            await ClockCycles(dut.clk_i, 1)
+        await env.submit(fetcher, [ntt_job(d.OP_NTT, 1, region(0), region(2))])
+        for _ in range(JOB_CYCLES):
+            if fetch_hold.taken:
+                break
+            await ClockCycles(dut.clk_i, 1)
+        if not status_hold.taken or not fetch_hold.taken:
+            raise AssertionError(f"held transfers not seen: status {status_hold.taken}, "
+                                 f"fetch {fetch_hold.taken}")
+        release = env.cycle + 20
+        status_hold.release(release)
+        fetch_hold.release(release + delta)
+        await ClockCycles(dut.clk_i, 60)
+        env.model.fetch_error(fetcher)
+        b_edge = next((cycle for cycle, _, _ in ports.b if cycle >= release), None)
+        r_edge = next((cycle for cycle in ports.r_errors if cycle >= release + delta), None)
+        end_rise = ports.irq_rise(ender, release - 1)
+        fetch_rise = ports.irq_rise(fetcher, release - 1)
+        if None in (b_edge, r_edge, end_rise, fetch_rise):
+            raise AssertionError(f"B {b_edge}, error beat {r_edge}, lines {end_rise} "
+                                 f"{fetch_rise}")
+        same = r_edge + FETCH_IRQ_LINE == b_edge + B_IRQ_LINE
+        met.add(same)
+        print(f"EVENT_ORDER error beat {r_edge - b_edge:+d} from the B, job end line "
+              f"{end_rise - b_edge}, FETCH line {fetch_rise - r_edge}")
+        if end_rise - b_edge != B_IRQ_LINE + int(same):
+            env.error(f"error beat {r_edge - b_edge:+d} from the B: the job end's line came "
+                      f"{end_rise - b_edge} after its B, expected {B_IRQ_LINE + int(same)}")
+        if fetch_rise - r_edge != FETCH_IRQ_LINE:
+            env.error(f"error beat {r_edge - b_edge:+d} from the B: the FETCH fault's line came "
+                      f"{fetch_rise - r_edge} after the beat, expected {FETCH_IRQ_LINE}")
+        env.write_holds.remove(status_hold)
+        env.read_holds.remove(fetch_hold)
+        await env.write(b.ctx_reg(ender, b.CTX_IRQ_STATUS), b.IRQ_DONE)
+        await env.write(b.ctx_reg(fetcher, b.CTX_IRQ_STATUS), b.IRQ_FAULT)
+        await env.write(b.ctx_reg(fetcher, b.CTX_CTRL), b.CTRL_ENABLE | b.CTRL_CLEAR_FAULT)
+        await env.wait_idle(JOB_CYCLES)
+        await env.write(b.ctx_reg(fetcher, b.CTX_IRQ_STATUS), b.IRQ_DONE)
+        ports.irq.clear()
+    if met != {True, False}:
+        env.error(f"the two events recorded in one cycle: {sorted(met)} only")
+    await env.finish()

@@ -7,7 +7,7 @@ import top_runner
 BUILD = "full"
 TESTS = ["apb_rules", "ring_rules", "check_rules", "intt_n_inv", "commit_rules",
          "same_cycle_writes", "bconv_record_zero", "bconv_sliced_destination",
-         "ksw_unchecked_records"]
+         "ksw_unchecked_records", "event_order"]
 
 # Tests that fail on the present RTL, with the reason
 KNOWN_ISSUES = {
