@@ -27,7 +27,7 @@ PYTEST := python3 -m pytest -ra
 need = command -v $(1) >/dev/null || { echo "error: $(1) is not installed or not on PATH" >&2; exit 1; }
 need_python = python3 -c 'import $(1)' 2>/dev/null || { echo "error: python3 lacks $(1); install dv/requirements.txt" >&2; exit 1; }
 
-.PHONY: all ci lint elab test test-long coverage ksw-long ops-long full-long unit-long mutants mutants-all mutants-ci formal model synth synth-unit ntt-rate alu-rate strm-rate tenants ksw-budget ksw-rate ksw-largest format format-check clean uc1-rate netlist-check pnr pnr-plan pnr-unit comb-ports \
+.PHONY: all ci lint elab test test-long coverage ksw-long ops-long full-long unit-long mutants mutants-all mutants-ci formal model synth synth-unit ntt-rate alu-rate strm-rate tenants rules-long ksw-budget ksw-rate ksw-largest format format-check clean uc1-rate netlist-check pnr pnr-plan pnr-unit comb-ports \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -96,8 +96,9 @@ test:
 	$(PYTEST) $(PYTEST_DIST) $(PER_LANDING) --junitxml=$(BUILD)/test/results.xml dv
 
 # Every long form of make test: the tests that dv/conftest.py marks long and
-# the ones that AGT_KSW_LONG=1 and AGT_TENANTS=1 add, by their own targets
-test-long: ksw-long ops-long full-long unit-long tenants strm-rate
+# the ones that AGT_KSW_LONG=1, AGT_TENANTS=1 and AGT_RULES_LONG=1 add, by their own
+# targets
+test-long: ksw-long ops-long full-long unit-long tenants strm-rate rules-long
 
 ksw-long:
 	$(need_test_tools)
@@ -127,6 +128,11 @@ ops-long:
 	$(need_test_tools)
 	$(PYTEST) $(PYTEST_DIST) dv/tests/test_top_full_ops_auto.py dv/tests/test_top_full_ops_conv.py \
 		dv/tests/test_top_full_ops_alu.py dv/tests/test_top_full_ops_faults.py
+
+# The full build's Interface rule tests that CI leaves to the small build
+rules-long:
+	$(need_test_tools)
+	AGT_RULES_LONG=1 $(PYTEST) $(PYTEST_DIST) dv/tests/test_top_full_rules.py
 
 # Coverage. The per-landing set runs once on builds with line, branch and
 # cover property coverage, so make coverage also stands in for make test. A

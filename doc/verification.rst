@@ -246,9 +246,12 @@ run every unit of the full build.
        KEYSWITCH rules bench
    * - ``make tenants``
      - the tenant tests with their throughput targets (``AGT_TENANTS=1``)
+   * - ``make rules-long``
+     - the full build's Interface rule tests that CI leaves to the small
+       build (``AGT_RULES_LONG=1``)
    * - ``make test-long``
-     - ``ksw-long``, ``ops-long``, ``full-long``, ``unit-long``, ``tenants``
-       and ``strm-rate``
+     - ``ksw-long``, ``ops-long``, ``full-long``, ``unit-long``, ``tenants``,
+       ``strm-rate`` and ``rules-long``
    * - ``make ntt-rate``, ``make alu-rate``, ``make strm-rate``, ``make
        ksw-rate``, ``make uc1-rate``
      - the rate measurements
@@ -1290,9 +1293,11 @@ fault_containment. large_job_waiting runs only in ``make tenants``.
 Interface rules
 ~~~~~~~~~~~~~~~
 
-``dv/tests/rules_tests.py`` runs from ``test_top_<build>_rules.py`` on both
-builds. It checks the rules of the Interface specification that no other
-test reaches at the ports.
+``dv/tests/rules_tests.py`` runs from ``test_top_<build>_rules.py``. It checks
+the rules of the Interface specification that no other test reaches at the
+ports. The small build runs every test in ``make test``. The full build runs
+apb_rules, ring_rules and event_order there, and the others in ``make
+rules-long``.
 
 .. list-table::
    :header-rows: 1
@@ -1738,7 +1743,7 @@ the specification leaves free, has nothing to check and is left out.
      - register_timing, kill_timing
 
 Two tests of the table fail on the present RTL and run as strict expected
-failures on both builds. bconv_record_zero and ksw_unchecked_records write a
+failures on both builds (the full build's in ``make rules-long``). bconv_record_zero and ksw_unchecked_records write a
 table value at or above its modulus into a record that the specification
 leaves unchecked. The specification gives an undefined result with no fault,
 but agt_mulred asserts that its operand is reduced, and the simulation stops.
@@ -2631,6 +2636,12 @@ These tests run only under their own make targets.
      - the same tests on the small build, and late_ecc_store, factor_bconv,
        top_operands and ring_degree_switch of the full build
      - ``make full-long``
+   * - check_rules, intt_n_inv, commit_rules, same_cycle_writes,
+       bconv_sliced_destination and the two expected failures of the
+       Interface rule tests on the full build
+     - the same tests on the small build, and apb_rules, ring_rules and
+       event_order on the full build
+     - ``make rules-long``
    * - The full build's unit benches other than agt_strm, agt_strm_share and
        agt_cmd, its narrow agt_cmd bench, its agt_ntt review cases, and
        test_ksw_unit and test_ksw_plan of the full build and the small

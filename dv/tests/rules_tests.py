@@ -873,13 +873,12 @@ def bconv_destination_plan(build):
         return descriptor(d.OP_BCONV, limbs, source, table, destination, galois=galois,
                           alpha=outputs)
 
-    builder.new_phase({VICTIM: slot, OTHER: slot})
+    builder.new_phase({VICTIM: slot})
     destination = builder.place(builder.rng.integers(0, 1 << 36, (outputs, size),
                                                      dtype=np.uint64))
     builder.add(VICTIM, job(destination),
                 check=check_bconv(params, values, destination, 0, limbs, outputs),
                 name="bconv_garbage_destination")
-    background(builder, params, OTHER, 2)
 
     failing = builder.reserve(12, outputs)
     block = failing + 2048
