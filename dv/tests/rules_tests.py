@@ -16,10 +16,10 @@ JOB_CYCLES = 60000
 QUIET_CYCLES = 2000
 APB_TIMEOUT = 2000
 
-# Every access takes at least two wait states (Interface specification, Registers)
+# Fewest wait states of a register access
 MIN_WAIT_STATES = 2
 
-# Fetch window of a context: the job it runs and two ahead (Descriptor ring)
+# Descriptors a context may fetch ahead of the job it runs
 FETCH_AHEAD = 2
 
 GARBAGE = (0xFFFF_FFFF_FFFF_FFFF, 0x0001_2345_6789_ABC1, 1 << 48, 0x3F)
