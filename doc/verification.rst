@@ -1363,14 +1363,12 @@ rules-long``.
        SLVERR on the read-back must end READ with that block in FAULT_ADDR.
    * - bconv_record_zero
      - BCONV tables with a record 0 value at its modulus and at 2^36 - 1.
-       The jobs must end done and the next one exact. This is an expected
-       failure on both builds, because agt_mulred's assertion that its
-       operand is reduced stops the simulation.
+       The jobs must end done and the next one exact, with every assertion
+       of the design on.
    * - ksw_unchecked_records
      - KEYSWITCH tables with one value at or above its modulus in the
        unchecked records (D̂_t^-1, (P/p_k)^-1, P^-1 and q_i - 1). Each job must
-       end done and the next one pass the decryption check. This is an
-       expected failure on both builds for the same assertion.
+       end done and the next one pass the decryption check.
    * - event_order
      - A job's status B and another context's failing descriptor fetch,
        held and released at distances from 2 before to 2 after. The Register
@@ -1558,7 +1556,7 @@ the specification leaves free, has nothing to check and is left out.
      - factor_bconv, bconv_factor_field
    * - BCONV record 0 is not checked
      - BCONV
-     - bconv_record_zero (expected failure)
+     - bconv_record_zero
    * - KEYSWITCH result, digits of l below Q, key addressed by Q
      - KEYSWITCH
      - ksw_digits, ksw_levels, ksw_sliced, uc1_relinearize, uc1_rotate,
@@ -1572,7 +1570,7 @@ the specification leaves free, has nothing to check and is left out.
    * - KEYSWITCH conversion factors give FIELD, other records are not
        checked
      - KEYSWITCH
-     - factor_keyswitch, ksw_unchecked_records (expected failure)
+     - factor_keyswitch, ksw_unchecked_records
    * - KEYSWITCH fits the scratchpad at every shape
      - KEYSWITCH
      - ksw_sliced, ksw_largest_dnum1 and 2 (``make ksw-largest``)
@@ -1742,11 +1740,10 @@ the specification leaves free, has nothing to check and is left out.
      - Registers
      - register_timing, kill_timing
 
-Two tests of the table fail on the present RTL and run as strict expected
-failures on both builds (the full build's in ``make rules-long``). bconv_record_zero and ksw_unchecked_records write a
-table value at or above its modulus into a record that the specification
-leaves unchecked. The specification gives an undefined result with no fault,
-but agt_mulred asserts that its operand is reduced, and the simulation stops.
+The element-wise lanes check their Barrett operands only for subops whose
+table constants are reduced, because bconv_record_zero and
+ksw_unchecked_records send a constant at or above its modulus that the
+specification leaves unchecked.
 
 The following rules have no test that checks them at the ports.
 

@@ -167,8 +167,9 @@ module agt_alu_lanes
   assign first_side.addend = addend2_q;
 
   agt_mulred #(
-      .LANES (LANES),
-      .side_t(first_side_t)
+      .LANES         (LANES),
+      .side_t        (first_side_t),
+      .CHECK_OPERANDS(1'b0)
   ) u_first (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -226,7 +227,8 @@ module agt_alu_lanes
 
   // Second multiply
   agt_mulred #(
-      .LANES(LANES)
+      .LANES         (LANES),
+      .CHECK_OPERANDS(1'b0)
   ) u_second (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -243,18 +245,47 @@ module agt_alu_lanes
   );
 
 `ifndef SYNTHESIS
+  // A table constant at or above q gives an undefined result without a fault,
+  // so the operand checks hold only for subops whose constants are reduced
+  logic consts_reduced;
+  // Stage 2 is two cycles after the input, stage 3 eleven, past the first multiply
+  logic [10:0] consts_reduced_q;
   logic operands_reduced;
+  logic second_reduced;
 
   always_comb begin
-    operands_reduced = 1'b1;
-    for (int unsigned l = 0; l < LANES; l++) begin
-      operands_reduced = operands_reduced && (sum2_q[l] < late2_q.q)
-          && (factor2_q[l] < late2_q.q) && (addend2_q[l] < late2_q.q);
+    logic [2:0] used;
+    unique case (arith_i.op)
+      ALU_RESCALE, ALU_MULC: used = 3'b001;
+      ALU_ADDC, ALU_RED:     used = 3'b010;
+      ALU_MULADDC:           used = 3'b110;
+      ALU_MODSWITCH:         used = 3'b101;
+      default:               used = 3'b000;
+    endcase
+    consts_reduced = 1'b1;
+    for (int unsigned k = 0; k < 3; k++) begin
+      consts_reduced = consts_reduced && (!used[k] || arith_i.consts[k] < arith_i.q);
     end
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid2_q |-> operands_reduced)
+  always_ff @(posedge clk_i) begin
+    consts_reduced_q <= {consts_reduced_q[9:0], consts_reduced};
+  end
+
+  always_comb begin
+    operands_reduced = 1'b1;
+    second_reduced   = (factor3_q < q3_q);
+    for (int unsigned l = 0; l < LANES; l++) begin
+      operands_reduced = operands_reduced && (sum2_q[l] < late2_q.q)
+          && (factor2_q[l] < late2_q.q) && (addend2_q[l] < late2_q.q);
+      second_reduced = second_reduced && (sum3_q[l] < q3_q);
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid2_q && consts_reduced_q[1] |-> operands_reduced)
   else $error("agt_alu_lanes operand not reduced after the second add");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid3_q && consts_reduced_q[10] |-> second_reduced)
+  else $error("agt_alu_lanes operand not reduced before the second multiply");
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> arith_i.op <= ALU_MODSWITCH)
   else $error("agt_alu_lanes unknown subop");
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> arith_i.qbits >= QBITS_W'(18))

@@ -11,6 +11,9 @@ module agt_mulred
 #(
     parameter int unsigned LANES = 1,
     parameter type side_t = logic,
+    // Clear where the specification lets an operand reach q, as in the
+    // unchecked table records of the element-wise unit
+    parameter bit CHECK_OPERANDS = 1'b1,
     localparam int unsigned QBITS_W = $clog2(COEF_W + 1)
 ) (
     input  logic                    clk_i,
@@ -178,6 +181,7 @@ module agt_mulred
   else $error("agt_mulred bit length does not match the modulus");
   logic inputs_reduced;
   logic outputs_reduced;
+  logic [STAGES-1:0] reduced_q;
 
   always_comb begin
     inputs_reduced  = 1'b1;
@@ -188,9 +192,16 @@ module agt_mulred
     end
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> inputs_reduced)
-  else $error("agt_mulred operand not reduced");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> outputs_reduced)
+  // Results are bounded only for reduced operands
+  always_ff @(posedge clk_i) begin
+    reduced_q <= {reduced_q[STAGES-2:0], inputs_reduced};
+  end
+
+  if (CHECK_OPERANDS) begin : g_operand_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> inputs_reduced)
+    else $error("agt_mulred operand not reduced");
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o && reduced_q[STAGES-1] |-> outputs_reduced)
   else $error("agt_mulred result not reduced");
 `endif
 
