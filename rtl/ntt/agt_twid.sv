@@ -33,7 +33,7 @@ module agt_twid
   localparam int unsigned DERIVE_LANES = DERIVE_OWN_LANES ? LANES - PRODUCT_LANES - 1 : 1;
   localparam int unsigned BULK_LANES = DERIVE_OWN_LANES ? PRODUCT_LANES : PRODUCT_LANES - 1;
   localparam int unsigned SET_DEPTH = 12;
-  localparam int unsigned MUL_LATENCY = 8;
+  localparam int unsigned LANE_LATENCY = 9;
   localparam int unsigned PARITIES = TWID_PARITIES;
   localparam int unsigned CHUNK_W = $clog2(CHUNKS + 1);
   localparam int unsigned CHUNK_ROW_W = $clog2(CHUNKS);
@@ -81,6 +81,11 @@ module agt_twid
   limb_ctx_t [LANES-1:0] lane_slot;
   agt_coef_t [LANES-1:0] lane_a;
   agt_coef_t [LANES-1:0] lane_b;
+  logic [LANES-1:0] lane_valid_q;
+  twid_side_t [LANES-1:0] lane_side_q;
+  limb_ctx_t [LANES-1:0] lane_slot_q;
+  agt_coef_t [LANES-1:0] lane_a_q;
+  agt_coef_t [LANES-1:0] lane_b_q;
   logic [LANES-1:0] lane_out_valid;
   twid_side_t [LANES-1:0] lane_out_side;
   agt_coef_t [LANES-1:0] lane_out;
@@ -92,13 +97,13 @@ module agt_twid
     ) u_mulred (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .valid_i(lane_valid[l]),
-        .side_i (lane_side[l]),
-        .q_i    (limb_q[lane_slot[l]].q),
-        .mu_i   (limb_q[lane_slot[l]].mu),
-        .qbits_i(limb_q[lane_slot[l]].qbits),
-        .a_i    (lane_a[l]),
-        .b_i    (lane_b[l]),
+        .valid_i(lane_valid_q[l]),
+        .side_i (lane_side_q[l]),
+        .q_i    (limb_q[lane_slot_q[l]].q),
+        .mu_i   (limb_q[lane_slot_q[l]].mu),
+        .qbits_i(limb_q[lane_slot_q[l]].qbits),
+        .a_i    (lane_a_q[l]),
+        .b_i    (lane_b_q[l]),
         .valid_o(lane_out_valid[l]),
         .side_o (lane_out_side[l]),
         .r_o    (lane_out[l])
@@ -464,6 +469,25 @@ module agt_twid
     end
   end
 
+  // The lanes multiply straight from their ports, which leaves no room for
+  // the operand selects in the same cycle, so every lane takes its operands
+  // from a register. Lane work is still arbitrated here, a cycle before it
+  // enters the lane, and every result comes back LANE_LATENCY cycles after it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_valid_q <= '0;
+    end else begin
+      lane_valid_q <= lane_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    lane_side_q <= lane_side;
+    lane_slot_q <= lane_slot;
+    lane_a_q <= lane_a;
+    lane_b_q <= lane_b;
+  end
+
   assign bulk_free = (gen_state_q != GEN_RUN);
 
   // A borrowed lane is free when the chunk leaves it idle
@@ -473,9 +497,9 @@ module agt_twid
   // ---------------------------------------------------------------------------
   // Set assembly and queue
 
-  logic [MUL_LATENCY-1:0] chunk_valid_q;
-  logic [MUL_LATENCY-1:0][CHUNK_W-1:0] chunk_index_q;
-  logic [MUL_LATENCY-1:0] chunk_last_q;
+  logic [LANE_LATENCY-1:0] chunk_valid_q;
+  logic [LANE_LATENCY-1:0][CHUNK_W-1:0] chunk_index_q;
+  logic [LANE_LATENCY-1:0] chunk_last_q;
   set_t set_stage_q;
   logic set_complete_q;
 
@@ -486,9 +510,9 @@ module agt_twid
       set_complete_q <= 1'b0;
       sets_in_flight_q <= '0;
     end else begin
-      chunk_valid_q <= {chunk_valid_q[MUL_LATENCY-2:0], gen_issue};
-      chunk_last_q <= {chunk_last_q[MUL_LATENCY-2:0], gen_block_end};
-      set_complete_q <= chunk_valid_q[MUL_LATENCY-1] && chunk_last_q[MUL_LATENCY-1];
+      chunk_valid_q <= {chunk_valid_q[LANE_LATENCY-2:0], gen_issue};
+      chunk_last_q <= {chunk_last_q[LANE_LATENCY-2:0], gen_block_end};
+      set_complete_q <= chunk_valid_q[LANE_LATENCY-1] && chunk_last_q[LANE_LATENCY-1];
       sets_in_flight_q <= sets_in_flight_q + $bits(
           sets_in_flight_q
       )'(gen_block_end) - $bits(
@@ -498,11 +522,11 @@ module agt_twid
   end
 
   always_ff @(posedge clk_i) begin
-    chunk_index_q <= {chunk_index_q[MUL_LATENCY-2:0], gen_chunk_q};
-    if (chunk_valid_q[MUL_LATENCY-1]) begin
+    chunk_index_q <= {chunk_index_q[LANE_LATENCY-2:0], gen_chunk_q};
+    if (chunk_valid_q[LANE_LATENCY-1]) begin
       for (int unsigned l = 0; l < PRODUCT_LANES; l++) begin
         for (int unsigned c = 0; c < CHUNKS; c++) begin
-          if (chunk_index_q[MUL_LATENCY-1] == CHUNK_W'(c) && c * PRODUCT_LANES + l < SET_COEFS
+          if (chunk_index_q[LANE_LATENCY-1] == CHUNK_W'(c) && c * PRODUCT_LANES + l < SET_COEFS
               && lane_out_side[l].op == TWID_SET) begin
             set_stage_q[c*PRODUCT_LANES+l] <= lane_out[l];
           end
@@ -607,6 +631,19 @@ module agt_twid
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    gen_state_q == GEN_RUN |-> table_ready[gen_slot_q])
   else $error("agt_twid sets from a table still building");
+  for (genvar l = 0; l < LANES; l++) begin : g_lane_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     lane_valid[l] |-> slot_busy_q[lane_slot[l]])
+    else $error("agt_twid lane work for a slot without a limb");
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   chunk_valid_q[LANE_LATENCY-1] |-> lane_out_valid[0]
+                                                   && lane_out_side[0].op == TWID_SET)
+  else $error("agt_twid chunk taken from the lanes out of step");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lane_out_valid[0] && lane_out_side[0].op == TWID_SET
+                   |-> chunk_valid_q[LANE_LATENCY-1])
+  else $error("agt_twid set products back without their chunk");
 `endif
 
 endmodule

@@ -118,7 +118,7 @@ module agt_twid_derive
   // Squares go first on lane 0, one per limb at a time because each needs the
   // last, the limb of the table being built first. A square coming back
   // issues the next one of its limb in the same cycle, so the chain of the
-  // first limb, which nothing else hides, takes eight cycles a step.
+  // first limb, which nothing else hides, takes a lane's nine cycles a step.
   always_comb begin
     square_issue = 1'b0;
     square_slot  = pre_slot_q;

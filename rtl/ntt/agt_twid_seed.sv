@@ -201,6 +201,30 @@ module agt_twid_seed
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    result_valid_i |-> seed_outstanding_q[result_index_i[1:0]] != '0)
   else $error("agt_twid_seed result with none outstanding");
+
+  // Products out on the lane, by parity and lap. The a^7 products read a^3
+  // without a wait, which holds only while 2P cycles cover the lane latency.
+  logic [PARITIES-1:0][L-1:0] factor_out_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      factor_out_q <= '0;
+    end else begin
+      if (result_valid_i) begin
+        factor_out_q[result_index_i[1:0]][result_index_i[4:2]] <= 1'b0;
+      end
+      if (seed_issue) begin
+        factor_out_q[seed_target][seed_k_q] <= 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   seed_state_q == SEED_INIT && seed_phase_q == 2'd3 |-> !factor_out_q[1][seed_k_q])
+  else $error("agt_twid_seed a^7 issued before its a^3 is back");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   seed_state_q == SEED_STEP |-> !factor_out_q[seed_parity_q][seed_k_q])
+  else $error("agt_twid_seed step issued before the factor it steps is back");
 `endif
 
 endmodule
