@@ -939,14 +939,20 @@ while the register timing of the Interface specification was measured.
        lookup behind a write's AW (-164 ps), the key-switch thread pick
        (-262 ps) and the partial-open flag into the opening mux (-146 ps).
        After clock tree synthesis every output also lost the insertion
-       delay.
+       delay. The twiddle unit's seed and derivation operands fed the
+       Barrett lanes' first multiply within the cycle, and missed the lane's
+       need by up to 295 ps (seed) and 759 ps (derivation), because
+       agt_twid timed the lanes as register shells.
      - medium
      - The cap sum lands in a register plus the cap opened in the cycle
        before, lookup holds in an AW's cycle, the thread pick works by ring
        groups, and the partial flag is registered from the next state (the
        last two cycle-identical, checked by assertions). Output delays are
-       counted from a register's clock pin like the inputs.
+       counted from a register's clock pin like the inputs. Every twiddle
+       lane takes its operands, valid bit, side-band and slot from a
+       register in agt_twid, and set assembly waits the extra cycle.
      - agt_strm_share unit test (both builds), the read port proof, agt_strm
        unit tests, the agt_cmd and key-switch unit tests, and ``syn/run.sh``
-       on each design. agt_twid's lane operands still miss (README, Known
-       issues).
+       on each design. For the twiddle lanes, the agt_ntt unit tests (both
+       builds), ``make ntt-rate``, and ``syn/run.sh`` on agt_twid_seed and
+       agt_twid_derive in both builds.

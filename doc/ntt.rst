@@ -195,6 +195,11 @@ Derivation    3 / shared   ``agt_twid_derive``   squares ``psi^(2^j)`` and the
                                                  lane table ``T``
 ============  ===========  ====================  ================================
 
+Each Barrett lane of ``agt_twid`` takes its operands, valid bit, side-band
+and limb slot from a register. The lane multiplies straight from its ports,
+so we choose the lane's work one cycle and hand it over the next, and a
+product is back nine cycles after it was chosen.
+
 A full row set takes 8 chunks of 32 products and a small one 6 chunks of 11,
 so a set is ready every ``L`` cycles, the rate of a ring running only row
 blocks. Every block of one ``x`` has the same set, so we make it once and
@@ -218,15 +223,20 @@ the RAM takes the same 200 register files at a depth of 12 as at 4.
 The seed lane loads the factors of ``x = 0`` for every lap in the cycle a
 pass starts, and then forms ``a_k^3``, ``a_k^5`` and ``a_k^7``. Each of these
 parities can be used as soon as its own products are back, so the second
-block of a row pass waits for one round of products and not for all three.
+block of a row pass waits for one round of products and not for all three. The
+``a_k^7`` products take ``a_k^3`` without waiting for it. Only a pass with
+``h`` above 0 forms them, and such a pass has ``P = L`` laps, so the
+``a_k^7`` of a lap is chosen ``2L`` cycles (12 or 16) after its ``a_k^3``,
+which is back and written ten cycles after it was chosen. An assertion in
+``agt_twid_seed`` checks it.
 
 The derivation works per limb, with one table slot per limb context. The
 squares form a chain of ``n`` products on the first derivation lane, each
 waiting for the one before. The chains of every limb taken run side by side
 on that lane, one square in flight per limb, so the chain of the next limb
 is done by the time its table is started. A square that comes back issues
-the next square of its limb in the same cycle, so a step takes the
-multiplier's eight cycles. This matters only for the first limb of a run,
+the next square of its limb in the same cycle, so a step takes a lane's
+nine cycles. This matters only for the first limb of a run,
 whose chain nothing else hides. The powers ``P[j] = Psi^j`` behind
 the lane table (``T[m] = P[brv(m)]``) are made one limb at a time, in index
 order, as ``P[2^r + e] = P[e] x Psi^(2^r)``, starting from ``P[0]`` equal to
@@ -352,12 +362,13 @@ Twiddle lane (``agt_mulred``)      3039 um2    +612 ps
 The butterfly lane's worst path runs from an input through the inverse sum
 stage, which holds three 37-bit sums and a selection.
 
-``agt_twid`` of the full build, synthesized whole with its Barrett lanes
-boxed (``syn/run.sh agt_twid full``), has +1,048 ps of slack at the slow
-corner. Its worst path runs from the derivation's slot register
-through the issue chain of the table entries to the operand of a derivation
-lane. As in every run with boxed lanes, the lane's own first product stage
-after that operand is timed only in the lane's run.
+``agt_twid`` of the full build, synthesized with its Barrett lanes, seed and
+derivation boxed
+(``SYN_BLACK_BOXES="agt_twid_seed* agt_twid_derive*" syn/run.sh agt_twid full``),
+has +420.2 ps of slack at the slow corner, on the pass order output. The
+lanes take their operands from registers, so a lane's first product stage
+has a cycle of its own and is timed in the lane's run. The seed and the
+derivation are timed in runs of their own (Synthesis and timing).
 
 Limits
 ------
@@ -380,9 +391,14 @@ Other                                       0            6
 Run length in cycles                        1,802        1,843
 ==========================================  ===========  ===========
 
+The counts in this table and below were taken before the lanes took their
+operands from registers. That stage adds a cycle to every square, so about
+11 cycles to the first limb's tables at ``N = 2^12``, and the rates of
+``make ntt-rate`` at this degree moved by less than half a point.
+
 The first limb cannot start sooner than its root squares allow. The last
 round of its table needs ``psi^(2^(n-1))``, the end of a chain of ``n - 1``
-squares of eight cycles each, and the results of the round before it, so at
+squares of nine cycles each, and the results of the round before it, so at
 ``N = 2^12`` the table is done 107 cycles after the task is taken, and the
 first set reaches the ring 14 cycles later. At the other end, a forward run
 ends with a row pass. The ring is then full of row blocks that entered

@@ -359,18 +359,18 @@ are maximum delays in picoseconds, and every minimum delay is 50 ps.
    * - ``agt_twid_seed``
      - ``log_n_i``, ``high_bits_i`` and ``roots_i`` to ``b_o``, ``run_i`` to
        ``ready_o``
-     - 350, 580, 520 and 350
-     - ``b_o`` 1,550, ``ready_o`` 620
-     - set generator of ``agt_twid``, and the seed's Barrett lane
+     - 350, 640, 520 and 350
+     - ``b_o`` 100, ``ready_o`` 620
+     - set generator of ``agt_twid``, and the seed lane's operand register
    * - ``agt_twid_derive``
      - ``lane_free_i`` and the lane results to ``a_o``, ``b_o``,
        ``issue_o``, ``side_o`` and ``slot_o``, ``bulk_free_i`` to
        ``bulk_issue_o``, ``bulk_valid_o`` and ``issue_o``
      - ``lane_free_i`` 850 (small) or 150 (full), results and
        ``bulk_free_i`` 150
-     - ``a_o`` 1,650, ``b_o`` 1,550, ``bulk_issue_o`` 2,000, ``slot_o`` 400,
+     - ``bulk_issue_o`` 420, ``a_o``, ``b_o`` and the bulk operands 160,
        the rest 150
-     - set generator and Barrett lanes of ``agt_twid``
+     - set generator and lane operand registers of ``agt_twid``
    * - ``agt_perm_lanes``
      - ``map_i`` and ``blk_i`` to ``blk_o``
      - 200 and 550
@@ -403,8 +403,8 @@ are maximum delays in picoseconds, and every minimum delay is 50 ps.
 
 A few registered ports get a budget as well, because their neighbour is
 further from the edge than the default says. The intake takes ``finish_i``
-at 2,250 ps, the seed takes ``step_i`` at 880 ps, and the derivation takes
-its table read address at 900 ps (slot) and 780 ps (chunk). ``agt_csr_ctx``'s
+at 2,250 ps, the seed takes ``step_i`` at 940 ps, and the derivation takes
+its table read address at 900 ps (slot) and 810 ps (chunk). ``agt_csr_ctx``'s
 configuration and kill outputs keep the 1,900 ps of ``agt_csr``, and the write
 side's request ports keep the figures of ``agt_perm_auto``.
 
@@ -415,10 +415,16 @@ make the generator itself deeper (1,173 ps against 934 ps). The full build's
 derivation lanes are never borrowed, so ``lane_free_i`` is constant there.
 
 The Barrett lanes multiply their operands in their first stage and need
-1,496 ps after their ports (``agt_mulred``). ``agt_twid`` times the lanes as
-register shells, so its own run ends these paths at the lane boundary, and
-the lane's run assumes its operands at 500 ps. The seed and derivation
-budgets carry the lane's figure, and neither design meets it.
+1,496 ps after their ports (``agt_mulred``), which leaves no time for the
+seed, the derivation or the lane select in front of them. Every lane of
+``agt_twid`` therefore takes its operands, valid bit, side-band and slot
+from a register, and the lane's run assumes them at 500 ps. The seed and
+derivation figures above come from ``agt_twid`` of both builds with the two
+submodules as register shells, as in
+``SYN_BLACK_BOXES="agt_twid_seed* agt_twid_derive*" syn/run.sh agt_twid small``,
+whose own paths keep +402.2 ps (small) and +420.2 ps (full). The bulk issue
+selects the operands of 10 or 32 lanes and needs 397 ps after its port. The
+other outputs need at most 149 ps.
 
 The table gives the worst slack of each run with its budget file, at the slow
 corner before placement.
@@ -430,10 +436,10 @@ agt_csr_ctx           small   +458.5   ``doorbell_o[16]`` register to ``kill_ctx
 agt_csr_ctx           layout  +458.5   ``doorbell_o[16]`` register to ``kill_ctx_o[0]``    +458.5
 agt_ntt_addr          small   +66.0    ``pass_i[0]`` to ``req_o[42]``                      +66.0
 agt_ntt_addr          full    +17.3    ``pass_i[5]`` to ``req_o[718]``                     +17.3
-agt_twid_seed         small   -205.2   ``high_bits_i[0]`` to ``b_o[29]``                   -205.2
-agt_twid_seed         full    -294.6   ``high_bits_i[1]`` to ``b_o[10]``                   -294.6
-agt_twid_derive       small   -758.5   ``lane_free_i`` to ``a_o[30]``                      -758.5
-agt_twid_derive       full    -379.7   ``result_index_i[6]`` to ``a_o[22]``                -379.7
+agt_twid_seed         small   +1184.8  ``high_bits_i[0]`` to ``b_o[29]``                   +1184.8
+agt_twid_seed         full    +1095.4  ``high_bits_i[1]`` to ``b_o[10]``                   +1095.4
+agt_twid_derive       small   +731.5   ``lane_free_i`` to ``a_o[30]``                      +731.5
+agt_twid_derive       full    +973.8   ``result_index_i[6]`` to ``a_o[22]``                +1110.3
 agt_perm_lanes        small   +1508.0  ``blk_i[195]`` to ``blk_o[735]``                    +1508.0
 agt_spad_rotate       small   +210.2   ``amount_i[0]`` to ``data_o[1136]``                 +210.2
 agt_perm_auto_addr    small   +760.2   ``kind_i[1]`` to ``addr_o[180]``                    +760.2
@@ -444,7 +450,9 @@ agt_perm_auto_wr      small   +16.2    ``wr_req_ready_i`` to ``issue_o``        
 agt_perm_auto_wr      full    +21.4    ``wr_req_ready_i`` to ``issue_o``                   +21.4
 ====================  ======  =======  ==================================================  =======
 
-The access paths of ``agt_csr_ctx`` keep at least +1,223 ps. The write
+The access paths of ``agt_csr_ctx`` keep at least +1,223 ps. The full
+derivation's worst path runs from its slot register to the bulk side-band
+(``bulk_side_o``), which keeps the default budget. The write
 side's grant to issue step leaves little, because the grant arrives at 1,850 ps and the credit counter
 needs 348 ps.
 
@@ -867,8 +875,10 @@ worst path runs between two ports of a handshake is replaced by that section's
 figures. The full ``agt_ntt`` and ``agt_ntt_ring`` rows are of the earlier RTL
 with two limb contexts, and the small ``agt_ntt`` and ``agt_perm`` rows of the
 RTL before their set FIFO and output FIFOs moved into RAM. The full
-``agt_twid`` row has four limb contexts, and its cell count was not kept. The
-``agt_alu_fetch`` row is of the RTL before its operand buffers moved into RAM.
+``agt_twid`` row has four limb contexts, and its cell count was not kept.
+Both ``agt_twid`` rows are of the RTL before its lanes took their operands
+from registers (section Submodules of agt_csr, agt_ntt, agt_twid, agt_perm,
+agt_perm_auto and agt_spad). The ``agt_alu_fetch`` row is of the RTL before its operand buffers moved into RAM.
 It is the only run that times the pulled vector's valid (``vector_valid_i``)
 into the feed enables alone, with +1352 ps or more. The ``agt_csr`` row was
 timed in OpenSTA without buffer trees, the others in OpenROAD with them.
