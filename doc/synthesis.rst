@@ -851,7 +851,7 @@ agt_ntt (small)            whole, butterfly lanes boxed             36,677     7
 agt_ntt_ring (full)        whole, butterfly lanes boxed             110,721    26,311   200 x 32x46                +677   ``blk_info_i[6]`` to ``set_ready_o``
 agt_ntt_addr (full)        submodule                                10,608     1,054    none                       +326   ``group_i[6]`` to ``req_o[718]``
 agt_twid (full)            whole, Barrett lanes boxed               n/a        n/a      n/a                        +1048  derivation slot to a derivation lane's operand
-agt_twid (small)           whole, Barrett lanes boxed               180,365    27,265   9 x 32x46                  +853   ``gen_slot_q[0]`` to ``g_lane[10]`` operand
+agt_twid (small)           whole, Barrett lanes boxed               57,491     12,619   59 x 32x46                 +422   ``u_order.rd_ptr_q`` to ``order_o[0]``
 agt_perm (full)            whole                                    421,188    109,948  810 x 32x46                +1308  ``whdr_valid_i`` to ``slot_free_o``
 agt_perm (small)           whole                                    144,379    24,932   104 x 32x46                +1368  ``whdr_valid_i`` to ``slot_free_o``
 agt_perm_lanes (full)      submodule                                83,319     8,917    none                       +1072  ``map_i[2]`` to ``blk_o[3065]``
@@ -876,9 +876,10 @@ figures. The full ``agt_ntt`` and ``agt_ntt_ring`` rows are of the earlier RTL
 with two limb contexts, and the small ``agt_ntt`` and ``agt_perm`` rows of the
 RTL before their set FIFO and output FIFOs moved into RAM. The full
 ``agt_twid`` row has four limb contexts, and its cell count was not kept.
-Both ``agt_twid`` rows are of the RTL before its lanes took their operands
-from registers (section Submodules of agt_csr, agt_ntt, agt_twid, agt_perm,
-agt_perm_auto and agt_spad). The ``agt_alu_fetch`` row is of the RTL before its operand buffers moved into RAM.
+The full ``agt_twid`` row is also of the RTL before its lanes took their
+operands from registers. The small row is of the present RTL and was timed
+with its budget file. Its paths into the Barrett lanes start at the operand
+registers and keep at least +2,050 ps. The ``agt_alu_fetch`` row is of the RTL before its operand buffers moved into RAM.
 It is the only run that times the pulled vector's valid (``vector_valid_i``)
 into the feed enables alone, with +1352 ps or more. The ``agt_csr`` row was
 timed in OpenSTA without buffer trees, the others in OpenROAD with them.
