@@ -29,7 +29,9 @@ LATENCY = 200
 RING_LOG2 = 4
 QUEUE_DEPTH = 3
 GLOBAL_IRQ_ECC_UNCORRECTABLE = 1 << 2
-KILL_SLACK = 16
+# Cycles from the edge that completes the CTRL.KILL write to the killed job's last
+# new request (Interface specification, section Faults and kill)
+KILL_REQUEST_STOP = 4
 
 # Watchdog in simulated time, 2.5 ns per cycle
 WATCHDOG_US = 40000 if LONG else 4000
@@ -925,6 +927,7 @@ async def fault_containment(dut):
             elif kind == "bounds":
                 tenants.plan[(victim, entry)] = (d.CAUSE_BOUNDS, 0)
             submitted = env.cycle
+            env.order.logging = kind == "kill"
             await env.submit(victim, [job])
             await tenants.wait_dispatched(victim, entry, submitted)
             busy = env.cycle
@@ -939,13 +942,20 @@ async def fault_containment(dut):
             injected = env.cycle - busy
             ended = await tenants.wait_end(victim, entry, submitted)
 
-            # No new read of a killed job, beyond those the memory may still be taking
-            late = [cycle for cycle, address in tenants.reads
-                    if cycle > busy + injected + KILL_SLACK
-                    and source <= address < source + blocks * BLOCK_BYTES]
+            # No new request of a killed job after the bound. A request counts from its
+            # first cycle of valid, so an AR or AW already valid at the kill may still
+            # wait for its ready.
+            span = blocks * BLOCK_BYTES
+            late = [request["presented"] for request in env.order.ar_log + env.order.aw_log
+                    if request["presented"] > busy + injected + KILL_REQUEST_STOP
+                    and any(low <= request["range"][0] < low + span
+                            for low in (source, destination))]
             if kind == "kill" and late:
-                env.error(f"{len(late)} reads of the killed job issued after the kill, "
-                          f"the last {late[-1] - busy - injected} cycles after it")
+                env.error(f"{len(late)} requests of the killed job issued after the kill, "
+                          f"the last {max(late) - busy - injected} cycles after it")
+            env.order.logging = False
+            env.order.ar_log.clear()
+            env.order.aw_log.clear()
             fired = {"ecc": dut.tb_ecc_fired_o, "bounds": dut.tb_bounds_fired_o}.get(kind)
             if fired is not None and int(fired.value) != 1:
                 env.error(f"{kind} hook did not fire in the victim's job")
