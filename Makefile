@@ -108,11 +108,12 @@ ksw-long:
 		dv/tests/test_top_full_ksw_sched.py dv/tests/test_top_small_ksw_sched.py \
 		dv/tests/test_top_small_ksw_rules_review.py
 
-# The full build's top-level tests that CI leaves to the small build
+# The full build's top-level tests that CI leaves to the small build, and the
+# kills of a transform at each build's largest N
 full-long:
 	$(need_test_tools)
 	$(PYTEST) $(PYTEST_DIST) -m long dv/tests/test_top_full_faults.py dv/tests/test_top_full_data.py \
-		dv/tests/test_top_full_commit.py
+		dv/tests/test_top_full_commit.py dv/tests/test_top_full_stop.py dv/tests/test_top_small_stop.py
 
 # The full build's unit benches that CI leaves to the top level, every Galois
 # element in both builds' automorphism benches, and the small build's longer

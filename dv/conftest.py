@@ -103,6 +103,10 @@ LONG_FORMS = {
     "tests/test_top_full_data.py::test_top[many_contexts]": "full-long",
     "tests/test_top_full_commit.py::test_top[stale_prefetch]": "full-long",
     "tests/test_top_full_commit.py::test_top[mixed_set_refused]": "full-long",
+    # Kills of a transform at each build's largest N, and the full build's held writes
+    "tests/test_top_*_stop.py::test_top[stop_kill_ntt_largest]": "full-long",
+    "tests/test_top_full_stop.py::test_top[store_behind_pass_stream]": "full-long",
+    "tests/test_top_full_stop.py::test_top[read_behind_held_write]": "full-long",
     "tests/test_top_full_tenants.py::test_reconfig_under_load": "tenants",
     "tests/test_top_full_tenants.py::test_pending_head_of_line": "tenants",
     "tests/test_top_full_tenants.py::test_kill_at_commit": "tenants",
