@@ -297,8 +297,10 @@ acceptance to its first AW (``store_behind_write_stream``, which prints a
      - 352 cycles
      - 195 cycles
 
-No top-level test aims a store at a running write stream. ``make uc1-rate``
-counts the cycles that stores wait there.
+At the top level, store_behind_pass_stream lands stores of other job slots
+between the blocks of a KEYSWITCH's workspace write runs (Verification plan,
+section Stop time and held writes). ``make uc1-rate`` counts the cycles that
+stores wait there.
 
 A write stream ends when the B response of its last block has returned. The
 end record (``agt_stream_end_t``) carries the job slot, the stream id and

@@ -226,9 +226,10 @@ testbench top (``dv/tb/agt_tb_top.sv``) has two hooks, active only with the
 plusarg ``+agt_fault_hooks``. They write the stored word and the partition
 register from the testbench and do not change the design's logic. After each
 fault the test reads the fault record, clears the fault and runs a clean job
-of the victim after the last point of each fault, which must be exact. A
-killed job must issue no read more than 16 cycles after its kill write
-completes, and at the end no port may have a burst outstanding. The
+of the victim after the last point of each fault, which must be exact. No
+AR or AW of a killed job's operands may be first valid more than 4 cycles
+after the edge that completes its kill write, and at the end no port may have
+a burst outstanding. The
 throughput loss of the load contexts is reported against a baseline phase in
 which the victim runs the same jobs without faults. It has no target, because
 a faulted job leaves the datapath early and the others usually gain.

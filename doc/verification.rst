@@ -239,7 +239,8 @@ run every unit of the full build.
      - the full build's element-wise, automorphism, conversion and field
        fault tests at every N
    * - ``make full-long``
-     - the full build's long fault, data and commit tests
+     - the full build's long fault, data, commit and held-write tests, and
+       the stop tests at each build's largest N
    * - ``make unit-long``
      - the full build's unit benches, every Galois element in the
        automorphism benches (``AGT_PERM_SWEEP=1``), and the small build's long
@@ -414,8 +415,9 @@ cocotb test, and top-level tests by their case of ``test_top``.
      - reconfig_under_load, pending_head_of_line, kill_at_commit
      - ``make test``, ``make tenants``
    * - 3. Fault containment
-     - uc3_key_error, uc3_kill, fault_containment
-     - ``make test``, ``make ksw-long``
+     - uc3_key_error, uc3_kill, fault_containment, stop_kill_ntt_smallest and
+       stop_kill_ntt_largest
+     - ``make test``, ``make ksw-long``, ``make full-long``
    * - 4. Memory streaming
      - prefetch_traffic (interleaved short streams and efficiency), the
        prefetch efficiency of ``make ksw-rate``
@@ -782,6 +784,60 @@ both builds.
 
 The monitor's own rule is checked by ``test_monitor_rule``, a plain pytest
 that feeds it handshakes by hand.
+
+Stop time and held writes
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tests/stop_tests.py`` runs from ``test_top_<build>_stop.py`` on both
+builds. The kill tests use read and write latencies of 20 to 120 cycles with
+interleaved beats and PF_MODE 2, and hold the B of the killed job's status
+write 160 cycles after its AW, so that register reads can be placed around
+it. The held-write tests answer every burst after 100 cycles and add 600
+cycles to the B of the writes they hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it runs
+   * - stop_kill_ntt_smallest, stop_kill_ntt_largest
+     - An NTT of six limbs at N = 2^12, and at the build's largest N, beside
+       an INTT of four limbs and an ADD of two limbs of two other contexts,
+       with the INTT queued ahead of the victim in every other round. Five
+       kills complete at the victim's first read and at the AW of a quarter,
+       half, three quarters and all of its destination blocks. No AR or AW
+       of the job may be first valid more than 4 cycles after the edge that
+       completes the CTRL.KILL write, every read and write of the job must be
+       answered before its status AW, and the status AW must come within
+       T_stop, with L_m taken as 136 cycles (for example 6088 cycles at
+       N = 2^12 in the small build). The status word must say killed with
+       cause KILL. Each kill reads one of STATUS, HEAD, TAIL, CTRL and
+       IRQ_STATUS back to back around the status B against the register
+       timing table, ``ctx_irq_o`` must first be sampled high 4 cycles after
+       the B, and the other contexts' results must be exact.
+   * - store_behind_pass_stream
+     - The KEYSWITCH of l = Q = 4, α = K = 2 at N = 2^12 with the B of every
+       workspace and destination write held, beside contexts on every other
+       job slot that keep their rings filled with NTT, ADD and MUL jobs of two
+       limbs. Stores of those jobs must land between two consecutive blocks of
+       a workspace write run, the KEYSWITCH must read workspace blocks whose
+       writes were held, the monitor must find no read ahead of its block's
+       B, the status AW must follow the B of the job's last write, and the
+       KEYSWITCH must match the model and decrypt.
+   * - read_behind_held_write
+     - BCONVs of 17 and 18 source limbs into one, four and three outputs at
+       N = 2^12, which run in two slices, with every destination write held
+       and an NTT context alongside. The second slice must read partial sums
+       whose writes were held, no read may come ahead of its block's B, and
+       the results must be exact.
+
+Both held-write tests print how close the reads came to the B of their
+block's write (``STOP_STORE_BEHIND_PASS`` and ``STOP_READ_BEHIND_WRITE``).
+In ``make test`` on the small build the closest came about 1,450 cycles after
+it, because the jobs wait for a whole write run before reading it back. The
+AXI rule that a read waits for its own block's B is therefore checked there
+without a read that would otherwise have passed the B.
 
 Random faults and kills
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -2131,6 +2187,11 @@ These tests run only under their own make targets.
        and mixed_set_refused of the full build
      - the same tests on the small build, and late_ecc_store, factor_bconv,
        top_operands and ring_degree_switch of the full build
+     - ``make full-long``
+   * - stop_kill_ntt_largest of both builds, and store_behind_pass_stream and
+       read_behind_held_write of the full build
+     - stop_kill_ntt_smallest of both builds, and the held-write tests of the
+       small build
      - ``make full-long``
    * - The full build's unit benches other than agt_strm, agt_strm_share and
        agt_cmd, its narrow agt_cmd bench, its agt_ntt review cases, and
