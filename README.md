@@ -178,7 +178,6 @@ Verification plan and Synthesis and timing documents give these runs in full.
 - `make ksw-largest` last passed on commit 14da128, and the full build's `make ksw-long` forms and the strikes at a slice boundary or behind held writes have not run on the present RTL, because each shape takes an hour or more.
 - The 24 agt_cmd mutant rows made stale by the thread pick and partial flag changes have no run on the present tree (`make mutants` runs them), the changed lines of agt_bconv_mac and agt_strm_pf hold no mutable operator, and M99 is proved equivalent on the small build only.
 - The tenant figures predate the KEYSWITCH streaming form, and the full build's kill-at-commit and overlap tenant tests were stopped unfinished.
-- No top-level test kills an NTT job while agt_ntt holds four limbs, where the stop bound is largest.
 - A fault or kill ends a job only after its queued unit tasks finish, so a stop can take about 186,880 cycles before the memory term.
 - Table values that agt_bconv does not multiply by are not checked against their modulus, so a bad one gives wrong results with no fault.
 - The model commits a slot at the status write's data, a few cycles after the job end the specification gives (short_job_behind_commit passes on both builds).
@@ -189,7 +188,7 @@ Verification plan and Synthesis and timing documents give these runs in full.
 - The agt_strm unit bench checks a read behind a write at the AR handshake, so it would blame an address that was valid before the AW.
 - test_ksw_unit checks control order, not data, and the overlap kill and key-error tests trigger on key reads only.
 - The other context's loss in the mid-job KEYSWITCH fault tests swings from -50% to 26%, because such a window holds one to three of its jobs.
-- No top-level test aims a store behind a pass write stream (the agt_strm unit test does), and none uses a key above 455 limbs.
+- No top-level test uses a key above 455 limbs, and in the held-write tests the closest read of a block comes about 1,450 cycles after its write's B, so no top-level read is held at the port for a B.
 - agt_strm departs from the model-checked lookup pipeline in five ways, the AR queue and the hold in an AW's cycle among them, that were not model-checked again (the read port's k-induction proof covers both).
 - agt_strm test T7 is an expected failure, because its fill cannot reach a full port through the unit's ports, and kill_second_load times some aborts from an earlier run, so they can drift.
 - late_ecc_store and late_ecc_units also pass without the scratchpad busy flag, so an assertion in agt_cmd_seq checks the order, and the eviction race test reproduces on the small build only.
