@@ -235,7 +235,7 @@ class KillBench:
         release = aw[0] + STATUS_HOLD
         hold.release(release)
         name, offset_reg, expected = REGISTER_SWEEPS[number % len(REGISTER_SWEEPS)]
-        sweep_start = release - SWEEP_LEAD + number % 4
+        sweep_start = release - SWEEP_LEAD + (number + 1) % 4
         samples = await raw_reads(env, b.ctx_reg(VICTIM, offset_reg), sweep_start,
                                   sweep_start + SWEEP_CYCLES)
         if ended:
