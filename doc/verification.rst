@@ -805,8 +805,9 @@ cycles to the B of the writes they hold.
      - An NTT of six limbs at N = 2^12, and at the build's largest N, beside
        an INTT of four limbs and an ADD of two limbs of two other contexts,
        with the INTT queued ahead of the victim in every other round. Five
-       kills complete at the victim's first read and at the AW of a quarter,
-       half, three quarters and all of its destination blocks. No AR or AW
+       kills complete a few cycles after the victim's first read and after
+       the AW of a quarter, half, three quarters and all of its destination
+       blocks. No AR or AW
        of the job may be first valid more than 4 cycles after the edge that
        completes the CTRL.KILL write, every read and write of the job must be
        answered before its status AW, and the status AW must come within
