@@ -234,22 +234,26 @@ module agt_strm_rd_port
   assign al_onehot_look_any = al_claim_q || al_alloc_look;
   assign al_onehot = al_take ? (RSLOTS'(1) << al_slot_q) : '0;
 
-  // Drops of this cycle
+  // Drops of this cycle, split into the causes lookup sees and the AW
+  logic [RSLOTS-1:0] may_drop;
   logic [RSLOTS-1:0] drop_look;
+  logic [RSLOTS-1:0] drop_write;
   logic [RSLOTS-1:0] drop_now;
   logic [RSLOTS-1:0] al_onehot_look;
 
   always_comb begin
     for (int unsigned i = 0; i < RSLOTS; i++) begin
-      drop_look[i] = alloc_q[i] && !(al_claim_q && al_slot_q == rslot_t'(i)) && (
+      may_drop[i] = alloc_q[i] && !(al_claim_q && al_slot_q == rslot_t'(i));
+      drop_look[i] = may_drop[i] && (
           (job_end_valid_i && !claimed_q[i] && job_q[i] == job_end_i) ||
           (job_abort_i[job_q[i]] && !claimed_q[i]) ||
           (sweep_i[owner_q[i]] && claimed_q[i]));
-      drop_now[i] = drop_look[i] || (alloc_q[i] && !(al_claim_q && al_slot_q == rslot_t'(i)) &&
-                                     wdrop_valid_i && !claimed_q[i] && blk_q[i] == wdrop_blk_i);
+      drop_write[i] = may_drop[i] && wdrop_valid_i && !claimed_q[i] && blk_q[i] == wdrop_blk_i;
     end
     al_onehot_look = al_onehot_look_any ? (RSLOTS'(1) << al_slot_q) : '0;
   end
+
+  assign drop_now = drop_look | drop_write;
 
   // Tag compare against the slots as allocate leaves them
   logic al_same_tag;
