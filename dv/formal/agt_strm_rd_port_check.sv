@@ -414,7 +414,8 @@ module agt_strm_rd_port_check
            u_route.alloc_stream_q == u_port.al_stream_q)) &&
       (!u_route.alloc_valid_q || u_route.alloc_pf_q == u_port.al_pf_q) &&
       (!u_route.alloc_valid_q || u_route.alloc_pf_q || u_port.al_claim_q || u_port.al_alloc_q) &&
-      !(u_port.al_claim_q && u_port.al_pf_q) && !(u_port.al_claim_q && u_port.al_alloc_q);
+      !(u_port.al_claim_q && u_port.al_pf_q) && !(u_port.al_claim_q && u_port.al_alloc_q) &&
+      u_port.al_fill_q == (u_port.al_alloc_q ? (RSLOTS'(1) << u_port.al_slot_q) : '0);
 
   // Streams owning the slot
   logic owner_match;

@@ -122,6 +122,7 @@ module agt_strm_rd_port
   rd_req_t lk_req_q;
   logic al_claim_q;
   logic al_alloc_q;
+  logic [RSLOTS-1:0] al_fill_q;
   logic al_pf_q;
   rslot_t al_slot_q;
   owner_t al_stream_q;
@@ -379,6 +380,7 @@ module agt_strm_rd_port
     if (!rst_ni) begin
       al_claim_q <= 1'b0;
       al_alloc_q <= 1'b0;
+      al_fill_q <= '0;
       al_pf_q <= 1'b0;
       al_slot_q <= '0;
       al_stream_q <= '0;
@@ -386,6 +388,7 @@ module agt_strm_rd_port
     end else begin
       al_claim_q <= lk_claim;
       al_alloc_q <= lk_alloc;
+      al_fill_q <= lk_alloc ? (RSLOTS'(1) << lk_slot) : '0;
       al_pf_q <= lk_pf_q;
       if (lk_claim || lk_alloc) begin
         al_slot_q <= lk_slot;
@@ -538,12 +541,14 @@ module agt_strm_rd_port
   // Slot status. A demand miss that evicts a landed slot hands the slot to
   // its stream from lookup, one cycle before allocate clears the landing, so
   // the slot in allocate is not reported landed. Otherwise the stream would
-  // take the evicted block's old data for its own.
+  // take the evicted block's old data for its own. The streams read landed_o
+  // late in the cycle, so we mask it with a decoded copy of the allocate slot
+  // rather than with al_alloc_q, whose fanout tree is too slow.
   always_comb begin
     stream_busy_o = '0;
     job_busy_o = '0;
     for (int unsigned i = 0; i < RSLOTS; i++) begin
-      landed_o[i] = alloc_q[i] && landed_q[i] && !(al_alloc_q && al_slot_q == rslot_t'(i));
+      landed_o[i] = alloc_q[i] && landed_q[i] && !al_fill_q[i];
       err_o[i] = err_q[i];
       if (alloc_q[i] && claimed_q[i]) begin
         stream_busy_o[owner_q[i]] = 1'b1;
@@ -766,6 +771,9 @@ module agt_strm_rd_port
   else $error("agt_strm_rd_port held request left lookup");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(al_claim_q && al_alloc_q))
   else $error("agt_strm_rd_port allocate both claims and allocates");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   al_fill_q == (al_alloc_q ? (RSLOTS'(1) << al_slot_q) : '0))
+  else $error("agt_strm_rd_port allocate slot mask differs from its slot");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    al_claim_q |-> alloc_q[al_slot_q] && !claimed_q[al_slot_q] &&
                    !dropping_q[al_slot_q] && blk_q[al_slot_q] == al_req_q.blk)
