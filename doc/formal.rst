@@ -308,7 +308,8 @@ allocate (``al_slot_q``), because no port shows it before its AR, and the AR
 property then confirms it. The induction lemmas say that the shadow's state
 and tags equal the port's flags and tags of the tracked slot, that the
 checker's lookup and allocate records equal the port's pipeline registers,
-that every requester index held there is below the requester count, that at
+that the one-hot register of the slot in allocate (``al_fill_q``) decodes
+``al_slot_q`` while a burst is in allocate and is zero otherwise, that every requester index held there is below the requester count, that at
 most one entry of the AR queue and register carries the tracked slot's ID and
 then the shadow's block, that the queue has room for the burst in allocate,
 that the shadow's withdrawn flag equals the port's, that the read

@@ -608,7 +608,7 @@ agt_strm_load     small  +80.5   ``state_q[0]`` to ``ready_o``                  
 agt_strm_load     full   +25.1   ``dm_slot_valid_i[0]`` to ``have_q[84]``                +25.1
 agt_strm_rstream  small  +37.0   ``state_q[2]`` to ``cap_o[0]``                          +37.0
 agt_strm_rstream  full   +84.6   ``state_q[1]`` to ``cap_o[0]``                          +84.6
-agt_strm_rd_port  small  +0.1    ``al_alloc_q`` to ``landed_o[7]``                       +0.1
+agt_strm_rd_port  small  +28.6   ``df_ar_i[35]`` to ``df_raw_blk_o[0]``                  +28.6
 agt_strm_rd_port  full   +28.6   ``df_ar_i[35]`` to ``df_raw_blk_o[0]``                  +28.6
 agt_strm_wr_port  small  +26.2   ``wt_valid_q[7]`` to ``wdrop_blk_o[36]``                +26.2
 agt_strm_wr_port  full   +28.9   ``wt_valid_q[5]`` to ``wdrop_blk_o[35]``                +28.9
@@ -627,9 +627,15 @@ agt_strm_swb      full   +709.5  ``rsp_ready_i`` to ``state_q[3]``              
 
 These runs are pre-placement at the slow corner, with every port set by the
 files above. The read port and share rows are of the RTL with the lookup
-hold and the registered cap sum. The small read port keeps only 0.1 ps on
-``landed_o``, which the streams read late in the cycle, so its layout is
-likely to miss there.
+hold and the registered cap sum. The streams read ``landed_o`` late in the
+cycle, so the read port hides the slot in allocate with a one-hot register of
+that slot (``al_fill_q``). Decoding ``al_slot_q`` behind ``al_alloc_q`` would
+put the buffer tree of ``al_alloc_q``, which fans out to most of the slot
+logic, in front of the output. ``landed_o`` keeps 270.1 ps in the small build
+and 236.5 ps in the full build (``make synth`` with ``SYNTH_RUNS`` set to the
+two read port runs and ``SYN_THROUGH=landed=landed_o*``). The worst path of
+both builds is the descriptor block feedthrough, one buffer between
+``df_ar_i`` and ``df_raw_blk_o``, whose budgets leave it 50 ps.
 
 Submodules of agt_cmd
 ^^^^^^^^^^^^^^^^^^^^^

@@ -169,7 +169,7 @@ Verification plan and Synthesis and timing documents give these runs in full.
 - `agt_perm_auto_tag` is over the cell limit in both builds (378,938 and 92,277 cells) and has no layout form yet.
 - Eight full-build submodules have more ports than the default floorplan's pin positions and no die of their own, and several planned runs use module defaults rather than instance parameters.
 - A lane array's layout form uses register shells for its lanes, which do not show the lane's area or the wires across it.
-- The port budgets of units and submodules were timed before placement only; the small agt_strm_rd_port keeps 0.1 ps on `landed_o` and agt_perm_auto_wr about 16 ps, so their layouts may miss.
+- The port budgets of units and submodules were timed before placement only; agt_perm_auto_wr keeps about 16 ps, so its layout may miss.
 - agt_twid's seed and derivation logic feed the Barrett lanes' multipliers within the cycle, and their runs miss by 205 to 295 ps (seed) and 380 to 758 ps (derivation) with the lane's measured need, because agt_twid was timed with the lanes as register shells.
 - The small-build top level is not timed to sign-off, because OpenROAD's repair was stopped at 9.9 GB and OpenSTA without buffer trees says nothing of the logic.
 - `make netlist-check` fails on the netlist, because the reduced netlist (1,701,546 cells) runs Icarus and Verilator out of a 9 GB cap while compiling; its RTL passes both tests.
