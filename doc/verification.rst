@@ -1749,8 +1749,8 @@ bench uses (``dv/unit/common``, ``dv/tb``, the checkers of ``dv/formal`` and
 Results
 ~~~~~~~
 
-The table holds 154 rows, 77 in control logic and 77 in the datapath, in
-every unit (cmd 57, strm 35, ntt 27, csr 12, bconv 7, perm 6, alu 4, spad 3,
+The table holds 158 rows, 79 in control logic and 79 in the datapath, in
+every unit (cmd 57, strm 39, ntt 27, csr 12, bconv 7, perm 6, alu 4, spad 3,
 param 2, common 1). Rows M71, M80, M143 and M145 left it because their lines
 are gone. Run lines are found with runs of blanks folded, so a reformatted
 line keeps its row, and a row whose drawn line moved below a copy of its text
@@ -1764,7 +1764,8 @@ rough proportion to the lines changed in each. Every changed line that
 were drawn with ``--class datapath`` and the 12 control rows are spread over
 ``agt_cmd_ring`` (4), ``agt_csr_ctx`` (6), ``agt_cmd_seq`` (1) and
 ``agt_bconv_wbuf`` (1). The changed lines of ``agt_bconv_mac`` and
-``agt_strm_pf`` hold no operator of the list.
+``agt_strm_pf`` hold no operator of the list. Rows M195 to M198 were drawn
+with ``--since 4195d27`` on the read port's drop terms.
 
 .. list-table::
    :header-rows: 1
@@ -1774,7 +1775,7 @@ were drawn with ``--class datapath`` and the 12 control rows are spread over
      - Rows
      - Rows
    * - killed
-     - 145
+     - 149
      - every row not listed below
    * - proved equivalent
      - 6
@@ -1805,6 +1806,12 @@ folder are unchanged since.
        all three flops first, so the miter compares ``ram_rdata_o`` and the
        sampled state only in that cycle and every other output and register
        in every cycle. It closes at depth 2.
+   * - M195
+     - Runs against the concurrent form of the read port proof
+       (``test_formal_sva_small.py``), whose routing checker sees a slot's
+       burst issued after the slot should have been retired. The fault loses
+       every drop of other slots in the cycle a claim is in allocate, and
+       ``test_strm.py`` has no drop in such a cycle.
    * - M171
      - Killed by the slot test t12, in which a load from the other job slot
        adds reads to the AR queue while a queued demand waits for its block's
