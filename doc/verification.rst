@@ -2307,8 +2307,8 @@ bench uses (``dv/unit/common``, ``dv/tb``, the checkers of ``dv/formal`` and
 Results
 ~~~~~~~
 
-The table holds 188 rows, 98 in control logic and 90 in the datapath, in
-every unit (cmd 57, strm 35, ntt 27, csr 16, bconv 12, perm 12, alu 10, spad
+The table holds 195 rows, 102 in control logic and 93 in the datapath, in
+every unit (cmd 57, strm 39, ntt 30, csr 16, bconv 12, perm 12, alu 10, spad
 7, common 6, param 6). Rows M71, M80, M143 and M145 left it because their lines
 are gone. Run lines are found with runs of blanks folded, so a reformatted
 line keeps its row, and a row whose drawn line moved below a copy of its text
@@ -2322,7 +2322,9 @@ rough proportion to the lines changed in each. Every changed line that
 were drawn with ``--class datapath`` and the 12 control rows are spread over
 ``agt_cmd_ring`` (4), ``agt_csr_ctx`` (6), ``agt_cmd_seq`` (1) and
 ``agt_bconv_wbuf`` (1). The changed lines of ``agt_bconv_mac`` and
-``agt_strm_pf`` hold no operator of the list.
+``agt_strm_pf`` hold no operator of the list. Rows M195 to M198 were drawn
+with ``--since 4195d27`` on the read port's drop terms, and M182, M183 and M187
+on the lane operand registers of ``agt_twid``.
 
 Rows M200 to M233 were picked by hand on the units that had few rows (alu 6,
 perm 6, bconv 5, common 5, spad 4, param 4, csr 4), on lines that decide
@@ -2341,7 +2343,7 @@ unit test that should kill it, and the class follows ``draw.py``'s word list.
      - Rows
      - Rows
    * - killed
-     - 176
+     - 183
      - every row not listed below
    * - proved equivalent
      - 7
@@ -2371,6 +2373,12 @@ mutants`` runs them again.
        all three flops first, so the miter compares ``ram_rdata_o`` and the
        sampled state only in that cycle and every other output and register
        in every cycle. It closes at depth 2.
+   * - M195
+     - Runs against the concurrent form of the read port proof
+       (``test_formal_sva_small.py``), whose routing checker sees a slot's
+       burst issued after the slot should have been retired. The fault loses
+       every drop of other slots in the cycle a claim is in allocate, and
+       ``test_strm.py`` has no drop in such a cycle.
    * - M171
      - Killed by the slot test t12, in which a load from the other job slot
        adds reads to the AR queue while a queued demand waits for its block's
