@@ -99,8 +99,11 @@ def mutate(text):
     # A nonblocking assignment's arrow is not an operator to mutate
     start = ASSIGNMENT.match(code).end() if ASSIGNMENT.match(code) else 0
     for pattern, replacement in OPERATORS:
-        match = re.compile(pattern).search(code, start)
-        if match:
+        for match in re.compile(pattern).finditer(code, start):
+            # Bounds and indices in brackets are mostly constant, and a changed
+            # one selects past its vector, which fails to build
+            if code.count("[", 0, match.start()) > code.count("]", 0, match.start()):
+                continue
             new = code[:match.start()] + replacement + code[match.end():]
             return new + text[len(code):]
     return None
