@@ -1,4 +1,85 @@
 // Testbench wrapper: agt_top with its struct ports flattened for cocotbext-axi and -apb
+
+// Flat ports of AXI master n
+`define AGT_TB_AXI_PORTS(n) \
+    output logic [AXI_ID_W-1:0] m``n``_axi_awid,     \
+    output logic [AXI_ADDR_W-1:0] m``n``_axi_awaddr, \
+    output logic [7:0] m``n``_axi_awlen,             \
+    output logic [2:0] m``n``_axi_awsize,            \
+    output logic [1:0] m``n``_axi_awburst,           \
+    output logic m``n``_axi_awlock,                  \
+    output logic [3:0] m``n``_axi_awcache,           \
+    output logic [2:0] m``n``_axi_awprot,            \
+    output logic [3:0] m``n``_axi_awqos,             \
+    output logic m``n``_axi_awvalid,                 \
+    input logic m``n``_axi_awready,                  \
+    output logic [AXI_ID_W-1:0] m``n``_axi_arid,     \
+    output logic [AXI_ADDR_W-1:0] m``n``_axi_araddr, \
+    output logic [7:0] m``n``_axi_arlen,             \
+    output logic [2:0] m``n``_axi_arsize,            \
+    output logic [1:0] m``n``_axi_arburst,           \
+    output logic m``n``_axi_arlock,                  \
+    output logic [3:0] m``n``_axi_arcache,           \
+    output logic [2:0] m``n``_axi_arprot,            \
+    output logic [3:0] m``n``_axi_arqos,             \
+    output logic m``n``_axi_arvalid,                 \
+    input logic m``n``_axi_arready,                  \
+    output logic [AXI_DATA_W-1:0] m``n``_axi_wdata,  \
+    output logic [AXI_STRB_W-1:0] m``n``_axi_wstrb,  \
+    output logic m``n``_axi_wlast,                   \
+    output logic m``n``_axi_wvalid,                  \
+    input logic m``n``_axi_wready,                   \
+    input logic [AXI_ID_W-1:0] m``n``_axi_bid,       \
+    input logic [1:0] m``n``_axi_bresp,              \
+    input logic m``n``_axi_bvalid,                   \
+    output logic m``n``_axi_bready,                  \
+    input logic [AXI_ID_W-1:0] m``n``_axi_rid,       \
+    input logic [AXI_DATA_W-1:0] m``n``_axi_rdata,   \
+    input logic [1:0] m``n``_axi_rresp,              \
+    input logic m``n``_axi_rlast,                    \
+    input logic m``n``_axi_rvalid,                   \
+    output logic m``n``_axi_rready,
+
+// Struct fields of AXI master n to and from its flat ports
+`define AGT_TB_AXI_WIRES(n) \
+  assign m``n``_axi_awid = port_req[n].aw.id;       \
+  assign m``n``_axi_awaddr = port_req[n].aw.addr;   \
+  assign m``n``_axi_awlen = port_req[n].aw.len;     \
+  assign m``n``_axi_awsize = port_req[n].aw.size;   \
+  assign m``n``_axi_awburst = port_req[n].aw.burst; \
+  assign m``n``_axi_awlock = port_req[n].aw.lock;   \
+  assign m``n``_axi_awcache = port_req[n].aw.cache; \
+  assign m``n``_axi_awprot = port_req[n].aw.prot;   \
+  assign m``n``_axi_awqos = port_req[n].aw.qos;     \
+  assign m``n``_axi_awvalid = port_req[n].aw_valid; \
+  assign port_rsp[n].aw_ready = m``n``_axi_awready; \
+  assign m``n``_axi_arid = port_req[n].ar.id;       \
+  assign m``n``_axi_araddr = port_req[n].ar.addr;   \
+  assign m``n``_axi_arlen = port_req[n].ar.len;     \
+  assign m``n``_axi_arsize = port_req[n].ar.size;   \
+  assign m``n``_axi_arburst = port_req[n].ar.burst; \
+  assign m``n``_axi_arlock = port_req[n].ar.lock;   \
+  assign m``n``_axi_arcache = port_req[n].ar.cache; \
+  assign m``n``_axi_arprot = port_req[n].ar.prot;   \
+  assign m``n``_axi_arqos = port_req[n].ar.qos;     \
+  assign m``n``_axi_arvalid = port_req[n].ar_valid; \
+  assign port_rsp[n].ar_ready = m``n``_axi_arready; \
+  assign m``n``_axi_wdata = port_req[n].w.data;     \
+  assign m``n``_axi_wstrb = port_req[n].w.strb;     \
+  assign m``n``_axi_wlast = port_req[n].w.last;     \
+  assign m``n``_axi_wvalid = port_req[n].w_valid;   \
+  assign port_rsp[n].w_ready = m``n``_axi_wready;   \
+  assign port_rsp[n].b.id = m``n``_axi_bid;         \
+  assign port_rsp[n].b.resp = m``n``_axi_bresp;     \
+  assign port_rsp[n].b_valid = m``n``_axi_bvalid;   \
+  assign m``n``_axi_bready = port_req[n].b_ready;   \
+  assign port_rsp[n].r.id = m``n``_axi_rid;         \
+  assign port_rsp[n].r.data = m``n``_axi_rdata;     \
+  assign port_rsp[n].r.resp = m``n``_axi_rresp;     \
+  assign port_rsp[n].r.last = m``n``_axi_rlast;     \
+  assign port_rsp[n].r_valid = m``n``_axi_rvalid;   \
+  assign m``n``_axi_rready = port_req[n].r_ready;
+
 module agt_tb_top
   import agt_pkg::*;
 (
@@ -14,154 +95,10 @@ module agt_tb_top
     output logic [APB_DATA_W-1:0] apb_prdata,
     output logic apb_pready,
     output logic apb_pslverr,
-    output logic [AXI_ID_W-1:0] m0_axi_awid,
-    output logic [AXI_ADDR_W-1:0] m0_axi_awaddr,
-    output logic [7:0] m0_axi_awlen,
-    output logic [2:0] m0_axi_awsize,
-    output logic [1:0] m0_axi_awburst,
-    output logic m0_axi_awlock,
-    output logic [3:0] m0_axi_awcache,
-    output logic [2:0] m0_axi_awprot,
-    output logic [3:0] m0_axi_awqos,
-    output logic m0_axi_awvalid,
-    input logic m0_axi_awready,
-    output logic [AXI_ID_W-1:0] m0_axi_arid,
-    output logic [AXI_ADDR_W-1:0] m0_axi_araddr,
-    output logic [7:0] m0_axi_arlen,
-    output logic [2:0] m0_axi_arsize,
-    output logic [1:0] m0_axi_arburst,
-    output logic m0_axi_arlock,
-    output logic [3:0] m0_axi_arcache,
-    output logic [2:0] m0_axi_arprot,
-    output logic [3:0] m0_axi_arqos,
-    output logic m0_axi_arvalid,
-    input logic m0_axi_arready,
-    output logic [AXI_DATA_W-1:0] m0_axi_wdata,
-    output logic [AXI_STRB_W-1:0] m0_axi_wstrb,
-    output logic m0_axi_wlast,
-    output logic m0_axi_wvalid,
-    input logic m0_axi_wready,
-    input logic [AXI_ID_W-1:0] m0_axi_bid,
-    input logic [1:0] m0_axi_bresp,
-    input logic m0_axi_bvalid,
-    output logic m0_axi_bready,
-    input logic [AXI_ID_W-1:0] m0_axi_rid,
-    input logic [AXI_DATA_W-1:0] m0_axi_rdata,
-    input logic [1:0] m0_axi_rresp,
-    input logic m0_axi_rlast,
-    input logic m0_axi_rvalid,
-    output logic m0_axi_rready,
-    output logic [AXI_ID_W-1:0] m1_axi_awid,
-    output logic [AXI_ADDR_W-1:0] m1_axi_awaddr,
-    output logic [7:0] m1_axi_awlen,
-    output logic [2:0] m1_axi_awsize,
-    output logic [1:0] m1_axi_awburst,
-    output logic m1_axi_awlock,
-    output logic [3:0] m1_axi_awcache,
-    output logic [2:0] m1_axi_awprot,
-    output logic [3:0] m1_axi_awqos,
-    output logic m1_axi_awvalid,
-    input logic m1_axi_awready,
-    output logic [AXI_ID_W-1:0] m1_axi_arid,
-    output logic [AXI_ADDR_W-1:0] m1_axi_araddr,
-    output logic [7:0] m1_axi_arlen,
-    output logic [2:0] m1_axi_arsize,
-    output logic [1:0] m1_axi_arburst,
-    output logic m1_axi_arlock,
-    output logic [3:0] m1_axi_arcache,
-    output logic [2:0] m1_axi_arprot,
-    output logic [3:0] m1_axi_arqos,
-    output logic m1_axi_arvalid,
-    input logic m1_axi_arready,
-    output logic [AXI_DATA_W-1:0] m1_axi_wdata,
-    output logic [AXI_STRB_W-1:0] m1_axi_wstrb,
-    output logic m1_axi_wlast,
-    output logic m1_axi_wvalid,
-    input logic m1_axi_wready,
-    input logic [AXI_ID_W-1:0] m1_axi_bid,
-    input logic [1:0] m1_axi_bresp,
-    input logic m1_axi_bvalid,
-    output logic m1_axi_bready,
-    input logic [AXI_ID_W-1:0] m1_axi_rid,
-    input logic [AXI_DATA_W-1:0] m1_axi_rdata,
-    input logic [1:0] m1_axi_rresp,
-    input logic m1_axi_rlast,
-    input logic m1_axi_rvalid,
-    output logic m1_axi_rready,
-    output logic [AXI_ID_W-1:0] m2_axi_awid,
-    output logic [AXI_ADDR_W-1:0] m2_axi_awaddr,
-    output logic [7:0] m2_axi_awlen,
-    output logic [2:0] m2_axi_awsize,
-    output logic [1:0] m2_axi_awburst,
-    output logic m2_axi_awlock,
-    output logic [3:0] m2_axi_awcache,
-    output logic [2:0] m2_axi_awprot,
-    output logic [3:0] m2_axi_awqos,
-    output logic m2_axi_awvalid,
-    input logic m2_axi_awready,
-    output logic [AXI_ID_W-1:0] m2_axi_arid,
-    output logic [AXI_ADDR_W-1:0] m2_axi_araddr,
-    output logic [7:0] m2_axi_arlen,
-    output logic [2:0] m2_axi_arsize,
-    output logic [1:0] m2_axi_arburst,
-    output logic m2_axi_arlock,
-    output logic [3:0] m2_axi_arcache,
-    output logic [2:0] m2_axi_arprot,
-    output logic [3:0] m2_axi_arqos,
-    output logic m2_axi_arvalid,
-    input logic m2_axi_arready,
-    output logic [AXI_DATA_W-1:0] m2_axi_wdata,
-    output logic [AXI_STRB_W-1:0] m2_axi_wstrb,
-    output logic m2_axi_wlast,
-    output logic m2_axi_wvalid,
-    input logic m2_axi_wready,
-    input logic [AXI_ID_W-1:0] m2_axi_bid,
-    input logic [1:0] m2_axi_bresp,
-    input logic m2_axi_bvalid,
-    output logic m2_axi_bready,
-    input logic [AXI_ID_W-1:0] m2_axi_rid,
-    input logic [AXI_DATA_W-1:0] m2_axi_rdata,
-    input logic [1:0] m2_axi_rresp,
-    input logic m2_axi_rlast,
-    input logic m2_axi_rvalid,
-    output logic m2_axi_rready,
-    output logic [AXI_ID_W-1:0] m3_axi_awid,
-    output logic [AXI_ADDR_W-1:0] m3_axi_awaddr,
-    output logic [7:0] m3_axi_awlen,
-    output logic [2:0] m3_axi_awsize,
-    output logic [1:0] m3_axi_awburst,
-    output logic m3_axi_awlock,
-    output logic [3:0] m3_axi_awcache,
-    output logic [2:0] m3_axi_awprot,
-    output logic [3:0] m3_axi_awqos,
-    output logic m3_axi_awvalid,
-    input logic m3_axi_awready,
-    output logic [AXI_ID_W-1:0] m3_axi_arid,
-    output logic [AXI_ADDR_W-1:0] m3_axi_araddr,
-    output logic [7:0] m3_axi_arlen,
-    output logic [2:0] m3_axi_arsize,
-    output logic [1:0] m3_axi_arburst,
-    output logic m3_axi_arlock,
-    output logic [3:0] m3_axi_arcache,
-    output logic [2:0] m3_axi_arprot,
-    output logic [3:0] m3_axi_arqos,
-    output logic m3_axi_arvalid,
-    input logic m3_axi_arready,
-    output logic [AXI_DATA_W-1:0] m3_axi_wdata,
-    output logic [AXI_STRB_W-1:0] m3_axi_wstrb,
-    output logic m3_axi_wlast,
-    output logic m3_axi_wvalid,
-    input logic m3_axi_wready,
-    input logic [AXI_ID_W-1:0] m3_axi_bid,
-    input logic [1:0] m3_axi_bresp,
-    input logic m3_axi_bvalid,
-    output logic m3_axi_bready,
-    input logic [AXI_ID_W-1:0] m3_axi_rid,
-    input logic [AXI_DATA_W-1:0] m3_axi_rdata,
-    input logic [1:0] m3_axi_rresp,
-    input logic m3_axi_rlast,
-    input logic m3_axi_rvalid,
-    output logic m3_axi_rready,
+    `AGT_TB_AXI_PORTS(0)
+    `AGT_TB_AXI_PORTS(1)
+    `AGT_TB_AXI_PORTS(2)
+    `AGT_TB_AXI_PORTS(3)
     output logic [AGT_CFG.contexts-1:0] ctx_irq_o,
     output logic global_irq_o,
     input logic tb_ecc_arm_i,
@@ -212,161 +149,11 @@ module agt_tb_top
     end
   end
 
-  // Port 0
-  assign m0_axi_awid = port_req[0].aw.id;
-  assign m0_axi_awaddr = port_req[0].aw.addr;
-  assign m0_axi_awlen = port_req[0].aw.len;
-  assign m0_axi_awsize = port_req[0].aw.size;
-  assign m0_axi_awburst = port_req[0].aw.burst;
-  assign m0_axi_awlock = port_req[0].aw.lock;
-  assign m0_axi_awcache = port_req[0].aw.cache;
-  assign m0_axi_awprot = port_req[0].aw.prot;
-  assign m0_axi_awqos = port_req[0].aw.qos;
-  assign m0_axi_awvalid = port_req[0].aw_valid;
-  assign port_rsp[0].aw_ready = m0_axi_awready;
-  assign m0_axi_arid = port_req[0].ar.id;
-  assign m0_axi_araddr = port_req[0].ar.addr;
-  assign m0_axi_arlen = port_req[0].ar.len;
-  assign m0_axi_arsize = port_req[0].ar.size;
-  assign m0_axi_arburst = port_req[0].ar.burst;
-  assign m0_axi_arlock = port_req[0].ar.lock;
-  assign m0_axi_arcache = port_req[0].ar.cache;
-  assign m0_axi_arprot = port_req[0].ar.prot;
-  assign m0_axi_arqos = port_req[0].ar.qos;
-  assign m0_axi_arvalid = port_req[0].ar_valid;
-  assign port_rsp[0].ar_ready = m0_axi_arready;
-  assign m0_axi_wdata = port_req[0].w.data;
-  assign m0_axi_wstrb = port_req[0].w.strb;
-  assign m0_axi_wlast = port_req[0].w.last;
-  assign m0_axi_wvalid = port_req[0].w_valid;
-  assign port_rsp[0].w_ready = m0_axi_wready;
-  assign port_rsp[0].b.id = m0_axi_bid;
-  assign port_rsp[0].b.resp = m0_axi_bresp;
-  assign port_rsp[0].b_valid = m0_axi_bvalid;
-  assign m0_axi_bready = port_req[0].b_ready;
-  assign port_rsp[0].r.id = m0_axi_rid;
-  assign port_rsp[0].r.data = m0_axi_rdata;
-  assign port_rsp[0].r.resp = m0_axi_rresp;
-  assign port_rsp[0].r.last = m0_axi_rlast;
-  assign port_rsp[0].r_valid = m0_axi_rvalid;
-  assign m0_axi_rready = port_req[0].r_ready;
-
-  // Port 1
-  assign m1_axi_awid = port_req[1].aw.id;
-  assign m1_axi_awaddr = port_req[1].aw.addr;
-  assign m1_axi_awlen = port_req[1].aw.len;
-  assign m1_axi_awsize = port_req[1].aw.size;
-  assign m1_axi_awburst = port_req[1].aw.burst;
-  assign m1_axi_awlock = port_req[1].aw.lock;
-  assign m1_axi_awcache = port_req[1].aw.cache;
-  assign m1_axi_awprot = port_req[1].aw.prot;
-  assign m1_axi_awqos = port_req[1].aw.qos;
-  assign m1_axi_awvalid = port_req[1].aw_valid;
-  assign port_rsp[1].aw_ready = m1_axi_awready;
-  assign m1_axi_arid = port_req[1].ar.id;
-  assign m1_axi_araddr = port_req[1].ar.addr;
-  assign m1_axi_arlen = port_req[1].ar.len;
-  assign m1_axi_arsize = port_req[1].ar.size;
-  assign m1_axi_arburst = port_req[1].ar.burst;
-  assign m1_axi_arlock = port_req[1].ar.lock;
-  assign m1_axi_arcache = port_req[1].ar.cache;
-  assign m1_axi_arprot = port_req[1].ar.prot;
-  assign m1_axi_arqos = port_req[1].ar.qos;
-  assign m1_axi_arvalid = port_req[1].ar_valid;
-  assign port_rsp[1].ar_ready = m1_axi_arready;
-  assign m1_axi_wdata = port_req[1].w.data;
-  assign m1_axi_wstrb = port_req[1].w.strb;
-  assign m1_axi_wlast = port_req[1].w.last;
-  assign m1_axi_wvalid = port_req[1].w_valid;
-  assign port_rsp[1].w_ready = m1_axi_wready;
-  assign port_rsp[1].b.id = m1_axi_bid;
-  assign port_rsp[1].b.resp = m1_axi_bresp;
-  assign port_rsp[1].b_valid = m1_axi_bvalid;
-  assign m1_axi_bready = port_req[1].b_ready;
-  assign port_rsp[1].r.id = m1_axi_rid;
-  assign port_rsp[1].r.data = m1_axi_rdata;
-  assign port_rsp[1].r.resp = m1_axi_rresp;
-  assign port_rsp[1].r.last = m1_axi_rlast;
-  assign port_rsp[1].r_valid = m1_axi_rvalid;
-  assign m1_axi_rready = port_req[1].r_ready;
-
-  // Port 2
-  assign m2_axi_awid = port_req[2].aw.id;
-  assign m2_axi_awaddr = port_req[2].aw.addr;
-  assign m2_axi_awlen = port_req[2].aw.len;
-  assign m2_axi_awsize = port_req[2].aw.size;
-  assign m2_axi_awburst = port_req[2].aw.burst;
-  assign m2_axi_awlock = port_req[2].aw.lock;
-  assign m2_axi_awcache = port_req[2].aw.cache;
-  assign m2_axi_awprot = port_req[2].aw.prot;
-  assign m2_axi_awqos = port_req[2].aw.qos;
-  assign m2_axi_awvalid = port_req[2].aw_valid;
-  assign port_rsp[2].aw_ready = m2_axi_awready;
-  assign m2_axi_arid = port_req[2].ar.id;
-  assign m2_axi_araddr = port_req[2].ar.addr;
-  assign m2_axi_arlen = port_req[2].ar.len;
-  assign m2_axi_arsize = port_req[2].ar.size;
-  assign m2_axi_arburst = port_req[2].ar.burst;
-  assign m2_axi_arlock = port_req[2].ar.lock;
-  assign m2_axi_arcache = port_req[2].ar.cache;
-  assign m2_axi_arprot = port_req[2].ar.prot;
-  assign m2_axi_arqos = port_req[2].ar.qos;
-  assign m2_axi_arvalid = port_req[2].ar_valid;
-  assign port_rsp[2].ar_ready = m2_axi_arready;
-  assign m2_axi_wdata = port_req[2].w.data;
-  assign m2_axi_wstrb = port_req[2].w.strb;
-  assign m2_axi_wlast = port_req[2].w.last;
-  assign m2_axi_wvalid = port_req[2].w_valid;
-  assign port_rsp[2].w_ready = m2_axi_wready;
-  assign port_rsp[2].b.id = m2_axi_bid;
-  assign port_rsp[2].b.resp = m2_axi_bresp;
-  assign port_rsp[2].b_valid = m2_axi_bvalid;
-  assign m2_axi_bready = port_req[2].b_ready;
-  assign port_rsp[2].r.id = m2_axi_rid;
-  assign port_rsp[2].r.data = m2_axi_rdata;
-  assign port_rsp[2].r.resp = m2_axi_rresp;
-  assign port_rsp[2].r.last = m2_axi_rlast;
-  assign port_rsp[2].r_valid = m2_axi_rvalid;
-  assign m2_axi_rready = port_req[2].r_ready;
-
-  // Port 3
-  assign m3_axi_awid = port_req[3].aw.id;
-  assign m3_axi_awaddr = port_req[3].aw.addr;
-  assign m3_axi_awlen = port_req[3].aw.len;
-  assign m3_axi_awsize = port_req[3].aw.size;
-  assign m3_axi_awburst = port_req[3].aw.burst;
-  assign m3_axi_awlock = port_req[3].aw.lock;
-  assign m3_axi_awcache = port_req[3].aw.cache;
-  assign m3_axi_awprot = port_req[3].aw.prot;
-  assign m3_axi_awqos = port_req[3].aw.qos;
-  assign m3_axi_awvalid = port_req[3].aw_valid;
-  assign port_rsp[3].aw_ready = m3_axi_awready;
-  assign m3_axi_arid = port_req[3].ar.id;
-  assign m3_axi_araddr = port_req[3].ar.addr;
-  assign m3_axi_arlen = port_req[3].ar.len;
-  assign m3_axi_arsize = port_req[3].ar.size;
-  assign m3_axi_arburst = port_req[3].ar.burst;
-  assign m3_axi_arlock = port_req[3].ar.lock;
-  assign m3_axi_arcache = port_req[3].ar.cache;
-  assign m3_axi_arprot = port_req[3].ar.prot;
-  assign m3_axi_arqos = port_req[3].ar.qos;
-  assign m3_axi_arvalid = port_req[3].ar_valid;
-  assign port_rsp[3].ar_ready = m3_axi_arready;
-  assign m3_axi_wdata = port_req[3].w.data;
-  assign m3_axi_wstrb = port_req[3].w.strb;
-  assign m3_axi_wlast = port_req[3].w.last;
-  assign m3_axi_wvalid = port_req[3].w_valid;
-  assign port_rsp[3].w_ready = m3_axi_wready;
-  assign port_rsp[3].b.id = m3_axi_bid;
-  assign port_rsp[3].b.resp = m3_axi_bresp;
-  assign port_rsp[3].b_valid = m3_axi_bvalid;
-  assign m3_axi_bready = port_req[3].b_ready;
-  assign port_rsp[3].r.id = m3_axi_rid;
-  assign port_rsp[3].r.data = m3_axi_rdata;
-  assign port_rsp[3].r.resp = m3_axi_rresp;
-  assign port_rsp[3].r.last = m3_axi_rlast;
-  assign port_rsp[3].r_valid = m3_axi_rvalid;
-  assign m3_axi_rready = port_req[3].r_ready;
+  // Ports 0 to 3
+  `AGT_TB_AXI_WIRES(0)
+  `AGT_TB_AXI_WIRES(1)
+  `AGT_TB_AXI_WIRES(2)
+  `AGT_TB_AXI_WIRES(3)
 
   agt_top u_top (
       .clk_i       (clk_i),
@@ -633,3 +420,6 @@ module agt_tb_top
 `endif
 
 endmodule
+
+`undef AGT_TB_AXI_PORTS
+`undef AGT_TB_AXI_WIRES
