@@ -108,6 +108,11 @@ def key_blocks(params, job):
     return blocks
 
 
+# Scenarios that the model runs alone in both builds
+MODEL_SCENARIOS = ["slice", "in_place", "held", "dnum4", "levels", "last_pass", "in_place_moddown",
+                   "dnum1_beside_dnum4", "dnum4_beside_dnum1"]
+
+
 def model_plan(build, scenario):
     """The scenario's KEYSWITCH alone, for a run on the model with the decryption check."""
     builder = KeyBuilder(build, 820)

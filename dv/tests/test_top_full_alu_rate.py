@@ -75,9 +75,7 @@ async def alu_rate(dut):
 # A skipped test counts as failed, so without AGT_ALU_RATE=1 the file holds no test
 if RATE:
 
-    @pytest.fixture(scope="module")
-    def built():
-        top_runner.build(BUILD)
+    built = top_runner.built_fixture(BUILD)
 
     @pytest.mark.parametrize("latency", LATENCIES)
     def test_alu_rate(built, latency):

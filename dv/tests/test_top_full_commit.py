@@ -9,14 +9,8 @@ TESTS = ["ring_degree_switch", "mixed_set_refused", "short_job_behind_commit", "
          "ntt_rate"]
 
 
-@pytest.fixture(scope="module")
-def built():
-    top_runner.build(BUILD)
-
-
-@pytest.mark.parametrize("testcase", top_runner.cases(BUILD, TESTS))
-def test_top(built, testcase):
-    top_runner.run(BUILD, testcase)
+built = top_runner.built_fixture(BUILD)
+test_top = top_runner.design_test(BUILD, top_runner.cases(BUILD, TESTS))
 
 
 @pytest.mark.xfail(strict=False, reason="NTT rate target of 90% not yet shown at the top level")

@@ -14,9 +14,7 @@ BUILD = "full"
 # A skipped test counts as failed, so without AGT_KSW_LARGEST=1 the file holds no test
 if ksw_tests.LARGEST:
 
-    @pytest.fixture(scope="module")
-    def built():
-        top_runner.build(BUILD)
+    built = top_runner.built_fixture(BUILD)
 
     @pytest.mark.parametrize("testcase",
                              top_runner.cases(BUILD, sorted(ksw_tests.LARGEST_SHAPES)))

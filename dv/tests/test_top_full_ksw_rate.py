@@ -12,8 +12,6 @@ import time
 from pathlib import Path
 
 import cocotb
-import pytest
-
 import top_runner
 
 BUILD = "full"
@@ -235,9 +233,7 @@ async def ksw_rate(dut):
 # A skipped test counts as failed, so without AGT_KSW_RATE=1 the file holds no test
 if RATE:
 
-    @pytest.fixture(scope="module")
-    def built():
-        top_runner.build(BUILD)
+    built = top_runner.built_fixture(BUILD)
 
     def test_ksw_rate(built):
         top_runner.run(BUILD, "ksw_rate", module="test_top_full_ksw_rate")

@@ -1,7 +1,5 @@
 """Faults of the new opcodes on the full build, on the design and on the model alone."""
 
-import pytest
-
 import top_runner
 
 import ops_tests  # after top_runner, which puts the model on the path
@@ -10,18 +8,6 @@ BUILD = "full"
 TESTS = ["ops_field_faults", "ops_data_errors"]
 
 
-@pytest.fixture(scope="module")
-def built():
-    top_runner.build(BUILD)
-
-
-@pytest.mark.parametrize("testcase", top_runner.cases(BUILD, TESTS))
-def test_top(built, testcase):
-    top_runner.run(BUILD, testcase, module="ops_tests")
-
-
-@pytest.mark.parametrize("testcase", TESTS)
-def test_plan_on_model(testcase):
-    build = top_runner.model_build(BUILD)
-    failures = ops_tests.run_on_model(build, ops_tests.PLANS[testcase](build))
-    assert not failures, failures[:4]
+built = top_runner.built_fixture(BUILD)
+test_top = top_runner.design_test(BUILD, top_runner.cases(BUILD, TESTS), module="ops_tests")
+test_plan_on_model = top_runner.model_test(BUILD, ops_tests, TESTS)

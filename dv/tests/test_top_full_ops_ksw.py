@@ -3,8 +3,6 @@
 Set AGT_KSW_LONG=1 for the long shapes, which stay out of make test.
 """
 
-import pytest
-
 import top_runner
 
 import ksw_tests  # after top_runner, which puts the model on the path
@@ -22,18 +20,7 @@ if ksw_tests.LONG:
     PLANS += ["ksw_sliced_long"]
 
 
-@pytest.fixture(scope="module")
-def built():
-    top_runner.build(BUILD)
-
-
-@pytest.mark.parametrize("testcase", top_runner.cases(BUILD, TESTS))
-def test_top(built, testcase):
-    top_runner.run(BUILD, testcase, module="ksw_tests", plusargs=ksw_tests.plusargs(testcase))
-
-
-@pytest.mark.parametrize("testcase", PLANS)
-def test_plan_on_model(testcase):
-    build = top_runner.model_build(BUILD)
-    failures = ksw_tests.run_on_model(build, ksw_tests.PLANS[testcase](build))
-    assert not failures, failures[:4]
+built = top_runner.built_fixture(BUILD)
+test_top = top_runner.design_test(BUILD, top_runner.cases(BUILD, TESTS), module="ksw_tests",
+                                  plusargs=ksw_tests.plusargs)
+test_plan_on_model = top_runner.model_test(BUILD, ksw_tests, PLANS)

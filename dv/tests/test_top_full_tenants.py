@@ -12,9 +12,7 @@ BUILD = "full"
 LONG = os.environ.get("AGT_TENANTS") == "1"
 
 
-@pytest.fixture(scope="module")
-def built():
-    top_runner.build(BUILD)
+built = top_runner.built_fixture(BUILD)
 
 
 # Figures of the tests run so far, for the checks that follow them

@@ -6,8 +6,6 @@ twice, one context at a time and with every job slot at once.
 
 import os
 
-import pytest
-
 import top_runner
 
 import uc1_rate_tests  # after top_runner, which puts the model on the path
@@ -18,9 +16,7 @@ RATE = os.environ.get("AGT_UC1_RATE") == "1"
 # A skipped test counts as failed, so without AGT_UC1_RATE=1 the file holds no test
 if RATE:
 
-    @pytest.fixture(scope="module")
-    def built():
-        top_runner.build(BUILD)
+    built = top_runner.built_fixture(BUILD)
 
     def test_uc1_rate(built):
         top_runner.run(BUILD, "uc1_rate", module="uc1_rate_tests")

@@ -1,7 +1,5 @@
 """Late scratchpad faults, table factors, aborted reads and the stop bound on the small build."""
 
-import pytest
-
 import top_runner
 
 BUILD = "small"
@@ -10,11 +8,6 @@ TESTS = ["late_ecc_store", "late_ecc_units", "factor_bconv", "factor_keyswitch",
          "read_error_drain", "kill_drain"]
 
 
-@pytest.fixture(scope="module")
-def built():
-    top_runner.build(BUILD)
-
-
-@pytest.mark.parametrize("testcase", top_runner.cases(BUILD, TESTS))
-def test_top(built, testcase):
-    top_runner.run(BUILD, testcase, module="fault_tests", plusargs=["+agt_fault_hooks"])
+built = top_runner.built_fixture(BUILD)
+test_top = top_runner.design_test(BUILD, top_runner.cases(BUILD, TESTS), module="fault_tests",
+                                  plusargs=["+agt_fault_hooks"])

@@ -2,8 +2,6 @@
 
 import os
 
-import pytest
-
 import top_runner
 
 BUILD = "small"
@@ -13,9 +11,7 @@ RATE = os.environ.get("AGT_KSW_RATE") == "1"
 # A skipped test counts as failed, so without AGT_KSW_RATE=1 the file holds no test
 if RATE:
 
-    @pytest.fixture(scope="module")
-    def built():
-        top_runner.build(BUILD)
+    built = top_runner.built_fixture(BUILD)
 
     def test_ksw_rate(built):
         top_runner.run(BUILD, "ksw_rate", module="test_top_full_ksw_rate")

@@ -17,9 +17,7 @@ if os.environ.get("AGT_KSW_LONG") == "1":
     TESTS.append("ksw_rules_sliced")
 
 
-@pytest.fixture(scope="module")
-def built():
-    top_runner.build(BUILD)
+built = top_runner.built_fixture(BUILD)
 
 
 KNOWN = {}
@@ -30,14 +28,6 @@ def cases():
             if name in KNOWN else name for name in top_runner.cases(BUILD, TESTS)]
 
 
-@pytest.mark.parametrize("testcase", cases())
-def test_top(built, testcase):
-    top_runner.run(BUILD, testcase, module="ksw_rules_review_tests")
-
-
-@pytest.mark.parametrize("testcase", sorted(ksw_rules_review_tests.PLANS))
-def test_plan_on_model(testcase):
-    build = top_runner.model_build(BUILD)
-    failures = ksw_rules_review_tests.run_on_model(
-        build, ksw_rules_review_tests.PLANS[testcase](build))
-    assert not failures, failures[:4]
+test_top = top_runner.design_test(BUILD, cases(), module="ksw_rules_review_tests")
+test_plan_on_model = top_runner.model_test(BUILD, ksw_rules_review_tests,
+                                           sorted(ksw_rules_review_tests.PLANS))

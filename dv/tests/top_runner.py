@@ -151,6 +151,43 @@ def cases(build, names):
     return marked
 
 
+def built_fixture(build_name):
+    """The module fixture that verilates a build before the first test of a file needs it."""
+    @pytest.fixture(scope="module")
+    def built():
+        build(build_name)
+
+    return built
+
+
+def design_test(build_name, testcases, module="top_tests", plusargs=()):
+    """A file's test_top, each cocotb test of testcases in its own simulator run.
+
+    plusargs can also be a function of the test name.
+    """
+    @pytest.mark.parametrize("testcase", testcases)
+    def test_top(built, testcase):
+        arguments = plusargs(testcase) if callable(plusargs) else plusargs
+        run(build_name, testcase, module=module, plusargs=arguments)
+
+    return test_top
+
+
+def model_test(build_name, tests, names, plan=None):
+    """A file's test_plan_on_model, each named plan of a test module run on the model alone.
+
+    plan(build, name) gives the plan, by default the module's PLANS entry.
+    """
+    @pytest.mark.parametrize("testcase", names)
+    def test_plan_on_model(testcase):
+        build = model_build(build_name)
+        steps = plan(build, testcase) if plan else tests.PLANS[testcase](build)
+        failures = tests.run_on_model(build, steps)
+        assert not failures, failures[:4]
+
+    return test_plan_on_model
+
+
 def check_ntt_rate(build):
     """The utilization that the last ntt_rate run measured, against the target."""
     figures = json.loads((build_dir(build) / "ntt_rate.json").read_text())
