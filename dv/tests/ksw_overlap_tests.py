@@ -230,7 +230,7 @@ async def overlap_fault(dut, seed, kind):
 async def struck_run(env, requests, striker, case, kind, digit, index, overlapped, label):
     """One killed or faulted KEYSWITCH, the checks after it and the same job on a new source."""
     dut = env.dut
-    params, job, operands, ring = case["params"], case["job"], case["operands"], case["ring"]
+    params, job, operands = case["params"], case["job"], case["operands"]
     budget = case["budget"]
     boundary = Boundary(env, params, job, digit)
     striker.watch([boundary])
@@ -293,42 +293,11 @@ async def struck_run(env, requests, striker, case, kind, digit, index, overlappe
                       f"0x{strike['block']:x}")
         env.error_ranges.clear()
 
-    # No partition left: the largest one fits on a third context
-    ends = len(env.ends)
-    await env.submit(LARGE_CTX, [case["large_job"]])
-    large = await wait_victim(env, LARGE_CTX, ends, RECOVERY_BUDGET,
-                              f"largest partition after the {label}")
-    if d.decode_status(large[1].status)["code"] != d.CODE_DONE:
-        env.error(f"largest partition after the {label}: {d.decode_status(large[1].status)}")
-
-    # Nothing of the victim until software enables it again
-    for entry in requests.touching(ring, status_cycle + 1, env.cycle):
-        env.error(f"{label}: {entry[1]} of the victim's ring 0x{entry[3]:x} after its status")
-    if kind == "read":
-        await env.write(b.ctx_reg(VICTIM, b.CTX_IRQ_STATUS), b.IRQ_FAULT | b.IRQ_DONE)
-        await env.write(b.ctx_reg(VICTIM, b.CTX_CTRL), b.CTRL_ENABLE | b.CTRL_CLEAR_FAULT)
-    else:
-        await env.write(b.ctx_reg(VICTIM, b.CTX_IRQ_STATUS), b.IRQ_KILLED | b.IRQ_DONE)
-        await env.write(b.ctx_reg(VICTIM, b.CTX_CTRL), b.CTRL_ENABLE)
-    for entry in requests.touching(operands, status_cycle + 1, env.cycle)[:8]:
-        env.error(f"{label}: {entry[1]} of 0x{entry[3]:x} {entry[0] - status_cycle} cycles "
-                  f"after the status write")
+    await recover_victim(env, requests, case, operands, status_cycle, label,
+                         killed=kind != "read")
 
     # The same job on a new source, so that nothing read ahead can pass
-    builder = case["builder"]
-    source = builder.residues(params, job.limbs)
-    env.place_limbs(job.addr[0], source)
-    check = decryption_check(builder.case(params, job.alpha), source, job.addr)
-    ends = len(env.ends)
-    await env.submit(VICTIM, [job])
-    end = await wait_victim(env, VICTIM, ends, 2 * budget, f"the job after the {label}")
-    if d.decode_status(end[1].status)["code"] != d.CODE_DONE:
-        env.error(f"the job after the {label}: status {d.decode_status(end[1].status)}")
-    message = check(env.memory)
-    if message:
-        env.error(f"the job after the {label}: {message}")
-    for failure in destination_failures(env, job, params, f"the job after the {label}"):
-        env.error(failure)
+    await rerun_victim(env, case, params, job, budget, label)
     if env.errors:
         raise AssertionError(f"{label}: {env.errors[0]}")
 
@@ -393,6 +362,52 @@ async def strike_end(env, requests, kind, label, strike, snapshot, senders, oper
             env.error(f"{label}: {entry[1]} of 0x{entry[3]:x} issued {entry[0] - struck} "
                       f"cycles after the kill write")
     return end, status_cycle, stop
+
+
+async def recover_victim(env, requests, case, operands, status_cycle, label, killed):
+    """The largest partition on a third context, then the struck victim enabled again.
+
+    Neither the victim's ring nor its operands may be requested between its
+    status write and the enable.
+    """
+    # No partition left: the largest one fits on a third context
+    ends = len(env.ends)
+    await env.submit(LARGE_CTX, [case["large_job"]])
+    large = await wait_victim(env, LARGE_CTX, ends, RECOVERY_BUDGET,
+                              f"largest partition after the {label}")
+    if d.decode_status(large[1].status)["code"] != d.CODE_DONE:
+        env.error(f"largest partition after the {label}: {d.decode_status(large[1].status)}")
+
+    # Nothing of the victim until software enables it again
+    for entry in requests.touching(case["ring"], status_cycle + 1, env.cycle):
+        env.error(f"{label}: {entry[1]} of the victim's ring 0x{entry[3]:x} after its status")
+    if killed:
+        await env.write(b.ctx_reg(VICTIM, b.CTX_IRQ_STATUS), b.IRQ_KILLED | b.IRQ_DONE)
+        await env.write(b.ctx_reg(VICTIM, b.CTX_CTRL), b.CTRL_ENABLE)
+    else:
+        await env.write(b.ctx_reg(VICTIM, b.CTX_IRQ_STATUS), b.IRQ_FAULT | b.IRQ_DONE)
+        await env.write(b.ctx_reg(VICTIM, b.CTX_CTRL), b.CTRL_ENABLE | b.CTRL_CLEAR_FAULT)
+    for entry in requests.touching(operands, status_cycle + 1, env.cycle)[:8]:
+        env.error(f"{label}: {entry[1]} of 0x{entry[3]:x} {entry[0] - status_cycle} cycles "
+                  f"after the status write")
+
+
+async def rerun_victim(env, case, params, job, budget, label):
+    """The struck job again on a new source, decrypted and its destinations checked."""
+    builder = case["builder"]
+    source = builder.residues(params, job.limbs)
+    env.place_limbs(job.addr[0], source)
+    check = decryption_check(builder.case(params, job.alpha), source, job.addr)
+    ends = len(env.ends)
+    await env.submit(VICTIM, [job])
+    end = await wait_victim(env, VICTIM, ends, 2 * budget, f"the job after the {label}")
+    if d.decode_status(end[1].status)["code"] != d.CODE_DONE:
+        env.error(f"the job after the {label}: status {d.decode_status(end[1].status)}")
+    message = check(env.memory)
+    if message:
+        env.error(f"the job after the {label}: {message}")
+    for failure in destination_failures(env, job, params, f"the job after the {label}"):
+        env.error(failure)
 
 
 def requests_seen(requests, start):

@@ -12,10 +12,11 @@ from agt_model import block as b
 from agt_model import desc as d
 from agt_model.host import keyswitch_descriptor, keyswitch_layout, keyswitch_placements
 from agt_model.memory import BLOCK_BYTES, limb_bytes
-from ksw_overlap_tests import dirty_workspace, operand_window, watch_error_beats
+from ksw_overlap_tests import (dirty_workspace, operand_window, recover_victim, rerun_victim,
+                               watch_error_beats)
 from ksw_tests import (KILL_SLACK, STREAM_LATENCY, TIMEOUT_US, KeyBuilder, Stream,
-                       decryption_check, destination_failures, key_poly_address, keyswitch_cycles,
-                       run_phase, serialize_apb, spec_lengths, stop_bound, wait_victim)
+                       decryption_check, key_poly_address, keyswitch_cycles, run_phase,
+                       serialize_apb, spec_lengths, stop_bound, wait_victim)
 from ops_tests import RING_LOG2, background, descriptor, prepare, ring_base
 from usecase_tests import RECOVERY_BUDGET, Requests, largest_partition_job, outstanding
 
@@ -709,42 +710,11 @@ async def moddown_struck(env, requests, case, kind, point, aimed, label):
             env.error(f"{label}: memory at 0x{start:x}..0x{stop:x} of the job's source, table "
                       f"or key differs from the model")
 
-    # No partition left: the largest one fits on a third context
-    ends = len(env.ends)
-    await env.submit(LARGE_CTX, [case["large_job"]])
-    large = await wait_victim(env, LARGE_CTX, ends, RECOVERY_BUDGET,
-                              f"largest partition after the {label}")
-    if d.decode_status(large[1].status)["code"] != d.CODE_DONE:
-        env.error(f"largest partition after the {label}: {d.decode_status(large[1].status)}")
-
-    # Nothing of the victim until software enables it again
-    for entry in requests.touching(case["ring"], status_cycle + 1, env.cycle):
-        env.error(f"{label}: {entry[1]} of the victim's ring 0x{entry[3]:x} after its status")
-    if kind == "kill":
-        await env.write(b.ctx_reg(VICTIM, b.CTX_IRQ_STATUS), b.IRQ_KILLED | b.IRQ_DONE)
-        await env.write(b.ctx_reg(VICTIM, b.CTX_CTRL), b.CTRL_ENABLE)
-    else:
-        await env.write(b.ctx_reg(VICTIM, b.CTX_IRQ_STATUS), b.IRQ_FAULT | b.IRQ_DONE)
-        await env.write(b.ctx_reg(VICTIM, b.CTX_CTRL), b.CTRL_ENABLE | b.CTRL_CLEAR_FAULT)
-    for entry in requests.touching(operands, status_cycle + 1, env.cycle)[:8]:
-        env.error(f"{label}: {entry[1]} of 0x{entry[3]:x} {entry[0] - status_cycle} cycles "
-                  f"after the status write")
+    await recover_victim(env, requests, case, operands, status_cycle, label,
+                         killed=kind == "kill")
 
     # The same job on a new source, so that nothing read ahead can pass
-    builder = case["builder"]
-    source = builder.residues(params, job.limbs)
-    env.place_limbs(job.addr[0], source)
-    check = decryption_check(builder.case(params, job.alpha), source, job.addr)
-    ends = len(env.ends)
-    await env.submit(VICTIM, [job])
-    end = await wait_victim(env, VICTIM, ends, 2 * budget, f"the job after the {label}")
-    if d.decode_status(end[1].status)["code"] != d.CODE_DONE:
-        env.error(f"the job after the {label}: status {d.decode_status(end[1].status)}")
-    message = check(env.memory)
-    if message:
-        env.error(f"the job after the {label}: {message}")
-    for failure in destination_failures(env, job, params, f"the job after the {label}"):
-        env.error(failure)
+    await rerun_victim(env, case, params, job, budget, label)
     if env.errors:
         raise AssertionError(f"{label}: {env.errors[0]}")
 
