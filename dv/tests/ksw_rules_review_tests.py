@@ -170,6 +170,40 @@ async def recover(env, ctx, label):
     return low | high << 32
 
 
+def check_killed(env, end, killed, label):
+    """Status KILLED with cause KILL, written within the stop bound. Returns the stop time."""
+    status = d.decode_status(end[1].status)
+    if (status["code"], status["cause"]) != (d.CODE_KILLED, d.CAUSE_KILL):
+        env.error(f"{label}: status {status}, intended killed with cause KILL")
+    stop = end[3] - killed
+    if stop > stop_bound(env.build, STREAM_LATENCY):
+        env.error(f"{label}: status write {stop} cycles after the kill, above the stop "
+                  f"bound {stop_bound(env.build, STREAM_LATENCY)}")
+    return stop
+
+
+async def enable_after_kill(env):
+    await ClockCycles(env.dut.clk_i, 64)
+    await env.read(b.ctx_reg(1, b.CTX_STATUS))
+    await env.write(b.ctx_reg(1, b.CTX_IRQ_STATUS), b.IRQ_KILLED | b.IRQ_DONE)
+    await env.write(b.ctx_reg(1, b.CTX_CTRL), b.CTRL_ENABLE)
+
+
+async def rerun_exact(env, plan, budget, label, submit, settled=False):
+    """The struck job once more on context 1, which must end done with the model's results."""
+    what = f"the job after the {label}"
+    ends = len(env.ends)
+    await submit()
+    end = await wait_victim(env, 1, ends, budget, what)
+    if settled:
+        await settle(env, budget, what)
+    if d.decode_status(end[1].status)["code"] != d.CODE_DONE:
+        env.error(f"{what}: status {d.decode_status(end[1].status)}")
+    message = plan.phases[0].jobs[0].check(env.memory)
+    if message:
+        env.error(f"{what}: {message}")
+
+
 async def moddown_fault(dut, seed, kind):
     """An SLVERR in ModDown's own-limb reads or its destination write, then the same job.
 
@@ -228,15 +262,7 @@ async def moddown_fault(dut, seed, kind):
     env.error_ranges.clear()
     await env.check_registers()
 
-    ends = len(env.ends)
-    await env.submit(1, [job])
-    end = await wait_victim(env, 1, ends, budget, f"the job after the {label}")
-    await settle(env, budget, f"the job after the {label}")
-    if d.decode_status(end[1].status)["code"] != d.CODE_DONE:
-        env.error(f"the job after the {label}: status {d.decode_status(end[1].status)}")
-    message = plan.phases[0].jobs[0].check(env.memory)
-    if message:
-        env.error(f"the job after the {label}: {message}")
+    await rerun_exact(env, plan, budget, label, lambda: env.submit(1, [job]), settled=True)
     for failure in destination_failures(env, job, params, f"the job after the {label}"):
         env.error(failure)
     if env.errors:
@@ -341,29 +367,13 @@ async def moddown_kill(dut, seed, in_place):
         await env.write(b.ctx_reg(1, b.CTX_CTRL), b.CTRL_KILL)
         killed = env.cycle
         end = await wait_victim(env, 1, ends, budget, label)
-        status = d.decode_status(end[1].status)
-        if (status["code"], status["cause"]) != (d.CODE_KILLED, d.CAUSE_KILL):
-            env.error(f"{label}: status {status}, intended killed with cause KILL")
-        stop = end[3] - killed
-        if stop > stop_bound(env.build, STREAM_LATENCY):
-            env.error(f"{label}: status write {stop} cycles after the kill, above the stop "
-                      f"bound {stop_bound(env.build, STREAM_LATENCY)}")
+        stop = check_killed(env, end, killed, label)
         for low, high in operands:
             for entry in watch.touching(low, high, killed + 16)[:4]:
                 env.error(f"{label}: {entry[1]} of 0x{entry[3]:x} {entry[0] - killed} cycles "
                           f"after the kill")
-        await ClockCycles(dut.clk_i, 64)
-        await env.read(b.ctx_reg(1, b.CTX_STATUS))
-        await env.write(b.ctx_reg(1, b.CTX_IRQ_STATUS), b.IRQ_KILLED | b.IRQ_DONE)
-        await env.write(b.ctx_reg(1, b.CTX_CTRL), b.CTRL_ENABLE)
-        ends = len(env.ends)
-        await submit()
-        end = await wait_victim(env, 1, ends, budget, f"the job after the {label}")
-        if d.decode_status(end[1].status)["code"] != d.CODE_DONE:
-            env.error(f"the job after the {label}: status {d.decode_status(end[1].status)}")
-        message = plan.phases[0].jobs[0].check(env.memory)
-        if message:
-            env.error(f"the job after the {label}: {message}")
+        await enable_after_kill(env)
+        await rerun_exact(env, plan, budget, label, submit)
         for failure in destination_failures(env, job, params, f"the job after the {label}"):
             env.error(failure)
         print(f"KSW_RULES_KILL build={env.build.name} point={label!r} "
@@ -449,15 +459,7 @@ async def late_write_error(dut, seed):
     env.delay_ranges.clear()
     await env.check_registers()
 
-    ends = len(env.ends)
-    await env.submit(1, [job])
-    end = await wait_victim(env, 1, ends, budget, f"the job after the {label}")
-    await settle(env, budget, f"the job after the {label}")
-    if d.decode_status(end[1].status)["code"] != d.CODE_DONE:
-        env.error(f"the job after the {label}: status {d.decode_status(end[1].status)}")
-    message = plan.phases[0].jobs[0].check(env.memory)
-    if message:
-        env.error(f"the job after the {label}: {message}")
+    await rerun_exact(env, plan, budget, label, lambda: env.submit(1, [job]), settled=True)
     for failure in destination_failures(env, job, params, f"the job after the {label}"):
         env.error(failure)
     if env.errors:
@@ -525,25 +527,9 @@ async def group_kill(dut, seed):
         # Four stop bounds, so that a kill that never ends fails early
         end = await wait_victim(env, 1, ends, 4 * stop_bound(env.build, STREAM_LATENCY),
                                 f"{label}, {killed - doorbell} cycles after the doorbell")
-        status = d.decode_status(end[1].status)
-        if (status["code"], status["cause"]) != (d.CODE_KILLED, d.CAUSE_KILL):
-            env.error(f"{label}: status {status}, intended killed with cause KILL")
-        stop = end[3] - killed
-        if stop > stop_bound(env.build, STREAM_LATENCY):
-            env.error(f"{label}: status write {stop} cycles after the kill, above the stop "
-                      f"bound {stop_bound(env.build, STREAM_LATENCY)}")
-        await ClockCycles(dut.clk_i, 64)
-        await env.read(b.ctx_reg(1, b.CTX_STATUS))
-        await env.write(b.ctx_reg(1, b.CTX_IRQ_STATUS), b.IRQ_KILLED | b.IRQ_DONE)
-        await env.write(b.ctx_reg(1, b.CTX_CTRL), b.CTRL_ENABLE)
-        ends = len(env.ends)
-        await env.submit(1, [job])
-        end = await wait_victim(env, 1, ends, budget, f"the job after the {label}")
-        if d.decode_status(end[1].status)["code"] != d.CODE_DONE:
-            env.error(f"the job after the {label}: status {d.decode_status(end[1].status)}")
-        message = plan.phases[0].jobs[0].check(env.memory)
-        if message:
-            env.error(f"the job after the {label}: {message}")
+        stop = check_killed(env, end, killed, label)
+        await enable_after_kill(env)
+        await rerun_exact(env, plan, budget, label, lambda: env.submit(1, [job]))
         print(f"KSW_RULES_GROUP_KILL build={env.build.name} point={label!r} "
               f"phase={phase_label(phase)!r} stop={stop} "
               f"stop_bound={stop_bound(env.build, STREAM_LATENCY)}")
