@@ -60,6 +60,7 @@ def run_on_model(build, plan):
 
 
 async def late_writes(dut, seed, plan_of, cases, label):
+    """Each phase with the B responses of its case's accumulator limb held back."""
     env = Env(dut, seed)
     await env.start(AxiProfile.fixed(STREAM_LATENCY))
     plan = plan_of(env.build)
@@ -77,8 +78,9 @@ async def late_writes(dut, seed, plan_of, cases, label):
     await env.finish()
 
 
-async def late_write(dut, seed):
-    """The phases after a DOUT pass whose write waits for B.
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def ksw_step_late_write(dut):
+    """The phases behind a late write of a DOUT pass.
 
     The B responses of one accumulator limb come WRITE_HOLD_CYCLES late. The
     next phase starts while the DOUT before it may still have passes open, and
@@ -86,27 +88,7 @@ async def late_write(dut, seed):
     that DOUT to end. The memory responder reports any read issued over a write
     that waits for B, and the job must match the model.
     """
-    env = Env(dut, seed)
-    await env.start(AxiProfile.fixed(STREAM_LATENCY))
-    plan = late_write_plan(env.build)
-    await prepare(env, plan)
-    for number, (phase, (_, limb)) in enumerate(zip(plan.phases, LATE_WRITE_CASES)):
-        job = [job for job in phase.jobs if job.descriptor.opcode == d.OP_KEYSWITCH][0]
-        params = plan.slots[phase.binds[1]]
-        step = limb_bytes(params.log_n)
-        start = job.descriptor.addr[5] + limb * step
-        env.delay_ranges[:] = [(start, start + step, WRITE_HOLD_CYCLES)]
-        budget = phase_cycles(env.build, plan, phase) + 4 * WRITE_HOLD_CYCLES
-        await run_phase(env, plan, phase, f"{job.name}, phase {number}", budget=budget)
-        print(f"KSW_STEP_LATE_WRITE build={env.build.name} case={job.name} cycles={env.cycle}")
-    env.delay_ranges.clear()
-    await env.finish()
-
-
-@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
-async def ksw_step_late_write(dut):
-    """The phases behind a late write of a DOUT pass."""
-    await late_write(dut, 641)
+    await late_writes(dut, 641, late_write_plan, LATE_WRITE_CASES, "KSW_STEP_LATE_WRITE")
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
