@@ -1148,6 +1148,33 @@ async def job_overlap(dut):
 
 # Runner, used by the pytest files of both builds. The tests share the top-level
 # testbench build, whose fault hooks stay off without the plusarg.
+class Figures:
+    """Figures of a build's tenant tests run so far, for the checks that follow them."""
+
+    def __init__(self, build):
+        self.build = build
+        self.results = {}
+
+    def run(self, testcase):
+        figures = run_test(self.build, testcase)
+        self.results[testcase] = figures
+        assert figures is not None, f"{testcase} wrote no figures"
+        return figures
+
+    def earlier(self, testcase):
+        figures = self.results.get(testcase)
+        assert figures is not None, f"{testcase} did not run before this check"
+        return figures
+
+
+def check_drained_commits(figures):
+    """Some commit waited for a holding job, and each such commit kept its bound."""
+    drained = [commit for commit in figures["commits"] if commit["drained"]]
+    assert drained, "no commit waited for a holding job"
+    for commit in drained:
+        assert commit["latency"] <= commit["bound"], commit
+
+
 def run_test(build, testcase):
     """Runs one test of this module with the fault hooks on and returns its figures."""
     import top_runner

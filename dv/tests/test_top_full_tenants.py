@@ -13,31 +13,11 @@ LONG = os.environ.get("AGT_TENANTS") == "1"
 
 
 built = top_runner.built_fixture(BUILD)
-
-
-# Figures of the tests run so far, for the checks that follow them
-RESULTS = {}
-
-
-def figures_of(testcase):
-    figures = tenant_tests.run_test(BUILD, testcase)
-    RESULTS[testcase] = figures
-    assert figures is not None, f"{testcase} wrote no figures"
-    return figures
-
-
-def earlier_figures(testcase):
-    figures = RESULTS.get(testcase)
-    assert figures is not None, f"{testcase} did not run before this check"
-    return figures
+FIGURES = tenant_tests.Figures(BUILD)
 
 
 def test_reconfig_under_load(built):
-    figures = figures_of("reconfig_under_load")
-    drained = [commit for commit in figures["commits"] if commit["drained"]]
-    assert drained, "no commit waited for a holding job"
-    for commit in drained:
-        assert commit["latency"] <= commit["bound"], commit
+    tenant_tests.check_drained_commits(FIGURES.run("reconfig_under_load"))
 
 
 KEYSWITCH_REASON = ("the load mix with the KEYSWITCH load has not been measured on the "
@@ -49,56 +29,56 @@ WINDOW_REASON = ("while the job runs it takes its partition, a job slot and its 
 
 
 def test_large_job_waiting(built):
-    figures = figures_of("large_job_waiting")
+    figures = FIGURES.run("large_job_waiting")
     assert figures["large"]["run"] > 0, figures
 
 
 # The loss targets, the transform-only load and the medium job in the long form only
 if LONG:
     def test_reconfig_loss():
-        figures = earlier_figures("reconfig_under_load")
+        figures = FIGURES.earlier("reconfig_under_load")
         assert figures["loss"] <= tenant_tests.LOSS_TARGET, figures["phases"]
 
     def test_reconfig_transforms(built):
-        figures = figures_of("reconfig_transforms")
+        figures = FIGURES.run("reconfig_transforms")
         assert figures["loss"] <= tenant_tests.LOSS_TARGET, figures["phases"]
 
     def test_reconfig_keyswitch(built):
-        figures = figures_of("reconfig_keyswitch")
+        figures = FIGURES.run("reconfig_keyswitch")
         assert figures["commits"], figures
 
     @pytest.mark.xfail(strict=False, reason=KEYSWITCH_REASON)
     def test_reconfig_keyswitch_loss():
-        figures = earlier_figures("reconfig_keyswitch")
+        figures = FIGURES.earlier("reconfig_keyswitch")
         assert figures["loss"] <= tenant_tests.LOSS_TARGET, figures["phases"]
 
     def test_medium_job_waiting(built):
-        figures = figures_of("medium_job_waiting")
+        figures = FIGURES.run("medium_job_waiting")
         assert figures["large"]["run"] > 0, figures
 
     @pytest.mark.xfail(strict=False, reason=WINDOW_REASON)
     @pytest.mark.parametrize("testcase", ["large_job_waiting", "medium_job_waiting"])
     def test_job_waiting_window(testcase):
-        figures = earlier_figures(testcase)
+        figures = FIGURES.earlier(testcase)
         assert figures["loss"] <= tenant_tests.LOSS_TARGET, figures
 
 
 def test_pending_head_of_line(built):
-    figures = figures_of("pending_head_of_line")
+    figures = FIGURES.run("pending_head_of_line")
     if LONG:
         assert figures["loss"] <= tenant_tests.LOSS_TARGET, figures
 
 
 def test_fault_containment(built):
-    figures_of("fault_containment")
+    FIGURES.run("fault_containment")
 
 
 def test_kill_at_commit(built):
-    figures = figures_of("kill_at_commit")
+    figures = FIGURES.run("kill_at_commit")
     assert figures["deltas"], "no kill was timed against a commit"
 
 
 def test_job_overlap(built):
-    figures = figures_of("job_overlap")
+    figures = FIGURES.run("job_overlap")
     if LONG:
         assert figures["utilization"] >= tenant_tests.OVERLAP_TARGET, figures
