@@ -573,6 +573,22 @@ def operand_window(requests, job, params, start):
     return (min(cycles), max(cycles)) if cycles else None
 
 
+def check_at_once(env, requests, plan, phase, jobs, number, start, report, tag):
+    """The operand requests of two KEYSWITCH jobs of a phase overlap in time."""
+    windows = []
+    for job in jobs:
+        params = plan.slots[phase.binds[job.ctx]]
+        window = operand_window(requests, job.descriptor, params, start)
+        if window is None:
+            raise AssertionError(f"phase {number}: {job.name} requested no operand")
+        windows.append(window)
+    shared = min(window[1] for window in windows) - max(window[0] for window in windows)
+    report(f"{tag} build={env.build.name} phase={number} windows={windows} shared_cycles={shared}")
+    if shared <= 0:
+        env.error(f"phase {number}: the two KEYSWITCH jobs did not stream at once, "
+                  f"operand requests in cycles {windows}")
+
+
 async def run_plan(dut, name, seed, concurrent=False):
     env = Env(dut, seed)
     await env.start(AxiProfile.random())
@@ -585,21 +601,8 @@ async def run_plan(dut, name, seed, concurrent=False):
         await run_phase(env, plan, phase, f"phase {number} of {name}")
         if not concurrent:
             continue
-        windows = []
-        for job in phase.jobs:
-            if job.descriptor.opcode != d.OP_KEYSWITCH:
-                continue
-            params = plan.slots[phase.binds[job.ctx]]
-            window = operand_window(requests, job.descriptor, params, start)
-            if window is None:
-                raise AssertionError(f"phase {number}: {job.name} requested no operand")
-            windows.append(window)
-        shared = min(window[1] for window in windows) - max(window[0] for window in windows)
-        print(f"KSW_TWO_AT_ONCE build={env.build.name} phase={number} windows={windows} "
-              f"shared_cycles={shared}")
-        if shared <= 0:
-            env.error(f"phase {number}: the two KEYSWITCH jobs did not stream at once, "
-                      f"operand requests in cycles {windows}")
+        jobs = [job for job in phase.jobs if job.descriptor.opcode == d.OP_KEYSWITCH]
+        check_at_once(env, requests, plan, phase, jobs, number, start, print, "KSW_TWO_AT_ONCE")
     await env.finish()
 
 

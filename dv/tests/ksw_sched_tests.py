@@ -12,7 +12,7 @@ from agt_model import block as b
 from agt_model import desc as d
 from agt_model.host import keyswitch_descriptor, keyswitch_layout, keyswitch_placements
 from agt_model.memory import BLOCK_BYTES, limb_bytes
-from ksw_overlap_tests import (dirty_workspace, operand_window, recover_victim, rerun_victim,
+from ksw_overlap_tests import (check_at_once, dirty_workspace, recover_victim, rerun_victim,
                                watch_error_beats)
 from ksw_tests import (KILL_SLACK, STREAM_LATENCY, TIMEOUT_US, KeyBuilder, Stream,
                        decryption_check, key_poly_address, keyswitch_cycles, run_phase,
@@ -352,19 +352,8 @@ async def run_plan(dut, name, seed, profiles=None, concurrent=False):
         await run_phase(env, plan, phase, f"phase {number} of {name}")
         if not concurrent:
             continue
-        windows = []
-        for job in phase.jobs:
-            params = plan.slots[phase.binds[job.ctx]]
-            window = operand_window(requests, job.descriptor, params, start)
-            if window is None:
-                raise AssertionError(f"phase {number}: {job.name} requested no operand")
-            windows.append(window)
-        shared = min(window[1] for window in windows) - max(window[0] for window in windows)
-        report(f"KSW_SCHED_TWO_AT_ONCE build={env.build.name} phase={number} "
-              f"windows={windows} shared_cycles={shared}")
-        if shared <= 0:
-            env.error(f"phase {number}: the two KEYSWITCH jobs did not stream at once, "
-                      f"operand requests in cycles {windows}")
+        check_at_once(env, requests, plan, phase, phase.jobs, number, start, report,
+                      "KSW_SCHED_TWO_AT_ONCE")
     await env.finish()
 
 
