@@ -234,16 +234,8 @@ async def struck_run(env, requests, striker, case, kind, digit, index, overlappe
     budget = case["budget"]
     boundary = Boundary(env, params, job, digit)
     striker.watch([boundary])
-    context = env.model.contexts[VICTIM]
-    status_line = context.entry_address(context.tail)
-    snapshot = {}
+    snapshot = watch_status_write(env, requests, operands)
     strike = {}
-
-    def on_write(address, size):
-        if address == status_line and "cycle" not in snapshot:
-            snapshot["cycle"] = env.cycle
-            snapshot["outstanding"] = outstanding(env, operands)
-    requests.on_write = on_write
 
     def hit_key(going):
         strike.update(cycle=env.cycle, going=going)
@@ -319,6 +311,24 @@ def watch_error_beats(env, strike):
         port.r.send_nowait = send_beat
         senders.append((port, send))
     return senders
+
+
+def watch_status_write(env, requests, operands):
+    """The cycle of the victim's next status write, and its operands outstanding then.
+
+    Both go into the returned dictionary once the write is seen. The watch stays
+    on requests.on_write until the caller clears it after the victim's end.
+    """
+    context = env.model.contexts[VICTIM]
+    status_line = context.entry_address(context.tail)
+    snapshot = {}
+
+    def on_write(address, size):
+        if address == status_line and "cycle" not in snapshot:
+            snapshot["cycle"] = env.cycle
+            snapshot["outstanding"] = outstanding(env, operands)
+    requests.on_write = on_write
+    return snapshot
 
 
 async def strike_end(env, requests, kind, label, strike, snapshot, senders, operands, ends,

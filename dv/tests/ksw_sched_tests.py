@@ -13,12 +13,12 @@ from agt_model import desc as d
 from agt_model.host import keyswitch_descriptor, keyswitch_layout, keyswitch_placements
 from agt_model.memory import BLOCK_BYTES, limb_bytes
 from ksw_overlap_tests import (check_at_once, dirty_workspace, recover_victim, rerun_victim,
-                               watch_error_beats)
+                               watch_error_beats, watch_status_write)
 from ksw_tests import (KILL_SLACK, STREAM_LATENCY, TIMEOUT_US, KeyBuilder, Stream,
                        decryption_check, key_poly_address, keyswitch_cycles, run_phase,
                        serialize_apb, spec_lengths, stop_bound, wait_victim)
 from ops_tests import RING_LOG2, background, descriptor, prepare, ring_base
-from usecase_tests import RECOVERY_BUDGET, Requests, largest_partition_job, outstanding
+from usecase_tests import RECOVERY_BUDGET, Requests, largest_partition_job
 
 LONG = os.environ.get("AGT_KSW_LONG") == "1"
 
@@ -618,16 +618,8 @@ async def moddown_struck(env, requests, case, kind, point, aimed, label):
     dut = env.dut
     params, job, budget, tracker = case["params"], case["job"], case["budget"], case["tracker"]
     operands = tracker.operands
-    context = env.model.contexts[VICTIM]
-    status_line = context.entry_address(context.tail)
-    snapshot = {}
+    snapshot = watch_status_write(env, requests, operands)
     strike = {}
-
-    def on_write(address, size):
-        if address == status_line and "cycle" not in snapshot:
-            snapshot["cycle"] = env.cycle
-            snapshot["outstanding"] = outstanding(env, operands)
-    requests.on_write = on_write
 
     def act(address, going):
         strike.update(cycle=env.cycle, going=going)

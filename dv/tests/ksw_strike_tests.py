@@ -11,11 +11,11 @@ from agt_model import block as b
 from agt_model import desc as d
 from agt_model.memory import BLOCK_BYTES, limb_bytes
 from ksw_overlap_tests import (PREFETCH_REACH, Boundary, recover_victim, rerun_victim, strike_end,
-                               watch_error_beats)
+                               watch_error_beats, watch_status_write)
 from ksw_tests import (STREAM_LATENCY, TIMEOUT_US, KeyBuilder, Stream, destination_failures,
                        key_poly_address, keyswitch_cycles, serialize_apb, spec_lengths, wait_victim)
 from ops_tests import RING_LOG2, prepare, ring_base
-from usecase_tests import RECOVERY_BUDGET, Requests, largest_partition_job, outstanding
+from usecase_tests import RECOVERY_BUDGET, Requests, largest_partition_job
 
 RESULTS = Path(os.environ.get("AGT_RESULTS_DIR", "."))
 
@@ -627,16 +627,8 @@ async def struck_run(env, requests, case, kind, index, aimed, label):
     dut = env.dut
     params, job, budget, tracker = case["params"], case["job"], case["budget"], case["tracker"]
     operands = case["operands"]
-    context = env.model.contexts[VICTIM]
-    status_line = context.entry_address(context.tail)
-    snapshot = {}
+    snapshot = watch_status_write(env, requests, operands)
     strike = {}
-
-    def on_write(address, size):
-        if address == status_line and "cycle" not in snapshot:
-            snapshot["cycle"] = env.cycle
-            snapshot["outstanding"] = outstanding(env, operands)
-    requests.on_write = on_write
 
     def act(point_aimed):
         strike.update(cycle=env.cycle, aimed=point_aimed,
