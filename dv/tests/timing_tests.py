@@ -190,6 +190,23 @@ def check_edge(env, label, samples, edge, new, first_new):
                       f"new value expected from {first_new:+d}")
 
 
+def check_irq_line(env, ports, ctx, edge, line, event="B"):
+    """ctx_irq_o rises exactly line cycles after the event's edge."""
+    rise = ports.irq_rise(ctx, edge - 8)
+    if rise != edge + line:
+        env.error(f"ctx_irq_o rose at {rise}, {event} at {edge}, expected {line} later")
+
+
+async def start_timed(dut, seed, limbs):
+    """The environment at the fixed latency, its port watch and slot 0 ready at N = 2^12."""
+    env = Env(dut, seed)
+    await env.start(AxiProfile.fixed(LATENCY))
+    ports = Ports(env)
+    params = params_for(env.build, 12, limbs)
+    await ready_slot(env, 0, params)
+    return env, ports, params
+
+
 async def sweep(env, ports, ctx, address, phase, submit):
     """Starts a job, reads one register around its status write's B and returns
     (samples, B edge)."""
@@ -207,12 +224,8 @@ async def sweep(env, ports, ctx, address, phase, submit):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def register_timing(dut):
     """HEAD, COMPLETIONS, STATUS, IRQ_STATUS and the line around a done job's B."""
-    env = Env(dut, 31)
-    await env.start(AxiProfile.fixed(LATENCY))
-    ports = Ports(env)
+    env, ports, params = await start_timed(dut, 31, 1)
     rng = rng_for(env, 31)
-    params = params_for(env.build, 12, 1)
-    await ready_slot(env, 0, params)
     env.place_limbs(region(0), random_limbs(rng, params, 1))
     ctx = 1
     await env.setup_ring(ctx, ring_base(ctx), log2=6, bind=0, irq_enable=b.IRQ_DONE)
@@ -241,9 +254,7 @@ async def register_timing(dut):
 
             samples, edge = await sweep(env, ports, ctx, b.ctx_reg(ctx, offset), phase, submit)
             check_edge(env, label, samples, edge, new(old), first_new)
-            rise = ports.irq_rise(ctx, edge - 8)
-            if rise != edge + B_IRQ_LINE:
-                env.error(f"ctx_irq_o rose at {rise}, B at {edge}, expected {B_IRQ_LINE} later")
+            check_irq_line(env, ports, ctx, edge, B_IRQ_LINE)
             await env.wait_idle(job_cycles(env, 1))
             if env.errors:
                 raise AssertionError(env.errors[0])
@@ -254,11 +265,7 @@ async def register_timing(dut):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def fault_timing(dut):
     """STATUS, FAULT_ADDR and the line around the B of a job that faults with READ."""
-    env = Env(dut, 32)
-    await env.start(AxiProfile.fixed(LATENCY))
-    ports = Ports(env)
-    params = params_for(env.build, 12, 1)
-    await ready_slot(env, 0, params)
+    env, ports, params = await start_timed(dut, 32, 1)
     ctx = 2
     await env.setup_ring(ctx, ring_base(ctx), log2=6, bind=0, irq_enable=b.IRQ_FAULT)
     env.error_ranges.append((region(2), region(2) + 1024, "read"))
@@ -277,9 +284,7 @@ async def fault_timing(dut):
 
             samples, edge = await sweep(env, ports, ctx, b.ctx_reg(ctx, offset), phase, submit)
             check_edge(env, label, samples, edge, new, first_new)
-            rise = ports.irq_rise(ctx, edge - 8)
-            if rise != edge + B_IRQ_LINE:
-                env.error(f"ctx_irq_o rose at {rise}, B at {edge}, expected {B_IRQ_LINE} later")
+            check_irq_line(env, ports, ctx, edge, B_IRQ_LINE)
             await env.wait_idle(job_cycles(env, 1))
             await env.write(b.ctx_reg(ctx, b.CTX_IRQ_STATUS), b.IRQ_FAULT)
             await env.write(b.ctx_reg(ctx, b.CTX_CTRL), b.CTRL_ENABLE | b.CTRL_CLEAR_FAULT)
@@ -292,12 +297,8 @@ async def fault_timing(dut):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def kill_timing(dut):
     """Requests after a kill write, and the registers around the killed job's B."""
-    env = Env(dut, 33)
-    await env.start(AxiProfile.fixed(LATENCY))
-    ports = Ports(env)
+    env, ports, params = await start_timed(dut, 33, 4)
     rng = rng_for(env, 33)
-    params = params_for(env.build, 12, 4)
-    await ready_slot(env, 0, params)
     env.place_limbs(region(4), random_limbs(rng, params, 4))
     env.place_limbs(region(5), random_limbs(rng, params, 4))
     ctx = 3
@@ -343,10 +344,7 @@ async def kill_timing(dut):
                     env.error(f"kill {delay} cycles into the job: request {max(after)} cycles "
                               f"after the kill write completed")
             check_edge(env, label, samples, edge, new, first_new)
-            rise = ports.irq_rise(ctx, edge - 8)
-            if rise != edge + KILL_IRQ_LINE:
-                env.error(f"ctx_irq_o rose at {rise}, B at {edge}, expected {KILL_IRQ_LINE} "
-                          f"later")
+            check_irq_line(env, ports, ctx, edge, KILL_IRQ_LINE)
             await env.write(b.ctx_reg(ctx, b.CTX_IRQ_STATUS), b.IRQ_KILLED)
             await env.write(b.ctx_reg(ctx, b.CTX_CTRL), b.CTRL_ENABLE)
             if env.errors:
@@ -359,12 +357,8 @@ async def kill_timing(dut):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def first_completion_read(dut):
     """COMPLETIONS read around the B of each context's first job after reset."""
-    env = Env(dut, 34)
-    await env.start(AxiProfile.fixed(LATENCY))
-    ports = Ports(env)
+    env, ports, params = await start_timed(dut, 34, 1)
     rng = rng_for(env, 34)
-    params = params_for(env.build, 12, 1)
-    await ready_slot(env, 0, params)
     env.place_limbs(region(0), random_limbs(rng, params, 1))
     job = ntt_job(d.OP_NTT, 1, region(0), region(1))
     for phase in range(6):
@@ -390,11 +384,7 @@ async def first_completion_read(dut):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def context_fault_timing(dut):
     """Registers and the line after a DOORBELL fault, an idle kill and a FETCH fault."""
-    env = Env(dut, 35)
-    await env.start(AxiProfile.fixed(LATENCY))
-    ports = Ports(env)
-    params = params_for(env.build, 12, 1)
-    await ready_slot(env, 0, params)
+    env, ports, params = await start_timed(dut, 35, 1)
 
     # DOORBELL, from the edge at which the TAIL write completes. Every read that
     # follows the write sees the fault.
@@ -463,10 +453,7 @@ async def context_fault_timing(dut):
             edge = next((cycle for cycle in ports.r_errors if cycle > fetch), None)
             assert edge is not None, "no error beat for the descriptor fetch"
             check_edge(env, label, samples, edge, new, first_new)
-            rise = ports.irq_rise(ctx, edge - 8)
-            if rise != edge + FETCH_IRQ_LINE:
-                env.error(f"ctx_irq_o rose at {rise}, error beat at {edge}, expected "
-                          f"{FETCH_IRQ_LINE} later")
+            check_irq_line(env, ports, ctx, edge, FETCH_IRQ_LINE, "error beat")
 
             # Rewind TAIL so the clear leaves nothing to fetch
             await raw_write(env, b.ctx_reg(ctx, b.CTX_IRQ_STATUS), b.IRQ_FAULT)
