@@ -152,6 +152,22 @@ def other_jobs(builder, params):
                                     builder.reserve(params.log_n, 2)))
 
 
+
+async def load_kill_phase(env, builder, params, slot, first):
+    """The victim's first job beside the other contexts' jobs, all bound to one slot.
+
+    The plan's phase is cleared once loaded, so the test submits the rest itself.
+    """
+    builder.new_phase({VICTIM: slot, NTT_CTX: slot, MUL_CTX: slot})
+    builder.add(VICTIM, first)
+    other_jobs(builder, params)
+    await prepare(env, builder.plan)
+    for ctx in (VICTIM, NTT_CTX, MUL_CTX):
+        await env.write(b.ctx_reg(ctx, b.CTX_BIND), slot)
+    await env.write(b.REG_PF_MODE, 2)
+    builder.plan.phases.clear()
+
+
 # Read error on an ADD source
 
 
@@ -281,14 +297,7 @@ async def kill_setup(dut, seed):
     slot = builder.slot(params)
     add, ntt = kill_jobs(builder, params)
     jobs = [add(3), ntt(4), add(2), ntt(4)]
-    builder.new_phase({VICTIM: slot, NTT_CTX: slot, MUL_CTX: slot})
-    builder.add(VICTIM, jobs[0])
-    other_jobs(builder, params)
-    await prepare(env, builder.plan)
-    for ctx in (VICTIM, NTT_CTX, MUL_CTX):
-        await env.write(b.ctx_reg(ctx, b.CTX_BIND), slot)
-    await env.write(b.REG_PF_MODE, 2)
-    builder.plan.phases.clear()
+    await load_kill_phase(env, builder, params, slot, jobs[0])
     return env, builder, params, jobs
 
 
@@ -402,14 +411,7 @@ async def kill_in_ar_stall(dut):
         third = builder.place(builder.residues(params, 4)) if opcode == d.OP_MAC else \
             builder.reserve(12, 4)
         jobs.append(descriptor(opcode, 4, first, second, third))
-    builder.new_phase({VICTIM: slot, NTT_CTX: slot, MUL_CTX: slot})
-    builder.add(VICTIM, jobs[0])
-    other_jobs(builder, params)
-    await prepare(env, builder.plan)
-    for ctx in (VICTIM, NTT_CTX, MUL_CTX):
-        await env.write(b.ctx_reg(ctx, b.CTX_BIND), slot)
-    await env.write(b.REG_PF_MODE, 2)
-    builder.plan.phases.clear()
+    await load_kill_phase(env, builder, params, slot, jobs[0])
     budget = 200000
 
     for number, job in enumerate(jobs):
