@@ -668,11 +668,7 @@ async def mid_job(dut, seed, kind):
         env.error(message)
 
     # The first run's destinations are left out of the memory compare, so compare these here
-    for address in job.addr[2:4]:
-        seen = env.memory.read_limbs(address, log_n, limbs)
-        if not np.array_equal(seen, env.model.memory.read_limbs(address, log_n, limbs)):
-            env.error(f"destination 0x{address:x} of the job after the {kind} differs from "
-                      f"the model")
+    check_destinations(env, job, log_n, limbs, f"the job after the {kind}")
     await env.finish()
 
 
@@ -932,11 +928,7 @@ async def mid_job_points(dut, seed, kind):
     message = plan.phases[0].jobs[0].check(env.memory)
     if message:
         env.error(message)
-    for address in job.addr[2:4]:
-        seen = env.memory.read_limbs(address, log_n, limbs)
-        if not np.array_equal(seen, env.model.memory.read_limbs(address, log_n, limbs)):
-            env.error(f"destination 0x{address:x} of the job after the faults differs from "
-                      f"the model")
+    check_destinations(env, job, log_n, limbs, "the job after the faults")
     # Loss against the clean run over the same cycles from the doorbell
     for label, injected, length, rate in figures:
         same = stream.rate(clean["doorbell"], clean["doorbell"] + length)
@@ -1052,6 +1044,14 @@ async def wait_victim(env, ctx, ends, budget, label):
                                  f"cycles, STATUS 0x{status:x}, reads and writes outstanding "
                                  f"by port {bursts}, reads at {reads[:8]}")
         await ClockCycles(env.dut.clk_i, 16)
+
+
+def check_destinations(env, job, log_n, limbs, what):
+    """Errors for the job's destinations that differ from the model's."""
+    for address in job.addr[2:4]:
+        seen = env.memory.read_limbs(address, log_n, limbs)
+        if not np.array_equal(seen, env.model.memory.read_limbs(address, log_n, limbs)):
+            env.error(f"destination 0x{address:x} of {what} differs from the model")
 
 
 def destination_failures(env, job, params, label):

@@ -16,9 +16,9 @@ from agt_model.keys import crt_centred, evaluate, make_key, noise_bound, small_e
 from agt_model.memory import BLOCK_BYTES, limb_bytes
 from agt_model.ring import intt, mul_mod
 from ksw_tests import (KILL_POINT, KILL_SLACK, PHASE_DOUT_FIRST, KeyBuilder, Stream, Watch,
-                       decryption_check, key_error_block, keyswitch_cycles, mid_job_keyswitch,
-                       phase_cycles, serialize_apb, spec_lengths, stop_bound, wait_phase,
-                       wait_victim)
+                       check_destinations, decryption_check, key_error_block, keyswitch_cycles,
+                       mid_job_keyswitch, phase_cycles, serialize_apb, spec_lengths, stop_bound,
+                       wait_phase, wait_victim)
 from ops_tests import RING_LOG2, descriptor, outcome_failures, prepare, ring_base, settle
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -620,11 +620,7 @@ async def contained_run(env, requests, case, kind, label, point, length):
     message = check(env.memory)
     if message:
         env.error(f"the job after the {name}: {message}")
-    for address in job.addr[2:4]:
-        seen = env.memory.read_limbs(address, log_n, limbs)
-        if not np.array_equal(seen, env.model.memory.read_limbs(address, log_n, limbs)):
-            env.error(f"destination 0x{address:x} of the job after the {name} differs from "
-                      f"the model")
+    check_destinations(env, job, log_n, limbs, f"the job after the {name}")
     print(f"UC3_CONTAINMENT build={env.build.name} kind={kind} point={label!r} "
           f"clean_cycles={length} status_after={status_cycle - doorbell} "
           f"outstanding_at_status={len(snapshot.get('outstanding', []))} "
