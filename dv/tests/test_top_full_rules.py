@@ -5,8 +5,6 @@ Set AGT_RULES_LONG=1 for the tests that the small build runs in make test.
 
 import os
 
-import pytest
-
 import top_runner
 
 BUILD = "full"
@@ -16,11 +14,5 @@ LONG_TESTS = ["check_rules", "intt_n_inv", "commit_rules", "same_cycle_writes",
 if os.environ.get("AGT_RULES_LONG") == "1":
     TESTS += LONG_TESTS
 
-@pytest.fixture(scope="module")
-def built():
-    top_runner.build(BUILD)
-
-
-@pytest.mark.parametrize("testcase", TESTS)
-def test_top(built, testcase):
-    top_runner.run(BUILD, testcase, module="rules_tests")
+built = top_runner.built_fixture(BUILD)
+test_top = top_runner.design_test(BUILD, TESTS, module="rules_tests")
