@@ -844,7 +844,7 @@ agt_top (small)            own logic, units boxed                   16         1
 agt_csr (full)             whole                                    68,546     9,253    none                       +1280  ``addr_q[6]`` to the ``u_ctx.u_tail_ram`` array
 agt_param (full)           whole                                    30,250     36,872   120 x 128x64               +1171  ``acquire_slot_i[0]`` to ``g_slot[12].epoch[4]``
 agt_cmd (full)             whole                                    377,701    50,787   7 x 128x64                 +480   ``ctx_cfg_i[769]`` to ``u_ring/pick_base_q[0]``
-agt_strm (full)            whole                                    991,384    192,171  128 x 128x64, 415 x 32x46  +11    ``u_wr/wt_valid_q[4]`` to ``u_load/have_q[88]``
+agt_strm (full)            whole                                    1,002,064  193,240  128 x 128x64, 415 x 32x46  +50    ``wr_req_ready_i`` to ``u_unpack/u_gearbox/out_o[3835]``
 agt_strm_wr_port (full)    submodule                                16,080     6,081    48 x 32x46                 +1015  ``q_blk_i[39]`` to ``q_hit_o[1]``
 agt_strm_rd_port (full)    submodule                                25,153     12,238   32 x 128x64                +211   ``wdrop_blk_i[32]`` to ``dm_ready_o[3]``
 agt_strm_share (full)      submodule                                1,568      n/a      none                       +439   ``cap_i[16]`` to ``open_room_o``
@@ -1015,12 +1015,11 @@ Ready path of agt_strm
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The tightest path of the full build before placement is in ``agt_strm``, at
-+11 ps. It runs from ``wt_valid_q`` of the write engine of port 0 through
-the write drop, which the read engine compares against its landing slots, and
-the demand ready of the read engine to a ``have_q`` bit of ``agt_strm_load``
-in stream 3. The load stream groups are the tightest of the unit, at +11 to
-+67 ps, the pool ``u_rpool`` has +103 ps, the opening port ``open_ready_o``
-+368 ps, and every read and write port group +259 ps or more.
++50 ps (``syn/run.sh agt_strm full``, commit 050e76d). It runs from the
+scratchpad's write ready ``wr_req_ready_i`` through the unpacker's gearbox to
+its output register. The load stream groups keep +213 to +262 ps, the packer
++272 ps, the opening port ``open_ready_o`` +289 ps, the read ports +369 ps or
+more and the pool ``u_rpool`` +420 ps.
 
 The write engine issues an AW only into an empty AW register and clears it
 when the address is accepted, so ``aw_ready`` never reaches the write drop.
@@ -1042,8 +1041,8 @@ timed again.
   openings in successive cycles never see the same room. Beside it, the load
   limits are formed after each possible raise, so the room of an opening is
   checked for every raise at once and the admission choice only selects a
-  result. Without the register, the path from an engine's state through the
-  sum to ``open_ready_o`` missed the full build's budget by 41.7 ps.
+  result. The path from an engine's state through an unregistered sum to
+  ``open_ready_o`` does not meet the full build's budget.
 * ``agt_rr_arb`` masks the requests below its pointer and takes the lowest
   set bit with one add, instead of scanning from the pointer. Yosys proved
   the two forms equivalent for 1, 3, 5 and 16 requesters.
