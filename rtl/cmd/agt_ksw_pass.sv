@@ -95,6 +95,7 @@ module agt_ksw_pass
   } pass_ctl_t;
 
   pass_ctl_t [PASSES-1:0] pass_q;
+  pass_ctl_t [PASSES-1:0] pass_d;
   agt_addr_t [PASSES-1:0][ROLES-1:0] pass_addr_q;
 
   // Stream id of a role of a pass, and back
@@ -241,35 +242,23 @@ module agt_ksw_pass
   end
 
   // Partly open, some streams of a pass taken by agt_strm and others not.
-  // The flag is registered from the next pass state, because agt_cmd_open
-  // gates its arbiter with it and has no time left for our compare. A pass
-  // that retires or is granted has nothing partly open next cycle, so only
-  // the opening and abort updates are followed here.
+  // The flag is registered from the next pass table, because agt_cmd_open
+  // gates its arbiter with it and has no time left for our compare.
   logic [PASSES-1:0] partial_now;
   logic [PASSES-1:0] partial_next;
   logic partial_q;
 
   always_comb begin
     for (int unsigned p = 0; p < PASSES; p++) begin
-      roles_t opened_next;
-      roles_t to_open_next;
-      logic   flight_next;
+      logic flight_next;
 
-      opened_next = pass_q[p].opened;
-      if (open_take && (pass_of(open_o.sid) == pass_t'(p))) begin
-        opened_next[role_of(open_o.sid)] = 1'b1;
-      end
-      to_open_next = (abort_i && !pass_q[p].issued) ? '0 : pass_q[p].to_open;
-      if (open_load && (open_pass == pass_t'(p))) begin
-        to_open_next[open_role] = 1'b0;
-      end
       flight_next = open_load ? (open_pass == pass_t'(p)) :
           (open_valid_o && !open_ready_i && (pass_of(open_o.sid) == pass_t'(p)));
 
       partial_now[p] = pass_q[p].valid && (pass_q[p].opened != '0) &&
           ((pass_q[p].to_open != '0) || (open_valid_o && (pass_of(open_o.sid) == pass_t'(p))));
-      partial_next[p] = pass_q[p].valid && !start_i && (opened_next != '0) &&
-          ((to_open_next != '0) || flight_next);
+      partial_next[p] = pass_d[p].valid && (pass_d[p].opened != '0) &&
+          ((pass_d[p].to_open != '0) || flight_next);
     end
   end
 
@@ -380,82 +369,96 @@ module agt_ksw_pass
     end
   end
 
+  // Next pass table
+  always_comb begin
+    pass_d = pass_q;
+    for (int unsigned p = 0; p < PASSES; p++) begin
+      if (abort_i && !pass_q[p].issued) begin
+        pass_d[p].to_open = '0;
+      end
+      if (open_load && (open_pass == pass_t'(p))) begin
+        pass_d[p].to_open[open_role] = 1'b0;
+        if (open_first) begin
+          pass_d[p].cap = open_cap_now;
+        end
+      end
+      if (open_take && (pass_of(open_o.sid) == pass_t'(p))) begin
+        pass_d[p].opened[role_of(open_o.sid)] = 1'b1;
+      end
+      if (discard_load) begin
+        pass_d[p].discarded = pass_q[p].discarded | discard_sids[3*p+:ROLES];
+      end
+      if (issue_hit[p]) begin
+        pass_d[p].issued = 1'b1;
+      end
+      if (done_hit[p]) begin
+        pass_d[p].completed = 1'b1;
+        pass_d[p].alu_err   = done_err_i;
+        pass_d[p].alu_cause = done_cause_i;
+      end
+      if (end_valid_i && (end_pass == pass_t'(p))) begin
+        pass_d[p].ended[end_role] = 1'b1;
+        if (end_i.err && (end_role == 2'(ROLE_WRITE)) && !pass_q[p].write_err) begin
+          pass_d[p].write_err  = 1'b1;
+          pass_d[p].write_addr = end_i.err_addr;
+        end else if (end_i.err && (end_role != 2'(ROLE_WRITE)) && !pass_q[p].read_err) begin
+          pass_d[p].read_err  = 1'b1;
+          pass_d[p].read_addr = end_i.err_addr;
+        end
+      end
+      if (phase_step_i) begin
+        pass_d[p].earlier = 1'b1;
+      end
+      if (retire[p]) begin
+        pass_d[p].valid = 1'b0;
+      end
+    end
+
+    if (grant) begin
+      pass_d[free_pass] = '{
+          valid: 1'b1,
+          earlier: older_i[ask] || phase_step_i,
+          special: special_i[ask],
+          owner: ask,
+          pc: want_pc_i[ask],
+          issued: 1'b0,
+          completed: 1'b0,
+          need: ask_need,
+          to_open: ask_need,
+          opened: '0,
+          ended: '0,
+          discarded: '0,
+          read_err: 1'b0,
+          read_addr: '0,
+          write_err: 1'b0,
+          write_addr: '0,
+          alu_err: 1'b0,
+          alu_cause: CAUSE_NONE,
+          cap: '0
+      };
+    end
+
+    if (start_i) begin
+      pass_d = '0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pass_q <= '0;
+    end else begin
+      pass_q <= pass_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       claim_q <= 1'b0;
       claim_pass_q <= '0;
     end else if (start_i) begin
-      pass_q <= '0;
       claim_q <= 1'b0;
       claim_pass_q <= '0;
     end else begin
-      for (int unsigned p = 0; p < PASSES; p++) begin
-        if (abort_i && !pass_q[p].issued) begin
-          pass_q[p].to_open <= '0;
-        end
-        if (open_load && (open_pass == pass_t'(p))) begin
-          pass_q[p].to_open[open_role] <= 1'b0;
-          if (open_first) begin
-            pass_q[p].cap <= open_cap_now;
-          end
-        end
-        if (open_take && (pass_of(open_o.sid) == pass_t'(p))) begin
-          pass_q[p].opened[role_of(open_o.sid)] <= 1'b1;
-        end
-        if (discard_load) begin
-          pass_q[p].discarded <= pass_q[p].discarded | discard_sids[3*p+:ROLES];
-        end
-        if (issue_hit[p]) begin
-          pass_q[p].issued <= 1'b1;
-        end
-        if (done_hit[p]) begin
-          pass_q[p].completed <= 1'b1;
-          pass_q[p].alu_err   <= done_err_i;
-          pass_q[p].alu_cause <= done_cause_i;
-        end
-        if (end_valid_i && (end_pass == pass_t'(p))) begin
-          pass_q[p].ended[end_role] <= 1'b1;
-          if (end_i.err && (end_role == 2'(ROLE_WRITE)) && !pass_q[p].write_err) begin
-            pass_q[p].write_err  <= 1'b1;
-            pass_q[p].write_addr <= end_i.err_addr;
-          end else if (end_i.err && (end_role != 2'(ROLE_WRITE)) && !pass_q[p].read_err) begin
-            pass_q[p].read_err  <= 1'b1;
-            pass_q[p].read_addr <= end_i.err_addr;
-          end
-        end
-        if (phase_step_i) begin
-          pass_q[p].earlier <= 1'b1;
-        end
-        if (retire[p]) begin
-          pass_q[p].valid <= 1'b0;
-        end
-      end
-
-      if (grant) begin
-        pass_q[free_pass] <= '{
-            valid: 1'b1,
-            earlier: older_i[ask] || phase_step_i,
-            special: special_i[ask],
-            owner: ask,
-            pc: want_pc_i[ask],
-            issued: 1'b0,
-            completed: 1'b0,
-            need: ask_need,
-            to_open: ask_need,
-            opened: '0,
-            ended: '0,
-            discarded: '0,
-            read_err: 1'b0,
-            read_addr: '0,
-            write_err: 1'b0,
-            write_addr: '0,
-            alu_err: 1'b0,
-            alu_cause: CAUSE_NONE,
-            cap: '0
-        };
-      end
-
       for (int unsigned p = 0; p < PASSES; p++) begin
         if (done_hit[p] && done_err_i && !claim_q) begin
           claim_q <= 1'b1;
