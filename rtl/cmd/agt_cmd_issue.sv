@@ -94,7 +94,6 @@ module agt_cmd_issue
   logic [THREADS-1:0] eligible;
   logic pick_any;
   thread_t pick;
-  thread_t pick_port;
 
   always_comb begin
     for (int unsigned s = 0; s < THREADS; s++) begin
@@ -162,16 +161,16 @@ module agt_cmd_issue
 
   assign pick_any = |eligible;
 
-  // Slot number for the port, one-hot for the payload
+  // First group with an eligible thread
   always_comb begin
     if (group_any[0]) begin
-      pick_port = group_pick[0];
+      pick = group_pick[0];
     end else if (group_any[1]) begin
-      pick_port = group_pick[1];
+      pick = group_pick[1];
     end else if (group_any[2]) begin
-      pick_port = group_pick[2];
+      pick = group_pick[2];
     end else begin
-      pick_port = group_pick[3];
+      pick = group_pick[3];
     end
   end
 
@@ -179,25 +178,54 @@ module agt_cmd_issue
       ((group_any[0] || group_any[1]) ? '0 : group_first[2]) |
       ((group_any[0] || group_any[1] || group_any[2]) ? '0 : group_first[3]);
 
-  for (genvar b = 0; b < THREAD_W; b++) begin : g_pick
-    logic [THREADS-1:0] has_bit;
-
-    for (genvar s = 0; s < THREADS; s++) begin : g_has
-      assign has_bit[s] = pick_hot[s] && ((s >> b) & 1) == 1;
-    end
-    assign pick[b] = |has_bit;
-  end
-
   assign issue_valid_o = pick_any;
-  assign issue_slot_o  = pick_port;
+  assign issue_slot_o = pick;
 
-  // Payload of the picked thread's step
+  // Inputs of the picked thread. The payload selects them with the one-hot
+  // pick, so that the slot number drives only the port and a few registers
+  // and is not slowed by the buffer tree of the payload's selects.
   agt_cmd_step_t step;
   logic [PC_W-1:0] step_pc;
+  agt_limb_t pick_limb;
+  logic [TABLE_IDX_W-1:0] pick_table_idx;
+  logic [TABLE_IDX_W-1:0] pick_table_idx2;
+  logic pick_group_last;
+  agt_row_t pick_row_a;
+  agt_row_t pick_row_b;
+  agt_row_t pick_row_c;
+  agt_addr_t [MEMS-1:0] pick_addr;
+  agt_limb_const_t pick_consts;
+  logic [PASS_W-1:0] pick_pass;
   task_t payload;
 
-  assign step = step_i[pick];
-  assign step_pc = pc_i[pick];
+  always_comb begin
+    step = '0;
+    step_pc = '0;
+    pick_limb = '0;
+    pick_table_idx = '0;
+    pick_table_idx2 = '0;
+    pick_group_last = 1'b0;
+    pick_row_a = '0;
+    pick_row_b = '0;
+    pick_row_c = '0;
+    pick_addr = '0;
+    pick_consts = '0;
+    pick_pass = '0;
+    for (int unsigned s = 0; s < THREADS; s++) begin
+      step |= pick_hot[s] ? step_i[s] : '0;
+      step_pc |= pick_hot[s] ? pc_i[s] : '0;
+      pick_limb |= pick_hot[s] ? limb_i[s] : '0;
+      pick_table_idx |= pick_hot[s] ? table_idx_i[s] : '0;
+      pick_table_idx2 |= pick_hot[s] ? table_idx2_i[s] : '0;
+      pick_group_last |= pick_hot[s] && group_last_i[s];
+      pick_row_a |= pick_hot[s] ? row_a_i[s] : '0;
+      pick_row_b |= pick_hot[s] ? row_b_i[s] : '0;
+      pick_row_c |= pick_hot[s] ? row_c_i[s] : '0;
+      pick_addr |= pick_hot[s] ? addr_i[s] : '0;
+      pick_consts |= pick_hot[s] ? consts_i[s] : '0;
+      pick_pass |= pick_hot[s] ? pass_i[s] : '0;
+    end
+  end
 
   // Stream addresses of a pass are agt_ksw_pass's
   logic unused_step;
@@ -232,23 +260,23 @@ module agt_cmd_issue
     payload.tag = {(step.unit == UNIT_STORE), pick, step_pc};
     payload.op = step.op;
     payload.log_n = log_n_i;
-    payload.limb = limb_i[pick];
-    payload.src_row = pick_row(step.src, row_a_i[pick], row_b_i[pick], row_c_i[pick], row_table_i,
+    payload.limb = pick_limb;
+    payload.src_row = pick_row(step.src, pick_row_a, pick_row_b, pick_row_c, row_table_i,
                                row_last_i, row_source_i);
-    payload.src1_row = pick_row(step.src1, row_a_i[pick], row_b_i[pick], row_c_i[pick], row_table_i,
+    payload.src1_row = pick_row(step.src1, pick_row_a, pick_row_b, pick_row_c, row_table_i,
                                 row_last_i, row_source_i);
-    payload.src2_row = pick_row(step.src2, row_a_i[pick], row_b_i[pick], row_c_i[pick], row_table_i,
+    payload.src2_row = pick_row(step.src2, pick_row_a, pick_row_b, pick_row_c, row_table_i,
                                 row_last_i, row_source_i);
-    payload.dst_row = pick_row(step.dst, row_a_i[pick], row_b_i[pick], row_c_i[pick], row_table_i,
+    payload.dst_row = pick_row(step.dst, pick_row_a, pick_row_b, pick_row_c, row_table_i,
                                row_last_i, row_source_i);
     if (step.consts) begin
-      payload.consts = consts_i[pick];
+      payload.consts = pick_consts;
     end
 
     // Unit specific fields
     unique case (step.unit)
       UNIT_LOAD, UNIT_STORE: begin
-        payload.mem_addr = addr_i[pick][step.mem];
+        payload.mem_addr = pick_addr[step.mem];
         payload.oper_end = end_i[step.mem];
       end
       UNIT_ALU: begin
@@ -258,12 +286,12 @@ module agt_cmd_issue
           default: payload.subop = step.alu;
         endcase
         payload.table_row = row_table_i;
-        payload.table_idx = step.table2 ? table_idx2_i[pick] : table_idx_i[pick];
+        payload.table_idx = step.table2 ? pick_table_idx2 : pick_table_idx;
         if (step.pass) begin
-          payload.src_sel  = pass_sel(step.src, pass_i[pick]);
-          payload.src1_sel = pass_sel(step.src1, pass_i[pick]);
-          payload.src2_sel = pass_sel(step.src2, pass_i[pick]);
-          payload.dst_sel  = '{on: !step.to_rows, sid: agt_sid_t'(3 * 32'(pass_i[pick]) + 2)};
+          payload.src_sel  = pass_sel(step.src, pick_pass);
+          payload.src1_sel = pass_sel(step.src1, pick_pass);
+          payload.src2_sel = pass_sel(step.src2, pick_pass);
+          payload.dst_sel  = '{on: !step.to_rows, sid: agt_sid_t'(3 * 32'(pick_pass) + 2)};
         end
       end
       UNIT_PERM: begin
@@ -271,9 +299,9 @@ module agt_cmd_issue
         payload.galois = galois_i;
       end
       UNIT_BCONV: begin
-        payload.subop[SUBOP_GROUP_LAST] = group_last_i[pick];
+        payload.subop[SUBOP_GROUP_LAST] = pick_group_last;
         payload.table_row = row_table_i;
-        payload.table_idx = table_idx_i[pick];
+        payload.table_idx = pick_table_idx;
         payload.count = bconv_count_i;
       end
       default: begin
@@ -396,11 +424,13 @@ module agt_cmd_issue
                      shared_take && (32'(pick) % SHARED == b) |-> !shared_busy_q[b])
     else $error("agt_cmd_issue %0d partial sum loaded into a held buffer", JOB);
   end
-  assert property (@(posedge clk_i) disable iff (!rst_ni) {pick_any, pick_port} == oldest_pick(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) {pick_any, pick} == oldest_pick(
       eligible, oldest_i, in_oldest_i
   ))
   else $error("agt_cmd_issue %0d pick out of ring order", JOB);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_any |-> (pick == pick_port))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      pick_hot
+  ) && ((pick_hot != '0) == pick_any) && (!pick_any || pick_hot[pick]))
   else $error("agt_cmd_issue %0d payload of another thread than the slot number", JOB);
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {take_strm, take_ntt, take_alu, take_perm, take_bconv}
