@@ -749,11 +749,15 @@ before registering the issue, which takes about 700 ps. The pick is
 therefore searched in four groups in ring order (the input ring from its
 tail, then from its first thread, and the same for the output ring), each
 from its lowest thread, so the tails only shape masks and the search stays
-a few gates deep. In ``agt_cmd_open`` the arbiter and the mux must hand
-``open_o`` to ``agt_strm`` by 700 ps, so every input of the opening port
+a few gates deep. The slot number is encoded once and goes to the port, the
+tag and the partial-sum owners. The payload selects the picked thread's
+inputs with the one-hot pick instead, because a binary select of every
+payload field would hang the slot number on a wide buffer tree. In
+``agt_cmd_open`` the arbiter and the mux must hand ``open_o`` to
+``agt_strm`` by 700 ps, so every input of the opening port
 comes from a register of ``agt_ksw_pass``. The partial flag is one of them,
-loaded from the pass state of the next cycle, and an assertion checks it
-against the pass state. Neither chain costs a cycle. The whole full-build
+loaded from the same next pass table that the pass registers take, and an
+assertion checks it against the pass state. Neither chain costs a cycle. The whole full-build
 ``agt_cmd`` timed with its own file has a worst slack of +52.7 ps, from that
 flag's register to ``open_o``. The allocator's base
 has no time left for wire between ``agt_cmd_alloc`` and ``agt_cmd_disp``
@@ -778,14 +782,14 @@ agt_cmd_plan       small  +1251.7  ``job_i[351]`` to ``log_rows_o[3]``          
 agt_cmd_plan       full   +1319.8  ``job_i[352]`` to ``log_rows_o[4]``                 +1319.8
 agt_ksw            small  +134.5   ``advance_i`` to ``slice_q[7]``                     +134.5
 agt_ksw            full   +150.4   ``next_first_q`` to ``prog_o[0]``                   +150.4
-agt_ksw_pass       small  +59.3    ``open_valid_o`` register to port                   +59.3
-agt_ksw_pass       full   +58.9    ``open_valid_o`` register to port                   +58.9
+agt_ksw_pass       small  +58.4    ``open_valid_o`` register to port                   +58.4
+agt_ksw_pass       full   +56.4    ``open_valid_o`` register to port                   +56.4
 agt_cmd_seq_slots  small  +82.9    ``slot_o[514]`` register to port                    +82.9
 agt_cmd_seq_slots  full   +82.9    ``slot_o[514]`` register to port                    +82.9
 agt_cmd_seq_const  small  +122.6   ``const_rsp_valid_i`` to ``consts_o[364]``          +122.6
 agt_cmd_seq_const  full   +181.7   ``const_gnt_i`` to ``fifo_q[32]``                   +181.7
-agt_cmd_issue      small  +48.0    ``step_i[41]`` to ``issue_slot_o[3]``               +48.0
-agt_cmd_issue      full   +28.7    ``step_i[127]`` to ``issue_slot_o[0]``              +28.7
+agt_cmd_issue      small  +139.6   ``step_i[299]`` to ``issue_slot_o[3]``              +139.6
+agt_cmd_issue      full   +31.1    ``ready_i[1]`` to ``issue_slot_o[3]``               +31.1
 =================  =====  =======  ==================================================  =======
 
 Checking for combinational ports
