@@ -882,7 +882,8 @@ agt_bconv_recip (full)     submodule                                1,089      1
 Every row was timed with 500 ps on every port, before the budgets of the
 combinational handshakes (section Combinational handshakes), so a row whose
 worst path runs between two ports of a handshake is replaced by that section's
-figures. The full ``agt_ntt`` and ``agt_ntt_ring`` rows are of the earlier RTL
+figures. The full ``agt_strm`` row was timed with its budget file. The full
+``agt_ntt`` and ``agt_ntt_ring`` rows are of the earlier RTL
 with two limb contexts, and the small ``agt_ntt`` and ``agt_perm`` rows of the
 RTL before their set FIFO and output FIFOs moved into RAM. The full
 ``agt_twid`` row has four limb contexts, and its cell count was not kept.
@@ -895,7 +896,7 @@ into the feed enables alone, with +1352 ps or more. The ``agt_csr`` row was
 timed in OpenSTA without buffer trees, the others in OpenROAD with them.
 ``agt_strm_share`` and ``agt_strm_wstream`` were timed alone with the 500 ps
 budgets on their ports, so their paths are shorter inside the whole
-``agt_strm``, where ``u_share`` has +873 ps and ``u_wstream`` +469 ps.
+``agt_strm``, where ``u_share`` has +1106 ps and ``u_wstream`` +428 ps.
 
 .. list-table:: Lanes through clock tree synthesis, not routed (``make synth-unit``)
    :header-rows: 1
@@ -928,7 +929,7 @@ agt_top         own logic, units boxed                           16          1  
 agt_csr         whole                                            68,546      9,253      none                          +1280
 agt_param       whole                                            30,250      36,872     120 x 128x64                  +1171
 agt_cmd         whole                                            377,701     50,787     7 x 128x64                    +480
-agt_strm        whole                                            991,384     192,171    128 x 128x64, 415 x 32x46     +11
+agt_strm        whole                                            1,002,064   193,240     128 x 128x64, 415 x 32x46     +50
 agt_spad        whole with banks boxed, 64 banks                 1,686,738   3,192,612  10,944 x 128x64               +834
 agt_ntt         whole, 128 butterfly and Barrett lanes           3,630,485   489,246    200 x 32x46                   +477
 agt_twid        whole (two limb contexts), 36 Barrett lanes      1,032,960   148,968    200 x 32x46                   +628
@@ -936,15 +937,16 @@ agt_perm        whole                                            421,188     109
 agt_alu         whole, row buffers in RAM, 64 Barrett lanes      1,836,008   299,384    832 x 32x46                   +628
 agt_perm_auto   whole                                            1,086,992   158,946    408 x 32x46                   +1074
 agt_bconv       whole, MAC array, reduction, 1,792 products      4,841,935   702,828    1,279 x 32x46                 +877
-Total                                                            16,004,203  5,391,016  11,199 x 128x64,
+Total                                                            16,014,883  5,392,085  11,199 x 128x64,
                                                                                         4,144 x 32x46
 ==============  ===============================================  ==========  =========  ============================  =====
 
 Most of the area, 3.19 of the 5.39 mm², is the scratchpad's 64 banks with
 their 10,944 register-file macros. The 228 Barrett lanes are a third of the
 cells. Every unit has positive slack before placement. The tightest are
-``agt_strm`` at +11 ps, where the load streams' request logic is the tightest
-group (+11 to +67 ps), ``agt_ntt`` at +477 ps and ``agt_cmd`` at +480 ps. The
+``agt_strm`` at +50 ps, where the unpacker's gearbox behind the scratchpad's
+write ready is the tightest group, ``agt_ntt`` at +477 ps and ``agt_cmd`` at
++480 ps. The
 ``agt_twid`` row counts its two-context run (186,096 cells with its set FIFO
 in 200 macros), because the cells of the four-context run were not kept.
 

@@ -768,8 +768,8 @@ both builds.
    * - kill_reads_in_flight, kill_between_streams
      - Kills of ADD and NTT jobs with 3 to 9 reads outstanding, and at six
        points spread over a clean run's read span. Each must end killed with
-       the same drain check, no new read of the job later than 16 cycles
-       after the CTRL.KILL write, and the job then runs exactly.
+       the same drain check, no read of the job first presented later than
+       4 cycles after the CTRL.KILL write, and the job then runs exactly.
    * - kill_in_ar_stall
      - NTT and MAC jobs of four limbs with ARREADY low for 300 cycles and the
        kill completing 51 cycles into the stall. No read of the job may be

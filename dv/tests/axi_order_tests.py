@@ -27,9 +27,9 @@ MUL_CTX = 3
 READ_LATENCY = (15, 33)
 AR_READY_SHARE = 0.61
 
-# No delay from the CTRL.KILL write to the job's last new request is specified, so we
-# allow this many cycles for the kill to reach the read ports
-KILL_SETTLE_CYCLES = 16
+# Cycles from the edge that completes the CTRL.KILL write to the killed job's last
+# new request (Interface specification, section Faults and kill)
+KILL_REQUEST_STOP = 4
 
 # ARREADY stall around a kill
 STALL_CYCLES = 300
@@ -254,9 +254,10 @@ async def kill_round(env, builder, params, job, trigger, label, budget):
     if end is not None:
         check_drained(env, label, ranges, since, end)
 
-    # No new request of the job once the kill has reached the ports
+    # No new request of the job after the bound; a read counts from its first cycle of
+    # ARVALID, so one already valid at the kill may still wait for its ready
     late = [read for read in job_reads(env, ranges, since)
-            if read["presented"] > killed + KILL_SETTLE_CYCLES]
+            if read["presented"] > killed + KILL_REQUEST_STOP]
     for read in late[:4]:
         env.error(f"{label}: AR 0x{read['range'][0]:x} of the killed job issued at cycle "
                   f"{read['presented']}, the kill write completed at cycle {killed}")
