@@ -122,11 +122,11 @@ none was recorded.
 
 | Target | Required | Measured | Make target | Commit |
 |---|---|---|---|---|
-| NTT butterfly utilization, back-to-back limbs, full build N = 2^16 | at least 90% | 99.07% forward, 98.85% inverse (agt_ntt unit, 6 limbs), and 98.33% and 98.37% for a 48-limb job from doorbell to status | `make ntt-rate` | earlier RTL |
-| Same, small build N = 2^14 | at least 90% | 98.98% forward, 98.76% inverse (agt_ntt unit) | `make ntt-rate` | earlier RTL |
-| Same, one 8-limb job from doorbell to status | at least 90% | 90.77% and 90.94% full, 89.36% and 87.32% small (missed) | `make ntt-rate` | earlier RTL |
+| NTT butterfly utilization, back-to-back limbs, full build N = 2^16 | at least 90% | 99.00% forward, 98.87% inverse (agt_ntt unit, 6 limbs), and 98.32% and 98.36% for a 48-limb job from doorbell to status | `make ntt-rate` | 2967d06 |
+| Same, small build N = 2^14 | at least 90% | 98.91% forward, 98.71% inverse (agt_ntt unit) | `make ntt-rate` | 2967d06 |
+| Same, one 8-limb job from doorbell to status | at least 90% | 90.72% and 90.89% full, 89.32% and 87.30% small (missed) | `make ntt-rate` | 2967d06 |
 | Same, 8 jobs of 8 limbs from 4 contexts | at least 90% | 96.21% full (N = 2^16), 96.9% small (N = 2^14) | `make tenants` | earlier RTL |
-| Same, 8 limbs at N = 2^12 (use case 1's degree) | at least 90% | 85.24% forward, 83.34% inverse full (missed), 97.22% and 96.54% small | `make ntt-rate` | earlier RTL |
+| Same, 8 limbs at N = 2^12 (use case 1's degree) | at least 90% | 85.38% forward, 83.80% inverse full (missed), 97.02% and 96.39% small | `make ntt-rate` | 2967d06 |
 | KEYSWITCH multiplier utilization, N = 2^16, 48 limbs, dnum 3, 200-cycle latency | at least 70% | 70.3%, 1,559,298 cycles, prefetch 100.0%. Budget 73.1% for the RTL's form and 74.8% for the streaming schedule. Beside one NTT context 68.6%. Small (no target): 48.1% in 773,276 cycles, and 44.6% beside one NTT context | `make ksw-rate`, `make ksw-budget` | eb7d2ff |
 | Use case 1 utilization, N = 2^12, 8 limbs, dnum 3 | reported | 11.8% full and 20.5% small one context at a time, 23.0% and 23.5% with every job slot busy, every result exact and decrypted | `make uc1-rate` | 2b2282d |
 | KEYSWITCH at N = 2^16, l = Q = 48, dnum 1 and 2 | exact | both exact and decrypted, in 3,071,101 and 3,064,861 cycles | `make ksw-largest` | 14da128 |
@@ -140,7 +140,7 @@ none was recorded.
 | Mutants | 30 in CI, each killed or proved equivalent, at most two waived | 154 rows, 30 in CI. All killed except M22, M99, M102 and M164 to M166 (proved equivalent), M13 and M28 (waived) and M141, which survives | `make mutants-ci`, `make mutants` | per row in `dv/mutants/runs.tsv` |
 | Formal proofs | pass | every proof passes, unbounded (Formal proofs document) | `make formal` | 7e7b8b9 |
 | CI time, `.ci/run` on a clean clone with an empty HOME | about 30 minutes on 8 cores, well inside 120 on 2 | 36 minutes on 8 cores beside a two-job mutant run (616 passed, 2 expected failures, 126 designs through `make comb-ports`, 30 mutants killed), not measured on 2 cores (50 minutes on the older commit dc2fa40) | `.ci/run` (`make ci`) | 7e7b8b9 |
-| Full build synthesis, sum of the unit runs, slow corner, 2.5 ns | no negative slack | 16,004,203 cells, 5.39 mm², lowest slack +11 ps (agt_strm), before placement | `make synth` | earlier RTL |
+| Full build synthesis, sum of the unit runs, slow corner, 2.5 ns | no negative slack | 16,014,883 cells, 5.39 mm², lowest slack +50 ps (agt_strm, 050e76d), before placement | `make synth` | earlier RTL except agt_strm |
 | Small-build top level synthesized whole | no negative slack | 4,778,624 cells and 1.43 mm², not timed to sign-off (missed) | `syn/run.sh agt_top small` | earlier RTL |
 | Butterfly and twiddle lanes after clock tree synthesis | no negative slack | +316 ps and +612 ps | `make synth-unit` | earlier RTL |
 | Layout at 400 MHz, WC and BC | routed, no DRC, no negative slack | The constraints changed at 0e24b18 (port delays counted from a register's clock pin on both sides after clock tree synthesis), so every earlier record is stale. On them the small agt_strm_store passed; the other runs of the 98 were not laid out by the end of this tree's runs (missed) | `make pnr` | per run in `syn/pnr_runs.tsv` |
@@ -155,8 +155,8 @@ Verification plan and Synthesis and timing documents give these runs in full.
 - Spare input buffers (rule 1), spreading of two-stream passes (rule 6) and waits per accumulator limb are not built, worth about 1 point in the budget; `ksw_spread` (make unit-long) is an expected failure.
 - The RTL runs 4.0% above its form's budget, mostly in ModDown 1, because MOUT threads keep their buffers through two passes, which the budget does not model.
 - The key-switch budget at 400 cycles of latency (about 55.3%) is an estimate, because pass read streams were never measured at 400 cycles.
-- NTT utilization at N = 2^12 (full build) is 85.2% forward and 83.3% inverse, because the first limb's root squares and the in-order ring exit bound it near 89.5% and 87.3%.
-- A single 8-limb NTT job of the small build reaches 89.4% and 87.3%, because one job cannot hide its first load and last store; `test_ntt_rate_target` is an expected failure, and its full form passes unexpectedly.
+- NTT utilization at N = 2^12 (full build) is 85.4% forward and 83.8% inverse, because the first limb's root squares and the in-order ring exit bound it near 89.5% and 87.3%.
+- A single 8-limb NTT job of the small build reaches 89.3% and 87.3%, because one job cannot hide its first load and last store; `test_ntt_rate_target` is an expected failure, and its full form passes unexpectedly.
 - agt_twid's twelve-set queue, table rounds on the product lanes and forwarded squares have had no second reader, because they came after the review of the four limb contexts.
 - A BCONV of 19 limbs takes 6,912 of 7,296 rows, so other contexts lose 81.2% (small) and 65.5% (full) while it waits and runs (43.6% and 15.1% beside a 7-limb job); these long checks are expected failures.
 - The dispatcher's transform rule slows contexts that send only transforms while other opcodes wait (230,120 cycles instead of 136,665, small build).
@@ -170,11 +170,9 @@ Verification plan and Synthesis and timing documents give these runs in full.
 - Eight full-build submodules have more ports than the default floorplan's pin positions and no die of their own, and several planned runs use module defaults rather than instance parameters.
 - A lane array's layout form uses register shells for its lanes, which do not show the lane's area or the wires across it.
 - The port budgets of units and submodules were timed before placement only; agt_perm_auto_wr keeps about 16 ps, so its layout may miss.
-- agt_twid's seed and derivation logic feed the Barrett lanes' multipliers within the cycle, and their runs miss by 205 to 295 ps (seed) and 380 to 758 ps (derivation) with the lane's measured need, because agt_twid was timed with the lanes as register shells.
 - The small-build top level is not timed to sign-off, because OpenROAD's repair was stopped at 9.9 GB and OpenSTA without buffer trees says nothing of the logic.
 - `make netlist-check` fails on the netlist, because the reduced netlist (1,701,546 cells) runs Icarus and Verilator out of a 9 GB cap while compiling; its RTL passes both tests.
 - Synthesis timing is before placement with the lanes boxed; agt_bconv's factor_q and agt_twid_derive's power array stay in flip-flops, and agt_bconv's factor check and accumulate stage were never synthesized.
-- The whole full agt_strm was last timed before its read port's lookup hold and registered cap sum (-41.7 ps on `open_ready_o`, which the cap sum removes); its submodules were timed after both.
 - `make ksw-largest` last passed on commit 14da128, and the full build's `make ksw-long` forms and the strikes at a slice boundary or behind held writes have not run on the present RTL, because each shape takes an hour or more.
 - The 24 agt_cmd mutant rows made stale by the thread pick and partial flag changes have no run on the present tree (`make mutants` runs them), the changed lines of agt_bconv_mac and agt_strm_pf hold no mutable operator, and M99 is proved equivalent on the small build only.
 - The tenant figures predate the KEYSWITCH streaming form, and the full build's kill-at-commit and overlap tenant tests were stopped unfinished.
