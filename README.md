@@ -85,7 +85,7 @@ the registers through the header `include/agt_regs.h`.
 | `make coverage` | The per-landing tests on coverage builds, failing below 90% of lines or branches in a unit or on a cover point not hit (`build/coverage/report.txt`) |
 | `make formal` | The SymbiYosys proofs |
 | `make mutants-ci`, `make mutants`, `make mutants-all` | CI's 30 mutant rows, the rows whose recorded run no longer stands, every row |
-| `make test-long` | The long forms outside CI: `ksw-long`, `ops-long`, `full-long`, `unit-long`, `tenants` and `strm-rate` |
+| `make test-long` | The long forms outside CI: `ksw-long`, `ops-long`, `full-long`, `unit-long`, `tenants`, `strm-rate` and `rules-long` |
 | `make ntt-rate`, `make alu-rate`, `make strm-rate` | Rates of the transform, element-wise and streaming paths |
 | `make ksw-rate`, `make uc1-rate` | KEYSWITCH and use case 1 cycles and multiplier utilization |
 | `make ksw-budget` | The key-switch schedule budget (a list schedule, not a simulation) |
@@ -166,6 +166,7 @@ Verification plan and Synthesis and timing documents give these runs in full.
 - The prefetch miss queues hold two misses and drop the rest (2,780 on the small key switch), because 16 entries gained only 0.1%.
 - `make pnr` fails, because most of the 98 runs have no record on the present constraints and RTL; each takes up to an hour.
 - Full `agt_bconv_wbuf` (congestion on 360 um), small `agt_cmd_ring` (congestion) and both `agt_cmd_issue` runs (router memory on 110 um) have not routed, after two attempts for the wbuf and issue runs.
+- Both `agt_cmd_seq_const` layouts stop at pin placement (2,690 pins for 2,552 places), because a die of its own in `syn/config.mk` would make every layout record stale; one attempt each.
 - `agt_perm_auto_tag` is over the cell limit in both builds (378,938 and 92,277 cells) and has no layout form yet.
 - Eight full-build submodules have more ports than the default floorplan's pin positions and no die of their own, and several planned runs use module defaults rather than instance parameters.
 - A lane array's layout form uses register shells for its lanes, which do not show the lane's area or the wires across it.
@@ -185,6 +186,9 @@ Verification plan and Synthesis and timing documents give these runs in full.
 - agt_strm_wr_port may have two writes of one block outstanding (read from the code, not tested); the read port waits for both B responses.
 - The agt_strm unit bench checks a read behind a write at the AR handshake, so it would blame an address that was valid before the AW.
 - test_ksw_unit checks control order, not data, and the overlap kill and key-error tests trigger on key reads only.
+- The KEYSWITCH kill tests (ksw_kill_transform and the rules review kills) count a request at its handshake and allow 16 cycles after the kill write, looser than the Interface's 4 cycles from first valid that the AXI, tenant and stop tests hold to.
+- While one context's status write waits for its B, no other context's status write is issued, so one slow B delays HEAD and BUSY of every context (seen in a probe, allowed by the Interface).
+- Seven Interface rules have no test at the ports (HEAD passing 2^16, counter wraps and saturation, CAPACITY, ECC_CORRECTED at the top level, an ECC read with no job in flight, the slot hold of a job that fails its checks, and fetches answered in request order), for the reasons the Verification plan gives.
 - The other context's loss in the mid-job KEYSWITCH fault tests swings from -50% to 26%, because such a window holds one to three of its jobs.
 - No top-level test uses a key above 455 limbs, and in the held-write tests the closest read of a block comes about 1,450 cycles after its write's B, so no top-level read is held at the port for a B.
 - agt_strm departs from the model-checked lookup pipeline in five ways, the AR queue and the hold in an AW's cycle among them, that were not model-checked again (the read port's k-induction proof covers both).
