@@ -168,6 +168,8 @@ class AxiPort:
         payload = (rid, addr, length, size, burst)
         if self.last_ar is not None:
             assert payload == self.last_ar, f"port {self.port}: AR changed while stalled"
+        else:
+            env.ar_presented.append((cycle, self.port, addr))
         if not self.ar_ready:
             self.last_ar = payload
             return
@@ -182,12 +184,6 @@ class AxiPort:
         assert len(self.read_ids) < READ_SLOTS, f"port {self.port}: more than 32 reads outstanding"
         if env.ports > 1:
             assert (addr >> 10) % env.ports == self.port, f"AR {addr:#x} on port {self.port}"
-        block = addr >> 10
-        for other in env.axi:
-            for pending in other.aw_queue:
-                assert pending.addr >> 10 != block, f"read of {addr:#x} before its write data"
-            for pending in other.b_pending:
-                assert pending.addr >> 10 != block, f"read of {addr:#x} before its write's B"
         self.read_ids.add(rid)
         lat = random.randint(*env.knobs.read_latency)
         if env.read_delay is not None:
@@ -255,6 +251,13 @@ class AxiPort:
             resp = RESP_SLVERR if mem.block_of(burst.addr) in mem.write_errors else RESP_OKAY
             lat = random.randint(*self.env.knobs.write_latency)
             self.b_pending.append(PendingB(burst.wid, burst.addr, burst.data, cycle + lat, resp))
+
+    def writes_of(self, block):
+        """Writes of a block on this port that are on AW or wait for their B."""
+        waiting = [pending.addr for pending in list(self.aw_queue) + self.b_pending]
+        if self.last_aw is not None:
+            waiting.append(self.last_aw[1])
+        return [addr for addr in waiting if addr >> 10 == block]
 
     def sample_b(self, cycle):
         pending = self.b_sel
@@ -385,6 +388,7 @@ class Env:
         self.pf_claimed = 0
         self.aw_log = []
         self.ar_log = []
+        self.ar_presented = []
         self.r_done_log = []
         self.read_delay = None
         self.b_log = []
@@ -540,6 +544,7 @@ class Env:
                 self.axi[p].sample_w(
                     cycle, (w_valid >> p) & 1, field_of(datas, p, 512), field_of(strbs, p, 64),
                     field_of(lasts, p, 1))
+        self.check_read_order()
         for port in self.axi:
             port.sample_b(cycle)
 
@@ -586,6 +591,20 @@ class Env:
 
         for check in self.checks:
             check(self)
+
+    def check_read_order(self):
+        """Fail an AR first presented while a write of its block waits for its B.
+
+        This runs between the AW and B samples of the cycle, so a write whose AW
+        appears or whose B returns in the AR's first cycle counts as waiting."""
+        for cycle, port, addr in self.ar_presented:
+            block = addr >> 10
+            for other in self.axi:
+                waiting = other.writes_of(block)
+                assert not waiting, (
+                    f"read of {addr:#x} on port {port} first presented at cycle {cycle} "
+                    f"while a write of {waiting[0]:#x} on port {other.port} waits for its B")
+        self.ar_presented.clear()
 
     async def run(self):
         while True:

@@ -81,3 +81,9 @@ def test_strm(build, monkeypatch):
 def test_strm_read(build, monkeypatch):
     runner, name = strm_build(build, monkeypatch)
     agt_runner.run(runner, name, "agt_strm_tb", "strm_read_tests", seed=5, test_dirs=[HERE, COMMON])
+
+
+@pytest.mark.parametrize("build", sorted(BUILDS))
+def test_strm_order(build, monkeypatch):
+    runner, name = strm_build(build, monkeypatch)
+    agt_runner.run(runner, name, "agt_strm_tb", "strm_order_tests", seed=5, test_dirs=[HERE, COMMON])
