@@ -182,11 +182,13 @@ specification.
    * - agt_strm
      - ``dv/unit/strm/test_strm*.py``
      - identical_operands, write_drops_prefetch, job_end_drops_prefetch,
-       read_waits_for_write_response, prefetch_traffic, reset_in_traffic,
-       random_mix, read_streams_exact, read_stream_slverr, read_stream_kill,
-       read_stream_discard, read_caps_beside_load, the slot budget bench
-       ``test_strm_share.py``, the drop and eviction benches, and the rate
-       benches
+       read_waits_for_write_response, read_on_bus_before_write,
+       read_waits_for_two_writes, job_end_beside_claim, prefetch_traffic,
+       reset_in_traffic, random_mix, read_streams_exact, read_stream_slverr,
+       read_stream_kill, read_stream_discard, read_caps_beside_load, the
+       slot budget bench ``test_strm_share.py``, the drop and eviction
+       benches, the rate benches, and ``test_strm_monitor.py`` for the
+       bench's own read order check
    * - agt_cmd
      - ``dv/unit/cmd/test_cmd.py``, ``test_ksw_pass*.py``,
        ``test_ksw_open.py``
@@ -211,6 +213,39 @@ specification.
      - ``dv/unit/common/test_common.py``
      - SECDED encoder and single and double errors, FIFO traffic and
        flush, arbiter fairness
+
+The AXI slave of the agt_strm bench fails a read whose first ARVALID
+comes while a write of its block waits for its B, counted from the write's
+first AWVALID to its B handshake, both cycles included. A read that was
+already on AR when the write's AW appeared may be accepted before the B.
+``test_strm_monitor.py`` feeds this check hand-written traffic without a
+simulator, with reads that must fail and reads that must pass.
+
+.. list-table:: Directed agt_strm tests of reads beside writes and drops
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Stimulus and expected outcome
+   * - read_on_bus_before_write
+     - The first demand of each port waits on AR with ARREADY low while
+       another job slot writes the whole limb with 300 cycles to each B.
+       Every read that was on AR is accepted after its block's AW and before
+       its B, no other read is first presented while its block's write
+       waits, and each block holds the old data if its read landed before
+       the B and the new data otherwise.
+   * - read_waits_for_two_writes
+     - A STORE of a limb and a status write into its first block X are both
+       outstanding, with their B responses held. The load of X waits once in
+       the AR queue behind descriptor reads held on AR, and once at lookup.
+       The STORE's B responses return first. X is read only after the status
+       write's B, and the load sees the stored limb with the status in bytes
+       56 to 63 of X.
+   * - job_end_beside_claim
+     - A job leaves prefetched slots behind, and its job end is driven in the
+       cycle after lookup claims a prefetch for another context on a port that
+       holds one of them, so the claim is in allocate when the job end
+       arrives. Every such slot is retired, and the other load is exact.
 
 Make targets
 ~~~~~~~~~~~~
@@ -1494,7 +1529,9 @@ the specification leaves free, has nothing to check and is left out.
      - ring_rules, stale_prefetch, stress_1 to stress_3
    * - No read of a block while the block's own write waits for its B
      - AXI behaviour
-     - order monitor, AXI responders, agt_strm read_waits_for_write_response
+     - order monitor, AXI responders, the agt_strm bench's read order check,
+       agt_strm read_waits_for_write_response, read_on_bus_before_write and
+       read_waits_for_two_writes
    * - Data prefetched before a write is never delivered after it
      - AXI behaviour
      - stale_prefetch, agt_strm write_drops_prefetch
@@ -2377,8 +2414,9 @@ mutants`` runs them again.
      - Runs against the concurrent form of the read port proof
        (``test_formal_sva_small.py``), whose routing checker sees a slot's
        burst issued after the slot should have been retired. The fault loses
-       every drop of other slots in the cycle a claim is in allocate, and
-       ``test_strm.py`` has no drop in such a cycle.
+       every drop of other slots in the cycle a claim is in allocate.
+       ``test_strm_order[small]`` kills it as well, in job_end_beside_claim,
+       but not more cheaply, so the row keeps the proof form.
    * - M171
      - Killed by the slot test t12, in which a load from the other job slot
        adds reads to the AR queue while a queued demand waits for its block's
