@@ -327,7 +327,10 @@ async def t6_job_end_cancels_prefetch(dut):
 
 # The fill below does not reach a port full of prefetches in flight: nearly every
 # prefetch of these short streams finds its block already taken by a demand miss
-# and is skipped, so the C7 case is not produced yet.
+# and is skipped, so the C7 case is not produced yet. Longer limbs, one stream at
+# a time or a slow scratchpad leave the held prefetches well short of a full port
+# too. A prefetch takes only a free slot and never evicts, and the stream whose
+# misses start a run still holds slots for its own demands while the run issues.
 @cocotb.test(expect_fail=True)
 async def t7_miss_waits_for_drain(dut):
     """C7: every slot holds an unclaimed prefetch in flight when a demand misses."""
