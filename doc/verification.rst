@@ -2344,8 +2344,8 @@ bench uses (``dv/unit/common``, ``dv/tb``, the checkers of ``dv/formal`` and
 Results
 ~~~~~~~
 
-The table holds 195 rows, 102 in control logic and 93 in the datapath, in
-every unit (cmd 57, strm 39, ntt 30, csr 16, bconv 12, perm 12, alu 10, spad
+The table holds 196 rows, 102 in control logic and 94 in the datapath, in
+every unit (cmd 57, strm 40, ntt 30, csr 16, bconv 12, perm 12, alu 10, spad
 7, common 6, param 6). Rows M71, M80, M143 and M145 left it because their lines
 are gone. Run lines are found with runs of blanks folded, so a reformatted
 line keeps its row, and a row whose drawn line moved below a copy of its text
@@ -2371,6 +2371,8 @@ Where the first operator of the list would only make a trivial fault, the
 row drops a term or changes a constant instead (for example M207, which lets
 the automorphism negate a zero coefficient to q). Each names the cheapest
 unit test that should kill it, and the class follows ``draw.py``'s word list.
+Row M234 was picked by hand on the AR queue's count of writes, which only a
+read queued behind two writes of its block can show.
 
 .. list-table::
    :header-rows: 1
@@ -2380,7 +2382,7 @@ unit test that should kill it, and the class follows ``draw.py``'s word list.
      - Rows
      - Rows
    * - killed
-     - 183
+     - 184
      - every row not listed below
    * - proved equivalent
      - 7
@@ -2417,6 +2419,12 @@ mutants`` runs them again.
        every drop of other slots in the cycle a claim is in allocate.
        ``test_strm_order[small]`` kills it as well, in job_end_beside_claim,
        but not more cheaply, so the row keeps the proof form.
+   * - M234
+     - Killed by read_waits_for_two_writes (``test_strm_order[small]``).
+       The mutant counts at most one write for a queued read, so the read
+       leaves the AR queue at the first of the two B responses.
+       ``test_strm[small]`` passes with it, because none of its tests queues
+       a read behind two writes of one block.
    * - M171
      - Killed by the slot test t12, in which a load from the other job slot
        adds reads to the AR queue while a queued demand waits for its block's
