@@ -697,8 +697,11 @@ limits of all streams that can hold slots of one port at the same time add up
 to at most 32, so every stream below its limit finds a free or evictable slot
 once other streams consume. With the boost a limit changes at run time, and a
 stream whose limit falls counts at what it still holds until it is back below
-the new limit. At most one write of a block is outstanding, so
-two writes of one block cannot land out of order.
+the new limit. A write does not wait for an earlier write of its block, so
+two writes of one block can be outstanding, as when a STORE fills the line of
+a descriptor and the job's status write follows into it. They carry different
+AWIDs and the memory may apply them in either order. The read port waits for
+both B responses before it reads the block.
 
 Lookup pipeline
 ~~~~~~~~~~~~~~~
@@ -968,8 +971,9 @@ allow, which is noted in each test.
        back, and a demand misses. No read is issued on that port until a held
        burst has returned its last beat, and all data is exact. This test is
        an expected failure, because its fill does not reach a full port
-       through the unit's ports (almost every prefetch of its short streams
-       is skipped).
+       through the unit's ports. A prefetch takes only a free slot and never
+       evicts, and the stream that starts a prefetch run still holds slots
+       for its own demands, so 16 to 19 of 32 slots fill.
    * - T8
      - Kill
      - An abort with claimed and prefetched bursts in flight. The kill

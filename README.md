@@ -183,8 +183,7 @@ Verification plan and Synthesis and timing documents give these runs in full.
 - The model does not predict ECC, BOUNDS or workspace WRITE faults or the destination of a job faulted by READ or WRITE, so those tests set the cause themselves and leave that memory out of the comparison.
 - The model dispatches a job at its doorbell and ends it when its status B is queued, so the kill tests kill only jobs that have begun reading and keep the B channel unpaused around status writes.
 - The full build's read_error_drain, keyswitch_port_stall and bconv_factor_field also pass on the RTL before their mends, so on those the mends are shown by the agt_cmd, agt_strm and agt_bconv unit tests.
-- agt_strm_wr_port may have two writes of one block outstanding (read from the code, not tested); the read port waits for both B responses.
-- The agt_strm unit bench checks a read behind a write at the AR handshake, so it would blame an address that was valid before the AW.
+- agt_strm_wr_port issues a second write of a block while the first waits for its B (a STORE into a descriptor's line and the job's status write, in read_waits_for_two_writes); the read port waits for both, but the two have different AWIDs and the memory may apply them in either order.
 - test_ksw_unit checks control order, not data, and the overlap kill and key-error tests trigger on key reads only.
 - The KEYSWITCH kill tests (ksw_kill_transform and the rules review kills) count a request at its handshake and allow 16 cycles after the kill write, looser than the Interface's 4 cycles from first valid that the AXI, tenant and stop tests hold to.
 - While one context's status write waits for its B, no other context's status write is issued, so one slow B delays HEAD and BUSY of every context (seen in a probe, allowed by the Interface).
@@ -192,7 +191,7 @@ Verification plan and Synthesis and timing documents give these runs in full.
 - The other context's loss in the mid-job KEYSWITCH fault tests swings from -50% to 26%, because such a window holds one to three of its jobs.
 - No top-level test uses a key above 455 limbs, and in the held-write tests the closest read of a block comes about 1,450 cycles after its write's B, so no top-level read is held at the port for a B.
 - agt_strm departs from the model-checked lookup pipeline in five ways, the AR queue and the hold in an AW's cycle among them, that were not model-checked again (the read port's k-induction proof covers both).
-- agt_strm test T7 is an expected failure, because its fill cannot reach a full port through the unit's ports, and kill_second_load times some aborts from an earlier run, so they can drift.
+- agt_strm test T7 is an expected failure, because a prefetch takes only a free slot and never evicts and the stream that starts a run holds slots for its demands, so the fill cannot reach a full port through the unit's ports, and kill_second_load times some aborts from an earlier run, so they can drift.
 - late_ecc_store and late_ecc_units also pass without the scratchpad busy flag, so an assertion in agt_cmd_seq checks the order, and the eviction race test reproduces on the small build only.
 - CI elaborates only the small build, because Yosys takes over half an hour on the full build.
 - The kill on a commit's cycle is reached by one of three timed trials, so a change of commit latency can fail `make coverage`.
