@@ -843,7 +843,9 @@ of the table RAM and the set queue were not checked in this review.
 Directed tests from the ports on both builds at N = 2^12 then found the
 faults P1 to P5, each a break of a rule of the Interface specification with
 every result still exact, and P6 in the timing constraints. P7 turned up
-while the register timing of the Interface specification was measured.
+while the register timing of the Interface specification was measured, P8 in
+the port budgets of the submodules, and P9 to P11 in tests written from the
+Interface specification and the streaming document.
 
 .. list-table::
    :header-rows: 1
@@ -956,3 +958,35 @@ while the register timing of the Interface specification was measured.
        on each design. For the twiddle lanes, the agt_ntt unit tests (both
        builds), ``make ntt-rate``, and ``syn/run.sh`` on agt_twid_seed and
        agt_twid_derive in both builds.
+   * - P9
+     - A table value at or above its modulus in a record that the Interface
+       leaves unchecked (BCONV record 0, and the KEYSWITCH records other
+       than the conversion factors) reached the element-wise lanes' Barrett
+       multipliers, whose assertion on reduced operands stopped every
+       simulation of that allowed case.
+     - low
+     - agt_mulred checks its operands only where the instance sets
+       CHECK_OPERANDS, which agt_alu_lanes clears, and the lanes check their
+       own operands only for subops whose table constants are reduced. The
+       results bound stays for reduced operands.
+     - bconv_record_zero and ksw_unchecked_records on both builds (the full
+       build's in ``make rules-long``), and the agt_alu and agt_ntt unit
+       tests.
+   * - P10
+     - The streaming document said that at most one write of a block is
+       outstanding. The write port issues a STORE's write and a status write
+       into the same descriptor line without waiting, so two writes of one
+       block with different AWIDs can be outstanding.
+     - low
+     - The document now says so. The read port waits for both B responses.
+       The order in which the memory applies the two is left open (a known
+       issue).
+     - read_waits_for_two_writes in the agt_strm unit bench (both builds).
+   * - P11
+     - The Interface did not say in which cycle a global register write
+       meets an event, so a clearing write of an ECC count that dropped the
+       word of its own cycle passed every test (mutant M233).
+     - low
+     - The Concurrency table gives the outcome: the event is kept, and a
+       global write meets the events sampled at the edge that raises PREADY.
+     - ecc_count_meets_clear in the agt_csr unit bench (both builds).
