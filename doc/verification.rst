@@ -2344,8 +2344,8 @@ bench uses (``dv/unit/common``, ``dv/tb``, the checkers of ``dv/formal`` and
 Results
 ~~~~~~~
 
-The table holds 196 rows, 102 in control logic and 94 in the datapath, in
-every unit (cmd 57, strm 40, ntt 30, csr 16, bconv 12, perm 12, alu 10, spad
+The table holds 200 rows, 104 in control logic and 96 in the datapath, in
+every unit (cmd 61, strm 40, ntt 30, csr 16, bconv 12, perm 12, alu 10, spad
 7, common 6, param 6). Rows M71, M80, M143 and M145 left it because their lines
 are gone. Run lines are found with runs of blanks folded, so a reformatted
 line keeps its row, and a row whose drawn line moved below a copy of its text
@@ -2361,7 +2361,10 @@ were drawn with ``--class datapath`` and the 12 control rows are spread over
 ``agt_bconv_wbuf`` (1). The changed lines of ``agt_bconv_mac`` and
 ``agt_strm_pf`` hold no operator of the list. Rows M195 to M198 were drawn
 with ``--since 4195d27`` on the read port's drop terms, and M182, M183 and M187
-on the lane operand registers of ``agt_twid``.
+on the lane operand registers of ``agt_twid``. Rows M190 to M193 lie on
+``agt_cmd_issue``'s pick and ``agt_ksw_pass``'s next pass table, and M190 and
+M193 run against ``test_ksw_unit`` and the step review case
+``grant_in_step_cycle``, the cheapest tests that reach their lines.
 
 Rows M200 to M233 were picked by hand on the units that had few rows (alu 6,
 perm 6, bconv 5, common 5, spad 4, param 4, csr 4), on lines that decide
@@ -2382,7 +2385,7 @@ read queued behind two writes of its block can show.
      - Rows
      - Rows
    * - killed
-     - 184
+     - 188
      - every row not listed below
    * - proved equivalent
      - 7
@@ -2394,9 +2397,7 @@ read queued behind two writes of its block can show.
      - 3
      - M141, M204, M224
 
-Every row has a recorded run. The records of 24 agt_cmd rows no longer stand,
-because their RTL file or test folder changed after the run, and ``make
-mutants`` runs them again.
+Every row has a recorded run that stands on the present tree.
 
 .. list-table:: Survivors and rows that needed a particular test
    :header-rows: 1

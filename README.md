@@ -136,10 +136,10 @@ none was recorded.
 | Other contexts' loss while three contexts wait on a pending commit | at most 5% | 0.02% full, 0.00% small | `make tenants` | earlier RTL |
 | Other contexts' loss while a large job waits and runs | at most 5% | 65.5% full and 81.2% small for a BCONV of 6,912 rows, 15.1% and 43.6% for a 7-limb job of 4,096 rows (missed) | `make tenants` | earlier RTL |
 | Commit after the drain | N/32 + 200 cycles | 10 cycles at every N of both builds | `make tenants` | earlier RTL |
-| Line and branch coverage of the per-landing tests | 90% per unit, every cover point | every unit met, 97.8% of lines and 98.6% of branches in all, and every cover point hit | `make coverage` | 7e7b8b9 |
-| Mutants | 30 in CI, each killed or proved equivalent, at most two waived | 154 rows, 30 in CI. All killed except M22, M99, M102 and M164 to M166 (proved equivalent), M13 and M28 (waived) and M141, which survives | `make mutants-ci`, `make mutants` | per row in `dv/mutants/runs.tsv` |
-| Formal proofs | pass | every proof passes, unbounded (Formal proofs document) | `make formal` | 7e7b8b9 |
-| CI time, `.ci/run` on a clean clone with an empty HOME | about 30 minutes on 8 cores, well inside 120 on 2 | 36 minutes on 8 cores beside a two-job mutant run (616 passed, 2 expected failures, 126 designs through `make comb-ports`, 30 mutants killed), not measured on 2 cores (50 minutes on the older commit dc2fa40) | `.ci/run` (`make ci`) | 7e7b8b9 |
+| Line and branch coverage of the per-landing tests | 90% per unit, every cover point | every unit met, 97.8% of lines and 98.6% of branches in all, and every cover point hit | `make coverage` | a8689d8 |
+| Mutants | 30 in CI, each killed or proved equivalent, at most two waived | 200 rows, 30 in CI. All killed except M22, M99, M102, M164 to M166 and M219 (proved equivalent), M13 and M28 (waived), and M141, M204 and M224, which survive | `make mutants-ci`, `make mutants` | per row in `dv/mutants/runs.tsv` |
+| Formal proofs | pass | every proof passes, unbounded (Formal proofs document) | `make formal` | a8689d8 |
+| CI time, `.ci/run` on a clean clone with an empty HOME | about 30 minutes on 8 cores, well inside 120 on 2 | 40 minutes on 8 cores beside a three-job mutant run (641 passed, 2 expected failures, 126 designs through `make comb-ports`, 30 mutants killed), not measured on 2 cores (50 minutes on the older commit dc2fa40) | `.ci/run` (`make ci`) | a8689d8 |
 | Full build synthesis, sum of the unit runs, slow corner, 2.5 ns | no negative slack | 16,014,883 cells, 5.39 mm², lowest slack +50 ps (agt_strm, 050e76d), before placement | `make synth` | earlier RTL except agt_strm |
 | Small-build top level synthesized whole | no negative slack | 4,778,624 cells and 1.43 mm², not timed to sign-off (missed) | `syn/run.sh agt_top small` | earlier RTL |
 | Butterfly and twiddle lanes after clock tree synthesis | no negative slack | +316 ps and +612 ps | `make synth-unit` | earlier RTL |
@@ -166,23 +166,19 @@ Verification plan and Synthesis and timing documents give these runs in full.
 - The prefetch miss queues hold two misses and drop the rest (2,780 on the small key switch), because 16 entries gained only 0.1%.
 - `make pnr` fails, because most of the 98 runs have no record on the present constraints and RTL; each takes up to an hour.
 - Full `agt_bconv_wbuf` (congestion on 360 um), small `agt_cmd_ring` (congestion) and both `agt_cmd_issue` runs (router memory on 110 um) have not routed, after two attempts for the wbuf and issue runs.
-- Both `agt_cmd_seq_const` layouts stop at pin placement (2,690 pins for 2,552 places), because a die of its own in `syn/config.mk` would make every layout record stale; one attempt each.
 - `agt_perm_auto_tag` is over the cell limit in both builds (378,938 and 92,277 cells) and has no layout form yet.
-- Eight full-build submodules have more ports than the default floorplan's pin positions and no die of their own, and several planned runs use module defaults rather than instance parameters.
+- Eight full-build submodules and both `agt_cmd_seq_const` runs (2,690 pins for 2,552 places, one attempt) have more ports than the default floorplan's pin positions and no die of their own, because a die entry in `syn/config.mk` makes every layout record stale; several planned runs use module defaults rather than instance parameters.
 - A lane array's layout form uses register shells for its lanes, which do not show the lane's area or the wires across it.
 - The port budgets of units and submodules were timed before placement only; agt_perm_auto_wr keeps about 16 ps, so its layout may miss.
 - The small-build top level is not timed to sign-off, because OpenROAD's repair was stopped at 9.9 GB and OpenSTA without buffer trees says nothing of the logic.
 - `make netlist-check` fails on the netlist, because the reduced netlist (1,701,546 cells) runs Icarus and Verilator out of a 9 GB cap while compiling; its RTL passes both tests.
 - Synthesis timing is before placement with the lanes boxed; agt_bconv's factor_q and agt_twid_derive's power array stay in flip-flops, and agt_bconv's factor check and accumulate stage were never synthesized.
 - `make ksw-largest` last passed on commit 14da128, and the full build's `make ksw-long` forms and the strikes at a slice boundary or behind held writes have not run on the present RTL, because each shape takes an hour or more.
-- The 24 agt_cmd mutant rows made stale by the thread pick and partial flag changes have no run on the present tree (`make mutants` runs them), the changed lines of agt_bconv_mac and agt_strm_pf hold no mutable operator, and M99 is proved equivalent on the small build only.
+- The changed lines of agt_bconv_mac and agt_strm_pf hold no mutable operator, and M99, M164 to M166 and M219 are proved equivalent on the small build only.
 - The tenant figures predate the KEYSWITCH streaming form, and the full build's kill-at-commit and overlap tenant tests were stopped unfinished.
 - A fault or kill ends a job only after its queued unit tasks finish, so a stop can take about 186,880 cycles before the memory term.
 - Table values that agt_bconv does not multiply by are not checked against their modulus, so a bad one gives wrong results with no fault.
-- The model commits a slot at the status write's data, a few cycles after the job end the specification gives (short_job_behind_commit passes on both builds).
-- The model does not predict ECC, BOUNDS or workspace WRITE faults or the destination of a job faulted by READ or WRITE, so those tests set the cause themselves and leave that memory out of the comparison.
-- The model dispatches a job at its doorbell and ends it when its status B is queued, so the kill tests kill only jobs that have begun reading and keep the B channel unpaused around status writes.
-- The full build's read_error_drain, keyswitch_port_stall and bconv_factor_field also pass on the RTL before their mends, so on those the mends are shown by the agt_cmd, agt_strm and agt_bconv unit tests.
+- The model commits a slot at the status write's data, a few cycles after the specified job end, dispatches a job at its doorbell and ends it when its status B is queued, and does not predict ECC, BOUNDS or workspace WRITE faults or the destination of a job faulted by READ or WRITE, so those tests set the cause themselves, leave that memory out of the comparison and kill only jobs that have begun reading.
 - agt_strm_wr_port issues a second write of a block while the first waits for its B (a STORE into a descriptor's line and the job's status write, in read_waits_for_two_writes); the read port waits for both, but the two have different AWIDs and the memory may apply them in either order.
 - test_ksw_unit checks control order, not data, and the overlap kill and key-error tests trigger on key reads only.
 - The KEYSWITCH kill tests (ksw_kill_transform and the rules review kills) count a request at its handshake and allow 16 cycles after the kill write, looser than the Interface's 4 cycles from first valid that the AXI, tenant and stop tests hold to.
@@ -198,8 +194,7 @@ Verification plan and Synthesis and timing documents give these runs in full.
 - Verilator 5.052 counts a function branch that ends in a return as missed (79 lines in agt_cmd, agt_ntt, agt_alu and agt_perm).
 - `agt_fifo` drops a push accepted in the same cycle as a flush.
 - The k-induction proofs read unit internals by hierarchical name, and delivery of landed slots is checked in simulation only, because agt_strm is too large to prove.
-- With Verilator's random initial state a submodule's clock or reset can start high, so every testbench drives both low first.
 - agt_strm, agt_strm_rd_port, agt_bconv and agt_cmd_seq are past the split guide of about 600 lines of logic.
-- Mutant M141 in agt_cmd_seq survives `test_ksw_unit` (small and small_long) and `test_ksw_rules_review`, because letting more input threads hold an older thread's forward transforms only delays them, and no test checks when the hold lifts. The full build's `test_ksw_unit` and the top-level key-switch tests have no result against it.
+- Mutants M141 (agt_cmd_seq), M204 (agt_alu_store) and M224 (agt_bconv) survive, because each only delays work (more input threads holding an older thread's transforms, a result ring wrapping one row early that the lane timing never reaches, one MAC held back a cycle during a factor check) and no test checks those cycles; M204 is taken to be equivalent but not proved.
 - The mutant records do not watch bench files outside a test's folder, so a change there needs `make mutants-all`, and no mutant lies in `rtl/pkg` or `rtl/top`.
 - pytest-xdist 3.8 ignores `--dist loadgroup` under pytest 9.2, so every unit bench locks its build folder while it runs.
