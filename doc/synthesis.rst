@@ -1366,11 +1366,11 @@ agt_alu_fetch (shells)    small  23,687   stopped after 6 minutes on shells that
                                           not run again
 ========================  =====  =======  ====================================================================
 
-``make pnr`` as a whole has not been run. Since 0e24b18 the post-CTS script
-counts output delays from a register's clock pin, so every record made
-before is stale. On the present constraints the small ``agt_strm_store``
-passed (+52 ps WC setup, +46 ps hold at BC), and the key-switch tag runs are
-over the cell limit. The tables above keep the earlier runs' figures as a
+``make pnr`` as a whole has not been run. On the present constraints and
+RTL, 25 runs pass, the lowest at +17.1 ps WC setup (full ``agt_cmd_alloc``)
+and +23.5 ps hold (small ``agt_cmd_end``), both ``agt_cmd_seq_const`` runs
+stop at pin placement for want of a die of their own, and the key-switch tag
+runs are over the cell limit. The tables above keep the earlier runs' figures as a
 guide to size and wall time. The 33 earlier passes are recorded with
 an unknown digest. These have never been laid out:
 ``agt_spad_rotate`` (small), ``agt_strm_gearbox``, ``agt_perm_omega``,
