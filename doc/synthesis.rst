@@ -1369,7 +1369,7 @@ agt_alu_fetch (shells)    small  23,687   stopped after 6 minutes on shells that
 ``make pnr`` as a whole has not been run. On the present constraints and
 RTL, 25 runs pass, the lowest at +17.1 ps WC setup (full ``agt_cmd_alloc``)
 and +23.5 ps hold (small ``agt_cmd_end``), both ``agt_cmd_seq_const`` runs
-stop at pin placement for want of a die of their own, and the key-switch tag
+stop at pin placement for want of a die of their own, and the automorphism tag
 runs are over the cell limit. The tables above keep the earlier runs' figures as a
 guide to size and wall time. The 33 earlier passes are recorded with
 an unknown digest. These have never been laid out:
