@@ -146,6 +146,11 @@ ifeq ($(DESIGN),agt_cmd_issue)
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 endif
+# agt_cmd_seq_const has 2,690 ports in the full build and 2,676 in the small
+# one, more than the 2,552 pin places that 40% utilization gives its 9,173
+# cells, so it gets an 80 um square (320 um of edge) like agt_strm_ctrl.
+DIE_AREA.agt_cmd_seq_const = 0 0 80 80
+CORE_AREA.agt_cmd_seq_const = 5 5 75 75
 # agt_cmd_disp (small) has 3,803 ports for 8,026 cells, which need 365 um of
 # edge against 203 um at 40% utilization, so it gets a 100 um square.
 DIE_AREA.agt_cmd_disp-small = 0 0 100 100
