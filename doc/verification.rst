@@ -937,6 +937,18 @@ Key switching jobs
 ``dv/tests/ksw_tests.py`` runs KEYSWITCH from ``test_top_<build>_ops_ksw.py``
 against the model and the decryption check.
 
+Every KEYSWITCH test that kills a job here and in the sections below holds the
+kill to the request bound of the Interface specification (section Faults and
+kill). The kill is taken at the edge that completes the CTRL.KILL write, and
+the AXI order monitor logs every AR and AW of every port from its first valid
+cycle. A request that meets one of the job's operands, each extended by the
+16 blocks a prefetch may run past its end, fails the test when it is first
+valid more than 4 cycles after that edge and before the job's status write
+(or, where the test does not time the status write, before the check that
+follows the job's end). A request already valid at the edge may wait for its
+ready. Each kill prints a ``KSW_KILL_REQUESTS`` line with the number of such
+requests and the first valid cycle of the last one, counted from the edge.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 78
@@ -966,7 +978,8 @@ against the model and the decryption check.
        complete.
    * - ksw_kill, ksw_key_error
      - A kill and an SLVERR on a key block in mid job while another context
-       runs NTT, ADD and MUL jobs, which must stay exact.
+       runs NTT, ADD and MUL jobs, which must stay exact. The kill must hold
+       the request bound.
    * - ksw_own_key_error
      - An SLVERR on a block of key limb (0, 1, 0), which only the own-limb MAC
        of the second ModDown reads. The job must end with READ and the block
@@ -993,11 +1006,11 @@ against the model and the decryption check.
      - A kill at the first read of a workspace block, with an ADD of another
        context submitted in the same cycle. The ADD's extra wait must stay
        within four agt_alu tasks at the largest N (8448 cycles), and the
-       kill's status write must follow within the stop bound.
+       kill's status write must follow within the stop bound and its
+       requests must hold the request bound.
    * - ksw_kill_transform
      - Kills in the inverse and in the forward transforms of digit 1. Each
-       must end within the stop bound with no request of the job's operands
-       more than 16 cycles after the kill write.
+       must end within the stop bound and hold the request bound.
    * - ksw_phase_overlap
      - N = 2^12, l = Q = 8, α = K = 4. The workspace writes whose B arrives
        after the phase probe shows DIN of digit 1, and after it shows the
@@ -1065,8 +1078,8 @@ After the strike each test checks the following:
   512 (and the 3,000 cycles of the hold in the held tests), counted from the
   kill write or the first erroneous beat;
 * no read or write of the job's operands outstanding at the status write or
-  issued after it, and no request of a killed job's operands later than 16
-  cycles after the kill write;
+  issued after it, and for a kill the request bound (section Key switching
+  jobs);
 * the registers of the context and slot, and the whole memory against the
   model outside the job's destinations and workspace and the other contexts'
   work in flight;
@@ -1223,7 +1236,8 @@ the decryption check.
    * - ksw_review_stalled_kill
      - A kill while a MAC pass stalls at the head of agt_alu on an
        accumulator block answered 20,000 cycles late, with the same bound on
-       a queued ADD.
+       a queued ADD. The kill must hold the request bound (section Key
+       switching jobs).
    * - ksw_review_beside_loads
      - The same KEYSWITCH twice beside another job slot that keeps loading
        two operands for ADD and MUL jobs, with agt_strm's slot limit
@@ -1342,10 +1356,9 @@ message's values rotated by k, or conjugated.
        filled with NTT, ADD and MUL jobs. At the job's status write no read or
        write of its operands may be outstanding, none may be issued until the
        same KEYSWITCH is submitted again, and no read of the context's ring
-       until software enables it again. A killed job may issue no request of
-       its operands later than 16 cycles after the kill write, and its status
-       write must come within twice the stop bound taken at 1,000 cycles of
-       memory latency. A BCONV of 19 limbs at the largest N (7168 of the
+       until software enables it again. A killed job must hold the request
+       bound (section Key switching jobs), and its status write must come
+       within twice the stop bound taken at 1,000 cycles of memory latency. A BCONV of 19 limbs at the largest N (7168 of the
        7296 rows) then runs on a third context, the host writes a new source,
        and the KEYSWITCH must run exactly.
 

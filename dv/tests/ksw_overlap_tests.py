@@ -11,10 +11,10 @@ from agt_model import block as b
 from agt_model import desc as d
 from agt_model.host import keyswitch_descriptor, keyswitch_layout, keyswitch_placements
 from agt_model.memory import BLOCK_BYTES, limb_bytes
-from ksw_tests import (KILL_SLACK, STREAM_LATENCY, TIMEOUT_US, KeyBuilder, Stream,
+from ksw_tests import (STREAM_LATENCY, TIMEOUT_US, KeyBuilder, Stream, check_kill_requests,
                        decryption_check, destination_failures, key_poly_address,
-                       keyswitch_cycles, run_phase, serialize_apb, spec_lengths, stop_bound,
-                       wait_victim)
+                       keyswitch_cycles, kill_write, run_phase, serialize_apb, spec_lengths,
+                       stop_bound, wait_victim)
 from ops_tests import RING_LOG2, background, prepare, ring_base
 from usecase_tests import RECOVERY_BUDGET, Requests, largest_partition_job, outstanding
 
@@ -338,13 +338,12 @@ async def strike_end(env, requests, kind, label, strike, snapshot, senders, oper
     A kill is written here. The job must end with the intended status within the
     stop bound, counted from the kill write or the first erroneous beat to the
     status write, with nothing of its operands outstanding at the status write
-    and, after a kill, no request of them issued later than KILL_SLACK cycles
-    after the kill write. Returns the end, the cycle of the status write and
-    the stop time.
+    and, after a kill, no request of them first valid more than
+    KILL_REQUEST_STOP cycles after the kill edge. Returns the end, the cycle of
+    the status write and the stop time.
     """
     if kind == "kill":
-        await env.write(b.ctx_reg(VICTIM, b.CTX_CTRL), b.CTRL_KILL)
-        struck = env.cycle
+        struck = await kill_write(env, VICTIM)
     end = await wait_victim(env, VICTIM, ends, budget, label)
     requests.on_write = None
     for port, send in senders:
@@ -368,9 +367,7 @@ async def strike_end(env, requests, kind, label, strike, snapshot, senders, oper
         env.error(f"{label}: {entry[0]} of 0x{entry[2]:x} on port {entry[1]} still outstanding "
                   f"at the status write")
     if kind == "kill":
-        for entry in requests.touching(operands, struck + KILL_SLACK, status_cycle)[:8]:
-            env.error(f"{label}: {entry[1]} of 0x{entry[3]:x} issued {entry[0] - struck} "
-                      f"cycles after the kill write")
+        check_kill_requests(env, label, operands, struck, status_cycle)
     return end, status_cycle, stop
 
 

@@ -9,9 +9,9 @@ from agt_model import block as b
 from agt_model import desc as d
 from agt_model.memory import BLOCK_BYTES, limb_bytes
 from ksw_tests import (STREAM_LATENCY, TIMEOUT_US, KeyBuilder, Stream, alu_wait_bound,
-                       destination_failures, digit_shapes, keyswitch_cycles, kill_setup,
-                       mid_job_keyswitch, reads_in, run_phase, serialize_apb, stop_bound,
-                       wait_victim)
+                       check_kill_requests, destination_failures, digit_shapes,
+                       keyswitch_cycles, kill_setup, kill_write, mid_job_keyswitch, reads_in,
+                       run_phase, serialize_apb, stop_bound, wait_victim)
 from ops_tests import background, prepare, ring_base, settle
 
 # Workspace limb and block of MID_JOB_SHAPE that the first ModDown reads first.
@@ -283,8 +283,9 @@ async def stalled_kill(dut, seed):
     closes the pass's streams, the pass ends within one ALU pass (Key switching,
     Streams), so the ADD must wait at most four agt_alu tasks at the largest N
     beyond its time alone. The kill must end within the stop bound with the
-    late block counted in the memory term, and the same job must then run
-    exactly.
+    late block counted in the memory term, the job may request nothing of its
+    operands more than KILL_REQUEST_STOP cycles after the kill edge, and the
+    same job must then run exactly.
     """
     env, watch, stream, case = await kill_setup(dut, seed, (d.OP_ADD,))
     build = env.build
@@ -302,8 +303,7 @@ async def stalled_kill(dut, seed):
     add_ends = len(env.ends)
     await env.submit(stream.ctx, [stream.next_job()])
     add_doorbell = env.cycle
-    await env.write(b.ctx_reg(victim, b.CTX_CTRL), b.CTRL_KILL)
-    killed = env.cycle
+    killed = await kill_write(env, victim)
     end = await wait_victim(env, victim, ends, case["budget"] + STALL_CYCLES, label)
     status = d.decode_status(end[1].status)
     if (status["code"], status["cause"]) != (d.CODE_KILLED, d.CAUSE_KILL):
@@ -312,6 +312,7 @@ async def stalled_kill(dut, seed):
     bound = stop_bound(build, STREAM_LATENCY + STALL_CYCLES)
     if stop > bound:
         env.error(f"{label}: status write {stop} cycles after the kill, above {bound}")
+    check_kill_requests(env, label, case["operands"], killed)
     add_end = await wait_victim(env, stream.ctx, add_ends, 100000 + STALL_CYCLES,
                                 "ADD queued at the kill")
     wait = add_end[3] - add_doorbell - alone

@@ -7,9 +7,10 @@ from agt_env import AxiProfile, Env
 from agt_model import block as b
 from agt_model import desc as d
 from agt_model.memory import BLOCK_BYTES, limb_bytes
-from ksw_tests import (STREAM_LATENCY, TIMEOUT_US, KeyBuilder, Stream, Watch, destination_failures,
-                       key_poly_address, keyswitch_cycles, phase_cycles, phase_label, run_phase,
-                       serialize_apb, spec_lengths, stop_bound, wait_victim)
+from ksw_tests import (STREAM_LATENCY, TIMEOUT_US, KeyBuilder, Stream, Watch,
+                       check_kill_requests, destination_failures, key_poly_address,
+                       keyswitch_cycles, kill_write, operand_ranges, phase_cycles, phase_label,
+                       run_phase, serialize_apb, spec_lengths, stop_bound, wait_victim)
 from ops_tests import RING_LOG2, prepare, ring_base, settle
 
 # B response delay of every workspace write, so that any read of a workspace
@@ -299,7 +300,8 @@ async def moddown_kill(dut, seed, in_place):
     first two land in the cycle of the first AR of the source, or of an own
     digit's key limb, after the probe has shown a MOUT. Context 2 streams NTT
     and ADD jobs throughout. The job must end killed within the stop bound,
-    request nothing of its operands after the kill, and then run exactly.
+    request nothing of its operands more than KILL_REQUEST_STOP cycles after
+    the kill edge, and then run exactly.
     """
     env = Env(dut, seed)
     await env.start(AxiProfile.fixed(STREAM_LATENCY))
@@ -315,8 +317,7 @@ async def moddown_kill(dut, seed, in_place):
     watch = Watch(env)
     budget = keyswitch_cycles(env.build, params, plan.phases[0].jobs[0])
     lengths = spec_lengths(params.log_n, params.q_limbs, params.p_limbs, job.alpha, job.limbs)
-    operands = [(address, address + length + 16 * BLOCK_BYTES)
-                for address, length in zip(job.addr, lengths)]
+    operands = operand_ranges(params, job)
     step = limb_bytes(params.log_n)
     own_keys = []
     for component in (0, 1):
@@ -364,14 +365,10 @@ async def moddown_kill(dut, seed, in_place):
         if env.model.contexts[1].job is None:
             raise AssertionError(f"{label}: the KEYSWITCH ended before the kill")
         phase = int(dut.ksw_phase.value)
-        await env.write(b.ctx_reg(1, b.CTX_CTRL), b.CTRL_KILL)
-        killed = env.cycle
+        killed = await kill_write(env, 1)
         end = await wait_victim(env, 1, ends, budget, label)
         stop = check_killed(env, end, killed, label)
-        for low, high in operands:
-            for entry in watch.touching(low, high, killed + 16)[:4]:
-                env.error(f"{label}: {entry[1]} of 0x{entry[3]:x} {entry[0] - killed} cycles "
-                          f"after the kill")
+        check_kill_requests(env, label, operands, killed)
         await enable_after_kill(env)
         await rerun_exact(env, plan, budget, label, submit)
         for failure in destination_failures(env, job, params, f"the job after the {label}"):
@@ -488,8 +485,9 @@ async def group_kill(dut, seed):
     and thread 9 when thread 1 ends, so the group of threads 8 to 11 gathers
     its BCONV tasks over about two passes. The first AR of the key limb of
     thread 1's second pass comes after thread 0 has ended, and each kill lands
-    a delay after it. The job must end killed within the stop bound and then
-    run exactly, with context 2 streaming NTT and ADD jobs.
+    a delay after it. The job must end killed within the stop bound, request
+    nothing of its operands more than KILL_REQUEST_STOP cycles after the kill
+    edge, and then run exactly, with context 2 streaming NTT and ADD jobs.
     """
     env = Env(dut, seed)
     await env.start(AxiProfile.fixed(STREAM_LATENCY))
@@ -522,12 +520,12 @@ async def group_kill(dut, seed):
         if env.model.contexts[1].job is None:
             raise AssertionError(f"{label}: the KEYSWITCH ended before the kill")
         phase = int(dut.ksw_phase.value)
-        await env.write(b.ctx_reg(1, b.CTX_CTRL), b.CTRL_KILL)
-        killed = env.cycle
+        killed = await kill_write(env, 1)
         # Four stop bounds, so that a kill that never ends fails early
         end = await wait_victim(env, 1, ends, 4 * stop_bound(env.build, STREAM_LATENCY),
                                 f"{label}, {killed - doorbell} cycles after the doorbell")
         stop = check_killed(env, end, killed, label)
+        check_kill_requests(env, label, operand_ranges(params, job), killed)
         await enable_after_kill(env)
         await rerun_exact(env, plan, budget, label, lambda: env.submit(1, [job]))
         print(f"KSW_RULES_GROUP_KILL build={env.build.name} point={label!r} "

@@ -14,9 +14,9 @@ from agt_model.host import keyswitch_descriptor, keyswitch_layout, keyswitch_pla
 from agt_model.memory import BLOCK_BYTES, limb_bytes
 from ksw_overlap_tests import (check_at_once, dirty_workspace, recover_victim, rerun_victim,
                                watch_error_beats, watch_status_write)
-from ksw_tests import (KILL_SLACK, STREAM_LATENCY, TIMEOUT_US, KeyBuilder, Stream,
-                       decryption_check, key_poly_address, keyswitch_cycles, run_phase,
-                       serialize_apb, spec_lengths, stop_bound, wait_victim)
+from ksw_tests import (STREAM_LATENCY, TIMEOUT_US, KeyBuilder, Stream, check_kill_requests,
+                       decryption_check, key_poly_address, keyswitch_cycles, kill_write,
+                       run_phase, serialize_apb, spec_lengths, stop_bound, wait_victim)
 from ops_tests import RING_LOG2, background, descriptor, prepare, ring_base
 from usecase_tests import RECOVERY_BUDGET, Requests, largest_partition_job
 
@@ -646,8 +646,7 @@ async def moddown_struck(env, requests, case, kind, point, aimed, label):
         if aimed and not strike["going"]:
             env.error(f"{label}: the clean run's ModDown started while the last digit's keys "
                       f"were going, but they had ended at the strike")
-        await env.write(b.ctx_reg(VICTIM, b.CTX_CTRL), b.CTRL_KILL)
-        struck = env.cycle
+        struck = await kill_write(env, VICTIM)
     end = await wait_victim(env, VICTIM, ends, budget, label)
     requests.on_write = None
     for port, send in senders:
@@ -671,9 +670,7 @@ async def moddown_struck(env, requests, case, kind, point, aimed, label):
         env.error(f"{label}: {entry[0]} of 0x{entry[2]:x} on port {entry[1]} still outstanding "
                   f"at the status write")
     if kind == "kill":
-        for entry in requests.touching(operands, struck + KILL_SLACK, status_cycle)[:8]:
-            env.error(f"{label}: {entry[1]} of 0x{entry[3]:x} issued {entry[0] - struck} "
-                      f"cycles after the kill write")
+        check_kill_requests(env, label, operands, struck, status_cycle)
     await ClockCycles(dut.clk_i, 64)
     await env.check_registers(contexts=[VICTIM], slots=[case["slot"]])
     if kind != "kill":

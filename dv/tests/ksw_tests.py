@@ -1,6 +1,7 @@
 """Top-level tests of KEYSWITCH against the model, with the independent decryption check."""
 
 import os
+import re
 import time
 from pathlib import Path
 
@@ -598,8 +599,9 @@ async def mid_job(dut, seed, kind):
     KILL_POINT of it. The SLVERR is on a block of the last digit's second key
     polynomial or, for kind own_key, on a block of key limb (0, 1, 0), which
     only the ModDown of component 1 reads. The other context's NTT and ADD
-    jobs and every status word must match the model, and the same KEYSWITCH
-    must then run exactly.
+    jobs and every status word must match the model, a killed job may request
+    nothing of its operands more than KILL_REQUEST_STOP cycles after the kill
+    edge, and the same KEYSWITCH must then run exactly.
     """
     env = Env(dut, seed)
     await env.start(AxiProfile.random())
@@ -639,8 +641,10 @@ async def mid_job(dut, seed, kind):
         await ClockCycles(dut.clk_i, max(1, int(KILL_POINT * length)))
         if env.model.contexts[victim].job is None:
             env.error("the KEYSWITCH ended before the kill")
-        await env.write(b.ctx_reg(victim, b.CTX_CTRL), b.CTRL_KILL)
+        killed = await kill_write(env, victim)
     await settle(env, budget + 200000, f"{kind} in mid-job")
+    if kind == "kill":
+        check_kill_requests(env, "kill in mid-job", operand_ranges(params, job), killed)
     end = [entry for entry in env.ends if entry[0] == victim][-1]
     status = d.decode_status(end[1].status)
     intended = (d.CODE_KILLED, d.CAUSE_KILL) if kind == "kill" else (d.CODE_FAULT, d.CAUSE_READ)
@@ -960,8 +964,11 @@ ksw_bounds_error = make_mid_test("ksw_bounds_error", 615)
 
 STREAM_LATENCY = 200
 
-# Cycles after the kill write for a request the block had already raised
-KILL_SLACK = 16
+# Interface specification, section Faults and kill
+KILL_REQUEST_STOP = 4
+
+# Blocks past an operand's end that a prefetch of its last blocks may reach
+PREFETCH_REACH = 16
 
 # Extra latency of the first blocks of every accumulator limb
 LATE_CYCLES = 1000
@@ -987,6 +994,72 @@ def stop_bound(build, latency):
 def key_poly_address(params, job, digit, component):
     step = limb_bytes(params.log_n)
     return job.addr[4] + (2 * digit + component) * (params.q_limbs + params.p_limbs) * step
+
+
+def operand_ranges(params, job):
+    """Each operand of a KEYSWITCH with the blocks a prefetch may run past its end."""
+    lengths = spec_lengths(params.log_n, params.q_limbs, params.p_limbs, job.alpha, job.limbs)
+    return [(address, address + length + PREFETCH_REACH * BLOCK_BYTES)
+            for address, length in zip(job.addr, lengths)]
+
+
+def running_test():
+    """The cocotb test that runs, from the filter that the runner sets."""
+    names = re.findall(r"\w+", os.environ.get("COCOTB_TEST_FILTER", ""))
+    return names[-1] if names else "unknown"
+
+
+async def kill_write(env, ctx):
+    """Writes CTRL.KILL and returns the cycle of the edge that completed the write.
+
+    The AXI order monitor logs requests from here on, each from its first valid
+    cycle. env.write returns on the falling edge that saw PREADY, whose cycle
+    number is that of the completing edge, so the access phase is checked to
+    be still on the bus.
+    """
+    env.order.logging = True
+    await env.write(b.ctx_reg(ctx, b.CTX_CTRL), b.CTRL_KILL)
+    dut = env.dut
+    if not all(str(signal.value) == "1"
+               for signal in (dut.apb_psel, dut.apb_penable, dut.apb_pready)):
+        env.error(f"CTRL.KILL write of context {ctx} returned after its access phase, so "
+                  f"its completing edge is not known")
+    return env.cycle
+
+
+def check_kill_requests(env, label, ranges, killed, end=None):
+    """Fails every AR or AW of the ranges first valid after the kill's bound, before end.
+
+    A request first valid at or before killed + KILL_REQUEST_STOP passes, one
+    already valid at the kill edge included, whenever its ready comes. The
+    monitor's log is then cleared and switched off. Returns the late requests.
+    """
+    order = env.order
+    requests = ([("AR", entry) for entry in order.ar_log]
+                + [("AW", entry) for entry in order.aw_log])
+    mine = sorted(((kind, entry) for kind, entry in requests
+                   if (end is None or entry["presented"] < end)
+                   and any(low < entry["range"][1] and entry["range"][0] < high
+                           for low, high in ranges)),
+                  key=lambda request: request[1]["presented"])
+    late = [(kind, entry) for kind, entry in mine
+            if entry["presented"] > killed + KILL_REQUEST_STOP]
+    for kind, entry in late[:8]:
+        env.error(f"{label}: {kind} 0x{entry['range'][0]:x} on port {entry['port']} first "
+                  f"valid {entry['presented'] - killed} cycles after the edge that completed "
+                  f"the CTRL.KILL write (bound {KILL_REQUEST_STOP})")
+    last = f"{mine[-1][1]['presented'] - killed:+d}" if mine else "none"
+    line = (f"KSW_KILL_REQUESTS build={env.build.name} test={running_test()} "
+            f"seed={env.seed} point={label!r} kill_edge={killed} requests={len(mine)} "
+            f"last_first_valid={last} late={len(late)}")
+    print(line)
+    if "AGT_RESULTS_DIR" in os.environ:
+        with open(RESULTS / "ksw_kill_requests.txt", "a") as log:
+            log.write(line + "\n")
+    order.logging = False
+    order.ar_log.clear()
+    order.aw_log.clear()
+    return late
 
 
 class Watch:
@@ -1148,7 +1221,8 @@ async def kill_and_rerun(env, watch, case, label, trigger, delay, beside=None):
 
     Returns the kill cycle and the cycles to its status write. The kill must end
     with code killed within the stop bound, no request of the job's operands may
-    follow it by more than KILL_SLACK cycles, and the same job then runs exactly.
+    be first valid more than KILL_REQUEST_STOP cycles after the kill edge, and
+    the same job then runs exactly.
     beside is awaited in the cycle of the kill write, to queue another job there.
     """
     dut = env.dut
@@ -1161,8 +1235,7 @@ async def kill_and_rerun(env, watch, case, label, trigger, delay, beside=None):
         raise AssertionError(f"{label}: the KEYSWITCH ended before the kill")
     if beside is not None:
         await beside()
-    await env.write(b.ctx_reg(victim, b.CTX_CTRL), b.CTRL_KILL)
-    killed = env.cycle
+    killed = await kill_write(env, victim)
     end = await wait_victim(env, victim, ends, budget, label)
     status = d.decode_status(end[1].status)
     if (status["code"], status["cause"]) != (d.CODE_KILLED, d.CAUSE_KILL):
@@ -1171,10 +1244,7 @@ async def kill_and_rerun(env, watch, case, label, trigger, delay, beside=None):
     if stop > stop_bound(env.build, STREAM_LATENCY):
         env.error(f"{label}: status write {stop} cycles after the kill, above the stop bound "
                   f"{stop_bound(env.build, STREAM_LATENCY)}")
-    for low, high in case["operands"]:
-        for entry in watch.touching(low, high, killed + KILL_SLACK)[:4]:
-            env.error(f"{label}: {entry[1]} of 0x{entry[3]:x} {entry[0] - killed} cycles "
-                      f"after the kill")
+    check_kill_requests(env, label, case["operands"], killed)
 
     # The kill ends a few cycles after the status write's B response
     await ClockCycles(dut.clk_i, 64)
@@ -1211,10 +1281,8 @@ async def kill_setup(dut, seed, opcodes):
     await env.setup_ring(2, ring_base(2), log2=RING_LOG2, bind=plain_slot)
     victim = 1
     await env.write(b.ctx_reg(victim, b.CTX_BIND), slot)
-    lengths = spec_lengths(params.log_n, params.q_limbs, params.p_limbs, job.alpha, job.limbs)
-    operands = [(address, address + length + 16 * BLOCK_BYTES)
-                for address, length in zip(job.addr, lengths)]
-    case = {"params": params, "job": job, "victim": victim, "operands": operands,
+    case = {"params": params, "job": job, "victim": victim,
+            "operands": operand_ranges(params, job),
             "budget": keyswitch_cycles(build, params, plan.phases[0].jobs[0]),
             "check": plan.phases[0].jobs[0].check}
     return env, Watch(env), stream, case

@@ -3,9 +3,12 @@
 Set AGT_KSW_LONG=1 for the long shapes, which stay out of make test.
 """
 
+from types import SimpleNamespace
+
 import top_runner
 
-import ksw_tests  # after top_runner, which puts the model on the path
+import agt_env  # after top_runner, which puts the model on the path
+import ksw_tests
 
 BUILD = "small"
 TESTS = ["ksw_field_faults", "ksw_digits", "ksw_levels", "ksw_sliced", "ksw_kill",
@@ -23,3 +26,52 @@ built = top_runner.built_fixture(BUILD)
 test_top = top_runner.design_test(BUILD, top_runner.cases(BUILD, TESTS), module="ksw_tests",
                                   plusargs=ksw_tests.plusargs)
 test_plan_on_model = top_runner.model_test(BUILD, ksw_tests, PLANS)
+
+
+class Signal:
+    def __init__(self):
+        self.value = 0
+
+
+def test_kill_request_bound():
+    """The KEYSWITCH kill bound on requests fed to the order monitor by hand."""
+    errors = []
+    dut = SimpleNamespace(**{f"m0_axi_{name}": Signal() for name in (
+        "arvalid", "arready", "araddr", "arlen", "arid", "awvalid", "awready", "awaddr", "awlen",
+        "awid", "bvalid", "bready", "bid", "rvalid", "rready", "rid", "rlast")})
+    env = SimpleNamespace(dut=dut, build=SimpleNamespace(axi_ports=1, name=BUILD), seed=0,
+                          error=errors.append)
+    env.order = agt_env.AxiOrderMonitor(env)
+    watch = env.order.watches[0]
+
+    def edge(cycle, **values):
+        for name, value in values.items():
+            getattr(dut, f"m0_axi_{name}").value = value
+        env.order._sample(watch, cycle)
+        for name in values:
+            getattr(dut, f"m0_axi_{name}").value = 0
+
+    killed = 100
+    operands = [(0x40000, 0x50000)]
+
+    # Valid at the edge and accepted long after, first valid at the bound, and another
+    # context's read past the bound all pass
+    env.order.logging = True
+    edge(98, arvalid=1, araddr=0x40000, arlen=15, arid=1)
+    edge(140, arvalid=1, arready=1, araddr=0x40000, arlen=15, arid=1)
+    edge(104, awvalid=1, awaddr=0x48000, awlen=15, awid=2)
+    edge(130, awvalid=1, awready=1, awaddr=0x48000, awlen=15, awid=2)
+    edge(150, arvalid=1, arready=1, araddr=0x90000, arlen=15, arid=3)
+    assert not ksw_tests.check_kill_requests(env, "hand", operands, killed)
+    assert not errors and not env.order.logging and not env.order.ar_log
+
+    # One cycle past the bound fails before its ready, on AR and on AW, and a
+    # request from the end on is left to other checks
+    env.order.logging = True
+    edge(105, arvalid=1, araddr=0x4FC00, arlen=15, arid=4)
+    edge(106, awvalid=1, awaddr=0x40400, awlen=0, awid=5)
+    edge(120, arvalid=1, arready=1, araddr=0x4FC00, arlen=15, arid=4)
+    edge(200, arvalid=1, arready=1, araddr=0x40000, arlen=0, arid=6)
+    late = ksw_tests.check_kill_requests(env, "hand", operands, killed, end=200)
+    assert [(kind, entry["presented"]) for kind, entry in late] == [("AR", 105), ("AW", 106)]
+    assert len(errors) == 2 and "first valid 5 cycles" in errors[0]

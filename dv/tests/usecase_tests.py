@@ -15,10 +15,11 @@ from agt_model.host import (bconv_table, galois_conjugation, keyswitch_descripto
 from agt_model.keys import crt_centred, evaluate, make_key, noise_bound, small_error, ternary
 from agt_model.memory import BLOCK_BYTES, limb_bytes
 from agt_model.ring import intt, mul_mod
-from ksw_tests import (KILL_POINT, KILL_SLACK, PHASE_DOUT_FIRST, KeyBuilder, Stream, Watch,
-                       check_destinations, decryption_check, key_error_block, keyswitch_cycles,
-                       mid_job_keyswitch, phase_cycles, serialize_apb, spec_lengths, stop_bound,
-                       wait_phase, wait_victim)
+from ksw_tests import (KILL_POINT, PHASE_DOUT_FIRST, KeyBuilder, Stream, Watch,
+                       check_destinations, check_kill_requests, decryption_check,
+                       key_error_block, keyswitch_cycles, kill_write, mid_job_keyswitch,
+                       phase_cycles, serialize_apb, spec_lengths, stop_bound, wait_phase,
+                       wait_victim)
 from ops_tests import RING_LOG2, descriptor, outcome_failures, prepare, ring_base, settle
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -545,8 +546,7 @@ async def contained_run(env, requests, case, kind, label, point, length):
             await ClockCycles(dut.clk_i, max(1, int(value * length)))
         if env.model.contexts[victim].job is None:
             env.error(f"{name}: the KEYSWITCH ended before the kill")
-        await env.write(b.ctx_reg(victim, b.CTX_CTRL), b.CTRL_KILL)
-        killed = env.cycle
+        killed = await kill_write(env, victim)
     # A killed job must stop within the stop bound, taken here at 1,000 cycles of
     # memory latency and doubled, so a hung kill fails in minutes
     waited = 2 * stop_bound(env.build, 1000) if kind == "kill" else budget + RECOVERY_BUDGET
@@ -569,10 +569,7 @@ async def contained_run(env, requests, case, kind, label, point, length):
         env.error(f"{name}: no read of the victim's ring was seen")
     after_kill = []
     if kind == "kill":
-        after_kill = requests.touching(operands, killed + KILL_SLACK, status_cycle)
-        for entry in after_kill[:8]:
-            env.error(f"{name}: {entry[1]} of 0x{entry[3]:x} on port {entry[2]} issued "
-                      f"{entry[0] - killed} cycles after the kill write")
+        after_kill = check_kill_requests(env, name, operands, killed, status_cycle)
     await ClockCycles(dut.clk_i, 64)
     await env.check_registers(contexts=[victim], slots=[case["slot"]])
     if kind == "read":
