@@ -946,8 +946,21 @@ cycle. A request that meets one of the job's operands, each extended by the
 valid more than 4 cycles after that edge and before the job's status write
 (or, where the test does not time the status write, before the check that
 follows the job's end). A request already valid at the edge may wait for its
-ready. Each kill prints a ``KSW_KILL_REQUESTS`` line with the number of such
-requests and the first valid cycle of the last one, counted from the edge.
+ready. Each kill prints a ``KSW_KILL_REQUESTS`` line with the number of the
+job's requests logged from the kill write on and the first valid cycle of the
+last one, counted from the edge, and appends it to
+``build/top_<build>/ksw_kill_requests.txt``. ``test_kill_request_bound``, a
+plain pytest in ``test_top_small_ops_ksw.py``, feeds the check hand-written
+requests on both sides of the bound.
+
+With this check, every KEYSWITCH kill test of the small build (19 in
+``make test`` and 5 in ``make ksw-long``) and 15 of the full build's 17 (all
+in ``make ksw-long``) passed on commit 79a1f67, 51 kill points in all, with
+no late request. At 37 of the points no request of the job's operands was
+logged from the kill write on, and at the other 14 the last one was first
+valid between 4 cycles before and 1 cycle after the edge. The full build's
+ksw_strike_slice_kill and ksw_strike_held_kill, at N = 2^16, were not run
+with it.
 
 .. list-table::
    :header-rows: 1
@@ -1744,7 +1757,8 @@ the specification leaves free, has nothing to check and is left out.
      - kill_contexts, stress_1 to stress_3
    * - Last new request within 4 cycles of the kill, a valid AR held
      - Faults and kill
-     - kill_timing, kill_in_ar_stall, stress_1 to stress_3
+     - kill_timing, kill_in_ar_stall, stress_1 to stress_3, uc3_kill and the
+       other KEYSWITCH kill tests
    * - Other contexts are not affected by a fault or a kill
      - Faults and kill
      - fault_containment, uc3_kill, uc3_key_error
