@@ -953,14 +953,12 @@ last one, counted from the edge, and appends it to
 plain pytest in ``test_top_small_ops_ksw.py``, feeds the check hand-written
 requests on both sides of the bound.
 
-With this check, every KEYSWITCH kill test of the small build (19 in
-``make test`` and 5 in ``make ksw-long``) and 15 of the full build's 17 (all
-in ``make ksw-long``) passed on commit 79a1f67, 51 kill points in all, with
-no late request. At 37 of the points no request of the job's operands was
-logged from the kill write on, and at the other 14 the last one was first
-valid between 4 cycles before and 1 cycle after the edge. The full build's
-ksw_strike_slice_kill and ksw_strike_held_kill, at N = 2^16, were not run
-with it.
+With this check, every KEYSWITCH kill test passed on commit 79a1f67: 24 of
+the small build (19 in ``make test`` and 5 in ``make ksw-long``) and 17 of
+the full build (all in ``make ksw-long``), 53 kill points in all, with no
+late request. At 37 of the points no request of the job's operands was
+logged from the kill write on, and at the other 16 the last one was first
+valid between 4 cycles before and 1 cycle after the edge.
 
 .. list-table::
    :header-rows: 1

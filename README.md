@@ -173,7 +173,7 @@ Verification plan and Synthesis and timing documents give these runs in full.
 - The small-build top level is not timed to sign-off, because OpenROAD's repair was stopped at 9.9 GB and OpenSTA without buffer trees says nothing of the logic.
 - `make netlist-check` fails on the netlist, because the reduced netlist (1,701,546 cells) runs Icarus and Verilator out of a 9 GB cap while compiling; its RTL passes both tests.
 - Synthesis timing is before placement with the lanes boxed; agt_bconv's factor_q and agt_twid_derive's power array stay in flip-flops, and agt_bconv's factor check and accumulate stage were never synthesized.
-- `make ksw-largest` last passed on commit 14da128, and the full build's `make ksw-long` forms and the strikes at a slice boundary or behind held writes have not run on the present RTL, because each shape takes an hour or more.
+- `make ksw-largest` last passed on commit 14da128, and of the full build's `make ksw-long` forms and the small build's strikes at a slice boundary or behind held writes only the KEYSWITCH kill tests have run on the present RTL, because each shape takes from minutes to over an hour.
 - The changed lines of agt_bconv_mac and agt_strm_pf hold no mutable operator, and M99, M164 to M166 and M219 are proved equivalent on the small build only.
 - The tenant figures predate the KEYSWITCH streaming form, and the full build's kill-at-commit and overlap tenant tests were stopped unfinished.
 - A fault or kill ends a job only after its queued unit tasks finish, so a stop can take about 186,880 cycles before the memory term.
@@ -181,7 +181,6 @@ Verification plan and Synthesis and timing documents give these runs in full.
 - The model commits a slot at the status write's data, a few cycles after the specified job end, dispatches a job at its doorbell and ends it when its status B is queued, and does not predict ECC, BOUNDS or workspace WRITE faults or the destination of a job faulted by READ or WRITE, so those tests set the cause themselves, leave that memory out of the comparison and kill only jobs that have begun reading.
 - agt_strm_wr_port issues a second write of a block while the first waits for its B (a STORE into a descriptor's line and the job's status write, in read_waits_for_two_writes); the read port waits for both, but the two have different AWIDs and the memory may apply them in either order.
 - test_ksw_unit checks control order, not data, and the overlap kill and key-error tests trigger on key reads only.
-- The KEYSWITCH kill tests (ksw_kill_transform and the rules review kills) count a request at its handshake and allow 16 cycles after the kill write, looser than the Interface's 4 cycles from first valid that the AXI, tenant and stop tests hold to.
 - While one context's status write waits for its B, no other context's status write is issued, so one slow B delays HEAD and BUSY of every context (seen in a probe, allowed by the Interface).
 - Seven Interface rules have no test at the ports (HEAD passing 2^16, counter wraps and saturation, CAPACITY, ECC_CORRECTED at the top level, an ECC read with no job in flight, the slot hold of a job that fails its checks, and fetches answered in request order), for the reasons the Verification plan gives.
 - The other context's loss in the mid-job KEYSWITCH fault tests swings from -50% to 26%, because such a window holds one to three of its jobs.
