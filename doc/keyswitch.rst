@@ -1016,9 +1016,7 @@ cycles per phase from a testbench probe of agt_ksw's phase register, and
 prefetch efficiency from counters of prefetched and claimed blocks.
 ``test_ksw_utilization_target`` of the full build fails below 70%.
 
-The figures below were measured on commit eb7d2ff. The present RTL differs
-from it only in agt_cmd_issue and agt_ksw_pass, in ways that leave every
-cycle the same, as their assertions check in every simulation.
+The figures below were measured on commit 2c704c2.
 
 .. list-table:: ``make ksw-rate``
    :header-rows: 1
@@ -1030,29 +1028,29 @@ cycle the same, as their assertions check in every simulation.
      - Budget, RTL form
      - Prefetch claimed of issued
    * - Full, N = 2^16, l = 48, α = K = 16, alone
-     - 1,559,298
+     - 1,559,357
      - 70.3%
      - 1,499,590, 73.1%
-     - 145,044 of 145,060 (100.0%)
+     - 145,372 of 145,388 (100.0%)
    * - Full, beside NTT jobs
-     - 1,598,162
-     - 68.6%
+     - 1,595,389
+     - 68.7%
      - 1,570,035, 69.8%
-     - 151,744 of 151,801 (100.0%)
+     - 153,933 of 153,993 (100.0%)
    * - Small, N = 2^14, l = 24, α = K = 8, alone
-     - 773,276
+     - 772,678
      - 48.1%
      - 802,505, 46.3%
-     - 15,117 of 15,172 (99.6%)
+     - 15,131 of 15,184 (99.7%)
    * - Small, beside NTT jobs
-     - 833,839
-     - 44.6%
+     - 838,238
+     - 44.4%
      - 835,107, 44.5%
-     - 16,391 of 16,475 (99.5%)
+     - 16,332 of 16,433 (99.4%)
 
 The largest degree of a table hit reached its cap of 16 in both builds.
 Beside the KEYSWITCH the NTT context lost 80.9% of its transform rate in the
-full build and 69.4% in the small build.
+full build and 68.8% in the small build.
 
 .. list-table:: Cycles per phase, job alone, ``make ksw-rate``
    :header-rows: 1
@@ -1065,41 +1063,41 @@ full build and 69.4% in the small build.
      - Small, DIN or MIN
      - Small, DOUT or MOUT
    * - Digit 0
-     - 69,306
-     - 209,882
+     - 69,301
+     - 210,006
      - 369,478
-     - 33,979
-     - 85,308
+     - 33,987
+     - 85,319
    * - Digit 1
-     - 74,973
-     - 235,303
+     - 74,896
+     - 235,251
      - 300,840
-     - 40,576
+     - 40,596
      - 102,955
    * - Digit 2
-     - 77,131
-     - 254,215
+     - 77,149
+     - 254,231
      - 315,499
-     - 46,835
+     - 46,683
      - 121,830
    * - ModDown 0
-     - 74,900
+     - 74,920
      - 230,173
      - 291,252
-     - 46,786
-     - 108,795
+     - 48,072
+     - 107,083
    * - ModDown 1
-     - 75,472
-     - 256,307
+     - 75,491
+     - 256,303
      - 222,521
-     - 43,887
-     - 140,689
+     - 43,828
+     - 140,690
 
 A phase's cycles run from its start to the start of the next one, so the last
 group's transforms and passes show under the next DIN or MIN. The table load
 (1,400 cycles) and the 236 cycles before the first phase are not in the
-table. The full build runs 4.0% (59,708 cycles) above the budget of its own
-form, most of it in ModDown 1, which takes 1.4 times its budget figure. Each
+table. The full build runs 4.0% (59,767 cycles) above the budget of its own
+form, most of it in ModDown 1, which takes 1.5 times its budget figure. Each
 MOUT thread runs two passes, the own-limb MAC and the finishing pass, and
 keeps its ring buffer and thread slot until the second has completed, which
 the budget does not model. The budget and the phase probe also place the
