@@ -179,6 +179,13 @@ DIE_AREA.agt_alu_fetch-small = 0 0 130 130
 CORE_AREA.agt_alu_fetch-small = 5 5 125 125
 DIE_AREA.agt_ntt_ring-small = 0 0 200 200
 CORE_AREA.agt_ntt_ring-small = 5 5 195 195
+# The small build's descriptor ring (13,929 cells, 2,457 um2 with its
+# descriptor RAM) has 2,638 ports, which took four fifths of the pin places
+# at 40% utilization, and global routing stopped on congestion there
+# (GRT-0116). A 110 um square fills a quarter of its core and gives 440 um of
+# edge for the 259 um its pins need.
+DIE_AREA.agt_cmd_ring-small = 0 0 110 110
+CORE_AREA.agt_cmd_ring-small = 5 5 105 105
 ifneq ($(DIE_AREA.$(DESIGN)-$(BUILD)),)
 export DIE_AREA = $(DIE_AREA.$(DESIGN)-$(BUILD))
 export CORE_AREA = $(CORE_AREA.$(DESIGN)-$(BUILD))
