@@ -63,8 +63,10 @@ SYN_SHELLS.agt_alu_lanes = agt_mulred*
 SYN_SHELLS.agt_alu_fetch = agt_alu_operands*
 SYN_SHELLS.agt_alu_operands = agt_ram_1r1w*
 export SYN_SHELLS ?= $(SYN_SHELLS.$(DESIGN))
+# The writer is named here so that the run's record goes stale when it changes
 ifneq ($(SYN_SHELLS),)
 export SYNTH_CANONICALIZE_TCL = $(SYN_HOME)/shell.tcl
+export SYN_SHELL_WRITER = $(SYN_HOME)/shell.py
 endif
 endif
 

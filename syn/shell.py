@@ -60,13 +60,23 @@ def live_body(data, outputs):
 
     The layout flow removes logic that drives no output, so every capture
     flip-flop feeds a launch flip-flop, through a chain of XOR gates where a
-    launch flip-flop takes several captures.
+    launch flip-flop takes several captures. Only the bits of vector outputs
+    share out the captures, and a one-bit output repeats one capture, because
+    a lane's valid that the unit leaves unread (the butterfly's valid_o in
+    agt_ntt_ring) would otherwise take its captures, and the logic that feeds
+    them, out of the floorplan.
     """
     lines = [f"  wire [{len(data) - 1}:0] captured;"]
     for number, bit in enumerate(data):
         lines.append(f"  {FLOP} capture_{number} (.CLK({CLOCK}), .D({bit}), .QN(captured[{number}]));")
+    vectors = [bit for bit in outputs if "[" in bit] or outputs
+    places = {bit: place for place, bit in enumerate(vectors)}
     for number, bit in enumerate(outputs):
-        taps = [f"captured[{index}]" for index in range(number % len(data), len(data), len(outputs))]
+        if bit in places:
+            place = places[bit]
+            taps = [f"captured[{index}]" for index in range(place % len(data), len(data), len(vectors))]
+        else:
+            taps = [f"captured[{number % len(data)}]"]
         for step in range(1, len(taps)):
             name = f"fold_{number}_{step}"
             lines.append(f"  wire {name};")

@@ -13,7 +13,7 @@ select -assert-min 1 {*}$patterns
 select {*}$patterns
 write_verilog -blackboxes -selected $boxes
 select -clear
-exec python3 [file join [file dirname [info script]] shell.py] --live $boxes $shells
+exec python3 $::env(SYN_SHELL_WRITER) --live $boxes $shells
 delete {*}$patterns
 read_verilog $shells
 hierarchy -check -top $::env(DESIGN_NAME)
