@@ -283,11 +283,11 @@ netlist-check:
 PNR_SHARED := small:agt_bconv_prod full:agt_bconv_recip full:agt_ntt_bfly small:agt_spad_rotate \
 	full:agt_ksw_size full:agt_strm_gearbox full:agt_strm_row_buf full:agt_perm_omega full:agt_spad_bank
 PNR_UNITS := agt_strm_share agt_perm_auto_addr agt_twid_seed agt_cmd_open agt_csr_ctx agt_ntt_addr \
-	agt_alu_store agt_perm_turn agt_strm_ctrl agt_bconv_intake agt_cmd_alloc agt_perm_auto_intake \
+	agt_alu_store agt_strm_ctrl agt_bconv_intake agt_cmd_alloc agt_perm_auto_intake \
 	agt_cmd_end agt_strm_store agt_strm_swb agt_strm_dfetch agt_strm_load agt_strm_rstream \
 	agt_cmd_const agt_cmd_plan agt_ksw_setup agt_cmd_seq_const agt_cmd_seq_fault agt_cmd_seq_data \
-	agt_cmd_seq_slots agt_ksw agt_ksw_pass agt_cmd_issue agt_cmd_disp agt_cmd_ring agt_strm_pf \
-	agt_strm_wr_port agt_strm_rd_port agt_twid_derive agt_bconv_wbuf agt_perm_auto_wr \
+	agt_cmd_seq_slots agt_ksw agt_ksw_pass agt_cmd_issue agt_cmd_disp agt_strm_pf \
+	agt_strm_wr_port agt_strm_rd_port agt_bconv_wbuf \
 	agt_perm_auto_tag agt_param
 # Over the limit in a build and laid out in a smaller form instead, written
 # unit=form: the context block at the reduced size of BUILD=layout (60,592
@@ -298,7 +298,7 @@ PNR_UNITS := agt_strm_share agt_perm_auto_addr agt_twid_seed agt_cmd_open agt_cs
 PNR_REDUCED := full:agt_csr_ctx=layout:agt_csr_ctx small:agt_alu_store=small:agt_ram_1r1w:alu_row \
 	small:agt_bconv_wbuf=small:agt_ram_1r1w:bconv_row
 # Over the limit in the full build only, so the small build's run stands for both
-PNR_SMALL := agt_perm_lanes agt_strm_wstream
+PNR_SMALL := agt_perm_lanes agt_strm_wstream agt_cmd_ring agt_perm_turn agt_perm_auto_wr agt_twid_derive
 # Units whose own logic has no submodule of its own: the register decode of
 # agt_csr, in the small build and, for the full build, at the reduced size
 PNR_WHOLE := small:agt_csr layout:agt_csr

@@ -137,13 +137,13 @@ ifeq ($(DESIGN)-$(BUILD),agt_bconv_wbuf-full)
 export MACRO_PLACE_HALO = 4 4
 export MACRO_BLOCKAGE_HALO = 2
 endif
-# agt_cmd_issue has 7,109 ports in the small build and 7,139 in the full
-# one, which need 685 um of edge on M4 and M5 against 305 um at 40%
-# utilization. On a 180 um square the detailed router of the small build
-# passed 8.4 GB within its first pass and was killed, so its pins go on M6 and
-# M7 as well, which roughly doubles the positions, and the die is 110 um.
-DIE_AREA.agt_cmd_issue = 0 0 110 110
-CORE_AREA.agt_cmd_issue = 5 5 105 105
+# agt_cmd_issue has 9,847 ports in the small build and 9,882 in the full
+# one. On a 180 um square with its pins on M4 and M5 the detailed router of
+# the small build passed 8.4 GB within its first pass and was killed, so its
+# pins go on M6 and M7 as well, where the pin placer finds about 18 places
+# per um of edge. They need 549 um of edge, and a 160 um square gives 640 um.
+DIE_AREA.agt_cmd_issue = 0 0 160 160
+CORE_AREA.agt_cmd_issue = 5 5 155 155
 ifeq ($(DESIGN),agt_cmd_issue)
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
@@ -157,16 +157,19 @@ CORE_AREA.agt_cmd_seq_const = 5 5 75 75
 # edge against 203 um at 40% utilization, so it gets a 100 um square.
 DIE_AREA.agt_cmd_disp-small = 0 0 100 100
 CORE_AREA.agt_cmd_disp-small = 5 5 95 95
-# The small build's agt_perm_lanes and agt_perm_turn have 4,611 and 4,628
-# ports, which need 442 and 444 um of edge, more than 40% utilization gives
-# their 17,170 and 25,960 cells, so they get 120 um squares. The small
-# build's agt_spad_rotate has 18,438 ports for 25,088 cells and gets 450 um.
+# The small build's agt_perm_lanes has 4,611 ports, which need 452 um of
+# edge against 265 um at 40% utilization, so it gets a 120 um square. The
+# small build's agt_perm_turn (4,628 ports for 25,960 cells and 6,631 um2)
+# would take 87% of the pin places at 40%, and a 140 um square keeps its
+# core below 40% with a fifth of the places free. The small build's
+# agt_spad_rotate (16 words) has 4,612 ports for 25,088 cells, which need
+# 452 um against 340 um, and gets 130 um.
 DIE_AREA.agt_perm_lanes-small = 0 0 120 120
 CORE_AREA.agt_perm_lanes-small = 5 5 115 115
-DIE_AREA.agt_perm_turn-small = 0 0 120 120
-CORE_AREA.agt_perm_turn-small = 5 5 115 115
-DIE_AREA.agt_spad_rotate-small = 0 0 450 450
-CORE_AREA.agt_spad_rotate-small = 5 5 445 445
+DIE_AREA.agt_perm_turn-small = 0 0 140 140
+CORE_AREA.agt_perm_turn-small = 5 5 135 135
+DIE_AREA.agt_spad_rotate-small = 0 0 130 130
+CORE_AREA.agt_spad_rotate-small = 5 5 125 125
 # The ALU row buffer left 1,058 violations after the first pass of the
 # detailed router at 40% utilization and 0.60 density, so the flip-flop row
 # buffers (below) get a larger core and a lower density.
@@ -181,6 +184,23 @@ DIE_AREA.agt_alu_fetch-small = 0 0 130 130
 CORE_AREA.agt_alu_fetch-small = 5 5 125 125
 DIE_AREA.agt_ntt_ring-small = 0 0 200 200
 CORE_AREA.agt_ntt_ring-small = 5 5 195 195
+# agt_cmd_disp (full) has 7,224 ports for 16,070 cells, which need 708 um of
+# edge against 269 um at 40% utilization, so it gets a 200 um square.
+DIE_AREA.agt_cmd_disp-full = 0 0 200 200
+CORE_AREA.agt_cmd_disp-full = 5 5 195 195
+# agt_cmd_seq_data has 4,663 ports in the full build and 4,649 in the small
+# one, for about 16,600 cells, and agt_ksw_pass 4,576 and 4,565 for about
+# 11,800. They need 457 and 449 um of edge against 334 and 237 um at 40%
+# utilization, so both get 130 um squares (520 um).
+DIE_AREA.agt_cmd_seq_data = 0 0 130 130
+CORE_AREA.agt_cmd_seq_data = 5 5 125 125
+DIE_AREA.agt_ksw_pass = 0 0 130 130
+CORE_AREA.agt_ksw_pass = 5 5 125 125
+# agt_alu_store (full) has 12,480 ports for 16,977 cells and 18,760 um2 with
+# its register files, which need 1,224 um of edge against 875 um at 40%
+# utilization, so it gets a 340 um square.
+DIE_AREA.agt_alu_store-full = 0 0 340 340
+CORE_AREA.agt_alu_store-full = 5 5 335 335
 # The small build's descriptor ring (13,929 cells, 2,457 um2 with its
 # descriptor RAM) has 2,638 ports, which took four fifths of the pin places
 # at 40% utilization, and global routing stopped on congestion there
