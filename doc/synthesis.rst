@@ -1071,9 +1071,13 @@ to place. The floorplan is sized at 40% core utilization with a placement
 density of 0.60, and the macros keep a 2 um halo. A submodule with many ports
 for its logic needs more die edge for its pins than that floorplan gives, so
 ``syn/config.mk`` sets a fixed die for it by design name and, where the builds
-differ, by build. On M4 and M5 the pin placer needs about 1 um of edge for
-every 10.4 ports. ``agt_cmd_issue`` (7,109 and 7,139 ports) has its pins on M4
-to M7, which roughly doubles the positions, on a 110 um die. The full build's
+differ, by build (section Dies of their own). On M4 and M5 the pin placer
+finds about 10.2 positions per um of die edge, for example 2,740 on the
+269 um edge that 40% utilization gives the full ``agt_cmd_disp``. The die
+at 40% is the square root of the synthesized area over 0.4, plus 1 um of
+margin on each side. ``agt_cmd_issue`` (9,847 and 9,882 ports) has its pins
+on M4 to M7, where the placer finds about 18 positions per um (7,896 on a
+110 um die), on a 160 um die. The full build's
 ``agt_bconv_wbuf`` (12,473 ports) also holds 204 register-file macros, and on
 a 310 um die detailed placement failed on the buffers that timing repair put
 between macros packed halo to halo (DPL-0036), so it has a 360 um die and a
@@ -1113,7 +1117,11 @@ shell written by ``syn/shell.py --live``, which has one library flip-flop at
 each data input bit and one at each output bit. The floorplan step removes
 every cell that drives no output, and with it all the logic that feeds a
 lane, so in these shells each input flip-flop feeds an output flip-flop,
-through a chain of XOR gates where an output takes several inputs. A path
+through a chain of XOR gates where an output takes several inputs. Only the
+bits of vector outputs share out the input flip-flops, and a one-bit output
+repeats one of them. The unit may leave a one-bit output unread (the
+butterfly's ``valid_o`` in ``agt_ntt_ring``), and then the floorplan removes
+that output flip-flop alone. A path
 into or out of a lane is then timed up to the lane's boundary. A shell is
 smaller than its lane, so such a run does not show the lane's area or the
 length of the wires that cross it, and its XOR paths are not real logic.
@@ -1134,8 +1142,12 @@ build's runs stand for them. ``agt_alu_lanes`` runs at the four lanes of
 ``BUILD=layout``, because the small build's eight lanes have 56,479 cells
 with their multipliers as shells. With shells the small build's arrays have
 these sizes: ``agt_alu_fetch`` 23,687, ``agt_bconv_red`` 28,264,
-``agt_alu_lanes`` (layout) 28,538, ``agt_bconv_mac`` 32,548,
-``agt_alu_operands`` 32,881 and ``agt_ntt_ring`` 35,387 cells.
+``agt_alu_lanes`` (layout) 28,541, ``agt_bconv_mac`` 32,853,
+``agt_alu_operands`` 32,881 and ``agt_ntt_ring`` 35,388 cells. Through the
+flow's floorplan step, which removes dead logic, all six keep every shell
+cell, except the unread ``valid_o`` flip-flop of ``agt_ntt_ring``, and
+``agt_alu_fetch`` keeps all of its 2,900 input and 864 output flip-flops
+through placement as well.
 
 ``syn/pnr_check.py`` fails a run on any of these: a flow step that stopped, a
 missing or cut-off report, a signal net without wires, a violation left in
@@ -1159,7 +1171,8 @@ starts only the runs whose record is missing or stale. A record holds the
 run's build, design and form, its figures, its commit and a digest of what it
 was built from. The digest covers the flow settings that ``syn/config.mk``
 exports for that run, the files those settings name (``syn/constraint.sdc``,
-``syn/pnr_cts.tcl``, ``syn/pnr_final.tcl``) and the RTL files that the design
+``syn/pnr_cts.tcl``, ``syn/pnr_final.tcl``, and ``syn/shell.tcl`` and
+``syn/shell.py`` for a run with shells) and the RTL files that the design
 elaborates, as slang lists them with ``--depfile-trim``. A change to another
 design's die, or to a file only other designs use, leaves a record standing.
 A change to ``agt_pkg``, the constraints, a hook or a shared default makes
@@ -1192,7 +1205,7 @@ minutes.
 Plan
 ~~~~
 
-``PNR_RUNS`` lists 89 runs, the smallest distinct submodules of every unit
+``PNR_RUNS`` lists 94 runs, the smallest distinct submodules of every unit
 first. The table gives the form each unit takes.
 
 =============  ======================================================
@@ -1205,32 +1218,39 @@ agt_csr        ``agt_csr_ctx``, in the full build at the size of
 agt_param      whole
 agt_cmd        ``agt_cmd_open``, ``agt_cmd_alloc``, ``agt_cmd_end``,
                ``agt_cmd_const``, ``agt_cmd_plan``, ``agt_cmd_issue``,
-               ``agt_cmd_disp``, ``agt_cmd_ring``, the four parts of
-               ``agt_cmd_seq``, ``agt_ksw``, ``agt_ksw_setup``,
-               ``agt_ksw_pass``, ``agt_ksw_size``
+               ``agt_cmd_disp``, the four parts of ``agt_cmd_seq``,
+               ``agt_ksw``, ``agt_ksw_setup``, ``agt_ksw_pass``,
+               ``agt_ksw_size``, and ``agt_cmd_ring`` in the small build
+               only (13,929 cells against 50,567)
 agt_strm       ``agt_strm_share``, ``agt_strm_ctrl``, ``agt_strm_store``,
                ``agt_strm_swb``, ``agt_strm_dfetch``, ``agt_strm_load``,
                ``agt_strm_rstream``, ``agt_strm_pf``, ``agt_strm_wr_port``,
                ``agt_strm_rd_port``, ``agt_strm_gearbox``,
                ``agt_strm_row_buf``, and ``agt_strm_wstream`` in the small
-               build only (23,735 cells against 72,263)
+               build only (23,735 cells against 72,263).
+               ``agt_strm_gearbox`` (76,485 cells) has no form under the
+               limit
 agt_spad       ``agt_spad_bank``, and ``agt_spad_rotate`` at the small
                build's 16 words (25,088 cells) for both builds
 agt_ntt        the lane ``agt_ntt_bfly`` with its Barrett multiplier,
                ``agt_ntt_addr``, and ``agt_ntt_ring`` of the small build
                with its lanes as shells
-agt_twid       ``agt_twid_seed``, ``agt_twid_derive``, and the Barrett lane
-               of ``agt_ntt_bfly``
-agt_perm       ``agt_perm_turn``, and ``agt_perm_lanes`` in the small build
-               only (17,170 cells against 83,319)
+agt_twid       ``agt_twid_seed``, ``agt_twid_derive`` in the small build
+               only (28,982 cells against 91,811), and the Barrett lane of
+               ``agt_ntt_bfly``
+agt_perm       ``agt_perm_turn`` and ``agt_perm_lanes`` in the small build
+               only (25,960 cells against 103,475, and 17,170 against
+               83,319)
 agt_alu        ``agt_alu_store`` in the full build, and in the small build
                one of its eight row buffers (``agt_ram_1r1w`` at 288 bits by
                six rows). ``agt_alu_operands`` and ``agt_alu_fetch`` of the
                small build with shells, and ``agt_alu_lanes`` at
                ``BUILD=layout`` with its multipliers as shells
 agt_perm_auto  ``agt_perm_auto_addr``, ``agt_perm_auto_intake``,
-               ``agt_perm_auto_wr``, ``agt_perm_auto_tag``,
-               ``agt_perm_omega``, ``agt_perm_turn``
+               ``agt_perm_auto_wr`` in the small build only (36,185 cells
+               against 117,339) and ``agt_perm_turn``.
+               ``agt_perm_auto_tag`` and ``agt_perm_omega`` (334,962
+               cells) have no form under the limit
 agt_bconv      ``agt_bconv_prod``, ``agt_bconv_recip``, ``agt_bconv_intake``,
                ``agt_bconv_wbuf``, the lanes ``agt_bconv_mac_lane``,
                ``agt_bconv_red_est`` and ``agt_bconv_red_back``, and
@@ -1239,11 +1259,23 @@ agt_bconv      ``agt_bconv_prod``, ``agt_bconv_recip``, ``agt_bconv_intake``,
 agt_top        the eleven units above
 =============  ======================================================
 
-Every unit now has a form under the cell limit. The full build's arrays of
-lanes (``agt_bconv_mac``, ``agt_bconv_red``, ``agt_ntt_ring``,
-``agt_alu_lanes`` and ``agt_alu_fetch``) are laid out as their lanes and as
-the small build's form with shells, and the small build's flip-flop row
-buffers of ``agt_alu_store`` and ``agt_bconv_wbuf`` one buffer at a time.
+The full build's arrays of lanes (``agt_bconv_mac``, ``agt_bconv_red``,
+``agt_ntt_ring``, ``agt_alu_lanes`` and ``agt_alu_fetch``) are laid out as
+their lanes and as the small build's form with shells, and the small build's
+flip-flop row buffers of ``agt_alu_store`` and ``agt_bconv_wbuf`` one buffer
+at a time.
+
+Three submodules have no form under the cell limit, and their runs stop
+after synthesis. ``agt_perm_omega`` and ``agt_strm_gearbox`` have the same
+logic in both builds. ``agt_perm_auto_tag`` has one lane per coefficient of
+a row, 256 in the full build and 64 in every other configuration, each with
+its table adder, its operand select and its conditional negation. Only about
+8% of its cells are flip-flops, and its lane table is read by every lane in
+every cycle, so it is logic rather than an array for a RAM macro. The lanes
+are written as generate loops, so there is no lane module to lay out on its
+own, and no configuration of ``agt_pkg`` has fewer than 64 lanes. A form
+under the limit needs the lane as a module of its own, laid out once and as
+a shell in the small build's tag.
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -1352,45 +1384,88 @@ agt_cmd_issue             both   16,609   pin placement on the floorplan at 40% 
                                           positions). On a 180 um die the small build's detailed router
                                           passed 8.4 GB and was killed. On the 110 um die with pins on M4 to
                                           M7 it ended the first router pass with 3,855 violations and was
-                                          stopped for memory, with no record
-agt_cmd_disp              small  8,026    pin placement (3,803 pins against 2,056 positions). The 100 um die
-                                          has not been run
-agt_cmd_ring              small  14,054   global routing congestion (GRT-0116) at 40% utilization
-agt_perm_auto_tag         both   378,938  after synthesis, over the cell limit (92,277 cells small). No form
-                                          under the limit yet
+                                          stopped for memory, with no record. It now has 9,847 ports (17,568
+                                          cells small), which the 160 um die holds (checked through pin
+                                          placement only)
+agt_cmd_disp              small  8,026    pin placement (3,803 pins against 2,056 positions). On the 100 um
+                                          die pin placement passes, and the run has not gone further
+agt_cmd_ring              small  14,054   global routing congestion (GRT-0116) at 40% utilization. On the
+                                          110 um die global routing ends with no overflow on any layer and
+                                          +35 ps of estimated WC setup slack, in 11 minutes and 0.8 GB from
+                                          the floorplan, not yet detail-routed
+agt_perm_auto_tag         both   378,938  after synthesis, over the cell limit (92,277 cells small), with no
+                                          form under the limit (section Plan)
 agt_twid_derive           small  28,982   stopped for memory at 7.3 GB, 30% into the first router pass, with
                                           no record
 agt_bconv_red (shells)    small  28,264   killed by the kernel at 8.7 GB, 20% into the first router pass with
                                           no violation, while the machine was out of memory
-agt_alu_fetch (shells)    small  23,687   stopped after 6 minutes on shells that the floorplan removed, and
-                                          not run again
+agt_alu_fetch (shells)    small  23,687   stopped after 6 minutes on shells that the floorplan removed. With
+                                          the present shells every shell cell stays through placement, and
+                                          the run has not gone further
 ========================  =====  =======  ====================================================================
 
 ``make pnr`` as a whole has not been run. On the present constraints and
 RTL, 25 runs pass, the lowest at +17.1 ps WC setup (full ``agt_cmd_alloc``)
-and +23.5 ps hold (small ``agt_cmd_end``), both ``agt_cmd_seq_const`` runs
-stop at pin placement for want of a die of their own, and the automorphism tag
-runs are over the cell limit. The tables above keep the earlier runs' figures as a
+and +23.5 ps hold (small ``agt_cmd_end``), and the automorphism tag runs are
+over the cell limit. The tables above keep the earlier runs' figures as a
 guide to size and wall time. The 33 earlier passes are recorded with
 an unknown digest. These have never been laid out:
-``agt_spad_rotate`` (small), ``agt_strm_gearbox``, ``agt_perm_omega``,
-``agt_spad_bank``, ``agt_alu_store`` and ``agt_strm_rstream`` (full),
-``agt_twid_seed``, ``agt_perm_lanes``, ``agt_strm_wstream`` and
-``agt_csr`` (small), ``agt_csr_ctx`` (small and layout), ``agt_csr``
-(layout), ``agt_perm_turn``, ``agt_strm_load``, ``agt_cmd_seq_data``,
+``agt_spad_rotate``, ``agt_twid_seed``, ``agt_perm_lanes``,
+``agt_perm_turn``, ``agt_perm_auto_wr``, ``agt_strm_wstream``, ``agt_csr``
+and ``agt_csr_ctx`` (small), ``agt_strm_gearbox``, ``agt_perm_omega``,
+``agt_spad_bank``, ``agt_alu_store``, ``agt_strm_rstream``,
+``agt_strm_dfetch`` and ``agt_cmd_disp`` (full), ``agt_csr_ctx`` and
+``agt_csr`` (layout), ``agt_strm_load``, ``agt_cmd_seq_data``,
 ``agt_cmd_seq_slots``, ``agt_ksw``, ``agt_ksw_pass``, ``agt_strm_pf``,
-``agt_strm_wr_port``, ``agt_strm_rd_port``, ``agt_perm_auto_wr`` and
-``agt_param`` (both builds), ``agt_strm_dfetch``, ``agt_cmd_disp``,
-``agt_cmd_ring`` and ``agt_twid_derive`` (full), and the shell forms of
-``agt_bconv_mac``, ``agt_ntt_ring``, ``agt_alu_operands`` (small) and
-``agt_alu_lanes`` (layout). Several full-build submodules have more ports
-than the floorplan at 40% gives pin positions and will need a die of their
-own: ``agt_perm_auto_wr`` (19,582 ports), ``agt_perm_omega`` (20,486),
-``agt_perm_turn`` (18,452), ``agt_alu_store`` (12,480), ``agt_strm_gearbox``
-(11,272), ``agt_cmd_disp`` (7,224), ``agt_cmd_ring`` (5,808) and
-``agt_strm_rd_port`` (5,400). Several planned submodules run at their module
-defaults rather than their instance parameters, which was checked and fixed
-for ``agt_twid_derive`` only.
+``agt_strm_wr_port``, ``agt_strm_rd_port`` and ``agt_param`` (both builds),
+and the shell forms of ``agt_bconv_mac``, ``agt_ntt_ring``,
+``agt_alu_operands`` (small) and ``agt_alu_lanes`` (layout). Several planned
+submodules run at their module defaults rather than their instance
+parameters, which was checked and fixed for ``agt_twid_derive`` only.
+
+Dies of their own
+~~~~~~~~~~~~~~~~~
+
+The runs below have more ports than the pin positions of the floorplan at
+40% utilization, so each gets a square die in ``syn/config.mk``. Ports were
+counted on the elaborated design and the edge at 40% from the area that the
+flow's synthesis step reports. Edge needed is the ports over 10.2 per um, or
+over 18 per um for ``agt_cmd_issue`` with its pins on M4 to M7. For each die
+in the table the flow's floorplan step was run and OpenROAD's ``place_pins``
+placed every pin on it. The dies of ``agt_strm_ctrl``, ``agt_strm_store``,
+``agt_perm_auto_intake``, ``agt_bconv_intake``, ``agt_bconv_wbuf`` and
+``agt_cmd_seq_const`` (2,690 ports against 2,552 positions at 40%) are
+given in the comments of ``syn/config.mk`` and were not checked again.
+
+======================  =====  ======  ======  ========  ======  =====
+Design                  Build  Ports   Cells   Edge 40%  Needed  Die
+======================  =====  ======  ======  ========  ======  =====
+agt_cmd_seq_data        both   4,663   16,641  334       457     130
+agt_ksw_pass            both   4,576   11,878  237       449     130
+agt_cmd_disp            full   7,224   16,070  269       708     200
+agt_cmd_disp            small  3,803   8,026   204       373     100
+agt_cmd_ring            small  2,638   13,929  322       259     110
+agt_cmd_issue           small  9,847   17,568  316       547     160
+agt_alu_store           full   12,480  16,977  875       1,224   340
+agt_alu_fetch (shells)  small  4,433   23,687  395       435     130
+agt_ntt_ring (shells)   small  7,224   35,388  597       708     200
+agt_perm_lanes          small  4,611   17,170  265       452     120
+agt_perm_turn           small  4,628   25,960  523       454     140
+agt_spad_rotate         small  4,612   25,088  340       452     130
+======================  =====  ======  ======  ========  ======  =====
+
+The small ``agt_cmd_ring`` fits the floorplan at 40% but takes about four
+fifths of its pin positions, and global routing stopped on congestion there,
+so it gets a die with room around its pins and its descriptor RAM. The
+small ``agt_perm_turn`` fits as well, with 87% of the positions taken and
+6,631 um2 of cells and register files, and its die keeps the core below 40%
+with a fifth of the positions free. Where a row is "both", the figures are
+the full build's, and the full ``agt_cmd_issue`` has 9,882 ports. Every other planned run
+fits the floorplan at 40%, the closest being ``agt_cmd_seq_slots`` (1,746
+ports for 1,985 positions) and the full ``agt_strm_dfetch`` (2,754 for
+3,456). ``agt_twid_derive``, ``agt_perm_turn``, ``agt_perm_auto_wr`` and
+``agt_cmd_ring`` are over the cell limit in the full build (91,811, 103,475,
+117,339 and 50,567 cells), so their small build's runs stand for both.
 
 Netlist checks
 --------------
@@ -1506,9 +1581,9 @@ Full build synthesized whole      no run                    too large for one ru
 Small build timed whole with      no figure                 OpenROAD's buffer repair of 2.5 million cells was stopped at
 buffer trees                                                9.9 GB. OpenSTA alone, without buffer trees, gives -3179.7 ps
                                                             on unbuffered fanout (section Small build whole)
-``make pnr``                      33 of 89 runs passed      53 runs not started, three stopped (section Layout results),
-                                                            and the MAC array, reduction, ring and ALU fetch and lanes
-                                                            have no layout form under the cell limit
+``make pnr``                      25 of 94 runs pass        69 runs without a current record (section Layout results),
+                                                            and ``agt_perm_auto_tag``, ``agt_perm_omega`` and
+                                                            ``agt_strm_gearbox`` have no layout form under the cell limit
 ``make netlist-check``            reset test and NTT job    the reduced netlist (1,701,546 cells) runs Icarus and
                                   fail on the netlist,      Verilator out of a 9 GB cap while compiling, and the row
                                   pass on the RTL           cannot be narrower than 32 butterflies (section Netlist checks)

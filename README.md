@@ -143,7 +143,7 @@ none was recorded.
 | Full build synthesis, sum of the unit runs, slow corner, 2.5 ns | no negative slack | 16,014,883 cells, 5.39 mm², lowest slack +50 ps (agt_strm, 050e76d), before placement | `make synth` | earlier RTL except agt_strm |
 | Small-build top level synthesized whole | no negative slack | 4,778,624 cells and 1.43 mm², not timed to sign-off (missed) | `syn/run.sh agt_top small` | earlier RTL |
 | Butterfly and twiddle lanes after clock tree synthesis | no negative slack | +316 ps and +612 ps | `make synth-unit` | earlier RTL |
-| Layout at 400 MHz, WC and BC | routed, no DRC, no negative slack | On the present constraints and RTL, 25 of the 98 runs pass (lowest WC setup +17.1 ps in the full agt_cmd_alloc, lowest hold +23.5 ps), both agt_cmd_seq_const runs stop at pin placement, and 71 have no current record (missed) | `make pnr` | per run in `syn/pnr_runs.tsv` |
+| Layout at 400 MHz, WC and BC | routed, no DRC, no negative slack | On the present constraints and RTL, 25 of the 94 runs pass (lowest WC setup +17.1 ps in the full agt_cmd_alloc, lowest hold +23.5 ps), and 69 have no current record (missed) | `make pnr` | per run in `syn/pnr_runs.tsv` |
 | Netlist of the reduced build, NTT job and reset from X | pass | the reduced RTL passes both; the netlist (1,701,546 cells) runs Icarus and Verilator out of a 9 GB cap while compiling (missed after two attempts) | `make netlist-check` | ea5d442 |
 
 The Transform datapath, Key switching, Memory streaming, Tenants under load,
@@ -164,10 +164,10 @@ Verification plan and Synthesis and timing documents give these runs in full.
 - ADD and MUL jobs of 8 limbs reach 82.4% of the read bound; the loss of scratchpad reads to the packer and unpacker is suspected, not confirmed.
 - Two pass read streams in step reach 78.1% of the small build's port, because their caps of 7 blocks cover only about 224 cycles of data.
 - The prefetch miss queues hold two misses and drop the rest (2,780 on the small key switch), because 16 entries gained only 0.1%.
-- `make pnr` fails, because 71 of the 98 runs have no record on the present constraints and RTL; each takes up to an hour.
-- Full `agt_bconv_wbuf` (congestion on 360 um), small `agt_cmd_ring` (congestion) and both `agt_cmd_issue` runs (router memory on 110 um) have not routed, after two attempts for the wbuf and issue runs.
-- `agt_perm_auto_tag` is over the cell limit in both builds (378,938 and 92,277 cells) and has no layout form yet.
-- Eight full-build submodules and both `agt_cmd_seq_const` runs (2,690 pins for 2,552 places, one attempt) have more ports than the default floorplan's pin positions and no die of their own, because a die entry in `syn/config.mk` makes every layout record stale; several planned runs use module defaults rather than instance parameters.
+- `make pnr` fails, because 69 of the 94 runs have no current record on the present constraints and RTL; each takes up to an hour.
+- Full `agt_bconv_wbuf` (congestion on 360 um) and both `agt_cmd_issue` runs (router memory on 110 um) have not routed after two attempts; `agt_cmd_issue` now has 9,882 ports on a 160 um die, and the small `agt_cmd_ring` a 110 um die on which global routing leaves no overflow, neither yet routed in detail.
+- `agt_perm_auto_tag` (378,938 and 92,277 cells), `agt_perm_omega` (334,962) and `agt_strm_gearbox` (76,485) are over the cell limit in both builds with no layout form, because the tag's 64 to 256 lanes are generate loops with no module to lay out alone and every configuration has at least 64.
+- Several planned runs use module defaults rather than instance parameters, and the runs with dies of their own (Synthesis and timing, section Dies of their own) were checked through pin placement only.
 - A lane array's layout form uses register shells for its lanes, which do not show the lane's area or the wires across it.
 - The port budgets of units and submodules were timed before placement only; agt_perm_auto_wr keeps about 16 ps, so its layout may miss.
 - The small-build top level is not timed to sign-off, because OpenROAD's repair was stopped at 9.9 GB and OpenSTA without buffer trees says nothing of the logic.
