@@ -222,3 +222,18 @@ def test_reserved_bits_ignored(model):
     assert not model.apb_write(b.slot_reg(0, b.SLOT_LIMBS), 0xFFFF0101)
     assert model.apb_read(b.slot_reg(0, b.SLOT_LIMBS)) == (0x0101, False)
     assert model.apb_read(b.slot_reg(0, b.SLOT_WIN_DATA_LO)) == (None, False)
+
+
+def test_ecc_counters(model):
+    model.ecc_words(2, corrected=True)
+    assert model.apb_read(b.REG_ECC_CORRECTED) == (2, False)
+    assert model.apb_read(b.REG_ECC_UNCORRECTABLE) == (0, False)
+    assert model.apb_read(b.REG_GLOBAL_IRQ_STATUS) == (b.GLOBAL_IRQ_ECC_CORRECTED, False)
+    model.ecc_words(b.WORD_MASK, corrected=True)
+    assert model.apb_read(b.REG_ECC_CORRECTED) == (b.WORD_MASK, False)
+    assert not model.apb_write(b.REG_ECC_CORRECTED, 0x1234)
+    assert model.apb_read(b.REG_ECC_CORRECTED) == (0, False)
+    model.ecc_words(1, corrected=False)
+    assert model.apb_read(b.REG_ECC_UNCORRECTABLE) == (1, False)
+    assert model.apb_read(b.REG_GLOBAL_IRQ_STATUS) == (0x6, False)
+    assert all(not context.faulted for context in model.contexts)

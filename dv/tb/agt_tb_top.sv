@@ -112,7 +112,11 @@ module agt_tb_top
     output logic [31:0] tb_ecc_reads_o,
     output logic tb_ecc_read_fired_o,
     output logic [1:0] tb_bconv_groups_o,
-    output logic [1:0] tb_bconv_banks_o
+    output logic [1:0] tb_bconv_banks_o,
+    input logic tb_ecc_single_i,
+    input logic [7:0] tb_ecc_bit_i,
+    input logic tb_ecc_both_i,
+    output logic [31:0] tb_idle_reads_o
 );
 
   localparam int unsigned WrapperPorts = 4;
@@ -175,21 +179,27 @@ module agt_tb_top
   assign tb_ecc_read_fired_o = 1'b0;
   assign tb_bconv_groups_o = '0;
   assign tb_bconv_banks_o = '0;
+  assign tb_idle_reads_o = '0;
 
   logic unused_hook_inputs;
   assign unused_hook_inputs = ^{tb_ecc_arm_i, tb_bounds_arm_i, tb_fault_ctx_i, tb_ecc_read_arm_i,
-                                tb_ecc_read_client_i, tb_ecc_read_at_i};
+                                tb_ecc_read_client_i, tb_ecc_read_at_i, tb_ecc_single_i,
+                                tb_ecc_bit_i, tb_ecc_both_i};
 `else
   // Fault injection, active only with the plusarg agt_fault_hooks
   //
   // The hooks change state the way an upset would and leave the design's logic
   // alone. The ECC hook flips two bits of the bank 0 word that the armed
-  // context's job has just written to the scratchpad. The bounds hook empties the
+  // context's job has just written to the scratchpad, or only bit tb_ecc_bit_i
+  // while tb_ecc_single_i is set. The bounds hook empties the
   // partition register of the armed context's job, so its next access is out of
   // bounds. Both write into the design's registers from here, which Verilator
   // accepts with a multiple-driver warning.
   localparam int unsigned HookJobs = AGT_CFG.job_slots;
   localparam logic [CODE_W-1:0] EccFlip = CODE_W'(3);
+
+  logic [CODE_W-1:0] ecc_mask;
+  assign ecc_mask = tb_ecc_single_i ? CODE_W'(1) << tb_ecc_bit_i : EccFlip;
 
   logic hooks_on;
   logic [HookJobs-1:0] hook_live_q;
@@ -362,16 +372,17 @@ module agt_tb_top
       end
       if (ecc_flip_q) begin
         u_top.u_spad.g_bank[0].u_bank.u_ram.mem[ecc_row_q] <=
-            u_top.u_spad.g_bank[0].u_bank.u_ram.mem[ecc_row_q] ^ EccFlip;
+            u_top.u_spad.g_bank[0].u_bank.u_ram.mem[ecc_row_q] ^ ecc_mask;
       end
     end
   end
 
-  // Double-bit error in a word just before a read. While armed, the hook counts
-  // the reads that one scratchpad read client makes for the armed context's job,
-  // and flips the bank 0 word of read number tb_ecc_read_at_i in its handshake
-  // cycle, so the bank reads the flipped word a cycle later. A count of zero never
-  // flips, which gives the count of a clean run.
+  // Error in a word just before a read. While armed, the hook counts the reads
+  // that one scratchpad read client makes for the armed context's job, and flips
+  // the bank 0 word of read number tb_ecc_read_at_i in its handshake cycle, so the
+  // bank reads the flipped word a cycle later. With tb_ecc_both_i the bank 1 word
+  // of that read is flipped too. A count of zero never flips, which gives the
+  // count of a clean run.
   logic ecc_read_hit;
   logic [31:0] ecc_read_next;
 
@@ -392,8 +403,22 @@ module agt_tb_top
       if (ecc_read_next == tb_ecc_read_at_i) begin
         tb_ecc_read_fired_o <= 1'b1;
         u_top.u_spad.g_bank[0].u_bank.u_ram.mem[u_top.u_spad.rd_req.addr[0]] <=
-            u_top.u_spad.g_bank[0].u_bank.u_ram.mem[u_top.u_spad.rd_req.addr[0]] ^ EccFlip;
+            u_top.u_spad.g_bank[0].u_bank.u_ram.mem[u_top.u_spad.rd_req.addr[0]] ^ ecc_mask;
+        if (tb_ecc_both_i) begin
+          u_top.u_spad.g_bank[1].u_bank.u_ram.mem[u_top.u_spad.rd_req.addr[1]] <=
+              u_top.u_spad.g_bank[1].u_bank.u_ram.mem[u_top.u_spad.rd_req.addr[1]] ^ ecc_mask;
+        end
       end
+    end
+  end
+
+  // Scratchpad reads made for a job slot that has no job in flight, counted
+  // from the cycle after reset whether or not the hooks are on
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tb_idle_reads_o <= '0;
+    end else if (u_top.u_spad.rd_take && !hook_live_q[u_top.u_spad.rd_req.job]) begin
+      tb_idle_reads_o <= tb_idle_reads_o + 32'd1;
     end
   end
 

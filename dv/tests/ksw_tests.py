@@ -825,6 +825,8 @@ async def mid_job_points(dut, seed, kind):
     dut.tb_ecc_arm_i.value = 0
     dut.tb_bounds_arm_i.value = 0
     dut.tb_fault_ctx_i.value = 0
+    dut.tb_ecc_single_i.value = 0
+    dut.tb_ecc_both_i.value = 0
     env = Env(dut, seed)
     await env.start(AxiProfile.random())
     serialize_apb(env)

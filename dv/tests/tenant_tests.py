@@ -509,6 +509,8 @@ async def start_env(dut, seed, profile=None):
     dut.tb_ecc_arm_i.value = 0
     dut.tb_bounds_arm_i.value = 0
     dut.tb_fault_ctx_i.value = 0
+    dut.tb_ecc_single_i.value = 0
+    dut.tb_ecc_both_i.value = 0
     env = Env(dut, seed)
     await env.start(profile if profile is not None else AxiProfile.fixed(LATENCY))
     await env.write(b.REG_GLOBAL_IRQ_ENABLE, b.GLOBAL_IRQ_COMMIT)

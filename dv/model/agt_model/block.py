@@ -105,6 +105,8 @@ IRQ_FAULT = 1 << 1
 IRQ_KILLED = 1 << 2
 
 GLOBAL_IRQ_COMMIT = 1 << 0
+GLOBAL_IRQ_ECC_CORRECTED = 1 << 1
+GLOBAL_IRQ_ECC_UNCORRECTABLE = 1 << 2
 
 FIELDS = ("q", "mu", "psi", "psi_inv", "n_inv")
 FIELD_BITS = {"q": 36, "mu": 38, "psi": 36, "psi_inv": 36, "n_inv": 36}
@@ -448,6 +450,20 @@ class BlockModel:
         slot.pending = False
         self.commit_done |= 1 << index
         self.global_irq_status |= GLOBAL_IRQ_COMMIT
+
+    # Scratchpad errors
+    def ecc_words(self, count, corrected):
+        """Scratchpad words read with a corrected or an uncorrectable error.
+
+        The counters saturate. An uncorrectable word faults the job that read it,
+        which the caller gives the job, since the model cannot foresee the read.
+        """
+        if corrected:
+            self.ecc_corrected = min(self.ecc_corrected + count, WORD_MASK)
+            self.global_irq_status |= GLOBAL_IRQ_ECC_CORRECTED
+        else:
+            self.ecc_uncorrectable = min(self.ecc_uncorrectable + count, WORD_MASK)
+            self.global_irq_status |= GLOBAL_IRQ_ECC_UNCORRECTABLE
 
     # Contexts
     def _context_fault(self, ctx, cause, address):
