@@ -1033,3 +1033,452 @@ async def event_order(dut):
     if met != {True, False}:
         env.error(f"the two events recorded in one cycle: {sorted(met)} only")
     await env.finish()
+
+
+# Scratchpad errors through the read hook
+
+# Tests that use the testbench's fault hooks
+HOOKED = ("ecc_corrected", "ecc_corrected_pair", "ecc_uncorrectable_pair")
+
+
+def plusargs(name):
+    return ["+agt_fault_hooks"] if name in HOOKED else []
+
+
+# Tests that fail on the present design, each with its reason
+KNOWN_FAILURES = {
+    "ecc_corrected_pair": "ECC_CORRECTED counts a read vector with two corrected words as one, "
+                          "where the Interface specification counts words",
+    "ecc_uncorrectable_pair": "ECC_UNCORRECTABLE counts a read vector with two uncorrectable "
+                              "words as one, where the Interface specification counts words",
+}
+
+# Bits of a scratchpad word: four 36-bit coefficients and 9 check bits
+ECC_WORD_BITS = 4 * 36 + 9
+ECC_GLOBAL_BITS = b.GLOBAL_IRQ_ECC_CORRECTED | b.GLOBAL_IRQ_ECC_UNCORRECTABLE
+
+
+class ReadHook:
+    """The testbench's read hook, and one job of the victim context per run beside another's."""
+
+    def __init__(self, env, builder, params, budget=200000):
+        self.env = env
+        self.builder = builder
+        self.params = params
+        self.budget = budget
+        self.background = (builder.place(builder.residues(params, 2)),
+                           builder.place(builder.residues(params, 2)))
+
+    @staticmethod
+    def disarm(dut, victim):
+        for signal in (dut.tb_ecc_arm_i, dut.tb_bounds_arm_i, dut.tb_ecc_read_arm_i,
+                       dut.tb_ecc_read_at_i, dut.tb_ecc_read_client_i, dut.tb_ecc_single_i,
+                       dut.tb_ecc_bit_i, dut.tb_ecc_both_i):
+            signal.value = 0
+        dut.tb_fault_ctx_i.value = victim
+
+    async def run(self, client, job, at, label, bit=None, both=False):
+        """Runs the job with read number at of the client hit, none for at zero.
+
+        bit gives a one-bit flip, otherwise two bits flip. Returns the victim's
+        end and the client's read count.
+        """
+        from fault_tests import OTHER, VICTIM, wait_end
+        from ops_tests import descriptor
+
+        env, dut = self.env, self.env.dut
+        dut.tb_ecc_read_arm_i.value = 0
+        await ClockCycles(dut.clk_i, 2)
+        dut.tb_ecc_read_client_i.value = client
+        dut.tb_ecc_single_i.value = int(bit is not None)
+        dut.tb_ecc_bit_i.value = bit or 0
+        dut.tb_ecc_both_i.value = int(both)
+        dut.tb_ecc_read_at_i.value = at
+        dut.tb_ecc_read_arm_i.value = 1
+        ends = len(env.ends)
+        await env.submit(OTHER, [descriptor(d.OP_ADD, 2, *self.background,
+                                            self.builder.reserve(self.params.log_n, 2))])
+        await env.submit(VICTIM, [job])
+        model_job = env.model.contexts[VICTIM].job
+        if model_job is None:
+            raise AssertionError(f"{label}: the model has no job after the doorbell")
+        if at and bit is None:
+            # The model cannot foresee a scratchpad error, so the test gives the cause
+            model_job.cause, model_job.fault_addr = d.CAUSE_ECC, 0
+            env.model.ignore += env.model.destination_ranges(model_job)
+        end = await wait_end(env, VICTIM, ends, self.budget, label)
+        reads = int(dut.tb_ecc_reads_o.value)
+        fired = int(dut.tb_ecc_read_fired_o.value)
+        dut.tb_ecc_read_arm_i.value = 0
+        await wait_end(env, OTHER, ends, self.budget, label)
+        await env.wait_idle(JOB_CYCLES)
+        if at and not fired:
+            raise AssertionError(f"{label}: the read hook did not fire at read {at}")
+        return end, reads
+
+    async def check_end(self, end, label, words, corrected):
+        """The job's status, the ECC counters and interrupts, and the memory."""
+        from fault_tests import VICTIM
+
+        env = self.env
+        status = d.decode_status(end[1].status)
+        intended = (d.CODE_DONE, 0) if corrected else (d.CODE_FAULT, d.CAUSE_ECC)
+        if (status["code"], status["cause"]) != intended:
+            env.error(f"{label}: the model's status {status}, intended code and cause "
+                      f"{intended}")
+        env.model.ecc_words(words, corrected)
+        for address in (b.REG_ECC_CORRECTED, b.REG_ECC_UNCORRECTABLE, b.REG_GLOBAL_IRQ_STATUS):
+            await env.read(address)
+        await env.check_registers()
+        env.check_memory()
+        if env.errors:
+            raise AssertionError(f"{label}: {env.errors[0]}")
+        if not corrected:
+            await env.write(b.ctx_reg(VICTIM, b.CTX_IRQ_STATUS), b.IRQ_FAULT | b.IRQ_DONE)
+            await env.write(b.ctx_reg(VICTIM, b.CTX_CTRL), b.CTRL_ENABLE | b.CTRL_CLEAR_FAULT)
+
+
+async def start_hooked(dut, seed):
+    from fault_tests import OTHER, VICTIM, late_ecc_jobs
+    from ops_tests import PLAIN_T, RING_LOG2, Builder, prepare
+    from ops_tests import ring_base as ops_ring_base
+    from agt_model.host import make_params
+
+    ReadHook.disarm(dut, VICTIM)
+    env = await start(dut, seed)
+    builder = Builder(env.build, seed)
+    params = make_params(env.build, 12, 3, 2, plain_t=PLAIN_T)
+    builder.slot(params)
+    jobs = late_ecc_jobs(builder, params, ("store", "ntt", "alu", "bconv", "auto"))
+    hook = ReadHook(env, builder, params)
+    await prepare(env, builder.plan)
+    for ctx in (VICTIM, OTHER):
+        await env.setup_ring(ctx, ops_ring_base(ctx), log2=RING_LOG2, bind=0)
+    await env.write(b.REG_GLOBAL_IRQ_ENABLE, ECC_GLOBAL_BITS)
+    return env, hook, jobs
+
+
+@cocotb.test(timeout_time=400000, timeout_unit="us")
+async def ecc_corrected(dut):
+    """One-bit scratchpad errors are corrected and counted in ECC_CORRECTED alone.
+
+    A clean run of a job counts the reads that one read client makes for it, and
+    the job then runs with one bit of the bank 0 word of one of those reads
+    flipped: the first, a middle and the last read of the store, and the last
+    read of agt_ntt, agt_alu, agt_bconv and agt_perm_auto, each at another bit of
+    the word. Every job must end done with exact results, ECC_CORRECTED must
+    count one word more each time, and ECC_UNCORRECTABLE, the context's fault
+    record and every other register must stay as the model has them. Any write
+    then clears the count. A kill in mid-job follows, and the test prints how
+    many scratchpad reads were made for a job slot with no job in flight.
+    """
+    from fault_tests import VICTIM
+
+    env, hook, jobs = await start_hooked(dut, 717)
+    bits = iter((0, ECC_WORD_BITS - 1, 75, 36, 143, 144, 1))
+    for name, client, make in jobs:
+        _, reads = await hook.run(client, make(), 0, f"{name} clean")
+        if reads < 3:
+            raise AssertionError(f"{name}: client {client} made {reads} reads for the job")
+        hits = (1, reads // 2, reads) if name == "store" else (reads,)
+        for at in hits:
+            bit = next(bits)
+            label = f"{name} read {at} of {reads}, bit {bit}"
+            end, _ = await hook.run(client, make(), at, label, bit=bit)
+            env.log.info("%s: status %s", label, d.decode_status(end[1].status))
+            await hook.check_end(end, label, 1, corrected=True)
+
+    # A kill in mid-job, for the count of reads made for a job slot without a job
+    _, _, make = jobs[1]
+    await env.submit(VICTIM, [make()])
+    await env.wait_busy(VICTIM)
+    await ClockCycles(dut.clk_i, 300)
+    await env.write(b.ctx_reg(VICTIM, b.CTX_CTRL), b.CTRL_KILL)
+    await wait_model_idle(env, "kill")
+    await env.check_registers()
+    print(f"ECC_CORRECTED {env.model.ecc_corrected} words, reads for a job slot without a "
+          f"job {int(dut.tb_idle_reads_o.value)}")
+
+    # Any write clears the count, and the status bit clears by its write of one
+    await env.write(b.REG_ECC_CORRECTED, 0x8000_0000)
+    await env.write(b.REG_GLOBAL_IRQ_STATUS, b.GLOBAL_IRQ_ECC_CORRECTED)
+    await env.read(b.REG_ECC_CORRECTED)
+    await env.finish()
+
+
+async def ecc_word_pair(dut, seed, bit):
+    """Bits of the bank 0 and bank 1 words of a middle read of the store flipped."""
+    corrected = bit is not None
+    env, hook, jobs = await start_hooked(dut, seed)
+    name, client, make = jobs[0]
+    _, reads = await hook.run(client, make(), 0, f"{name} clean")
+    at = reads // 2
+    label = f"{name} read {at} of {reads}, banks 0 and 1, " + (
+        f"bit {bit}" if corrected else "two bits")
+    end, _ = await hook.run(client, make(), at, label, bit=bit, both=True)
+    await hook.check_end(end, label, 2, corrected)
+    await env.finish()
+
+
+@cocotb.test(timeout_time=400000, timeout_unit="us")
+async def ecc_corrected_pair(dut):
+    """Two words of one read vector with one bit flipped each count as two corrected words.
+
+    The job must end done and exact, with ECC_CORRECTED at 2.
+    """
+    await ecc_word_pair(dut, 718, 5)
+
+
+@cocotb.test(timeout_time=400000, timeout_unit="us")
+async def ecc_uncorrectable_pair(dut):
+    """Two words of one read vector with two bits flipped each count as two uncorrectable words.
+
+    The job must fault with cause ECC, with ECC_UNCORRECTABLE at 2.
+    """
+    await ecc_word_pair(dut, 719, None)
+
+
+# Descriptor fetches and the slot of a job
+
+class ReadBeats:
+    """AR and R handshakes at every falling edge, each R beat with its burst's address.
+
+    A falling edge's cycle number is that of the rising edge that follows it.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.beats = []
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        addresses = {}
+        while True:
+            await FallingEdge(dut.clk_i)
+            cycle = self.env.cycle
+            for port in range(self.env.build.axi_ports):
+                def signal(name):
+                    return str(getattr(dut, f"m{port}_axi_{name}").value)
+
+                if signal("arvalid") == "1" and signal("arready") == "1":
+                    ident = int(getattr(dut, f"m{port}_axi_arid").value)
+                    addresses[port, ident] = int(getattr(dut, f"m{port}_axi_araddr").value)
+                if signal("rvalid") == "1" and signal("rready") == "1":
+                    ident = int(getattr(dut, f"m{port}_axi_rid").value)
+                    resp = int(getattr(dut, f"m{port}_axi_rresp").value)
+                    self.beats.append((cycle, addresses.get((port, ident)), resp))
+
+    def beat(self, address, after):
+        """The cycle of the first R beat of a burst at address at or after a cycle."""
+        return next((cycle for cycle, seen, _ in self.beats
+                     if seen == address and cycle >= after), None)
+
+
+async def held_fetch(env, ctx, job, resp=None, release_after=None):
+    """Submits one job whose descriptor fetch the memory holds. Returns the hold."""
+    from agt_env import Hold
+
+    context = env.model.contexts[ctx]
+    entry = context.entry_address(context.tail)
+    hold = Hold(entry, entry + d.DESC_BYTES, resp=resp, count=1)
+    if release_after is not None:
+        hold.release(release_after)
+    env.read_holds.append(hold)
+    await env.submit(ctx, [job])
+    return hold, entry
+
+
+async def until_taken(env, hold, budget, label):
+    for _ in range(budget):
+        if hold.taken:
+            return True
+        await ClockCycles(env.dut.clk_i, 1)
+    if label is not None:
+        raise AssertionError(f"{label}: the descriptor fetch was not seen in {budget} cycles")
+    return False
+
+
+# Cycles the held fetch is kept back after the later fetch is answered
+FETCH_HOLD = 80
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def fetch_order(dut):
+    """A FETCH fault is recorded only after the fetches issued before it are answered.
+
+    The memory holds one context's descriptor fetch and answers a later fetch of
+    another context with SLVERR at once, then answers the held fetch FETCH_HOLD
+    cycles later with OKAY or SLVERR. Reads of the later context's STATUS placed
+    up to the held fetch's R beat must not see FAULTED, and its ctx_irq_o must
+    not rise before that beat. When both fetches fail, the earlier context's
+    fault is recorded first and its line rises first, since one context event
+    is recorded per cycle. In the full build one pair of rings sits on two ports.
+    Each context then clears its fault, and its job runs.
+    """
+    from agt_env import RESP_OKAY, RESP_SLVERR
+    from timing_tests import Ports, raw_reads
+
+    env = await start(dut, 41, AxiProfile())
+    ports = Ports(env)
+    beats = ReadBeats(env)
+    build = env.build
+    rng = rng_for(env, 41)
+    params = params_for(build, 12, 1)
+    await ready_slot(env, 0, params)
+    env.place_limbs(region(0), random_limbs(rng, params, 1))
+    port_step = 0x400 if build.axi_ports > 1 else 0
+    rings = {1: ring_base(1), 2: ring_base(2), 3: ring_base(3), 4: ring_base(4) + port_step}
+    for ctx, base in rings.items():
+        await env.setup_ring(ctx, base, log2=4, bind=0, irq_enable=b.IRQ_FAULT)
+
+    rounds = [(1, 2, RESP_OKAY), (1, 2, RESP_SLVERR), (3, 4, RESP_OKAY), (3, 4, RESP_SLVERR),
+              (1, 2, RESP_SLVERR)]
+    serial = 0
+    for number, (first, second, first_resp) in enumerate(rounds):
+        label = f"round {number}, contexts {first} and {second}"
+        mark = env.cycle
+        first_hold, first_entry = await held_fetch(
+            env, first, ntt_job(d.OP_NTT, 1, region(0), region(10 + number)),
+            resp=None if first_resp == RESP_OKAY else first_resp)
+        await until_taken(env, first_hold, 2000, label)
+        second_hold, second_entry = await held_fetch(
+            env, second, ntt_job(d.OP_NTT, 1, region(0), region(20 + number)),
+            resp=RESP_SLVERR, release_after=0)
+
+        # The later fetch is answered while the earlier one is held
+        concurrent = await until_taken(env, second_hold, 400, None)
+        serial += not concurrent
+        if concurrent:
+            await ClockCycles(dut.clk_i, 20)
+        release = env.cycle + 8
+        first_hold.release(release + FETCH_HOLD)
+        status = b.ctx_reg(second, b.CTX_STATUS)
+        samples = await raw_reads(env, status, release, release + FETCH_HOLD + 24)
+        await until_taken(env, second_hold, 2000, label)
+        await ClockCycles(dut.clk_i, 40)
+        first_beat = beats.beat(first_entry, mark)
+        second_beat = beats.beat(second_entry, mark)
+        if first_beat is None or second_beat is None:
+            raise AssertionError(f"{label}: R beats of the fetches {first_beat} {second_beat}")
+        early = [(access, data) for access, data in samples
+                 if access <= first_beat and data & 0x2]
+        for access, data in early[:2]:
+            env.error(f"{label}: STATUS of context {second} read 0x{data:x} at cycle {access}, "
+                      f"before the earlier fetch's R beat at {first_beat}")
+        second_rise = ports.irq_rise(second, mark)
+        first_rise = ports.irq_rise(first, mark)
+        if second_rise is None or second_rise <= first_beat:
+            env.error(f"{label}: ctx_irq_o of context {second} rose at {second_rise}, the "
+                      f"earlier fetch was answered at {first_beat}")
+        if first_resp != RESP_OKAY and (first_rise is None or second_rise is None
+                                        or first_rise >= second_rise):
+            env.error(f"{label}: ctx_irq_o rose at {first_rise} for the earlier fetch and "
+                      f"{second_rise} for the later one")
+        seen = [access - first_beat for access, data in samples if data & 0x2]
+
+        def offset(cycle):
+            return "none" if cycle is None else f"{cycle - first_beat:+d}"
+
+        print(f"FETCH_ORDER {label}: {'concurrent' if concurrent else 'serial'}, from the "
+              f"earlier R beat the later error beat {offset(second_beat)}, its first FAULTED "
+              f"read {offset(seen[0] + first_beat if seen else None)}, lines "
+              f"{offset(first_rise)} and {offset(second_rise)}")
+
+        # Both records, then each context clears its fault and runs its job
+        if first_resp != RESP_OKAY:
+            env.model.fetch_error(first)
+        env.model.fetch_error(second)
+        env.read_holds.remove(first_hold)
+        env.read_holds.remove(second_hold)
+        await env.check_registers(contexts=[first, second], slots=[])
+        for ctx in (first, second):
+            if env.model.contexts[ctx].faulted:
+                await env.write(b.ctx_reg(ctx, b.CTX_IRQ_STATUS), 0x7)
+                await env.write(b.ctx_reg(ctx, b.CTX_CTRL), b.CTRL_ENABLE | b.CTRL_CLEAR_FAULT)
+        await wait_model_idle(env, label)
+        await env.check_registers()
+        if env.errors:
+            raise AssertionError(f"{label}: {env.errors[0]}")
+    if serial == len(rounds):
+        env.error("no later fetch was issued while an earlier one was held, so the order of "
+                  "the answers was never tested")
+    await env.finish()
+
+
+@cocotb.test(timeout_time=TIMEOUT_US * 4, timeout_unit="us")
+async def failed_check_holds_slot(dut):
+    """REFCOUNT counts a job that fails its checks until it ends.
+
+    One descriptor fetch is held and released at a known cycle, and a single
+    REFCOUNT or STATUS read is placed at every offset from the release, once
+    for a job that fails FIELD and once for a job that passes. Both are
+    dispatched the same way, so BUSY rises at the same offset. A dispatched
+    job holds its slot until it ends, so REFCOUNT must read 1 at the first
+    read that sees BUSY, for the failing job as for the passing one. It must
+    never read 1 before the descriptor's R beat, nor once the job's status
+    write has been issued, and never more than 1.
+    """
+    from timing_tests import Ports, raw_reads
+
+    env = await start(dut, 42, AxiProfile())
+    ports = Ports(env)
+    beats = ReadBeats(env)
+    build = env.build
+    rng = rng_for(env, 42)
+    params = params_for(build, 12, 2)
+    await ready_slot(env, 0, params)
+    ctx = 5
+    await env.setup_ring(ctx, ring_base(ctx), log2=6, bind=0, irq_enable=0)
+    env.place_limbs(region(0), random_limbs(rng, params, 1))
+    jobs = {"failing": ntt_job(d.OP_NTT, params.q_limbs + params.p_limbs + 1, region(0),
+                               region(1)),
+            "passing": ntt_job(d.OP_NTT, 1, region(0), region(2))}
+    registers = {"REFCOUNT": b.slot_reg(0, b.SLOT_REFCOUNT), "BUSY": b.ctx_reg(ctx, b.CTX_STATUS)}
+
+    async def trial(kind, register, offset):
+        mark = env.cycle
+        hold, entry = await held_fetch(env, ctx, jobs[kind])
+        await until_taken(env, hold, 2000, f"{kind} at {offset}")
+        release = env.cycle + 12
+        hold.release(release)
+        samples = await raw_reads(env, registers[register], release + offset - 1,
+                                  release + offset)
+        await wait_model_idle(env, f"{kind} job")
+        env.read_holds.remove(hold)
+        beat = beats.beat(entry, mark)
+        aw = ports.status_aw(ctx, mark)
+        if beat is None or aw is None or len(samples) != 1:
+            raise AssertionError(f"{kind} at {offset}: R beat {beat}, status AW {aw}, "
+                                 f"{len(samples)} reads")
+        if env.model.contexts[ctx].faulted:
+            await env.write(b.ctx_reg(ctx, b.CTX_CTRL), b.CTRL_ENABLE | b.CTRL_CLEAR_FAULT)
+        access, data = samples[0]
+        value = data & 1 if register == "BUSY" else data
+        return access - beat, value, aw[0] - beat
+
+    seen = {}
+    for kind in jobs:
+        for register in registers:
+            for offset in range(-2, 22):
+                at, value, aw = await trial(kind, register, offset)
+                seen.setdefault((kind, register), {})[at] = (value, aw)
+            print(f"SLOT_HOLD {kind} {register} from the R beat: " + " ".join(
+                f"{at:+d}:{value}" for at, (value, _) in sorted(seen[kind, register].items()))
+                + f", status AW at {min(aw for _, aw in seen[kind, register].values()):+d}")
+    for kind in jobs:
+        busy = sorted(at for at, (value, _) in seen[kind, "BUSY"].items() if value)
+        held = seen[kind, "REFCOUNT"]
+        if not busy:
+            raise AssertionError(f"{kind}: no read saw BUSY")
+        if busy[0] not in held:
+            raise AssertionError(f"{kind}: no REFCOUNT read at offset {busy[0]:+d}")
+        if held[busy[0]][0] != 1:
+            env.error(f"{kind} job: REFCOUNT read {held[busy[0]][0]} at {busy[0]:+d} from the "
+                      f"R beat, where BUSY first reads 1")
+        for at, (value, aw) in held.items():
+            if value > 1 or value and (at <= 0 or at > aw):
+                env.error(f"{kind} job: REFCOUNT read {value} at {at:+d} from the R beat of "
+                          f"its descriptor, status AW at {aw:+d}")
+    await env.check_registers()
+    await env.finish()

@@ -151,6 +151,12 @@ def cases(build, names):
     return marked
 
 
+def strict_cases(names, failures):
+    """Test names as pytest parameters, each of failures a strict expected failure."""
+    return [pytest.param(name, marks=pytest.mark.xfail(strict=True, reason=failures[name]))
+            if name in failures else name for name in names]
+
+
 def built_fixture(build_name):
     """The module fixture that verilates a build before the first test of a file needs it."""
     @pytest.fixture(scope="module")
