@@ -654,7 +654,9 @@ Faults at the end of a job
 ``dv/tests/fault_tests.py`` runs from ``test_top_<build>_faults.py`` on both
 builds. The ECC tests use a testbench hook that counts the reads one
 scratchpad read client makes for the armed context's job and flips two bits
-of the bank 0 word of a chosen read in its handshake cycle.
+of the bank 0 word of a chosen read in its handshake cycle. The hook can
+also flip a single chosen bit, and the same bits of the bank 1 word of that
+read, which the Interface rule tests use.
 
 .. list-table::
    :header-rows: 1
@@ -1388,8 +1390,11 @@ Interface rules
 ``dv/tests/rules_tests.py`` runs from ``test_top_<build>_rules.py``. It checks
 the rules of the Interface specification that no other test reaches at the
 ports. The small build runs every test in ``make test``. The full build runs
-apb_rules, ring_rules and event_order there, and the others in ``make
-rules-long``.
+apb_rules, ring_rules, event_order, fetch_order, failed_check_holds_slot and
+the three ECC tests there, and the others in ``make rules-long``.
+ecc_corrected_pair and ecc_uncorrectable_pair are strict expected failures,
+because the design counts a read vector with two bad words as one word where
+the specification counts words.
 
 .. list-table::
    :header-rows: 1
@@ -1470,6 +1475,41 @@ rules-long``.
        Its first edge sampling ``ctx_irq_o`` high must stay 4 after the beat,
        and the job end's must be 3 after its B, or 4 when the two are
        recorded together. The figures are printed as ``EVENT_ORDER`` lines.
+   * - fetch_order
+     - The memory holds one context's descriptor fetch, answers a later fetch
+       of another context with SLVERR at once, and answers the held fetch 80
+       cycles later with OKAY or SLVERR. Reads of the later context's STATUS
+       up to the held fetch's R beat must not see FAULTED, its ``ctx_irq_o``
+       must not rise before that beat, and when both fail the earlier
+       context's line must rise first, since one context event is recorded
+       per cycle. In the full build one pair of rings sits on ports 0 and 1.
+       Each context then clears its fault and runs its job. The test fails if
+       no later fetch was issued while an earlier one was held. The figures
+       are printed as ``FETCH_ORDER`` lines.
+   * - failed_check_holds_slot
+     - A descriptor fetch held and released at a known cycle, and one raw
+       read of REFCOUNT or STATUS at each of 24 consecutive edges from just
+       before the R beat, for an NTT job that fails FIELD and for one that
+       passes. REFCOUNT must read 1 at the first edge at which BUSY reads 1,
+       for both jobs. It must never read more than 1, nor 1 before the R beat
+       or after the status AW. The reads are printed as ``SLOT_HOLD`` lines.
+   * - ecc_corrected
+     - The late ECC jobs of each scratchpad read client, each run clean to
+       count its client's reads, then with one bit of the bank 0 word flipped
+       on the first, a middle and the last read of the store and the last
+       read of agt_ntt, agt_alu, agt_bconv and agt_perm_auto, each at another
+       bit of the 153-bit word. Every job must end done and exact, with
+       ECC_CORRECTED one higher each time, GLOBAL_IRQ_STATUS.ECC_CORRECTED
+       and ``global_irq_o`` set, ECC_UNCORRECTABLE zero and no fault
+       recorded. A write then clears the count. A kill of a job in mid-run
+       follows, and the count of scratchpad reads made for a job slot with no
+       job in flight is printed.
+   * - ecc_corrected_pair
+     - One bit flipped in the bank 0 and bank 1 words of a middle read of the
+       store. The job must end done and exact, with ECC_CORRECTED at 2.
+   * - ecc_uncorrectable_pair
+     - Two bits flipped in the bank 0 and bank 1 words of a middle read of
+       the store. The job must end with ECC, with ECC_UNCORRECTABLE at 2.
 
 Interface rules and their tests
 -------------------------------
@@ -1593,13 +1633,18 @@ the specification leaves free, has nothing to check and is left out.
      - ops_data_errors, ksw_work_write_error
    * - Cause ECC, however late in the job
      - Faults and kill
-     - late_ecc_store, late_ecc_units, fault_containment
+     - late_ecc_store, late_ecc_units, fault_containment,
+       ecc_uncorrectable_pair
    * - Cause BOUNDS
      - Descriptor layout
      - fault_containment, ksw_bounds_error
    * - Causes FETCH and STATUS
      - Faults and kill
      - clear_fault_fetch_error, context_fault_timing, status_write_error
+   * - Descriptor fetches answered in request order, a FETCH fault recorded
+       after the earlier fetches are answered
+     - Faults and kill
+     - fetch_order
    * - Cause KILL
      - Faults and kill
      - kill_contexts, kill_drain, uc3_kill
@@ -1709,9 +1754,18 @@ the specification leaves free, has nothing to check and is left out.
      - Faults and kill
      - bad_descriptors, ops_field_faults, ops_data_errors,
        clear_fault_fetch_error, status_write_error
-   * - ECC_UNCORRECTABLE and GLOBAL_IRQ_STATUS.ECC_UNCORRECTABLE
+   * - ECC_UNCORRECTABLE and GLOBAL_IRQ_STATUS.ECC_UNCORRECTABLE, one count
+       per word
      - Faults and kill
-     - late_ecc_store, agt_csr write_one_to_clear
+     - late_ecc_store, ecc_uncorrectable_pair (expected failure), agt_csr
+       write_one_to_clear
+   * - Corrected words counted in ECC_CORRECTED alone, one count per word
+     - Faults and kill
+     - ecc_corrected, ecc_corrected_pair (expected failure)
+   * - Every dispatched job, including one that fails its checks, holds its
+       slot until it ends
+     - Faults and kill
+     - failed_check_holds_slot
    * - A status write error takes the place of the job's outcome
      - Faults and kill
      - status_write_error
@@ -1826,7 +1880,7 @@ the specification leaves free, has nothing to check and is left out.
      - register_map
    * - Write-one-to-clear and the ECC counters cleared by any write
      - Registers
-     - register_map, apb_rules, single_ntt
+     - register_map, apb_rules, single_ntt, ecc_corrected
    * - RING_BASE and RING_LOG2 refused while ENABLE or a job is in flight
      - Registers
      - register_map, ring_rules
@@ -1860,24 +1914,14 @@ The following rules have no test that checks them at the ports.
      - Job checks
      - No descriptor reaches it at any ring degree. agt_cmd
        partition_wait_and_capacity and the model tests check the rule.
-   * - Corrected scratchpad words counted in ECC_CORRECTED
-     - Faults and kill
-     - The testbench hook flips two bits only. agt_spad ecc_injection and
-       agt_csr write_one_to_clear check the count.
    * - An uncorrectable word read for a job slot with no job recorded only in
        the global registers
      - Faults and kill
-     - The testbench hook arms on the reads of a job.
-   * - Every dispatched job, including one that fails its checks, holds its
-       slot until it ends
-     - Faults and kill
-     - A job that fails its checks ends within a few cycles of its dispatch,
-       so no register read or commit can be placed inside it.
-   * - Descriptor fetches answered in request order, a FETCH fault recorded
-       after the earlier fetches are answered
-     - Faults and kill
-     - No test fails two contexts' fetches in a known order. The stress tests
-       fail fetches of several contexts at random.
+     - The read hook can only flip the word of a read that the design makes,
+       and the testbench's count of scratchpad reads made for a job slot
+       with no job in flight stayed at zero in ecc_corrected, kill included.
+       Making such a read would mean driving the scratchpad's read port from
+       the testbench, which changes the design's logic rather than its state.
    * - Reduced build BUILD0 and BUILD1
      - Ports
      - The reduced build has no top-level test in ``make test``.
@@ -2793,8 +2837,9 @@ These tests run only under their own make targets.
    * - check_rules, intt_n_inv, commit_rules, same_cycle_writes,
        bconv_sliced_destination, bconv_record_zero and ksw_unchecked_records
        of the Interface rule tests on the full build
-     - the same tests on the small build, and apb_rules, ring_rules and
-       event_order on the full build
+     - the same tests on the small build, and apb_rules, ring_rules,
+       event_order, fetch_order, failed_check_holds_slot and the three ECC
+       tests on the full build
      - ``make rules-long``
    * - stop_kill_ntt_largest of both builds, and store_behind_pass_stream and
        read_behind_held_write of the full build

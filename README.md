@@ -183,7 +183,7 @@ Verification plan and Synthesis and timing documents give these runs in full.
 - test_ksw_unit checks control order, not data, and the overlap kill and key-error tests trigger on key reads only.
 - The KEYSWITCH kill tests (ksw_kill_transform and the rules review kills) count a request at its handshake and allow 16 cycles after the kill write, looser than the Interface's 4 cycles from first valid that the AXI, tenant and stop tests hold to.
 - While one context's status write waits for its B, no other context's status write is issued, so one slow B delays HEAD and BUSY of every context (seen in a probe, allowed by the Interface).
-- Seven Interface rules have no test at the ports (HEAD passing 2^16, counter wraps and saturation, CAPACITY, ECC_CORRECTED at the top level, an ECC read with no job in flight, the slot hold of a job that fails its checks, and fetches answered in request order), for the reasons the Verification plan gives.
+- Four Interface rules have no test at the ports (HEAD passing 2^16, counter wraps and saturation, CAPACITY, and an ECC read with no job in flight), for the reasons the Verification plan gives. ECC_CORRECTED and ECC_UNCORRECTABLE count a scratchpad read with two bad words as one word, where the Interface counts words, so ecc_corrected_pair and ecc_uncorrectable_pair are expected failures.
 - The other context's loss in the mid-job KEYSWITCH fault tests swings from -50% to 26%, because such a window holds one to three of its jobs.
 - No top-level test uses a key above 455 limbs, and in the held-write tests the closest read of a block comes about 1,450 cycles after its write's B, so no top-level read is held at the port for a B.
 - agt_strm departs from the model-checked lookup pipeline in five ways, the AR queue and the hold in an AW's cycle among them, that were not model-checked again (the read port's k-induction proof covers both).
