@@ -1077,14 +1077,14 @@ either workload. Adaptive mode reads 3.1% (full) and 1.4% (small) more than
 degree one on the short workload as built, and the deeper queues would make
 that 3.8% and 1.8%.
 
-The key switch of ``make ksw-rate`` drops far more misses, because its key
-and workspace streams miss on every port in turn. On the small build's key
-switch (N = 2^14, 24 limbs, dnum 3, 200 cycles of latency) the two-entry
-queues dropped 2,780 misses. A copy with 16-entry queues, outside the suite,
-dropped none and issued 53% more prefetches, but the job ended only 0.1%
-sooner, with the same 99.9% of prefetches claimed and the degree at its cap
-of 16. On neither workload do the drops cost anything we could measure, so
-the queues keep two entries.
+The key switch of ``make ksw-rate`` drops far more misses, because its key and
+workspace streams miss on every port in turn. On the small build's key switch
+(N = 2^14, 24 limbs, dnum 3, 200 cycles of latency) the two-entry queues drop
+1,580 misses (``make ksw-rate``). A copy with 16-entry queues, run outside the
+suite on earlier RTL whose queues dropped 2,780, dropped none and issued 53%
+more prefetches, but the job ended only 0.1% sooner, with the same 99.9% of
+prefetches claimed and the degree at its cap of 16. On neither workload do the
+drops cost anything we could measure, so the queues keep two entries.
 
 Prefetch counters
 -----------------
@@ -1152,7 +1152,7 @@ never reaches its cap of 16, or if the efficiency is below 90%.
 The key-switch test of ``make ksw-rate`` reads the top-level probes over its
 one job and prints them in its ``prefetch`` line (``issued``, ``claimed``,
 ``efficiency``, ``dropped_misses`` and ``degree_max``). At the target shape
-144,831 of the 144,835 prefetched blocks were claimed (100.0%), and on the
-small build 13,329 of 13,392 (99.5%), with the degree at its cap of 16 in
+145,372 of the 145,388 prefetched blocks were claimed (100.0%), and on the
+small build 15,131 of 15,184 (99.7%), with the degree at its cap of 16 in
 both.
 

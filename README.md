@@ -127,10 +127,10 @@ none was recorded.
 | Same, one 8-limb job from doorbell to status | at least 90% | 90.72% and 90.89% full, 89.32% and 87.30% small (missed) | `make ntt-rate` | 2967d06 |
 | Same, 8 jobs of 8 limbs from 4 contexts | at least 90% | 96.21% full (N = 2^16), 96.9% small (N = 2^14) | `make tenants` | earlier RTL |
 | Same, 8 limbs at N = 2^12 (use case 1's degree) | at least 90% | 85.38% forward, 83.80% inverse full (missed), 97.02% and 96.39% small | `make ntt-rate` | 2967d06 |
-| KEYSWITCH multiplier utilization, N = 2^16, 48 limbs, dnum 3, 200-cycle latency | at least 70% | 70.3%, 1,559,298 cycles, prefetch 100.0%. Budget 73.1% for the RTL's form and 74.8% for the streaming schedule. Beside one NTT context 68.6%. Small (no target): 48.1% in 773,276 cycles, and 44.6% beside one NTT context | `make ksw-rate`, `make ksw-budget` | eb7d2ff |
+| KEYSWITCH multiplier utilization, N = 2^16, 48 limbs, dnum 3, 200-cycle latency | at least 70% | 70.3%, 1,559,357 cycles, prefetch 100.0%. Budget 73.1% for the RTL's form and 74.8% for the streaming schedule. Beside one NTT context 68.7%. Small (no target): 48.1% in 772,678 cycles, and 44.4% beside one NTT context | `make ksw-rate`, `make ksw-budget` | 2c704c2 |
 | Use case 1 utilization, N = 2^12, 8 limbs, dnum 3 | reported | 11.8% full and 20.5% small one context at a time, 23.0% and 23.5% with every job slot busy, every result exact and decrypted | `make uc1-rate` | 2b2282d |
 | KEYSWITCH at N = 2^16, l = Q = 48, dnum 1 and 2 | exact | both exact and decrypted, in 3,071,101 and 3,064,861 cycles | `make ksw-largest` | 14da128 |
-| Prefetch efficiency on key-switching streams | at least 90% | 100.0% full (145,044 of 145,060 blocks), 99.6% small (15,117 of 15,172), degree at its cap of 16 | `make ksw-rate` | eb7d2ff |
+| Prefetch efficiency on key-switching streams | at least 90% | 100.0% full (145,372 of 145,388 blocks), 99.7% small (15,131 of 15,184), degree at its cap of 16 | `make ksw-rate` | 2c704c2 |
 | Added read traffic over degree one, interleaved short streams | at most 10% | +3.1% full, +1.4% small | `make test` | earlier RTL |
 | Other contexts' loss while a fifth context's slot is rewritten | at most 5% | -0.96% full (a gain), 3.93% small with the load mix. -0.82% and 0.00% with transforms only. -12.25% and 1.70% with a KEYSWITCH load of the earlier staged form | `make tenants` | earlier RTL |
 | Other contexts' loss while three contexts wait on a pending commit | at most 5% | 0.02% full, 0.00% small | `make tenants` | earlier RTL |
@@ -151,7 +151,7 @@ Verification plan and Synthesis and timing documents give these runs in full.
 
 ## Known issues
 
-- KEYSWITCH meets 70% with 0.3 points to spare (70.3%); beside one NTT context it reaches 68.6% (1,598,162 cycles), and that context loses 80.9% of its rate (69.4% in the small build), because the key switch keeps agt_ntt busy (no target for either).
+- KEYSWITCH meets 70% with 0.3 points to spare (70.3%); beside one NTT context it reaches 68.7% (1,595,389 cycles), and that context loses 80.9% of its rate (68.8% in the small build), because the key switch keeps agt_ntt busy (no target for either).
 - Spare input buffers (rule 1), spreading of two-stream passes (rule 6) and waits per accumulator limb are not built, worth about 1 point in the budget; `ksw_spread` (make unit-long) is an expected failure.
 - The RTL runs 4.0% above its form's budget, mostly in ModDown 1, because MOUT threads keep their buffers through two passes, which the budget does not model.
 - The key-switch budget at 400 cycles of latency (about 55.3%) is an estimate, because pass read streams were never measured at 400 cycles.
@@ -163,7 +163,7 @@ Verification plan and Synthesis and timing documents give these runs in full.
 - Use case 1 with every job slot busy gains only 1.95 times (full) and 1.15 times (small), because pass stream openings wait for landing slots.
 - ADD and MUL jobs of 8 limbs reach 82.4% of the read bound; the loss of scratchpad reads to the packer and unpacker is suspected, not confirmed.
 - Two pass read streams in step reach 78.1% of the small build's port, because their caps of 7 blocks cover only about 224 cycles of data.
-- The prefetch miss queues hold two misses and drop the rest (2,780 on the small key switch), because 16 entries gained only 0.1%.
+- The prefetch miss queues hold two misses and drop the rest (1,580 on the small key switch), because 16 entries gained only 0.1%.
 - `make pnr` fails, because 69 of the 94 runs have no current record on the present constraints and RTL; each takes up to an hour.
 - Full `agt_bconv_wbuf` (congestion on 360 um) and both `agt_cmd_issue` runs (router memory on 110 um) have not routed after two attempts; `agt_cmd_issue` now has 9,882 ports on a 160 um die, and the small `agt_cmd_ring` a 110 um die on which global routing leaves no overflow, neither yet routed in detail.
 - `agt_perm_auto_tag` (378,938 and 92,277 cells), `agt_perm_omega` (334,962) and `agt_strm_gearbox` (76,485) are over the cell limit in both builds with no layout form, because the tag's 64 to 256 lanes are generate loops with no module to lay out alone and every configuration has at least 64.
