@@ -903,8 +903,8 @@ Interface specification and the streaming document.
        withdrawn once its job is aborted or its slot dropped, and waits
        while a write of its block issued after its lookup has no B. An
        address already valid on AR is held.
-     - Top-level tests kill_in_ar_stall and keyswitch_port_stall, and the
-       AXI order monitor in every top-level test. agt_strm unit tests T9 to
+     - Top-level tests kill_in_ar_stall, ksw_kill_ar_stall and
+       keyswitch_port_stall, and the AXI order monitor in every top-level test. agt_strm unit tests T9 to
        T11 and the read port's proof.
    * - P5
      - A BCONV factor at or above its modulus faults the job with FIELD, but

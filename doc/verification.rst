@@ -1022,6 +1022,18 @@ valid between 4 cycles before and 1 cycle after the edge.
    * - ksw_kill_transform
      - Kills in the inverse and in the forward transforms of digit 1. Each
        must end within the stop bound and hold the request bound.
+   * - ksw_kill_ar_stall
+     - Three kills with PF_MODE 2 while every port holds ARREADY low for 300
+       cycles. The stall starts at the 6th, 18th and 40th accepted key read
+       of the job, and the CTRL.KILL write completes 13, 141 and 291 cycles
+       into it. A read of the job must wait on AR at the kill edge, or
+       the point was not reached. That read must stay valid until its
+       ARREADY (checked every cycle on every port), the job's other queued
+       reads must never appear on AR, and every read of the job must have
+       its last beat before the status AW. The status must say killed with
+       cause KILL within the stop bound, with the stall added to the memory
+       term. Each point prints a ``KSW_KILL_AR_STALL`` line with the reads
+       held at the kill edge.
    * - ksw_phase_overlap
      - N = 2^12, l = Q = 8, α = K = 4. The workspace writes whose B arrives
        after the phase probe shows DIN of digit 1, and after it shows the
@@ -1033,10 +1045,10 @@ valid between 4 cycles before and 1 cycle after the edge.
        slices. Each writes the cycle and wall time of every phase it enters
        to ``<name>_phases.txt`` in the build folder.
 
-ksw_late_accumulator, ksw_beside_ntt, ksw_kill_alu_wait and
-ksw_kill_transform run the shape of ksw_kill (N = 2^12, l = Q = 4, α = K = 2)
-at a fixed 200-cycle latency and time each event from the AXI requests the
-memory accepts. The mid-job faults, at the same shape, are timed by the
+ksw_late_accumulator, ksw_beside_ntt, ksw_kill_alu_wait, ksw_kill_transform
+and ksw_kill_ar_stall run the shape of ksw_kill (N = 2^12, l = Q = 4,
+α = K = 2) at a fixed 200-cycle latency and time each event from the AXI
+requests the memory accepts. The mid-job faults, at the same shape, are timed by the
 testbench probe ``ksw_phase`` of agt_ksw's phase register, at these points.
 
 .. list-table::
@@ -2781,7 +2793,7 @@ These tests run only under their own make targets.
      - Target
    * - The full build's ksw_sliced, ksw_levels, ksw_kill, ksw_field_faults,
        ksw_beside_ntt, ksw_late_accumulator, ksw_kill_alu_wait,
-       ksw_kill_transform and uc1_rotate
+       ksw_kill_transform, ksw_kill_ar_stall and uc1_rotate
      - the same tests on the small build, and ksw_digits and
        uc1_relinearize on the full build
      - ``make ksw-long``

@@ -72,6 +72,7 @@ LONG_FORMS = {
     "tests/test_top_full_ops_ksw.py::test_top[ksw_late_accumulator]": "ksw-long",
     "tests/test_top_full_ops_ksw.py::test_top[ksw_kill_alu_wait]": "ksw-long",
     "tests/test_top_full_ops_ksw.py::test_top[ksw_kill_transform]": "ksw-long",
+    "tests/test_top_full_ops_ksw.py::test_top[ksw_kill_ar_stall]": "ksw-long",
     # The new opcodes at every N of the full build; the small build keeps them
     "tests/test_top_full_ops_conv.py::test_top[rescale_both_domains]": "ops-long",
     "tests/test_top_full_ops_conv.py::test_top[modswitch_both_domains]": "ops-long",

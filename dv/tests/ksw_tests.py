@@ -1,5 +1,6 @@
 """Top-level tests of KEYSWITCH against the model, with the independent decryption check."""
 
+import itertools
 import os
 import re
 import time
@@ -7,7 +8,7 @@ from pathlib import Path
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles, Event, First, Lock
+from cocotb.triggers import ClockCycles, Event, First, Lock, RisingEdge
 
 from agt_env import AxiProfile, Env
 from agt_model import block as b
@@ -1374,6 +1375,171 @@ async def kill_transform(dut, seed):
     await env.finish()
 
 
+# A kill while ARREADY is held low
+
+AR_STALL_CYCLES = 300
+APB_WRITE_CYCLES = 4
+
+# (key reads accepted before the stall, cycles from the stall's start to the kill edge)
+AR_STALL_POINTS = [(6, 12), (18, 140), (40, 290)]
+
+
+def nth_read(low, high, count):
+    """A trigger on the count-th AR that meets [low, high)."""
+    seen = []
+
+    def trigger(kind, address):
+        if kind == "ar" and low <= address < high:
+            seen.append(address)
+        return len(seen) >= count
+    return trigger
+
+
+async def watch_ar_hold(env):
+    """Fails an ARVALID that falls before its ARREADY, which AXI forbids."""
+    dut = env.dut
+    ports = [(getattr(dut, f"m{port}_axi_arvalid"), getattr(dut, f"m{port}_axi_arready"),
+              getattr(dut, f"m{port}_axi_araddr")) for port in range(env.build.axi_ports)]
+    waiting = [None] * len(ports)
+    while True:
+        await RisingEdge(dut.clk_i)
+        if env.check_quiet:
+            waiting = [None] * len(ports)
+            continue
+        for port, (valid, ready, address) in enumerate(ports):
+            high = str(valid.value) == "1"
+            if waiting[port] is not None and not high:
+                env.error(f"port {port} ARVALID of 0x{waiting[port]:x} fell at cycle "
+                          f"{env.cycle} before ARREADY")
+            waiting[port] = int(address.value) if high and str(ready.value) != "1" else None
+
+
+def stall_reads(env, ranges, since, killed, status):
+    """The job's reads waiting at the kill edge, and errors for reads not answered in time.
+
+    Every read of the job first valid before its status AW must have had its
+    last beat before that AW.
+    """
+    reads = [read for read in env.order.ar_log if read["presented"] >= since
+             and any(low < read["range"][1] and read["range"][0] < high for low, high in ranges)]
+    held = [read for read in reads if read["presented"] <= killed
+            and (read["accepted"] is None or read["accepted"] > killed)]
+    failures = [f"read 0x{read['range'][0]:x} on port {read['port']} (first valid at cycle "
+                f"{read['presented']}) had its last beat at cycle {read['last']}, not before "
+                f"the status AW at cycle {status}"
+                for read in reads if read["presented"] < status
+                and (read["last"] is None or read["last"] >= status)]
+    return held, failures
+
+
+async def kill_in_stall(env, watch, case, reads, point):
+    """One KEYSWITCH killed point cycles into an ARREADY stall of every port, then run again."""
+    dut = env.dut
+    params, job, victim, budget = case["params"], case["job"], case["victim"], case["budget"]
+    label = f"kill {point} cycles into an ARREADY stall after {reads} key reads"
+    key_low = job.addr[4]
+    key_high = key_low + spec_lengths(params.log_n, params.q_limbs, params.p_limbs,
+                                      job.alpha, job.limbs)[4]
+    ends = len(env.ends)
+    env.order.logging = True
+    since = env.cycle
+    await env.submit(victim, [job])
+    await watch.wait(nth_read(key_low, key_high, reads), budget, label)
+
+    # Stall, and the kill inside it
+    for port in env.ports:
+        port.set_pause("ar", itertools.repeat(True))
+    stall = env.cycle
+
+    async def release():
+        await ClockCycles(dut.clk_i, AR_STALL_CYCLES)
+        for port in env.ports:
+            port.set_pause("ar", None)
+
+    releaser = cocotb.start_soon(release())
+    await ClockCycles(dut.clk_i, point - APB_WRITE_CYCLES)
+    if env.model.contexts[victim].job is None:
+        raise AssertionError(f"{label}: the KEYSWITCH ended before the kill")
+    killed = await kill_write(env, victim)
+    if not stall < killed < stall + AR_STALL_CYCLES:
+        env.error(f"{label}: the kill edge at cycle {killed} missed the stall from cycle "
+                  f"{stall}")
+    try:
+        end = await wait_victim(env, victim, ends, budget + AR_STALL_CYCLES, label)
+    finally:
+        releaser.cancel()
+        for port in env.ports:
+            port.set_pause("ar", None)
+
+    # Status, stop time and the reads of the job
+    status = d.decode_status(end[1].status)
+    if (status["code"], status["cause"]) != (d.CODE_KILLED, d.CAUSE_KILL):
+        env.error(f"{label}: status {status}, intended killed with cause KILL")
+    stop = end[3] - killed
+    bound = stop_bound(env.build, STREAM_LATENCY + AR_STALL_CYCLES)
+    if stop > bound:
+        env.error(f"{label}: status write {stop} cycles after the kill, above {bound}")
+    aw = [write["presented"] for write in env.order.aw_log if write["presented"] >= since
+          and write["range"][0] <= end[1].status_address < write["range"][1]]
+    if not aw:
+        raise AssertionError(f"{label}: no status AW logged")
+    held, failures = stall_reads(env, case["operands"], since, killed, aw[0])
+    for failure in failures[:4]:
+        env.error(f"{label}: {failure}")
+    if not held:
+        env.error(f"{label}: no read of the job waited at the kill edge, so the case was "
+                  f"not reached")
+    shown = " ".join(f"{read['port']}:0x{read['range'][0]:x}@{read['presented'] - killed:+d}"
+                     for read in held)
+    late = check_kill_requests(env, label, case["operands"], killed)
+    print(f"KSW_KILL_AR_STALL build={env.build.name} key_reads={reads} point={point} "
+          f"kill_in_stall={killed - stall} held_at_kill=[{shown}] late={len(late)} "
+          f"undrained={len(failures)} stop={stop} stop_bound={bound}")
+
+    # The same job again
+    await ClockCycles(dut.clk_i, 64)
+    await env.read(b.ctx_reg(victim, b.CTX_STATUS))
+    await env.write(b.ctx_reg(victim, b.CTX_IRQ_STATUS), b.IRQ_KILLED | b.IRQ_DONE)
+    await env.write(b.ctx_reg(victim, b.CTX_CTRL), b.CTRL_ENABLE)
+    ends = len(env.ends)
+    await env.submit(victim, [job])
+    end = await wait_victim(env, victim, ends, budget, f"the job after the {label}")
+    if d.decode_status(end[1].status)["code"] != d.CODE_DONE:
+        env.error(f"the job after the {label}: status {d.decode_status(end[1].status)}")
+    message = case["check"](env.memory)
+    if message:
+        env.error(f"the job after the {label}: {message}")
+    for failure in destination_failures(env, job, params, f"the job after the {label}"):
+        env.error(failure)
+    if env.errors:
+        raise AssertionError(f"{label}: {env.errors[0]}")
+
+
+async def kill_ar_stall(dut, seed):
+    """Kills of the KEYSWITCH while ARREADY is low on every port, beside NTT and ADD jobs.
+
+    With PF_MODE 2, every port holds ARREADY low for AR_STALL_CYCLES from an
+    accepted key read of the job, and the CTRL.KILL write completes inside the
+    stall. Reads of the job that wait for the port must be withdrawn, except
+    one already valid, which must stay valid until its ARREADY. Every read of
+    the job must be answered before its status AW, the status must say killed
+    with cause KILL, context 2 must stay exact, and the job must then run
+    exactly.
+    """
+    env, watch, stream, case = await kill_setup(dut, seed, (d.OP_NTT, d.OP_ADD))
+    await env.write(b.REG_PF_MODE, 2)
+    env.order.track_beats = True
+    cocotb.start_soon(watch_ar_hold(env))
+    stream.start()
+    await ClockCycles(dut.clk_i, 2000)
+    for reads, point in AR_STALL_POINTS:
+        await kill_in_stall(env, watch, case, reads, point)
+    stream.stop()
+    await settle(env, 400000, "the stream's last jobs")
+    await env.check_registers()
+    await env.finish()
+
+
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def ksw_late_accumulator(dut):
     """T1: accumulator reads 1,000 cycles late."""
@@ -1396,3 +1562,9 @@ async def ksw_kill_alu_wait(dut):
 async def ksw_kill_transform(dut):
     """T7: kills in mid-transform, each followed by an exact job."""
     await kill_transform(dut, 624)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def ksw_kill_ar_stall(dut):
+    """Kills of a KEYSWITCH inside an ARREADY stall, each followed by an exact job."""
+    await kill_ar_stall(dut, 625)

@@ -13,7 +13,7 @@ BUILD = "full"
 TESTS = ["ksw_sliced", "ksw_field_faults", "ksw_digits", "ksw_beside_ntt"]
 LONG_TESTS = ["ksw_levels", "ksw_kill", "ksw_key_error", "ksw_work_write_error",
               "ksw_ecc_error", "ksw_bounds_error", "ksw_sliced_long", "ksw_late_accumulator",
-              "ksw_kill_alu_wait", "ksw_kill_transform"]
+              "ksw_kill_alu_wait", "ksw_kill_transform", "ksw_kill_ar_stall"]
 PLANS = ["ksw_field_faults", "ksw_digits", "ksw_levels", "ksw_sliced"]
 if ksw_tests.LONG:
     TESTS += LONG_TESTS

@@ -14,7 +14,7 @@ BUILD = "small"
 TESTS = ["ksw_field_faults", "ksw_digits", "ksw_levels", "ksw_sliced", "ksw_kill",
          "ksw_key_error", "ksw_own_key_error", "ksw_work_write_error", "ksw_ecc_error",
          "ksw_bounds_error", "ksw_late_accumulator", "ksw_beside_ntt", "ksw_kill_alu_wait",
-         "ksw_kill_transform", "ksw_phase_overlap"]
+         "ksw_kill_transform", "ksw_kill_ar_stall", "ksw_phase_overlap"]
 LONG_TESTS = ["ksw_sliced_long", "ksw_sliced_late_inputs"]
 PLANS = ["ksw_field_faults", "ksw_digits", "ksw_levels", "ksw_sliced"]
 if ksw_tests.LONG:
