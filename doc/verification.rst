@@ -1032,8 +1032,13 @@ valid between 4 cycles before and 1 cycle after the edge.
        reads must never appear on AR, and every read of the job must have
        its last beat before the status AW. The status must say killed with
        cause KILL within the stop bound, with the stall added to the memory
-       term. Each point prints a ``KSW_KILL_AR_STALL`` line with the reads
-       held at the kill edge.
+       term. The job then runs again with the same stall and no kill, and
+       must be exact. In that run a read of the job must be first valid
+       within 8 cycles of the release, which shows that reads were queued
+       at that point. Each point prints a ``KSW_KILL_AR_STALL`` line with
+       the reads held at the kill edge and a ``KSW_KILL_AR_STALL_QUEUE``
+       line with the reads that follow the release of the run without a
+       kill.
    * - ksw_phase_overlap
      - N = 2^12, l = Q = 8, α = K = 4. The workspace writes whose B arrives
        after the phase probe shows DIN of digit 1, and after it shows the

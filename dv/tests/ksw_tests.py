@@ -1383,6 +1383,9 @@ APB_WRITE_CYCLES = 4
 # (key reads accepted before the stall, cycles from the stall's start to the kill edge)
 AR_STALL_POINTS = [(6, 12), (18, 140), (40, 290)]
 
+# Cycles after a stall's release in which a queued read of the job must show on AR
+AR_QUEUE_WINDOW = 8
+
 
 def nth_read(low, high, count):
     """A trigger on the count-th AR that meets [low, high)."""
@@ -1433,7 +1436,11 @@ def stall_reads(env, ranges, since, killed, status):
 
 
 async def kill_in_stall(env, watch, case, reads, point):
-    """One KEYSWITCH killed point cycles into an ARREADY stall of every port, then run again."""
+    """One KEYSWITCH killed point cycles into an ARREADY stall of every port, then run again.
+
+    Reads are logged from the submit on, so the drain check sees the reads
+    accepted before the stall.
+    """
     dut = env.dut
     params, job, victim, budget = case["params"], case["job"], case["victim"], case["budget"]
     label = f"kill {point} cycles into an ARREADY stall after {reads} key reads"
@@ -1496,14 +1503,36 @@ async def kill_in_stall(env, watch, case, reads, point):
           f"kill_in_stall={killed - stall} held_at_kill=[{shown}] late={len(late)} "
           f"undrained={len(failures)} stop={stop} stop_bound={bound}")
 
-    # The same job again
+    # The same job again, with the same stall and no kill. The job's reads that
+    # follow the held ones just after the release show that reads were queued
     await ClockCycles(dut.clk_i, 64)
     await env.read(b.ctx_reg(victim, b.CTX_STATUS))
     await env.write(b.ctx_reg(victim, b.CTX_IRQ_STATUS), b.IRQ_KILLED | b.IRQ_DONE)
     await env.write(b.ctx_reg(victim, b.CTX_CTRL), b.CTRL_ENABLE)
     ends = len(env.ends)
     await env.submit(victim, [job])
-    end = await wait_victim(env, victim, ends, budget, f"the job after the {label}")
+    await watch.wait(nth_read(key_low, key_high, reads), budget, f"the job after the {label}")
+    for port in env.ports:
+        port.set_pause("ar", itertools.repeat(True))
+    await ClockCycles(dut.clk_i, AR_STALL_CYCLES)
+    env.order.logging = True
+    released = env.cycle
+    for port in env.ports:
+        port.set_pause("ar", None)
+    await ClockCycles(dut.clk_i, AR_QUEUE_WINDOW)
+    queued = sum(read["presented"] > released and any(
+        low < read["range"][1] and read["range"][0] < high for low, high in case["operands"])
+        for read in env.order.ar_log)
+    env.order.logging = False
+    env.order.ar_log.clear()
+    env.order.aw_log.clear()
+    print(f"KSW_KILL_AR_STALL_QUEUE build={env.build.name} key_reads={reads} "
+          f"reads_after_release={queued} window={AR_QUEUE_WINDOW}")
+    if not queued:
+        env.error(f"the job after the {label}: no read of the job within {AR_QUEUE_WINDOW} "
+                  f"cycles of the release of the same stall, so no read was shown queued")
+    end = await wait_victim(env, victim, ends, budget + AR_STALL_CYCLES,
+                            f"the job after the {label}")
     if d.decode_status(end[1].status)["code"] != d.CODE_DONE:
         env.error(f"the job after the {label}: status {d.decode_status(end[1].status)}")
     message = case["check"](env.memory)
@@ -1523,8 +1552,10 @@ async def kill_ar_stall(dut, seed):
     stall. Reads of the job that wait for the port must be withdrawn, except
     one already valid, which must stay valid until its ARREADY. Every read of
     the job must be answered before its status AW, the status must say killed
-    with cause KILL, context 2 must stay exact, and the job must then run
-    exactly.
+    with cause KILL, and context 2 must stay exact. The job then runs again
+    under the same stall without a kill, must be exact, and must show a read
+    soon after the release, so that the stall point is known to hold queued
+    reads.
     """
     env, watch, stream, case = await kill_setup(dut, seed, (d.OP_NTT, d.OP_ADD))
     await env.write(b.REG_PF_MODE, 2)
