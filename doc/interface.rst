@@ -1078,9 +1078,10 @@ Concurrency
    * - A write that clears GLOBAL_IRQ_STATUS, COMMIT_DONE, ECC_CORRECTED or
        ECC_UNCORRECTABLE, and an event that sets or counts in the same
        register, in one cycle
-     - The event is kept. Its bit stays set, and a count restarts at 1. A
-       write to a global register meets the events sampled at the rising
-       edge that raises PREADY, one edge before the access completes.
+     - The event is kept. Its bit stays set, and a count restarts at the
+       number of words of that event. A write to a global
+       register meets the events sampled at the rising edge that raises
+       PREADY, one edge before the access completes.
    * - Kill in the cycle a commit of the context's slot completes
      - Both take effect. The killed job, if any, had already released the
        slot, so the commit is not delayed by it.

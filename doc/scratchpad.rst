@@ -46,8 +46,8 @@ Port                   Direction  Meaning
 ``fault_valid_o``      out        One fault report
 ``fault_o``            out        ``agt_spad_fault_t``: job and cause
 ``busy_o[j]``          out        Job slot ``j`` has an access in flight or a fault not yet reported
-``ecc_corrected_o``    out        One-cycle pulse per read vector with a corrected word
-``ecc_uncorrected_o``  out        One-cycle pulse per read vector with a double error
+``ecc_corrected_o``    out        Words of one read vector with a single error, 0 to ``BANKS``
+``ecc_uncorrected_o``  out        Words of one read vector with a double error, 0 to ``BANKS``
 =====================  =========  ====================================================
 
 A request must hold its payload stable while it is valid and not ready. The
@@ -67,7 +67,8 @@ t      Arbitration, partition check, request registered
 t+1    Bank read
 t+2    SECDED decode, registered in the bank
 t+3    Rotation into lane order, zeroing of out-of-bounds data
-t+4    Response, ``ecc_corrected_o`` and ``ecc_uncorrected_o``
+t+4    Response, word counts of the errors per group of eight banks
+t+5    ``ecc_corrected_o`` and ``ecc_uncorrected_o``
 =====  ==============================================================
 
 A write granted in cycle ``t`` is rotated into bank order and checked in cycle
@@ -79,10 +80,14 @@ Errors
 ------
 
 A single-bit error in a word (data or check bit) is corrected in the response
-and pulses ``ecc_corrected_o``. A double-bit error sets ``err`` in the response,
-pulses ``ecc_uncorrected_o`` and raises a fault ``{job, CAUSE_ECC}``. The data of
-that word is then undefined. Both pulses come once per vector, in the cycle of
-the response, however many banks of the vector had errors.
+and counted in ``ecc_corrected_o``. A double-bit error sets ``err`` in the
+response, is counted in ``ecc_uncorrected_o`` and raises a fault
+``{job, CAUSE_ECC}``. The data of that word is then undefined. The two counts
+give the number of words of the vector with each kind of error, so agt_csr
+counts words as the Interface specification asks. They are summed in two
+steps (eight banks, then the groups) to keep the adder chains short at
+400 MHz, so they come one cycle after the response and are zero in every other
+cycle.
 
 Every address of an access is checked against the partition of its job slot
 (``base <= addr[b] < limit`` and ``addr[b] < bank_depth`` for every bank). An
@@ -200,8 +205,9 @@ The SECDED codec, ``agt_fifo`` and ``agt_rr_arb`` are tested in
 ``dv/unit/common`` through a small harness. The scratchpad is tested in
 ``dv/unit/spad`` against a Python model of its words, for both builds, with
 Verilator's random initial state and assertions on. The bench checks every
-response in the exact cycle, the ECC pulses and the fault reports. Errors are
-injected by writing the RAM model's array through the simulator.
+response in the exact cycle, the ECC word counts a cycle later and the fault
+reports. Errors are injected by writing the RAM model's array through the
+simulator.
 
 ``python3 -m pytest dv/unit/common dv/unit/spad`` runs all of them, 7 common
 tests, 6 scratchpad tests per build and the bank map check.

@@ -1433,9 +1433,6 @@ the rules of the Interface specification that no other test reaches at the
 ports. The small build runs every test in ``make test``. The full build runs
 apb_rules, ring_rules, event_order, fetch_order, failed_check_holds_slot and
 the three ECC tests there, and the others in ``make rules-long``.
-ecc_corrected_pair and ecc_uncorrectable_pair are strict expected failures,
-because the design counts a read vector with two bad words as one word where
-the specification counts words.
 
 .. list-table::
    :header-rows: 1
@@ -1798,11 +1795,10 @@ the specification leaves free, has nothing to check and is left out.
    * - ECC_UNCORRECTABLE and GLOBAL_IRQ_STATUS.ECC_UNCORRECTABLE, one count
        per word
      - Faults and kill
-     - late_ecc_store, ecc_uncorrectable_pair (expected failure), agt_csr
-       write_one_to_clear
+     - late_ecc_store, ecc_uncorrectable_pair, agt_csr write_one_to_clear
    * - Corrected words counted in ECC_CORRECTED alone, one count per word
      - Faults and kill
-     - ecc_corrected, ecc_corrected_pair (expected failure)
+     - ecc_corrected, ecc_corrected_pair
    * - Every dispatched job, including one that fails its checks, holds its
        slot until it ends
      - Faults and kill

@@ -1046,12 +1046,7 @@ def plusargs(name):
 
 
 # Tests that fail on the present design, each with its reason
-KNOWN_FAILURES = {
-    "ecc_corrected_pair": "ECC_CORRECTED counts a read vector with two corrected words as one, "
-                          "where the Interface specification counts words",
-    "ecc_uncorrectable_pair": "ECC_UNCORRECTABLE counts a read vector with two uncorrectable "
-                              "words as one, where the Interface specification counts words",
-}
+KNOWN_FAILURES = {}
 
 # Bits of a scratchpad word: four 36-bit coefficients and 9 check bits
 ECC_WORD_BITS = 4 * 36 + 9

@@ -12,7 +12,8 @@ module agt_csr
     parameter type apb_rsp_t = agt_apb_rsp_t,
     parameter type param_req_t = agt_param_req_t,
     parameter type param_rsp_t = agt_param_rsp_t,
-    localparam type ring_idx_t = logic [RING_IDX_W-1:0]
+    localparam type ring_idx_t = logic [RING_IDX_W-1:0],
+    localparam int unsigned ECC_COUNT_W = $clog2(BANKS + 1)
 ) (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
@@ -36,8 +37,8 @@ module agt_csr
     input  param_rsp_t                            param_rsp_i,
     input  logic                                  commit_done_valid_i,
     input  agt_slot_t                             commit_done_slot_i,
-    input  logic                                  ecc_corrected_i,
-    input  logic                                  ecc_uncorrected_i,
+    input  logic           [     ECC_COUNT_W-1:0] ecc_corrected_i,
+    input  logic           [     ECC_COUNT_W-1:0] ecc_uncorrected_i,
     output agt_pf_mode_e                          pf_mode_o,
     output logic           [AGT_CFG.contexts-1:0] ctx_irq_o,
     output logic                                  global_irq_o
@@ -108,6 +109,13 @@ module agt_csr
 
   typedef logic [IRQ_W-1:0] irq_t;
   typedef logic [COUNT_W-1:0] count_t;
+
+  function automatic count_t saturated_add(input count_t count,
+                                           input logic [ECC_COUNT_W-1:0] words);
+    logic [COUNT_W:0] sum;
+    sum = {1'b0, count} + (COUNT_W + 1)'(words);
+    return sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
+  endfunction
 
   // APB access
   apb_state_e state_q;
@@ -486,13 +494,12 @@ module agt_csr
   irq_t global_irq_set;
 
   assign global_write = (state_q == APB_DECODE) && dec_global_write;
-  assign ecc_corrected_next = (ecc_corrected_q == '1) ? ecc_corrected_q : ecc_corrected_q + 1'b1;
-  assign ecc_uncorrected_next = (ecc_uncorrected_q == '1) ? ecc_uncorrected_q :
-      ecc_uncorrected_q + 1'b1;
+  assign ecc_corrected_next = saturated_add(ecc_corrected_q, ecc_corrected_i);
+  assign ecc_uncorrected_next = saturated_add(ecc_uncorrected_q, ecc_uncorrected_i);
   assign commit_done_set = commit_done_valid_i ? (SLOTS'(1) << commit_done_slot_i) : '0;
   assign global_irq_set[GIRQ_COMMIT] = commit_done_valid_i;
-  assign global_irq_set[GIRQ_ECC_CORRECTED] = ecc_corrected_i;
-  assign global_irq_set[GIRQ_ECC_UNCORRECTABLE] = ecc_uncorrected_i;
+  assign global_irq_set[GIRQ_ECC_CORRECTED] = |ecc_corrected_i;
+  assign global_irq_set[GIRQ_ECC_UNCORRECTABLE] = |ecc_uncorrected_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -525,12 +532,12 @@ module agt_csr
       // A clearing write counts the event of its own cycle
       if (global_write && global_offset == GLOBAL_ECC_CORRECTED) begin
         ecc_corrected_q <= count_t'(ecc_corrected_i);
-      end else if (ecc_corrected_i) begin
+      end else if (|ecc_corrected_i) begin
         ecc_corrected_q <= ecc_corrected_next;
       end
       if (global_write && global_offset == GLOBAL_ECC_UNCORRECTABLE) begin
         ecc_uncorrected_q <= count_t'(ecc_uncorrected_i);
-      end else if (ecc_uncorrected_i) begin
+      end else if (|ecc_uncorrected_i) begin
         ecc_uncorrected_q <= ecc_uncorrected_next;
       end
     end

@@ -17,7 +17,8 @@ module agt_spad
     parameter type rd_rsp_t = agt_vrd_rsp_t,
     parameter type wr_req_t = agt_vwr_req_t,
     localparam int unsigned RD_IDX_W = (RD_CLIENTS > 1) ? $clog2(RD_CLIENTS) : 1,
-    localparam int unsigned WR_IDX_W = (WR_CLIENTS > 1) ? $clog2(WR_CLIENTS) : 1
+    localparam int unsigned WR_IDX_W = (WR_CLIENTS > 1) ? $clog2(WR_CLIENTS) : 1,
+    localparam int unsigned ECC_COUNT_W = $clog2(BANKS + 1)
 ) (
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
@@ -33,8 +34,8 @@ module agt_spad
     output logic                                    fault_valid_o,
     output agt_spad_fault_t                         fault_o,
     output logic            [AGT_CFG.job_slots-1:0] busy_o,
-    output logic                                    ecc_corrected_o,
-    output logic                                    ecc_uncorrected_o
+    output logic            [      ECC_COUNT_W-1:0] ecc_corrected_o,
+    output logic            [      ECC_COUNT_W-1:0] ecc_uncorrected_o
 );
 
   localparam int unsigned JOBS = AGT_CFG.job_slots;
@@ -133,8 +134,8 @@ module agt_spad
   agt_vec_t                        rd_bank_data;
   logic           [     BANKS-1:0] rd_bank_corrected;
   logic           [     BANKS-1:0] rd_bank_uncorrected;
-  logic                            rd3_corrected;
-  logic                            rd3_uncorrected;
+  logic           [     BANKS-1:0] rd3_corrected;
+  logic           [     BANKS-1:0] rd3_uncorrected;
   agt_vec_t                        rd_rotated;
   agt_vec_t                        rd_lanes;
   rd_rsp_t                         rd_rsp;
@@ -182,8 +183,8 @@ module agt_spad
 
   assign rd_lanes = rd3_ok_q ? rd_rotated : agt_vec_t'(0);
 
-  assign rd3_corrected = rd3_live && rd3_ok_q && (|rd_bank_corrected);
-  assign rd3_uncorrected = rd3_live && rd3_ok_q && (|rd_bank_uncorrected);
+  assign rd3_corrected = (rd3_live && rd3_ok_q) ? rd_bank_corrected : '0;
+  assign rd3_uncorrected = (rd3_live && rd3_ok_q) ? rd_bank_uncorrected : '0;
 
   always_comb begin
     rd_rsp.data = rd_lanes;
@@ -192,13 +193,56 @@ module agt_spad
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_rsp_valid_o    <= '0;
-      ecc_corrected_o   <= 1'b0;
-      ecc_uncorrected_o <= 1'b0;
+      rd_rsp_valid_o <= '0;
     end else begin
-      rd_rsp_valid_o    <= rd3_client_q;
-      ecc_corrected_o   <= rd3_corrected;
-      ecc_uncorrected_o <= rd3_uncorrected;
+      rd_rsp_valid_o <= rd3_client_q;
+    end
+  end
+
+  // Word counts of a read vector's ECC events, in groups of eight banks and
+  // then summed a cycle later, so the counts trail the response by one cycle
+  localparam int unsigned GROUP = 8;
+  localparam int unsigned GROUPS = (BANKS + GROUP - 1) / GROUP;
+  localparam int unsigned GROUP_COUNT_W = $clog2(GROUP + 1);
+
+  logic [GROUPS-1:0][GROUP_COUNT_W-1:0] corrected_groups_q;
+  logic [GROUPS-1:0][GROUP_COUNT_W-1:0] uncorrected_groups_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      corrected_groups_q   <= '0;
+      uncorrected_groups_q <= '0;
+    end else begin
+      for (int unsigned g = 0; g < GROUPS; g++) begin
+        logic [GROUP_COUNT_W-1:0] corrected;
+        logic [GROUP_COUNT_W-1:0] uncorrected;
+        corrected   = '0;
+        uncorrected = '0;
+        for (int unsigned b = g * GROUP; b < (g + 1) * GROUP && b < BANKS; b++) begin
+          corrected   = corrected + GROUP_COUNT_W'(rd3_corrected[b]);
+          uncorrected = uncorrected + GROUP_COUNT_W'(rd3_uncorrected[b]);
+        end
+        corrected_groups_q[g]   <= corrected;
+        uncorrected_groups_q[g] <= uncorrected;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_corrected_o   <= '0;
+      ecc_uncorrected_o <= '0;
+    end else begin
+      logic [ECC_COUNT_W-1:0] corrected;
+      logic [ECC_COUNT_W-1:0] uncorrected;
+      corrected   = '0;
+      uncorrected = '0;
+      for (int unsigned g = 0; g < GROUPS; g++) begin
+        corrected   = corrected + ECC_COUNT_W'(corrected_groups_q[g]);
+        uncorrected = uncorrected + ECC_COUNT_W'(uncorrected_groups_q[g]);
+      end
+      ecc_corrected_o   <= corrected;
+      ecc_uncorrected_o <= uncorrected;
     end
   end
 
@@ -316,7 +360,7 @@ module agt_spad
     if (wr1_valid_q && !wr1_ok_q) begin
       fault_set[{wr1_job_q, SOURCE_BOUNDS}] = 1'b1;
     end
-    if (rd3_uncorrected) begin
+    if (|rd3_uncorrected) begin
       fault_set[{rd3_job_q, SOURCE_ECC}] = 1'b1;
     end
   end
@@ -425,8 +469,9 @@ module agt_spad
   else $error("agt_spad request accepted in reset");
 
   cover property (@(posedge clk_i) disable iff (!rst_ni) rd_take && wr_take);
-  cover property (@(posedge clk_i) disable iff (!rst_ni) ecc_corrected_o);
-  cover property (@(posedge clk_i) disable iff (!rst_ni) ecc_uncorrected_o);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ecc_corrected_o != '0);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ecc_uncorrected_o != '0);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ecc_corrected_o > 1);
   cover property (@(posedge clk_i) disable iff (!rst_ni) $countones(fault_pending_q) > 1);
 `endif
 

@@ -135,8 +135,8 @@ module agt_top
   logic spad_fault_valid;
   agt_spad_fault_t spad_fault;
   logic [AGT_CFG.job_slots-1:0] spad_busy;
-  logic ecc_corrected;
-  logic ecc_uncorrected;
+  logic [$clog2(BANKS + 1)-1:0] ecc_corrected;
+  logic [$clog2(BANKS + 1)-1:0] ecc_uncorrected;
 
   // Scratchpad vector ports
   logic [SPAD_RD_CLIENTS-1:0] spad_rd_req_valid;

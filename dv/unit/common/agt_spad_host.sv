@@ -62,8 +62,8 @@ module agt_spad_host
   // Tests see the fault flag alone, not its record or the ECC flags
   /* verilator lint_off UNUSEDSIGNAL */
   agt_spad_fault_t spad_fault;
-  logic ecc_corrected;
-  logic ecc_uncorrected;
+  logic [$clog2(BANKS + 1)-1:0] ecc_corrected;
+  logic [$clog2(BANKS + 1)-1:0] ecc_uncorrected;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Unit port with holds

@@ -315,11 +315,12 @@ class CsrModel:
         return (tail - c.head) % 65536 > 1 << c.ring_log2
 
     def ecc(self, corrected, uncorrectable):
+        """Word counts of one read vector's ECC events."""
         if corrected:
-            self.ecc_corrected = min(self.ecc_corrected + 1, MASK32)
+            self.ecc_corrected = min(self.ecc_corrected + corrected, MASK32)
             self.girq_status |= GIRQ_ECC_CORRECTED
         if uncorrectable:
-            self.ecc_uncorrectable = min(self.ecc_uncorrectable + 1, MASK32)
+            self.ecc_uncorrectable = min(self.ecc_uncorrectable + uncorrectable, MASK32)
             self.girq_status |= GIRQ_ECC_UNCORRECTABLE
 
     # Reference counts and commits

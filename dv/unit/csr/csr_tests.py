@@ -519,13 +519,14 @@ async def context_events(dut):
     for offset in m.CTX_REGS:
         await h.read(m.ctx_addr(c, offset))
     assert h.ctx_cfg(c)["enable"] == 0
-    # ECC counters
-    for _ in range(5):
+    # ECC counters, several words of one read vector at a time
+    most = (1 << len(dut.ecc_corrected_i)) - 1
+    for words in (1, 2, most, h.rng.randint(1, most), h.rng.randint(1, most)):
         await FallingEdge(dut.clk_i)
-        uncorrectable = int(h.rng.random() < 0.5)
-        dut.ecc_corrected_i.value = 1
+        uncorrectable = h.rng.choice((0, 1, words))
+        dut.ecc_corrected_i.value = words
         dut.ecc_uncorrected_i.value = uncorrectable
-        h.model.ecc(1, uncorrectable)
+        h.model.ecc(words, uncorrectable)
     await FallingEdge(dut.clk_i)
     dut.ecc_corrected_i.value = 0
     dut.ecc_uncorrected_i.value = 0

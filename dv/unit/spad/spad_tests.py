@@ -57,8 +57,8 @@ class Expected:
     access: Access
     lanes: list
     err: bool
-    corrected: bool
-    uncorrected: bool
+    corrected: int
+    uncorrected: int
 
 
 @dataclass
@@ -108,18 +108,18 @@ class Model:
     def read(self, access):
         banks = self.g.banks
         if not self.in_bounds(access):
-            return Expected(access, [0] * banks, True, False, False)
+            return Expected(access, [0] * banks, True, 0, 0)
         lanes = []
-        corrected = uncorrected = False
+        corrected = uncorrected = 0
         for lane in range(banks):
             bank = (lane + access.rot) % banks
             key = (bank, access.addr[bank])
             assert key in self.words, f"test reads unwritten word {key}"
             flips = len(self.flips.get(key, ()))
-            corrected |= flips == 1
-            uncorrected |= flips == 2
+            corrected += flips == 1
+            uncorrected += flips == 2
             lanes.append(None if flips == 2 else self.words[key])
-        return Expected(access, lanes, uncorrected, corrected, uncorrected)
+        return Expected(access, lanes, uncorrected > 0, corrected, uncorrected)
 
     def write(self, access):
         if not self.in_bounds(access):
@@ -141,6 +141,7 @@ class Bench:
         self.writers = [Driver() for _ in range(self.g.wr_clients)]
         self.cycle = 0
         self.responses = {}
+        self.ecc_due = {}
         self.faults = []
         self.grants = []
         self.held_write = None
@@ -150,6 +151,8 @@ class Bench:
         self.fault_count = 0
         self.corrected_count = 0
         self.uncorrected_count = 0
+        self.corrected_expected = 0
+        self.uncorrected_expected = 0
         self.actions = []
         self.parts = self.default_parts()
         self.set_parts(self.parts)
@@ -310,12 +313,17 @@ class Bench:
         dut = self.dut
         g = self.g
         rsp_valid = dut.rd_rsp_valid_o.value.to_unsigned()
-        corrected = bool(dut.ecc_corrected_o.value)
-        uncorrected = bool(dut.ecc_uncorrected_o.value)
+        # The word counts of a read's ECC events follow its response by a cycle
+        corrected = dut.ecc_corrected_o.value.to_unsigned()
+        uncorrected = dut.ecc_uncorrected_o.value.to_unsigned()
+        due = self.ecc_due.pop(self.cycle, (0, 0))
+        assert (corrected, uncorrected) == due, (
+            f"ECC counts {corrected}, {uncorrected} expected {due[0]}, {due[1]} at cycle {self.cycle}")
+        self.corrected_count += corrected
+        self.uncorrected_count += uncorrected
         expected = self.responses.pop(self.cycle, None)
         if expected is None:
             assert rsp_valid == 0, f"unexpected read response at cycle {self.cycle}"
-            assert not corrected and not uncorrected, "ECC pulse without a read"
         else:
             client, want = expected
             assert rsp_valid == 1 << client, f"response valid {rsp_valid:#x}, expected client {client}"
@@ -326,13 +334,12 @@ class Bench:
             for lane, word in enumerate(want.lanes):
                 if word is not None:
                     assert lanes[lane] == word, f"lane {lane} data mismatch at cycle {self.cycle}"
-            assert corrected == want.corrected, f"corrected pulse at cycle {self.cycle}"
-            assert uncorrected == want.uncorrected, f"uncorrected pulse at cycle {self.cycle}"
+            self.ecc_due[self.cycle + 1] = (want.corrected, want.uncorrected)
+            self.corrected_expected += want.corrected
+            self.uncorrected_expected += want.uncorrected
             want.access.response = lanes
             want.access.err = err
             self.rsp_count += 1
-            self.corrected_count += corrected
-            self.uncorrected_count += uncorrected
 
         # A report covers every pending event of its job and cause
         if dut.fault_valid_o.value:
@@ -382,6 +389,7 @@ class Bench:
         self.in_reset = True
         self.held_write = None
         self.responses.clear()
+        self.ecc_due.clear()
         self.faults.clear()
         self.grants.clear()
         for _ in range(cycles):
@@ -544,16 +552,19 @@ async def ecc_injection(dut):
         reader.queue.append(access)
         await bench.run_until_idle()
         assert access.err is False
-    assert bench.corrected_count == secded_model.CODE_W
+    # Earlier flipped words read again in later vectors count again
+    assert bench.corrected_count == bench.corrected_expected >= secded_model.CODE_W
     assert bench.fault_count == 0
 
-    # Two single errors in different banks of one vector pulse once
+    # Two single errors in different banks of one vector count as two words
+    before = bench.corrected_count
     access = bench.row_access(0, 1)
     bench.flip(0, access.addr[0], [5])
     bench.flip(g.banks - 1, access.addr[g.banks - 1], [150])
     reader.queue.append(access)
     await bench.run_until_idle()
-    assert bench.corrected_count == secded_model.CODE_W + 1
+    assert bench.corrected_count - before >= 2
+    assert bench.corrected_count == bench.corrected_expected
 
     # Double errors, data and check bits
     pairs = [(0, 1), (3, 144), (144, 152), (70, 152), (151, 152), (10, 143)]
@@ -563,7 +574,7 @@ async def ecc_injection(dut):
         reader.queue.append(access)
         await bench.run_until_idle()
         assert access.err is True
-    assert bench.uncorrected_count == len(pairs)
+    assert bench.uncorrected_count == bench.uncorrected_expected >= len(pairs)
     assert bench.fault_count >= 1
 
     # A rewrite clears the errors
