@@ -295,8 +295,7 @@ Every design with a budget file was synthesized and timed on the small build
 with its final budgets, at the slow corner before placement, and so were the
 full build's ``agt_spad``, ``agt_perm`` and ``agt_alu_fetch``. The Run column is the run's worst slack in
 picoseconds, and the last column is the tightest path that starts or ends at
-a budgeted port. ``agt_cmd``'s worst path is an internal one
-(``u_slots/slot_o[572]`` to ``u_pass/pass_q[269]``). The return step of the
+a budgeted port. The return step of the
 NTT chain grew from 200 to 250 ps and the request payload moved from 1,800 to
 1,760 ps after the small runs, and their figures here are moved by the same
 amounts.
@@ -307,12 +306,12 @@ Design                Run     Tightest budgeted path                          Sl
 agt_spad              +72.5   ``wr_req_valid_i[1]`` to ``wr_req_ready_o[1]``  +72.5
 agt_perm              +39.5   ``cmd_valid_i`` to ``rd_req_valid_o``           +39.5
 agt_ntt               +65.5   ``rd_q[14]`` to ``cmd_o[81]``                   +65.5
-agt_twid              +363.4  ``set_ready_i`` to ``u_sets.count_o[3]``        +363.4
-agt_bconv             +216.0  ``wr_req_ready_i`` to the write buffer          +216.0
+agt_twid              +421.6  ``set_ready_i`` to ``u_sets.count_o[3]``        +429
+agt_bconv             +176.9  ``wr_req_ready_i`` to the write buffer          +176.9
 agt_alu               +97.8   ``u_fetch/head_q[0]`` to ``pull_o[6]``          +97.8
 agt_perm_auto         +60.2   ``wr_req_ready_i`` to ``s_used_q[5]``           +60.2
 agt_strm              +116.1  ``wr_req_ready_i`` to the unpack gearbox        +116.1
-agt_cmd               +32.2   ``open_o[71]`` register to ``open_o[72]``       +59.9
+agt_cmd               +100.5  ``u_seq/state_q`` to ``job_abort_o[0]``         +100.5
 agt_param             +60.5   ``acquire_valid_i`` to ``g_slot[13].epoch[4]``  +60.5
 agt_csr               +458.5  ``u_ctx/clear_ctx_o[0]`` to ``kill_ctx_o[0]``   +458.5
 agt_ntt_ring          +244.0  ``slot_free_i`` to ``credit_q[4]``              +244.0
@@ -833,70 +832,82 @@ Synthesis results
 Slack is at the slow corner in picoseconds before placement, area is the
 Liberty cell area in square microns with the macros included, and the cells
 include the macros but not the black boxes. Every run was read with
-``syn/report.py``. The rows marked "earlier RTL" were run before a later
-change to the unit, named in the note below the table, and have not been run
-again.
+``syn/report.py``. Every whole unit but the full ``agt_strm`` was
+synthesized and timed on the RTL of commit 2c704c2, in both builds except for
+``agt_perm_auto`` (full only), each with its budget file (section Combinational handshakes),
+and so were ``agt_top``'s own logic, ``agt_ntt_ring`` and ``agt_alu_fetch``.
+The runs went one at a time through ``syn/run.sh`` on two cores under a 6 GB
+address-space cap.
 
-=========================  =======================================  =========  =======  =========================  =====  ========================================================
-Unit (build)               Way done                                 Cells      Area     Macros                     Slack  Worst path
-=========================  =======================================  =========  =======  =========================  =====  ========================================================
-agt_mulred (one lane)      alone, speed script                      23,524     3,039    none                       +628   ``a_i[0]`` to ``prod_part_q[0][71]``
-agt_bconv_prod (one lane)  alone, speed script                      1,975      244      none                       +877   ``b_i[4]`` to ``prod_o[33]``
-agt_ntt_bfly (one lane)    alone, speed script, Barrett lane boxed  3,783      558      none                       +594   ``b_i[0]`` to ``pre_diff_q[4]``
-agt_top (full)             own logic, units boxed                   16         1        none (in the units)        +1941  ``u_csr`` shell to ``apb_rsp_o[0]``
-agt_top (small)            own logic, units boxed                   16         1        none (in the units)        +1941  ``u_csr`` shell to ``apb_rsp_o[0]``
-agt_csr (full)             whole                                    68,546     9,253    none                       +1280  ``addr_q[6]`` to the ``u_ctx.u_tail_ram`` array
-agt_param (full)           whole                                    30,250     36,872   120 x 128x64               +1171  ``acquire_slot_i[0]`` to ``g_slot[12].epoch[4]``
-agt_cmd (full)             whole                                    377,701    50,787   7 x 128x64                 +480   ``ctx_cfg_i[769]`` to ``u_ring/pick_base_q[0]``
-agt_strm (full)            whole                                    1,002,064  193,240  128 x 128x64, 415 x 32x46  +50    ``wr_req_ready_i`` to ``u_unpack/u_gearbox/out_o[3835]``
-agt_strm_wr_port (full)    submodule                                16,080     6,081    48 x 32x46                 +1015  ``q_blk_i[39]`` to ``q_hit_o[1]``
-agt_strm_rd_port (full)    submodule                                25,153     12,238   32 x 128x64                +211   ``wdrop_blk_i[32]`` to ``dm_ready_o[3]``
-agt_strm_share (full)      submodule                                1,568      n/a      none                       +439   ``cap_i[16]`` to ``open_room_o``
-agt_strm_wstream (full)    submodule                                72,263     n/a      none                       +911   ``open_i[14]`` to ``left_q[102]``
-agt_spad (full)            whole, banks boxed                       352,210    42,084   none (in the banks)        +834   ``wr_req_valid_i[1]`` to ``wr1_data_q[0]``
-agt_spad (small)           whole, banks boxed                       68,838     8,586    none (in the banks)        +972   ``wr_req_valid_i[1]`` to ``wr_req_ready_o[1]``
-agt_spad_bank (full)       submodule                                20,852     49,227   171 x 128x64               +1232  ``wr_data_i[86]`` to the ``u_ram`` macros
-agt_ntt (full)             whole, butterfly lanes boxed             135,189    28,830   200 x 32x46                +477   ``u_pass_queue.rd_ptr_q[0]`` to ``whdr_o[548]``
-agt_ntt (small)            whole, butterfly lanes boxed             36,677     7,722    50 x 32x46                 +466   ``rd_q[14]`` to ``cmd_o[81]``
-agt_ntt_ring (full)        whole, butterfly lanes boxed             110,721    26,311   200 x 32x46                +677   ``blk_info_i[6]`` to ``set_ready_o``
-agt_ntt_addr (full)        submodule                                10,608     1,054    none                       +326   ``group_i[6]`` to ``req_o[718]``
-agt_twid (full)            whole, Barrett lanes boxed               n/a        n/a      n/a                        +1048  derivation slot to a derivation lane's operand
-agt_twid (small)           whole, Barrett lanes boxed               57,491     12,619   59 x 32x46                 +422   ``u_order.rd_ptr_q`` to ``order_o[0]``
-agt_perm (full)            whole                                    421,188    109,948  810 x 32x46                +1308  ``whdr_valid_i`` to ``slot_free_o``
-agt_perm (small)           whole                                    144,379    24,932   104 x 32x46                +1368  ``whdr_valid_i`` to ``slot_free_o``
-agt_perm_lanes (full)      submodule                                83,319     8,917    none                       +1072  ``map_i[2]`` to ``blk_o[3065]``
-agt_perm_auto (full)       whole                                    1,086,992  158,946  408 x 32x46                +1074  ``r_ctx_q`` to ``rd_req_o[251]``
-agt_perm_auto_addr (full)  submodule                                4,768      517      none                       +468   ``log_n_i[0]`` to ``addr_o[337]``
-agt_alu (full)             whole, row buffers in RAM, lanes boxed   330,472    104,888  832 x 32x46                +1054  ``u_fetch/arith_o[190]`` to ``u_lanes/sum1_q[923]``
-agt_alu_fetch (full)       submodule, buffers in flip-flops         826,605    116,505  none                       +1332  ``head_q[0]`` to ``row_o[23]``
-agt_bconv (full)           whole, MAC array and reduction boxed     144,746    52,632   408 x 32x46                +1244  ``task_valid_i[1]`` to ``task_ready_o[2]``
-agt_bconv_mac (full)       submodule, products boxed                794,661    166,130  871 x 32x46                +1475  ``drain_out_q[0]`` to ``drain_sums_o[2223]``
-agt_bconv_mac (small)      submodule, products boxed                198,874    41,982   221 x 32x46                +1533  ``drain_out_q[1]`` to ``drain_sums_o[1227]``
-agt_bconv_red (full)       submodule, products boxed                363,328    46,818   none                       +1676  ``const_q[680]`` to ``coefs_o[250]``
-agt_bconv_red (small)      submodule, products boxed                88,383     11,682   none                       +1747  ``const_q[0]`` to ``shifted_q[531]``
-agt_bconv_intake (full)    submodule                                1,972      292      none                       +1240  ``task_valid_i[1]`` to ``task_ready_o[3]``
-agt_bconv_wbuf (full)      submodule                                2,081      17,027   204 x 32x46                +1698  ``wr_req_ready_i`` to a ``g_rows[0].u_row`` macro
-agt_bconv_recip (full)     submodule                                1,089      141      none                       +1394  ``modulus_i[3]`` to ``rem_q[19]``
-=========================  =======================================  =========  =======  =========================  =====  ========================================================
+=========================  =============================================  =========  =======  =========================  =====  ========================================================
+Unit (build)               Way done                                       Cells      Area     Macros                     Slack  Worst path
+=========================  =============================================  =========  =======  =========================  =====  ========================================================
+agt_mulred (one lane)      alone, speed script                            23,524     3,039    none                       +628   ``a_i[0]`` to ``prod_part_q[0][71]``
+agt_bconv_prod (one lane)  alone, speed script                            1,975      244      none                       +877   ``b_i[4]`` to ``prod_o[33]``
+agt_ntt_bfly (one lane)    alone, speed script, Barrett lane boxed        3,783      558      none                       +594   ``b_i[0]`` to ``pre_diff_q[4]``
+agt_top (full)             own logic, units boxed                         16         1        none (in the units)        +1941  ``u_csr`` shell to ``apb_rsp_o[0]``
+agt_top (small)            own logic, units boxed                         16         1        none (in the units)        +1941  ``u_csr`` shell to ``apb_rsp_o[0]``
+agt_csr (full)             whole                                          60,194     8,527    none                       +458   ``u_ctx/clear_ctx_o[0]`` to ``kill_ctx_o[0]``
+agt_csr (small)            whole                                          18,397     2,671    none                       +458   ``u_ctx/doorbell_o[16]`` to ``kill_ctx_o[0]``
+agt_param (full)           whole                                          30,250     36,872   120 x 128x64               -4     ``acquire_valid_i`` to ``g_slot[12].epoch[4]``
+agt_param (small)          whole                                          24,891     19,954   60 x 128x64                +60    ``acquire_valid_i`` to ``g_slot[13].epoch[4]``
+agt_cmd (full)             whole                                          457,049    61,257   7 x 128x64                 +41    ``g_seq[0].u_seq/u_pass/open_valid_o`` to ``open_o[88]``
+agt_cmd (small)            whole                                          213,535    29,156   10 x 32x46                 +100   ``g_seq[0].u_seq/state_q[0]`` to ``job_abort_o[0]``
+agt_strm (full)            whole                                          1,002,064  193,240  128 x 128x64, 415 x 32x46  +50    ``wr_req_ready_i`` to ``u_unpack/u_gearbox/out_o[3835]``
+agt_strm_wr_port (full)    submodule                                      16,080     6,081    48 x 32x46                 +1015  ``q_blk_i[39]`` to ``q_hit_o[1]``
+agt_strm_rd_port (full)    submodule                                      25,153     12,238   32 x 128x64                +211   ``wdrop_blk_i[32]`` to ``dm_ready_o[3]``
+agt_strm_share (full)      submodule                                      1,568      n/a      none                       +439   ``cap_i[16]`` to ``open_room_o``
+agt_strm_wstream (full)    submodule                                      72,263     n/a      none                       +911   ``open_i[14]`` to ``left_q[102]``
+agt_spad (full)            whole, banks boxed                             352,210    42,084   none (in the banks)        +23    ``rd_req_i[838]`` to ``rd1_ok_q``
+agt_spad (small)           whole, banks boxed                             68,838     8,586    none (in the banks)        +72    ``wr_req_valid_i[1]`` to ``wr_req_ready_o[1]``
+agt_spad_bank (full)       submodule                                      20,852     49,227   171 x 128x64               +1232  ``wr_data_i[86]`` to the ``u_ram`` macros
+agt_ntt (full)             whole, butterfly lanes boxed                   135,471    29,055   200 x 32x46                +117   ``cmd_ready_i`` to ``rd_group_q[7]``
+agt_ntt (small)            whole, butterfly lanes boxed                   36,677     7,722    50 x 32x46                 +66    ``rd_q[14]`` to ``cmd_o[81]``
+agt_ntt_ring (full)        whole, butterfly lanes boxed                   105,647    26,070   200 x 32x46                +211   ``slot_free_i`` to ``credit_q[4]``
+agt_ntt_ring (small)       whole, butterfly lanes boxed                   29,057     6,792    50 x 32x46                 +244   ``slot_free_i`` to ``credit_q[4]``
+agt_ntt_addr (full)        submodule                                      10,608     1,054    none                       +326   ``group_i[6]`` to ``req_o[718]``
+agt_twid (full)            whole, Barrett lanes boxed                     159,000    39,058   226 x 32x46                +401   ``set_ready_i`` to a ``u_sets`` RAM macro
+agt_twid (small)           whole, Barrett lanes boxed                     57,491     12,619   59 x 32x46                 +422   ``u_order.rd_ptr_q`` to ``order_o[0]``
+agt_perm (full)            whole                                          421,584    109,973  810 x 32x46                +38    ``wr_req_ready_i`` to ``slot_free_o``
+agt_perm (small)           whole                                          98,072     26,865   206 x 32x46                +40    ``cmd_valid_i`` to ``rd_req_valid_o``
+agt_perm_lanes (full)      submodule                                      83,319     8,917    none                       +1072  ``map_i[2]`` to ``blk_o[3065]``
+agt_perm_auto (full)       whole                                          989,978    163,400  627 x 32x46                +50    ``wr_req_ready_i`` to ``s_used_q[5]``
+agt_perm_auto_addr (full)  submodule                                      4,768      517      none                       +468   ``log_n_i[0]`` to ``addr_o[337]``
+agt_alu (full)             whole, row buffers in RAM, lanes boxed         338,450    105,871  832 x 32x46                +84    ``u_store/send_chunk_q[1]`` to ``stream_o[1000]``
+agt_alu (small)            whole, row buffers in flip-flops, lanes boxed  356,082    48,905   none                       +98    ``u_fetch/head_q[0]`` to ``pull_o[6]``
+agt_alu_fetch (full)       submodule, buffers in RAM                      123,712    65,828   624 x 32x46                +76    ``head_q[0]`` to ``pull_o[3]``
+agt_alu_fetch (small)      submodule, buffers in flip-flops               215,733    30,588   none                       +99    ``head_q[0]`` to ``pull_o[6]``
+agt_bconv (full)           whole, MAC array and reduction boxed           175,815    54,983   408 x 32x46                +259   ``wr_req_ready_i`` to a ``u_wbuf`` RAM macro
+agt_bconv (small)          whole, MAC array and reduction boxed           272,489    36,198   none                       +177   ``wr_req_ready_i`` to a ``u_wbuf`` row register
+agt_bconv_mac (full)       submodule, products boxed                      794,661    166,130  871 x 32x46                +1475  ``drain_out_q[0]`` to ``drain_sums_o[2223]``
+agt_bconv_mac (small)      submodule, products boxed                      198,874    41,982   221 x 32x46                +1533  ``drain_out_q[1]`` to ``drain_sums_o[1227]``
+agt_bconv_red (full)       submodule, products boxed                      363,328    46,818   none                       +1676  ``const_q[680]`` to ``coefs_o[250]``
+agt_bconv_red (small)      submodule, products boxed                      88,383     11,682   none                       +1747  ``const_q[0]`` to ``shifted_q[531]``
+agt_bconv_intake (full)    submodule                                      1,972      292      none                       +1240  ``task_valid_i[1]`` to ``task_ready_o[3]``
+agt_bconv_wbuf (full)      submodule                                      2,081      17,027   204 x 32x46                +1698  ``wr_req_ready_i`` to a ``g_rows[0].u_row`` macro
+agt_bconv_recip (full)     submodule                                      1,089      141      none                       +1394  ``modulus_i[3]`` to ``rem_q[19]``
+=========================  =============================================  =========  =======  =========================  =====  ========================================================
 
-Every row was timed with 500 ps on every port, before the budgets of the
-combinational handshakes (section Combinational handshakes), so a row whose
-worst path runs between two ports of a handshake is replaced by that section's
-figures. The full ``agt_strm`` row was timed with its budget file. The full
-``agt_ntt`` and ``agt_ntt_ring`` rows are of the earlier RTL
-with two limb contexts, and the small ``agt_ntt`` and ``agt_perm`` rows of the
-RTL before their set FIFO and output FIFOs moved into RAM. The full
-``agt_twid`` row has four limb contexts, and its cell count was not kept.
-The full ``agt_twid`` row is also of the RTL before its lanes took their
-operands from registers. The small row is of the present RTL and was timed
-with its budget file. Its paths into the Barrett lanes start at the operand
-registers and keep at least +2,050 ps. The ``agt_alu_fetch`` row is of the RTL before its operand buffers moved into RAM.
-It is the only run that times the pulled vector's valid (``vector_valid_i``)
-into the feed enables alone, with +1352 ps or more. The ``agt_csr`` row was
-timed in OpenSTA without buffer trees, the others in OpenROAD with them.
-``agt_strm_share`` and ``agt_strm_wstream`` were timed alone with the 500 ps
-budgets on their ports, so their paths are shorter inside the whole
-``agt_strm``, where ``u_share`` has +1106 ps and ``u_wstream`` +428 ps.
+The full ``agt_param`` misses the clock by 4 ps. Its path starts at
+``acquire_valid_i``, which the budget file takes at 1,700 ps, and ends at a
+slot's epoch register after 764 ps of logic. The same path keeps +60 ps in the
+small build.
+
+``agt_top`` has no budget file, so its ports keep 500 ps. The full
+``agt_strm`` row is of commit 050e76d and was also timed with its budget file.
+The lanes and the other submodule rows are of earlier RTL and were timed with 500 ps on every port, so a submodule row whose
+worst path runs between two ports of a handshake is replaced by the figures
+of section Combinational handshakes. ``agt_strm_share`` and
+``agt_strm_wstream`` were timed alone in this way, so their paths are shorter
+inside the whole ``agt_strm``, where ``u_share`` has +1106 ps and
+``u_wstream`` +428 ps.
+
+The Barrett lanes of ``agt_twid`` take their operands from registers, and the
+paths into them keep at least +1,996 ps (full) and +2,050 ps (small). In the
+full ``agt_alu_fetch``, the pulled vector's valid (``vector_valid_i``)
+arrives at 1,700 ps and reaches the operand RAMs with +254 ps. The longest and
+largest run was the full ``agt_perm_auto``, at 22 minutes and 4.3 GB.
+
 
 .. list-table:: Lanes through clock tree synthesis, not routed (``make synth-unit``)
    :header-rows: 1
@@ -926,29 +937,30 @@ the digit products are 1,024 in ``agt_bconv_mac`` and 768 in
 Unit            Runs counted                                     Cells       Area       Macros                        Slack
 ==============  ===============================================  ==========  =========  ============================  =====
 agt_top         own logic, units boxed                           16          1          none                          +1941
-agt_csr         whole                                            68,546      9,253      none                          +1280
-agt_param       whole                                            30,250      36,872     120 x 128x64                  +1171
-agt_cmd         whole                                            377,701     50,787     7 x 128x64                    +480
-agt_strm        whole                                            1,002,064   193,240     128 x 128x64, 415 x 32x46     +50
-agt_spad        whole with banks boxed, 64 banks                 1,686,738   3,192,612  10,944 x 128x64               +834
-agt_ntt         whole, 128 butterfly and Barrett lanes           3,630,485   489,246    200 x 32x46                   +477
-agt_twid        whole (two limb contexts), 36 Barrett lanes      1,032,960   148,968    200 x 32x46                   +628
-agt_perm        whole                                            421,188     109,948    810 x 32x46                   +1308
-agt_alu         whole, row buffers in RAM, 64 Barrett lanes      1,836,008   299,384    832 x 32x46                   +628
-agt_perm_auto   whole                                            1,086,992   158,946    408 x 32x46                   +1074
-agt_bconv       whole, MAC array, reduction, 1,792 products      4,841,935   702,828    1,279 x 32x46                 +877
-Total                                                            16,014,883  5,392,085  11,199 x 128x64,
-                                                                                        4,144 x 32x46
+agt_csr         whole                                            60,194      8,527      none                          +458
+agt_param       whole                                            30,250      36,872     120 x 128x64                  -4
+agt_cmd         whole                                            457,049     61,257     7 x 128x64                    +41
+agt_strm        whole                                            1,002,064   193,240    128 x 128x64, 415 x 32x46     +50
+agt_spad        whole with banks boxed, 64 banks                 1,686,738   3,192,612  10,944 x 128x64               +23
+agt_ntt         whole, 128 butterfly and Barrett lanes           3,630,767   489,471    200 x 32x46                   +117
+agt_twid        whole, 36 Barrett lanes                          1,005,864   148,462    226 x 32x46                   +401
+agt_perm        whole                                            421,584     109,973    810 x 32x46                   +38
+agt_alu         whole, row buffers in RAM, 64 Barrett lanes      1,843,986   300,367    832 x 32x46                   +84
+agt_perm_auto   whole                                            989,978     163,400    627 x 32x46                   +50
+agt_bconv       whole, MAC array, reduction, 1,792 products      4,873,004   705,179    1,279 x 32x46                 +259
+Total                                                            16,001,494  5,409,361  11,199 x 128x64,
+                                                                                        4,389 x 32x46
 ==============  ===============================================  ==========  =========  ============================  =====
 
-Most of the area, 3.19 of the 5.39 mm², is the scratchpad's 64 banks with
+Most of the area, 3.19 of the 5.41 mm², is the scratchpad's 64 banks with
 their 10,944 register-file macros. The 228 Barrett lanes are a third of the
-cells. Every unit has positive slack before placement. The tightest are
-``agt_strm`` at +50 ps, where the unpacker's gearbox behind the scratchpad's
-write ready is the tightest group, ``agt_ntt`` at +477 ps and ``agt_cmd`` at
-+480 ps. The
-``agt_twid`` row counts its two-context run (186,096 cells with its set FIFO
-in 200 macros), because the cells of the four-context run were not kept.
+cells. Before placement every unit but ``agt_param`` has positive slack, and
+``agt_param`` misses by 4 ps on its acquire path (section Synthesis results).
+The tightest of the others are ``agt_spad`` at +23 ps, from a read request to
+its partition check, ``agt_perm`` at +38 ps, from the scratchpad's write
+grant to ``slot_free_o``, and ``agt_cmd`` at +41 ps, from a pass opening's
+valid to ``open_o``. The ``agt_strm`` row is of the earlier run named in that
+section.
 
 Small build whole
 ~~~~~~~~~~~~~~~~~
@@ -1020,8 +1032,8 @@ meet the clock with +450 ps or more, as in their own runs with buffer trees.
 Ready path of agt_strm
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The tightest path of the full build before placement is in ``agt_strm``, at
-+50 ps (``syn/run.sh agt_strm full``, commit 050e76d). It runs from the
+The tightest path of the full ``agt_strm`` before placement keeps +50 ps
+(``syn/run.sh agt_strm full``, commit 050e76d). It runs from the
 scratchpad's write ready ``wr_req_ready_i`` through the unpacker's gearbox to
 its output register. The load stream groups keep +213 to +262 ps, the packer
 +272 ps, the opening port ``open_ready_o`` +289 ps, the read ports +369 ps or
@@ -1280,99 +1292,78 @@ a shell in the small build's tag.
 Layout results
 ~~~~~~~~~~~~~~
 
-Cells is the synthesized count, Placed the count after timing repair and
+The runs below pass on the present constraints and RTL, each recorded in
+``syn/pnr_runs.tsv`` with the digest of its sources and the commit it was run
+from. Cells is the synthesized count, Placed the count after timing repair and
 clock tree synthesis without fill and tap cells, and Area their area in square
 microns. Slack is in picoseconds, Wall min the run's wall time in minutes and
-Peak GB the largest resident size of one flow step. Inputs gives how the input
-delays were counted after clock tree synthesis: from the ideal clock edge
-(edge), as the first runs did, or from a register's clock pin (reg), as the
-constraints now say. A run counted from the edge is stricter on hold and
-looser on input setup by about the insertion delay. Rows whose build is
-"both" stand for both builds. A run that did not pass goes in the next
-table.
+Peak GB the largest resident size of one flow step. Every run counts its input
+and output delays from a register's clock pin after clock tree synthesis. A
+record whose sources change goes stale, and ``make pnr`` runs it again.
 
-====================  =====  ======  ======  =====  ======  ========  =======  ========  =======  ===  ========  ========  =======
-Design                Build  Cells   Placed  Area   Inputs  WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Wall min  Peak GB
-====================  =====  ======  ======  =====  ======  ========  =======  ========  =======  ===  ========  ========  =======
-agt_bconv_prod        both   1,975   1,994   242    edge    +892      +47      +1490     +46      0    0         9.9       1.6
-agt_bconv_recip       both   1,089   1,222   154    edge    +1376     +8       +1722     +28      0    0         15.5      1.4
-agt_ksw_size          both   1,162   1,252   174    edge    +1531     +8       +1796     +28      0    0         7.1       1.3
-agt_ntt_bfly          both   27,631  28,659  3,847  edge    +359      +55      +1275     +24      0    0         86.7      8.3
-agt_strm_row_buf      full   1,457   1,627   239    edge    +1612     +5       +1816     +23      0    0         18.8      1.4
-agt_strm_share        full   1,568   1,722   182    edge    +371      +5       +985      +26      0    0         9.6       1.3
-agt_strm_share        small  807     886     92     edge    +713      +5       +1140     +24      0    0         6.2       1.2
-agt_perm_auto_addr    full   4,768   5,152   546    edge    +71       +207     +870      +150     0    0         22.4      1.5
-agt_perm_auto_addr    small  1,602   1,760   178    edge    +276      +199     +960      +146     0    0         6.0       1.2
-agt_cmd_open          full   1,250   1,695   139    edge    +716      +2       +1166     +24      0    0         14.3      1.3
-agt_cmd_open          small  335     619     51     edge    +1154     +13      +1353     +29      0    0         2.9       1.0
-agt_ntt_addr          full   10,608  10,876  1,078  edge    +77       +100     +857      +100     0    0         26.3      5.7
-agt_ntt_addr          small  1,630   1,786   180    edge    +339      +100     +1006     +100     0    0         3.9       1.2
-agt_twid_seed         full   13,711  15,096  1,942  edge    +389      +14      +998      +11      0    0         81.2      5.0
-agt_strm_swb          full   561     1,110   120    edge    +1624     +5       +1828     +28      0    0         7.2       1.0
-agt_strm_swb          small  654     1,008   125    reg     +1578     +47      +1820     +36      0    0         12.4      1.2
-agt_strm_store        full   963     1,557   165    edge    +1312     +6       +1414     +23      0    0         16.0      1.2
-agt_strm_store        small  683     1,224   132    edge    +1352     +7       +1431     +28      0    0         10.2      2.0
-agt_strm_ctrl         full   2,101   3,164   316    edge    +1050     +12      +1294     +18      0    0         33.2      3.0
-agt_strm_ctrl         small  995     1,703   170    edge    +1076     +23      +1318     +21      0    0         21.8      2.9
-agt_strm_rstream      small  3,932   4,470   524    reg     +790      +45      +1265     +37      0    0         57.8      3.3
-agt_cmd_alloc         full   2,008   2,245   260    edge    +359      +2       +988      +27      0    0         28.2      3.5
-agt_cmd_alloc         small  1,063   1,198   135    edge    +543      +21      +1063     +32      0    0         4.8       1.3
-agt_cmd_end           full   2,444   3,581   373    edge    +763      +4       +1146     +29      0    0         12.8      1.3
-agt_cmd_end           small  987     1,763   208    edge    +830      +9       +1209     +30      0    0         6.2       2.3
-agt_cmd_const         full   329     414     47     edge    +1194     +9       +1360     +32      0    0         5.9       1.1
-agt_cmd_const         small  165     221     28     edge    +1269     +10      +1394     +32      0    0         5.5       1.0
-agt_cmd_plan          full   5,722   6,212   725    edge    +844      +14      +1198     +25      0    0         25.2      3.7
-agt_cmd_plan          small  5,656   6,144   718    edge    +831      +14      +1200     +23      0    0         25.2      3.8
-agt_perm_auto_intake  full   2,295   3,019   363    edge    +1139     +8       +1335     +15      0    0         29.5      2.8
-agt_perm_auto_intake  small  1,828   2,393   299    edge    +1224     +14      +1376     +18      0    0         7.2       2.6
-agt_bconv_intake      full   2,971   3,832   481    edge    +1168     +41      +1347     +33      0    0         15.8      2.6
-agt_bconv_intake      small  1,532   2,522   327    edge    +1214     +11      +1376     +16      0    0         11.4      2.7
-====================  =====  ======  ======  =====  ======  ========  =======  ========  =======  ===  ========  ========  =======
-
-Every run in the table has no open or DRC violation and meets setup and hold
-at both corners. The worst setup path of ``agt_perm_auto_addr``, +71 ps at
-WC, runs from the ``kind_i`` port through the address generator to
-``addr_o``, a path that the constraints give 1.5 ns of the cycle. The
-tightest hold checks, 2 to 14 ps, start at input ports with the 50 ps minimum
-delay or are removal checks of the reset, which the repair after clock tree
-synthesis holds just above zero. In ``agt_ntt_bfly`` the detailed router
-needed seven passes (4,082 violations after the first, three quarters of them
-on M2 where the cell pins are reached), so the utilization and density stay at
-40% and 0.60.
-
-The runs below are recorded in ``syn/pnr_runs.tsv`` with the digest of their
-sources. The rows of ``agt_bconv_red_est`` and ``agt_bconv_red_back`` on
-eeb1f43 ran in a working copy and are not in the record file. A record whose sources
-changed since its commit is stale, and ``make pnr`` runs it again. Every run
-counts its input delays from a register's clock pin.
-
-========================  =====  ======  ======  =====  ========  =======  ========  =======  ===  ========  ========  =======  ========
+========================  =====  ======  ======  =====  ========  =======  ========  =======  ===  ========  ========  =======  =======
 Design                    Build  Cells   Placed  Area   WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Wall min  Peak GB  Commit
-========================  =====  ======  ======  =====  ========  =======  ========  =======  ===  ========  ========  =======  ========
-agt_cmd_const             full   329     411     46     +1127     +32      +1331     +42      0    0         3.8       1.1      8dd9272
-agt_cmd_seq_const         full   5,370   7,063   1,053  +461      +49      +1025     +47      0    0         30.1      2.8      98197ee
-agt_cmd_seq_const         small  5,347   7,021   1,049  +517      +33      +1052     +37      0    0         25.7      2.8      98197ee
-agt_cmd_seq_fault         full   1,090   1,576   155    +1235     +69      +1641     +48      0    0         7.2       1.3      98197ee
-agt_cmd_seq_fault         small  1,090   1,577   155    +1249     +57      +1652     +48      0    0         10.2      1.3      98197ee
-agt_ksw_setup             full   9,781   10,248  1,309  +1180     +44      +1650     +37      0    0         22.8      3.7      98197ee
-agt_ksw_setup             small  9,781   10,252  1,310  +1171     +42      +1641     +35      0    0         48.0      3.9      98197ee
-agt_strm_dfetch           small  12,272  12,950  1,752  +887      +54      +1471     +37      0    0         56.3      4.4      98197ee
-agt_ram_1r1w (alu_row)    small  10,281  10,603  1,585  +1205     +65      +1601     +49      0    0         29.8      4.8      90ad8b2
-agt_ram_1r1w (bconv_row)  small  14,918  15,722  2,305  +1138     +68      +1608     +40      0    0         39.4      6.3      90ad8b2
-agt_bconv_mac_lane        both   10,066  10,017  1,273  +689      +62      +1388     +30      0    0         18.0      3.6      865acea
-agt_bconv_recip           full   1,089   1,182   151    +1267     +31      +1673     +38      0    0         6.0       1.3      865acea
-agt_ksw_size              full   1,162   1,202   171    +1453     +47      +1758     +38      0    0         4.0       1.3      865acea
-agt_ntt_bfly              full   27,631  27,059  3,731  +341      +39      +1240     +23      0    0         45.4      8.2      865acea
-agt_strm_row_buf          full   1,457   1,541   233    +1502     +36      +1767     +40      0    0         6.4       1.6      865acea
-agt_bconv_intake          small  1,532   2,060   293    +611      +37      +816      +39      0    0         14.2      2.6      48f294f
-agt_bconv_red_est         both   19,338  17,759  2,244  +682      +67      +1355     +32      0    0         27.8      5.3      eeb1f43
-agt_bconv_red_back        both   7,384   5,681   704    +748      +77      +1417     +51      0    0         11.6      2.3      eeb1f43
-========================  =====  ======  ======  =====  ========  =======  ========  =======  ===  ========  ========  =======  ========
+========================  =====  ======  ======  =====  ========  =======  ========  =======  ===  ========  ========  =======  =======
+agt_bconv_intake          full   2,971   3,642   466    +687      +47      +857      +41      0    0         28.5      2.9      2005cfe
+agt_bconv_intake          small  1,532   2,060   293    +733      +37      +887      +39      0    0         34.9      2.6      2005cfe
+agt_bconv_mac_lane        full   10,066  10,017  1,273  +689      +62      +1388     +30      0    0         46.2      3.6      2005cfe
+agt_bconv_prod            small  1,975   1,994   242    +819      +118     +1451     +83      0    0         51.8      1.6      2005cfe
+agt_bconv_recip           full   1,089   1,182   151    +1267     +31      +1672     +38      0    0         5.0       1.3      2c704c2
+agt_bconv_red_back        full   7,384   5,681   704    +748      +77      +1417     +51      0    0         10.2      2.3      2c704c2
+agt_bconv_red_est         full   19,338  17,759  2,244  +682      +67      +1355     +32      0    0         30.0      5.3      2c704c2
+agt_cmd_alloc             full   2,008   2,318   266    +17       +41      +221      +37      0    0         21.0      3.4      2005cfe
+agt_cmd_alloc             small  1,063   1,206   135    +32       +57      +234      +37      0    0         9.1       1.3      2c704c2
+agt_cmd_const             full   329     410     46     +177      +34      +244      +43      0    0         6.1       1.1      2c704c2
+agt_cmd_const             small  165     218     28     +179      +37      +243      +41      0    0         2.4       1.0      2c704c2
+agt_cmd_end               full   2,444   3,282   350    +37       +26      +71       +35      0    0         62.2      3.1      2005cfe
+agt_cmd_end               small  987     1,518   190    +44       +24      +75       +36      0    0         12.9      1.3      2005cfe
+agt_cmd_open              full   1,250   1,732   144    +24       +44      +129      +40      0    0         6.0       1.0      2005cfe
+agt_cmd_open              small  335     618     50     +88       +37      +151      +41      0    0         6.2       1.1      2c704c2
+agt_cmd_plan              full   5,660   5,976   706    +1191     +66      +1366     +49      0    0         32.9      2.4      2005cfe
+agt_cmd_plan              small  5,648   5,946   705    +1144     +70      +1360     +49      0    0         41.9      2.3      2005cfe
+agt_cmd_seq_const         small  9,186   11,841  1,741  +33       +56      +225      +47      0    0         31.3      4.8      2c704c2
+agt_cmd_seq_fault         full   1,090   1,576   155    +1235     +69      +1641     +48      0    0         6.8       1.2      2005cfe
+agt_cmd_seq_fault         small  1,090   1,577   155    +1249     +56      +1652     +48      0    0         6.5       1.0      2005cfe
+agt_cmd_seq_slots         full   7,479   9,305   999    +26       +38      +159      +39      0    0         24.6      7.0      d62dd03
+agt_cmd_seq_slots         small  7,479   9,298   999    +15       +45      +164      +43      0    0         23.2      6.6      d62dd03
+agt_ksw_setup             full   9,781   10,248  1,308  +1180     +44      +1650     +36      0    0         54.6      3.6      2005cfe
+agt_ksw_setup             small  9,781   10,252  1,310  +1171     +42      +1640     +35      0    0         62.8      3.8      2005cfe
+agt_ksw_size              full   1,162   1,202   171    +1453     +47      +1758     +38      0    0         6.6       1.2      2005cfe
+agt_ntt_addr              full   10,608  11,530  1,141  +37       +100     +639      +100     0    0         19.2      3.2      2c704c2
+agt_ntt_addr              small  1,630   1,818   183    +50       +100     +560      +100     0    0         5.8       1.0      2005cfe
+agt_ntt_bfly              full   27,631  27,059  3,730  +341      +39      +1240     +22      0    0         60.5      8.1      2c704c2
+agt_perm_auto_addr        full   4,768   5,139   545    +334      +205     +1130     +149     0    0         8.8       1.5      2005cfe
+agt_perm_auto_addr        small  1,602   1,761   178    +546      +200     +1220     +147     0    0         4.6       1.2      2005cfe
+agt_perm_auto_intake      full   2,295   2,834   350    +116      +61      +186      +38      0    0         25.1      2.7      2005cfe
+agt_perm_auto_intake      small  1,828   2,196   285    +151      +46      +206      +40      0    0         20.2      2.5      2005cfe
+agt_perm_lanes            small  17,170  20,917  1,938  +761      +100     +1356     +100     0    0         51.0      6.0      2c704c2
+agt_ram_1r1w (alu_row)    small  10,281  10,603  1,585  +1205     +65      +1601     +49      0    0         23.0      4.8      2c704c2
+agt_ram_1r1w (bconv_row)  small  14,918  15,722  2,305  +1138     +68      +1608     +40      0    0         24.1      6.7      2c704c2
+agt_strm_ctrl             full   2,101   2,931   300    +59       +54      +297      +36      0    0         32.9      3.2      2005cfe
+agt_strm_ctrl             small  995     1,473   153    +146      +52      +303      +45      0    0         18.7      2.9      2005cfe
+agt_strm_dfetch           small  12,272  12,970  1,754  +58       +53      +254      +37      0    0         23.4      4.3      2c704c2
+agt_strm_row_buf          full   1,457   1,541   233    +1502     +36      +1767     +40      0    0         10.0      1.2      2005cfe
+agt_strm_rstream          small  3,817   4,357   512    +48       +39      +178      +37      0    0         16.2      1.9      2c704c2
+agt_strm_share            full   1,477   1,649   177    +124      +44      +275      +40      0    0         7.5       1.2      2005cfe
+agt_strm_share            small  550     649     73     +146      +60      +283      +43      0    0         4.4       1.0      2005cfe
+agt_strm_store            full   963     1,414   154    +10       +49      +113      +44      0    0         5.2       1.4      2c704c2
+agt_strm_store            small  683     1,024   118    +52       +56      +131      +46      0    0         5.5       1.4      2c704c2
+agt_strm_swb              full   561     940     108    +686      +50      +749      +36      0    0         7.1       1.2      2c704c2
+agt_strm_swb              small  654     1,007   125    +708      +48      +757      +36      0    0         6.3       1.8      2c704c2
+agt_twid_seed             full   17,945  18,774  2,253  +414      +32      +1162     +37      0    0         52.0      6.0      2c704c2
+========================  =====  ======  ======  =====  ========  =======  ========  =======  ===  ========  ========  =======  =======
 
-The ALU row buffer left 1,053 violations after the first pass of the
-detailed router, then 40, 8 and none, so the lower utilization and density of
-its form did not change the first pass. Whether the usual floorplan would
-also converge is not known.
+Every run in the table has no open net or DRC violation and meets setup and
+hold at both corners. The tightest setup figure, +9.8 ps at WC in the full
+``agt_strm_store``, and the other figures under 40 ps run between ports whose
+budget files give the neighbouring unit most of the cycle. The tightest hold
+checks, 22 to 40 ps, start at input ports with the 50 ps minimum delay or are
+removal checks of the reset. In ``agt_ntt_bfly`` the detailed router needs
+several passes (about 4,000 violations after the first, most on M2 where the
+cell pins are reached), so the utilization and density stay at 40% and 0.60.
+
+The runs below have not passed. Figures of runs on earlier RTL or constraints
+are given as a guide.
 
 ========================  =====  =======  ====================================================================
 Design                    Build  Cells    Where the run stopped
@@ -1402,26 +1393,30 @@ agt_bconv_red (shells)    small  28,264   killed by the kernel at 8.7 GB, 20% in
 agt_alu_fetch (shells)    small  23,687   stopped after 6 minutes on shells that the floorplan removed. With
                                           the present shells every shell cell stays through placement, and
                                           the run has not gone further
+agt_ksw_pass              both   11,878   killed by the kernel when the machine ran out of memory, on the
+                                          130 um die, with no result
+agt_perm_turn             small  25,960   macro placement on the earlier 120 um die (MPL-0065, the cells do
+                                          not fit beside the macros). The 140 um die has not been run
+agt_spad_rotate           small  25,088   stopped by the kernel for memory on the earlier 450 um die. The
+                                          130 um die has not been run
 ========================  =====  =======  ====================================================================
 
-``make pnr`` as a whole has not been run. On the present constraints and
-RTL, 25 runs pass, the lowest at +17.1 ps WC setup (full ``agt_cmd_alloc``)
-and +23.5 ps hold (small ``agt_cmd_end``), and the automorphism tag runs are
-over the cell limit. The tables above keep the earlier runs' figures as a
-guide to size and wall time. The 33 earlier passes are recorded with
-an unknown digest. These have never been laid out:
-``agt_spad_rotate``, ``agt_twid_seed``, ``agt_perm_lanes``,
-``agt_perm_turn``, ``agt_perm_auto_wr``, ``agt_strm_wstream``, ``agt_csr``
-and ``agt_csr_ctx`` (small), ``agt_strm_gearbox``, ``agt_perm_omega``,
-``agt_spad_bank``, ``agt_alu_store``, ``agt_strm_rstream``,
-``agt_strm_dfetch`` and ``agt_cmd_disp`` (full), ``agt_csr_ctx`` and
-``agt_csr`` (layout), ``agt_strm_load``, ``agt_cmd_seq_data``,
-``agt_cmd_seq_slots``, ``agt_ksw``, ``agt_ksw_pass``, ``agt_strm_pf``,
-``agt_strm_wr_port``, ``agt_strm_rd_port`` and ``agt_param`` (both builds),
-and the shell forms of ``agt_bconv_mac``, ``agt_ntt_ring``,
-``agt_alu_operands`` (small) and ``agt_alu_lanes`` (layout). Several planned
-submodules run at their module defaults rather than their instance
-parameters, which was checked and fixed for ``agt_twid_derive`` only.
+``make pnr`` as a whole has not been run. On the present constraints and RTL,
+47 of the 94 planned runs pass, both ``agt_perm_auto_tag`` runs stop over the
+cell limit, and these 45 have no current record: ``agt_alu_store``,
+``agt_bconv_wbuf``, ``agt_cmd_disp``, ``agt_cmd_seq_const``,
+``agt_perm_omega``, ``agt_spad_bank``, ``agt_strm_dfetch``,
+``agt_strm_gearbox`` and ``agt_strm_rstream`` (full); ``agt_alu_fetch``,
+``agt_alu_operands``, ``agt_bconv_mac``, ``agt_bconv_red``, ``agt_cmd_disp``,
+``agt_cmd_ring``, ``agt_csr``, ``agt_csr_ctx``, ``agt_ntt_ring``,
+``agt_perm_auto_wr``, ``agt_perm_turn``, ``agt_spad_rotate``,
+``agt_strm_wstream``, ``agt_twid_derive`` and ``agt_twid_seed`` (small);
+``agt_alu_lanes``, ``agt_csr`` and ``agt_csr_ctx`` (layout); and
+``agt_cmd_issue``, ``agt_cmd_seq_data``, ``agt_ksw``, ``agt_ksw_pass``,
+``agt_param``, ``agt_strm_load``, ``agt_strm_pf``, ``agt_strm_rd_port`` and
+``agt_strm_wr_port`` (both builds). Several planned submodules run at their
+module defaults rather than their instance parameters, which was checked and
+fixed for ``agt_twid_derive`` only.
 
 Dies of their own
 ~~~~~~~~~~~~~~~~~
@@ -1581,7 +1576,9 @@ Full build synthesized whole      no run                    too large for one ru
 Small build timed whole with      no figure                 OpenROAD's buffer repair of 2.5 million cells was stopped at
 buffer trees                                                9.9 GB. OpenSTA alone, without buffer trees, gives -3179.7 ps
                                                             on unbuffered fanout (section Small build whole)
-``make pnr``                      25 of 94 runs pass        69 runs without a current record (section Layout results),
+Full build timed before           -4.2 ps in ``agt_param``  ``acquire_valid_i``, taken at 1,700 ps, to a slot's epoch
+placement                                                   register (section Synthesis results)
+``make pnr``                      47 of 94 runs pass        45 runs without a current record (section Layout results),
                                                             and ``agt_perm_auto_tag``, ``agt_perm_omega`` and
                                                             ``agt_strm_gearbox`` have no layout form under the cell limit
 ``make netlist-check``            reset test and NTT job    the reduced netlist (1,701,546 cells) runs Icarus and

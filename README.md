@@ -140,10 +140,10 @@ none was recorded.
 | Mutants | 30 in CI, each killed or proved equivalent, at most two waived | 200 rows, 30 in CI. All killed except M22, M99, M102, M164 to M166 and M219 (proved equivalent), M13 and M28 (waived), and M141, M204 and M224, which survive | `make mutants-ci`, `make mutants` | per row in `dv/mutants/runs.tsv` |
 | Formal proofs | pass | every proof passes, unbounded (Formal proofs document) | `make formal` | a8689d8 |
 | CI time, `.ci/run` on a clean clone with an empty HOME | about 30 minutes on 8 cores, well inside 120 on 2 | 40 minutes on 8 cores beside a three-job mutant run (641 passed, 2 expected failures, 126 designs through `make comb-ports`, 30 mutants killed), not measured on 2 cores (50 minutes on the older commit dc2fa40) | `.ci/run` (`make ci`) | a8689d8 |
-| Full build synthesis, sum of the unit runs, slow corner, 2.5 ns | no negative slack | 16,014,883 cells, 5.39 mm², lowest slack +50 ps (agt_strm, 050e76d), before placement | `make synth` | earlier RTL except agt_strm |
+| Full build synthesis, sum of the unit runs, slow corner, 2.5 ns | no negative slack | 16,001,494 cells, 5.41 mm², lowest slack -4.2 ps (agt_param), then +23 ps (agt_spad), before placement with the port budgets (missed) | `make synth` (`syn/run.sh` per unit) | 2c704c2 except agt_strm (050e76d) |
 | Small-build top level synthesized whole | no negative slack | 4,778,624 cells and 1.43 mm², not timed to sign-off (missed) | `syn/run.sh agt_top small` | earlier RTL |
 | Butterfly and twiddle lanes after clock tree synthesis | no negative slack | +316 ps and +612 ps | `make synth-unit` | earlier RTL |
-| Layout at 400 MHz, WC and BC | routed, no DRC, no negative slack | On the present constraints and RTL, 25 of the 94 runs pass (lowest WC setup +17.1 ps in the full agt_cmd_alloc, lowest hold +23.5 ps), and 69 have no current record (missed) | `make pnr` | per run in `syn/pnr_runs.tsv` |
+| Layout at 400 MHz, WC and BC | routed, no DRC, no negative slack | On the present constraints and RTL, 47 of the 94 runs pass (lowest WC setup +9.8 ps in the full agt_strm_store, lowest hold +22.5 ps), both agt_perm_auto_tag runs are over the cell limit, and 45 have no current record (missed) | `make pnr` | per run in `syn/pnr_runs.tsv` |
 | Netlist of the reduced build, NTT job and reset from X | pass | the reduced RTL passes both; the netlist (1,701,546 cells) runs Icarus and Verilator out of a 9 GB cap while compiling (missed after two attempts) | `make netlist-check` | ea5d442 |
 
 The Transform datapath, Key switching, Memory streaming, Tenants under load,
@@ -164,11 +164,11 @@ Verification plan and Synthesis and timing documents give these runs in full.
 - ADD and MUL jobs of 8 limbs reach 82.4% of the read bound; the loss of scratchpad reads to the packer and unpacker is suspected, not confirmed.
 - Two pass read streams in step reach 78.1% of the small build's port, because their caps of 7 blocks cover only about 224 cycles of data.
 - The prefetch miss queues hold two misses and drop the rest (1,580 on the small key switch), because 16 entries gained only 0.1%.
-- `make pnr` fails, because 69 of the 94 runs have no current record on the present constraints and RTL; each takes up to an hour.
+- `make pnr` fails, because 45 of the 94 runs have no current record on the present constraints and RTL, and both agt_ksw_pass runs were killed for memory; each takes up to an hour.
 - Full `agt_bconv_wbuf` (congestion on 360 um) and both `agt_cmd_issue` runs (router memory on 110 um) have not routed after two attempts; `agt_cmd_issue` now has 9,882 ports on a 160 um die, and the small `agt_cmd_ring` a 110 um die on which global routing leaves no overflow, neither yet routed in detail.
 - `agt_perm_auto_tag` (378,938 and 92,277 cells), `agt_perm_omega` (334,962) and `agt_strm_gearbox` (76,485) are over the cell limit in both builds with no layout form, because the tag's 64 to 256 lanes are generate loops with no module to lay out alone and every configuration has at least 64.
-- Several planned runs use module defaults rather than instance parameters, and the runs with dies of their own (Synthesis and timing, section Dies of their own) were checked through pin placement only.
-- A lane array's layout form uses register shells for its lanes, which do not show the lane's area or the wires across it.
+- Several planned runs use module defaults rather than instance parameters, the dies of their own (Synthesis and timing, section Dies of their own) were checked through pin placement only, and a lane array's layout form uses register shells, which do not show the lane's area or the wires across it.
+- The full agt_param misses the slow corner by 4.2 ps before placement, from `acquire_valid_i`, which its budget takes at 1,700 ps, to a slot's epoch register; the small build keeps +60.5 ps on the same path.
 - The port budgets of units and submodules were timed before placement only; agt_perm_auto_wr keeps about 16 ps, so its layout may miss.
 - The small-build top level is not timed to sign-off, because OpenROAD's repair was stopped at 9.9 GB and OpenSTA without buffer trees says nothing of the logic.
 - `make netlist-check` fails on the netlist, because the reduced netlist (1,701,546 cells) runs Icarus and Verilator out of a 9 GB cap while compiling; its RTL passes both tests.
@@ -181,8 +181,9 @@ Verification plan and Synthesis and timing documents give these runs in full.
 - The model commits a slot at the status write's data, a few cycles after the specified job end, dispatches a job at its doorbell and ends it when its status B is queued, and does not predict ECC, BOUNDS or workspace WRITE faults or the destination of a job faulted by READ or WRITE, so those tests set the cause themselves, leave that memory out of the comparison and kill only jobs that have begun reading.
 - agt_strm_wr_port issues a second write of a block while the first waits for its B (a STORE into a descriptor's line and the job's status write, in read_waits_for_two_writes); the read port waits for both, but the two have different AWIDs and the memory may apply them in either order.
 - test_ksw_unit checks control order, not data, and the overlap kill and key-error tests trigger on key reads only.
+- The AXI order monitor of the top-level tests catches a withdrawn ARVALID only when the address changes; a valid held until ARREADY is checked in ksw_kill_ar_stall alone.
 - While one context's status write waits for its B, no other context's status write is issued, so one slow B delays HEAD and BUSY of every context (seen in a probe, allowed by the Interface).
-- Four Interface rules have no test at the ports (HEAD passing 2^16, counter wraps and saturation, CAPACITY, and an ECC read with no job in flight), for the reasons the Verification plan gives. ECC_CORRECTED and ECC_UNCORRECTABLE count a scratchpad read with two bad words as one word, where the Interface counts words, so ecc_corrected_pair and ecc_uncorrectable_pair are expected failures.
+- Four Interface rules have no test at the ports (HEAD passing 2^16, counter wraps and saturation, CAPACITY, and an ECC read with no job in flight), for the reasons the Verification plan gives.
 - The other context's loss in the mid-job KEYSWITCH fault tests swings from -50% to 26%, because such a window holds one to three of its jobs.
 - No top-level test uses a key above 455 limbs, and in the held-write tests the closest read of a block comes about 1,450 cycles after its write's B, so no top-level read is held at the port for a B.
 - agt_strm departs from the model-checked lookup pipeline in five ways, the AR queue and the hold in an AW's cycle among them, that were not model-checked again (the read port's k-induction proof covers both).
