@@ -79,7 +79,11 @@ module agt_param
   logic                                       const_rsp_valid_q;
 
   // Commit selection
+  logic        [ SLOTS-1:0]                   acquire_hit;
   logic        [ SLOTS-1:0]                   commit_ready;
+  logic        [ SLOTS-1:0]                   commit_grant;
+  logic                                       commit_granted;
+  logic                                       commit_cancel;
   logic        [ SLOTS-1:0]                   commit_fire;
   agt_slot_t                                  commit_idx;
   logic                                       commit_any;
@@ -314,21 +318,28 @@ module agt_param
 
   // Commit, one slot per cycle
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_commit_ready
-    assign commit_ready[slot] = pending_q[slot] && (refcount_q[slot] == '0)
-        && !(acquire_valid_i && acquire_slot_i == agt_slot_t'(slot));
+    assign acquire_hit[slot]  = acquire_valid_i && (acquire_slot_i == agt_slot_t'(slot));
+    assign commit_ready[slot] = pending_q[slot] && (refcount_q[slot] == '0);
   end
 
+  // The arbiter sees registered state only, because the acquire arrives late
+  // in the cycle. A grant to the slot being acquired is cancelled and the
+  // pointer stays, so that slot keeps its turn.
   agt_rr_arb #(
       .N(SLOTS)
   ) u_commit_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .req_i    (commit_ready),
-      .advance_i(1'b1),
-      .gnt_o    (commit_fire),
+      .advance_i(!commit_cancel),
+      .gnt_o    (commit_grant),
       .gnt_idx_o(commit_idx),
-      .valid_o  (commit_any)
+      .valid_o  (commit_granted)
   );
+
+  assign commit_cancel = commit_granted && acquire_valid_i && (acquire_slot_i == commit_idx);
+  assign commit_fire = commit_grant & ~acquire_hit;
+  assign commit_any = commit_granted && !commit_cancel;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -350,7 +361,7 @@ module agt_param
     agt_epoch_t epoch;
     refcount_t refcount;
 
-    assign acquire = acquire_valid_i && (acquire_slot_i == agt_slot_t'(slot));
+    assign acquire = acquire_hit[slot];
     assign release_ref = release_valid_i && (release_slot_i == agt_slot_t'(slot));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -437,6 +448,12 @@ module agt_param
   else $error("agt_param commit with references held");
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(commit_fire))
   else $error("agt_param two commits in one cycle");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   acquire_valid_i |-> !commit_fire[acquire_slot_i])
+  else $error("agt_param slot committed in the cycle it was acquired");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit_any == (commit_fire != '0) && commit_any == commit_fire[commit_idx])
+  else $error("agt_param commit outputs disagree");
 
   cover property (@(posedge clk_i) disable iff (!rst_ni)
                   acquire_valid_i && release_valid_i && acquire_slot_i == release_slot_i);
@@ -460,6 +477,7 @@ module agt_param
   assert property (@(posedge clk_i) !rst_ni || !acquire_valid_i || !pending_q[acquire_slot_i]);
   assert property (@(posedge clk_i) !rst_ni || !commit_any
                    || (refcount_q[commit_idx] == '0 && pending_q[commit_idx]));
+  assert property (@(posedge clk_i) !rst_ni || !acquire_valid_i || !commit_fire[acquire_slot_i]);
   // A count of one job slot fills its one bit, so there is no range to check
   if ((1 << REF_W) > JOBS + 1) begin : g_refcount_range
     for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
