@@ -567,6 +567,12 @@ bound of the Interface specification (section Parameter slots), because
 agt_twid holds no per-slot state. A commit raises the global interrupt, and
 contexts bound to other slots do not notice it.
 
+Drained slots take turns in a round-robin arbiter, one commit per cycle. The
+arbiter sees only registered state, because agt_cmd's acquire arrives late in
+the cycle. If a grant goes to the slot that is acquired in the same cycle, the
+grant is dropped and the slot keeps its turn. agt_cmd never acquires a pending
+slot, so in normal operation no grant is dropped and no commit is delayed.
+
 A write to the shadow copy of a pending slot is refused with PSLVERR and has
 no effect, and the slot's COMMIT register shows the pending bit. Otherwise a
 job dispatched after the swap could see a set mixed from two writes. After

@@ -19,8 +19,8 @@ property as concurrent SVA, with ``|->`` and ``|=>`` where they read
 naturally, and the benches in ``dv/formal/sim`` run those forms in Verilator
 under random stimulus. The units' own concurrent assertions sit behind
 ``SYNTHESIS``, so only that simulation checks them. The exception is
-agt_param, whose one-expression reference-count assertions are read with
-``FORMAL`` and proved together with the wrapper's properties.
+agt_param, whose one-expression assertions on reference counts and commits
+are read with ``FORMAL`` and proved together with the wrapper's properties.
 
 Running
 -------

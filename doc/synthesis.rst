@@ -293,7 +293,8 @@ them then. ``agt_cmd``'s ``job_abort_o`` comes from a register at 290 ps, and
 
 Every design with a budget file was synthesized and timed on the small build
 with its final budgets, at the slow corner before placement, and so were the
-full build's ``agt_spad``, ``agt_perm`` and ``agt_alu_fetch``. The Run column is the run's worst slack in
+full build's ``agt_spad``, ``agt_perm``, ``agt_alu_fetch`` and ``agt_param``. Both ``agt_param`` rows are
+of commit 8d6437f. The Run column is the run's worst slack in
 picoseconds, and the last column is the tightest path that starts or ends at
 a budgeted port. The return step of the
 NTT chain grew from 200 to 250 ps and the request payload moved from 1,800 to
@@ -312,7 +313,7 @@ agt_alu               +97.8   ``u_fetch/head_q[0]`` to ``pull_o[6]``          +9
 agt_perm_auto         +60.2   ``wr_req_ready_i`` to ``s_used_q[5]``           +60.2
 agt_strm              +116.1  ``wr_req_ready_i`` to the unpack gearbox        +116.1
 agt_cmd               +100.5  ``u_seq/state_q`` to ``job_abort_o[0]``         +100.5
-agt_param             +60.5   ``acquire_valid_i`` to ``g_slot[13].epoch[4]``  +60.5
+agt_param             +79.5   ``acquire_valid_i`` to ``g_slot[1].epoch[10]``  +79.5
 agt_csr               +458.5  ``u_ctx/clear_ctx_o[0]`` to ``kill_ctx_o[0]``   +458.5
 agt_ntt_ring          +244.0  ``slot_free_i`` to ``credit_q[4]``              +244.0
 agt_bconv_intake      +750.5  ``task_valid_i[1]`` to ``task_ready_o[1]``      +750.5
@@ -320,6 +321,7 @@ agt_alu_fetch         +98.7   ``head_q[0]`` to ``pull_o[6]``                  +9
 agt_spad (full)       +23.0   ``rd_req_i[838]`` to ``rd1_ok_q``               +23.0
 agt_perm (full)       +37.9   ``wr_req_ready_i`` to ``slot_free_o``           +37.9
 agt_alu_fetch (full)  +75.9   ``head_q[0]`` to ``pull_o[3]``                  +75.9
+agt_param (full)      +145.7  ``acquire_valid_i`` to ``g_slot[1].epoch[9]``   +145.7
 ====================  ======  ==============================================  ======
 
 Submodules of agt_csr, agt_ntt, agt_twid, agt_perm, agt_perm_auto and agt_spad
@@ -833,7 +835,8 @@ Slack is at the slow corner in picoseconds before placement, area is the
 Liberty cell area in square microns with the macros included, and the cells
 include the macros but not the black boxes. Every run was read with
 ``syn/report.py``. Every whole unit but the full ``agt_strm`` was
-synthesized and timed on the RTL of commit 2c704c2, in both builds except for
+synthesized and timed on the RTL of commit 2c704c2 (``agt_param`` on that of
+commit 8d6437f), in both builds except for
 ``agt_perm_auto`` (full only), each with its budget file (section Combinational handshakes),
 and so were ``agt_top``'s own logic, ``agt_ntt_ring`` and ``agt_alu_fetch``.
 The runs went one at a time through ``syn/run.sh`` on two cores under a 6 GB
@@ -849,8 +852,8 @@ agt_top (full)             own logic, units boxed                         16    
 agt_top (small)            own logic, units boxed                         16         1        none (in the units)        +1941  ``u_csr`` shell to ``apb_rsp_o[0]``
 agt_csr (full)             whole                                          60,194     8,527    none                       +458   ``u_ctx/clear_ctx_o[0]`` to ``kill_ctx_o[0]``
 agt_csr (small)            whole                                          18,397     2,671    none                       +458   ``u_ctx/doorbell_o[16]`` to ``kill_ctx_o[0]``
-agt_param (full)           whole                                          30,250     36,872   120 x 128x64               -4     ``acquire_valid_i`` to ``g_slot[12].epoch[4]``
-agt_param (small)          whole                                          24,891     19,954   60 x 128x64                +60    ``acquire_valid_i`` to ``g_slot[13].epoch[4]``
+agt_param (full)           whole                                          30,543     36,888   120 x 128x64               +146   ``acquire_valid_i`` to ``g_slot[1].epoch[9]``
+agt_param (small)          whole                                          27,094     19,884   60 x 128x64                +80    ``acquire_valid_i`` to ``g_slot[1].epoch[10]``
 agt_cmd (full)             whole                                          457,049    61,257   7 x 128x64                 +41    ``g_seq[0].u_seq/u_pass/open_valid_o`` to ``open_o[88]``
 agt_cmd (small)            whole                                          213,535    29,156   10 x 32x46                 +100   ``g_seq[0].u_seq/state_q[0]`` to ``job_abort_o[0]``
 agt_strm (full)            whole                                          1,002,064  193,240  128 x 128x64, 415 x 32x46  +50    ``wr_req_ready_i`` to ``u_unpack/u_gearbox/out_o[3835]``
@@ -888,10 +891,13 @@ agt_bconv_wbuf (full)      submodule                                      2,081 
 agt_bconv_recip (full)     submodule                                      1,089      141      none                       +1394  ``modulus_i[3]`` to ``rem_q[19]``
 =========================  =============================================  =========  =======  =========================  =====  ========================================================
 
-The full ``agt_param`` misses the clock by 4 ps. Its path starts at
+The worst path of ``agt_param`` in both builds starts at
 ``acquire_valid_i``, which the budget file takes at 1,700 ps, and ends at a
-slot's epoch register after 764 ps of logic. The same path keeps +60 ps in the
-small build.
+slot's epoch register after 614 ps of logic (full) and 680 ps (small). The
+commit arbiter decides from registered state, so the acquire only cancels a
+grant. ASAP7 has no flip-flop with an enable, and the area script merges the
+enable multiplexer into the epoch incrementer, which is why the path still
+ends in a carry chain.
 
 ``agt_top`` has no budget file, so its ports keep 500 ps. The full
 ``agt_strm`` row is of commit 050e76d and was also timed with its budget file.
@@ -938,7 +944,7 @@ Unit            Runs counted                                     Cells       Are
 ==============  ===============================================  ==========  =========  ============================  =====
 agt_top         own logic, units boxed                           16          1          none                          +1941
 agt_csr         whole                                            60,194      8,527      none                          +458
-agt_param       whole                                            30,250      36,872     120 x 128x64                  -4
+agt_param       whole                                            30,543      36,888     120 x 128x64                  +146
 agt_cmd         whole                                            457,049     61,257     7 x 128x64                    +41
 agt_strm        whole                                            1,002,064   193,240    128 x 128x64, 415 x 32x46     +50
 agt_spad        whole with banks boxed, 64 banks                 1,686,738   3,192,612  10,944 x 128x64               +23
@@ -948,19 +954,18 @@ agt_perm        whole                                            421,584     109
 agt_alu         whole, row buffers in RAM, 64 Barrett lanes      1,843,986   300,367    832 x 32x46                   +84
 agt_perm_auto   whole                                            989,978     163,400    627 x 32x46                   +50
 agt_bconv       whole, MAC array, reduction, 1,792 products      4,873,004   705,179    1,279 x 32x46                 +259
-Total                                                            16,001,494  5,409,361  11,199 x 128x64,
+Total                                                            16,001,787  5,409,377  11,199 x 128x64,
                                                                                         4,389 x 32x46
 ==============  ===============================================  ==========  =========  ============================  =====
 
 Most of the area, 3.19 of the 5.41 mm², is the scratchpad's 64 banks with
 their 10,944 register-file macros. The 228 Barrett lanes are a third of the
-cells. Before placement every unit but ``agt_param`` has positive slack, and
-``agt_param`` misses by 4 ps on its acquire path (section Synthesis results).
-The tightest of the others are ``agt_spad`` at +23 ps, from a read request to
+cells. Before placement every unit has positive slack. The tightest are
+``agt_spad`` at +23 ps, from a read request to
 its partition check, ``agt_perm`` at +38 ps, from the scratchpad's write
 grant to ``slot_free_o``, and ``agt_cmd`` at +41 ps, from a pass opening's
-valid to ``open_o``. The ``agt_strm`` row is of the earlier run named in that
-section.
+valid to ``open_o``. The ``agt_strm`` and ``agt_param`` rows are of the
+other commits named in that section.
 
 Small build whole
 ~~~~~~~~~~~~~~~~~
@@ -1576,8 +1581,6 @@ Full build synthesized whole      no run                    too large for one ru
 Small build timed whole with      no figure                 OpenROAD's buffer repair of 2.5 million cells was stopped at
 buffer trees                                                9.9 GB. OpenSTA alone, without buffer trees, gives -3179.7 ps
                                                             on unbuffered fanout (section Small build whole)
-Full build timed before           -4.2 ps in ``agt_param``  ``acquire_valid_i``, taken at 1,700 ps, to a slot's epoch
-placement                                                   register (section Synthesis results)
 ``make pnr``                      47 of 94 runs pass        45 runs without a current record (section Layout results),
                                                             and ``agt_perm_auto_tag``, ``agt_perm_omega`` and
                                                             ``agt_strm_gearbox`` have no layout form under the cell limit
