@@ -1450,7 +1450,7 @@ agt_alu_store           full   12,480  16,977  875       1,224   340
 agt_alu_fetch (shells)  small  4,433   23,687  395       435     130
 agt_ntt_ring (shells)   small  7,224   35,388  597       708     200
 agt_perm_lanes          small  4,611   17,170  265       452     120
-agt_perm_turn           small  4,628   25,960  523       454     140
+agt_perm_turn           small  4,628   25,960  523       454     180
 agt_spad_rotate         small  4,612   25,088  340       452     130
 ======================  =====  ======  ======  ========  ======  =====
 
@@ -1458,8 +1458,10 @@ The small ``agt_cmd_ring`` fits the floorplan at 40% but takes about four
 fifths of its pin positions, and global routing stopped on congestion there,
 so it gets a die with room around its pins and its descriptor RAM. The
 small ``agt_perm_turn`` fits as well, with 87% of the positions taken and
-6,631 um2 of cells and register files, and its die keeps the core below 40%
-with a fifth of the positions free. Where a row is "both", the figures are
+6,631 um2 of cells and register files. Its 52 register files placed halo to
+halo on a 140 um die left an M2 channel that the power grid could not repair,
+so it takes a 4 um halo like the full ``agt_bconv_wbuf`` and a 180 um die to
+hold the register files with it. Where a row is "both", the figures are
 the full build's, and the full ``agt_cmd_issue`` has 9,882 ports. Every other planned run
 fits the floorplan at 40%, the closest being ``agt_cmd_seq_slots`` (1,746
 ports for 1,985 positions) and the full ``agt_strm_dfetch`` (2,754 for

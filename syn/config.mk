@@ -137,6 +137,14 @@ ifeq ($(DESIGN)-$(BUILD),agt_bconv_wbuf-full)
 export MACRO_PLACE_HALO = 4 4
 export MACRO_BLOCKAGE_HALO = 2
 endif
+# The small agt_perm_turn's 52 RAM macros, placed halo to halo on the 140 um
+# die, left an M2 channel between two of them that the power grid could not
+# repair (PDN-0179). It gets the wider halo of agt_bconv_wbuf, and 180 um to
+# hold the macros with it.
+ifeq ($(DESIGN)-$(BUILD),agt_perm_turn-small)
+export MACRO_PLACE_HALO = 4 4
+export MACRO_BLOCKAGE_HALO = 2
+endif
 # agt_cmd_issue has 9,847 ports in the small build and 9,882 in the full
 # one. On a 180 um square with its pins on M4 and M5 the detailed router of
 # the small build passed 8.4 GB within its first pass and was killed, so its
@@ -160,14 +168,14 @@ CORE_AREA.agt_cmd_disp-small = 5 5 95 95
 # The small build's agt_perm_lanes has 4,611 ports, which need 452 um of
 # edge against 265 um at 40% utilization, so it gets a 120 um square. The
 # small build's agt_perm_turn (4,628 ports for 25,960 cells and 6,631 um2)
-# would take 87% of the pin places at 40%, and a 140 um square keeps its
-# core below 40% with a fifth of the places free. The small build's
+# would take 87% of the pin places at 40%, so it gets a die of its own
+# (below). The small build's
 # agt_spad_rotate (16 words) has 4,612 ports for 25,088 cells, which need
 # 452 um against 340 um, and gets 130 um.
 DIE_AREA.agt_perm_lanes-small = 0 0 120 120
 CORE_AREA.agt_perm_lanes-small = 5 5 115 115
-DIE_AREA.agt_perm_turn-small = 0 0 140 140
-CORE_AREA.agt_perm_turn-small = 5 5 135 135
+DIE_AREA.agt_perm_turn-small = 0 0 180 180
+CORE_AREA.agt_perm_turn-small = 5 5 175 175
 DIE_AREA.agt_spad_rotate-small = 0 0 130 130
 CORE_AREA.agt_spad_rotate-small = 5 5 125 125
 # The ALU row buffer left 1,058 violations after the first pass of the
