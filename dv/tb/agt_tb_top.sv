@@ -116,6 +116,8 @@ module agt_tb_top
     input logic tb_ecc_single_i,
     input logic [7:0] tb_ecc_bit_i,
     input logic tb_ecc_both_i,
+    input logic tb_ecc_split_i,
+    input logic [7:0] tb_ecc_read_span_i,
     output logic [31:0] tb_idle_reads_o
 );
 
@@ -184,7 +186,7 @@ module agt_tb_top
   logic unused_hook_inputs;
   assign unused_hook_inputs = ^{tb_ecc_arm_i, tb_bounds_arm_i, tb_fault_ctx_i, tb_ecc_read_arm_i,
                                 tb_ecc_read_client_i, tb_ecc_read_at_i, tb_ecc_single_i,
-                                tb_ecc_bit_i, tb_ecc_both_i};
+                                tb_ecc_bit_i, tb_ecc_both_i, tb_ecc_split_i, tb_ecc_read_span_i};
 `else
   // Fault injection, active only with the plusarg agt_fault_hooks
   //
@@ -199,7 +201,9 @@ module agt_tb_top
   localparam logic [CODE_W-1:0] EccFlip = CODE_W'(3);
 
   logic [CODE_W-1:0] ecc_mask;
+  logic [CODE_W-1:0] ecc_mask_bank1;
   assign ecc_mask = tb_ecc_single_i ? CODE_W'(1) << tb_ecc_bit_i : EccFlip;
+  assign ecc_mask_bank1 = tb_ecc_split_i ? EccFlip : ecc_mask;
 
   logic hooks_on;
   logic [HookJobs-1:0] hook_live_q;
@@ -381,15 +385,21 @@ module agt_tb_top
   // that one scratchpad read client makes for the armed context's job, and flips
   // the bank 0 word of read number tb_ecc_read_at_i in its handshake cycle, so the
   // bank reads the flipped word a cycle later. With tb_ecc_both_i the bank 1 word
-  // of that read is flipped too. A count of zero never flips, which gives the
-  // count of a clean run.
+  // of that read is flipped too, by two bits while tb_ecc_split_i is set. A span
+  // above one flips that many reads in a row from read tb_ecc_read_at_i. A count
+  // of zero never flips, which gives the count of a clean run.
   logic ecc_read_hit;
+  logic ecc_read_flip;
   logic [31:0] ecc_read_next;
+  logic [31:0] ecc_read_span;
 
   assign ecc_read_hit = u_top.u_spad.rd_take &&
       (32'(u_top.u_spad.rd_gnt_idx) == 32'(tb_ecc_read_client_i)) &&
       hook_victim[u_top.u_spad.rd_req.job];
   assign ecc_read_next = tb_ecc_reads_o + 32'd1;
+  assign ecc_read_span = (tb_ecc_read_span_i == '0) ? 32'd1 : 32'(tb_ecc_read_span_i);
+  assign ecc_read_flip = (tb_ecc_read_at_i != '0) && (ecc_read_next >= tb_ecc_read_at_i) &&
+      (ecc_read_next - tb_ecc_read_at_i < ecc_read_span);
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -400,13 +410,14 @@ module agt_tb_top
       tb_ecc_read_fired_o <= 1'b0;
     end else if (ecc_read_hit) begin
       tb_ecc_reads_o <= ecc_read_next;
-      if (ecc_read_next == tb_ecc_read_at_i) begin
+      if (ecc_read_flip) begin
         tb_ecc_read_fired_o <= 1'b1;
         u_top.u_spad.g_bank[0].u_bank.u_ram.mem[u_top.u_spad.rd_req.addr[0]] <=
             u_top.u_spad.g_bank[0].u_bank.u_ram.mem[u_top.u_spad.rd_req.addr[0]] ^ ecc_mask;
         if (tb_ecc_both_i) begin
           u_top.u_spad.g_bank[1].u_bank.u_ram.mem[u_top.u_spad.rd_req.addr[1]] <=
-              u_top.u_spad.g_bank[1].u_bank.u_ram.mem[u_top.u_spad.rd_req.addr[1]] ^ ecc_mask;
+              u_top.u_spad.g_bank[1].u_bank.u_ram.mem[u_top.u_spad.rd_req.addr[1]] ^
+              ecc_mask_bank1;
         end
       end
     end

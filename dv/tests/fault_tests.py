@@ -97,6 +97,8 @@ async def late_ecc(dut, seed, units):
     dut.tb_fault_ctx_i.value = VICTIM
     dut.tb_ecc_single_i.value = 0
     dut.tb_ecc_both_i.value = 0
+    dut.tb_ecc_split_i.value = 0
+    dut.tb_ecc_read_span_i.value = 0
     env = Env(dut, seed)
     await env.start(AxiProfile.random())
     builder = Builder(env.build, seed)

@@ -1038,7 +1038,8 @@ async def event_order(dut):
 # Scratchpad errors through the read hook
 
 # Tests that use the testbench's fault hooks
-HOOKED = ("ecc_corrected", "ecc_corrected_pair", "ecc_uncorrectable_pair")
+HOOKED = ("ecc_corrected", "ecc_corrected_pair", "ecc_uncorrectable_pair", "ecc_clear_meets_pair",
+          "ecc_mixed_vector", "ecc_read_run", "ecc_after_kill")
 
 
 def plusargs(name):
@@ -1068,7 +1069,8 @@ class ReadHook:
     def disarm(dut, victim):
         for signal in (dut.tb_ecc_arm_i, dut.tb_bounds_arm_i, dut.tb_ecc_read_arm_i,
                        dut.tb_ecc_read_at_i, dut.tb_ecc_read_client_i, dut.tb_ecc_single_i,
-                       dut.tb_ecc_bit_i, dut.tb_ecc_both_i):
+                       dut.tb_ecc_bit_i, dut.tb_ecc_both_i, dut.tb_ecc_split_i,
+                       dut.tb_ecc_read_span_i):
             signal.value = 0
         dut.tb_fault_ctx_i.value = victim
 
@@ -1133,14 +1135,14 @@ class ReadHook:
             await env.write(b.ctx_reg(VICTIM, b.CTX_CTRL), b.CTRL_ENABLE | b.CTRL_CLEAR_FAULT)
 
 
-async def start_hooked(dut, seed):
+async def start_hooked(dut, seed, profile=None):
     from fault_tests import OTHER, VICTIM, late_ecc_jobs
     from ops_tests import PLAIN_T, RING_LOG2, Builder, prepare
     from ops_tests import ring_base as ops_ring_base
     from agt_model.host import make_params
 
     ReadHook.disarm(dut, VICTIM)
-    env = await start(dut, seed)
+    env = await start(dut, seed, profile)
     builder = Builder(env.build, seed)
     params = make_params(env.build, 12, 3, 2, plain_t=PLAIN_T)
     builder.slot(params)
@@ -1231,6 +1233,357 @@ async def ecc_uncorrectable_pair(dut):
     The job must fault with cause ECC, with ECC_UNCORRECTABLE at 2.
     """
     await ecc_word_pair(dut, 719, None)
+
+
+# ECC counts at the ports
+
+class HookWatch:
+    """Edges of the read hook's reads, its first flip and the first high ``global_irq_o``.
+
+    Sampled at falling edges, so each cycle is that of the rising edge that follows.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.reads = []
+        self.fired = None
+        self.irq = None
+        self.running = True
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        count = 0
+        while self.running:
+            await FallingEdge(dut.clk_i)
+            cycle = self.env.cycle
+            seen = int(dut.tb_ecc_reads_o.value)
+            if seen > count:
+                self.reads.append((cycle, seen))
+            count = seen
+            if self.fired is None and str(dut.tb_ecc_read_fired_o.value) == "1":
+                self.fired = cycle
+            if self.irq is None and str(dut.global_irq_o.value) == "1":
+                self.irq = cycle
+
+    def reached(self, count):
+        """The cycle at which the read count first reached count."""
+        return next((cycle for cycle, seen in self.reads if seen >= count), None)
+
+    def stop(self):
+        self.running = False
+
+
+async def hooked_job(env, hook, client, job, at, label, bit=None, both=False, split=False,
+                     span=1, during=None):
+    """Runs the victim's job alone with reads at to at + span - 1 of the client hit.
+
+    bit gives a one-bit flip, otherwise two bits flip, and split flips two bits of
+    the bank 1 word whatever bit says. during runs after the doorbell with the
+    watch. Returns the victim's end and the watch, stopped.
+    """
+    from fault_tests import VICTIM, wait_end
+
+    dut = env.dut
+    dut.tb_ecc_read_arm_i.value = 0
+    await ClockCycles(dut.clk_i, 2)
+    dut.tb_ecc_read_client_i.value = client
+    dut.tb_ecc_single_i.value = int(bit is not None)
+    dut.tb_ecc_bit_i.value = bit or 0
+    dut.tb_ecc_both_i.value = int(both)
+    dut.tb_ecc_split_i.value = int(split)
+    dut.tb_ecc_read_span_i.value = span
+    dut.tb_ecc_read_at_i.value = at
+    dut.tb_ecc_read_arm_i.value = 1
+    watch = HookWatch(env)
+    ends = len(env.ends)
+    await env.submit(VICTIM, [job])
+    model_job = env.model.contexts[VICTIM].job
+    if model_job is None:
+        raise AssertionError(f"{label}: the model has no job after the doorbell")
+    if at and (bit is None or split):
+        # The model cannot foresee a scratchpad error, so the test gives the cause
+        model_job.cause, model_job.fault_addr = d.CAUSE_ECC, 0
+        env.model.ignore += env.model.destination_ranges(model_job)
+    if during is not None:
+        await during(watch)
+    end = await wait_end(env, VICTIM, ends, hook.budget, label)
+    await env.wait_idle(JOB_CYCLES)
+    dut.tb_ecc_read_arm_i.value = 0
+    watch.stop()
+    return end, watch
+
+
+async def ecc_settle(env, label, ended, corrected, uncorrectable, count_checked=True):
+    """The victim's status, the ECC registers against the model, the memory.
+
+    A faulted victim is then cleared and enabled again.
+    """
+    from fault_tests import VICTIM
+
+    status = d.decode_status(ended[1].status)
+    env.log.info("%s: status %s", label, status)
+    if ended[2] != ended[1].status:
+        env.error(f"{label}: status word 0x{ended[2]:x}, the model has {status}")
+    if uncorrectable:
+        env.model.ecc_words(uncorrectable, corrected=False)
+    if corrected:
+        env.model.ecc_words(corrected, corrected=True)
+    if count_checked:
+        for address in (b.REG_ECC_CORRECTED, b.REG_ECC_UNCORRECTABLE):
+            await env.read(address)
+    await env.read(b.REG_GLOBAL_IRQ_STATUS)
+    await env.check_registers()
+    env.check_memory()
+    if env.errors:
+        raise AssertionError(f"{label}: {env.errors[0]}")
+    if status["code"] != d.CODE_DONE:
+        await env.write(b.ctx_reg(VICTIM, b.CTX_IRQ_STATUS), 0x7)
+        await env.write(b.ctx_reg(VICTIM, b.CTX_CTRL), b.CTRL_ENABLE | b.CTRL_CLEAR_FAULT)
+
+
+async def clean_reads(env, hook, client, make, label, cycles=None):
+    """The number of reads that the client makes for a clean run of the job.
+
+    cycles, a list, receives the cycle of each read.
+    """
+    ended, watch = await hooked_job(env, hook, client, make(), 0, f"{label} clean")
+    await ecc_settle(env, f"{label} clean", ended, 0, 0)
+    reads = watch.reads[-1][1] if watch.reads else 0
+    if reads < 8:
+        raise AssertionError(f"{label}: client {client} made {reads} reads for the job")
+    if cycles is not None:
+        cycles += [cycle for cycle, _ in watch.reads]
+    return reads
+
+
+# A clearing write meets a read vector of two flagged words
+# Offsets in run order, so that the runs at 0 and 1 follow one that left a count
+MEET_OFFSETS = (1, -2, 0, 2, -1, 3)
+MEET_LEAD = 12
+MEET_RUNS = 10
+
+
+@cocotb.test(timeout_time=400000, timeout_unit="us")
+async def ecc_clear_meets_pair(dut):
+    """A clearing write meets a store read whose bank 0 and 1 words are both flagged.
+
+    The memory answers at fixed latency and no other context runs, so the store's
+    reads keep their spacing from run to run. Each run flips both words of a
+    middle read and places one write so that its PREADY-raising edge falls at an
+    offset around the edge that sets the GLOBAL_IRQ_STATUS bit of the event. That
+    edge is one before the first edge that samples ``global_irq_o`` high, with the
+    bit cleared before the run. A write that meets the event, or comes before it,
+    must leave the count at 2 and the bit set, and a later one must leave 0 and
+    the bit clear. The runs at offsets 0 and 1 start with a count of 2 or more, so
+    a lost clear shows too. The sweeps are: ECC_UNCORRECTABLE
+    with two bits flipped in each word, ECC_CORRECTED with one, and
+    GLOBAL_IRQ_STATUS.ECC_UNCORRECTABLE written one. Offsets 0 and 1 must each be
+    reached in every sweep. The results are printed as ``ECC_MEET`` lines.
+    """
+    from fault_tests import CLIENT_STORE
+
+    env, hook, jobs = await start_hooked(dut, 721, AxiProfile())
+    _, client, make = next(job for job in jobs if job[0] == "store")
+    assert client == CLIENT_STORE
+    reads = await clean_reads(env, hook, client, make, "store")
+    at = reads // 2
+    if at <= MEET_LEAD:
+        raise AssertionError(f"store: {reads} reads leave no lead before read {at}")
+    sweeps = (
+        ("ECC_UNCORRECTABLE", b.REG_ECC_UNCORRECTABLE, None, b.GLOBAL_IRQ_ECC_UNCORRECTABLE),
+        ("ECC_CORRECTED", b.REG_ECC_CORRECTED, 9, b.GLOBAL_IRQ_ECC_CORRECTED),
+        ("GLOBAL_IRQ_STATUS", b.REG_GLOBAL_IRQ_STATUS, None, b.GLOBAL_IRQ_ECC_UNCORRECTABLE),
+    )
+    for name, register, bit, status_bit in sweeps:
+        corrected = bit is not None
+
+        # Calibration: no write, which also leaves a count of 2 or more
+        await env.write(b.REG_GLOBAL_IRQ_STATUS, ECC_GLOBAL_BITS)
+        start_cycle = env.cycle + 3
+        complete, _ = await env.write_at(b.REG_GLOBAL_IRQ_ENABLE, ECC_GLOBAL_BITS, start_cycle)
+        env.model.apb_write(b.REG_GLOBAL_IRQ_ENABLE, ECC_GLOBAL_BITS)
+        access = complete - start_cycle
+        label = f"{name} calibration"
+        ended, watch = await hooked_job(env, hook, client, make(), at, label, bit=bit,
+                                        both=True)
+        await ecc_settle(env, label, ended, 2 * corrected, 2 * (not corrected))
+        trigger = watch.reached(at - MEET_LEAD)
+        if watch.fired is None or watch.irq is None or trigger is None:
+            raise AssertionError(f"{label}: flip {watch.fired}, global_irq_o {watch.irq}, "
+                                 f"read {at - MEET_LEAD} at {trigger}")
+        lead = watch.irq - trigger
+        print(f"ECC_MEET {name} calibration flip {watch.fired - trigger} "
+              f"irq {lead} after read {at - MEET_LEAD}, access {access}")
+
+        # Sweep, each offset taken from the edges seen, not from the plan
+        outcomes = {}
+        offsets = list(MEET_OFFSETS)
+        runs = 0
+        while offsets and runs < MEET_RUNS:
+            planned = offsets.pop(0)
+            runs += 1
+            await env.write(b.REG_GLOBAL_IRQ_STATUS, ECC_GLOBAL_BITS)
+            placed = {}
+
+            async def clear(watch):
+                while watch.reached(at - MEET_LEAD) is None:
+                    await FallingEdge(dut.clk_i)
+                    if watch.fired is not None:
+                        raise AssertionError(f"{name}: the flip came before read "
+                                             f"{at - MEET_LEAD}")
+                first = watch.reached(at - MEET_LEAD)
+                data = status_bit if name == "GLOBAL_IRQ_STATUS" else 0
+                begin = max(first + lead + planned - access, env.cycle + 3)
+                placed["complete"], placed["error"] = await env.write_at(register, data, begin)
+
+            label = f"{name} offset {planned}"
+            ended, watch = await hooked_job(env, hook, client, make(), at, label, bit=bit,
+                                            both=True, during=clear)
+            if watch.irq is None or placed.get("error") != 0:
+                raise AssertionError(f"{label}: global_irq_o {watch.irq}, "
+                                     f"PSLVERR {placed.get('error')}")
+            offset = placed["complete"] - watch.irq
+            kept = offset <= 0
+            model = env.model
+            if name == "GLOBAL_IRQ_STATUS":
+                seen = await env.read(register, check=False) & status_bit
+                model.ecc_words(2, corrected=False)
+                model.global_irq_status &= ~status_bit
+                model.global_irq_status |= status_bit if kept else 0
+                expected = status_bit if kept else 0
+            else:
+                seen = await env.read(register, check=False)
+                expected = 2 if kept else 0
+                model.global_irq_status |= status_bit
+                if corrected:
+                    model.ecc_corrected = expected
+                else:
+                    model.ecc_uncorrectable = expected
+            outcomes.setdefault(offset, set()).add(seen)
+            print(f"ECC_MEET {name} offset {offset} (planned {planned}) seen {seen} "
+                  f"expected {expected}")
+            if seen != expected:
+                env.error(f"{name}: write completing {offset} edges after the first edge "
+                          f"sampling global_irq_o high left {seen}, expected {expected} "
+                          f"(Concurrency)")
+            await ecc_settle(env, label, ended, 0, 0)
+            if offset not in MEET_OFFSETS and planned in MEET_OFFSETS:
+                offsets.append(planned)
+        missing = [offset for offset in (0, 1) if offset not in outcomes]
+        if missing:
+            raise AssertionError(f"{name}: offsets {missing} never reached in {runs} runs, "
+                                 f"seen {sorted(outcomes)}")
+        if env.errors:
+            raise AssertionError(env.errors[0])
+    await env.finish()
+
+
+@cocotb.test(timeout_time=400000, timeout_unit="us")
+async def ecc_mixed_vector(dut):
+    """A corrected and an uncorrectable word in one read vector count in their own registers.
+
+    One bit of the bank 0 word and two bits of the bank 1 word of a middle read
+    of the store are flipped. The job must fault with cause ECC, ECC_CORRECTED
+    and ECC_UNCORRECTABLE must each count 1 and both GLOBAL_IRQ_STATUS bits must
+    be set. A second run with a count already standing adds to both.
+    """
+    env, hook, jobs = await start_hooked(dut, 722, AxiProfile())
+    _, client, make = jobs[0]
+    reads = await clean_reads(env, hook, client, make, "store")
+    for at in (reads // 2, reads // 3):
+        label = f"store read {at} of {reads}, bank 0 one bit, bank 1 two bits"
+        ended, watch = await hooked_job(env, hook, client, make(), at, label, bit=7,
+                                        both=True, split=True)
+        if watch.fired is None:
+            raise AssertionError(f"{label}: the read hook did not fire")
+        await ecc_settle(env, label, ended, 1, 1)
+    await env.finish()
+
+
+@cocotb.test(timeout_time=400000, timeout_unit="us")
+async def ecc_read_run(dut):
+    """Flagged read vectors in a row add up, one count per word.
+
+    The runs start at the first read from the middle of the store that the clean
+    run made in four cycles in a row. Four reads have one bit flipped in their
+    bank 0 and 1 words, so ECC_CORRECTED must count 8 and the job end done and
+    exact. Then three reads have two bits flipped in both words, and two reads a
+    corrected and an uncorrectable word each. A job that faults on its first
+    uncorrectable word may stop reading, so the expected counts take the reads
+    that the hook saw flipped, and at least two of them must come in adjacent
+    cycles. The flipped reads' cycles are printed as ``ECC_RUN`` lines.
+    """
+    env, hook, jobs = await start_hooked(dut, 723, AxiProfile())
+    _, client, make = jobs[0]
+    cycles = []
+    reads = await clean_reads(env, hook, client, make, "store", cycles)
+    at = next((index + 1 for index in range(reads // 2, reads - 3)
+               if cycles[index + 3] - cycles[index] == 3), None)
+    if at is None:
+        raise AssertionError(f"store: no four reads in a row after read {reads // 2}")
+    runs = (("one bit", 4, 11, False), ("two bits", 3, None, False),
+            ("split", 2, 3, True))
+    for name, span, bit, split in runs:
+        label = f"store reads {at} to {at + span - 1} of {reads}, {name}"
+        ended, watch = await hooked_job(env, hook, client, make(), at, label, bit=bit,
+                                        both=True, split=split, span=span)
+        hit = [cycle for cycle, seen in watch.reads if at <= seen < at + span]
+        print(f"ECC_RUN {name} reads {at} to {at + span - 1} at cycles {hit}")
+        if bit is not None and not split and len(hit) != span:
+            raise AssertionError(f"{label}: {len(hit)} reads hit")
+        if len(hit) < 2 or hit[1] != hit[0] + 1:
+            raise AssertionError(f"{label}: reads hit at cycles {hit}, none in a row")
+        if split:
+            await ecc_settle(env, label, ended, len(hit), len(hit))
+        elif bit is None:
+            await ecc_settle(env, label, ended, 0, 2 * len(hit))
+        else:
+            await ecc_settle(env, label, ended, 2 * len(hit), 0)
+    await env.finish()
+
+
+@cocotb.test(timeout_time=400000, timeout_unit="us")
+async def ecc_after_kill(dut):
+    """An uncorrectable word that a killed job reads is counted and faults nothing.
+
+    An INTT job is killed while agt_ntt reads for it, and the hook then flips two
+    bits of both words of a read made after the kill's PREADY. The status word
+    must say killed, ECC_UNCORRECTABLE must count 2 and set its GLOBAL_IRQ_STATUS
+    bit, and the context must end the kill with no fault recorded and only
+    IRQ_STATUS.KILLED set. The job then runs clean, exact. The count of
+    scratchpad reads made for a job slot without a job is printed.
+    """
+    from fault_tests import CLIENT_NTT, VICTIM
+
+    env, hook, jobs = await start_hooked(dut, 724, AxiProfile())
+    _, client, make = next(job for job in jobs if job[0] == "ntt")
+    assert client == CLIENT_NTT
+    reads = await clean_reads(env, hook, client, make, "ntt")
+    far = 1 << 30
+
+    async def kill(watch):
+        while watch.reached(reads // 3) is None:
+            await FallingEdge(dut.clk_i)
+        await env.write(b.ctx_reg(VICTIM, b.CTX_CTRL), b.CTRL_KILL)
+        after = int(dut.tb_ecc_reads_o.value)
+        dut.tb_ecc_read_at_i.value = after + 2
+
+    label = "ntt killed"
+    ended, watch = await hooked_job(env, hook, client, make(), far, label, both=True,
+                                    during=kill)
+    if watch.fired is None:
+        raise AssertionError(f"{label}: agt_ntt made fewer than two reads after the kill, "
+                             f"{watch.reads[-1][1] if watch.reads else 0} of {reads} in all")
+    status = d.decode_status(ended[1].status)
+    if (status["code"], status["cause"]) != (d.CODE_KILLED, d.CAUSE_KILL):
+        env.error(f"{label}: the model's status {status}")
+    # The model gave no ECC cause, since the kill replaces a fault
+    await ecc_settle(env, label, ended, 0, 2)
+    ended, _ = await hooked_job(env, hook, client, make(), 0, "ntt after the kill")
+    await ecc_settle(env, "ntt after the kill", ended, 0, 0)
+    print(f"ECC_KILL reads for a job slot without a job {int(dut.tb_idle_reads_o.value)}")
+    await env.finish()
 
 
 # Descriptor fetches and the slot of a job

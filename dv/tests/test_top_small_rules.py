@@ -8,7 +8,8 @@ BUILD = "small"
 TESTS = ["apb_rules", "ring_rules", "check_rules", "intt_n_inv", "commit_rules",
          "same_cycle_writes", "bconv_record_zero", "bconv_sliced_destination",
          "ksw_unchecked_records", "event_order", "fetch_order", "failed_check_holds_slot",
-         "ecc_corrected", "ecc_corrected_pair", "ecc_uncorrectable_pair"]
+         "ecc_corrected", "ecc_corrected_pair", "ecc_uncorrectable_pair",
+         "ecc_clear_meets_pair", "ecc_mixed_vector", "ecc_read_run", "ecc_after_kill"]
 
 built = top_runner.built_fixture(BUILD)
 cases = top_runner.strict_cases(TESTS, rules_tests.KNOWN_FAILURES)
