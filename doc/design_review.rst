@@ -989,4 +989,5 @@ Interface specification and the streaming document.
      - low
      - The Concurrency table gives the outcome: the event is kept, and a
        global write meets the events sampled at the edge that raises PREADY.
-     - ecc_count_meets_clear in the agt_csr unit bench (both builds).
+     - ecc_count_meets_clear in the agt_csr unit bench (both builds), and
+       ecc_clear_meets_pair at the top level.

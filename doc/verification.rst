@@ -655,8 +655,9 @@ Faults at the end of a job
 builds. The ECC tests use a testbench hook that counts the reads one
 scratchpad read client makes for the armed context's job and flips two bits
 of the bank 0 word of a chosen read in its handshake cycle. The hook can
-also flip a single chosen bit, and the same bits of the bank 1 word of that
-read, which the Interface rule tests use.
+also flip a single chosen bit, flip the bank 1 word of that read with the
+same bits or with two bits, and hit a span of reads in a row from the chosen
+one. The Interface rule tests use these options.
 
 .. list-table::
    :header-rows: 1
@@ -1432,7 +1433,7 @@ Interface rules
 the rules of the Interface specification that no other test reaches at the
 ports. The small build runs every test in ``make test``. The full build runs
 apb_rules, ring_rules, event_order, fetch_order, failed_check_holds_slot and
-the three ECC tests there, and the others in ``make rules-long``.
+the seven ECC tests there, and the others in ``make rules-long``.
 
 .. list-table::
    :header-rows: 1
@@ -1548,6 +1549,41 @@ the three ECC tests there, and the others in ``make rules-long``.
    * - ecc_uncorrectable_pair
      - Two bits flipped in the bank 0 and bank 1 words of a middle read of
        the store. The job must end with ECC, with ECC_UNCORRECTABLE at 2.
+   * - ecc_clear_meets_pair
+     - Both words of a middle read of the store flipped, with the memory at
+       fixed latency and no other context running, and one clearing write
+       per run placed around the event. The event's edge is taken as one
+       before the first edge that samples ``global_irq_o`` high, with the
+       status bit cleared before the run. A write whose PREADY-raising edge
+       is at or before that edge must leave the count at 2 (or the bit set),
+       and a later one must leave 0 (or the bit clear). Three sweeps of six
+       runs: ECC_UNCORRECTABLE with two bits flipped per word, ECC_CORRECTED
+       with one, and a write of one to GLOBAL_IRQ_STATUS.ECC_UNCORRECTABLE.
+       Offsets are measured from the edges seen, and 0 and 1 must be reached
+       in every sweep. The runs at 0 and 1 start with a count of 2 or more,
+       so a lost clear would show. The outcomes are printed as ``ECC_MEET``
+       lines.
+   * - ecc_mixed_vector
+     - One bit flipped in the bank 0 word and two bits in the bank 1 word of
+       one read of the store, twice. The job must end with ECC each time, and
+       ECC_CORRECTED and ECC_UNCORRECTABLE must each count one word per run,
+       with both GLOBAL_IRQ_STATUS bits set.
+   * - ecc_read_run
+     - Spans of reads of the store that the clean run made in consecutive
+       cycles: four reads with one bit flipped in both words (ECC_CORRECTED
+       8, the job done and exact), three with two bits (ECC, two counts per
+       read hit) and two with a corrected and an uncorrectable word each.
+       The counts add to those of the earlier runs. At least two hit reads
+       must fall in adjacent cycles, and the cycles are printed as
+       ``ECC_RUN`` lines.
+   * - ecc_after_kill
+     - An INTT job killed once a third of its agt_ntt reads are done, with
+       two bits flipped in both words of the second agt_ntt read after the
+       kill's PREADY. The status must say killed, ECC_UNCORRECTABLE must
+       count 2 and set its status bit, the context must end the kill with no
+       fault recorded, and the next job must be exact. The test fails if
+       agt_ntt makes no such read. The count of scratchpad reads made for a
+       job slot with no job in flight is printed.
 
 Interface rules and their tests
 -------------------------------
@@ -1795,10 +1831,17 @@ the specification leaves free, has nothing to check and is left out.
    * - ECC_UNCORRECTABLE and GLOBAL_IRQ_STATUS.ECC_UNCORRECTABLE, one count
        per word
      - Faults and kill
-     - late_ecc_store, ecc_uncorrectable_pair, agt_csr write_one_to_clear
+     - late_ecc_store, ecc_uncorrectable_pair, ecc_mixed_vector,
+       ecc_read_run, agt_csr write_one_to_clear
+   * - An uncorrectable word is counted whether or not it faults a job
+     - Faults and kill
+     - ecc_after_kill
    * - Corrected words counted in ECC_CORRECTED alone, one count per word
      - Faults and kill
-     - ecc_corrected, ecc_corrected_pair
+     - ecc_corrected, ecc_corrected_pair, ecc_mixed_vector, ecc_read_run
+   * - Counts of read vectors in consecutive cycles add up
+     - Faults and kill
+     - ecc_read_run
    * - Every dispatched job, including one that fails its checks, holds its
        slot until it ends
      - Faults and kill
@@ -1882,6 +1925,11 @@ the specification leaves free, has nothing to check and is left out.
    * - An IRQ_STATUS event and its write of one in one cycle
      - Concurrency
      - same_cycle_writes
+   * - A clearing write of an ECC count or GLOBAL_IRQ_STATUS bit and an ECC
+       event in one cycle, met at the edge that raises PREADY, the count
+       restarting at the event's words
+     - Concurrency
+     - ecc_clear_meets_pair, agt_csr ecc_count_meets_clear
    * - A fault and CLEAR_FAULT in one cycle
      - Concurrency
      - clear_fault_status_b, clear_fault_fetch_error, agt_csr
@@ -1957,9 +2005,10 @@ The following rules have no test that checks them at the ports.
      - Faults and kill
      - The read hook can only flip the word of a read that the design makes,
        and the testbench's count of scratchpad reads made for a job slot
-       with no job in flight stayed at zero in ecc_corrected, kill included.
-       Making such a read would mean driving the scratchpad's read port from
-       the testbench, which changes the design's logic rather than its state.
+       with no job in flight stayed at zero in ecc_corrected and
+       ecc_after_kill, kills included. Making such a read would mean driving
+       the scratchpad's read port or a unit's job tag from the testbench,
+       which changes the design's logic rather than its state.
    * - Reduced build BUILD0 and BUILD1
      - Ports
      - The reduced build has no top-level test in ``make test``.
@@ -2876,7 +2925,7 @@ These tests run only under their own make targets.
        bconv_sliced_destination, bconv_record_zero and ksw_unchecked_records
        of the Interface rule tests on the full build
      - the same tests on the small build, and apb_rules, ring_rules,
-       event_order, fetch_order, failed_check_holds_slot and the three ECC
+       event_order, fetch_order, failed_check_holds_slot and the seven ECC
        tests on the full build
      - ``make rules-long``
    * - stop_kill_ntt_largest of both builds, and store_behind_pass_stream and
