@@ -1314,24 +1314,22 @@ async def hooked_job(env, hook, client, job, at, label, bit=None, both=False, sp
     return end, watch
 
 
-async def ecc_settle(env, label, ended, corrected, uncorrectable, count_checked=True):
-    """The victim's status, the ECC registers against the model, the memory.
+async def ecc_settle(env, label, ended, corrected, uncorrectable):
+    """The ECC registers and the rest against the model, after the victim's end.
 
-    A faulted victim is then cleared and enabled again.
+    The status word was compared as it arrived. A victim that did not end done
+    is then cleared and enabled again.
     """
     from fault_tests import VICTIM
 
     status = d.decode_status(ended[1].status)
     env.log.info("%s: status %s", label, status)
-    if ended[2] != ended[1].status:
-        env.error(f"{label}: status word 0x{ended[2]:x}, the model has {status}")
     if uncorrectable:
         env.model.ecc_words(uncorrectable, corrected=False)
     if corrected:
         env.model.ecc_words(corrected, corrected=True)
-    if count_checked:
-        for address in (b.REG_ECC_CORRECTED, b.REG_ECC_UNCORRECTABLE):
-            await env.read(address)
+    for address in (b.REG_ECC_CORRECTED, b.REG_ECC_UNCORRECTABLE):
+        await env.read(address)
     await env.read(b.REG_GLOBAL_IRQ_STATUS)
     await env.check_registers()
     env.check_memory()
@@ -1376,10 +1374,10 @@ async def ecc_clear_meets_pair(dut):
     bit cleared before the run. A write that meets the event, or comes before it,
     must leave the count at 2 and the bit set, and a later one must leave 0 and
     the bit clear. The runs at offsets 0 and 1 start with a count of 2 or more, so
-    a lost clear shows too. The sweeps are: ECC_UNCORRECTABLE
-    with two bits flipped in each word, ECC_CORRECTED with one, and
-    GLOBAL_IRQ_STATUS.ECC_UNCORRECTABLE written one. Offsets 0 and 1 must each be
-    reached in every sweep. The results are printed as ``ECC_MEET`` lines.
+    a lost clear shows too. The sweeps are ECC_UNCORRECTABLE with two bits
+    flipped in each word, ECC_CORRECTED with one, and a write of one to
+    GLOBAL_IRQ_STATUS.ECC_UNCORRECTABLE. Offsets 0 and 1 must each be reached in
+    every sweep. The results are printed as ``ECC_MEET`` lines.
     """
     from fault_tests import CLIENT_STORE
 
@@ -1417,7 +1415,7 @@ async def ecc_clear_meets_pair(dut):
               f"irq {lead} after read {at - MEET_LEAD}, access {access}")
 
         # Sweep, each offset taken from the edges seen, not from the plan
-        outcomes = {}
+        reached = set()
         offsets = list(MEET_OFFSETS)
         runs = 0
         while offsets and runs < MEET_RUNS:
@@ -1460,7 +1458,7 @@ async def ecc_clear_meets_pair(dut):
                     model.ecc_corrected = expected
                 else:
                     model.ecc_uncorrectable = expected
-            outcomes.setdefault(offset, set()).add(seen)
+            reached.add(offset)
             print(f"ECC_MEET {name} offset {offset} (planned {planned}) seen {seen} "
                   f"expected {expected}")
             if seen != expected:
@@ -1468,12 +1466,12 @@ async def ecc_clear_meets_pair(dut):
                           f"sampling global_irq_o high left {seen}, expected {expected} "
                           f"(Concurrency)")
             await ecc_settle(env, label, ended, 0, 0)
-            if offset not in MEET_OFFSETS and planned in MEET_OFFSETS:
+            if offset not in MEET_OFFSETS:
                 offsets.append(planned)
-        missing = [offset for offset in (0, 1) if offset not in outcomes]
+        missing = [offset for offset in (0, 1) if offset not in reached]
         if missing:
             raise AssertionError(f"{name}: offsets {missing} never reached in {runs} runs, "
-                                 f"seen {sorted(outcomes)}")
+                                 f"seen {sorted(reached)}")
         if env.errors:
             raise AssertionError(env.errors[0])
     await env.finish()
