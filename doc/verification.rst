@@ -1556,9 +1556,10 @@ the seven ECC tests there, and the others in ``make rules-long``.
        before the first edge that samples ``global_irq_o`` high, with the
        status bit cleared before the run. A write whose PREADY-raising edge
        is at or before that edge must leave the count at 2 (or the bit set),
-       and a later one must leave 0 (or the bit clear). Three sweeps of six
-       runs: ECC_UNCORRECTABLE with two bits flipped per word, ECC_CORRECTED
-       with one, and a write of one to GLOBAL_IRQ_STATUS.ECC_UNCORRECTABLE.
+       and a later one must leave 0 (or the bit clear). There are three
+       sweeps, each of a calibration run and six offsets: ECC_UNCORRECTABLE
+       with two bits flipped per word, ECC_CORRECTED with one, and a write of
+       one to GLOBAL_IRQ_STATUS.ECC_UNCORRECTABLE.
        Offsets are measured from the edges seen, and 0 and 1 must be reached
        in every sweep. The runs at 0 and 1 start with a count of 2 or more,
        so a lost clear would show. The outcomes are printed as ``ECC_MEET``
