@@ -210,23 +210,24 @@ reports. Errors are injected by writing the RAM model's array through the
 simulator.
 
 ``python3 -m pytest dv/unit/common dv/unit/spad`` runs all of them, 7 common
-tests, 6 scratchpad tests per build and the bank map check.
+tests, 7 scratchpad tests per build and the bank map check.
 
-==========================  =================================================================
-Test                        Content
-==========================  =================================================================
-bank map                    Every pattern of the table, both builds, every ``R``
-secded_encoder              Encoder against the Python code, 504 words
-secded_single_errors        All 153 single errors of 8 words corrected
-secded_double_errors        All 11628 double errors of 3 words flagged
-fifo_random_traffic         Depths 2, 4 and 5, random valid and ready, order and count
-fifo_random_flush           As above with random flushes
-arb_fairness                Grant against a round-robin model, no wait past 4 grants
-arb_random_requests         Grant against the model with requests that drop ungranted
-random_rows_and_gathers     Rows, bank-map gathers and scatters from all clients
-read_after_write            Same-cycle read returns the old word, next cycle the new one
-ecc_injection               Every code bit as a single error, double errors, rewrite clears
-bounds_violations           Reads and writes past every partition, empty partition, faults
-reset_in_traffic            Reset under traffic three times, contents kept
-ports_round_robin           All clients request 48 vectors each at once, granted in turn
-==========================  =================================================================
+=================================  =================================================================
+Test                               Content
+=================================  =================================================================
+bank map                           Every pattern of the table, both builds, every ``R``
+secded_encoder                     Encoder against the Python code, 504 words
+secded_single_errors               All 153 single errors of 8 words corrected
+secded_double_errors               All 11628 double errors of 3 words flagged
+fifo_random_traffic                Depths 2, 4 and 5, random valid and ready, order and count
+fifo_random_flush                  As above with random flushes
+arb_fairness                       Grant against a round-robin model, no wait past 4 grants
+arb_random_requests                Grant against the model with requests that drop ungranted
+random_rows_and_gathers            Rows, bank-map gathers and scatters from all clients
+read_after_write                   Same-cycle read returns the old word, next cycle the new one
+ecc_injection                      Every code bit as a single error, double errors, rewrite clears
+ecc_counts_only_performed_reads    Errored reads followed by an out-of-bounds read and idle cycles
+bounds_violations                  Reads and writes past every partition, empty partition, faults
+reset_in_traffic                   Reset under traffic three times, contents kept
+ports_round_robin                  All clients request 48 vectors each at once, granted in turn
+=================================  =================================================================

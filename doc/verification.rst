@@ -203,7 +203,8 @@ specification.
    * - agt_spad
      - ``dv/unit/spad/test_spad.py``
      - random_rows_and_gathers, read_after_write, ecc_injection,
-       bounds_violations, reset_in_traffic, ports_round_robin
+       ecc_counts_only_performed_reads, bounds_violations, reset_in_traffic,
+       ports_round_robin
    * - agt_csr, agt_param
      - ``dv/unit/csr/test_csr.py``
      - reset_values, refused_accesses, write_one_to_clear,

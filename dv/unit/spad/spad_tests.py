@@ -74,6 +74,8 @@ class Driver:
     queue: deque = field(default_factory=deque)
     offered: Access = None
     rate: float = 1.0
+    # Payload shown while valid is low, which the port must ignore
+    idle: Access = None
 
 
 def pack_fields(g, access):
@@ -240,6 +242,8 @@ class Bench:
             if driver.offered is not None:
                 valid |= 1 << index
                 payload |= pack(driver.offered) << (index * self.request_width(drivers))
+            elif driver.idle is not None:
+                payload |= pack(driver.idle) << (index * self.request_width(drivers))
         return valid, payload
 
     def request_width(self, drivers):
@@ -589,6 +593,31 @@ async def ecc_injection(dut):
         reader.queue.append(check)
         await bench.run_until_idle()
         assert check.err is False and check.response == lanes
+
+
+@cocotb.test()
+async def ecc_counts_only_performed_reads(dut):
+    bench = await setup(dut, 507, 20_000)
+    await fill(bench)
+    g = bench.g
+    reader = bench.readers[0]
+
+    # An in-bounds vector stays on every read bus while valid is low
+    for driver in bench.readers:
+        driver.idle = bench.row_access(0, 2)
+
+    # Each errored read is followed at once by an out-of-bounds read, which
+    # counts no ECC event
+    for flips in [[7], [7, 100]] * 4:
+        access, bank = fresh_word(bench)
+        bench.flip(bank, access.addr[bank], flips)
+        outside = bench.break_bounds(Access(access.job, list(access.addr), access.rot))
+        reader.queue.extend([access, outside])
+        await bench.run_until_idle()
+        assert outside.handshake == access.handshake + 1
+        assert outside.err is True and outside.response == [0] * g.banks
+    assert bench.corrected_count == bench.corrected_expected >= 4
+    assert bench.uncorrected_count == bench.uncorrected_expected >= 4
 
 
 @cocotb.test()
