@@ -2427,9 +2427,9 @@ bench uses (``dv/unit/common``, ``dv/tb``, the checkers of ``dv/formal`` and
 Results
 ~~~~~~~
 
-The table holds 200 rows, 104 in control logic and 96 in the datapath, in
-every unit (cmd 61, strm 40, ntt 30, csr 16, bconv 12, perm 12, alu 10, spad
-7, common 6, param 6). Rows M71, M80, M143 and M145 left it because their lines
+The table holds 206 rows, 107 in control logic and 99 in the datapath, in
+every unit (cmd 61, strm 40, ntt 30, csr 17, bconv 12, perm 12, spad 12, alu
+10, common 6, param 6). Rows M71, M80, M143 and M145 left it because their lines
 are gone. Run lines are found with runs of blanks folded, so a reformatted
 line keeps its row, and a row whose drawn line moved below a copy of its text
 (M129) names the line it was drawn on.
@@ -2460,6 +2460,13 @@ unit test that should kill it, and the class follows ``draw.py``'s word list.
 Row M234 was picked by hand on the AR queue's count of writes, which only a
 read queued behind two writes of its block can show.
 
+Rows M235 to M240 were drawn with ``--units spad csr --since f976131 --count
+6 --seed 235`` on the ECC word counts, where the whole diff since that
+revision is the change that made agt_spad give a count per read vector and
+agt_csr add it, saturating. Five lie in agt_spad (the per-bank flag
+qualifier, a group adder, the resets of the group and output count
+registers and the ECC fault term) and one in agt_csr's saturating add.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 12 58
@@ -2468,7 +2475,7 @@ read queued behind two writes of its block can show.
      - Rows
      - Rows
    * - killed
-     - 188
+     - 194
      - every row not listed below
    * - proved equivalent
      - 7
@@ -2480,7 +2487,10 @@ read queued behind two writes of its block can show.
      - 3
      - M141, M204, M224
 
-Every row has a recorded run that stands on the present tree.
+Every row but the six agt_param rows has a recorded run that stands on the
+present tree. M102, M103 and M217 to M220 were recorded on a75b49f, and the
+csr bench and the M219 proof have changed since, so ``make mutants`` runs them
+again. Their outcomes above are the recorded ones.
 
 .. list-table:: Survivors and rows that needed a particular test
    :header-rows: 1
@@ -2552,6 +2562,14 @@ Every row has a recorded run that stands on the present tree.
      - Killed by ``ecc_count_meets_clear``, which moves one ECC word across
        the edge at which a clearing write meets it (Interface, section
        Concurrency). The mutant drops the word that meets the write.
+   * - M239
+     - Killed by ecc_counts_only_performed_reads, in which an out-of-bounds
+       read follows each errored read at once and every read bus holds an
+       in-bounds vector while its valid is low. The mutant counts a vector's
+       corrected words when the read is live or its bounds check passed, so
+       the flags of the last performed read are counted again. The other
+       tests of ``test_spad[small]`` never put a read right behind an errored
+       one, and their idle buses hold an address outside every partition.
    * - M212
      - Runs against the automorphism bench, whose output FIFO is the
        cheapest agt_ram_fifo under test, because the common unit bench has
