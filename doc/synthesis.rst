@@ -273,7 +273,7 @@ Step of the NTT chain                      Budget               Used (small)  Sl
 =========================================  ===================  ============  =============
 ``agt_ntt`` valid out (``whdr_valid_o``)   by 1,050 ps          975 ps        +75 ps
 ``agt_perm`` passes it on (read, write)    100 ps, by 1,150 ps  60, 23 ps     +40, +77 ps
-``agt_spad`` grant (read, write)           600 ps, by 1,750 ps  345, 528 ps   +255, +73 ps
+``agt_spad`` grant (read, write)           600 ps, by 1,750 ps  304, 547 ps   +297, +53 ps
 ``agt_perm`` returns it (``slot_free_o``)  250 ps, by 2,000 ps  154 ps        +96 ps
 ``agt_ntt`` uses it (``cmd_ready_i``)      500 ps               323 ps        +177 ps
 =========================================  ===================  ============  =============
@@ -282,8 +282,9 @@ Addresses and headers are not part of the handshake, but they pass through
 ``agt_perm`` in the same cycle. ``agt_ntt`` sends ``cmd_o`` and ``whdr_o`` by
 1,600 ps, ``agt_perm`` hands them on by 1,760 ps, and ``agt_spad`` takes
 every client's ``rd_req_i`` and ``wr_req_i`` at 1,760 ps. The full build's
-``agt_spad`` needs 717 ps from a request to its partition check
-(``rd1_ok_q``), which leaves it 23.0 ps.
+``agt_spad`` needs 730 ps from a read request to its partition check
+(``rd1_ok_q``), which leaves it 9.6 ps, and 742 ps to the write partition
+check (``wr1_ok_q``), which misses by 2.3 ps.
 
 Three ports leave the ordinary split because their measured arrival does
 not fit it. ``agt_cmd``'s ``open_o`` arrives at about 640 ps and ``agt_alu``'s
@@ -298,12 +299,13 @@ picoseconds, and the last column is the tightest path that starts or ends at
 a budgeted port. The return step of the
 NTT chain grew from 200 to 250 ps and the request payload moved from 1,800 to
 1,760 ps after the small runs, and their figures here are moved by the same
-amounts.
+amounts. The ``agt_spad`` and ``agt_csr`` rows of both builds are of commit
+0e19e7b and were timed with the present budgets, so they are not moved.
 
 ====================  ======  ==============================================  ======
 Design                Run     Tightest budgeted path                          Slack
 ====================  ======  ==============================================  ======
-agt_spad              +72.5   ``wr_req_valid_i[1]`` to ``wr_req_ready_o[1]``  +72.5
+agt_spad              +53.1   ``wr_req_valid_i[1]`` to ``wr_req_ready_o[1]``  +53.1
 agt_perm              +39.5   ``cmd_valid_i`` to ``rd_req_valid_o``           +39.5
 agt_ntt               +65.5   ``rd_q[14]`` to ``cmd_o[81]``                   +65.5
 agt_twid              +421.6  ``set_ready_i`` to ``u_sets.count_o[3]``        +429
@@ -317,7 +319,7 @@ agt_csr               +458.5  ``u_ctx/clear_ctx_o[0]`` to ``kill_ctx_o[0]``   +4
 agt_ntt_ring          +244.0  ``slot_free_i`` to ``credit_q[4]``              +244.0
 agt_bconv_intake      +750.5  ``task_valid_i[1]`` to ``task_ready_o[1]``      +750.5
 agt_alu_fetch         +98.7   ``head_q[0]`` to ``pull_o[6]``                  +98.7
-agt_spad (full)       +23.0   ``rd_req_i[838]`` to ``rd1_ok_q``               +23.0
+agt_spad (full)       -143.5  ``wr_req_valid_i[1]`` to ``wr_req_ready_o[1]``  -143.5
 agt_perm (full)       +37.9   ``wr_req_ready_i`` to ``slot_free_o``           +37.9
 agt_alu_fetch (full)  +75.9   ``head_q[0]`` to ``pull_o[3]``                  +75.9
 ====================  ======  ==============================================  ======
@@ -836,6 +838,7 @@ include the macros but not the black boxes. Every run was read with
 synthesized and timed on the RTL of commit 2c704c2, in both builds except for
 ``agt_perm_auto`` (full only), each with its budget file (section Combinational handshakes),
 and so were ``agt_top``'s own logic, ``agt_ntt_ring`` and ``agt_alu_fetch``.
+The ``agt_csr`` and ``agt_spad`` rows of both builds are of commit 0e19e7b.
 The runs went one at a time through ``syn/run.sh`` on two cores under a 6 GB
 address-space cap.
 
@@ -847,19 +850,19 @@ agt_bconv_prod (one lane)  alone, speed script                            1,975 
 agt_ntt_bfly (one lane)    alone, speed script, Barrett lane boxed        3,783      558      none                       +594   ``b_i[0]`` to ``pre_diff_q[4]``
 agt_top (full)             own logic, units boxed                         16         1        none (in the units)        +1941  ``u_csr`` shell to ``apb_rsp_o[0]``
 agt_top (small)            own logic, units boxed                         16         1        none (in the units)        +1941  ``u_csr`` shell to ``apb_rsp_o[0]``
-agt_csr (full)             whole                                          60,194     8,527    none                       +458   ``u_ctx/clear_ctx_o[0]`` to ``kill_ctx_o[0]``
-agt_csr (small)            whole                                          18,397     2,671    none                       +458   ``u_ctx/doorbell_o[16]`` to ``kill_ctx_o[0]``
+agt_csr (full)             whole                                          60,170     8,535    none                       +458   ``u_ctx/clear_ctx_o[0]`` to ``kill_ctx_o[0]``
+agt_csr (small)            whole                                          18,535     2,719    none                       +458   ``u_ctx/doorbell_o[16]`` to ``kill_ctx_o[0]``
 agt_param (full)           whole                                          30,250     36,872   120 x 128x64               -4     ``acquire_valid_i`` to ``g_slot[12].epoch[4]``
 agt_param (small)          whole                                          24,891     19,954   60 x 128x64                +60    ``acquire_valid_i`` to ``g_slot[13].epoch[4]``
 agt_cmd (full)             whole                                          457,049    61,257   7 x 128x64                 +41    ``g_seq[0].u_seq/u_pass/open_valid_o`` to ``open_o[88]``
 agt_cmd (small)            whole                                          213,535    29,156   10 x 32x46                 +100   ``g_seq[0].u_seq/state_q[0]`` to ``job_abort_o[0]``
 agt_strm (full)            whole                                          1,002,064  193,240  128 x 128x64, 415 x 32x46  +50    ``wr_req_ready_i`` to ``u_unpack/u_gearbox/out_o[3835]``
 agt_strm_wr_port (full)    submodule                                      16,080     6,081    48 x 32x46                 +1015  ``q_blk_i[39]`` to ``q_hit_o[1]``
-agt_strm_rd_port (full)    submodule                                      25,153     12,238   32 x 128x64                +211   ``wdrop_blk_i[32]`` to ``dm_ready_o[3]``
+agt_strm_rd_port (full)    submodule                                      32,275     12,996   32 x 128x64                +29    ``df_ar_i[35]`` to ``df_raw_blk_o[0]``
 agt_strm_share (full)      submodule                                      1,568      n/a      none                       +439   ``cap_i[16]`` to ``open_room_o``
 agt_strm_wstream (full)    submodule                                      72,263     n/a      none                       +911   ``open_i[14]`` to ``left_q[102]``
-agt_spad (full)            whole, banks boxed                             352,210    42,084   none (in the banks)        +23    ``rd_req_i[838]`` to ``rd1_ok_q``
-agt_spad (small)           whole, banks boxed                             68,838     8,586    none (in the banks)        +72    ``wr_req_valid_i[1]`` to ``wr_req_ready_o[1]``
+agt_spad (full)            whole, banks boxed                             352,901    42,179   none (in the banks)        -144   ``wr_req_valid_i[1]`` to ``wr_req_ready_o[1]``
+agt_spad (small)           whole, banks boxed                             69,341     8,640    none (in the banks)        +53    ``wr_req_valid_i[1]`` to ``wr_req_ready_o[1]``
 agt_spad_bank (full)       submodule                                      20,852     49,227   171 x 128x64               +1232  ``wr_data_i[86]`` to the ``u_ram`` macros
 agt_ntt (full)             whole, butterfly lanes boxed                   135,471    29,055   200 x 32x46                +117   ``cmd_ready_i`` to ``rd_group_q[7]``
 agt_ntt (small)            whole, butterfly lanes boxed                   36,677     7,722    50 x 32x46                 +66    ``rd_q[14]`` to ``cmd_o[81]``
@@ -884,7 +887,7 @@ agt_bconv_mac (small)      submodule, products boxed                      198,87
 agt_bconv_red (full)       submodule, products boxed                      363,328    46,818   none                       +1676  ``const_q[680]`` to ``coefs_o[250]``
 agt_bconv_red (small)      submodule, products boxed                      88,383     11,682   none                       +1747  ``const_q[0]`` to ``shifted_q[531]``
 agt_bconv_intake (full)    submodule                                      1,972      292      none                       +1240  ``task_valid_i[1]`` to ``task_ready_o[3]``
-agt_bconv_wbuf (full)      submodule                                      2,081      17,027   204 x 32x46                +1698  ``wr_req_ready_i`` to a ``g_rows[0].u_row`` macro
+agt_bconv_wbuf (full)      submodule                                      2,120      17,033   204 x 32x46                +1619  ``wr_req_ready_i`` to a ``g_rows[0].u_row`` macro
 agt_bconv_recip (full)     submodule                                      1,089      141      none                       +1394  ``modulus_i[3]`` to ``rem_q[19]``
 =========================  =============================================  =========  =======  =========================  =====  ========================================================
 
@@ -893,8 +896,20 @@ The full ``agt_param`` misses the clock by 4 ps. Its path starts at
 slot's epoch register after 764 ps of logic. The same path keeps +60 ps in the
 small build.
 
+The full ``agt_spad`` misses the clock by 143.5 ps on the write grant of
+client 1. ``wr_req_valid_i[1]`` is taken at 1,150 ps and passes two gates of
+the arbiter. Then the grant runs through a chain of 20 buffers, which the
+buffer repair builds for its fanout into the request select, so
+``wr_req_ready_o[1]`` leaves at 1,894 ps against the 1,750 ps of the budget.
+The same path keeps +53.1 ps in the small build, where the chain has 14
+buffers. A write request to the partition check (``wr_req_i[20110]`` to
+``wr1_ok_q``) misses by 2.3 ps, and the worst read request keeps +9.6 ps.
+
 ``agt_top`` has no budget file, so its ports keep 500 ps. The full
 ``agt_strm`` row is of commit 050e76d and was also timed with its budget file.
+The ``agt_strm_rd_port`` and ``agt_bconv_wbuf`` rows are of commit 0e19e7b.
+The read port was timed with its budget file (section Stream unit
+submodules), and the write buffer has none, so its ports keep 500 ps.
 The lanes and the other submodule rows are of earlier RTL and were timed with 500 ps on every port, so a submodule row whose
 worst path runs between two ports of a handshake is replaced by the figures
 of section Combinational handshakes. ``agt_strm_share`` and
@@ -937,29 +952,30 @@ the digit products are 1,024 in ``agt_bconv_mac`` and 768 in
 Unit            Runs counted                                     Cells       Area       Macros                        Slack
 ==============  ===============================================  ==========  =========  ============================  =====
 agt_top         own logic, units boxed                           16          1          none                          +1941
-agt_csr         whole                                            60,194      8,527      none                          +458
+agt_csr         whole                                            60,170      8,535      none                          +458
 agt_param       whole                                            30,250      36,872     120 x 128x64                  -4
 agt_cmd         whole                                            457,049     61,257     7 x 128x64                    +41
 agt_strm        whole                                            1,002,064   193,240    128 x 128x64, 415 x 32x46     +50
-agt_spad        whole with banks boxed, 64 banks                 1,686,738   3,192,612  10,944 x 128x64               +23
+agt_spad        whole with banks boxed, 64 banks                 1,687,429   3,192,707  10,944 x 128x64               -144
 agt_ntt         whole, 128 butterfly and Barrett lanes           3,630,767   489,471    200 x 32x46                   +117
 agt_twid        whole, 36 Barrett lanes                          1,005,864   148,462    226 x 32x46                   +401
 agt_perm        whole                                            421,584     109,973    810 x 32x46                   +38
 agt_alu         whole, row buffers in RAM, 64 Barrett lanes      1,843,986   300,367    832 x 32x46                   +84
 agt_perm_auto   whole                                            989,978     163,400    627 x 32x46                   +50
 agt_bconv       whole, MAC array, reduction, 1,792 products      4,873,004   705,179    1,279 x 32x46                 +259
-Total                                                            16,001,494  5,409,361  11,199 x 128x64,
+Total                                                            16,002,161  5,409,464  11,199 x 128x64,
                                                                                         4,389 x 32x46
 ==============  ===============================================  ==========  =========  ============================  =====
 
 Most of the area, 3.19 of the 5.41 mm², is the scratchpad's 64 banks with
 their 10,944 register-file macros. The 228 Barrett lanes are a third of the
-cells. Before placement every unit but ``agt_param`` has positive slack, and
+cells. Before placement every unit but ``agt_spad`` and ``agt_param`` has
+positive slack. ``agt_spad`` misses by 144 ps on its write grant to
+``wr_req_ready_o``, and
 ``agt_param`` misses by 4 ps on its acquire path (section Synthesis results).
-The tightest of the others are ``agt_spad`` at +23 ps, from a read request to
-its partition check, ``agt_perm`` at +38 ps, from the scratchpad's write
-grant to ``slot_free_o``, and ``agt_cmd`` at +41 ps, from a pass opening's
-valid to ``open_o``. The ``agt_strm`` row is of the earlier run named in that
+The tightest of the others are ``agt_perm`` at +38 ps, from the scratchpad's
+write grant to ``slot_free_o``, and ``agt_cmd`` at +41 ps, from a pass
+opening's valid to ``open_o``. The ``agt_strm`` row is of the earlier run named in that
 section.
 
 Small build whole
@@ -1576,6 +1592,9 @@ Full build synthesized whole      no run                    too large for one ru
 Small build timed whole with      no figure                 OpenROAD's buffer repair of 2.5 million cells was stopped at
 buffer trees                                                9.9 GB. OpenSTA alone, without buffer trees, gives -3179.7 ps
                                                             on unbuffered fanout (section Small build whole)
+Full build timed before           -143.5 ps (``agt_spad``)  ``wr_req_valid_i[1]``, taken at 1,150 ps, through 20 buffers
+placement                                                   to ``wr_req_ready_o[1]``, and -2.3 ps from ``wr_req_i`` to
+                                                            ``wr1_ok_q`` (section Synthesis results)
 Full build timed before           -4.2 ps in ``agt_param``  ``acquire_valid_i``, taken at 1,700 ps, to a slot's epoch
 placement                                                   register (section Synthesis results)
 ``make pnr``                      47 of 94 runs pass        45 runs without a current record (section Layout results),
