@@ -882,8 +882,8 @@ agt_alu_fetch (full)       submodule, buffers in RAM                      123,71
 agt_alu_fetch (small)      submodule, buffers in flip-flops               215,733    30,588   none                       +99    ``head_q[0]`` to ``pull_o[6]``
 agt_bconv (full)           whole, MAC array and reduction boxed           175,815    54,983   408 x 32x46                +259   ``wr_req_ready_i`` to a ``u_wbuf`` RAM macro
 agt_bconv (small)          whole, MAC array and reduction boxed           272,489    36,198   none                       +177   ``wr_req_ready_i`` to a ``u_wbuf`` row register
-agt_bconv_mac (full)       submodule, products boxed                      794,661    166,130  871 x 32x46                +1475  ``drain_out_q[0]`` to ``drain_sums_o[2223]``
-agt_bconv_mac (small)      submodule, products boxed                      198,874    41,982   221 x 32x46                +1533  ``drain_out_q[1]`` to ``drain_sums_o[1227]``
+agt_bconv_mac (full)       submodule, products boxed                      812,671    168,862  871 x 32x46                +1612  ``drain_out_q[0]`` to ``drain_sums_o[100]``
+agt_bconv_mac (small)      submodule, products boxed                      203,669    42,579   221 x 32x46                +1633  ``drain_out_q[0]`` to ``drain_sums_o[1048]``
 agt_bconv_red (full)       submodule, products boxed                      363,328    46,818   none                       +1676  ``const_q[680]`` to ``coefs_o[250]``
 agt_bconv_red (small)      submodule, products boxed                      88,383     11,682   none                       +1747  ``const_q[0]`` to ``shifted_q[531]``
 agt_bconv_intake (full)    submodule                                      1,972      292      none                       +1240  ``task_valid_i[1]`` to ``task_ready_o[3]``
@@ -907,9 +907,10 @@ buffers. A write request to the partition check (``wr_req_i[20110]`` to
 
 ``agt_top`` has no budget file, so its ports keep 500 ps. The full
 ``agt_strm`` row is of commit 050e76d and was also timed with its budget file.
-The ``agt_strm_rd_port`` and ``agt_bconv_wbuf`` rows are of commit 0e19e7b.
-The read port was timed with its budget file (section Stream unit
-submodules), and the write buffer has none, so its ports keep 500 ps.
+The ``agt_strm_rd_port``, ``agt_bconv_wbuf`` and ``agt_bconv_mac`` rows are of
+commit 0e19e7b, which has the same RTL for them as 2c704c2. The read port was
+timed with its budget file (section Stream unit submodules), and the other
+two have none, so their ports keep 500 ps.
 The lanes and the other submodule rows are of earlier RTL and were timed with 500 ps on every port, so a submodule row whose
 worst path runs between two ports of a handshake is replaced by the figures
 of section Combinational handshakes. ``agt_strm_share`` and
@@ -920,8 +921,9 @@ inside the whole ``agt_strm``, where ``u_share`` has +1106 ps and
 The Barrett lanes of ``agt_twid`` take their operands from registers, and the
 paths into them keep at least +1,996 ps (full) and +2,050 ps (small). In the
 full ``agt_alu_fetch``, the pulled vector's valid (``vector_valid_i``)
-arrives at 1,700 ps and reaches the operand RAMs with +254 ps. The longest and
-largest run was the full ``agt_perm_auto``, at 22 minutes and 4.3 GB.
+arrives at 1,700 ps and reaches the operand RAMs with +254 ps. The longest
+runs were the full ``agt_perm_auto`` (22 minutes and 4.3 GB) and the full
+``agt_spad`` (22 minutes, 18 of them in timing).
 
 
 .. list-table:: Lanes through clock tree synthesis, not routed (``make synth-unit``)
@@ -962,8 +964,8 @@ agt_twid        whole, 36 Barrett lanes                          1,005,864   148
 agt_perm        whole                                            421,584     109,973    810 x 32x46                   +38
 agt_alu         whole, row buffers in RAM, 64 Barrett lanes      1,843,986   300,367    832 x 32x46                   +84
 agt_perm_auto   whole                                            989,978     163,400    627 x 32x46                   +50
-agt_bconv       whole, MAC array, reduction, 1,792 products      4,873,004   705,179    1,279 x 32x46                 +259
-Total                                                            16,002,161  5,409,464  11,199 x 128x64,
+agt_bconv       whole, MAC array, reduction, 1,792 products      4,891,014   707,911    1,279 x 32x46                 +259
+Total                                                            16,020,171  5,412,196  11,199 x 128x64,
                                                                                         4,389 x 32x46
 ==============  ===============================================  ==========  =========  ============================  =====
 

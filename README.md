@@ -140,7 +140,7 @@ none was recorded.
 | Mutants | 30 in CI, each killed or proved equivalent, at most two waived | 200 rows, 30 in CI. All killed except M22, M99, M102, M164 to M166 and M219 (proved equivalent), M13 and M28 (waived), and M141, M204 and M224, which survive | `make mutants-ci`, `make mutants` | per row in `dv/mutants/runs.tsv` |
 | Formal proofs | pass | every proof passes, unbounded (Formal proofs document) | `make formal` | a8689d8 |
 | CI time, `.ci/run` on a clean clone with an empty HOME | about 30 minutes on 8 cores, well inside 120 on 2 | 40 minutes on 8 cores beside a three-job mutant run (641 passed, 2 expected failures, 126 designs through `make comb-ports`, 30 mutants killed), not measured on 2 cores (50 minutes on the older commit dc2fa40) | `.ci/run` (`make ci`) | a8689d8 |
-| Full build synthesis, sum of the unit runs, slow corner, 2.5 ns | no negative slack | 16,002,161 cells, 5.41 mm², lowest slack -143.5 ps (agt_spad), then -4.2 ps (agt_param), before placement with the port budgets (missed) | `make synth` (`syn/run.sh` per unit) | 2c704c2 except agt_strm (050e76d), agt_csr and agt_spad (0e19e7b) |
+| Full build synthesis, sum of the unit runs, slow corner, 2.5 ns | no negative slack | 16,020,171 cells, 5.41 mm², lowest slack -143.5 ps (agt_spad), then -4.2 ps (agt_param), before placement with the port budgets (missed) | `make synth` (`syn/run.sh` per unit) | 2c704c2 except agt_strm (050e76d), agt_csr, agt_spad and agt_bconv_mac (0e19e7b) |
 | Small-build top level synthesized whole | no negative slack | 4,778,624 cells and 1.43 mm², not timed to sign-off (missed) | `syn/run.sh agt_top small` | earlier RTL |
 | Butterfly and twiddle lanes after clock tree synthesis | no negative slack | +316 ps and +612 ps | `make synth-unit` | earlier RTL |
 | Layout at 400 MHz, WC and BC | routed, no DRC, no negative slack | On the present constraints and RTL, 47 of the 94 runs pass (lowest WC setup +9.8 ps in the full agt_strm_store, lowest hold +22.5 ps), both agt_perm_auto_tag runs are over the cell limit, and 45 have no current record (missed) | `make pnr` | per run in `syn/pnr_runs.tsv` |
