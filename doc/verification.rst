@@ -2537,10 +2537,7 @@ registers and the ECC fault term) and one in agt_csr's saturating add.
      - 3
      - M141, M204, M224
 
-Every row but the six agt_param rows has a recorded run that stands on the
-present tree. M102, M103 and M217 to M220 were recorded on a75b49f, and the
-csr bench and the M219 proof have changed since, so ``make mutants`` runs them
-again. Their outcomes above are the recorded ones.
+Every row has a recorded run that stands on the present tree.
 
 .. list-table:: Survivors and rows that needed a particular test
    :header-rows: 1

@@ -137,7 +137,7 @@ none was recorded.
 | Other contexts' loss while a large job waits and runs | at most 5% | 65.5% full and 81.2% small for a BCONV of 6,912 rows, 15.1% and 43.6% for a 7-limb job of 4,096 rows (missed) | `make tenants` | earlier RTL |
 | Commit after the drain | N/32 + 200 cycles | 10 cycles at every N of both builds | `make tenants` | earlier RTL |
 | Line and branch coverage of the per-landing tests | 90% per unit, every cover point | every unit met, 97.8% of lines and 98.6% of branches in all, and every cover point hit | `make coverage` | a8689d8 |
-| Mutants | 30 in CI, each killed or proved equivalent, at most two waived | 206 rows, 30 in CI. All killed except M22, M99, M102, M164 to M166 and M219 (proved equivalent), M13 and M28 (waived), and M141, M204 and M224, which survive. The six agt_param rows (M102, M103, M217 to M220) keep runs recorded on a75b49f, before their bench last changed | `make mutants-ci`, `make mutants` | per row in `dv/mutants/runs.tsv` |
+| Mutants | 30 in CI, each killed or proved equivalent, at most two waived | 206 rows, 30 in CI. All killed except M22, M99, M102, M164 to M166 and M219 (proved equivalent), M13 and M28 (waived), and M141, M204 and M224, which survive. | `make mutants-ci`, `make mutants` | per row in `dv/mutants/runs.tsv` |
 | Formal proofs | pass | every proof passes, unbounded (Formal proofs document) | `make formal` | a8689d8 |
 | CI time, `.ci/run` on a clean clone with an empty HOME | about 30 minutes on 8 cores, well inside 120 on 2 | 40 minutes on 8 cores beside a three-job mutant run (641 passed, 2 expected failures, 126 designs through `make comb-ports`, 30 mutants killed), not measured on 2 cores (50 minutes on the older commit dc2fa40) | `.ci/run` (`make ci`) | a8689d8 |
 | Full build synthesis, sum of the unit runs, slow corner, 2.5 ns | no negative slack | 16,020,464 cells, 5.41 mm², lowest slack -143.5 ps (agt_spad), then +38 ps (agt_perm), before placement with the port budgets (missed) | `make synth` (`syn/run.sh` per unit) | 2c704c2 except agt_strm (050e76d), agt_param (8d6437f), agt_csr, agt_spad and agt_bconv_mac (0e19e7b) |
