@@ -319,8 +319,78 @@ def overlaps(first, second):
     return first[0] < second[1] and second[0] < first[1]
 
 
+def shown(value):
+    try:
+        return f"0x{int(value):x}"
+    except ValueError:
+        return str(value)
+
+
+class HeldChannel:
+    """One AR, AW or W channel of a port, and its payload while valid waits for ready."""
+
+    def __init__(self, dut, port, name, fields):
+        def signal(suffix):
+            return getattr(dut, f"m{port}_axi_{suffix}")
+
+        self.port = port
+        self.name = name
+        prefix = name.lower()
+        self.valid = signal(f"{prefix}valid")
+        self.ready = signal(f"{prefix}ready")
+        self.fields = {field: signal(f"{prefix}{field}") for field in fields}
+        self.clear()
+
+    def clear(self):
+        # First cycle and payload of a valid that was not ready at the last edge
+        self.since = None
+        self.payload = None
+
+    def sample(self, cycle, error):
+        """Checks one edge against the last, and returns False if valid fell before ready."""
+        valid = int(self.valid.value)
+        kept = True
+        payload = None
+        if self.since is not None:
+            if not valid:
+                kept = False
+                error(f"cycle {cycle} port {self.port} {self.name}: {self.name}VALID fell "
+                      f"before {self.name}READY, valid since cycle {self.since} with "
+                      + ", ".join(f"{self.name.lower()}{field} {shown(value)}"
+                                  for field, value in self.payload.items()))
+            else:
+                payload = {field: signal.value for field, signal in self.fields.items()}
+                changed = [field for field in self.fields if payload[field] != self.payload[field]]
+                if changed:
+                    error(f"cycle {cycle} port {self.port} {self.name}: payload changed while "
+                          f"{self.name}VALID waited for {self.name}READY since cycle "
+                          f"{self.since}, " + ", ".join(
+                              f"{self.name.lower()}{field} expected {shown(self.payload[field])} "
+                              f"seen {shown(payload[field])}" for field in changed))
+
+        if valid and not int(self.ready.value):
+            if self.since is None:
+                self.since = cycle
+            if payload is None:
+                payload = {field: signal.value for field, signal in self.fields.items()}
+            self.payload = payload
+        else:
+            self.clear()
+        return kept
+
+
+ADDRESS_FIELDS = ("id", "addr", "len", "size", "burst", "lock", "cache", "prot", "qos")
+DATA_FIELDS = ("data", "strb", "last")
+
+
 class PortWatch:
     """Handshake signals of one AXI port and the bursts seen on it."""
+
+    # Every port signal the watch reads, for benches that feed it by hand
+    SIGNALS = tuple(f"{channel}{field}" for channel in ("ar", "aw") for field in ADDRESS_FIELDS) \
+        + tuple(f"w{field}" for field in DATA_FIELDS) \
+        + tuple(f"{channel}{handshake}" for channel in ("ar", "aw", "w", "r", "b")
+                for handshake in ("valid", "ready")) + ("bid", "rid", "rlast")
 
     def __init__(self, dut, port):
         def signal(name):
@@ -331,11 +401,16 @@ class PortWatch:
                      "awaddr", "awlen", "awid", "bvalid", "bready", "bid", "rvalid", "rready",
                      "rid", "rlast"):
             setattr(self, name, signal(name))
+        self.ar = HeldChannel(dut, port, "AR", ADDRESS_FIELDS)
+        self.aw = HeldChannel(dut, port, "AW", ADDRESS_FIELDS)
+        self.w = HeldChannel(dut, port, "W", DATA_FIELDS)
         self.clear()
 
     def clear(self):
         self.ar_held = None
         self.aw_held = None
+        for channel in (self.ar, self.aw, self.w):
+            channel.clear()
         # Writes from their first AWVALID to their B, in AW order
         self.writes = []
         # Accepted reads by ARID, until their last beat
@@ -346,7 +421,8 @@ class AxiOrderMonitor:
     """Bursts as seen at the ports, and the rule that a read never passes the block's own write.
 
     A read counts as issued at its first cycle of ARVALID, since AXI then holds it, and a
-    write waits for its B from its first cycle of AWVALID to its B handshake.
+    write waits for its B from its first cycle of AWVALID to its B handshake. On AR, AW
+    and W a valid without ready must stay high with every payload field unchanged.
     """
 
     def __init__(self, env):
@@ -388,6 +464,15 @@ class AxiOrderMonitor:
         env = self.env
         port = watch.port
 
+        # Valid and payload held until ready
+        if not watch.ar.sample(cycle, env.error):
+            watch.ar_held = None
+        if not watch.aw.sample(cycle, env.error):
+            if watch.aw_held in watch.writes:
+                watch.writes.remove(watch.aw_held)
+            watch.aw_held = None
+        watch.w.sample(cycle, env.error)
+
         # B first, so a read presented in the cycle of the B no longer waits
         if int(watch.bvalid.value) and int(watch.bready.value):
             ident = int(watch.bid.value)
@@ -417,8 +502,8 @@ class AxiOrderMonitor:
 
         if int(watch.arvalid.value):
             read = watch.ar_held
-            address = int(watch.araddr.value)
             if read is None:
+                address = int(watch.araddr.value)
                 size = (int(watch.arlen.value) + 1) * BEAT_BYTES
                 read = {"port": port, "id": int(watch.arid.value),
                         "range": (address, address + size), "presented": cycle,
@@ -428,9 +513,6 @@ class AxiOrderMonitor:
                 watch.ar_held = read
                 if self.check:
                     self._check_read(watch, read)
-            elif address != read["range"][0]:
-                env.error(f"port {port} ARADDR moved from 0x{read['range'][0]:x} to "
-                          f"0x{address:x} while ARVALID was held at cycle {cycle}")
             if int(watch.arready.value):
                 read["accepted"] = cycle
                 watch.ar_held = None

@@ -36,9 +36,7 @@ class Signal:
 def test_kill_request_bound():
     """The KEYSWITCH kill bound on requests fed to the order monitor by hand."""
     errors = []
-    dut = SimpleNamespace(**{f"m0_axi_{name}": Signal() for name in (
-        "arvalid", "arready", "araddr", "arlen", "arid", "awvalid", "awready", "awaddr", "awlen",
-        "awid", "bvalid", "bready", "bid", "rvalid", "rready", "rid", "rlast")})
+    dut = SimpleNamespace(**{f"m0_axi_{name}": Signal() for name in agt_env.PortWatch.SIGNALS})
     env = SimpleNamespace(dut=dut, build=SimpleNamespace(axi_ports=1, name=BUILD), seed=0,
                           error=errors.append)
     env.order = agt_env.AxiOrderMonitor(env)
@@ -68,10 +66,12 @@ def test_kill_request_bound():
     # One cycle past the bound fails before its ready, on AR and on AW, and a
     # request from the end on is left to other checks
     env.order.logging = True
-    edge(105, arvalid=1, araddr=0x4FC00, arlen=15, arid=4)
-    edge(106, awvalid=1, awaddr=0x40400, awlen=0, awid=5)
-    edge(120, arvalid=1, arready=1, araddr=0x4FC00, arlen=15, arid=4)
-    edge(200, arvalid=1, arready=1, araddr=0x40000, arlen=0, arid=6)
+    read = {"arvalid": 1, "araddr": 0x4FC00, "arlen": 15, "arid": 4}
+    write = {"awvalid": 1, "awaddr": 0x40400, "awlen": 0, "awid": 5}
+    edge(105, **read)
+    edge(106, **read, **write)
+    edge(120, **read, arready=1, **write)
+    edge(200, arvalid=1, arready=1, araddr=0x40000, arlen=0, arid=6, **write)
     late = ksw_tests.check_kill_requests(env, "hand", operands, killed, end=200)
     assert [(kind, entry["presented"]) for kind, entry in late] == [("AR", 105), ("AW", 106)]
     assert len(errors) == 2 and "first valid 5 cycles" in errors[0]
