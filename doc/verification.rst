@@ -783,9 +783,12 @@ AXI order at aborts
 ~~~~~~~~~~~~~~~~~~~
 
 Every top-level test runs an AXI order monitor in ``dv/tests/agt_env.py``. It
-samples the AR, AW and B handshakes of every port and fails a read whose first
-ARVALID comes after the first AWVALID of a write overlapping its bytes and
-before that write's B, and an ARADDR that changes while ARVALID is held.
+samples the AR, AW, W and B handshakes of every port and fails a read whose
+first ARVALID comes after the first AWVALID of a write overlapping its bytes
+and before that write's B. On AR, AW and W it also fails a valid that falls
+before its ready, and any payload field at the ports that changes while valid
+waits (every address channel field from ``id`` to ``qos``, and ``data``,
+``strb`` and ``last``). The error names the cycle, port, channel and fields.
 ``dv/tests/axi_order_tests.py`` runs from ``test_top_<build>_axi_order.py`` on
 both builds.
 
@@ -822,8 +825,9 @@ both builds.
        must end FIELD with FAULT_ADDR zero and no design assertion, and the
        next job and the other context must be exact.
 
-The monitor's own rule is checked by ``test_monitor_rule``, a plain pytest
-that feeds it handshakes by hand.
+The monitor's own rules are checked by ``test_monitor_rule``, a plain pytest
+that feeds it handshakes by hand, among them a withdrawn valid on each channel
+and a change of each payload field.
 
 Stop time and held writes
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1030,7 +1034,7 @@ valid between 4 cycles before and 1 cycle after the edge.
        of the job, and the CTRL.KILL write completes 13, 141 and 291 cycles
        into it. A read of the job must wait on AR at the kill edge, or
        the point was not reached. That read must stay valid until its
-       ARREADY (checked every cycle on every port), the job's other queued
+       ARREADY (the order monitor's hold check), the job's other queued
        reads must never appear on AR, and every read of the job must have
        its last beat before the status AW. The status must say killed with
        cause KILL within the stop bound, with the stall added to the memory

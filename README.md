@@ -181,7 +181,6 @@ Verification plan and Synthesis and timing documents give these runs in full.
 - The model commits a slot at the status write's data, a few cycles after the specified job end, dispatches a job at its doorbell and ends it when its status B is queued, and does not predict ECC, BOUNDS or workspace WRITE faults or the destination of a job faulted by READ or WRITE, so those tests set the cause themselves, leave that memory out of the comparison and kill only jobs that have begun reading.
 - agt_strm_wr_port issues a second write of a block while the first waits for its B (a STORE into a descriptor's line and the job's status write, in read_waits_for_two_writes); the read port waits for both, but the two have different AWIDs and the memory may apply them in either order.
 - test_ksw_unit checks control order, not data, and the overlap kill and key-error tests trigger on key reads only.
-- The AXI order monitor of the top-level tests catches a withdrawn ARVALID only when the address changes; a valid held until ARREADY is checked in ksw_kill_ar_stall alone.
 - While one context's status write waits for its B, no other context's status write is issued, so one slow B delays HEAD and BUSY of every context (seen in a probe, allowed by the Interface).
 - Four Interface rules have no test at the ports (HEAD passing 2^16, counter wraps and saturation, CAPACITY, and an ECC read with no job in flight), for the reasons the Verification plan gives.
 - The other context's loss in the mid-job KEYSWITCH fault tests swings from -50% to 26%, because such a window holds one to three of its jobs.
