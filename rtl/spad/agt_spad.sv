@@ -76,6 +76,9 @@ module agt_spad
 
   logic      [RD_CLIENTS-1:0] rd_gnt;
   logic      [  RD_IDX_W-1:0] rd_gnt_idx;
+  logic      [RD_CLIENTS-1:0] rd_sel_gnt;
+  logic      [  RD_IDX_W-1:0] rd_sel_idx;
+  logic                       unused_rd_sel_take;
   logic                       rd_take;
   rd_req_t                    rd_req;
   agt_part_t                  rd_part;
@@ -93,6 +96,22 @@ module agt_spad
       .valid_o  (rd_take)
   );
 
+  // The request select takes its index from a copy of the arbiter with its own
+  // pointer register, so rd_req_ready_o does not share a net with the select's
+  // buffer tree. Synthesis cannot merge the copies back, because each pointer's
+  // next state depends on itself.
+  agt_rr_arb #(
+      .N(RD_CLIENTS)
+  ) u_rd_sel_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (rd_req_valid_i & {RD_CLIENTS{accept_q}}),
+      .advance_i(1'b1),
+      .gnt_o    (rd_sel_gnt),
+      .gnt_idx_o(rd_sel_idx),
+      .valid_o  (unused_rd_sel_take)
+  );
+
   assign rd_req_ready_o = rd_gnt;
 
   // Requests and words are indexed from unpacked copies, which keeps the
@@ -103,7 +122,7 @@ module agt_spad
     assign rd_reqs[c] = rd_req_i[c];
   end
 
-  assign rd_req  = rd_reqs[rd_gnt_idx];
+  assign rd_req  = rd_reqs[rd_sel_idx];
   assign rd_part = part[rd_req.job];
 
   // The depth check keeps a bad limit from addressing past the RAM
@@ -125,7 +144,8 @@ module agt_spad
   agt_rot_t                        rd1_rot_q;
   agt_rot_t                        rd2_rot_q;
   agt_rot_t                        rd3_rot_q;
-  logic                            rd1_ok_q;
+  logic           [     BANKS-1:0] rd1_bank_ok_q;
+  logic                            rd1_ok;
   logic                            rd2_ok_q;
   logic                            rd3_ok_q;
   logic                            rd1_live;
@@ -153,22 +173,25 @@ module agt_spad
   end
 
   always_ff @(posedge clk_i) begin
-    rd1_job_q  <= rd_req.job;
-    rd1_addr_q <= rd_req.addr;
-    rd1_rot_q  <= rd_req.rot;
-    rd1_ok_q   <= &rd_bank_ok;
-    rd2_job_q  <= rd1_job_q;
-    rd2_rot_q  <= rd1_rot_q;
-    rd2_ok_q   <= rd1_ok_q;
-    rd3_job_q  <= rd2_job_q;
-    rd3_rot_q  <= rd2_rot_q;
-    rd3_ok_q   <= rd2_ok_q;
+    rd1_job_q     <= rd_req.job;
+    rd1_addr_q    <= rd_req.addr;
+    rd1_rot_q     <= rd_req.rot;
+    rd1_bank_ok_q <= rd_bank_ok;
+    rd2_job_q     <= rd1_job_q;
+    rd2_rot_q     <= rd1_rot_q;
+    rd2_ok_q      <= rd1_ok;
+    rd3_job_q     <= rd2_job_q;
+    rd3_rot_q     <= rd2_rot_q;
+    rd3_ok_q      <= rd2_ok_q;
   end
 
   assign rd1_live   = |rd1_client_q;
   assign rd2_live   = |rd2_client_q;
   assign rd3_live   = |rd3_client_q;
-  assign rd_bank_en = rd1_live && rd1_ok_q;
+  // The bank results are registered apart and combined here, which keeps the
+  // 64-input AND out of the request cycle
+  assign rd1_ok     = &rd1_bank_ok_q;
+  assign rd_bank_en = rd1_live && rd1_ok;
 
   // Lane j takes bank j + rot, wrapping at BANKS. Out-of-bounds reads return zero.
   agt_spad_rotate #(
@@ -254,6 +277,9 @@ module agt_spad
 
   logic      [WR_CLIENTS-1:0] wr_gnt;
   logic      [  WR_IDX_W-1:0] wr_gnt_idx;
+  logic      [WR_CLIENTS-1:0] wr_sel_gnt;
+  logic      [  WR_IDX_W-1:0] wr_sel_idx;
+  logic                       unused_wr_sel_take;
   logic                       wr_take;
   wr_req_t                    wr_req;
   agt_part_t                  wr_part;
@@ -272,6 +298,19 @@ module agt_spad
       .valid_o  (wr_take)
   );
 
+  // Select copy, as on the read side
+  agt_rr_arb #(
+      .N(WR_CLIENTS)
+  ) u_wr_sel_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (wr_req_valid_i & {WR_CLIENTS{accept_q}}),
+      .advance_i(1'b1),
+      .gnt_o    (wr_sel_gnt),
+      .gnt_idx_o(wr_sel_idx),
+      .valid_o  (unused_wr_sel_take)
+  );
+
   assign wr_req_ready_o = wr_gnt;
 
   wr_req_t wr_reqs[WR_CLIENTS];
@@ -280,7 +319,7 @@ module agt_spad
     assign wr_reqs[c] = wr_req_i[c];
   end
 
-  assign wr_req  = wr_reqs[wr_gnt_idx];
+  assign wr_req  = wr_reqs[wr_sel_idx];
   assign wr_part = part[wr_req.job];
 
   for (genvar b = 0; b < BANKS; b++) begin : g_wr_bounds
@@ -299,12 +338,13 @@ module agt_spad
       .data_o  (wr_bank_data)
   );
 
-  logic           wr1_valid_q;
-  agt_job_t       wr1_job_q;
-  agt_bank_addr_t wr1_addr_q;
-  agt_vec_t       wr1_data_q;
-  logic           wr1_ok_q;
-  logic           wr_bank_en;
+  logic                       wr1_valid_q;
+  agt_job_t                   wr1_job_q;
+  agt_bank_addr_t             wr1_addr_q;
+  agt_vec_t                   wr1_data_q;
+  logic           [BANKS-1:0] wr1_bank_ok_q;
+  logic                       wr1_ok;
+  logic                       wr_bank_en;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -315,13 +355,14 @@ module agt_spad
   end
 
   always_ff @(posedge clk_i) begin
-    wr1_job_q  <= wr_req.job;
-    wr1_addr_q <= wr_req.addr;
-    wr1_data_q <= wr_bank_data;
-    wr1_ok_q   <= &wr_bank_ok;
+    wr1_job_q     <= wr_req.job;
+    wr1_addr_q    <= wr_req.addr;
+    wr1_data_q    <= wr_bank_data;
+    wr1_bank_ok_q <= wr_bank_ok;
   end
 
-  assign wr_bank_en = wr1_valid_q && wr1_ok_q;
+  assign wr1_ok     = &wr1_bank_ok_q;
+  assign wr_bank_en = wr1_valid_q && wr1_ok;
 
   // Banks
 
@@ -354,10 +395,10 @@ module agt_spad
 
   always_comb begin
     fault_set = '0;
-    if (rd1_live && !rd1_ok_q) begin
+    if (rd1_live && !rd1_ok) begin
       fault_set[{rd1_job_q, SOURCE_BOUNDS}] = 1'b1;
     end
-    if (wr1_valid_q && !wr1_ok_q) begin
+    if (wr1_valid_q && !wr1_ok) begin
       fault_set[{wr1_job_q, SOURCE_BOUNDS}] = 1'b1;
     end
     if (|rd3_uncorrected) begin
@@ -443,6 +484,14 @@ module agt_spad
     ))
     else $error("agt_spad read request changed while stalled");
   end
+
+  // The select copies follow their arbiters
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (rd_sel_gnt == rd_gnt) && (rd_sel_idx == rd_gnt_idx))
+  else $error("agt_spad read select copy differs from the grant");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (wr_sel_gnt == wr_gnt) && (wr_sel_idx == wr_gnt_idx))
+  else $error("agt_spad write select copy differs from the grant");
 
   for (genvar c = 0; c < WR_CLIENTS; c++) begin : g_wr_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
