@@ -31,6 +31,13 @@ priority moves to the client after the granted one, so a client that holds its
 request is granted within ``RD_CLIENTS`` (``WR_CLIENTS``) grants of its port,
 and clients that all request are granted in turn.
 
+Each side has a second copy of its arbiter, with its own priority pointer,
+that only drives the request select. The ready outputs then have no load but
+the port and their own arbiter, so the buffer tree that synthesis builds for
+the select (about 20,000 payload bits on the write side of the full build) is
+not on the handshake path. An assertion checks that each copy grants the same
+client as its arbiter in every cycle.
+
 =====================  =========  ====================================================
 Port                   Direction  Meaning
 =====================  =========  ====================================================
@@ -63,16 +70,17 @@ A read granted in cycle ``t`` returns in cycle ``t + SPAD_RD_LATENCY`` (4) with
 =====  ==============================================================
 Cycle  Read pipeline
 =====  ==============================================================
-t      Arbitration, partition check, request registered
-t+1    Bank read
+t      Arbitration, partition compare per bank, request registered
+t+1    Partition check of all banks, bank read
 t+2    SECDED decode, registered in the bank
 t+3    Rotation into lane order, zeroing of out-of-bounds data
 t+4    Response, word counts of the errors per group of eight banks
 t+5    ``ecc_corrected_o`` and ``ecc_uncorrected_o``
 =====  ==============================================================
 
-A write granted in cycle ``t`` is rotated into bank order and checked in cycle
-``t`` and encoded and written in cycle ``t + 1``. A read therefore sees every
+A write granted in cycle ``t`` is rotated into bank order and compared with
+its partition in cycle ``t`` and encoded and written in cycle ``t + 1``, where
+the bank results are combined into the write enable. A read therefore sees every
 write granted in an earlier cycle. A read and a write of the same word granted
 in the same cycle return the old word.
 
