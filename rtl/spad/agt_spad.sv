@@ -77,6 +77,7 @@ module agt_spad
   logic      [RD_CLIENTS-1:0] rd_gnt;
   logic      [  RD_IDX_W-1:0] rd_gnt_idx;
   logic      [RD_CLIENTS-1:0] rd_sel_gnt;
+  (* keep *)
   logic      [  RD_IDX_W-1:0] rd_sel_idx;
   logic                       unused_rd_sel_take;
   logic                       rd_take;
@@ -99,7 +100,9 @@ module agt_spad
   // The request select takes its index from a copy of the arbiter with its own
   // pointer register, so rd_req_ready_o does not share a net with the select's
   // buffer tree. Synthesis cannot merge the copies back, because each pointer's
-  // next state depends on itself.
+  // next state depends on itself. The keep on rd_sel_idx holds the index as one
+  // net, because ABC otherwise folds the copy's terms into the multiplexer and
+  // loads the valids with its fanout.
   agt_rr_arb #(
       .N(RD_CLIENTS)
   ) u_rd_sel_arb (
@@ -278,6 +281,7 @@ module agt_spad
   logic      [WR_CLIENTS-1:0] wr_gnt;
   logic      [  WR_IDX_W-1:0] wr_gnt_idx;
   logic      [WR_CLIENTS-1:0] wr_sel_gnt;
+  (* keep *)
   logic      [  WR_IDX_W-1:0] wr_sel_idx;
   logic                       unused_wr_sel_take;
   logic                       wr_take;
