@@ -98,11 +98,10 @@ module agt_spad
   );
 
   // The request select takes its index from a copy of the arbiter with its own
-  // pointer register, so rd_req_ready_o does not share a net with the select's
-  // buffer tree. Synthesis cannot merge the copies back, because each pointer's
-  // next state depends on itself. The keep on rd_sel_idx holds the index as one
-  // net, because ABC otherwise folds the copy's terms into the multiplexer and
-  // loads the valids with its fanout.
+  // pointer register, so the ready outputs are not driven from the index net
+  // that carries the multiplexer's buffer tree. Synthesis cannot merge the
+  // copies back, because each pointer's next state depends on itself. The keep
+  // leaves each select index as a named net, where the split can be checked.
   agt_rr_arb #(
       .N(RD_CLIENTS)
   ) u_rd_sel_arb (
