@@ -32,11 +32,11 @@ request is granted within ``RD_CLIENTS`` (``WR_CLIENTS``) grants of its port,
 and clients that all request are granted in turn.
 
 Each side has a second copy of its arbiter, with its own priority pointer,
-that only drives the request select. The ready outputs then have no load but
-the port and their own arbiter, so the buffer tree that synthesis builds for
-the select (about 20,000 payload bits on the write side of the full build) is
-not on the handshake path. An assertion checks that each copy grants the same
-client as its arbiter in every cycle.
+that only drives the request select. The ready outputs come from their own
+arbiter and never from the select index, which carries the buffer tree of the
+multiplexer (about 20,000 payload bits on the write side of the full build).
+An assertion checks that each copy grants the same client as its arbiter in
+every cycle.
 
 =====================  =========  ====================================================
 Port                   Direction  Meaning

@@ -273,7 +273,7 @@ Step of the NTT chain                      Budget               Used (small)  Sl
 =========================================  ===================  ============  =============
 ``agt_ntt`` valid out (``whdr_valid_o``)   by 1,050 ps          975 ps        +75 ps
 ``agt_perm`` passes it on (read, write)    100 ps, by 1,150 ps  60, 23 ps     +40, +77 ps
-``agt_spad`` grant (read, write)           600 ps, by 1,750 ps  304, 547 ps   +297, +53 ps
+``agt_spad`` grant (read, write)           600 ps, by 1,750 ps  156, 116 ps   +444, +484 ps
 ``agt_perm`` returns it (``slot_free_o``)  250 ps, by 2,000 ps  154 ps        +96 ps
 ``agt_ntt`` uses it (``cmd_ready_i``)      500 ps               323 ps        +177 ps
 =========================================  ===================  ============  =============
@@ -282,9 +282,11 @@ Addresses and headers are not part of the handshake, but they pass through
 ``agt_perm`` in the same cycle. ``agt_ntt`` sends ``cmd_o`` and ``whdr_o`` by
 1,600 ps, ``agt_perm`` hands them on by 1,760 ps, and ``agt_spad`` takes
 every client's ``rd_req_i`` and ``wr_req_i`` at 1,760 ps. The full build's
-``agt_spad`` needs 730 ps from a read request to its partition check
-(``rd1_ok_q``), which leaves it 9.6 ps, and 742 ps to the write partition
-check (``wr1_ok_q``), which misses by 2.3 ps.
+``agt_spad`` needs 590 ps from a request through its select to the partition
+compare of a bank (``rd1_bank_ok_q`` and ``wr1_bank_ok_q``), which leaves
++123.5 ps on the read side and +124.0 ps on the write side. The compare
+results are registered one bit per bank, and the AND of all banks is taken in
+the next cycle, where the bank enables and the fault flags use it.
 
 Three ports leave the ordinary split because their measured arrival does
 not fit it. ``agt_cmd``'s ``open_o`` arrives at about 640 ps and ``agt_alu``'s
@@ -300,13 +302,14 @@ picoseconds, and the last column is the tightest path that starts or ends at
 a budgeted port. The return step of the
 NTT chain grew from 200 to 250 ps and the request payload moved from 1,800 to
 1,760 ps after the small runs, and their figures here are moved by the same
-amounts. The ``agt_spad`` and ``agt_csr`` rows of both builds are of commit
-0e19e7b and were timed with the present budgets, so they are not moved.
+amounts. The ``agt_csr`` rows of both builds are of commit 0e19e7b and the
+``agt_spad`` rows are of the RTL of commit 61f7914, and all four were timed
+with the present budgets, so they are not moved.
 
 ====================  ======  ==============================================  ======
 Design                Run     Tightest budgeted path                          Slack
 ====================  ======  ==============================================  ======
-agt_spad              +53.1   ``wr_req_valid_i[1]`` to ``wr_req_ready_o[1]``  +53.1
+agt_spad              +243.4  ``rd_req_i[212]`` to ``rd1_bank_ok_q[0]``        +243.4
 agt_perm              +39.5   ``cmd_valid_i`` to ``rd_req_valid_o``           +39.5
 agt_ntt               +65.5   ``rd_q[14]`` to ``cmd_o[81]``                   +65.5
 agt_twid              +421.6  ``set_ready_i`` to ``u_sets.count_o[3]``        +429
@@ -320,7 +323,7 @@ agt_csr               +458.5  ``u_ctx/clear_ctx_o[0]`` to ``kill_ctx_o[0]``   +4
 agt_ntt_ring          +244.0  ``slot_free_i`` to ``credit_q[4]``              +244.0
 agt_bconv_intake      +750.5  ``task_valid_i[1]`` to ``task_ready_o[1]``      +750.5
 agt_alu_fetch         +98.7   ``head_q[0]`` to ``pull_o[6]``                  +98.7
-agt_spad (full)       -143.5  ``wr_req_valid_i[1]`` to ``wr_req_ready_o[1]``  -143.5
+agt_spad (full)       +123.5  ``rd_req_i[838]`` to ``rd1_bank_ok_q[59]``       +123.5
 agt_perm (full)       +37.9   ``wr_req_ready_i`` to ``slot_free_o``           +37.9
 agt_alu_fetch (full)  +75.9   ``head_q[0]`` to ``pull_o[3]``                  +75.9
 agt_param (full)      +145.7  ``acquire_valid_i`` to ``g_slot[1].epoch[9]``   +145.7
@@ -841,9 +844,9 @@ synthesized and timed on the RTL of commit 2c704c2 (``agt_param`` on that of
 commit 8d6437f), in both builds except for
 ``agt_perm_auto`` (full only), each with its budget file (section Combinational handshakes),
 and so were ``agt_top``'s own logic, ``agt_ntt_ring`` and ``agt_alu_fetch``.
-The ``agt_csr`` and ``agt_spad`` rows of both builds are of commit 0e19e7b.
-The runs went one at a time through ``syn/run.sh`` on two cores under a 6 GB
-address-space cap.
+The ``agt_csr`` rows of both builds are of commit 0e19e7b, and the
+``agt_spad`` rows are of the RTL of commit 61f7914. The runs went one at a
+time through ``syn/run.sh`` on two cores under a 6 GB address-space cap.
 
 =========================  =============================================  =========  =======  =========================  =====  ========================================================
 Unit (build)               Way done                                       Cells      Area     Macros                     Slack  Worst path
@@ -864,8 +867,8 @@ agt_strm_wr_port (full)    submodule                                      16,080
 agt_strm_rd_port (full)    submodule                                      32,275     12,996   32 x 128x64                +29    ``df_ar_i[35]`` to ``df_raw_blk_o[0]``
 agt_strm_share (full)      submodule                                      1,568      n/a      none                       +439   ``cap_i[16]`` to ``open_room_o``
 agt_strm_wstream (full)    submodule                                      72,263     n/a      none                       +911   ``open_i[14]`` to ``left_q[102]``
-agt_spad (full)            whole, banks boxed                             352,901    42,179   none (in the banks)        -144   ``wr_req_valid_i[1]`` to ``wr_req_ready_o[1]``
-agt_spad (small)           whole, banks boxed                             69,341     8,640    none (in the banks)        +53    ``wr_req_valid_i[1]`` to ``wr_req_ready_o[1]``
+agt_spad (full)            whole, banks boxed                             355,689    42,511   none (in the banks)        +124   ``rd_req_i[838]`` to ``rd1_bank_ok_q[59]``
+agt_spad (small)           whole, banks boxed                             68,997     8,611    none (in the banks)        +243   ``rd_req_i[212]`` to ``rd1_bank_ok_q[0]``
 agt_spad_bank (full)       submodule                                      20,852     49,227   171 x 128x64               +1232  ``wr_data_i[86]`` to the ``u_ram`` macros
 agt_ntt (full)             whole, butterfly lanes boxed                   135,471    29,055   200 x 32x46                +117   ``cmd_ready_i`` to ``rd_group_q[7]``
 agt_ntt (small)            whole, butterfly lanes boxed                   36,677     7,722    50 x 32x46                 +66    ``rd_q[14]`` to ``cmd_o[81]``
@@ -902,14 +905,20 @@ grant. ASAP7 has no flip-flop with an enable, and the area script merges the
 enable multiplexer into the epoch incrementer, which is why the path still
 ends in a carry chain.
 
-The full ``agt_spad`` misses the clock by 143.5 ps on the write grant of
-client 1. ``wr_req_valid_i[1]`` is taken at 1,150 ps and passes two gates of
-the arbiter. Then the grant runs through a chain of 20 buffers, which the
-buffer repair builds for its fanout into the request select, so
-``wr_req_ready_o[1]`` leaves at 1,894 ps against the 1,750 ps of the budget.
-The same path keeps +53.1 ps in the small build, where the chain has 14
-buffers. A write request to the partition check (``wr_req_i[20110]`` to
-``wr1_ok_q``) misses by 2.3 ps, and the worst read request keeps +9.6 ps.
+The worst path of both ``agt_spad`` builds runs from a read request's
+address, taken at 1,760 ps, through the request select to the partition
+compare of one bank. Each ready output is driven by its own arbiter, and the
+request select takes its index from a copy of that arbiter with its own
+pointer (Scratchpad, section Ports), so the select's buffer tree (for about
+20,000 payload bits on the write side of the full build) is not on the grant
+path. The full build's write grant passes four gates from
+``wr_req_valid_i[0]`` to ``wr_req_ready_o[1]`` and keeps +474.9 ps, and its
+read grant keeps +258.1 ps. On the read side ABC builds part of the request
+multiplexer from the valids masked by ``accept_q``, so the read grant still
+passes four buffers of that net's tree. In the small build the grants keep
++444.4 ps (read) and +484.3 ps (write). The small run and a second timing
+run of the full build's netlist had ``SYN_THROUGH`` set to both ready
+outputs, which reports the two grants apart.
 
 ``agt_top`` has no budget file, so its ports keep 500 ps. The full
 ``agt_strm`` row is of commit 050e76d and was also timed with its budget file.
@@ -928,8 +937,8 @@ The Barrett lanes of ``agt_twid`` take their operands from registers, and the
 paths into them keep at least +1,996 ps (full) and +2,050 ps (small). In the
 full ``agt_alu_fetch``, the pulled vector's valid (``vector_valid_i``)
 arrives at 1,700 ps and reaches the operand RAMs with +254 ps. The longest
-runs were the full ``agt_perm_auto`` (22 minutes and 4.3 GB) and the full
-``agt_spad`` (22 minutes, 18 of them in timing).
+run was the full ``agt_perm_auto`` (22 minutes and 4.3 GB). The full
+``agt_spad`` took 13 minutes, 9 of them in timing.
 
 
 .. list-table:: Lanes through clock tree synthesis, not routed (``make synth-unit``)
@@ -964,24 +973,22 @@ agt_csr         whole                                            60,170      8,5
 agt_param       whole                                            30,543      36,888     120 x 128x64                  +146
 agt_cmd         whole                                            457,049     61,257     7 x 128x64                    +41
 agt_strm        whole                                            1,002,064   193,240    128 x 128x64, 415 x 32x46     +50
-agt_spad        whole with banks boxed, 64 banks                 1,687,429   3,192,707  10,944 x 128x64               -144
+agt_spad        whole with banks boxed, 64 banks                 1,690,217   3,193,039  10,944 x 128x64               +124
 agt_ntt         whole, 128 butterfly and Barrett lanes           3,630,767   489,471    200 x 32x46                   +117
 agt_twid        whole, 36 Barrett lanes                          1,005,864   148,462    226 x 32x46                   +401
 agt_perm        whole                                            421,584     109,973    810 x 32x46                   +38
 agt_alu         whole, row buffers in RAM, 64 Barrett lanes      1,843,986   300,367    832 x 32x46                   +84
 agt_perm_auto   whole                                            989,978     163,400    627 x 32x46                   +50
 agt_bconv       whole, MAC array, reduction, 1,792 products      4,891,014   707,911    1,279 x 32x46                 +259
-Total                                                            16,020,464  5,412,212  11,199 x 128x64,
+Total                                                            16,023,252  5,412,544  11,199 x 128x64,
                                                                                         4,389 x 32x46
 ==============  ===============================================  ==========  =========  ============================  =====
 
 Most of the area, 3.19 of the 5.41 mm², is the scratchpad's 64 banks with
 their 10,944 register-file macros. The 228 Barrett lanes are a third of the
-cells. Before placement every unit but ``agt_spad`` has positive slack.
-``agt_spad`` misses by 144 ps on its write grant to ``wr_req_ready_o``
-(section Synthesis results). The tightest of the others are ``agt_perm`` at
-+38 ps, from the scratchpad's write grant to ``slot_free_o``, and ``agt_cmd``
-at +41 ps, from a pass opening's valid to ``open_o``. The ``agt_strm`` and
+cells. Before placement every unit has positive slack. The tightest are
+``agt_perm`` at +38 ps, from the scratchpad's write grant to ``slot_free_o``,
+and ``agt_cmd`` at +41 ps, from a pass opening's valid to ``open_o``. The ``agt_strm`` and
 ``agt_param`` rows are of the other commits named in that section.
 
 Small build whole
@@ -1600,9 +1607,6 @@ Full build synthesized whole      no run                    too large for one ru
 Small build timed whole with      no figure                 OpenROAD's buffer repair of 2.5 million cells was stopped at
 buffer trees                                                9.9 GB. OpenSTA alone, without buffer trees, gives -3179.7 ps
                                                             on unbuffered fanout (section Small build whole)
-Full build timed before           -143.5 ps (``agt_spad``)  ``wr_req_valid_i[1]``, taken at 1,150 ps, through 20 buffers
-placement                                                   to ``wr_req_ready_o[1]``, and -2.3 ps from ``wr_req_i`` to
-                                                            ``wr1_ok_q`` (section Synthesis results)
 ``make pnr``                      47 of 94 runs pass        45 runs without a current record (section Layout results),
                                                             and ``agt_perm_auto_tag``, ``agt_perm_omega`` and
                                                             ``agt_strm_gearbox`` have no layout form under the cell limit

@@ -140,7 +140,7 @@ none was recorded.
 | Mutants | 30 in CI, each killed or proved equivalent, at most two waived | 206 rows, 30 in CI. All killed except M22, M99, M102, M164 to M166 and M219 (proved equivalent), M13 and M28 (waived), and M141, M204 and M224, which survive. The six agt_param rows (M102, M103, M217 to M220) keep runs recorded on a75b49f, before their bench last changed | `make mutants-ci`, `make mutants` | per row in `dv/mutants/runs.tsv` |
 | Formal proofs | pass | every proof passes, unbounded (Formal proofs document) | `make formal` | a8689d8 |
 | CI time, `.ci/run` on a clean clone with an empty HOME | about 30 minutes on 8 cores, well inside 120 on 2 | 40 minutes on 8 cores beside a three-job mutant run (641 passed, 2 expected failures, 126 designs through `make comb-ports`, 30 mutants killed), not measured on 2 cores (50 minutes on the older commit dc2fa40) | `.ci/run` (`make ci`) | a8689d8 |
-| Full build synthesis, sum of the unit runs, slow corner, 2.5 ns | no negative slack | 16,020,464 cells, 5.41 mm², lowest slack -143.5 ps (agt_spad), then +38 ps (agt_perm), before placement with the port budgets (missed) | `make synth` (`syn/run.sh` per unit) | 2c704c2 except agt_strm (050e76d), agt_param (8d6437f), agt_csr, agt_spad and agt_bconv_mac (0e19e7b) |
+| Full build synthesis, sum of the unit runs, slow corner, 2.5 ns | no negative slack | 16,023,252 cells, 5.41 mm², lowest slack +38 ps (agt_perm), before placement with the port budgets | `make synth` (`syn/run.sh` per unit) | 2c704c2 except agt_strm (050e76d), agt_param (8d6437f), agt_csr and agt_bconv_mac (0e19e7b), agt_spad (61f7914) |
 | Small-build top level synthesized whole | no negative slack | 4,778,624 cells and 1.43 mm², not timed to sign-off (missed) | `syn/run.sh agt_top small` | earlier RTL |
 | Butterfly and twiddle lanes after clock tree synthesis | no negative slack | +316 ps and +612 ps | `make synth-unit` | earlier RTL |
 | Layout at 400 MHz, WC and BC | routed, no DRC, no negative slack | On the present constraints and RTL, 47 of the 94 runs pass (lowest WC setup +9.8 ps in the full agt_strm_store, lowest hold +22.5 ps), both agt_perm_auto_tag runs are over the cell limit, and 45 have no current record (missed) | `make pnr` | per run in `syn/pnr_runs.tsv` |
@@ -169,7 +169,7 @@ Verification plan and Synthesis and timing documents give these runs in full.
 - `agt_perm_auto_tag` (378,938 and 92,277 cells), `agt_perm_omega` (334,962) and `agt_strm_gearbox` (76,485) are over the cell limit in both builds with no layout form, because the tag's 64 to 256 lanes are generate loops with no module to lay out alone and every configuration has at least 64.
 - Several planned runs use module defaults rather than instance parameters, the dies of their own (Synthesis and timing, section Dies of their own) were checked through pin placement only, and a lane array's layout form uses register shells, which do not show the lane's area or the wires across it.
 - The port budgets of units and submodules were timed before placement only; agt_perm_auto_wr keeps about 16 ps, so its layout may miss.
-- The full agt_spad misses the slow corner by 143.5 ps before placement, because its write grant reaches `wr_req_ready_o[1]` through a chain of 20 buffers that the buffer repair builds for the grant's fanout. Its write request also misses the partition check (`wr1_ok_q`) by 2.3 ps, and the small build keeps +53.1 ps on the grant.
+- The read grant of agt_spad still passes four buffers before placement (+258.1 ps in the full build), because ABC builds part of the read request multiplexer from the masked valids rather than from the select copy's index.
 - The small-build top level is not timed to sign-off, because OpenROAD's repair was stopped at 9.9 GB and OpenSTA without buffer trees says nothing of the logic.
 - `make netlist-check` fails on the netlist, because the reduced netlist (1,701,546 cells) runs Icarus and Verilator out of a 9 GB cap while compiling; its RTL passes both tests.
 - Synthesis timing is before placement with the lanes boxed; agt_bconv's factor_q and agt_twid_derive's power array stay in flip-flops, and agt_bconv's factor check and accumulate stage were never synthesized.
