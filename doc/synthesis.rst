@@ -1405,8 +1405,9 @@ agt_cmd_issue             both   16,609   pin placement on the floorplan at 40% 
                                           passed 8.4 GB and was killed. On the 110 um die with pins on M4 to
                                           M7 it ended the first router pass with 3,855 violations and was
                                           stopped for memory, with no record. It now has 9,847 ports (17,568
-                                          cells small), which the 160 um die holds (checked through pin
-                                          placement only)
+                                          cells small). On the 160 um die the full build's run reached
+                                          global routing and was stopped to free the machine's memory, with
+                                          no record
 agt_cmd_disp              small  8,026    pin placement (3,803 pins against 2,056 positions). On the 100 um
                                           die pin placement passes, and the run has not gone further
 agt_cmd_ring              small  14,054   global routing congestion (GRT-0116) at 40% utilization. On the
@@ -1424,8 +1425,13 @@ agt_alu_fetch (shells)    small  23,687   stopped after 6 minutes on shells that
                                           the run has not gone further
 agt_ksw_pass              both   11,878   killed by the kernel when the machine ran out of memory, on the
                                           130 um die, with no result
-agt_perm_turn             small  25,960   macro placement on the earlier 120 um die (MPL-0065, the cells do
-                                          not fit beside the macros). The 140 um die has not been run
+agt_perm_turn             small  25,960   macro placement on the 120 um die (MPL-0065, the cells do not fit
+                                          beside the macros), and the power grid on the 140 um die, where an
+                                          M2 channel between two register files could not be repaired
+                                          (PDN-0179). On the 180 um die with 4 um halos it reached detailed
+                                          routing and was killed by the kernel when the machine ran out of
+                                          memory, with no record
+agt_param                 full   30,543   global routing, stopped to free the machine's memory, with no record
 agt_spad_rotate           small  25,088   stopped by the kernel for memory on the earlier 450 um die. The
                                           130 um die has not been run
 ========================  =====  =======  ====================================================================
