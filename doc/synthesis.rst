@@ -1330,57 +1330,60 @@ Peak GB the largest resident size of one flow step. Every run counts its input
 and output delays from a register's clock pin after clock tree synthesis. A
 record whose sources change goes stale, and ``make pnr`` runs it again.
 
-========================  =====  ======  ======  =====  ========  =======  ========  =======  ===  ========  ========  =======  =======
-Design                    Build  Cells   Placed  Area   WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Wall min  Peak GB  Commit
-========================  =====  ======  ======  =====  ========  =======  ========  =======  ===  ========  ========  =======  =======
-agt_bconv_intake          full   2,971   3,642   466    +687      +47      +857      +41      0    0         28.5      2.9      2005cfe
-agt_bconv_intake          small  1,532   2,060   293    +733      +37      +887      +39      0    0         34.9      2.6      2005cfe
-agt_bconv_mac_lane        full   10,066  10,017  1,273  +689      +62      +1388     +30      0    0         46.2      3.6      2005cfe
-agt_bconv_prod            small  1,975   1,994   242    +819      +118     +1451     +83      0    0         51.8      1.6      2005cfe
-agt_bconv_recip           full   1,089   1,182   151    +1267     +31      +1672     +38      0    0         5.0       1.3      2c704c2
-agt_bconv_red_back        full   7,384   5,681   704    +748      +77      +1417     +51      0    0         10.2      2.3      2c704c2
-agt_bconv_red_est         full   19,338  17,759  2,244  +682      +67      +1355     +32      0    0         30.0      5.3      2c704c2
-agt_cmd_alloc             full   2,008   2,318   266    +17       +41      +221      +37      0    0         21.0      3.4      2005cfe
-agt_cmd_alloc             small  1,063   1,206   135    +32       +57      +234      +37      0    0         9.1       1.3      2c704c2
-agt_cmd_const             full   329     410     46     +177      +34      +244      +43      0    0         6.1       1.1      2c704c2
-agt_cmd_const             small  165     218     28     +179      +37      +243      +41      0    0         2.4       1.0      2c704c2
-agt_cmd_end               full   2,444   3,282   350    +37       +26      +71       +35      0    0         62.2      3.1      2005cfe
-agt_cmd_end               small  987     1,518   190    +44       +24      +75       +36      0    0         12.9      1.3      2005cfe
-agt_cmd_open              full   1,250   1,732   144    +24       +44      +129      +40      0    0         6.0       1.0      2005cfe
-agt_cmd_open              small  335     618     50     +88       +37      +151      +41      0    0         6.2       1.1      2c704c2
-agt_cmd_plan              full   5,660   5,976   706    +1191     +66      +1366     +49      0    0         32.9      2.4      2005cfe
-agt_cmd_plan              small  5,648   5,946   705    +1144     +70      +1360     +49      0    0         41.9      2.3      2005cfe
-agt_cmd_seq_const         small  9,186   11,841  1,741  +33       +56      +225      +47      0    0         31.3      4.8      2c704c2
-agt_cmd_seq_fault         full   1,090   1,576   155    +1235     +69      +1641     +48      0    0         6.8       1.2      2005cfe
-agt_cmd_seq_fault         small  1,090   1,577   155    +1249     +56      +1652     +48      0    0         6.5       1.0      2005cfe
-agt_cmd_seq_slots         full   7,479   9,305   999    +26       +38      +159      +39      0    0         24.6      7.0      d62dd03
-agt_cmd_seq_slots         small  7,479   9,298   999    +15       +45      +164      +43      0    0         23.2      6.6      d62dd03
-agt_ksw_setup             full   9,781   10,248  1,308  +1180     +44      +1650     +36      0    0         54.6      3.6      2005cfe
-agt_ksw_setup             small  9,781   10,252  1,310  +1171     +42      +1640     +35      0    0         62.8      3.8      2005cfe
-agt_ksw_size              full   1,162   1,202   171    +1453     +47      +1758     +38      0    0         6.6       1.2      2005cfe
-agt_ntt_addr              full   10,608  11,530  1,141  +37       +100     +639      +100     0    0         19.2      3.2      2c704c2
-agt_ntt_addr              small  1,630   1,818   183    +50       +100     +560      +100     0    0         5.8       1.0      2005cfe
-agt_ntt_bfly              full   27,631  27,059  3,730  +341      +39      +1240     +22      0    0         60.5      8.1      2c704c2
-agt_perm_auto_addr        full   4,768   5,139   545    +334      +205     +1130     +149     0    0         8.8       1.5      2005cfe
-agt_perm_auto_addr        small  1,602   1,761   178    +546      +200     +1220     +147     0    0         4.6       1.2      2005cfe
-agt_perm_auto_intake      full   2,295   2,834   350    +116      +61      +186      +38      0    0         25.1      2.7      2005cfe
-agt_perm_auto_intake      small  1,828   2,196   285    +151      +46      +206      +40      0    0         20.2      2.5      2005cfe
-agt_perm_lanes            small  17,170  20,917  1,938  +761      +100     +1356     +100     0    0         51.0      6.0      2c704c2
-agt_ram_1r1w (alu_row)    small  10,281  10,603  1,585  +1205     +65      +1601     +49      0    0         23.0      4.8      2c704c2
-agt_ram_1r1w (bconv_row)  small  14,918  15,722  2,305  +1138     +68      +1608     +40      0    0         24.1      6.7      2c704c2
-agt_strm_ctrl             full   2,101   2,931   300    +59       +54      +297      +36      0    0         32.9      3.2      2005cfe
-agt_strm_ctrl             small  995     1,473   153    +146      +52      +303      +45      0    0         18.7      2.9      2005cfe
-agt_strm_dfetch           small  12,272  12,970  1,754  +58       +53      +254      +37      0    0         23.4      4.3      2c704c2
-agt_strm_row_buf          full   1,457   1,541   233    +1502     +36      +1767     +40      0    0         10.0      1.2      2005cfe
-agt_strm_rstream          small  3,817   4,357   512    +48       +39      +178      +37      0    0         16.2      1.9      2c704c2
-agt_strm_share            full   1,477   1,649   177    +124      +44      +275      +40      0    0         7.5       1.2      2005cfe
-agt_strm_share            small  550     649     73     +146      +60      +283      +43      0    0         4.4       1.0      2005cfe
-agt_strm_store            full   963     1,414   154    +10       +49      +113      +44      0    0         5.2       1.4      2c704c2
-agt_strm_store            small  683     1,024   118    +52       +56      +131      +46      0    0         5.5       1.4      2c704c2
-agt_strm_swb              full   561     940     108    +686      +50      +749      +36      0    0         7.1       1.2      2c704c2
-agt_strm_swb              small  654     1,007   125    +708      +48      +757      +36      0    0         6.3       1.8      2c704c2
-agt_twid_seed             full   17,945  18,774  2,253  +414      +32      +1162     +37      0    0         52.0      6.0      2c704c2
-========================  =====  ======  ======  =====  ========  =======  ========  =======  ===  ========  ========  =======  =======
+========================  ======  ======  ======  =====  ========  =======  ========  =======  ===  ========  ========  =======  =======
+Design                    Build   Cells   Placed  Area   WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Wall min  Peak GB  Commit
+========================  ======  ======  ======  =====  ========  =======  ========  =======  ===  ========  ========  =======  =======
+agt_bconv_intake          full    2,971   3,642   466    +687      +47      +857      +41      0    0         28.5      2.9      2005cfe
+agt_bconv_intake          small   1,532   2,060   293    +733      +37      +887      +39      0    0         34.9      2.6      2005cfe
+agt_bconv_mac_lane        full    10,066  10,017  1,273  +689      +62      +1388     +30      0    0         46.2      3.6      2005cfe
+agt_bconv_prod            small   1,975   1,994   242    +819      +118     +1451     +83      0    0         51.8      1.6      2005cfe
+agt_bconv_recip           full    1,089   1,182   151    +1267     +31      +1672     +38      0    0         5.0       1.3      2c704c2
+agt_bconv_red_back        full    7,384   5,681   704    +748      +77      +1417     +51      0    0         10.2      2.3      2c704c2
+agt_bconv_red_est         full    19,338  17,759  2,244  +682      +67      +1355     +32      0    0         30.0      5.3      2c704c2
+agt_cmd_alloc             full    2,008   2,318   266    +17       +41      +221      +37      0    0         21.0      3.4      2005cfe
+agt_cmd_alloc             small   1,063   1,206   135    +32       +57      +234      +37      0    0         9.1       1.3      2c704c2
+agt_cmd_const             full    329     410     46     +177      +34      +244      +43      0    0         6.1       1.1      2c704c2
+agt_cmd_const             small   165     218     28     +179      +37      +243      +41      0    0         2.4       1.0      2c704c2
+agt_cmd_end               full    2,444   3,282   350    +37       +26      +71       +35      0    0         62.2      3.1      2005cfe
+agt_cmd_end               small   987     1,518   190    +44       +24      +75       +36      0    0         12.9      1.3      2005cfe
+agt_cmd_open              full    1,250   1,732   144    +24       +44      +129      +40      0    0         6.0       1.0      2005cfe
+agt_cmd_open              small   335     618     50     +88       +37      +151      +41      0    0         6.2       1.1      2c704c2
+agt_cmd_plan              full    5,660   5,976   706    +1191     +66      +1366     +49      0    0         32.9      2.4      2005cfe
+agt_cmd_plan              small   5,648   5,946   705    +1144     +70      +1360     +49      0    0         41.9      2.3      2005cfe
+agt_cmd_seq_const         small   9,186   11,841  1,741  +33       +56      +225      +47      0    0         31.3      4.8      2c704c2
+agt_cmd_seq_fault         full    1,090   1,576   155    +1235     +69      +1641     +48      0    0         6.8       1.2      2005cfe
+agt_cmd_seq_fault         small   1,090   1,577   155    +1249     +56      +1652     +48      0    0         6.5       1.0      2005cfe
+agt_cmd_seq_slots         full    7,479   9,305   999    +26       +38      +159      +39      0    0         24.6      7.0      d62dd03
+agt_cmd_seq_slots         small   7,479   9,298   999    +15       +45      +164      +43      0    0         23.2      6.6      d62dd03
+agt_csr                   small   18,535  21,465  2,970  +351      +33      +485      +32      0    0         46.3      7.1      0e19e7b
+agt_csr_ctx               layout  28,516  32,416  4,415  +351      +45      +495      +37      0    0         88.5      9.9      0e19e7b
+agt_csr_ctx               small   13,213  15,279  2,155  +369      +38      +501      +37      0    0         55.9      5.4      0e19e7b
+agt_ksw_setup             full    9,781   10,248  1,308  +1180     +44      +1650     +36      0    0         54.6      3.6      2005cfe
+agt_ksw_setup             small   9,781   10,252  1,310  +1171     +42      +1640     +35      0    0         62.8      3.8      2005cfe
+agt_ksw_size              full    1,162   1,202   171    +1453     +47      +1758     +38      0    0         6.6       1.2      2005cfe
+agt_ntt_addr              full    10,608  11,530  1,141  +37       +100     +639      +100     0    0         19.2      3.2      2c704c2
+agt_ntt_addr              small   1,630   1,818   183    +50       +100     +560      +100     0    0         5.8       1.0      2005cfe
+agt_ntt_bfly              full    27,631  27,059  3,730  +341      +39      +1240     +22      0    0         60.5      8.1      2c704c2
+agt_perm_auto_addr        full    4,768   5,139   545    +334      +205     +1130     +149     0    0         8.8       1.5      2005cfe
+agt_perm_auto_addr        small   1,602   1,761   178    +546      +200     +1220     +147     0    0         4.6       1.2      2005cfe
+agt_perm_auto_intake      full    2,295   2,834   350    +116      +61      +186      +38      0    0         25.1      2.7      2005cfe
+agt_perm_auto_intake      small   1,828   2,196   285    +151      +46      +206      +40      0    0         20.2      2.5      2005cfe
+agt_perm_lanes            small   17,170  20,917  1,938  +761      +100     +1356     +100     0    0         51.0      6.0      2c704c2
+agt_ram_1r1w (alu_row)    small   10,281  10,603  1,585  +1205     +65      +1601     +49      0    0         23.0      4.8      2c704c2
+agt_ram_1r1w (bconv_row)  small   14,918  15,722  2,305  +1138     +68      +1608     +40      0    0         24.1      6.7      2c704c2
+agt_strm_ctrl             full    2,101   2,931   300    +59       +54      +297      +36      0    0         32.9      3.2      2005cfe
+agt_strm_ctrl             small   995     1,473   153    +146      +52      +303      +45      0    0         18.7      2.9      2005cfe
+agt_strm_dfetch           small   12,272  12,970  1,754  +58       +53      +254      +37      0    0         23.4      4.3      2c704c2
+agt_strm_row_buf          full    1,457   1,541   233    +1502     +36      +1767     +40      0    0         10.0      1.2      2005cfe
+agt_strm_rstream          small   3,817   4,357   512    +48       +39      +178      +37      0    0         16.2      1.9      2c704c2
+agt_strm_share            full    1,477   1,649   177    +124      +44      +275      +40      0    0         7.5       1.2      2005cfe
+agt_strm_share            small   550     649     73     +146      +60      +283      +43      0    0         4.4       1.0      2005cfe
+agt_strm_store            full    963     1,414   154    +10       +49      +113      +44      0    0         5.2       1.4      2c704c2
+agt_strm_store            small   683     1,024   118    +52       +56      +131      +46      0    0         5.5       1.4      2c704c2
+agt_strm_swb              full    561     940     108    +686      +50      +749      +36      0    0         7.1       1.2      2c704c2
+agt_strm_swb              small   654     1,007   125    +708      +48      +757      +36      0    0         6.3       1.8      2c704c2
+agt_twid_seed             full    17,945  18,774  2,253  +414      +32      +1162     +37      0    0         52.0      6.0      2c704c2
+========================  ======  ======  ======  =====  ========  =======  ========  =======  ===  ========  ========  =======  =======
 
 Every run in the table has no open net or DRC violation and meets setup and
 hold at both corners. The tightest setup figure, +9.8 ps at WC in the full
@@ -1394,47 +1397,49 @@ cell pins are reached), so the utilization and density stay at 40% and 0.60.
 The runs below have not passed. Figures of runs on earlier RTL or constraints
 are given as a guide.
 
-========================  =====  =======  ====================================================================
-Design                    Build  Cells    Where the run stopped
-========================  =====  =======  ====================================================================
-agt_bconv_wbuf            full   2,086    detailed placement on the 310 um die (DPL-0036). On the 360 um die
-                                          global routing left 18,345 congested gcells after 8 of 30
-                                          iterations in about 90 minutes and was stopped, with no record
-agt_cmd_issue             both   16,609   pin placement on the floorplan at 40% (7,139 pins against 3,144
-                                          positions). On a 180 um die the small build's detailed router
-                                          passed 8.4 GB and was killed. On the 110 um die with pins on M4 to
-                                          M7 it ended the first router pass with 3,855 violations and was
-                                          stopped for memory, with no record. It now has 9,847 ports (17,568
-                                          cells small). On the 160 um die the full build's run reached
-                                          global routing and was stopped to free the machine's memory, with
-                                          no record
-agt_cmd_disp              small  8,026    pin placement (3,803 pins against 2,056 positions). On the 100 um
-                                          die pin placement passes, and the run has not gone further
-agt_cmd_ring              small  14,054   global routing congestion (GRT-0116) at 40% utilization. On the
-                                          110 um die global routing ends with no overflow on any layer and
-                                          +35 ps of estimated WC setup slack, in 11 minutes and 0.8 GB from
-                                          the floorplan, not yet detail-routed
-agt_perm_auto_tag         both   378,938  after synthesis, over the cell limit (92,277 cells small), with no
-                                          form under the limit (section Plan)
-agt_twid_derive           small  28,982   stopped for memory at 7.3 GB, 30% into the first router pass, with
-                                          no record
-agt_bconv_red (shells)    small  28,264   killed by the kernel at 8.7 GB, 20% into the first router pass with
-                                          no violation, while the machine was out of memory
-agt_alu_fetch (shells)    small  23,687   stopped after 6 minutes on shells that the floorplan removed. With
-                                          the present shells every shell cell stays through placement, and
-                                          the run has not gone further
-agt_ksw_pass              both   11,878   killed by the kernel when the machine ran out of memory, on the
-                                          130 um die, with no result
-agt_perm_turn             small  25,960   macro placement on the 120 um die (MPL-0065, the cells do not fit
-                                          beside the macros), and the power grid on the 140 um die, where an
-                                          M2 channel between two register files could not be repaired
-                                          (PDN-0179). On the 180 um die with 4 um halos it reached detailed
-                                          routing and was killed by the kernel when the machine ran out of
-                                          memory, with no record
-agt_param                 full   30,543   global routing, stopped to free the machine's memory, with no record
-agt_spad_rotate           small  25,088   stopped by the kernel for memory on the earlier 450 um die. The
-                                          130 um die has not been run
-========================  =====  =======  ====================================================================
+========================  ======  =======  ====================================================================
+Design                    Build   Cells    Where the run stopped
+========================  ======  =======  ====================================================================
+agt_bconv_wbuf            full    2,086    detailed placement on the 310 um die (DPL-0036). On the 360 um die
+                                           global routing left 18,345 congested gcells after 8 of 30
+                                           iterations in about 90 minutes and was stopped, with no record
+agt_cmd_issue             both    16,609   pin placement on the floorplan at 40% (7,139 pins against 3,144
+                                           positions). On a 180 um die the small build's detailed router
+                                           passed 8.4 GB and was killed. On the 110 um die with pins on M4 to
+                                           M7 it ended the first router pass with 3,855 violations and was
+                                           stopped for memory, with no record. It now has 9,847 ports (17,568
+                                           cells small). On the 160 um die the full build's run reached
+                                           global routing and was stopped to free the machine's memory, with
+                                           no record
+agt_cmd_disp              small   8,026    pin placement (3,803 pins against 2,056 positions). On the 100 um
+                                           die pin placement passes, and the run has not gone further
+agt_cmd_ring              small   14,054   global routing congestion (GRT-0116) at 40% utilization. On the
+                                           110 um die global routing ends with no overflow on any layer and
+                                           +35 ps of estimated WC setup slack, in 11 minutes and 0.8 GB from
+                                           the floorplan, not yet detail-routed
+agt_perm_auto_tag         both    378,938  after synthesis, over the cell limit (92,277 cells small), with no
+                                           form under the limit (section Plan)
+agt_twid_derive           small   28,982   stopped for memory at 7.3 GB, 30% into the first router pass, with
+                                           no record
+agt_bconv_red (shells)    small   28,264   killed by the kernel at 8.7 GB, 20% into the first router pass with
+                                           no violation, while the machine was out of memory
+agt_alu_fetch (shells)    small   23,687   stopped after 6 minutes on shells that the floorplan removed. With
+                                           the present shells every shell cell stays through placement, and
+                                           the run has not gone further
+agt_ksw_pass              both    11,878   killed by the kernel when the machine ran out of memory, on the
+                                           130 um die, with no result
+agt_perm_turn             small   25,960   macro placement on the 120 um die (MPL-0065, the cells do not fit
+                                           beside the macros), and the power grid on the 140 um die, where an
+                                           M2 channel between two register files could not be repaired
+                                           (PDN-0179). On the 180 um die with 4 um halos it reached detailed
+                                           routing and was killed by the kernel when the machine ran out of
+                                           memory, with no record
+agt_param                 full    30,543   global routing, stopped to free the machine's memory, with no record
+agt_csr                   layout  33,748   detailed routing, whose second pass ran out of the 12 GB address
+                                           space cap at 11.4 GB resident
+agt_spad_rotate           small   25,088   stopped by the kernel for memory on the earlier 450 um die. The
+                                           130 um die has not been run
+========================  ======  =======  ====================================================================
 
 ``make pnr`` as a whole has not been run. On the present constraints and RTL,
 47 of the 94 planned runs pass, both ``agt_perm_auto_tag`` runs stop over the
@@ -1613,7 +1618,7 @@ Full build synthesized whole      no run                    too large for one ru
 Small build timed whole with      no figure                 OpenROAD's buffer repair of 2.5 million cells was stopped at
 buffer trees                                                9.9 GB. OpenSTA alone, without buffer trees, gives -3179.7 ps
                                                             on unbuffered fanout (section Small build whole)
-``make pnr``                      47 of 94 runs pass        45 runs without a current record (section Layout results),
+``make pnr``                      50 of 94 runs pass        42 runs without a current record (section Layout results),
                                                             and ``agt_perm_auto_tag``, ``agt_perm_omega`` and
                                                             ``agt_strm_gearbox`` have no layout form under the cell limit
 ``make netlist-check``            reset test and NTT job    the reduced netlist (1,701,546 cells) runs Icarus and

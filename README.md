@@ -137,13 +137,13 @@ none was recorded.
 | Other contexts' loss while a large job waits and runs | at most 5% | 65.5% full and 81.2% small for a BCONV of 6,912 rows, 15.1% and 43.6% for a 7-limb job of 4,096 rows (missed) | `make tenants` | earlier RTL |
 | Commit after the drain | N/32 + 200 cycles | 10 cycles at every N of both builds | `make tenants` | earlier RTL |
 | Line and branch coverage of the per-landing tests | 90% per unit, every cover point | every unit met, 97.8% of lines and 98.6% of branches in all, and every cover point hit | `make coverage` | a8689d8 |
-| Mutants | 30 in CI, each killed or proved equivalent, at most two waived | 206 rows, 30 in CI. All killed except M22, M99, M102, M164 to M166 and M219 (proved equivalent), M13 and M28 (waived), and M141, M204 and M224, which survive. | `make mutants-ci`, `make mutants` | per row in `dv/mutants/runs.tsv` |
+| Mutants | 30 in CI, each killed or proved equivalent, at most two waived | 206 rows, 30 in CI. All killed except M22, M99, M102, M164 to M166 and M219 (proved equivalent), M13 and M28 (waived), and M141, M204 and M224, which survive | `make mutants-ci`, `make mutants` | per row in `dv/mutants/runs.tsv` |
 | Formal proofs | pass | every proof passes, unbounded (Formal proofs document) | `make formal` | a8689d8 |
 | CI time, `.ci/run` on a clean clone with an empty HOME | about 30 minutes on 8 cores, well inside 120 on 2 | 40 minutes on 8 cores beside a three-job mutant run (641 passed, 2 expected failures, 126 designs through `make comb-ports`, 30 mutants killed), not measured on 2 cores (50 minutes on the older commit dc2fa40) | `.ci/run` (`make ci`) | a8689d8 |
 | Full build synthesis, sum of the unit runs, slow corner, 2.5 ns | no negative slack | 16,023,252 cells, 5.41 mm², lowest slack +38 ps (agt_perm), before placement with the port budgets | `make synth` (`syn/run.sh` per unit) | 2c704c2 except agt_strm (050e76d), agt_param (8d6437f), agt_csr and agt_bconv_mac (0e19e7b), agt_spad (61f7914) |
 | Small-build top level synthesized whole | no negative slack | 4,778,624 cells and 1.43 mm², not timed to sign-off (missed) | `syn/run.sh agt_top small` | earlier RTL |
 | Butterfly and twiddle lanes after clock tree synthesis | no negative slack | +316 ps and +612 ps | `make synth-unit` | earlier RTL |
-| Layout at 400 MHz, WC and BC | routed, no DRC, no negative slack | On the present constraints and RTL, 47 of the 94 runs pass (lowest WC setup +9.8 ps in the full agt_strm_store, lowest hold +22.5 ps), both agt_perm_auto_tag runs are over the cell limit, and 45 have no current record (missed) | `make pnr` | per run in `syn/pnr_runs.tsv` |
+| Layout at 400 MHz, WC and BC | routed, no DRC, no negative slack | On the present constraints and RTL, 50 of the 94 runs pass (lowest WC setup +9.8 ps in the full agt_strm_store, lowest hold +22.5 ps), both agt_perm_auto_tag runs are over the cell limit, and 42 have no current record (missed) | `make pnr` | per run in `syn/pnr_runs.tsv` |
 | Netlist of the reduced build, NTT job and reset from X | pass | the reduced RTL passes both; the netlist (1,701,546 cells) runs Icarus and Verilator out of a 9 GB cap while compiling (missed after two attempts) | `make netlist-check` | ea5d442 |
 
 The Transform datapath, Key switching, Memory streaming, Tenants under load,
@@ -164,8 +164,8 @@ Verification plan and Synthesis and timing documents give these runs in full.
 - ADD and MUL jobs of 8 limbs reach 82.4% of the read bound; the loss of scratchpad reads to the packer and unpacker is suspected, not confirmed.
 - Two pass read streams in step reach 78.1% of the small build's port, because their caps of 7 blocks cover only about 224 cycles of data.
 - The prefetch miss queues hold two misses and drop the rest (1,580 on the small key switch), because 16 entries gained only 0.1%.
-- `make pnr` fails, because 45 of the 94 runs have no current record on the present constraints and RTL, and both agt_ksw_pass runs were killed for memory; each takes up to an hour.
-- Full `agt_bconv_wbuf` (congestion on 360 um) and both `agt_cmd_issue` runs (router memory on 110 um) have not routed after two attempts; `agt_cmd_issue` now has 9,882 ports on a 160 um die, and the small `agt_cmd_ring` a 110 um die on which global routing leaves no overflow, neither yet routed in detail.
+- `make pnr` fails, because 42 of the 94 runs have no current record on the present constraints and RTL (each takes up to an hour and 5 to 11 GB), among them the runs of agt_cmd_ring, agt_cmd_seq_data, the full agt_cmd_seq_const, agt_strm_pf, agt_strm_rd_port, agt_bconv_mac and agt_bconv_wbuf, whose repairs therefore have no layout (of the repaired units only the small agt_csr and both agt_csr_ctx pass). None of the 42 has a finished layout on any commit; the last runs that ended, each at an error, are of 98197ee (small agt_cmd_ring, agt_cmd_disp and agt_cmd_issue), 90ad8b2 (full agt_bconv_wbuf), 2005cfe (full agt_cmd_seq_const) and 0e19e7b (small agt_perm_turn).
+- Full `agt_bconv_wbuf` (congestion on 360 um), both `agt_cmd_issue` runs (router memory on 110 um) and the small `agt_perm_turn` (macro placement on 120 um, power grid on 140 um) have not routed after two attempts. On their present dies (160 um, and 180 um with 4 um halos) agt_cmd_issue was stopped for memory at global routing and agt_perm_turn killed for memory in detailed routing; the agt_csr run at the layout size ran out of its 12 GB cap in detailed routing, and the small `agt_cmd_ring` on 110 um has not been run.
 - `agt_perm_auto_tag` (378,938 and 92,277 cells), `agt_perm_omega` (334,962) and `agt_strm_gearbox` (76,485) are over the cell limit in both builds with no layout form, because the tag's 64 to 256 lanes are generate loops with no module to lay out alone and every configuration has at least 64.
 - Several planned runs use module defaults rather than instance parameters, the dies of their own (Synthesis and timing, section Dies of their own) were checked through pin placement only, and a lane array's layout form uses register shells, which do not show the lane's area or the wires across it.
 - The port budgets of units and submodules were timed before placement only; agt_perm_auto_wr keeps about 16 ps, so its layout may miss.
