@@ -1442,16 +1442,15 @@ agt_spad_rotate           small   25,088   stopped by the kernel for memory on t
 ========================  ======  =======  ====================================================================
 
 ``make pnr`` as a whole has not been run. On the present constraints and RTL,
-47 of the 94 planned runs pass, both ``agt_perm_auto_tag`` runs stop over the
-cell limit, and these 45 have no current record: ``agt_alu_store``,
-``agt_bconv_wbuf``, ``agt_cmd_disp``, ``agt_cmd_seq_const``,
-``agt_perm_omega``, ``agt_spad_bank``, ``agt_strm_dfetch``,
-``agt_strm_gearbox`` and ``agt_strm_rstream`` (full); ``agt_alu_fetch``,
-``agt_alu_operands``, ``agt_bconv_mac``, ``agt_bconv_red``, ``agt_cmd_disp``,
-``agt_cmd_ring``, ``agt_csr``, ``agt_csr_ctx``, ``agt_ntt_ring``,
+50 of the 94 planned runs pass, both ``agt_perm_auto_tag`` runs stop over the
+cell limit, and these 42 have no current record: ``agt_alu_store``,
+``agt_bconv_wbuf``, ``agt_cmd_seq_const``, ``agt_perm_omega``,
+``agt_spad_bank``, ``agt_strm_dfetch``, ``agt_strm_gearbox`` and
+``agt_strm_rstream`` (full); ``agt_alu_fetch``, ``agt_alu_operands``,
+``agt_bconv_mac``, ``agt_bconv_red``, ``agt_cmd_ring``, ``agt_ntt_ring``,
 ``agt_perm_auto_wr``, ``agt_perm_turn``, ``agt_spad_rotate``,
 ``agt_strm_wstream``, ``agt_twid_derive`` and ``agt_twid_seed`` (small);
-``agt_alu_lanes``, ``agt_csr`` and ``agt_csr_ctx`` (layout); and
+``agt_alu_lanes`` and ``agt_csr`` (layout); and ``agt_cmd_disp``,
 ``agt_cmd_issue``, ``agt_cmd_seq_data``, ``agt_ksw``, ``agt_ksw_pass``,
 ``agt_param``, ``agt_strm_load``, ``agt_strm_pf``, ``agt_strm_rd_port`` and
 ``agt_strm_wr_port`` (both builds). Several planned submodules run at their
