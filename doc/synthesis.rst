@@ -1437,6 +1437,8 @@ agt_perm_turn             small   25,960   macro placement on the 120 um die (MP
 agt_param                 full    30,543   global routing, stopped to free the machine's memory, with no record
 agt_csr                   layout  33,748   detailed routing, whose second pass ran out of the 12 GB address
                                            space cap at 11.4 GB resident
+agt_cmd_seq_data          full    16,641   detailed routing, whose second pass ran out of the 12 GB address
+                                           space cap at 11.5 GB resident
 agt_spad_rotate           small   25,088   stopped by the kernel for memory on the earlier 450 um die. The
                                            130 um die has not been run
 ========================  ======  =======  ====================================================================

@@ -165,7 +165,7 @@ Verification plan and Synthesis and timing documents give these runs in full.
 - Two pass read streams in step reach 78.1% of the small build's port, because their caps of 7 blocks cover only about 224 cycles of data.
 - The prefetch miss queues hold two misses and drop the rest (1,580 on the small key switch), because 16 entries gained only 0.1%.
 - `make pnr` fails, because 42 of the 94 runs have no current record on the present constraints and RTL (each takes up to an hour and 5 to 11 GB), among them the runs of agt_cmd_ring, agt_cmd_seq_data, the full agt_cmd_seq_const, agt_strm_pf, agt_strm_rd_port, agt_bconv_mac and agt_bconv_wbuf, whose repairs therefore have no layout (of the repaired units only the small agt_csr and both agt_csr_ctx pass). None of the 42 has a finished layout on any commit; the last runs that ended, each at an error, are of 98197ee (small agt_cmd_ring, agt_cmd_disp and agt_cmd_issue), 90ad8b2 (full agt_bconv_wbuf), 2005cfe (full agt_cmd_seq_const) and 0e19e7b (small agt_perm_turn).
-- Full `agt_bconv_wbuf` (congestion on 360 um), both `agt_cmd_issue` runs (router memory on 110 um) and the small `agt_perm_turn` (macro placement on 120 um, power grid on 140 um) have not routed after two attempts. On their present dies (160 um, and 180 um with 4 um halos) agt_cmd_issue was stopped for memory at global routing and agt_perm_turn killed for memory in detailed routing; the agt_csr run at the layout size ran out of its 12 GB cap in detailed routing, and the small `agt_cmd_ring` on 110 um has not been run.
+- Full `agt_bconv_wbuf` (congestion on 360 um), both `agt_cmd_issue` runs (router memory on 110 um) and the small `agt_perm_turn` (macro placement on 120 um, power grid on 140 um) have not routed after two attempts. On their present dies (160 um, and 180 um with 4 um halos) agt_cmd_issue was stopped for memory at global routing and agt_perm_turn killed for memory in detailed routing; the agt_csr run at the layout size and the full agt_cmd_seq_data ran out of their 12 GB cap in detailed routing, and the small `agt_cmd_ring` on 110 um has not been run.
 - `agt_perm_auto_tag` (378,938 and 92,277 cells), `agt_perm_omega` (334,962) and `agt_strm_gearbox` (76,485) are over the cell limit in both builds with no layout form, because the tag's 64 to 256 lanes are generate loops with no module to lay out alone and every configuration has at least 64.
 - Several planned runs use module defaults rather than instance parameters, the dies of their own (Synthesis and timing, section Dies of their own) were checked through pin placement only, and a lane array's layout form uses register shells, which do not show the lane's area or the wires across it.
 - The port budgets of units and submodules were timed before placement only; agt_perm_auto_wr keeps about 16 ps, so its layout may miss.
