@@ -1357,8 +1357,8 @@ async def clean_reads(env, hook, client, make, label, cycles=None):
 
 # A clearing write meets a read vector of two flagged words
 # Offsets in run order, so that the runs at 0 and 1 follow one that left a count
-MEET_OFFSETS = (1, -2, 0, 2, -1, 3)
-MEET_LEAD = 12
+ECC_MEET_OFFSETS = (1, -2, 0, 2, -1, 3)
+ECC_MEET_LEAD = 12
 MEET_RUNS = 10
 
 
@@ -1386,7 +1386,7 @@ async def ecc_clear_meets_pair(dut):
     assert client == CLIENT_STORE
     reads = await clean_reads(env, hook, client, make, "store")
     at = reads // 2
-    if at <= MEET_LEAD:
+    if at <= ECC_MEET_LEAD:
         raise AssertionError(f"store: {reads} reads leave no lead before read {at}")
     sweeps = (
         ("ECC_UNCORRECTABLE", b.REG_ECC_UNCORRECTABLE, None, b.GLOBAL_IRQ_ECC_UNCORRECTABLE),
@@ -1406,17 +1406,17 @@ async def ecc_clear_meets_pair(dut):
         ended, watch = await hooked_job(env, hook, client, make(), at, label, bit=bit,
                                         both=True)
         await ecc_settle(env, label, ended, 2 * corrected, 2 * (not corrected))
-        trigger = watch.reached(at - MEET_LEAD)
+        trigger = watch.reached(at - ECC_MEET_LEAD)
         if watch.fired is None or watch.irq is None or trigger is None:
             raise AssertionError(f"{label}: flip {watch.fired}, global_irq_o {watch.irq}, "
-                                 f"read {at - MEET_LEAD} at {trigger}")
+                                 f"read {at - ECC_MEET_LEAD} at {trigger}")
         lead = watch.irq - trigger
         print(f"ECC_MEET {name} calibration flip {watch.fired - trigger} "
-              f"irq {lead} after read {at - MEET_LEAD}, access {access}")
+              f"irq {lead} after read {at - ECC_MEET_LEAD}, access {access}")
 
         # Sweep, each offset taken from the edges seen, not from the plan
         reached = set()
-        offsets = list(MEET_OFFSETS)
+        offsets = list(ECC_MEET_OFFSETS)
         runs = 0
         while offsets and runs < MEET_RUNS:
             planned = offsets.pop(0)
@@ -1425,12 +1425,12 @@ async def ecc_clear_meets_pair(dut):
             placed = {}
 
             async def clear(watch):
-                while watch.reached(at - MEET_LEAD) is None:
+                while watch.reached(at - ECC_MEET_LEAD) is None:
                     await FallingEdge(dut.clk_i)
                     if watch.fired is not None:
                         raise AssertionError(f"{name}: the flip came before read "
-                                             f"{at - MEET_LEAD}")
-                first = watch.reached(at - MEET_LEAD)
+                                             f"{at - ECC_MEET_LEAD}")
+                first = watch.reached(at - ECC_MEET_LEAD)
                 data = status_bit if name == "GLOBAL_IRQ_STATUS" else 0
                 begin = max(first + lead + planned - access, env.cycle + 3)
                 placed["complete"], placed["error"] = await env.write_at(register, data, begin)
@@ -1466,7 +1466,7 @@ async def ecc_clear_meets_pair(dut):
                           f"sampling global_irq_o high left {seen}, expected {expected} "
                           f"(Concurrency)")
             await ecc_settle(env, label, ended, 0, 0)
-            if offset not in MEET_OFFSETS:
+            if offset not in ECC_MEET_OFFSETS:
                 offsets.append(planned)
         missing = [offset for offset in (0, 1) if offset not in reached]
         if missing:
