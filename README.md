@@ -136,10 +136,10 @@ none was recorded.
 | Other contexts' loss while three contexts wait on a pending commit | at most 5% | 0.02% full, 0.00% small | `make tenants` | earlier RTL |
 | Other contexts' loss while a large job waits and runs | at most 5% | 65.5% full and 81.2% small for a BCONV of 6,912 rows, 15.1% and 43.6% for a 7-limb job of 4,096 rows (missed) | `make tenants` | earlier RTL |
 | Commit after the drain | N/32 + 200 cycles | 10 cycles at every N of both builds | `make tenants` | earlier RTL |
-| Line and branch coverage of the per-landing tests | 90% per unit, every cover point | every unit met, 97.8% of lines and 98.6% of branches in all, and every cover point hit | `make coverage` | a8689d8 |
+| Line and branch coverage of the per-landing tests | 90% per unit, every cover point | every unit met, 97.9% of lines and 98.7% of branches in all, and every cover point hit | `make coverage` | 3dac2df |
 | Mutants | 30 in CI, each killed or proved equivalent, at most two waived | 206 rows, 30 in CI. All killed except M22, M99, M102, M164 to M166 and M219 (proved equivalent), M13 and M28 (waived), and M141, M204 and M224, which survive | `make mutants-ci`, `make mutants` | per row in `dv/mutants/runs.tsv` |
-| Formal proofs | pass | every proof passes, unbounded (Formal proofs document) | `make formal` | a8689d8 |
-| CI time, `.ci/run` on a clean clone with an empty HOME | about 30 minutes on 8 cores, well inside 120 on 2 | 40 minutes on 8 cores beside a three-job mutant run (641 passed, 2 expected failures, 126 designs through `make comb-ports`, 30 mutants killed), not measured on 2 cores (50 minutes on the older commit dc2fa40) | `.ci/run` (`make ci`) | a8689d8 |
+| Formal proofs | pass | every proof passes, unbounded (Formal proofs document) | `make formal` | 3dac2df |
+| CI time, `.ci/run` on a clean clone with an empty HOME | about 30 minutes on 8 cores, well inside 120 on 2 | 32 minutes on 8 cores with the machine to itself (663 passed, 2 expected failures, 122 designs through `make comb-ports`, 30 mutants killed) and 3.7 CPU-hours; not measured on 2 cores (50 minutes on the older commit dc2fa40) | `.ci/run` (`make ci`) | 3dac2df |
 | Full build synthesis, sum of the unit runs, slow corner, 2.5 ns | no negative slack | 16,023,252 cells, 5.41 mm², lowest slack +38 ps (agt_perm), before placement with the port budgets | `make synth` (`syn/run.sh` per unit) | 2c704c2 except agt_strm (050e76d), agt_param (8d6437f), agt_csr and agt_bconv_mac (0e19e7b), agt_spad (61f7914) |
 | Small-build top level synthesized whole | no negative slack | 4,778,624 cells and 1.43 mm², not timed to sign-off (missed) | `syn/run.sh agt_top small` | earlier RTL |
 | Butterfly and twiddle lanes after clock tree synthesis | no negative slack | +316 ps and +612 ps | `make synth-unit` | earlier RTL |
